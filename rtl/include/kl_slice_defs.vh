@@ -1,0 +1,57 @@
+// Encodings passed between the units of a slice
+//
+// Needs kl_params.vh and kl_msg.vh first.
+
+// Lookup result kinds at P4
+localparam RES_W = 3;
+localparam [RES_W-1:0] RES_HIT = 3'd0;
+localparam [RES_W-1:0] RES_MISS = 3'd1;
+localparam [RES_W-1:0] RES_CHAIN = 3'd2;
+localparam [RES_W-1:0] RES_EVB_WAIT = 3'd3;
+localparam [RES_W-1:0] RES_NO_WAY = 3'd4;
+localparam [RES_W-1:0] RES_REPLAY = 3'd5;
+localparam [RES_W-1:0] RES_NOALLOC_MISS = 3'd6;
+
+// Tracker actions decided at P4
+localparam ACT_W = 4;
+localparam [ACT_W-1:0] ACT_NONE = 4'd0;
+localparam [ACT_W-1:0] ACT_DATA = 4'd1;
+localparam [ACT_W-1:0] ACT_COMP = 4'd2;
+localparam [ACT_W-1:0] ACT_SNP_SHARED = 4'd3;
+localparam [ACT_W-1:0] ACT_SNP_INV = 4'd4;
+localparam [ACT_W-1:0] ACT_FILL = 4'd5;
+localparam [ACT_W-1:0] ACT_WB_GO = 4'd6;
+localparam [ACT_W-1:0] ACT_WB_STALE = 4'd7;
+localparam [ACT_W-1:0] ACT_EVICT = 4'd8;
+localparam [ACT_W-1:0] ACT_WAIT = 4'd9;
+
+// Data-array request tag, carried from the read request to D4
+localparam DK_W = 2;
+localparam [DK_W-1:0] DK_CORE = 2'd0;
+localparam [DK_W-1:0] DK_EVB = 2'd1;
+localparam [DK_W-1:0] DK_SCRUB = 2'd2;
+localparam [DK_W-1:0] DK_TRK = 2'd3;
+
+localparam DOUT_DEST_W = 5;
+localparam DT_KIND_LSB = 0;
+localparam DT_TRK_LSB = DT_KIND_LSB + DK_W;
+localparam DT_DEST_LSB = DT_TRK_LSB + TRK_W;
+localparam DT_OP_BIT = DT_DEST_LSB + DOUT_DEST_W;
+localparam DT_RID_LSB = DT_OP_BIT + 1;
+localparam DT_EVB_LSB = DT_RID_LSB + MSG_RID_W;
+localparam DT_HIT_BIT = DT_EVB_LSB + EVB_W;
+localparam DTAG_W = DT_HIT_BIT + 1;
+
+// Error event sources into the slice's log
+localparam ERR_SRC_NUM = 6;
+localparam ERR_SRC_PIPE = 0;
+localparam ERR_SRC_REPL = 1;
+localparam ERR_SRC_DATA = 2;
+localparam ERR_SRC_TRK = 3;
+localparam ERR_SRC_SNP = 4;
+localparam ERR_SRC_EVB = 5;
+
+// Register bus inside the block
+localparam REGS_SLICE_AW = 8;
+localparam QUOTA_W = 7;
+localparam OCC_W = 16;
