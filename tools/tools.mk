@@ -1,0 +1,129 @@
+# Simulator, synthesis and lint tools
+
+# Tool commands
+SIM ?= poppy
+SYNTH ?= gatesyn
+PNR ?= laypnr
+EQUIV ?= eqcheck
+VERILATOR ?= verilator
+SLANG ?= slang
+FORMAT ?= verible-verilog-format
+
+ROOT := $(CURDIR)
+BUILD ?= build
+RESULTS := $(BUILD)/results.txt
+RESULT_DIR := $(BUILD)/results
+
+# Macro models, added to every simulation and lint run
+LIB_SIM_F := rtl/kl_lib_sim.f
+INCDIRS := rtl/include dv/include
+
+# Simulator options
+SIM_THREADS ?= 1
+SIM_FLAGS ?= --timescale 1ns/1ps --threads $(SIM_THREADS) --build-threads 2
+
+# Random start state for the named module (two-state run)
+sim_random_init = --two-state=random:$(2) --two-state-module $(1)
+
+# Verilator simulation options
+VL_JOBS ?= 2
+VL_FLAGS ?= --binary --timing --assert -j $(VL_JOBS) --timescale 1ns/1ps \
+  -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
+VL_COVERAGE_FLAGS := --coverage-line --coverage-user
+VL_RUN_FLAGS ?=
+
+# Lint options
+VL_LINT_FLAGS ?= --lint-only -Wall --timescale 1ns/1ps
+SLANG_FLAGS ?= --timescale 1ns/1ps --error-limit 50
+
+# Elaboration check options
+ELAB_FLAGS ?= --rules chip --no-latches
+
+# Fail the recipe when a command is missing
+need_tool = command -v $(1) >/dev/null 2>&1 || { echo "[tools] $(1) not found on PATH" >&2; exit 1; }
+
+# Option list from file lists and include folders
+list_opts = $(foreach f,$(LIB_SIM_F) $(1),-F $(ROOT)/$(f)) \
+  $(foreach d,$(INCDIRS),+incdir+$(ROOT)/$(d))
+
+# Plusargs go to the run, everything else to the compile
+run_args = $(filter-out +define+% +incdir+%,$(filter +%,$(1)))
+compile_args = $(filter-out $(call run_args,$(1)),$(1))
+
+# Judge a log and record the result: $(1) name, $(2) log, $(3) tool exit code
+define judge_log
+if [ $(3) -eq 0 ] && grep -q 'TEST PASSED' $(2) \
+  && ! grep -Eq 'TEST FAILED|\b(Error|ERROR|FATAL|Fatal)\b' $(2); then \
+  echo "PASS $(1)" >> $(ROOT)/$(RESULTS); touch $(ROOT)/$(RESULT_DIR)/$@.pass; \
+  echo "[test] PASS $(1)"; \
+else \
+  echo "FAIL $(1)" >> $(ROOT)/$(RESULTS); touch $(ROOT)/$(RESULT_DIR)/$@.fail; \
+  echo "[test] FAIL $(1) (exit $(3), log $(2))"; \
+  grep -E 'TEST FAILED|\b(Error|ERROR|FATAL|Fatal)\b' $(2) | head -n 20; \
+  exit 1; \
+fi
+endef
+
+# Simulate a testbench: $(call sim_run,NAME,FILELIST,TOP,SEED,EXTRA)
+define sim_run
+@$(call need_tool,$(SIM)); \
+mkdir -p $(BUILD)/sim/$(1) $(RESULT_DIR); \
+echo "[sim] $(1): $(3) seed $(4)"; \
+cd $(BUILD)/sim/$(1) && { $(SIM) sim $(SIM_FLAGS) $(call list_opts,$(2)) \
+  --top $(3) --seed $(4) $(5) > run.log 2>&1; rc=$$?; }; \
+cd $(ROOT) && $(call judge_log,$(1),$(BUILD)/sim/$(1)/run.log,$$rc)
+endef
+
+# Same testbench in Verilator: $(call vl_run,NAME,FILELIST,TOP,SEED,EXTRA)
+define vl_run
+@$(call need_tool,$(VERILATOR)); \
+mkdir -p $(BUILD)/vl/$(1) $(RESULT_DIR); \
+echo "[vl] $(1): building $(3)"; \
+cd $(BUILD)/vl/$(1) && { $(VERILATOR) $(VL_FLAGS) $(if $(COVERAGE),$(VL_COVERAGE_FLAGS)) \
+  $(call list_opts,$(2)) --top-module $(3) -Mdir obj $(call compile_args,$(5)) \
+  > build.log 2>&1 || { echo "[vl] $(1): build failed, see $(BUILD)/vl/$(1)/build.log"; \
+  grep -E '%Error' build.log | head -n 20; false; }; } \
+  && { echo "[vl] $(1): running seed $(4)"; \
+  ./obj/V$(3) +verilator+seed+$(4) $(VL_RUN_FLAGS) $(call run_args,$(5)) > run.log 2>&1; rc=$$?; } \
+  || rc=1; \
+cd $(ROOT) && $(call judge_log,$(1),$(BUILD)/vl/$(1)/run.log,$$rc)
+endef
+
+# Verilator -Wall and slang on one build: $(call lint_run,NAME,FILELIST,TOP,PARAMS)
+define lint_run
+@$(call need_tool,$(VERILATOR)); $(call need_tool,$(SLANG)); \
+mkdir -p $(BUILD)/lint/$(1); \
+echo "[lint] $(1): verilator on $(3) $(4)"; \
+$(VERILATOR) $(VL_LINT_FLAGS) $(ROOT)/rtl/lint_waivers.vlt $(call list_opts,$(2)) \
+  --top-module $(3) $(4) > $(BUILD)/lint/$(1)/verilator.log 2>&1 \
+  || { cat $(BUILD)/lint/$(1)/verilator.log; echo "[lint] $(1): verilator failed"; exit 1; }; \
+echo "[lint] $(1): slang on $(3)"; \
+$(SLANG) $(SLANG_FLAGS) $(call list_opts,$(2)) --top $(3) $(4) \
+  > $(BUILD)/lint/$(1)/slang.log 2>&1 \
+  || { cat $(BUILD)/lint/$(1)/slang.log; echo "[lint] $(1): slang failed"; exit 1; }; \
+if grep -q 'warning:' $(BUILD)/lint/$(1)/slang.log; then \
+  cat $(BUILD)/lint/$(1)/slang.log; echo "[lint] $(1): slang warnings"; exit 1; fi; \
+echo "[lint] $(1): clean"
+endef
+
+# Synthesis elaboration check: $(call elab_run,NAME,FILELIST,TOP,PARAMS)
+define elab_run
+@$(call need_tool,$(SYNTH)); \
+mkdir -p $(BUILD)/elab/$(1); \
+echo "[elab] $(1): $(3) $(4)"; \
+$(SYNTH) lint --top $(3) $(ELAB_FLAGS) $(foreach m,$(wildcard rtl/lib/sim/*.v),--ours $(m)) \
+  $(foreach d,$(INCDIRS),+incdir+$(d)) $(foreach f,$(2),-F $(f)) $(subst -G,-G ,$(4)) \
+  > $(BUILD)/elab/$(1)/elab.log 2>&1 \
+  || { cat $(BUILD)/elab/$(1)/elab.log; echo "[elab] $(1): refused"; exit 1; }; \
+echo "[elab] $(1): clean"
+endef
+
+# Tools that lint, test and elab need
+TOOLS_NEEDED := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG)
+
+.PHONY: check-tools
+check-tools:
+	@missing=0; for t in $(TOOLS_NEEDED); do \
+	  if command -v $$t >/dev/null 2>&1; then echo "[tools] $$t: $$(command -v $$t)"; \
+	  else echo "[tools] required tool $$t is not on PATH" >&2; missing=1; fi; \
+	done; [ $$missing -eq 0 ]
