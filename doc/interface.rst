@@ -904,3 +904,900 @@ returns its credit in these cases:
 The slice named by the flit logs it. A REQ up flit with a reserved opcode and
 a flit with an out-of-range slice ID are logged by slice 0. Nothing else
 changes, and no tracker state is touched.
+
+Registers
+=========
+
+The registers sit behind an APB4 slave with a 16-bit byte address and 32-bit
+data. Every register is one aligned 32-bit word. Address bits ``[1:0]``,
+``apb_pstrb`` and ``apb_pprot`` are ignored, so every write writes the whole
+word. Offsets and field positions are named in ``kl_regmap.vh`` for the RTL
+and in ``sw/include/kl_llc_regs.h`` for software.
+
+APB transfers
+-------------
+
+Global registers answer with no wait state. A register in a slice window
+answers after the slice has been reached over the internal register bus, with
+``apb_pready`` low for at most 16 cycles of the access phase. ``apb_pslverr``
+is asserted with ``apb_pready`` in these cases, and the write then changes
+nothing:
+
+* an unmapped address, including a slice window above ``NUM_SLICES - 1`` and
+  an unused word inside a window
+* a way-mask write whose bits ``[NUM_WAYS-1:0]`` are all zero
+* a quota write outside 1 to 52
+* an epoch-size write outside 10 to 16
+* a maintenance start while maintenance cannot be started (see
+  `Maintenance registers`_)
+
+A write to a read-only register, or to read-only bits, is ignored and answers
+without error. Reserved bits read as 0. APB answers normally during the
+initialization sweep. While ``rst_n`` is low, ``apb_pready`` and
+``apb_pslverr`` are low and no transfer completes.
+
+Access types in the tables are RO (read only), RW (read and write), W1C
+(write 1 to clear a bit) and WO (write only, reads as 0).
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 18 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``REG_ID``
+     - RO
+     - 0x4B4C4C43
+     - Fixed block ID
+   * - 0x004
+     - ``REG_VERSION``
+     - RO
+     - 0x00010000
+     - Major version in ``[31:16]``, minor in ``[15:0]``
+   * - 0x008
+     - ``REG_BUILD``
+     - RO
+     - build
+     - ``NUM_SLICES`` in ``[7:0]``, ``NUM_WAYS`` in ``[15:8]``,
+       ``NUM_CORES`` in ``[23:16]``, log2(``NUM_SETS``) in ``[31:24]``
+   * - 0x010
+     - ``REG_INIT_STATUS``
+     - RO
+     - 0
+     - Bit *s* is set once slice *s* has finished its initialization sweep.
+       Bit 31 is set once every slice has
+   * - 0x020
+     - ``REG_IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 initialization done, bit 1 maintenance done, bit 2 error logged
+   * - 0x024
+     - ``REG_IRQ_ENABLE``
+     - RW
+     - 0
+     - One enable per status bit
+   * - 0x030
+     - ``REG_STASH_CLASS``
+     - RW
+     - 0
+     - Class in ``[3:0]`` that stash writes allocate into
+   * - 0x034
+     - ``REG_EPOCH_LOG2``
+     - RW
+     - 12
+     - Epoch size log2 in ``[4:0]``, 10 to 16
+   * - 0x038
+     - ``REG_SCRUB_CTRL``
+     - RW
+     - 0
+     - Bit 0 enables patrol scrub
+   * - 0x03C
+     - ``REG_SCRUB_INTERVAL``
+     - RW
+     - 0x0400
+     - Cycles between two scrub lookups of a slice, minus one, in ``[15:0]``
+   * - 0x040 + 4\ *c*
+     - ``REG_WAY_MASK``\ (*c*)
+     - RW
+     - all ways
+     - Way mask of class *c* in ``[NUM_WAYS-1:0]``, *c* = 0 to 15
+   * - 0x080 + 4\ *c*
+     - ``REG_QUOTA``\ (*c*)
+     - RW
+     - 52
+     - General-tracker quota of class *c* in ``[6:0]``, 1 to 52
+   * - 0x100
+     - ``REG_MNT_CTRL``
+     - RW
+     - 0
+     - Maintenance operation and start
+   * - 0x104
+     - ``REG_MNT_STATUS``
+     - RO, W1C
+     - 0
+     - Maintenance busy and done
+   * - 0x108
+     - ``REG_MNT_SETWAY``
+     - RW
+     - 0
+     - Slice, set and way of a set/way operation
+   * - 0x110
+     - ``REG_MNT_START_LO``
+     - RW
+     - 0
+     - First line of a range, ``PA[31:6]`` in ``[31:6]``
+   * - 0x114
+     - ``REG_MNT_START_HI``
+     - RW
+     - 0
+     - First line of a range, ``PA[43:32]`` in ``[11:0]``
+   * - 0x118
+     - ``REG_MNT_END_LO``
+     - RW
+     - 0
+     - Last line of a range, ``PA[31:6]`` in ``[31:6]``
+   * - 0x11C
+     - ``REG_MNT_END_HI``
+     - RW
+     - 0
+     - Last line of a range, ``PA[43:32]`` in ``[11:0]``
+
+The interrupt output is high while any bit of ``REG_IRQ_STATUS`` is set
+together with its enable. Status bit 0 is set when ``REG_INIT_STATUS`` bit 31
+becomes set, bit 1 when a maintenance operation completes and bit 2 whenever a
+slice logs an error (see `Error log`_). A status bit that is set again in the
+cycle in which it is cleared stays set.
+
+A way-mask write takes effect for lookups that reach victim choice after the
+write completes. A quota write takes effect for requests admitted after the
+write completes. A class whose trackers in use exceed a lowered quota keeps
+them until they retire.
+
+Maintenance registers
+---------------------
+
+The maintenance engine is not part of this release. Its registers are
+implemented so that software and tests can be written against them, and they
+hold what is written to them. Until the engine is present, a write to
+``REG_MNT_CTRL`` with bit 31 (start) set answers ``PSLVERR`` and starts
+nothing, ``REG_MNT_STATUS`` reads 0 and interrupt status bit 1 never sets.
+
+.. list-table:: ``REG_MNT_CTRL``
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Name
+     - Meaning
+   * - ``[1:0]``
+     - op
+     - 1 clean, 2 invalidate, 3 clean and invalidate, 0 reserved
+   * - ``[3:2]``
+     - scope
+     - 0 one set and way, 1 all sets and ways, 2 address range, 3 reserved
+   * - ``[31]``
+     - start
+     - Write 1 to start. Reads as 0
+
+Once the engine is present, a start answers ``PSLVERR`` and is ignored when
+the engine is busy, the op or scope is reserved, the initialization sweep is
+not done, or a set/way operation names a slice, set or way outside the build.
+A start sets busy in ``REG_MNT_STATUS`` bit 0 and clears done in bit 1. When
+the operation completes, busy clears and done sets. Done
+is cleared by writing 1 to it.
+
+``REG_MNT_SETWAY`` holds the set in ``[15:0]``, the way in ``[19:16]`` and the
+slice in ``[26:24]``. A range covers every line from the first to the last
+line given, both included. Address bits ``[5:0]`` are ignored.
+
+Slice windows
+-------------
+
+Slice *s* has a window of 256 words at byte offset 0x1000 + *s* * 0x400.
+Word *w* of the window is at 0x1000 + *s* * 0x400 + 4 *w*. Windows of slices
+that the build does not have are unmapped.
+
+Counters are 32 bits, count up from 0 after reset and wrap from 0xFFFFFFFF to
+0. A write of 1 to bit 0 of ``SREG_CNT_CLEAR`` clears every event counter of
+the slice (words 0x00 to 0x07 and the per-class hit and miss counters). A
+write of 1 to bit 0 of ``SREG_ERR_CLEAR`` clears the error log and its
+counters. Occupancy, escape points and winners are state and are not
+cleared. A counter that counts in the cycle in which it is cleared reads 0
+after the clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 8 56
+
+   * - Word
+     - Name
+     - Access
+     - Contents
+   * - 0x00
+     - ``SREG_LOOKUPS``
+     - RO
+     - Lookup results of any kind, including re-entries, chained lookups,
+       maintenance and scrub
+   * - 0x01
+     - ``SREG_HITS``
+     - RO
+     - Demand hits (see `Replacement`_)
+   * - 0x02
+     - ``SREG_MISSES``
+     - RO
+     - Demand lookups that allocate a way
+   * - 0x03
+     - ``SREG_FILLS``
+     - RO
+     - Allocations of a way, by demand misses and stash writes
+   * - 0x04
+     - ``SREG_EVICTIONS``
+     - RO
+     - Allocations whose victim way held a valid line
+   * - 0x05
+     - ``SREG_WRITEBACKS``
+     - RO
+     - Write bursts accepted by memory (``AW`` handshakes)
+   * - 0x06
+     - ``SREG_SNOOPS``
+     - RO
+     - Snoop flits sent, one per core snooped
+   * - 0x07
+     - ``SREG_BACKINV``
+     - RO
+     - Snoop flits sent to back-invalidate a victim, also counted in
+       ``SREG_SNOOPS``
+   * - 0x08
+     - ``SREG_ESCAPE``
+     - RO
+     - Escape points ep0 in ``[3:0]``, ep1 in ``[7:4]``, ep2 in ``[11:8]``
+   * - 0x09
+     - ``SREG_WINNERS``
+     - RO
+     - Winning policy of class *c* in bits ``[2c+1:2c]``: 0 P0, 1 P1, 2 P2,
+       3 LRU
+   * - 0x0F
+     - ``SREG_CNT_CLEAR``
+     - WO
+     - Bit 0 clears the event counters
+   * - 0x10 + *c*
+     - ``SREG_OCC``\ (*c*)
+     - RO
+     - Lines in the slice, valid or pending, whose owning class is *c*, in
+       ``[15:0]``
+   * - 0x20 + *c*
+     - ``SREG_CLS_HITS``\ (*c*)
+     - RO
+     - Demand hits by class *c*
+   * - 0x30 + *c*
+     - ``SREG_CLS_MISSES``\ (*c*)
+     - RO
+     - Demand lookups by class *c* that allocate a way
+   * - 0x40
+     - ``SREG_ERR_INFO``
+     - RO
+     - First error type in ``[3:0]``, its syndrome in ``[15:8]``, overflow in
+       bit 31
+   * - 0x41
+     - ``SREG_ERR_LOC``
+     - RO
+     - Set of the first error in ``[15:0]``, way in ``[19:16]``
+   * - 0x42
+     - ``SREG_ERR_LINE_LO``
+     - RO
+     - Line address of the first error, bits ``[31:0]`` (``PA[37:6]``)
+   * - 0x43
+     - ``SREG_ERR_LINE_HI``
+     - RO
+     - Line address of the first error, bits ``[37:32]`` in ``[5:0]``
+   * - 0x48 + *t* - 1
+     - ``SREG_ERR_CNT``\ (*t*)
+     - RO
+     - Errors of type *t*, for *t* = 1 to 9
+   * - 0x5F
+     - ``SREG_ERR_CLEAR``
+     - WO
+     - Bit 0 clears the error log and its counters
+
+Every other word of a window is unmapped.
+
+The owning class of a line is the class of the request that allocated it. It
+does not change on hits. Occupancy of the class rises by one at allocation and
+falls by one when the line is evicted or invalidated by maintenance, by a tag
+error or by a failed fill.
+
+Error log
+---------
+
+Each slice keeps its own log. The first error after reset or after a clear is
+recorded with its type, syndrome, set, way and line. Any later error sets the
+overflow bit and leaves the record alone. Every error, first or not, adds one
+to the counter of its type and sets interrupt status bit 2. When two errors
+arrive in the same cycle, both are counted and the one with the lower type
+number is recorded. Between two errors of one type the choice is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Type
+     - Name
+     - Meaning and syndrome
+   * - 1
+     - ``ERR_TAG_CE``
+     - Tag entry single-bit error, corrected. SECDED syndrome in ``[6:0]``
+   * - 2
+     - ``ERR_TAG_UE``
+     - Tag entry double-bit error, entry rewritten invalid. SECDED syndrome
+       in ``[6:0]``. Bit 7 is set when the raw entry read as valid and
+       dirty, which means a dirty line may have been lost
+   * - 3
+     - ``ERR_TAG_HARD``
+     - Single-bit error seen again on the replay of a corrected lookup.
+       Syndrome as for type 1
+   * - 4
+     - ``ERR_DATA_CE``
+     - Data single-bit error, corrected. SECDED syndrome of the first failing
+       64-bit word
+   * - 5
+     - ``ERR_DATA_UE``
+     - Data double-bit error. Syndrome as for type 4
+   * - 6
+     - ``ERR_MEM_RD``
+     - Memory read answered ``SLVERR`` or ``DECERR``. ``RRESP`` in ``[1:0]``
+   * - 7
+     - ``ERR_MEM_WR``
+     - Memory write answered ``SLVERR`` or ``DECERR``, and the line written
+       is lost. ``BRESP`` in ``[1:0]``
+   * - 8
+     - ``ERR_PROTOCOL``
+     - Unexpected message from a core. Kind in ``[3:0]`` (1 reserved
+       opcode, 2 ``COMP_ACK``, 3 ``SNP_RESP``, 4 DAT up beat, 5 slice ID),
+       core in ``[7:4]``
+   * - 9
+     - ``ERR_REPL_PARITY``
+     - Replacement state of a set failed parity and was reset
+
+Set, way and line are those of the line concerned. For a memory error the
+way is that of the fill or victim. For a protocol error the set, way and line
+are 0, except that a reserved REQ opcode records the line of the flit.
+
+Memory master
+=============
+
+Each slice has its own AXI4 master. Every burst is one line: two beats of 32
+bytes (``AxLEN`` = 1, ``AxSIZE`` = 5, ``AxBURST`` = INCR) at a line-aligned
+address. ``ARID`` is the index of the tracker that reads, and ``AWID`` is the
+index of the eviction-buffer entry that writes, so at most 64 reads and 64
+writes of a slice are outstanding at a time and no two of them share an ID.
+``WSTRB`` is all ones for victims and cleans. A partial device write that
+missed carries the device's own strobes. ``RREADY`` and ``BREADY`` are high
+in every cycle once the block is out of reset. The write data of a burst may
+be sent before, with or after its address.
+
+The memory must meet these requirements:
+
+* It must not interleave the R beats of different bursts (read data
+  interleaving depth of 1). Both beats of one read come back together, in
+  order, with ``RLAST`` on beat 1.
+* It answers every read and every write. A response may come back in any
+  order with respect to other IDs.
+* Reads and writes to the same line are never outstanding together, so the
+  memory needs no ordering between them. A read of a line waits in the block
+  until an earlier write of that line has its response.
+
+A read with ``SLVERR`` or ``DECERR`` on either beat ends the fill. The
+requester gets ``DATA_E`` with the error flag set, the way returns to
+invalid, and the error is logged as ``ERR_MEM_RD``. The line in memory is
+not touched.
+
+A write with ``SLVERR`` or ``DECERR`` is logged as ``ERR_MEM_WR``, and its
+eviction-buffer entry is freed. The data of that line is lost, and the log
+says so. The block does not retry.
+
+Dirty data is kept in exactly one place until memory acknowledges its write.
+That place is the data array (line dirty), an eviction-buffer entry, or a
+single core that holds the line in M. A dirty line moves into the eviction
+buffer when it is evicted or cleaned, and it leaves the buffer only with an
+``OKAY`` write response, or with an error response that is logged.
+
+Stash slave
+===========
+
+The stash slave is part of the interface, but it is not implemented in this
+release. Until it is, the block holds ``stash_awready``, ``stash_wready`` and
+``stash_arready`` low, and ``stash_bvalid`` and ``stash_rvalid`` stay low. The
+rest of this section describes the port as it will be built.
+
+The port takes bursts with ``AxBURST`` INCR or WRAP and ``AxSIZE`` = 5 (32
+bytes per beat). A burst with ``AxBURST`` FIXED, or with any other size,
+answers ``SLVERR`` and performs no write and no read. The unit splits each
+accepted burst into line operations and sends each to the line's home slice.
+
+Writes
+------
+
+A write with ``AWUSER[0]`` set (the stash hint) allocates into the class held
+in ``REG_STASH_CLASS``, replacing a victim as a demand miss does. A write
+without the hint updates the line where it is resident and otherwise goes to
+memory through the eviction buffer without allocating. A write that covers a
+whole line (both beats with all strobes set) needs no memory read. A partial
+write is merged into the line under its strobes, reading the line from memory
+first when it is not resident. When that memory read fails, the device's
+bytes are written to memory with their own strobes, and ``BRESP`` reports
+that write.
+
+A line operation is performed when its tracker is at the head of its chain,
+every snoop it sent has been answered (so no core holds an old copy) and the
+line is in the array or in the eviction buffer. Before a stash write is
+performed, every core copy of the line is invalidated with ``SNP_INV``, and
+dirty data from an M holder is merged under the device's bytes. Writes with
+the same ``AWID`` are performed in the order they were accepted. The next
+line operation of an ID is issued only after the previous one is performed.
+``BRESP`` is sent once every line of the burst is performed, and it is
+``SLVERR`` when any of its lines had a memory error. Writes with different
+IDs have no order.
+
+Reads
+-----
+
+Reads are coherent and never allocate. A read of a line held by a core in E
+or M sends that core ``SNP_SHARED``. Dirty data that comes back is returned
+to the device and written to the array with the dirty bit set. Read data of a
+burst is returned in address order, and reads with the same ``ARID`` are
+answered in order. A read whose line has an uncorrectable error, or whose
+memory read fails, answers ``SLVERR`` for that beat.
+
+Replacement
+===========
+
+Each slice runs its own replacement engine, with its own histograms, escape
+points, epoch and selectors. This section gives every rule you need to
+predict each victim exactly. It follows the Probabilistic Escape LIFO
+section of the slides "Pseudo-LIFO: A New Family of Replacement Policies for
+Last-level Caches" (M. Chaudhuri), and the selector follows the two-round
+decision tree of section III ("Proposed Scheme") of "Effective Replacement
+Policy For Last-Level Cache" (H. Kwon, Y. Kim).
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - State
+     - Scope
+     - Contents
+   * - Fill position
+     - per way
+     - ``WB`` bits. The fill positions of a set form a permutation of 0 to
+       ``NUM_WAYS`` - 1
+   * - Recency rank
+     - per way
+     - ``WB`` bits, 0 for the most recent and ``NUM_WAYS`` - 1 for the
+       oldest, also a permutation
+   * - Last-hit position
+     - per way
+     - ``WB`` bits
+   * - Last-hit epoch
+     - per way
+     - 2 bits
+   * - Histogram ``H[0]`` to ``H[NUM_WAYS-1]``
+     - per slice
+     - 16-bit counters that saturate at 65535
+   * - Fill count, epoch number
+     - per slice
+     - Fills in the current epoch, and a 2-bit epoch number that wraps
+   * - Escape points ep0, ep1, ep2
+     - per slice
+     - 4 bits each
+   * - Selector counters A, B, R
+     - per slice and class
+     - 10-bit counters that saturate at 0 and 1023
+
+After the initialization sweep every way is invalid, with fill position and
+recency rank equal to the way number, last-hit position 0 and last-hit epoch
+0. The histogram and fill count are 0, the epoch number is 0, the escape
+points are ep0 = 1, ep1 = ``NUM_WAYS``/4 and ep2 = ``NUM_WAYS``/2, and every
+selector counter is 512.
+
+Updates are applied in the order in which the slice's lookups reach victim
+choice. A lookup sees every update made by the lookups before it, and none
+of those after it.
+
+The effective last-hit position of a way is its last-hit position when its
+last-hit epoch equals the current epoch number, and 0 otherwise.
+
+Demand hits
+-----------
+
+A demand hit is a lookup by ``RD_SHARED``, ``RD_UNIQUE`` or ``UPGRADE`` that
+finds its line valid. Chained, waiting and replayed lookups are not hits.
+The re-entry that finally finds the line is. On a demand hit to way *w* at
+fill position *s*:
+
+#. Let *p* be the effective last-hit position of *w*. When *s* > *p*, the
+   counters ``H[p]`` to ``H[s-1]`` are incremented.
+#. The last-hit position of *w* becomes *s*, and its last-hit epoch becomes
+   the current epoch number.
+#. Every way whose recency rank is smaller than the old rank of *w* is
+   incremented, and *w* takes rank 0.
+
+Fill positions do not change on hits. ``WRITEBACK``, ``EVICT``, maintenance,
+scrub, device reads and stash writes that hit change no replacement state.
+Neither does any invalidation.
+
+Allocation
+----------
+
+An allocation is a lookup that takes a victim way *v*, either a demand read
+miss or a stash write with the hint. With *f* the fill position of *v*:
+
+#. Every way whose fill position is smaller than *f* is incremented, and *v*
+   takes fill position 0.
+#. The last-hit position of *v* becomes 0, and its last-hit epoch becomes the
+   current epoch number.
+#. The recency ranks are updated as on a hit, so *v* takes rank 0.
+#. The selector counters of the allocating class are updated when the set is
+   a leader set (see `Set dueling`_).
+#. The fill count is incremented. When it is then at least 2\ :sup:`N`, the
+   epoch ends (see `Epochs and escape points`_).
+
+Allocation happens at victim choice, not when the data arrives. A fill whose
+data is still on its way therefore keeps its victim across an epoch end, and
+its way is treated like every other way of the new epoch.
+
+Victim choice
+-------------
+
+The candidates of a lookup by class *c* are the ways in class *c*'s way mask
+that no active tracker owns. A tracker owns a way from its lookup result
+(hit or allocation) until it retires.
+
+#. When there is no candidate, the lookup waits (see `No candidate way`_).
+#. When a candidate is invalid, the invalid candidate with the lowest way
+   number is the victim.
+#. Otherwise the policy in force chooses among the candidates, which are all
+   valid.
+
+Policy P\ *i* (*i* = 0, 1, 2) takes, among the candidates whose fill position
+is at least ep\ *i* and whose effective last-hit position differs from their
+fill position, the one with the smallest fill position. When no candidate
+qualifies, it takes the candidate with the largest recency rank. Policy LRU
+(numbered 3) always takes the candidate with the largest recency rank.
+
+The policy in force is set by the set index. A set whose index bits ``[5:0]``
+are 0 is a leader of P0, 21 a leader of P1, 42 a leader of P2 and 63 a
+leader of LRU, so each policy has ``NUM_SETS``/64 leader sets. A leader set
+always uses its own policy. Every other set (a follower) uses the winner of
+the allocating class.
+
+Set dueling
+-----------
+
+Each class *c* has three counters in every slice: A (P0 against P1), B (P2
+against LRU) and R (the second round). The round-one winners are
+``wa`` = P1 when A >= 512 and P0 otherwise, and ``wb`` = LRU when B >= 512
+and P2 otherwise. The winner of class *c* is ``wb`` when R >= 512 and ``wa``
+otherwise.
+
+An allocation by class *c* in a leader set of policy *L* updates only class
+*c*'s counters, as follows:
+
+* A is incremented when *L* is P0 and decremented when *L* is P1.
+* B is incremented when *L* is P2 and decremented when *L* is LRU.
+* R is incremented when *L* equals ``wa`` and decremented when *L* equals
+  ``wb``, with ``wa`` and ``wb`` taken before this allocation changes A or B.
+
+Allocations in follower sets change no counter. ``SREG_WINNERS`` shows each
+class's winner.
+
+Epochs and escape points
+------------------------
+
+An epoch is 2\ :sup:`N` allocations into the slice, where N is the value of
+``REG_EPOCH_LOG2`` when the epoch ends. At the end of an epoch, for *k* = 0
+to ``NUM_WAYS`` - 1:
+
+* ``E[k]`` = N + 1 when ``H[k]`` is 0
+* ``E[k]`` = max(0, N - ceil(log2(``H[k]``))) otherwise
+
+A rise is a position *k* from 1 to ``NUM_WAYS`` - 1 with ``E[k]`` >
+``E[k-1]``. The smallest *k* with a rise becomes ep0, the second smallest ep1
+and the third smallest ep2. A point for which no rise is found keeps its
+previous value, so after an epoch with fewer than three rises the points need
+not be in order. Each policy uses only its own point, so this does no harm.
+
+Then the histogram and the fill count clear and the epoch number
+increments. The new points and the new epoch number apply to every lookup
+that reaches victim choice after the allocation that ended the epoch.
+
+As an example, with N = 10 and ``H`` = (40, 40, 3, 0, ...) for eight ways,
+``E`` = (4, 4, 8, 11, 11, 11, 11, 11). Rises are at 2 and 3, so ep0 = 2 and
+ep1 = 3, and ep2 keeps its previous value.
+
+No candidate way
+----------------
+
+A demand miss that finds no candidate way gets no victim. Its tracker waits
+and re-enters when a tracker of the same set retires. When a tracker of the
+set retired between the lookup and the moment its wait was recorded, it
+re-enters at once, so no wake-up is lost.
+
+A lookup that has found no candidate on its first try and on 4 re-entries
+after it blocks the set. From then on no new lookup of that set is admitted,
+except that waiter and trackers already chained on lines of the set, until
+the waiter has a way. Because no new tracker can then take a way in the set,
+the waiter gets a way at the latest when every tracker that owned a way of
+the set or was chained on it has retired. The wait is therefore bounded by
+``(5 + TRK_NUM - 1) * T_own`` cycles, where ``T_own`` is the bound on one
+tracker's own work in `Tracker retirement bound`_.
+
+Same-address and same-resource outcomes
+=======================================
+
+A slice looks up one request per cycle. Requests for one line are served one
+at a time, in the order in which the slice admits them. A request that finds
+an active tracker for its line (as its request line or its victim line) is
+chained behind the youngest such tracker and re-enters when that tracker
+retires. Which of several ready requests the slice admits first is decided by
+its arbiter and is free, except that the requests of one core to one slice
+keep their order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Requests for one line from several cores
+     - Served one at a time in admission order. Each later request sees the
+       directory as the earlier one left it
+   * - Requests for different lines of one set
+     - Looked up in admission order. A younger lookup sees the tag and
+       replacement updates of every older one
+   * - Responses to different requests of one core
+     - Order is free
+   * - Snoops of different lines to one core
+     - Order is free
+   * - ``WRITEBACK`` crossing a snoop of the line
+     - The core answers the snoop from its write-back buffer with data
+       (shared 0, data 1). The snooping tracker takes the dirty data, and the
+       ``WRITEBACK`` then gets ``WB_STALE``
+   * - ``EVICT`` crossing a snoop of the line
+     - The core answers as I (shared 0, data 0). The ``EVICT`` later finds
+       the core already removed and changes nothing
+   * - ``UPGRADE`` from two cores holding the line in S
+     - The first admitted wins. Its tracker sends ``SNP_INV`` to the other
+       core, which answers from S and goes to I, and then sends ``COMP``.
+       The second upgrade finds its core no longer recorded and is served as
+       ``RD_UNIQUE``. It snoops the winner with ``SNP_INV`` and sends
+       ``DATA_E`` with the winner's data when the winner had it in M
+   * - Back-invalidation of a line while the same core's ``UPGRADE`` of it is
+       in flight
+     - The core answers the ``SNP_INV`` from S and goes to I. The upgrade
+       then misses, allocates and is served as ``RD_UNIQUE`` with
+       ``DATA_E``
+   * - Read or write of a line whose write to memory is still in the
+       eviction buffer
+     - The request waits until memory has answered that write, and then
+       reads memory again
+   * - Stash write versus core copies of the line
+     - Every core copy is invalidated before the write is performed. Dirty
+       data from an M holder is merged under the device's bytes
+   * - Device read versus a core holding the line in E or M
+     - ``SNP_SHARED`` to the holder. Dirty data is returned to the device and
+       written to the array with the dirty bit set
+   * - Maintenance or scrub versus an in-flight miss or snoop of the line
+     - The operation is chained behind the tracker and acts on the line as
+       that tracker leaves it. A clean completes only after memory has
+       acknowledged the data
+   * - Set/way maintenance or scrub of a way that a tracker owns
+     - The operation waits for that tracker to retire and then re-enters
+   * - Way-mask change versus lines outside the new mask
+     - The lines stay and keep hitting until they are replaced. A victim
+       already chosen stays chosen
+   * - Quota lowered below a class's trackers in use
+     - The trackers keep running. New requests of the class wait until the
+       count is below the quota
+   * - Epoch end during a leader-set fill
+     - The fill keeps its victim and counts in the new epoch
+   * - Demand miss with no candidate way
+     - Waits as given under `No candidate way`_
+   * - APB read of a counter that is counting
+     - The value of one cycle during the access is returned
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Tag entry single-bit error
+     - Corrected, written back and logged (``ERR_TAG_CE``). The lookup is
+       replayed once and compares on the corrected entry
+   * - Single-bit error again on the replay
+     - Logged as ``ERR_TAG_HARD``. The lookup completes with the corrected
+       entry and is not replayed again
+   * - Tag entry double-bit error
+     - Logged (``ERR_TAG_UE``) and rewritten as invalid. The lookup treats
+       the way as invalid. A dirty line held there is lost, and the log
+       marks it. Cores holding the line are not told, because its address
+       is unknown
+   * - Data single-bit error
+     - Corrected on the way out and logged (``ERR_DATA_CE``)
+   * - Data double-bit error on a hit
+     - ``DATA_S`` or ``DATA_E`` with the error flag, logged
+       (``ERR_DATA_UE``). The core stays in I and is not added to the
+       core-valid vector. The line stays in the array as it was
+   * - Data double-bit error in a dirty victim
+     - Logged and written back to memory unchanged
+   * - Partial write into a line with an uncorrectable word
+     - A word that had an uncorrectable error and is not fully overwritten is
+       written back with a poison code that still reads as uncorrectable
+   * - Memory read error
+     - ``DATA_E`` with the error flag, the way returns to invalid, logged
+       (``ERR_MEM_RD``). The requester is not recorded
+   * - Memory write error
+     - Logged (``ERR_MEM_WR``), the eviction-buffer entry is freed and the
+       line is lost
+   * - Replacement state parity error
+     - The set's replacement state is reset as after the initialization
+       sweep and logged (``ERR_REPL_PARITY``)
+   * - Unexpected message from a core
+     - Dropped, credit returned, logged (``ERR_PROTOCOL``)
+
+A requester that gets error-flagged data is removed from the core-valid
+vector, so an ``UPGRADE`` answered that way leaves the core out of it too.
+
+Maintenance
+===========
+
+The maintenance engine comes in a later release (see `Maintenance
+registers`_). Its operations are specified here so that the registers and
+tests do not change when it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Operation
+     - Effect on each line covered
+   * - Clean
+     - An E or M holder is sent ``SNP_SHARED``. A dirty line (in the array or
+       returned by the holder) is written to memory and left valid and clean
+   * - Invalidate
+     - Every holder is sent ``SNP_INV`` and the line is invalidated. Dirty
+       data is discarded
+   * - Clean and invalidate
+     - Every holder is sent ``SNP_INV``. Dirty data is written to memory and
+       the line is invalidated
+
+A set/way operation covers the line in one way of one set of one slice. An
+all operation covers every way of every set of every slice. A range
+operation covers every resident line from the first to the last line
+address. An operation on a line that has an active tracker is chained behind
+it, so a flush covers a line filled by a miss that was already in flight.
+
+A clean or clean-and-invalidate reports done only after memory has
+acknowledged every eviction-buffer entry that was in use when its last line
+operation retired. Done then sets ``REG_MNT_STATUS`` bit 1 and interrupt
+status bit 1.
+
+Reset and initialization
+========================
+
+While ``rst_n`` is low, every control flop of the block is in reset. All
+valid outputs, credit outputs, ready outputs, ``apb_pready`` and ``irq`` are
+low, and no port accepts a transfer. Everything in flight is abandoned, and
+the data in the array and buffers is lost. The block has one clock and one
+reset domain, so it has no partial reset. The core models, the memory model
+and the device model must be reset with the block. A reset of the block
+alone while cores hold lines or memory has bursts in flight is not
+supported.
+
+When ``rst_n`` rises, each slice sweeps its tag and replacement banks. Every
+entry is written invalid with a correct code, and the replacement state is
+set as given under Replacement. The four banks sweep in parallel, so the
+sweep takes ``NUM_SETS``/4 cycles plus a few cycles of pipeline (512 cycles
+at 2,048 sets). The data array needs no sweep, because no line is read before
+it is filled. During the sweep:
+
+* no core credit is returned, so no request can be sent
+* the stash port holds ``stash_awready``, ``stash_wready`` and
+  ``stash_arready`` low
+* maintenance cannot be started
+* APB answers normally, and ``REG_INIT_STATUS`` shows the progress
+* ``mem_rready`` and ``mem_bready`` are high, and no burst is issued
+
+Once every slice has finished, the block returns its initial credits to
+every core on every up channel, as pulses in consecutive cycles starting at
+the same cycle for all cores and channels. A core may send a flit in the
+first cycle after its first credit pulse, and the block takes it and looks
+it up without any further wait. The register block, scrub and maintenance
+are also usable from that point.
+
+Latency targets
+===============
+
+Acceptance is the cycle in which the slice admits a request. Unloaded, a
+read hit delivers its first DAT down beat at the core port within 12 cycles
+of acceptance. Under saturating read hits from every core, each slice sends
+data toward the cores in at least 90% of cycles. A core's read-hit latency
+at the 99th percentile stays within twice its unloaded value while the other
+cores stream misses in other classes, provided the quotas of the other
+classes add up to at most 52 minus the number of requests the measured core
+keeps outstanding in one slice.
+
+Tracker retirement bound
+========================
+
+Every tracker retires within a bound set by the memory and core response
+limits of the environment. Once you know those limits, the bound follows
+from the formula below. Terms marked as assumptions are requirements on the
+memory and core models, not properties of the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 55 30
+
+   * - Term
+     - Meaning
+     - Source
+   * - ``L_mem``
+     - Cycles from ``ARVALID`` or ``AWVALID`` until the last R beat or the B
+       response of that burst, including any backpressure
+     - Assumption on the memory
+   * - ``L_core``
+     - Cycles from a snoop, response or data line reaching a core until its
+       answer (``SNP_RESP`` with data, ``COMP_ACK`` or write-back data) has
+       been sent, including waits for credits
+     - Assumption on the core
+   * - ``L_cred``
+     - Cycles a core takes to return a credit for a down channel once a flit
+       has arrived
+     - Assumption on the core
+   * - ``T_pipe``
+     - 6 cycles, admission to the replacement update (P0 to P5)
+     - Block
+   * - ``T_snp``
+     - ``NUM_CORES`` + ``L_core``. One snoop is sent per cycle, and the last
+       answer arrives ``L_core`` after the last snoop
+     - Block and assumption
+   * - ``T_evb``
+     - ``L_mem`` + 2 * ``EVB_NUM``. Waiting for a free eviction-buffer
+       entry, when all 64 are queued to memory ahead of it
+     - Block and assumption
+   * - ``T_out``
+     - 2 * ``TRK_NUM`` + 2 * ``NUM_SLICES`` + ``L_cred``. Waiting for the
+       slice's data-out queue and the core port's arbiter
+     - Block and assumption
+   * - ``C``
+     - 2 * ``NUM_CORES`` + 2, the longest chain on one line in this
+       release (per core one outstanding request and one ``EVICT``, plus one
+       maintenance and one scrub operation)
+     - Block
+
+One tracker's own work, from its first lookup to retirement, is bounded by:
+
+``T_own = T_pipe + T_evb + max(L_mem, T_snp) + T_out + L_core``
+
+A chained tracker waits for at most ``C - 1`` predecessors, so each tracker
+retires within:
+
+``T_retire = C * T_own``
+
+The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. The stash
+port is held off in this release. When it arrives, its line operations add to
+``C``.
