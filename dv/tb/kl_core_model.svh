@@ -1,0 +1,619 @@
+// MESI core model
+
+class kl_core_cfg;
+  int cls = 0;
+  longint pool[$];
+
+  // Random schedule
+  bit random_on = 0;
+  int issue_pct = 30;
+  int max_outstanding = 8;
+  int w_rd_shared = 4;
+  int w_rd_unique = 2;
+  int w_upgrade = 2;
+  int w_writeback = 2;
+  int w_evict = 1;
+  int w_drop = 0;
+  int store_pct = 20;
+
+  // Drop a clean shared line silently once its read is acknowledged
+  bit drop_after_read = 0;
+
+  // Credits this core grants the block, and their return delay
+  int credits_snp = 4;
+  int credits_drsp = 4;
+  int credits_ddat = 8;
+  int credit_delay_max = 0;
+  int credit_delay_pct = 0;
+endclass
+
+// One request from issue to completion
+class kl_core_req;
+  int op;
+  int rid;
+  int cls;
+  longint line;
+  longint sent_cyc;
+  bit sent;
+  bit have_beat0;
+  bit [MSG_DATA_W-1:0] beat0;
+endclass
+
+class kl_core_model;
+  int id;
+  virtual kl_core_if vif;
+  kl_scoreboard sb;
+  kl_stats stats;
+  kl_core_cfg cfg;
+  longint cyc;
+  int errors;
+  bit verbose;
+
+  // Credits held toward the block
+  int req_credits;
+  int ursp_credits;
+  int udat_credits;
+
+  // Credits owed to the block, as the cycle each one falls due
+  longint snp_due[$];
+  longint drsp_due[$];
+  longint ddat_due[$];
+
+  // Private cache
+  kl_line_state_e state[longint];
+  bit [LINE_BITS-1:0] data[longint];
+
+  // Write-back buffer
+  bit [LINE_BITS-1:0] wb_data[longint];
+  bit wb_given[longint];
+
+  // Requests in flight
+  kl_core_req by_rid[int];
+  bit line_busy[longint];
+  int free_rids[$];
+  kl_core_req directed_q[$];
+  kl_core_req req_q[$];
+
+  // Outgoing responses and data
+  kl_ursp_msg_t ursp_q[$];
+  kl_udat_msg_t udat_q[$];
+  bit [LINE_BITS-1:0] udat_line_q[$];
+
+  // Flits driven for the coming edge
+  bit out_req_valid;
+  kl_core_req out_req;
+  bit out_ursp_valid;
+  kl_ursp_msg_t out_ursp;
+  bit out_udat_valid;
+  kl_udat_msg_t out_udat;
+  bit [LINE_BITS-1:0] out_udat_line;
+  bit out_snp_credit;
+  bit out_drsp_credit;
+  bit out_ddat_credit;
+
+  // Counters
+  longint reqs_sent;
+  longint reads_done;
+  longint snoops_seen;
+  longint stores_done;
+  longint last_activity;
+
+  function new(int id, virtual kl_core_if vif, kl_scoreboard sb, kl_stats stats);
+    this.id = id;
+    this.vif = vif;
+    this.sb = sb;
+    this.stats = stats;
+    cfg = new();
+    errors = 0;
+    verbose = 0;
+    reset();
+  endfunction
+
+  // Put the model in its reset state
+  function void reset();
+    req_credits  = 0;
+    ursp_credits = 0;
+    udat_credits = 0;
+    snp_due.delete();
+    drsp_due.delete();
+    ddat_due.delete();
+    state.delete();
+    data.delete();
+    wb_data.delete();
+    wb_given.delete();
+    by_rid.delete();
+    line_busy.delete();
+    free_rids.delete();
+    for (int r = 0; r < 32; r++) free_rids.push_back(r);
+    directed_q.delete();
+    req_q.delete();
+    ursp_q.delete();
+    udat_q.delete();
+    udat_line_q.delete();
+    out_req_valid = 0;
+    out_ursp_valid = 0;
+    out_udat_valid = 0;
+    out_snp_credit = 0;
+    out_drsp_credit = 0;
+    out_ddat_credit = 0;
+    reqs_sent = 0;
+    reads_done = 0;
+    snoops_seen = 0;
+    stores_done = 0;
+    last_activity = 0;
+    cyc = 0;
+    drive();
+  endfunction
+
+  // Grant the block its initial credits once reset has ended
+  function void start(longint now);
+    for (int i = 0; i < cfg.credits_snp; i++) snp_due.push_back(now);
+    for (int i = 0; i < cfg.credits_drsp; i++) drsp_due.push_back(now);
+    for (int i = 0; i < cfg.credits_ddat; i++) ddat_due.push_back(now);
+  endfunction
+
+  function void set_scoreboard(kl_scoreboard sb);
+    this.sb = sb;
+  endfunction
+
+  // Queue a directed request; it waits while the line is busy
+  function void issue(int op, longint line, int cls = -1);
+    kl_core_req r;
+    r = new();
+    r.op = op;
+    r.line = line;
+    r.cls = (cls < 0) ? cfg.cls : cls;
+    directed_q.push_back(r);
+  endfunction
+
+  function kl_line_state_e get_state(longint line);
+    if (!state.exists(line)) return LINE_I;
+    return state[line];
+  endfunction
+
+  function bit [LINE_BITS-1:0] get_data(longint line);
+    return data[line];
+  endfunction
+
+  function int outstanding();
+    return by_rid.size() + req_q.size();
+  endfunction
+
+  function bit idle();
+    return by_rid.size() == 0 && req_q.size() == 0 && directed_q.size() == 0 &&
+        wb_data.size() == 0 && ursp_q.size() == 0 && udat_q.size() == 0 && !out_req_valid &&
+        !out_ursp_valid && !out_udat_valid;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $error("[CORE%0d] cycle %0d: %s", id, cyc, msg);
+  endfunction
+
+  // Pre-edge sample and decision for the edge that closes cycle now
+  function void sample (longint now);
+    cyc = now;
+    report_sent();
+    take_credits();
+    if (vif.snp_valid === 1'b1) take_snoop(kl_unpack_snp(vif.snp_flit));
+    if (vif.drsp_valid === 1'b1) take_drsp(kl_unpack_drsp(vif.drsp_flit));
+    if (vif.ddat_valid === 1'b1) take_ddat(kl_unpack_ddat(vif.ddat_flit));
+    if (cfg.random_on) begin
+      random_store();
+      random_request();
+    end
+    pick_directed();
+    choose_outputs();
+  endfunction
+
+  // Report the flits that the block takes at this edge
+  function void report_sent();
+    if (out_req_valid) begin
+      out_req.sent = 1;
+      out_req.sent_cyc = cyc;
+      reqs_sent++;
+      last_activity = cyc;
+      if (verbose)
+        $display(
+            "[CORE%0d] %0d: %s line %h rid %0d",
+            id,
+            cyc,
+            kl_req_name(
+                out_req.op
+            ),
+            out_req.line,
+            out_req.rid
+        );
+      sb.core_req(id, cyc, out_req.op, out_req.rid, out_req.cls, out_req.line);
+      if (out_req.op == REQ_EVICT) release_req(out_req);
+    end
+    if (out_ursp_valid) begin
+      last_activity = cyc;
+      if (out_ursp.op == URSP_COMP_ACK) sb.core_comp_ack(id, cyc, out_ursp.slice, out_ursp.trk);
+      else
+        sb.core_snoop_resp(id, cyc, out_ursp.slice, out_ursp.trk, out_ursp.shared, out_ursp.data);
+    end
+    if (out_udat_valid) begin
+      last_activity = cyc;
+      if (out_udat.beat == 1) sb.core_data_up(id, cyc, out_udat.slice, out_udat.trk, out_udat_line);
+    end
+  endfunction
+
+  function void take_credits();
+    if (vif.req_credit === 1'b1) req_credits++;
+    if (vif.ursp_credit === 1'b1) ursp_credits++;
+    if (vif.udat_credit === 1'b1) udat_credits++;
+  endfunction
+
+  // Free a flit buffer, after a random delay when backpressure is on
+  function longint credit_due();
+    if (cfg.credit_delay_max > 0 && $urandom_range(99) < cfg.credit_delay_pct)
+      return cyc + $urandom_range(cfg.credit_delay_max, 1);
+    return cyc;
+  endfunction
+
+  function void release_req(kl_core_req r);
+    by_rid.delete(r.rid);
+    free_rids.push_back(r.rid);
+    if (line_busy.exists(r.line)) line_busy.delete(r.line);
+  endfunction
+
+  // Answer a snoop from the cache or the write-back buffer
+  function void take_snoop(kl_snp_msg_t m);
+    kl_ursp_msg_t rsp;
+    kl_line_state_e st;
+    bit [LINE_BITS-1:0] line_data;
+    bit send_data;
+    snoops_seen++;
+    last_activity = cyc;
+    snp_due.push_back(credit_due());
+    sb.core_snoop(id, cyc, m.op, m.slice, m.trk, m.line);
+    st = get_state(m.line);
+    send_data = 0;
+    rsp.op = URSP_SNP_RESP;
+    rsp.slice = m.slice;
+    rsp.trk = m.trk;
+    rsp.shared = 0;
+
+    if (wb_data.exists(m.line)) begin
+      if (!wb_given[m.line]) begin
+        send_data = 1;
+        line_data = wb_data[m.line];
+        wb_given[m.line] = 1;
+      end
+    end else begin
+      case (st)
+        LINE_M: begin
+          send_data = 1;
+          line_data = data[m.line];
+        end
+        default: ;
+      endcase
+      if (m.op == SNP_SHARED && st != LINE_I) begin
+        state[m.line] = LINE_S;
+        rsp.shared = 1;
+      end else if (st != LINE_I) begin
+        state.delete(m.line);
+        data.delete(m.line);
+      end
+    end
+
+    if (verbose)
+      $display(
+          "[CORE%0d] %0d: snoop %s line %h in %s, keep %0d data %0d",
+          id,
+          cyc,
+          (m.op == SNP_INV) ? "INV" : "SHARED",
+          m.line,
+          st.name(),
+          rsp.shared,
+          send_data
+      );
+    rsp.data = send_data;
+    ursp_q.push_back(rsp);
+    if (send_data) queue_line_up(m.slice, m.trk, line_data);
+  endfunction
+
+  function void queue_line_up(int slice, int trk, bit [LINE_BITS-1:0] line_data);
+    kl_udat_msg_t beat;
+    beat.slice = slice;
+    beat.trk   = trk;
+    for (int b = 0; b < 2; b++) begin
+      beat.beat = b;
+      beat.data = line_data[b*MSG_DATA_W+:MSG_DATA_W];
+      udat_q.push_back(beat);
+      udat_line_q.push_back(line_data);
+    end
+  endfunction
+
+  // Upgrade grants and write-back replies
+  function void take_drsp(kl_drsp_msg_t m);
+    kl_core_req   r;
+    kl_ursp_msg_t ack;
+    last_activity = cyc;
+    drsp_due.push_back(credit_due());
+    sb.core_rsp_down(id, cyc, m.op, m.rid, m.slice, m.trk);
+    if (!by_rid.exists(m.rid) || !by_rid[m.rid].sent) begin
+      fail($sformatf("response op %0d for request ID %0d that is not outstanding", m.op, m.rid));
+      return;
+    end
+    r = by_rid[m.rid];
+    case (m.op)
+      DRSP_COMP: begin
+        if (r.op != REQ_UPGRADE) begin
+          fail($sformatf("COMP for %s line %h", kl_req_name(r.op), r.line));
+          return;
+        end
+        if (get_state(r.line) != LINE_S) begin
+          fail($sformatf("COMP for line %h whose copy was invalidated", r.line));
+          return;
+        end
+        state[r.line] = LINE_E;
+        ack.op = URSP_COMP_ACK;
+        ack.slice = m.slice;
+        ack.trk = m.trk;
+        ack.shared = 0;
+        ack.data = 0;
+        ursp_q.push_back(ack);
+        release_req(r);
+      end
+      DRSP_WB_GO, DRSP_WB_STALE: begin
+        if (r.op != REQ_WRITEBACK) begin
+          fail($sformatf("write-back reply for %s line %h", kl_req_name(r.op), r.line));
+          return;
+        end
+        if (m.op == DRSP_WB_GO) queue_line_up(m.slice, m.trk, wb_data[r.line]);
+        wb_data.delete(r.line);
+        wb_given.delete(r.line);
+        release_req(r);
+      end
+      default: fail($sformatf("unknown response op %0d", m.op));
+    endcase
+  endfunction
+
+  // Read data; the second beat completes the line
+  function void take_ddat(kl_ddat_msg_t m);
+    kl_core_req r;
+    kl_ursp_msg_t ack;
+    bit [LINE_BITS-1:0] line_data;
+    last_activity = cyc;
+    ddat_due.push_back(credit_due());
+    stats.beat(m.slice);
+    if (!by_rid.exists(m.rid) || !by_rid[m.rid].sent) begin
+      fail($sformatf("data beat %0d for request ID %0d that is not outstanding", m.beat, m.rid));
+      return;
+    end
+    r = by_rid[m.rid];
+    if (r.op != REQ_RD_SHARED && r.op != REQ_RD_UNIQUE && r.op != REQ_UPGRADE) begin
+      fail($sformatf("data for %s line %h", kl_req_name(r.op), r.line));
+      return;
+    end
+    if (m.beat == 0) begin
+      if (r.have_beat0) fail($sformatf("two first beats for request ID %0d", m.rid));
+      stats.first_beat(id, m.slice, m.trk, cyc);
+      r.have_beat0 = 1;
+      r.beat0 = m.data;
+      return;
+    end
+    if (!r.have_beat0) begin
+      fail($sformatf("second beat without a first for request ID %0d", m.rid));
+      return;
+    end
+    line_data = {m.data, r.beat0};
+    sb.core_data_down(id, cyc, m.op, m.err, m.rid, m.slice, m.trk, line_data);
+    reads_done++;
+    if (r.op != REQ_RD_SHARED && m.op != DDAT_DATA_E)
+      fail($sformatf("DATA_S for %s line %h", kl_req_name(r.op), r.line));
+
+    // Install, or stay in I on an error
+    if (m.err) begin
+      state.delete(r.line);
+      data.delete(r.line);
+    end else if (cfg.drop_after_read && m.op == DDAT_DATA_S) begin
+      state.delete(r.line);
+      data.delete(r.line);
+    end else begin
+      state[r.line] = (m.op == DDAT_DATA_E) ? LINE_E : LINE_S;
+      data[r.line]  = line_data;
+    end
+
+    ack.op = URSP_COMP_ACK;
+    ack.slice = m.slice;
+    ack.trk = m.trk;
+    ack.shared = 0;
+    ack.data = 0;
+    ursp_q.push_back(ack);
+    release_req(r);
+  endfunction
+
+  // Store into a line held exclusively
+  function void store(longint line);
+    int word;
+    bit [63:0] value;
+    word = $urandom_range(7);
+    value = {$urandom(), $urandom()};
+    data[line][word*64+:64] = value;
+    state[line] = LINE_M;
+    stores_done++;
+    sb.core_store(id, cyc, line, data[line]);
+  endfunction
+
+  function void random_store();
+    longint line;
+    kl_line_state_e st;
+    if (cfg.pool.size() == 0 || $urandom_range(99) >= cfg.store_pct) return;
+    line = cfg.pool[$urandom_range(cfg.pool.size()-1)];
+    st   = get_state(line);
+    if (st == LINE_E || st == LINE_M) store(line);
+  endfunction
+
+  // Choose the next random request by the line's state
+  function void random_request();
+    longint line;
+    kl_line_state_e st;
+    int total;
+    int pick;
+    int op;
+    kl_core_req r;
+    if (cfg.pool.size() == 0 || $urandom_range(99) >= cfg.issue_pct) return;
+    if (outstanding() >= cfg.max_outstanding || free_rids.size() == 0) return;
+    if (req_q.size() > 1 || directed_q.size() != 0) return;
+    line = cfg.pool[$urandom_range(cfg.pool.size()-1)];
+    if (line_busy.exists(line) || wb_data.exists(line)) return;
+    st = get_state(line);
+    op = -1;
+    case (st)
+      LINE_I: begin
+        total = cfg.w_rd_shared + cfg.w_rd_unique;
+        if (total == 0) return;
+        pick = $urandom_range(total - 1);
+        op   = (pick < cfg.w_rd_shared) ? REQ_RD_SHARED : REQ_RD_UNIQUE;
+      end
+      LINE_S: begin
+        total = cfg.w_upgrade + cfg.w_evict + cfg.w_drop;
+        if (total == 0) return;
+        pick = $urandom_range(total - 1);
+        if (pick < cfg.w_upgrade) op = REQ_UPGRADE;
+        else if (pick < cfg.w_upgrade + cfg.w_evict) op = REQ_EVICT;
+        else begin
+          state.delete(line);
+          data.delete(line);
+          return;
+        end
+      end
+      LINE_E: begin
+        total = cfg.w_evict + cfg.w_drop;
+        if (total == 0) return;
+        if ($urandom_range(total - 1) < cfg.w_evict) op = REQ_EVICT;
+        else return;
+      end
+      LINE_M: begin
+        if (cfg.w_writeback == 0) return;
+        op = REQ_WRITEBACK;
+      end
+      default: ;
+    endcase
+    if (op < 0) return;
+    r = new();
+    r.op = op;
+    r.line = line;
+    r.cls = cfg.cls;
+    launch(r);
+  endfunction
+
+  // Take the head of the directed queue once its line is free
+  function void pick_directed();
+    kl_core_req r;
+    kl_line_state_e st;
+    if (directed_q.size() == 0 || free_rids.size() == 0) return;
+    r = directed_q[0];
+    if (line_busy.exists(r.line) || wb_data.exists(r.line)) return;
+    void'(directed_q.pop_front());
+    st = get_state(r.line);
+
+    // Adjust an op that no longer fits the line state
+    case (r.op)
+      REQ_RD_SHARED, REQ_RD_UNIQUE:
+      if (st != LINE_I) begin
+        if (verbose)
+          $display(
+              "[CORE%0d] %0d: %s of line %h held in %s skipped",
+              id,
+              cyc,
+              kl_req_name(
+                  r.op
+              ),
+              r.line,
+              st.name()
+          );
+        return;
+      end
+      REQ_UPGRADE:
+      if (st == LINE_I) r.op = REQ_RD_UNIQUE;
+      else if (st != LINE_S) return;
+      REQ_WRITEBACK: if (st != LINE_M) return;
+      REQ_EVICT: if (st != LINE_S && st != LINE_E) return;
+      default: ;
+    endcase
+    launch(r);
+  endfunction
+
+  // Apply the request's own state change and queue it
+  function void launch(kl_core_req r);
+    r.rid = free_rids.pop_front();
+    r.sent = 0;
+    r.have_beat0 = 0;
+    case (r.op)
+      REQ_WRITEBACK: begin
+        wb_data[r.line]  = data[r.line];
+        wb_given[r.line] = 0;
+        state.delete(r.line);
+        data.delete(r.line);
+      end
+      REQ_EVICT: begin
+        state.delete(r.line);
+        data.delete(r.line);
+      end
+      default: ;
+    endcase
+    by_rid[r.rid] = r;
+    if (r.op != REQ_EVICT) line_busy[r.line] = 1;
+    req_q.push_back(r);
+  endfunction
+
+  function bit take_due(ref longint due[$]);
+    foreach (due[i]) begin
+      if (due[i] <= cyc) begin
+        due.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Decide the flits and credit pulses for the next cycle
+  function void choose_outputs();
+    out_req_valid  = 0;
+    out_ursp_valid = 0;
+    out_udat_valid = 0;
+    if (req_q.size() != 0 && req_credits > 0) begin
+      out_req = req_q.pop_front();
+      out_req_valid = 1;
+      req_credits--;
+    end
+    if (ursp_q.size() != 0 && ursp_credits > 0) begin
+      out_ursp = ursp_q.pop_front();
+      out_ursp_valid = 1;
+      ursp_credits--;
+    end
+    if (udat_q.size() != 0 && udat_credits > 0) begin
+      out_udat = udat_q.pop_front();
+      out_udat_line = udat_line_q.pop_front();
+      out_udat_valid = 1;
+      udat_credits--;
+    end
+    out_snp_credit  = take_due(snp_due);
+    out_drsp_credit = take_due(drsp_due);
+    out_ddat_credit = take_due(ddat_due);
+  endfunction
+
+  // Drive the chosen values after the edge
+  function void drive();
+    kl_req_msg_t req;
+    vif.req_valid = out_req_valid;
+    if (out_req_valid) begin
+      req.op = out_req.op;
+      req.rid = out_req.rid;
+      req.cls = out_req.cls;
+      req.line = out_req.line;
+      vif.req_flit = kl_pack_req(req);
+    end else vif.req_flit = '0;
+    vif.ursp_valid  = out_ursp_valid;
+    vif.ursp_flit   = out_ursp_valid ? kl_pack_ursp(out_ursp) : '0;
+    vif.udat_valid  = out_udat_valid;
+    vif.udat_flit   = out_udat_valid ? kl_pack_udat(out_udat) : '0;
+    vif.snp_credit  = out_snp_credit;
+    vif.drsp_credit = out_drsp_credit;
+    vif.ddat_credit = out_ddat_credit;
+  endfunction
+endclass

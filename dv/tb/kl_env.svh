@@ -1,0 +1,249 @@
+// Testbench environment
+
+class kl_env;
+  int num_slices;
+  int num_sets;
+  int num_ways;
+  int num_cores;
+
+  virtual kl_sys_if sys;
+  kl_scoreboard sb;
+  kl_addr_map amap;
+  kl_stats stats;
+  kl_mem_store store;
+  kl_core_model cores[];
+  kl_mem_model mems[];
+  kl_probe_mon probes[];
+  kl_apb_agent apb;
+
+  // Cycle count since reset ended
+  longint cyc;
+  bit in_reset;
+  longint resets;
+
+  // Watchdog
+  int watchdog_limit = 20000;
+  longint last_progress;
+  bit hung;
+
+  int errors;
+  int retired_sb_errors;
+  bit verbose;
+
+  function new(int num_slices, int num_sets, int num_ways, int num_cores, virtual kl_sys_if sys,
+               virtual kl_apb_if apb_vif);
+    this.num_slices = num_slices;
+    this.num_sets = num_sets;
+    this.num_ways = num_ways;
+    this.num_cores = num_cores;
+    this.sys = sys;
+    sb = new(num_slices, num_sets, num_ways, num_cores);
+    amap = new(num_slices, num_sets);
+    stats = new();
+    store = new();
+    cores = new[num_cores];
+    mems = new[num_slices];
+    probes = new[num_slices];
+    apb = new(apb_vif);
+    errors = 0;
+    retired_sb_errors = 0;
+    resets = 0;
+    hung = 0;
+    verbose = 0;
+    in_reset = 1;
+    cyc = 0;
+  endfunction
+
+  function void add_core(int core, virtual kl_core_if vif);
+    cores[core] = new(core, vif, sb, stats);
+  endfunction
+
+  function void add_slice(int slice, virtual kl_mem_if mem_vif, virtual kl_probe_if probe_vif);
+    mems[slice]   = new(slice, mem_vif, store, sb);
+    probes[slice] = new(slice, probe_vif, sb, stats);
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $error("[ENV] cycle %0d: %s", cyc, msg);
+  endfunction
+
+  function void set_verbose(bit on);
+    verbose = on;
+    foreach (cores[c]) cores[c].verbose = on;
+    foreach (mems[s]) mems[s].verbose = on;
+    foreach (probes[s]) probes[s].verbose = on;
+    apb.verbose = on;
+  endfunction
+
+  // Per-cycle loop: drive after each edge, sample just before the next
+  task run();
+    forever begin
+      @(posedge sys.clk);
+      #(DRIVE_DELAY);
+      foreach (cores[c]) cores[c].drive();
+      foreach (mems[s]) mems[s].drive();
+      #(SAMPLE_DELAY - DRIVE_DELAY);
+      if (!in_reset) begin
+        cyc++;
+        foreach (probes[s]) probes[s].sample(cyc);
+        foreach (mems[s]) mems[s].sample(cyc);
+        foreach (cores[c]) cores[c].sample(cyc);
+        watchdog();
+      end
+    end
+  endtask
+
+  // A stretch with work pending and nothing moving is a hang
+  function void watchdog();
+    longint latest;
+    latest = last_progress;
+    foreach (cores[c]) if (cores[c].last_activity > latest) latest = cores[c].last_activity;
+    foreach (mems[s]) if (mems[s].last_activity > latest) latest = mems[s].last_activity;
+    foreach (probes[s]) if (probes[s].last_activity > latest) latest = probes[s].last_activity;
+    last_progress = latest;
+    if (quiet()) last_progress = cyc;
+    if (!hung && cyc - last_progress > watchdog_limit) begin
+      hung = 1;
+      fail($sformatf("no progress for %0d cycles with work outstanding", watchdog_limit));
+    end
+  endfunction
+
+  // Reset the block and every model together
+  task reset(int cycles = 10);
+    @(posedge sys.clk);
+    #(DRIVE_DELAY);
+    sys.rst_n = 0;
+    in_reset  = 1;
+    if (resets != 0) begin
+      retired_sb_errors += sb.error_count();
+      sb = new(num_slices, num_sets, num_ways, num_cores);
+      store.clear();
+    end
+    resets++;
+    stats.clear();
+    foreach (cores[c]) begin
+      cores[c].set_scoreboard(sb);
+      cores[c].reset();
+    end
+    foreach (mems[s]) begin
+      mems[s].set_scoreboard(sb);
+      mems[s].reset();
+    end
+    foreach (probes[s]) begin
+      probes[s].set_scoreboard(sb);
+      probes[s].reset();
+    end
+    apb.idle();
+    repeat (cycles) @(posedge sys.clk);
+    #(DRIVE_DELAY);
+    sys.rst_n = 1;
+    cyc = 0;
+    last_progress = 0;
+    hung = 0;
+    in_reset = 0;
+    foreach (cores[c]) cores[c].start(0);
+    $display("[ENV] reset %0d released", resets);
+  endtask
+
+  task wait_cycles(int n);
+    repeat (n) @(posedge sys.clk);
+  endtask
+
+  // Wait until every core holds all its request credits
+  task wait_ready(int limit = 20000);
+    longint start;
+    start = cyc;
+    while (!hung) begin
+      bit ready;
+      ready = 1;
+      foreach (cores[c])
+      if (cores[c].req_credits < CREDITS_REQ || cores[c].ursp_credits < CREDITS_URSP ||
+          cores[c].udat_credits < CREDITS_UDAT)
+        ready = 0;
+      if (ready) break;
+      if (cyc - start > limit) begin
+        fail($sformatf("credits not returned within %0d cycles of reset", limit));
+        break;
+      end
+      @(posedge sys.clk);
+    end
+    $display("[ENV] block ready at cycle %0d", cyc);
+  endtask
+
+  function int active_trackers();
+    int n;
+    n = 0;
+    foreach (probes[s]) n += probes[s].active;
+    return n;
+  endfunction
+
+  // Nothing queued or outstanding anywhere
+  function bit quiet();
+    foreach (cores[c]) if (!cores[c].idle()) return 0;
+    foreach (mems[s]) if (!mems[s].idle()) return 0;
+    return active_trackers() == 0;
+  endfunction
+
+  function void random_traffic(bit on);
+    foreach (cores[c]) cores[c].cfg.random_on = on;
+  endfunction
+
+  // Stop new traffic and wait for everything to drain
+  task drain(int limit = 50000);
+    longint start;
+    int settled;
+    random_traffic(0);
+    start   = cyc;
+    settled = 0;
+    while (!hung && settled < 20) begin
+      @(posedge sys.clk);
+      if (quiet()) settled++;
+      else settled = 0;
+      if (cyc - start > limit) begin
+        fail($sformatf("traffic did not drain within %0d cycles", limit));
+        break;
+      end
+    end
+    $display("[ENV] drained at cycle %0d", cyc);
+  endtask
+
+  function int total_errors();
+    int n;
+    n = errors + retired_sb_errors + sb.error_count() + apb.errors;
+    foreach (cores[c]) n += cores[c].errors;
+    foreach (mems[s]) n += mems[s].errors;
+    foreach (probes[s]) n += probes[s].errors;
+    return n;
+  endfunction
+
+  function void summary();
+    longint reqs;
+    longint hits;
+    longint misses;
+    reqs   = 0;
+    hits   = 0;
+    misses = 0;
+    foreach (cores[c]) reqs += cores[c].reqs_sent;
+    foreach (probes[s]) begin
+      hits += probes[s].hits;
+      misses += probes[s].misses;
+    end
+    $display("[ENV] %0d cycles, %0d requests, %0d hits, %0d misses at the probes", cyc, reqs, hits,
+             misses);
+    $display("[ENV] scoreboard: %0d demand hits, %0d demand misses", sb.demand_hits(),
+             sb.demand_misses());
+  endfunction
+
+  // Final checks and the verdict
+  task finish();
+    int total;
+    if (!hung) drain();
+    sb.final_check();
+    summary();
+    total = total_errors();
+    if (total == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", total);
+    $finish;
+  endtask
+endclass

@@ -1,0 +1,309 @@
+// AXI4 memory model
+
+// Backing store shared by every slice
+class kl_mem_store;
+  bit [LINE_BITS-1:0] lines[longint];
+
+  function bit [LINE_BITS-1:0] read(longint line);
+    if (lines.exists(line)) return lines[line];
+    return kl_mem_init(line);
+  endfunction
+
+  function void write(longint line, bit [LINE_BITS-1:0] value, bit [LINE_BITS/8-1:0] strb);
+    bit [LINE_BITS-1:0] merged;
+    merged = read(line);
+    for (int b = 0; b < LINE_BITS / 8; b++) if (strb[b]) merged[b*8+:8] = value[b*8+:8];
+    lines[line] = merged;
+  endfunction
+
+  function void clear();
+    lines.delete();
+  endfunction
+endclass
+
+class kl_mem_cfg;
+  int rd_latency = 128;
+  int wr_latency = 128;
+
+  // Chance in percent that a ready or valid is offered in a cycle
+  int arready_pct = 100;
+  int awready_pct = 100;
+  int wready_pct = 100;
+  int rvalid_pct = 100;
+  int bvalid_pct = 100;
+
+  // Error injection by rate and by line
+  int rd_err_pct = 0;
+  int wr_err_pct = 0;
+  int err_resp = AXI_SLVERR;
+  int rd_err_line[longint];
+  int wr_err_line[longint];
+
+  function void set_backpressure(int pct);
+    arready_pct = pct;
+    awready_pct = pct;
+    wready_pct  = pct;
+    rvalid_pct  = pct;
+    bvalid_pct  = pct;
+  endfunction
+endclass
+
+class kl_axi_burst;
+  int id;
+  longint addr;
+  int len;
+  int resp;
+  int beat;
+  longint due;
+  bit [LINE_BITS-1:0] data;
+  bit [LINE_BITS/8-1:0] strb;
+endclass
+
+class kl_mem_model;
+  int slice;
+  virtual kl_mem_if vif;
+  kl_mem_store store;
+  kl_scoreboard sb;
+  kl_mem_cfg cfg;
+  longint cyc;
+  int errors;
+  bit verbose;
+
+  kl_axi_burst rd_q[$];
+  kl_axi_burst aw_q[$];
+  kl_axi_burst b_q[$];
+  bit [MSG_DATA_W-1:0] w_data_q[$];
+  bit [MSG_DATA_W/8-1:0] w_strb_q[$];
+  bit w_last_q[$];
+
+  // Values driven for the coming edge
+  bit out_arready;
+  bit out_awready;
+  bit out_wready;
+  bit out_rvalid;
+  bit out_bvalid;
+
+  // Counters
+  longint reads;
+  longint writes;
+  longint read_errors;
+  longint write_errors;
+  longint last_activity;
+
+  function new(int slice, virtual kl_mem_if vif, kl_mem_store store, kl_scoreboard sb);
+    this.slice = slice;
+    this.vif = vif;
+    this.store = store;
+    this.sb = sb;
+    cfg = new();
+    errors = 0;
+    verbose = 0;
+    reset();
+  endfunction
+
+  function void set_scoreboard(kl_scoreboard sb);
+    this.sb = sb;
+  endfunction
+
+  function void reset();
+    rd_q.delete();
+    aw_q.delete();
+    b_q.delete();
+    w_data_q.delete();
+    w_strb_q.delete();
+    w_last_q.delete();
+    out_arready = 0;
+    out_awready = 0;
+    out_wready = 0;
+    out_rvalid = 0;
+    out_bvalid = 0;
+    reads = 0;
+    writes = 0;
+    read_errors = 0;
+    write_errors = 0;
+    last_activity = 0;
+    cyc = 0;
+    drive();
+  endfunction
+
+  function bit idle();
+    return rd_q.size() == 0 && aw_q.size() == 0 && b_q.size() == 0 && w_data_q.size() == 0;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $error("[MEM%0d] cycle %0d: %s", slice, cyc, msg);
+  endfunction
+
+  // Pick the response of a new burst
+  function int pick_resp(longint line, bit is_write);
+    if (is_write) begin
+      if (cfg.wr_err_line.exists(line)) return cfg.wr_err_line[line];
+      if (cfg.wr_err_pct > 0 && $urandom_range(99) < cfg.wr_err_pct) return cfg.err_resp;
+    end else begin
+      if (cfg.rd_err_line.exists(line)) return cfg.rd_err_line[line];
+      if (cfg.rd_err_pct > 0 && $urandom_range(99) < cfg.rd_err_pct) return cfg.err_resp;
+    end
+    return AXI_OKAY;
+  endfunction
+
+  function void check_burst(string chan, longint addr, int len, int size, int burst);
+    if (len != 1 || size != 5 || burst != 1 || addr[5:0] != 0)
+      fail($sformatf(
+           "%s burst addr %h len %0d size %0d burst %0d is not one line",
+           chan,
+           addr,
+           len,
+           size,
+           burst
+           ));
+  endfunction
+
+  function void sample (longint now);
+    cyc = now;
+    take_ar();
+    take_r();
+    take_aw();
+    take_w();
+    complete_writes();
+    take_b();
+    choose_outputs();
+  endfunction
+
+  // Read address accepted: data is taken from the store now
+  function void take_ar();
+    kl_axi_burst b;
+    if (!(out_arready && vif.arvalid === 1'b1)) return;
+    b = new();
+    b.id = vif.arid;
+    b.addr = vif.araddr;
+    b.len = vif.arlen;
+    b.beat = 0;
+    check_burst("read", b.addr, vif.arlen, vif.arsize, vif.arburst);
+    b.resp = pick_resp(b.addr >> 6, 0);
+    if (b.resp == AXI_OKAY) b.data = store.read(b.addr >> 6);
+    else for (int w = 0; w < LINE_BITS / 32; w++) b.data[w*32+:32] = $urandom();
+    b.due = cyc + cfg.rd_latency;
+    rd_q.push_back(b);
+    reads++;
+    last_activity = cyc;
+    if (verbose) $display("[MEM%0d] %0d: read id %0d addr %h", slice, cyc, b.id, b.addr);
+    sb.mem_read(slice, cyc, b.id, b.addr);
+  endfunction
+
+  function void take_r();
+    kl_axi_burst b;
+    if (!(out_rvalid && vif.rready === 1'b1)) return;
+    b = rd_q[0];
+    last_activity = cyc;
+    if (b.beat == b.len) begin
+      void'(rd_q.pop_front());
+      if (b.resp != AXI_OKAY) read_errors++;
+      sb.mem_read_done(slice, cyc, b.id, b.resp != AXI_OKAY);
+    end else b.beat++;
+  endfunction
+
+  function void take_aw();
+    kl_axi_burst b;
+    if (!(out_awready && vif.awvalid === 1'b1)) return;
+    b = new();
+    b.id = vif.awid;
+    b.addr = vif.awaddr;
+    b.len = vif.awlen;
+    b.beat = 0;
+    b.data = '0;
+    b.strb = '0;
+    check_burst("write", b.addr, vif.awlen, vif.awsize, vif.awburst);
+    aw_q.push_back(b);
+    last_activity = cyc;
+  endfunction
+
+  function void take_w();
+    if (!(out_wready && vif.wvalid === 1'b1)) return;
+    w_data_q.push_back(vif.wdata);
+    w_strb_q.push_back(vif.wstrb);
+    w_last_q.push_back(vif.wlast);
+    last_activity = cyc;
+  endfunction
+
+  // Match write data to its address in order
+  function void complete_writes();
+    kl_axi_burst b;
+    int offset;
+    bit last;
+    while (aw_q.size() != 0 && w_data_q.size() > aw_q[0].len) begin
+      b = aw_q.pop_front();
+      for (int i = 0; i <= b.len; i++) begin
+        offset = (b.addr[5] + i) & 1;
+        b.data[offset*MSG_DATA_W+:MSG_DATA_W] = w_data_q.pop_front();
+        b.strb[offset*(MSG_DATA_W/8)+:MSG_DATA_W/8] = w_strb_q.pop_front();
+        last = w_last_q.pop_front();
+        if (last != (i == b.len))
+          fail($sformatf("WLAST wrong on beat %0d of write id %0d", i, b.id));
+      end
+      b.resp = pick_resp(b.addr >> 6, 1);
+      if (b.resp == AXI_OKAY) store.write(b.addr >> 6, b.data, b.strb);
+      b.due = cyc + cfg.wr_latency;
+      b_q.push_back(b);
+      writes++;
+      if (verbose) $display("[MEM%0d] %0d: write id %0d addr %h", slice, cyc, b.id, b.addr);
+      sb.mem_write(slice, cyc, b.id, b.addr, b.data, b.strb);
+    end
+  endfunction
+
+  function void take_b();
+    kl_axi_burst b;
+    if (!(out_bvalid && vif.bready === 1'b1)) return;
+    b = b_q.pop_front();
+    last_activity = cyc;
+    if (b.resp != AXI_OKAY) write_errors++;
+    sb.mem_write_resp(slice, cyc, b.id, b.resp != AXI_OKAY);
+  endfunction
+
+  // A valid stays up until it is taken
+  function void choose_outputs();
+    bit r_taken;
+    bit b_taken;
+    r_taken = out_rvalid && vif.rready === 1'b1;
+    b_taken = out_bvalid && vif.bready === 1'b1;
+    out_arready = $urandom_range(99) < cfg.arready_pct;
+    out_awready = $urandom_range(99) < cfg.awready_pct;
+    out_wready = $urandom_range(99) < cfg.wready_pct;
+    if (!out_rvalid || r_taken)
+      out_rvalid = rd_q.size() != 0 && rd_q[0].due <= cyc + 1 && $urandom_range(
+          99
+      ) < cfg.rvalid_pct;
+    if (!out_bvalid || b_taken)
+      out_bvalid = b_q.size() != 0 && b_q[0].due <= cyc + 1 && $urandom_range(99) < cfg.bvalid_pct;
+  endfunction
+
+  function void drive();
+    kl_axi_burst b;
+    int offset;
+    vif.arready = out_arready;
+    vif.awready = out_awready;
+    vif.wready  = out_wready;
+    vif.rvalid  = out_rvalid;
+    if (out_rvalid) begin
+      b = rd_q[0];
+      offset = (b.addr[5] + b.beat) & 1;
+      vif.rid = b.id;
+      vif.rdata = b.data[offset*MSG_DATA_W+:MSG_DATA_W];
+      vif.rresp = b.resp;
+      vif.rlast = b.beat == b.len;
+    end else begin
+      vif.rid   = '0;
+      vif.rdata = '0;
+      vif.rresp = '0;
+      vif.rlast = 0;
+    end
+    vif.bvalid = out_bvalid;
+    if (out_bvalid) begin
+      vif.bid   = b_q[0].id;
+      vif.bresp = b_q[0].resp;
+    end else begin
+      vif.bid   = '0;
+      vif.bresp = '0;
+    end
+  endfunction
+endclass

@@ -1,0 +1,22 @@
+// Slice pipeline probes
+
+interface kl_probe_if (
+    input logic clk
+);
+  logic        adm_valid;
+  logic [ 5:0] adm_trk;
+  logic [ 3:0] adm_op;
+  logic [37:0] adm_line;
+  logic [ 3:0] adm_cls;
+  logic [ 3:0] adm_core;
+  logic [ 4:0] adm_rid;
+  logic        adm_reent;
+  logic        res_valid;
+  logic [ 5:0] res_trk;
+  logic [ 2:0] res_kind;
+  logic [ 3:0] res_way;
+  logic        res_vic_valid;
+  logic [37:0] res_vic_line;
+  logic        retire_valid;
+  logic [ 5:0] retire_trk;
+endinterface

@@ -1,0 +1,7 @@
+// Clock and reset
+
+interface kl_sys_if (
+    input logic clk
+);
+  logic rst_n;
+endinterface

@@ -1,0 +1,303 @@
+// Top-level testbench
+
+module kl_tb #(
+    parameter NUM_SLICES = 2,
+    parameter NUM_SETS   = 64,
+    parameter NUM_WAYS   = 8,
+    parameter NUM_CORES  = 4
+);
+  import kl_tb_pkg::*;
+  import kl_test_pkg::*;
+
+  `include "kl_msg.vh"
+
+  logic clk;
+
+  // Clock
+  initial clk = 1'b0;
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  kl_sys_if u_sys_if (.clk(clk));
+  initial u_sys_if.rst_n = 1'b0;
+
+  // Flattened core ports
+  logic              [       NUM_CORES-1:0] core_req_valid;
+  logic              [ NUM_CORES*REQ_W-1:0] core_req_flit;
+  logic              [       NUM_CORES-1:0] core_req_credit;
+  logic              [       NUM_CORES-1:0] core_ursp_valid;
+  logic              [NUM_CORES*URSP_W-1:0] core_ursp_flit;
+  logic              [       NUM_CORES-1:0] core_ursp_credit;
+  logic              [       NUM_CORES-1:0] core_udat_valid;
+  logic              [NUM_CORES*UDAT_W-1:0] core_udat_flit;
+  logic              [       NUM_CORES-1:0] core_udat_credit;
+  logic              [       NUM_CORES-1:0] core_snp_valid;
+  logic              [ NUM_CORES*SNP_W-1:0] core_snp_flit;
+  logic              [       NUM_CORES-1:0] core_snp_credit;
+  logic              [       NUM_CORES-1:0] core_drsp_valid;
+  logic              [NUM_CORES*DRSP_W-1:0] core_drsp_flit;
+  logic              [       NUM_CORES-1:0] core_drsp_credit;
+  logic              [       NUM_CORES-1:0] core_ddat_valid;
+  logic              [NUM_CORES*DDAT_W-1:0] core_ddat_flit;
+  logic              [       NUM_CORES-1:0] core_ddat_credit;
+
+  // Flattened memory ports
+  logic              [      NUM_SLICES-1:0] mem_arvalid;
+  logic              [      NUM_SLICES-1:0] mem_arready;
+  logic              [    NUM_SLICES*6-1:0] mem_arid;
+  logic              [   NUM_SLICES*44-1:0] mem_araddr;
+  logic              [    NUM_SLICES*8-1:0] mem_arlen;
+  logic              [    NUM_SLICES*3-1:0] mem_arsize;
+  logic              [    NUM_SLICES*2-1:0] mem_arburst;
+  logic              [      NUM_SLICES-1:0] mem_rvalid;
+  logic              [      NUM_SLICES-1:0] mem_rready;
+  logic              [    NUM_SLICES*6-1:0] mem_rid;
+  logic              [  NUM_SLICES*256-1:0] mem_rdata;
+  logic              [    NUM_SLICES*2-1:0] mem_rresp;
+  logic              [      NUM_SLICES-1:0] mem_rlast;
+  logic              [      NUM_SLICES-1:0] mem_awvalid;
+  logic              [      NUM_SLICES-1:0] mem_awready;
+  logic              [    NUM_SLICES*6-1:0] mem_awid;
+  logic              [   NUM_SLICES*44-1:0] mem_awaddr;
+  logic              [    NUM_SLICES*8-1:0] mem_awlen;
+  logic              [    NUM_SLICES*3-1:0] mem_awsize;
+  logic              [    NUM_SLICES*2-1:0] mem_awburst;
+  logic              [      NUM_SLICES-1:0] mem_wvalid;
+  logic              [      NUM_SLICES-1:0] mem_wready;
+  logic              [  NUM_SLICES*256-1:0] mem_wdata;
+  logic              [   NUM_SLICES*32-1:0] mem_wstrb;
+  logic              [      NUM_SLICES-1:0] mem_wlast;
+  logic              [      NUM_SLICES-1:0] mem_bvalid;
+  logic              [      NUM_SLICES-1:0] mem_bready;
+  logic              [    NUM_SLICES*6-1:0] mem_bid;
+  logic              [    NUM_SLICES*2-1:0] mem_bresp;
+
+  // Stash port, idle until a device master drives it
+  logic                                     stash_awready;
+  logic                                     stash_wready;
+  logic                                     stash_bvalid;
+  logic              [                 7:0] stash_bid;
+  logic              [                 1:0] stash_bresp;
+  logic                                     stash_arready;
+  logic                                     stash_rvalid;
+  logic              [                 7:0] stash_rid;
+  logic              [               255:0] stash_rdata;
+  logic              [                 1:0] stash_rresp;
+  logic                                     stash_rlast;
+
+  logic                                     irq;
+
+  // Per-core interfaces
+  virtual kl_core_if                        core_vifs        [NUM_CORES];
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    kl_core_if u_core_if (.clk(clk));
+
+    assign core_req_valid[c] = u_core_if.req_valid;
+    assign core_req_flit[c*REQ_W+:REQ_W] = u_core_if.req_flit;
+    assign u_core_if.req_credit = core_req_credit[c];
+    assign core_ursp_valid[c] = u_core_if.ursp_valid;
+    assign core_ursp_flit[c*URSP_W+:URSP_W] = u_core_if.ursp_flit;
+    assign u_core_if.ursp_credit = core_ursp_credit[c];
+    assign core_udat_valid[c] = u_core_if.udat_valid;
+    assign core_udat_flit[c*UDAT_W+:UDAT_W] = u_core_if.udat_flit;
+    assign u_core_if.udat_credit = core_udat_credit[c];
+    assign u_core_if.snp_valid = core_snp_valid[c];
+    assign u_core_if.snp_flit = core_snp_flit[c*SNP_W+:SNP_W];
+    assign core_snp_credit[c] = u_core_if.snp_credit;
+    assign u_core_if.drsp_valid = core_drsp_valid[c];
+    assign u_core_if.drsp_flit = core_drsp_flit[c*DRSP_W+:DRSP_W];
+    assign core_drsp_credit[c] = u_core_if.drsp_credit;
+    assign u_core_if.ddat_valid = core_ddat_valid[c];
+    assign u_core_if.ddat_flit = core_ddat_flit[c*DDAT_W+:DDAT_W];
+    assign core_ddat_credit[c] = u_core_if.ddat_credit;
+
+    initial core_vifs[c] = u_core_if;
+  end
+
+  // Per-slice memory interfaces and probes
+  virtual kl_mem_if   mem_vifs  [NUM_SLICES];
+  virtual kl_probe_if probe_vifs[NUM_SLICES];
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    kl_mem_if u_mem_if (.clk(clk));
+    kl_probe_if u_probe_if (.clk(clk));
+
+    assign u_mem_if.arvalid = mem_arvalid[s];
+    assign mem_arready[s] = u_mem_if.arready;
+    assign u_mem_if.arid = mem_arid[s*6+:6];
+    assign u_mem_if.araddr = mem_araddr[s*44+:44];
+    assign u_mem_if.arlen = mem_arlen[s*8+:8];
+    assign u_mem_if.arsize = mem_arsize[s*3+:3];
+    assign u_mem_if.arburst = mem_arburst[s*2+:2];
+    assign mem_rvalid[s] = u_mem_if.rvalid;
+    assign u_mem_if.rready = mem_rready[s];
+    assign mem_rid[s*6+:6] = u_mem_if.rid;
+    assign mem_rdata[s*256+:256] = u_mem_if.rdata;
+    assign mem_rresp[s*2+:2] = u_mem_if.rresp;
+    assign mem_rlast[s] = u_mem_if.rlast;
+    assign u_mem_if.awvalid = mem_awvalid[s];
+    assign mem_awready[s] = u_mem_if.awready;
+    assign u_mem_if.awid = mem_awid[s*6+:6];
+    assign u_mem_if.awaddr = mem_awaddr[s*44+:44];
+    assign u_mem_if.awlen = mem_awlen[s*8+:8];
+    assign u_mem_if.awsize = mem_awsize[s*3+:3];
+    assign u_mem_if.awburst = mem_awburst[s*2+:2];
+    assign u_mem_if.wvalid = mem_wvalid[s];
+    assign mem_wready[s] = u_mem_if.wready;
+    assign u_mem_if.wdata = mem_wdata[s*256+:256];
+    assign u_mem_if.wstrb = mem_wstrb[s*32+:32];
+    assign u_mem_if.wlast = mem_wlast[s];
+    assign mem_bvalid[s] = u_mem_if.bvalid;
+    assign u_mem_if.bready = mem_bready[s];
+    assign mem_bid[s*6+:6] = u_mem_if.bid;
+    assign mem_bresp[s*2+:2] = u_mem_if.bresp;
+
+    // Observation points inside the slice
+    assign u_probe_if.adm_valid = dut.g_slice[s].u_slice.probe_adm_valid;
+    assign u_probe_if.adm_trk = dut.g_slice[s].u_slice.probe_adm_trk;
+    assign u_probe_if.adm_op = dut.g_slice[s].u_slice.probe_adm_op;
+    assign u_probe_if.adm_line = dut.g_slice[s].u_slice.probe_adm_line;
+    assign u_probe_if.adm_cls = dut.g_slice[s].u_slice.probe_adm_cls;
+    assign u_probe_if.adm_core = dut.g_slice[s].u_slice.probe_adm_core;
+    assign u_probe_if.adm_rid = dut.g_slice[s].u_slice.probe_adm_rid;
+    assign u_probe_if.adm_reent = dut.g_slice[s].u_slice.probe_adm_reent;
+    assign u_probe_if.res_valid = dut.g_slice[s].u_slice.probe_res_valid;
+    assign u_probe_if.res_trk = dut.g_slice[s].u_slice.probe_res_trk;
+    assign u_probe_if.res_kind = dut.g_slice[s].u_slice.probe_res_kind;
+    assign u_probe_if.res_way = dut.g_slice[s].u_slice.probe_res_way;
+    assign u_probe_if.res_vic_valid = dut.g_slice[s].u_slice.probe_res_vic_valid;
+    assign u_probe_if.res_vic_line = dut.g_slice[s].u_slice.probe_res_vic_line;
+    assign u_probe_if.retire_valid = dut.g_slice[s].u_slice.probe_retire_valid;
+    assign u_probe_if.retire_trk = dut.g_slice[s].u_slice.probe_retire_trk;
+
+    initial begin
+      mem_vifs[s]   = u_mem_if;
+      probe_vifs[s] = u_probe_if;
+    end
+  end
+
+  kl_apb_if u_apb_if (.clk(clk));
+
+  kl_llc #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (u_sys_if.rst_n),
+      .core_req_valid  (core_req_valid),
+      .core_req_flit   (core_req_flit),
+      .core_req_credit (core_req_credit),
+      .core_ursp_valid (core_ursp_valid),
+      .core_ursp_flit  (core_ursp_flit),
+      .core_ursp_credit(core_ursp_credit),
+      .core_udat_valid (core_udat_valid),
+      .core_udat_flit  (core_udat_flit),
+      .core_udat_credit(core_udat_credit),
+      .core_snp_valid  (core_snp_valid),
+      .core_snp_flit   (core_snp_flit),
+      .core_snp_credit (core_snp_credit),
+      .core_drsp_valid (core_drsp_valid),
+      .core_drsp_flit  (core_drsp_flit),
+      .core_drsp_credit(core_drsp_credit),
+      .core_ddat_valid (core_ddat_valid),
+      .core_ddat_flit  (core_ddat_flit),
+      .core_ddat_credit(core_ddat_credit),
+      .mem_arvalid     (mem_arvalid),
+      .mem_arready     (mem_arready),
+      .mem_arid        (mem_arid),
+      .mem_araddr      (mem_araddr),
+      .mem_arlen       (mem_arlen),
+      .mem_arsize      (mem_arsize),
+      .mem_arburst     (mem_arburst),
+      .mem_rvalid      (mem_rvalid),
+      .mem_rready      (mem_rready),
+      .mem_rid         (mem_rid),
+      .mem_rdata       (mem_rdata),
+      .mem_rresp       (mem_rresp),
+      .mem_rlast       (mem_rlast),
+      .mem_awvalid     (mem_awvalid),
+      .mem_awready     (mem_awready),
+      .mem_awid        (mem_awid),
+      .mem_awaddr      (mem_awaddr),
+      .mem_awlen       (mem_awlen),
+      .mem_awsize      (mem_awsize),
+      .mem_awburst     (mem_awburst),
+      .mem_wvalid      (mem_wvalid),
+      .mem_wready      (mem_wready),
+      .mem_wdata       (mem_wdata),
+      .mem_wstrb       (mem_wstrb),
+      .mem_wlast       (mem_wlast),
+      .mem_bvalid      (mem_bvalid),
+      .mem_bready      (mem_bready),
+      .mem_bid         (mem_bid),
+      .mem_bresp       (mem_bresp),
+      .stash_awvalid   (1'b0),
+      .stash_awready   (stash_awready),
+      .stash_awid      (8'd0),
+      .stash_awaddr    (44'd0),
+      .stash_awlen     (8'd0),
+      .stash_awsize    (3'd0),
+      .stash_awburst   (2'd0),
+      .stash_awuser    (1'b0),
+      .stash_wvalid    (1'b0),
+      .stash_wready    (stash_wready),
+      .stash_wdata     (256'd0),
+      .stash_wstrb     (32'd0),
+      .stash_wlast     (1'b0),
+      .stash_bvalid    (stash_bvalid),
+      .stash_bready    (1'b1),
+      .stash_bid       (stash_bid),
+      .stash_bresp     (stash_bresp),
+      .stash_arvalid   (1'b0),
+      .stash_arready   (stash_arready),
+      .stash_arid      (8'd0),
+      .stash_araddr    (44'd0),
+      .stash_arlen     (8'd0),
+      .stash_arsize    (3'd0),
+      .stash_arburst   (2'd0),
+      .stash_rvalid    (stash_rvalid),
+      .stash_rready    (1'b1),
+      .stash_rid       (stash_rid),
+      .stash_rdata     (stash_rdata),
+      .stash_rresp     (stash_rresp),
+      .stash_rlast     (stash_rlast),
+      .apb_psel        (u_apb_if.psel),
+      .apb_penable     (u_apb_if.penable),
+      .apb_pwrite      (u_apb_if.pwrite),
+      .apb_paddr       (u_apb_if.paddr),
+      .apb_pwdata      (u_apb_if.pwdata),
+      .apb_pstrb       (u_apb_if.pstrb),
+      .apb_pprot       (u_apb_if.pprot),
+      .apb_pready      (u_apb_if.pready),
+      .apb_prdata      (u_apb_if.prdata),
+      .apb_pslverr     (u_apb_if.pslverr),
+      .irq             (irq)
+  );
+
+  // Build the environment and run the selected test
+  initial begin
+    kl_env env;
+    kl_test_base test;
+    string name;
+
+    #(DRIVE_DELAY);
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    env = new(NUM_SLICES, NUM_SETS, NUM_WAYS, NUM_CORES, u_sys_if, u_apb_if);
+    for (int c = 0; c < NUM_CORES; c++) env.add_core(c, core_vifs[c]);
+    for (int s = 0; s < NUM_SLICES; s++) env.add_slice(s, mem_vifs[s], probe_vifs[s]);
+    if ($test$plusargs("VERBOSE")) env.set_verbose(1);
+    test = kl_make_test(name);
+    if (test == null) begin
+      $error("[TB] unknown test %s", name);
+      $display("TEST FAILED");
+      $finish;
+    end
+    $display("[TB] test %s, %0d slices, %0d sets, %0d ways, %0d cores", name, NUM_SLICES, NUM_SETS,
+             NUM_WAYS, NUM_CORES);
+    fork
+      env.run();
+    join_none
+    test.run(env);
+    env.finish();
+  end
+endmodule

@@ -1,0 +1,72 @@
+// Common test steps
+
+class kl_test_base;
+  string name;
+  kl_env env;
+  int errors;
+
+  virtual task run(kl_env env);
+    this.env = env;
+    start();
+  endtask
+
+  function void fail(string msg);
+    errors++;
+    env.errors++;
+    $error("[TEST] %s: %s", name, msg);
+  endfunction
+
+  function void note(string msg);
+    $display("[TEST] %0d: %s", env.cyc, msg);
+  endfunction
+
+  // Reset the block and wait for its credits
+  task start();
+    env.reset();
+    env.wait_ready();
+  endtask
+
+  // Lines of one slice and set, with tags counting up from base
+  function void same_set_lines(int slice, int set, int count, longint base, ref longint lines[$]);
+    for (int i = 0; i < count; i++) lines.push_back(env.amap.make_line(slice, set, base + i));
+  endfunction
+
+  // A spread of lines over every slice and a range of sets
+  function void spread_lines(int count, int set_span, longint tag_base, ref longint lines[$]);
+    int slice;
+    int set;
+    for (int i = 0; i < count; i++) begin
+      slice = i % env.num_slices;
+      set   = (i / env.num_slices) % set_span;
+      lines.push_back(env.amap.make_line(slice, set, tag_base + i / (env.num_slices * set_span)));
+    end
+  endfunction
+
+  // Wait until one core has nothing outstanding
+  task wait_core_idle(int core, int limit = 5000);
+    longint start_cyc;
+    start_cyc = env.cyc;
+    while (!env.cores[core].idle() && !env.hung) begin
+      if (env.cyc - start_cyc > limit) begin
+        fail($sformatf("core %0d still busy after %0d cycles", core, limit));
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // Issue one request and wait for it to finish
+  task request(int core, int op, longint line, int limit = 5000);
+    env.cores[core].issue(op, line);
+    env.wait_cycles(1);
+    wait_core_idle(core, limit);
+  endtask
+
+  function void expect_state(int core, longint line, kl_line_state_e want);
+    kl_line_state_e got;
+    got = env.cores[core].get_state(line);
+    if (got != want)
+      fail($sformatf(
+           "core %0d holds line %h in %s, expected %s", core, line, got.name(), want.name()));
+  endfunction
+endclass
