@@ -1,0 +1,97 @@
+# Kithara-LLC build and test
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+
+TEST_TARGETS :=
+MODEL_TARGETS :=
+
+# Shipped builds as name:slices:sets:ways:cores
+BUILDS := default:8:2048:16:16 \
+  s1:1:64:8:4 \
+  s2:2:128:16:8 \
+  s4:4:256:8:16
+
+build_name = $(word 1,$(subst :, ,$(1)))
+build_params = $(addprefix -G,$(join NUM_SLICES= NUM_SETS= NUM_WAYS= NUM_CORES=,$(wordlist 2,5,$(subst :, ,$(1)))))
+
+# Test fragments
+-include $(sort $(wildcard dv/unit/*/rules.mk dv/tests/rules.mk dv/protocol/rules.mk))
+
+LIB_MODULES := $(sort $(basename $(notdir $(wildcard rtl/lib/kl_lib_*.v))))
+HAVE_LLC := $(wildcard rtl/top/kl_llc.v)
+HAVE_SLICE := $(wildcard rtl/slice/kl_slice.v)
+
+.PHONY: help lint test elab model synth clean filelists $(TEST_TARGETS) $(MODEL_TARGETS)
+
+help:
+	@echo "Targets: lint test elab model synth clean filelists"
+
+# Lint and elaboration targets, per build of the top level or of what exists so far
+ifneq ($(HAVE_LLC),)
+LINT_TARGETS := $(foreach b,$(BUILDS),lint-llc-$(call build_name,$(b)))
+ELAB_TARGETS := $(foreach b,$(BUILDS),elab-llc-$(call build_name,$(b)))
+$(foreach b,$(BUILDS),$(eval lint-llc-$(call build_name,$(b)): ; \
+  $$(call lint_run,llc-$(call build_name,$(b)),rtl/kl_llc.f,kl_llc,$(call build_params,$(b)))))
+$(foreach b,$(BUILDS),$(eval elab-llc-$(call build_name,$(b)): ; \
+  $$(call elab_run,llc-$(call build_name,$(b)),rtl/kl_llc.f,kl_llc,$(call build_params,$(b)))))
+else
+LINT_TARGETS := $(foreach m,$(LIB_MODULES),lint-$(m))
+ELAB_TARGETS := $(foreach m,$(LIB_MODULES),elab-$(m))
+$(foreach m,$(LIB_MODULES),$(eval lint-$(m): ; $$(call lint_run,$(m),rtl/kl_lib.f,$(m),)))
+$(foreach m,$(LIB_MODULES),$(eval elab-$(m): ; $$(call elab_run,$(m),rtl/kl_lib.f,$(m),)))
+ifneq ($(HAVE_SLICE),)
+LINT_TARGETS += $(foreach b,$(BUILDS),lint-slice-$(call build_name,$(b)))
+ELAB_TARGETS += $(foreach b,$(BUILDS),elab-slice-$(call build_name,$(b)))
+$(foreach b,$(BUILDS),$(eval lint-slice-$(call build_name,$(b)): ; \
+  $$(call lint_run,slice-$(call build_name,$(b)),rtl/kl_slice.f,kl_slice,$(call build_params,$(b)))))
+$(foreach b,$(BUILDS),$(eval elab-slice-$(call build_name,$(b)): ; \
+  $$(call elab_run,slice-$(call build_name,$(b)),rtl/kl_slice.f,kl_slice,$(call build_params,$(b)))))
+endif
+endif
+
+.PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
+
+lint:
+	@$(if $(HAVE_LLC),,echo "[lint] no kl_llc yet, linting the library$(if $(HAVE_SLICE), and kl_slice)")
+	@$(MAKE) --no-print-directory $(LINT_TARGETS)
+
+elab:
+	@$(if $(HAVE_LLC),,echo "[elab] no kl_llc yet, elaborating the library$(if $(HAVE_SLICE), and kl_slice)")
+	@$(MAKE) --no-print-directory $(ELAB_TARGETS)
+
+# Run every test target, then count targets that passed
+test:
+	@rm -rf $(RESULTS) $(RESULT_DIR); mkdir -p $(RESULT_DIR); touch $(RESULTS)
+	@$(if $(strip $(TEST_TARGETS)),,echo "[test] no test targets defined"; exit 1)
+	@$(MAKE) --no-print-directory -k $(TEST_TARGETS) || true
+	@pass=0; fail=0; \
+	for t in $(TEST_TARGETS); do \
+	  if [ -f $(RESULT_DIR)/$$t.pass ] && [ ! -f $(RESULT_DIR)/$$t.fail ]; then \
+	    pass=$$((pass + 1)); \
+	  else \
+	    fail=$$((fail + 1)); echo "[test] failed: $$t"; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+model:
+	@$(if $(strip $(MODEL_TARGETS)),,echo "[model] no model targets defined"; exit 1)
+	@$(MAKE) --no-print-directory $(MODEL_TARGETS)
+
+synth:
+	@echo "[synth] full-size synthesis is not set up yet"; exit 1
+
+# Regenerate the RTL file lists from the source folders
+filelists:
+	@{ echo "+incdir+include"; ls rtl/lib/kl_lib_*.v | sort | sed 's|^rtl/||'; } > rtl/kl_lib.f
+	@ls rtl/lib/sim/*.v 2>/dev/null | sort | sed 's|^rtl/||' > rtl/kl_lib_sim.f
+	@{ echo "-F kl_lib.f"; ls rtl/slice/*.v 2>/dev/null | sort | sed 's|^rtl/||'; } > rtl/kl_slice.f
+	@{ echo "-F kl_slice.f"; ls rtl/top/*.v 2>/dev/null | sort | sed 's|^rtl/||'; } > rtl/kl_llc.f
+	@echo "[filelists] rtl/kl_lib.f rtl/kl_lib_sim.f rtl/kl_slice.f rtl/kl_llc.f written"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+-F kl_slice.f

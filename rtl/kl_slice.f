@@ -1,0 +1,2 @@
+-F kl_lib.f
+slice/kl_slice.v
