@@ -1,0 +1,80 @@
+// Replacement target on the nested-loop trace
+
+module tb_repl_target;
+  import kl_ref_pkg::*;
+
+  localparam real TARGET_RATIO = 0.85;
+  localparam int MIN_EPOCHS = 8;
+
+  kl_loop_trace trace;
+  kl_repl_model plifo;
+  kl_repl_model lru;
+  string recipe;
+  real ratio;
+  int failures;
+
+  initial begin
+    failures = 0;
+
+    // Load and expand the recipe
+    trace = new();
+    if (!$value$plusargs("RECIPE=%s", recipe)) recipe = "dv/tests/cases/nested_loop.recipe";
+    if (!trace.load(recipe)) $fatal(1, "[REPL] cannot read trace recipe %s", recipe);
+    trace.build();
+    trace.describe();
+
+    plifo = new(trace.num_sets, trace.num_ways, trace.epoch_log2);
+    lru = new(trace.num_sets, trace.num_ways, trace.epoch_log2);
+    lru.lru_only = 1;
+
+    // Run both engines from reset
+    for (int index = 0; index < trace.lines.size(); index++) begin
+      longint line;
+      int set;
+      kl_repl_result_t result;
+      line = trace.lines[index];
+      set = kl_line_set(line, 1, trace.num_sets);
+      result = plifo.access(set, line, 0);
+      result = lru.access(set, line, 0);
+      if ((index + 1) % 50000 == 0) begin
+        $display("[REPL] %0d accesses: pseudo-LIFO %0d misses, LRU %0d misses, epoch %0d",
+                 index + 1, plifo.misses, lru.misses, plifo.epochs_done);
+      end
+    end
+
+    // Report the counts
+    ratio = real'(plifo.misses) / real'(lru.misses);
+    $display("[REPL] escape points %0d %0d %0d, class 0 winner P%0d", plifo.escape[0],
+             plifo.escape[1], plifo.escape[2], plifo.winner(0));
+    $display("[REPL] fills by policy P0 %0d, P1 %0d, P2 %0d, LRU %0d", plifo.policy_fills[0],
+             plifo.policy_fills[1], plifo.policy_fills[2], plifo.policy_fills[3]);
+    $display("[REPL] epochs completed %0d (epoch of %0d fills)", plifo.epochs_done,
+             1 << plifo.epoch_log2);
+    $display("[REPL] pseudo-LIFO misses %0d", plifo.misses);
+    $display("[REPL] LRU misses         %0d", lru.misses);
+    $display("[REPL] ratio              %.4f (target at most %.2f)", ratio, TARGET_RATIO);
+
+    // Check the target
+    if (plifo.epochs_done < MIN_EPOCHS) begin
+      $error("[REPL] only %0d epochs completed, need %0d", plifo.epochs_done, MIN_EPOCHS);
+      failures++;
+    end
+    if (plifo.hits + plifo.misses != trace.lines.size() ||
+        lru.hits + lru.misses != trace.lines.size()) begin
+      $error("[REPL] access count mismatch");
+      failures++;
+    end
+    if (lru.misses < trace.far_lines * trace.outer_loops) begin
+      $error("[REPL] LRU kept far lines it cannot hold (%0d misses)", lru.misses);
+      failures++;
+    end
+    if (ratio > TARGET_RATIO) begin
+      $error("[REPL] ratio %.4f is above the target %.2f", ratio, TARGET_RATIO);
+      failures++;
+    end
+
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d checks)", failures);
+    $finish;
+  end
+endmodule
