@@ -1,0 +1,306 @@
+Microarchitecture
+=================
+
+Kithara-LLC is a shared, inclusive last-level cache built from identical
+slices. Each slice holds 2,048 sets of 16 ways at the default size, keeps the
+directory of its lines in the tag entries, runs one tag lookup per cycle and
+owns 64 transaction trackers and an AXI4 master toward memory. A fabric at the
+top level joins the core ports, the register block and the slices. The block
+runs on one clock at 384 MHz (2.604 ns) with one active-low asynchronous
+reset.
+
+This page describes how the block is built. What you see at the ports and
+registers is specified in the interface specification; where the two differ,
+the interface specification is the one to follow.
+
+Top level
+---------
+
+``kl_llc`` contains the fabric (``kl_fab``), the register block
+(``kl_regs``) and one ``kl_slice`` per slice. The fabric holds the credit
+endpoints of every core port, hashes each request to its home slice
+(``kl_hash``), routes responses and data toward the slices by the slice field
+of the flit, and arbitrates snoops, responses and data toward each core.
+
+.. code-block:: text
+
+      core ports (16)             APB
+           |                       |
+      +----v-----------------------v----+
+      |  kl_fab          kl_regs        |
+      +--+------+------+------+---------+
+         |      |      |      |    register bus, configuration
+      +--v--+ +-v---+     +---v-+
+      |slice| |slice| ... |slice|   kl_slice x NUM_SLICES
+      +--+--+ +--+--+     +--+--+
+         |       |           |
+       AXI4    AXI4        AXI4      memory masters
+
+A slice contains these units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Job
+   * - ``kl_ingress``
+     - Per-core request buffers, arbitration among re-entries, maintenance,
+       stash, core requests and scrub, tracker allocation and admission
+       rules
+   * - ``kl_pipe``
+     - Lookup pipeline P1 to P5: tracker and eviction-buffer compare, tag
+       compare, error check, hit or miss, action decision, tag writes
+   * - ``kl_tag``
+     - Tag and directory array, replacement-state array, per-bank write
+       queues, initialization sweep
+   * - ``kl_repl``
+     - Victim choice, fill stack, recency, hit histograms, escape points and
+       per-class set dueling
+   * - ``kl_data``
+     - Data array with SECDED per 64 bits, hit reads, tracker reads and
+       writes
+   * - ``kl_trk``
+     - 64 trackers with their line buffers, chains, waits and every
+       transaction flow
+   * - ``kl_snp``
+     - Snoop jobs, one snoop per cycle, response collection
+   * - ``kl_evb``
+     - 64-line eviction buffer holding dirty data until memory acknowledges
+       it
+   * - ``kl_axim``
+     - AXI4 memory master
+   * - ``kl_dout``
+     - Return buffer and data-out scheduling toward the fabric
+   * - ``kl_qos``
+     - Per-class occupancy counters
+   * - ``kl_sregs``
+     - The slice's counters and error log behind the register bus
+
+Shared primitives carry the prefix ``kl_lib_``: FIFOs, arbiters, SECDED
+encoders and decoders, and the RAM and reset-synchronizer wrappers.
+
+The units of a slice and the encodings that pass between them are fixed in
+``rtl/slice/kl_slice.v`` and ``rtl/include/kl_slice_defs.vh``.
+
+Lookup pipeline
+---------------
+
+Every operation on a line is a lookup. Ingress admits at most one lookup per
+cycle and allocates its tracker in the same cycle. The pipeline never stalls
+between P1 and D4, so a lookup's timing is fixed once it is admitted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - P0
+     - Admission and tracker allocation
+   * - 1
+     - P1
+     - Tag and replacement-state read issued to the set's bank; line compare
+       against every tracker and eviction-buffer entry issued; ways owned by
+       trackers in the set sampled
+   * - 2
+     - P2
+     - Tag RAM output registered, with queued writes forwarded; compare
+       results registered
+   * - 3
+     - P3
+     - Tag compare on raw bits, syndrome check, directory read-out,
+       candidate ways handed to the replacement engine
+   * - 4
+     - P4
+     - Hit or miss, victim choice, action decision, hit data read issued,
+       tag write queued, result to the tracker
+   * - 5
+     - P5
+     - Replacement-state write queued
+   * - 5 to 7
+     - D1 to D3
+     - Data-array address distribution, macro access, data return register
+   * - 8
+     - D4
+     - SECDED check and correction per 64 bits, data-out request posted
+   * - 9
+     - R0
+     - Fabric grant, first beat leaves the slice
+   * - 10
+     - F0
+     - First beat registered at the core port
+
+A read hit therefore delivers its first beat 10 cycles after the slice admits
+it, within the 12-cycle budget of the requirements. The data-out request is
+posted from the D3 announcement of the data array, so the fabric's registered
+grant is ready when the corrected line is.
+
+Set interlock
+~~~~~~~~~~~~~
+
+Ingress holds back a lookup whose set matches a lookup in P1 to P5. A
+lookup's tag and replacement-state writes are queued by P5 and are forwarded
+to every later read, so the next lookup of the set sees them. The interlock
+means that a victim chosen at P4 is recorded in its tracker before any
+younger lookup of that set reads the tags, and it removes any same-cycle loop
+through victim choice and the fill-stack update.
+
+Busy ways
+~~~~~~~~~
+
+A tracker owns its way from its P4 result until it retires. The pipeline
+samples the ways of the set that trackers own at P1 and keeps them busy
+through P4, even if the owner retires in between. Because of the set
+interlock no new owner of the same set can appear during that window, so the
+sample covers every owner. A tracker queues its final directory write before
+it retires, and the tag read of a later lookup takes that write from the
+queue. Together these rules close the case in which a lookup would evict a
+line using a directory entry that a finishing tracker had just changed.
+
+Chains and waits
+~~~~~~~~~~~~~~~~
+
+A fresh lookup whose line matches the request line or victim line of an
+active tracker chains behind the youngest tracker of that line. Its result is
+discarded, and it re-enters, first in priority, when its predecessor retires.
+A re-entry does not compare against trackers again, because it is the head of
+its chain. A lookup whose line is still in the eviction buffer waits for that
+entry's write response and then re-enters.
+
+A miss that finds no candidate way waits for the next retirement of a tracker
+in its set. If no tracker of the set is active when the wait is recorded
+(counting a retirement in the same cycle), it re-enters at once. After four
+attempts that fail, the set is blocked to every new lookup except the waiter,
+so a stream of chained requests to another line in the set cannot starve it.
+
+Tag errors
+~~~~~~~~~~
+
+A tag entry with a single-bit error is corrected and written back, and the
+lookup is replayed once. The replay compares on the corrected entry, and
+ingress leaves one cycle empty behind it for that slower compare. An error
+seen again on the replay is logged as a hard error. An entry with a
+double-bit error is logged and rewritten invalid, and the lookup continues as
+a miss.
+
+Admission
+---------
+
+Ingress admits a lookup only when all of these hold.
+
+* The initialization sweep is done.
+* No lookup of the same set is in P1 to P5, and the set is not blocked for a
+  starving waiter.
+* The tag bank of the set has room in its write queues for the writes of
+  every lookup already in flight to that bank.
+* A tracker is free in the lookup's pool, and for the general pool the
+  class's quota is not reached.
+* For a read, an entry of the return buffer can be reserved.
+* The data array has not asked for an empty slot.
+
+Priority goes to tracker re-entries, then maintenance, stash and core
+requests, then patrol scrub, with an age count so a core's request is not
+held back indefinitely. Among cores the choice is round robin, skipping a core
+whose head request cannot be admitted.
+
+Arrays
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Array
+     - Organization
+   * - Tag and directory
+     - Four set-interleaved banks. Each bank has one single-port RAM per way,
+       so writing one way needs no read of the others, and one RAM for the
+       set's replacement state. A read takes every RAM of the bank. Writes
+       wait in per-bank queues and drain when the bank is not read.
+   * - Data
+     - Four set-interleaved banks of single-port RAMs, each word a whole
+       line of eight 72-bit SECDED words. One read and one write per cycle on
+       different banks. The hit read at P4 always gets its bank.
+   * - Tracker buffers
+     - One 1R1W RAM of 64 line-wide words. AXI read beats and core data beats
+       are assembled into line registers that share its write port.
+   * - Eviction buffer
+     - One single-port RAM of 64 line-wide words with byte strobes.
+   * - Return buffer
+     - ``RB_NUM`` lines in front of the fabric, with per-destination queues.
+
+An array over 4,096 bits maps onto ASAP7 fakeram macros through the
+``kl_lib_ram_sp`` and ``kl_lib_ram_1r1w`` wrappers. Smaller arrays are flops.
+The macros have no write mask, which is why the tag array keeps one RAM per
+way and why byte merging is done in logic.
+
+At the default size a slice holds about 18.9 Mbit of data with its check
+bits, 1.9 Mbit of tags and 0.4 Mbit of replacement state.
+
+Trackers
+--------
+
+The 64 trackers of a slice form three pools.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Pool
+     - Trackers
+     - Used by
+   * - General
+     - 52
+     - Core reads and stash operations, under per-class quotas
+   * - Write-back
+     - 8
+     - Core ``WRITEBACK`` and ``EVICT`` (they fall back to the general pool
+       when these are in use)
+   * - Snoop-driven
+     - 4
+     - Maintenance and scrub operations
+
+A tracker holds its request, the chosen way, the victim line and its
+directory state, a line buffer, its chain link and its progress. The lookup
+result at P4 carries an action that the pipeline decided from the request and
+the directory entry, and the tracker carries it out: it sends snoop jobs,
+memory reads, data-array reads and writes, lines toward the core, and the
+final directory write. A tracker retires when the last message it is owed
+has arrived.
+
+A victim that is dirty, or that has an exclusive holder, gets an
+eviction-buffer entry reserved before its back-invalidation is sent. The
+victim's snoop data or its array read goes into that entry, never into the
+tracker buffer, which belongs to the fill. The fill is written to the array
+only after the victim read has been accepted by the data array, which keeps
+requests to one set in order.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Figure
+   * - Read hit, acceptance to first core-port beat
+     - 10 cycles by construction, target at most 12
+   * - Saturating read hits, slice data-out busy
+     - two beats per hit at one hit every two cycles; target at least 90%
+   * - Miss throughput per slice
+     - 52 general trackers over a miss lifetime of about 150 cycles carry
+       about 0.35 misses per cycle, against the 0.5 the requirements size
+       64 trackers for at a 128-cycle round trip
+   * - Dirty evictions per slice
+     - 64 buffer lines over about 160 cycles from reservation to write
+       response, about 0.4 per cycle
+   * - Tag write queue
+     - every admitted lookup finds room for its writes; tracker writes wait
+       instead
+
+The measured figures, with the make target that measured each, are in the
+README.

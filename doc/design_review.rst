@@ -1,0 +1,187 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and got only the requirements and the plan. They worked concrete cases
+through it and reported faults they could show. A second reading of the plan
+against the requirements added four cases. The table keeps each failing case,
+its severity, the fix and the test or run that covers it. A test named as
+planned has not been written yet; the known-issues list in the README carries
+it until it is.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A miss to Y is admitted, and one to three cycles later a request for
+       X (dirty, or held M by a core) in the same set passes the tracker
+       compare before the miss picks X's way as victim. The younger request
+       reads stale X from memory, or a core's write-back is dropped.
+     - high
+     - Set interlock at ingress for P1 to P5; the tracker compare moves to
+       P1, in parallel with the tag read.
+     - planned: top-level directed test of same-set miss and same-line
+       ``WRITEBACK``, ``UPGRADE`` and read 1 to 4 cycles apart; pipeline
+       unit test of the interlock; pipeline protocol model
+   * - 2
+     - A class may fill two ways, both owned by trackers. A third miss of
+       that class in the set finds no candidate, cannot stall and has no line
+       to chain behind. A way mask of all zeros has the same effect.
+     - high
+     - The miss waits for the next retirement of a tracker in its set and
+       re-enters. A zero way mask is refused with ``PSLVERR``.
+     - planned: directed test with a two-way mask and three same-set misses;
+       APB test of the zero mask
+   * - 3
+     - Scrub or set/way maintenance of a way that a tracker owns has no line
+       to compare, so its late write of old data can land after the
+       tracker's newer data.
+     - high
+     - Set and way operations learn the line at P3 and wait for the owning
+       tracker; otherwise they own the line from P4.
+     - not built yet: maintenance and scrub come in a later release; the
+       rule is in the specification
+   * - 4
+     - A stuck tag bit gives a correctable error on every read; each lookup
+       corrects, writes back and replays forever.
+     - high
+     - One replay only, compared on the corrected entry with an empty cycle
+       behind it; a repeat is logged as a hard error.
+     - planned: directed test with a forced stuck bit in the tag RAM model
+   * - 5
+     - Memory answers a fill with ``SLVERR``; nothing says the core must not
+       install, so it holds E that the directory does not record. A partial
+       stash write whose merge read fails loses the device's bytes.
+     - high
+     - Error-flagged data leaves the requester in I. A failed merge read
+       sends the device bytes to memory with strobes.
+     - planned: fill ``SLVERR`` then another core's ``RD_UNIQUE``; the stash
+       part comes with the stash port
+   * - 6
+     - A miss whose victim is held M needs one tracker buffer for both the
+       victim's snoop data and the fill, or memory data and core data arrive
+       together at a one-port buffer that must always sink.
+     - high
+     - Dirty or exclusively held victims reserve an eviction-buffer entry
+       before their back-invalidation; the tracker buffer has line
+       assemblers with a one-line skid.
+     - planned: random test with mostly dirty victims held M and
+       zero-latency memory; tracker unit test of simultaneous memory and core
+       data
+   * - 7
+     - Two cores upgrade X from S. The first wins and writes X; the second,
+       served as ``RD_UNIQUE``, gets the stale array copy.
+     - high
+     - Grants wait for every ``SNP_INV`` response; an exclusive holder's
+       dirty data is written to the array and sent from there.
+     - planned: directed upgrade race; message protocol model
+   * - 8
+     - A device writes line A then flag F with one ``AWID``. F completes
+       while A's invalidation is still queued, so a core reads new F and old
+       A.
+     - high
+     - A slice acknowledges a stash line only once it is performed; same-ID
+       issue and ``BRESP`` wait for it.
+     - not built yet: the stash port comes in a later release; the rule is
+       in the specification
+   * - 9
+     - 52 general trackers over a 150-cycle miss lifetime carry about 0.35
+       misses per cycle, not 0.5; a latency probe's hits also need general
+       trackers.
+     - high
+     - The requirements' 64 trackers and reserved pools are kept; miss
+       throughput is measured and reported, and the specification states the
+       quotas under which the latency target holds.
+     - planned: miss-throughput run; latency isolation test
+   * - 10
+     - 32 eviction-buffer lines carry 0.25 dirty evictions per cycle, half
+       the miss rate.
+     - high
+     - 64 lines, matched to the trackers.
+     - planned: dirty-eviction throughput run
+   * - 11
+     - Victim choice plus forwarding of the previous fill-stack update is
+       about 27 gate levels in one cycle; arbitration plus a 160-way compare
+       is about 28; the fabric's grant and accept cross it three times.
+     - high
+     - Set interlock removes the same-set loop; the fill-stack update moves
+       to P5; the compare moves to P1; grant and accept are registered with
+       the hit's request posted from D4.
+     - planned: synthesis and timing of one slice at 256 sets
+   * - 12
+     - With no far hits in an epoch every escape point falls to A-1 and
+       every policy becomes FIFO; re-hits at the same position add nothing,
+       so a working policy loses its evidence.
+     - high
+     - Points without a rise keep their values; last-hit positions are
+       epoch-relative.
+     - planned: reference model on the nested-loop trace over eight epochs
+   * - 13
+     - A partial write merged into a line with an uncorrectable word
+       re-encodes bad data with fresh check bits.
+     - medium
+     - Such a word is written back with a fixed poison code that decodes as
+       uncorrectable.
+     - not built yet: read-modify-write comes with the stash port; the poison
+       code exists in the SECDED library
+   * - 14
+     - Maintenance or scrub started during the initialization sweep reads
+       unswept tags and writes garbage to memory.
+     - medium
+     - Ingress admits nothing from any source until the sweep is done.
+     - planned: pipeline unit test and a bound checker on admission before
+       the sweep ends
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 15
+     - A miss reads a way's old directory entry at P1; the tracker that owns
+       the way queues its new entry and retires before P3, so the way looks
+       free and the miss back-invalidates the old holders only.
+     - high
+     - Ways owned at P1 stay busy through P4; tag reads take queued tracker
+       writes.
+     - planned: pipeline unit test of a retirement between P1 and P4
+   * - 16
+     - A miss with no candidate records its wait after the last tracker of
+       its set retired and waits forever; or chained requests to another
+       line keep taking the only way.
+     - high
+     - Re-enter at once when no tracker of the set is active; after four
+       failed attempts block the set to all but the waiter.
+     - planned: tracker unit test with a retirement in the same cycle as the
+       wait
+   * - 17
+     - 32 lookups to one tag bank in a row leave no idle cycle to drain its
+       write queue, which overflows.
+     - high
+     - A lookup is admitted only when its bank's queues have room for every
+       lookup in flight to that bank; tracker writes wait.
+     - planned: tag and pipeline unit tests with 32 same-bank lookups
+   * - 18
+     - A clean retires once its data is in the eviction buffer, so
+       completion is reported before memory has the data.
+     - high
+     - Completion waits until memory has acknowledged every eviction-buffer
+       entry in use when the last operation retired.
+     - not built yet: maintenance comes in a later release; the rule is in
+       the specification
