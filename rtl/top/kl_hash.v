@@ -1,0 +1,36 @@
+// Slice hash
+
+module kl_hash #(
+    parameter NUM_SLICES = 8
+) (
+    input  wire [37:0] line,
+    output wire [ 2:0] slice
+);
+
+  `include "kl_msg.vh"
+
+  localparam SLICE_BITS = $clog2(NUM_SLICES);
+  localparam FOLD_W = (SLICE_BITS > 0) ? SLICE_BITS : 1;
+
+  reg [FOLD_W-1:0] fold;
+
+  integer i;
+
+  // Fold every line bit onto its position modulo the slice bits
+  always @(*) begin
+    fold = {FOLD_W{1'b0}};
+    for (i = 0; i < MSG_LINE_W; i = i + 1) begin
+      fold[i%FOLD_W] = fold[i%FOLD_W] ^ line[i];
+    end
+  end
+
+  // One slice always maps to zero
+  generate
+    if (SLICE_BITS > 0) begin : g_fold
+      assign slice = {{(MSG_SLICE_W - FOLD_W) {1'b0}}, fold};
+    end else begin : g_single
+      assign slice = {MSG_SLICE_W{1'b0}};
+    end
+  endgenerate
+
+endmodule
