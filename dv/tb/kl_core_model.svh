@@ -16,8 +16,16 @@ class kl_core_cfg;
   int w_drop = 0;
   int store_pct = 20;
 
-  // Drop a clean shared line silently once its read is acknowledged
+  // Drop a clean line silently once its read is acknowledged
   bit drop_after_read = 0;
+
+  // Store into a line as soon as write permission arrives
+  bit store_on_grant = 0;
+
+  // Stream reads over lines never used before
+  bit stream_on = 0;
+  longint stream_next = 0;
+  longint stream_stride = 1;
 
   // Credits this core grants the block, and their return delay
   int credits_snp = 4;
@@ -36,6 +44,7 @@ class kl_core_req;
   longint sent_cyc;
   bit sent;
   bit have_beat0;
+  bit err0;
   bit [MSG_DATA_W-1:0] beat0;
 endclass
 
@@ -96,6 +105,11 @@ class kl_core_model;
   longint reads_done;
   longint snoops_seen;
   longint stores_done;
+  longint data_errors;
+  longint comps;
+  longint upgrade_snoops;
+  longint first_req_credit_cyc;
+  longint first_req_cyc;
   longint last_activity;
 
   function new(int id, virtual kl_core_if vif, kl_scoreboard sb, kl_stats stats);
@@ -140,6 +154,11 @@ class kl_core_model;
     reads_done = 0;
     snoops_seen = 0;
     stores_done = 0;
+    data_errors = 0;
+    comps = 0;
+    upgrade_snoops = 0;
+    first_req_credit_cyc = -1;
+    first_req_cyc = -1;
     last_activity = 0;
     cyc = 0;
     drive();
@@ -173,6 +192,17 @@ class kl_core_model;
 
   function bit [LINE_BITS-1:0] get_data(longint line);
     return data[line];
+  endfunction
+
+  // Drop a clean line without telling the block
+  function void drop(longint line);
+    kl_line_state_e st;
+    st = get_state(line);
+    if (st == LINE_M) fail($sformatf("test asked to drop dirty line %h", line));
+    else if (!line_busy.exists(line)) begin
+      state.delete(line);
+      data.delete(line);
+    end
   endfunction
 
   function int outstanding();
@@ -209,6 +239,7 @@ class kl_core_model;
   // Report the flits that the block takes at this edge
   function void report_sent();
     if (out_req_valid) begin
+      if (first_req_cyc < 0) first_req_cyc = cyc;
       out_req.sent = 1;
       out_req.sent_cyc = cyc;
       reqs_sent++;
@@ -240,7 +271,10 @@ class kl_core_model;
   endfunction
 
   function void take_credits();
-    if (vif.req_credit === 1'b1) req_credits++;
+    if (vif.req_credit === 1'b1) begin
+      if (first_req_credit_cyc < 0) first_req_credit_cyc = cyc;
+      req_credits++;
+    end
     if (vif.ursp_credit === 1'b1) ursp_credits++;
     if (vif.udat_credit === 1'b1) udat_credits++;
   endfunction
@@ -270,6 +304,8 @@ class kl_core_model;
     sb.core_snoop(id, cyc, m.op, m.slice, m.trk, m.line);
     st = get_state(m.line);
     send_data = 0;
+    foreach (by_rid[r])
+    if (by_rid[r].line == m.line && by_rid[r].op == REQ_UPGRADE) upgrade_snoops++;
     rsp.op = URSP_SNP_RESP;
     rsp.slice = m.slice;
     rsp.trk = m.trk;
@@ -349,6 +385,8 @@ class kl_core_model;
           return;
         end
         state[r.line] = LINE_E;
+        comps++;
+        if (cfg.store_on_grant) store(r.line);
         ack.op = URSP_COMP_ACK;
         ack.slice = m.slice;
         ack.trk = m.trk;
@@ -392,6 +430,7 @@ class kl_core_model;
       if (r.have_beat0) fail($sformatf("two first beats for request ID %0d", m.rid));
       stats.first_beat(id, m.slice, m.trk, cyc);
       r.have_beat0 = 1;
+      r.err0 = m.err;
       r.beat0 = m.data;
       return;
     end
@@ -400,6 +439,9 @@ class kl_core_model;
       return;
     end
     line_data = {m.data, r.beat0};
+    if (m.err != r.err0) fail($sformatf("error flag differs between the beats of line %h", r.line));
+    m.err = m.err | r.err0;
+    if (m.err) data_errors++;
     sb.core_data_down(id, cyc, m.op, m.err, m.rid, m.slice, m.trk, line_data);
     reads_done++;
     if (r.op != REQ_RD_SHARED && m.op != DDAT_DATA_E)
@@ -409,12 +451,13 @@ class kl_core_model;
     if (m.err) begin
       state.delete(r.line);
       data.delete(r.line);
-    end else if (cfg.drop_after_read && m.op == DDAT_DATA_S) begin
+    end else if (cfg.drop_after_read && r.op == REQ_RD_SHARED) begin
       state.delete(r.line);
       data.delete(r.line);
     end else begin
       state[r.line] = (m.op == DDAT_DATA_E) ? LINE_E : LINE_S;
       data[r.line]  = line_data;
+      if (cfg.store_on_grant && m.op == DDAT_DATA_E && r.op != REQ_RD_SHARED) store(r.line);
     end
 
     ack.op = URSP_COMP_ACK;
@@ -455,9 +498,18 @@ class kl_core_model;
     int pick;
     int op;
     kl_core_req r;
-    if (cfg.pool.size() == 0 || $urandom_range(99) >= cfg.issue_pct) return;
+    if ((cfg.pool.size() == 0 && !cfg.stream_on) || $urandom_range(99) >= cfg.issue_pct) return;
     if (outstanding() >= cfg.max_outstanding || free_rids.size() == 0) return;
     if (req_q.size() > 1 || directed_q.size() != 0) return;
+    if (cfg.stream_on) begin
+      r = new();
+      r.op = REQ_RD_SHARED;
+      r.line = cfg.stream_next;
+      r.cls = cfg.cls;
+      cfg.stream_next += cfg.stream_stride;
+      launch(r);
+      return;
+    end
     line = cfg.pool[$urandom_range(cfg.pool.size()-1)];
     if (line_busy.exists(line) || wb_data.exists(line)) return;
     st = get_state(line);

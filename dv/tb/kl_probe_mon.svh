@@ -15,6 +15,7 @@ class kl_probe_mon;
   longint lookups;
   longint hits;
   longint misses;
+  longint kinds[int];
   longint last_activity;
 
   function new(int slice, virtual kl_probe_if vif, kl_scoreboard sb, kl_stats stats);
@@ -37,6 +38,7 @@ class kl_probe_mon;
     lookups = 0;
     hits = 0;
     misses = 0;
+    kinds.delete();
     last_activity = 0;
     cyc = 0;
   endfunction
@@ -61,6 +63,7 @@ class kl_probe_mon;
       adm_cyc.delete(trk);
       if (vif.res_kind == KIND_HIT) hits++;
       if (vif.res_kind == KIND_MISS) misses++;
+      kinds[vif.res_kind]++;
       if (verbose)
         $display(
             "[PROBE%0d] %0d: result trk %0d kind %0d way %0d victim %0d line %h",

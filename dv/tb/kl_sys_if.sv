@@ -4,4 +4,5 @@ interface kl_sys_if (
     input logic clk
 );
   logic rst_n;
+  logic irq;
 endinterface

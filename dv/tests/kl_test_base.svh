@@ -56,10 +56,33 @@ class kl_test_base;
   endtask
 
   // Issue one request and wait for it to finish
-  task request(int core, int op, longint line, int limit = 5000);
-    env.cores[core].issue(op, line);
+  task request(int core, int op, longint line, int cls = -1, int limit = 20000);
+    env.cores[core].issue(op, line, cls);
     env.wait_cycles(1);
     wait_core_idle(core, limit);
+  endtask
+
+  // Register access that mirrors class settings into the scoreboard
+  task set_way_mask(int cls, int mask);
+    bit err;
+    env.apb.write(REG_WAY_MASK_BASE + REG_CLASS_STRIDE * cls, mask, err);
+    if (err) fail($sformatf("way mask %h of class %0d refused", mask, cls));
+    else env.sb.set_way_mask(cls, mask);
+  endtask
+
+  task set_quota(int cls, int quota);
+    bit err;
+    env.apb.write(REG_QUOTA_BASE + REG_CLASS_STRIDE * cls, quota, err);
+    if (err) fail($sformatf("quota %0d of class %0d refused", quota, cls));
+    else env.sb.set_quota(cls, quota);
+  endtask
+
+  function bit [15:0] slice_reg(int slice, int word);
+    return REG_SLICE_BASE + REG_SLICE_STRIDE * slice + 4 * word;
+  endfunction
+
+  task read_slice_reg(int slice, int word, output bit [31:0] value);
+    env.apb.read_ok(slice_reg(slice, word), value);
   endtask
 
   function void expect_state(int core, longint line, kl_line_state_e want);

@@ -5,9 +5,15 @@ package kl_test_pkg;
   import kl_tb_pkg::*;
 
   `include "kl_msg.vh"
+  `include "kl_regmap.vh"
+
+  localparam int LINE_BITS = 512;
 
   `include "kl_test_base.svh"
   `include "kl_tests_basic.svh"
+  `include "kl_tests_race.svh"
+  `include "kl_tests_apb.svh"
+  `include "kl_tests_perf.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -17,8 +23,64 @@ package kl_test_pkg;
         kl_test_smoke t = new();
         test = t;
       end
+      "hit_latency": begin
+        kl_test_hit_latency t = new();
+        test = t;
+      end
       "random": begin
         kl_test_random t = new();
+        test = t;
+      end
+      "backpressure": begin
+        kl_test_backpressure t = new();
+        test = t;
+      end
+      "mem_error": begin
+        kl_test_mem_error t = new();
+        test = t;
+      end
+      "dirty_victims": begin
+        kl_test_dirty_victims t = new();
+        test = t;
+      end
+      "reset_mid": begin
+        kl_test_reset_mid t = new();
+        test = t;
+      end
+      "narrow_random": begin
+        kl_test_narrow_random t = new();
+        test = t;
+      end
+      "narrow_mask": begin
+        kl_test_narrow_mask t = new();
+        test = t;
+      end
+      "same_set_race": begin
+        kl_test_same_set_race t = new();
+        test = t;
+      end
+      "upgrade_race": begin
+        kl_test_upgrade_race t = new();
+        test = t;
+      end
+      "backinv_upgrade": begin
+        kl_test_backinv_upgrade t = new();
+        test = t;
+      end
+      "fill_error": begin
+        kl_test_fill_error t = new();
+        test = t;
+      end
+      "apb": begin
+        kl_test_apb t = new();
+        test = t;
+      end
+      "hit_bandwidth": begin
+        kl_test_hit_bandwidth t = new();
+        test = t;
+      end
+      "hit_isolation": begin
+        kl_test_hit_isolation t = new();
         test = t;
       end
       default: test = null;

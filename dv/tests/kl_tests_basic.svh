@@ -1,52 +1,96 @@
-// Smoke, random traffic and their variants
+// Smoke, latency, random traffic and reset tests
 
 class kl_test_smoke extends kl_test_base;
   virtual task run(kl_env env);
     longint line;
+    int slice;
     longint hits_before;
     super.run(env);
-    line = env.amap.make_line(0, 3, 'h15);
+    slice = env.num_slices - 1;
+    line  = env.amap.make_line(slice, 3, 'h15);
 
-    note($sformatf("core 0 reads line %h", line));
+    // Miss, then check the line against memory
+    note($sformatf("core 0 reads line %h in slice %0d", line, slice));
     request(0, REQ_RD_SHARED, line);
     expect_state(0, line, LINE_E);
+    if (env.cores[0].get_data(line) != kl_mem_init(line)) fail("first read returned wrong data");
 
-    note("core 0 evicts it and reads it again");
+    // Hit after an evict
+    note("core 0 evicts the line and reads it again");
     request(0, REQ_EVICT, line);
     expect_state(0, line, LINE_I);
-    hits_before = env.probes[0].hits;
+    hits_before = env.probes[slice].hits;
     request(0, REQ_RD_SHARED, line);
     expect_state(0, line, LINE_E);
-    if (env.probes[0].hits != hits_before + 1) fail("second read did not hit");
+    if (env.probes[slice].hits != hits_before + 1) fail("second read did not hit");
+    if (env.cores[0].get_data(line) != kl_mem_init(line)) fail("second read returned wrong data");
   endtask
 endclass
 
+// Read-hit latency with nothing else running
+class kl_test_hit_latency extends kl_test_base;
+  int lines_per_slice = 4;
+  int limit = 12;
+
+  virtual task run(kl_env env);
+    longint lines[$];
+    int worst;
+    int samples;
+    super.run(env);
+    for (int s = 0; s < env.num_slices; s++)
+      for (int i = 0; i < lines_per_slice; i++)
+        lines.push_back(env.amap.make_line(s, 5 + 3 * i, 'h40 + i));
+
+    // Fill every line, then drop it silently
+    note($sformatf("filling %0d lines", lines.size()));
+    foreach (lines[i]) begin
+      request(0, REQ_RD_SHARED, lines[i]);
+      env.cores[0].drop(lines[i]);
+    end
+
+    // Each read now hits, one at a time
+    note("reading them again one at a time");
+    foreach (lines[i]) begin
+      request(0, REQ_RD_SHARED, lines[i]);
+      env.cores[0].drop(lines[i]);
+      env.wait_cycles(4);
+    end
+
+    samples = env.stats.samples(0);
+    worst   = env.stats.max_latency(0);
+    $display("[TEST] unloaded read-hit latency: min %0d, max %0d cycles over %0d hits (limit %0d)",
+             env.stats.min_latency(0), worst, samples, limit);
+    if (samples != lines.size())
+      fail($sformatf("%0d hits measured, expected %0d", samples, lines.size()));
+    if (worst > limit) fail($sformatf("read-hit latency %0d cycles is above %0d", worst, limit));
+  endtask
+endclass
+
+// Random traffic from every core against the scoreboard
 class kl_test_random extends kl_test_base;
   int cycles = 20000;
-  int lines_per_core = 24;
+  int private_lines = 24;
   int shared_lines = 32;
+  int set_span = 4;
+  int num_classes = 4;
 
-  // Give every core a pool of private and shared lines
+  // Shared lines crowd a few sets so that victims and back-invalidations occur
   function void setup_pools();
     longint shared_pool[$];
-    spread_lines(shared_lines, 8, 'h100, shared_pool);
+    spread_lines(shared_lines, set_span, 'h100, shared_pool);
     foreach (env.cores[c]) begin
       longint own[$];
-      spread_lines(lines_per_core, env.num_sets, 'h200 + c, own);
+      spread_lines(private_lines, set_span * 2, 'h200 + 'h10 * c, own);
       env.cores[c].cfg.pool = {shared_pool, own};
-      env.cores[c].cfg.cls = c % 4;
+      env.cores[c].cfg.cls = c % num_classes;
       env.cores[c].cfg.random_on = 1;
     end
   endfunction
 
-  virtual task run(kl_env env);
-    super.run(env);
-    setup_pools();
-    note($sformatf("random traffic from %0d cores for %0d cycles", env.num_cores, cycles));
-    for (int i = 0; i < cycles / 1000 && !env.hung; i++) begin
-      env.wait_cycles(1000);
-      note($sformatf("%0d requests sent", total_requests()));
-    end
+  virtual function void configure();
+  endfunction
+
+  virtual task setup_registers();
   endtask
 
   function longint total_requests();
@@ -55,4 +99,140 @@ class kl_test_random extends kl_test_base;
     foreach (env.cores[c]) n += env.cores[c].reqs_sent;
     return n;
   endfunction
+
+  task traffic(int length);
+    for (int i = 0; i < length / 1000 && !env.hung; i++) begin
+      env.wait_cycles(1000);
+      note($sformatf(
+           "%0d requests sent, %0d trackers active", total_requests(), env.active_trackers()));
+    end
+  endtask
+
+  virtual task run(kl_env env);
+    super.run(env);
+    setup_registers();
+    setup_pools();
+    configure();
+    note($sformatf("random traffic from %0d cores for %0d cycles", env.num_cores, cycles));
+    traffic(cycles);
+  endtask
+endclass
+
+// Backpressure on every memory channel and on every credit the cores return
+class kl_test_backpressure extends kl_test_random;
+  virtual function void configure();
+    foreach (env.mems[s]) begin
+      env.mems[s].cfg.set_backpressure(40);
+      env.mems[s].cfg.rd_latency = 60;
+      env.mems[s].cfg.wr_latency = 60;
+    end
+    foreach (env.cores[c]) begin
+      env.cores[c].cfg.credit_delay_pct = 50;
+      env.cores[c].cfg.credit_delay_max = 24;
+    end
+  endfunction
+endclass
+
+// Read and write error responses from memory
+class kl_test_mem_error extends kl_test_random;
+  virtual function void configure();
+    foreach (env.mems[s]) begin
+      env.mems[s].cfg.rd_err_pct = 5;
+      env.mems[s].cfg.wr_err_pct = 5;
+      env.mems[s].cfg.err_resp   = (s % 2) ? AXI_DECERR : AXI_SLVERR;
+    end
+  endfunction
+
+  virtual task run(kl_env env);
+    longint read_errors;
+    longint write_errors;
+    longint flagged;
+    super.run(env);
+    env.drain();
+    read_errors = 0;
+    write_errors = 0;
+    flagged = 0;
+    foreach (env.mems[s]) begin
+      read_errors += env.mems[s].read_errors;
+      write_errors += env.mems[s].write_errors;
+    end
+    foreach (env.cores[c]) flagged += env.cores[c].data_errors;
+    note($sformatf(
+         "%0d read errors, %0d write errors injected, %0d lines flagged at the cores",
+         read_errors,
+         write_errors,
+         flagged
+         ));
+    if (read_errors == 0 || write_errors == 0) fail("no error was injected");
+    if (flagged == 0) fail("no core saw an error flag");
+  endtask
+endclass
+
+// Mostly dirty victims held in M by the cores, with memory answering at once
+class kl_test_dirty_victims extends kl_test_random;
+  virtual function void configure();
+    foreach (env.mems[s]) begin
+      env.mems[s].cfg.rd_latency = 0;
+      env.mems[s].cfg.wr_latency = 0;
+    end
+    foreach (env.cores[c]) begin
+      env.cores[c].cfg.w_rd_shared = 1;
+      env.cores[c].cfg.w_rd_unique = 6;
+      env.cores[c].cfg.w_writeback = 0;
+      env.cores[c].cfg.w_evict = 0;
+      env.cores[c].cfg.store_pct = 60;
+      env.cores[c].cfg.store_on_grant = 1;
+      env.cores[c].cfg.issue_pct = 60;
+    end
+  endfunction
+
+  virtual task run(kl_env env);
+    longint snooped;
+    super.run(env);
+    snooped = 0;
+    foreach (env.cores[c]) snooped += env.cores[c].snoops_seen;
+    note($sformatf("%0d snoops reached the cores", snooped));
+    if (snooped == 0) fail("no victim was back-invalidated");
+  endtask
+endclass
+
+// Reset in the middle of traffic, then a request in the first cycle it can go
+class kl_test_reset_mid extends kl_test_random;
+  virtual task run(kl_env env);
+    longint line;
+    super.run(env);
+
+    note("reset in mid-traffic");
+    env.random_traffic(0);
+    env.reset();
+    line = env.amap.make_line(0, 7, 'h77);
+    env.cores[0].issue(REQ_RD_SHARED, line);
+    env.wait_ready();
+    wait_core_idle(0);
+    note($sformatf(
+         "first credit at cycle %0d, first request at cycle %0d",
+         env.cores[0].first_req_credit_cyc,
+         env.cores[0].first_req_cyc
+         ));
+    if (env.cores[0].first_req_cyc != env.cores[0].first_req_credit_cyc + 1)
+      fail("the first request did not go in the cycle after the first credit");
+    expect_state(0, line, LINE_E);
+    if (env.cores[0].get_data(line) != kl_mem_init(line))
+      fail("read after reset returned wrong data");
+
+    // Traffic again after the reset
+    setup_pools();
+    configure();
+    traffic(cycles / 2);
+  endtask
+endclass
+
+// Random traffic with classes confined to two ways or fewer
+class kl_test_narrow_random extends kl_test_random;
+  virtual task setup_registers();
+    set_way_mask(0, 'b0011);
+    set_way_mask(1, 'b1100);
+    set_way_mask(2, 'b0110);
+    set_way_mask(3, 'b1000);
+  endtask
 endclass

@@ -1,0 +1,12 @@
++incdir+.
++incdir+../tests
+-F ../../rtl/kl_llc.f
+../model/kl_ref_pkg.sv
+kl_sys_if.sv
+kl_core_if.sv
+kl_mem_if.sv
+kl_apb_if.sv
+kl_probe_if.sv
+kl_tb_pkg.sv
+../tests/kl_test_pkg.sv
+kl_tb.sv

@@ -1,0 +1,53 @@
+# Top-level tests of kl_llc
+
+TB_LIST := dv/tb/kl_tb.f
+
+# Build size: slices, sets, ways, cores
+tb_size = -GNUM_SLICES=$(1) -GNUM_SETS=$(2) -GNUM_WAYS=$(3) -GNUM_CORES=$(4)
+
+# Each entry is target:test:slices:sets:ways:cores:seed
+TB_TESTS := \
+  tb-smoke:smoke:1:64:8:4:1 \
+  tb-smoke-s8:smoke:8:64:16:16:2 \
+  tb-hit-latency:hit_latency:2:64:8:4:1 \
+  tb-hit-latency-s8:hit_latency:8:256:16:16:3 \
+  tb-random:random:4:128:8:16:11 \
+  tb-random-s8:random:8:64:16:16:12 \
+  tb-random-s1:random:1:64:16:8:13 \
+  tb-backpressure:backpressure:2:128:16:8:21 \
+  tb-mem-error:mem_error:4:64:8:16:31 \
+  tb-dirty-victims:dirty_victims:2:64:8:8:41 \
+  tb-reset-mid:reset_mid:2:64:8:4:51 \
+  tb-narrow-random:narrow_random:2:64:8:8:61 \
+  tb-narrow-mask:narrow_mask:1:64:8:4:1 \
+  tb-same-set-race:same_set_race:2:64:8:4:1 \
+  tb-upgrade-race:upgrade_race:2:64:8:4:1 \
+  tb-backinv-upgrade:backinv_upgrade:1:64:8:4:1 \
+  tb-fill-error:fill_error:2:64:8:4:1 \
+  tb-apb:apb:4:256:8:8:1 \
+  tb-apb-s8:apb:8:256:16:16:1 \
+  tb-hit-bandwidth:hit_bandwidth:8:256:16:16:1 \
+  tb-hit-isolation:hit_isolation:8:256:16:16:1
+
+tb_field = $(word $(2),$(subst :, ,$(1)))
+tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)
+
+TB_TARGETS := $(foreach t,$(TB_TESTS),$(call tb_field,$(t),1))
+VL_TB_TARGETS := $(addprefix vl-,$(TB_TARGETS))
+
+$(foreach t,$(TB_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(TB_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+# Random start state of the block's flops
+tb-rand-init:
+	$(call sim_run,$@,$(TB_LIST),kl_tb,71,$(call tb_size,2,64,8,8) +TEST=random $(call sim_random_init,kl_llc,71))
+
+TB_TARGETS += tb-rand-init
+TEST_TARGETS += $(TB_TARGETS)
+
+# The same tests in Verilator, for coverage
+.PHONY: tb-vl $(VL_TB_TARGETS) tb-rand-init
+tb-vl: $(VL_TB_TARGETS)
