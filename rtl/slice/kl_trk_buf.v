@@ -1,0 +1,374 @@
+// Tracker data buffer
+
+module kl_trk_buf #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Memory read data
+    input wire axim_r_valid,
+    input wire [TRK_W-1:0] axim_r_id,
+    input wire axim_r_beat,
+    input wire [BEAT_BITS-1:0] axim_r_data,
+    input wire axim_r_err,
+
+    // DAT up
+    input wire fab_udat_valid,
+    input wire [UDAT_W-1:0] fab_udat_flit,
+    input wire [CORE_W-1:0] fab_udat_core,
+    input wire [TRK_NUM-1:0] udat_expect,
+    input wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all,
+    input wire [TRK_NUM-1:0] udat_evb,
+    input wire [TRK_NUM*EVB_W-1:0] evb_idx_all,
+
+    // Line arrivals
+    output reg buf_wr_valid,
+    output reg [TRK_W-1:0] buf_wr_trk,
+    output reg buf_wr_r,
+    output reg buf_wr_err,
+    output reg mem_err_valid,
+    output reg [TRK_W-1:0] mem_err_trk,
+    output reg udat_err_valid,
+    output reg [TRK_W-1:0] udat_err_trk,
+    output reg [CORE_W-1:0] udat_err_core,
+
+    // Victim lines to the eviction buffer
+    output wire trk_evb_wr_valid,
+    output wire [EVB_W-1:0] trk_evb_wr_idx,
+    output wire [LINE_BITS-1:0] trk_evb_wr_data,
+    input wire evb_trk_wr_ready,
+    output wire evb_wr_done_valid,
+    output wire [TRK_W-1:0] evb_wr_done_trk,
+    output wire evb_fifo_busy,
+
+    // Buffer read
+    input wire rd_valid,
+    input wire [TRK_W-1:0] rd_trk,
+    input wire rd_to_arr,
+    input wire rd_to_dout,
+    input wire rd_err,
+    input wire [SET_W-1:0] rd_set,
+    input wire [WAY_W-1:0] rd_way,
+    input wire [DTAG_W-1:0] rd_dtag,
+    output wire rd_ready,
+
+    // Line out to the array and data out
+    output wire trk_dat_wr_valid,
+    output reg [SET_W-1:0] trk_dat_wr_set,
+    output reg [WAY_W-1:0] trk_dat_wr_way,
+    output reg [TRK_W-1:0] trk_dat_wr_trk,
+    output wire [LINE_BITS-1:0] trk_dat_wr_data,
+    input wire dat_trk_wr_ready,
+    output wire trk_dout_valid,
+    output reg [DTAG_W-1:0] trk_dout_tag,
+    output wire [LINE_BITS-1:0] trk_dout_data,
+    output reg trk_dout_err,
+    input wire dout_trk_ready,
+    output wire out_release_valid,
+    output wire dout_acc_valid
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_slice_defs.vh"
+
+  localparam VQ_W = EVB_W + TRK_W + LINE_BITS;
+  localparam VQ_DEPTH = 4;
+
+  // Assemble memory read beats
+  reg [BEAT_BITS-1:0] r_low;
+  reg r_low_err;
+  reg r_line_valid;
+  reg [TRK_W-1:0] r_line_trk;
+  reg [LINE_BITS-1:0] r_line;
+  reg r_line_err;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_low <= {BEAT_BITS{1'b0}};
+      r_low_err <= 1'b0;
+      r_line_valid <= 1'b0;
+      r_line_trk <= {TRK_W{1'b0}};
+      r_line <= {LINE_BITS{1'b0}};
+      r_line_err <= 1'b0;
+      mem_err_valid <= 1'b0;
+      mem_err_trk <= {TRK_W{1'b0}};
+    end else begin
+      r_line_valid  <= 1'b0;
+      mem_err_valid <= 1'b0;
+      if (axim_r_valid & ~axim_r_beat) begin
+        r_low <= axim_r_data;
+        r_low_err <= axim_r_err;
+      end
+      if (axim_r_valid & axim_r_beat) begin
+        r_line_valid <= 1'b1;
+        r_line_trk <= axim_r_id;
+        r_line <= {axim_r_data, r_low};
+        r_line_err <= axim_r_err | r_low_err;
+        mem_err_valid <= axim_r_err | r_low_err;
+        mem_err_trk <= axim_r_id;
+      end
+    end
+  end
+
+  // Assemble DAT up beats
+  wire udat_beat = fab_udat_flit[UDAT_BEAT_BIT];
+  wire [TRK_W-1:0] udat_trk = fab_udat_flit[UDAT_TRK_LSB+:MSG_TRK_W];
+  wire [BEAT_BITS-1:0] udat_data = fab_udat_flit[UDAT_DATA_LSB+:MSG_DATA_W];
+  wire udat_ok = udat_expect[udat_trk] & udat_mask_all[{udat_trk, fab_udat_core}];
+
+  reg u_half;
+  reg [TRK_W-1:0] u_trk;
+  reg [CORE_W-1:0] u_core;
+  reg [BEAT_BITS-1:0] u_low;
+  reg u_line_valid;
+  reg [TRK_W-1:0] u_line_trk;
+  reg [LINE_BITS-1:0] u_line;
+  reg u_line_evb;
+  reg [EVB_W-1:0] u_line_idx;
+
+  wire u_first = fab_udat_valid & ~udat_beat & udat_ok;
+  wire u_second = fab_udat_valid & udat_beat & u_half & (udat_trk == u_trk) &
+      (fab_udat_core == u_core);
+  wire u_stray = fab_udat_valid & ~u_first & ~u_second;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_half <= 1'b0;
+      u_trk <= {TRK_W{1'b0}};
+      u_core <= {CORE_W{1'b0}};
+      u_low <= {BEAT_BITS{1'b0}};
+      u_line_valid <= 1'b0;
+      u_line_trk <= {TRK_W{1'b0}};
+      u_line <= {LINE_BITS{1'b0}};
+      u_line_evb <= 1'b0;
+      u_line_idx <= {EVB_W{1'b0}};
+      udat_err_valid <= 1'b0;
+      udat_err_trk <= {TRK_W{1'b0}};
+      udat_err_core <= {CORE_W{1'b0}};
+    end else begin
+      u_line_valid <= u_second;
+      u_half <= u_first;
+      udat_err_valid <= u_stray;
+      if (u_stray) begin
+        udat_err_trk  <= udat_trk;
+        udat_err_core <= fab_udat_core;
+      end
+      if (u_first) begin
+        u_trk  <= udat_trk;
+        u_core <= fab_udat_core;
+        u_low  <= udat_data;
+      end
+      if (u_second) begin
+        u_line_trk <= u_trk;
+        u_line <= {udat_data, u_low};
+        u_line_evb <= udat_evb[u_trk];
+        u_line_idx <= evb_idx_all[u_trk*EVB_W+:EVB_W];
+      end
+    end
+  end
+
+  // Share the buffer write port; the skid takes the loser of a collision
+  reg skid_valid;
+  reg [TRK_W-1:0] skid_trk;
+  reg [LINE_BITS-1:0] skid_line;
+  reg skid_r;
+  reg skid_err;
+
+  wire u_to_buf = u_line_valid & ~u_line_evb;
+  wire wr_en = skid_valid | r_line_valid | u_to_buf;
+  reg [TRK_W-1:0] wr_trk;
+  reg [LINE_BITS-1:0] wr_line;
+  reg wr_r;
+  reg wr_err;
+
+  always @* begin
+    if (skid_valid) begin
+      wr_trk = skid_trk;
+      wr_line = skid_line;
+      wr_r = skid_r;
+      wr_err = skid_err;
+    end else if (r_line_valid) begin
+      wr_trk = r_line_trk;
+      wr_line = r_line;
+      wr_r = 1'b1;
+      wr_err = r_line_err;
+    end else begin
+      wr_trk = u_line_trk;
+      wr_line = u_line;
+      wr_r = 1'b0;
+      wr_err = 1'b0;
+    end
+  end
+
+  wire r_waits = r_line_valid & skid_valid;
+  wire u_waits = u_to_buf & (skid_valid | r_line_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+      skid_trk <= {TRK_W{1'b0}};
+      skid_line <= {LINE_BITS{1'b0}};
+      skid_r <= 1'b0;
+      skid_err <= 1'b0;
+    end else begin
+      skid_valid <= r_waits | u_waits;
+      if (r_waits) begin
+        skid_trk <= r_line_trk;
+        skid_line <= r_line;
+        skid_r <= 1'b1;
+        skid_err <= r_line_err;
+      end else if (u_waits) begin
+        skid_trk <= u_line_trk;
+        skid_line <= u_line;
+        skid_r <= 1'b0;
+        skid_err <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_wr_valid <= 1'b0;
+      buf_wr_trk <= {TRK_W{1'b0}};
+      buf_wr_r <= 1'b0;
+      buf_wr_err <= 1'b0;
+    end else begin
+      buf_wr_valid <= wr_en;
+      buf_wr_trk <= wr_trk;
+      buf_wr_r <= wr_r;
+      buf_wr_err <= wr_err;
+    end
+  end
+
+  // Victim lines wait here for the eviction buffer
+  wire vq_push = u_line_valid & u_line_evb;
+  wire vq_empty;
+  wire vq_full;
+  wire [VQ_W-1:0] vq_head;
+  wire [$clog2(VQ_DEPTH+1)-1:0] vq_count;
+  wire vq_pop = ~vq_empty & evb_trk_wr_ready;
+
+  kl_lib_fifo #(
+      .WIDTH(VQ_W),
+      .DEPTH(VQ_DEPTH)
+  ) u_vq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(vq_push),
+      .push_data({u_line_idx, u_line_trk, u_line}),
+      .pop(vq_pop),
+      .pop_data(vq_head),
+      .full(vq_full),
+      .empty(vq_empty),
+      .count(vq_count)
+  );
+
+  assign trk_evb_wr_valid = ~vq_empty;
+  assign trk_evb_wr_idx = vq_head[TRK_W+LINE_BITS+:EVB_W];
+  assign trk_evb_wr_data = vq_head[LINE_BITS-1:0];
+  assign evb_wr_done_valid = vq_pop;
+  assign evb_wr_done_trk = vq_head[LINE_BITS+:TRK_W];
+  assign evb_fifo_busy = ~vq_empty | vq_full | (vq_count != 0) | u_line_valid | u_half;
+
+  // Buffer RAM
+  wire [LINE_BITS-1:0] ram_rd_data;
+  wire rd_fire = rd_valid & rd_ready;
+
+  kl_lib_ram_1r1w #(
+      .DEPTH(TRK_NUM),
+      .WIDTH(LINE_BITS)
+  ) u_ram (
+      .clk(clk),
+      .rd_en(rd_fire),
+      .rd_addr(rd_trk),
+      .rd_data(ram_rd_data),
+      .wr_en(wr_en),
+      .wr_addr(wr_trk),
+      .wr_data(wr_line)
+  );
+
+  // One read feeds both the array write and data out
+  reg rd_pend;
+  reg [TRK_W-1:0] rd_pend_trk;
+  reg rd_pend_arr;
+  reg rd_pend_dout;
+  reg rd_pend_err;
+  reg [SET_W-1:0] rd_pend_set;
+  reg [WAY_W-1:0] rd_pend_way;
+  reg [DTAG_W-1:0] rd_pend_dtag;
+
+  reg out_valid;
+  reg [LINE_BITS-1:0] out_line;
+  reg out_arr_left;
+  reg out_dout_left;
+
+  wire arr_fire = trk_dat_wr_valid & dat_trk_wr_ready;
+  wire dout_fire = trk_dout_valid & dout_trk_ready;
+  wire out_ends = out_valid & (~out_arr_left | arr_fire) & (~out_dout_left | dout_fire);
+
+  assign rd_ready = ~rd_pend & (~out_valid | out_ends);
+  assign trk_dat_wr_valid = out_valid & out_arr_left;
+  assign trk_dat_wr_data = out_line;
+  assign trk_dout_valid = out_valid & out_dout_left;
+  assign trk_dout_data = out_line;
+  assign out_release_valid = out_ends;
+  assign dout_acc_valid = dout_fire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend <= 1'b0;
+      rd_pend_trk <= {TRK_W{1'b0}};
+      rd_pend_arr <= 1'b0;
+      rd_pend_dout <= 1'b0;
+      rd_pend_err <= 1'b0;
+      rd_pend_set <= {SET_W{1'b0}};
+      rd_pend_way <= {WAY_W{1'b0}};
+      rd_pend_dtag <= {DTAG_W{1'b0}};
+    end else begin
+      rd_pend <= rd_fire;
+      if (rd_fire) begin
+        rd_pend_trk  <= rd_trk;
+        rd_pend_arr  <= rd_to_arr;
+        rd_pend_dout <= rd_to_dout;
+        rd_pend_err  <= rd_err;
+        rd_pend_set  <= rd_set;
+        rd_pend_way  <= rd_way;
+        rd_pend_dtag <= rd_dtag;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_line <= {LINE_BITS{1'b0}};
+      out_arr_left <= 1'b0;
+      out_dout_left <= 1'b0;
+      trk_dat_wr_set <= {SET_W{1'b0}};
+      trk_dat_wr_way <= {WAY_W{1'b0}};
+      trk_dat_wr_trk <= {TRK_W{1'b0}};
+      trk_dout_tag <= {DTAG_W{1'b0}};
+      trk_dout_err <= 1'b0;
+    end else if (rd_pend) begin
+      out_valid <= 1'b1;
+      out_line <= ram_rd_data;
+      out_arr_left <= rd_pend_arr;
+      out_dout_left <= rd_pend_dout;
+      trk_dat_wr_set <= rd_pend_set;
+      trk_dat_wr_way <= rd_pend_way;
+      trk_dat_wr_trk <= rd_pend_trk;
+      trk_dout_tag <= rd_pend_dtag;
+      trk_dout_err <= rd_pend_err;
+    end else begin
+      if (arr_fire) out_arr_left <= 1'b0;
+      if (dout_fire) out_dout_left <= 1'b0;
+      if (out_ends) out_valid <= 1'b0;
+    end
+  end
+
+endmodule

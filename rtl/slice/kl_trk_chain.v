@@ -1,0 +1,433 @@
+// Tracker pools, chains and re-entry
+
+module kl_trk_chain #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [NUM_CLASSES*QUOTA_W-1:0] cfg_quota,
+
+    // Tracker state
+    input wire [TRK_NUM-1:0] active,
+    input wire [TRK_NUM-1:0] own_valid,
+    input wire [TRK_NUM-1:0] fresh,
+    input wire [TRK_NUM-1:0] reent_ready,
+    input wire [TRK_NUM-1:0] block_want,
+    input wire [TRK_NUM*LINE_W-1:0] line_all,
+    input wire [TRK_NUM*LINE_W-1:0] vic_line_all,
+    input wire [TRK_NUM*SET_W-1:0] set_all,
+    input wire [TRK_NUM*CLS_W-1:0] cls_all,
+    input wire [TRK_NUM*OP_W-1:0] op_all,
+    input wire [TRK_NUM*SRC_W-1:0] src_all,
+    input wire [TRK_NUM*CORE_W-1:0] core_all,
+    input wire [TRK_NUM*MSG_RID_W-1:0] rid_all,
+    input wire [TRK_NUM*WAY_W-1:0] way_all,
+    input wire [TRK_NUM-1:0] replay_all,
+    input wire [TRK_NUM-1:0] retiring,
+
+    // Allocation
+    input wire ing_alloc_valid,
+    input wire [TRK_W-1:0] ing_alloc_trk,
+    input wire [CLS_W-1:0] ing_alloc_cls,
+    output reg [2:0] trk_free_valid,
+    output reg [3*TRK_W-1:0] trk_free_idx,
+    output reg [NUM_CLASSES-1:0] trk_cls_full,
+
+    // Line compare
+    input wire pipe_cmp_valid_p1,
+    input wire [LINE_W-1:0] pipe_cmp_line_p1,
+    input wire [TRK_W-1:0] pipe_cmp_trk_p1,
+    output reg trk_cmp_hit_p2,
+    output reg [TRK_W-1:0] trk_cmp_pred_p2,
+
+    // Lookup result
+    input wire pipe_res_valid_p4,
+    input wire [TRK_W-1:0] pipe_res_trk_p4,
+    input wire [RES_W-1:0] pipe_res_kind_p4,
+    input wire [ACT_W-1:0] pipe_res_act_p4,
+    input wire pipe_res_vic_valid_p4,
+    input wire [EVB_W-1:0] pipe_res_evb_p4,
+    output wire res_now,
+
+    // Eviction-buffer entries held by trackers
+    input wire evb_take_valid,
+    input wire [EVB_W-1:0] evb_take_idx,
+    input wire evb_free_valid,
+    input wire [EVB_W-1:0] evb_free_idx,
+
+    // Re-entry offer
+    output reg trk_reent_valid,
+    output reg [TRK_W-1:0] trk_reent_trk,
+    output reg [OP_W-1:0] trk_reent_op,
+    output reg [SRC_W-1:0] trk_reent_src,
+    output reg [LINE_W-1:0] trk_reent_line,
+    output reg [CLS_W-1:0] trk_reent_cls,
+    output reg [CORE_W-1:0] trk_reent_core,
+    output reg [MSG_RID_W-1:0] trk_reent_rid,
+    output reg [WAY_W-1:0] trk_reent_way,
+    output reg trk_reent_replay,
+    input wire ing_reent_take,
+    output wire [TRK_NUM-1:0] reent_take,
+
+    // Starvation block
+    output reg trk_set_block_valid,
+    output reg [SET_W-1:0] trk_set_block_set,
+    output reg [TRK_W-1:0] trk_set_block_trk
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_slice_defs.vh"
+
+  localparam [TRK_NUM-1:0] ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
+  localparam CNT_W = QUOTA_W;
+
+  integer i;
+
+  // Only the index of each search is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRK_NUM-1:0] free_gen_onehot;
+  wire [TRK_NUM-1:0] free_wb_onehot;
+  wire [TRK_NUM-1:0] free_snp_onehot;
+  wire [TRK_NUM-1:0] retire_ffs_onehot;
+  wire [TRK_NUM-1:0] cmp_ffs_onehot;
+  wire [TRK_NUM-1:0] block_ffs_onehot;
+  wire [TRK_NUM-1:0] offer_ffs_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [TRK_NUM-1:0] alloc_bit = ing_alloc_valid ? (ONE << ing_alloc_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] res_bit = pipe_res_valid_p4 ? (ONE << pipe_res_trk_p4) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] active_next = (active | alloc_bit) & ~retiring;
+
+  // Free index per pool
+  localparam [TRK_NUM-1:0] GEN_MASK = {{(TRK_NUM - TRK_GEN_NUM) {1'b0}}, {TRK_GEN_NUM{1'b1}}};
+  localparam [TRK_NUM-1:0] SNP_MASK = {{TRK_SNP_NUM{1'b1}}, {(TRK_NUM - TRK_SNP_NUM) {1'b0}}};
+  localparam [TRK_NUM-1:0] WB_MASK = ~GEN_MASK & ~SNP_MASK;
+
+  wire [TRK_NUM-1:0] free_next = ~active_next;
+  wire [2:0] pool_found;
+  wire [3*TRK_W-1:0] pool_idx;
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_free_gen (
+      .req(free_next & GEN_MASK),
+      .found(pool_found[POOL_GEN]),
+      .idx(pool_idx[POOL_GEN*TRK_W+:TRK_W]),
+      .onehot(free_gen_onehot)
+  );
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_free_wb (
+      .req(free_next & WB_MASK),
+      .found(pool_found[POOL_WB]),
+      .idx(pool_idx[POOL_WB*TRK_W+:TRK_W]),
+      .onehot(free_wb_onehot)
+  );
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_free_snp (
+      .req(free_next & SNP_MASK),
+      .found(pool_found[POOL_SNP]),
+      .idx(pool_idx[POOL_SNP*TRK_W+:TRK_W]),
+      .onehot(free_snp_onehot)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_free_valid <= 3'b000;
+      trk_free_idx   <= {3 * TRK_W{1'b0}};
+    end else begin
+      trk_free_valid <= pool_found;
+      trk_free_idx   <= pool_idx;
+    end
+  end
+
+  // General-pool trackers in use per class
+  reg [CNT_W-1:0] cls_count[0:NUM_CLASSES-1];
+  reg [CNT_W-1:0] cls_next[0:NUM_CLASSES-1];
+  wire retire_any;
+  wire [TRK_W-1:0] retire_idx;
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_retire_ffs (
+      .req(retiring),
+      .found(retire_any),
+      .idx(retire_idx),
+      .onehot(retire_ffs_onehot)
+  );
+
+  wire alloc_gen = ing_alloc_valid & (ing_alloc_trk < TRK_GEN_NUM);
+  wire retire_gen = retire_any & (retire_idx < TRK_GEN_NUM);
+  wire [CLS_W-1:0] retire_cls = cls_all[retire_idx*CLS_W+:CLS_W];
+
+  always @* begin
+    for (i = 0; i < NUM_CLASSES; i = i + 1) begin
+      cls_next[i] = cls_count[i];
+      if (alloc_gen & ({28'd0, ing_alloc_cls} == i)) cls_next[i] = cls_next[i] + 1'b1;
+      if (retire_gen & ({28'd0, retire_cls} == i)) cls_next[i] = cls_next[i] - 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CLASSES; i = i + 1) cls_count[i] <= {CNT_W{1'b0}};
+      trk_cls_full <= {NUM_CLASSES{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_CLASSES; i = i + 1) begin
+        cls_count[i] <= cls_next[i];
+        trk_cls_full[i] <= cls_next[i] >= cfg_quota[i*QUOTA_W+:QUOTA_W];
+      end
+    end
+  end
+
+  // Chain tails: each line in flight has exactly one youngest tracker
+  reg [TRK_NUM-1:0] tail_req;
+  reg [TRK_NUM-1:0] tail_vic;
+  reg [TRK_NUM-1:0] match_req;
+  reg [TRK_NUM-1:0] match_vic;
+
+  always @* begin
+    for (i = 0; i < TRK_NUM; i = i + 1) begin
+      match_req[i] = tail_req[i] & (line_all[i*LINE_W+:LINE_W] == pipe_cmp_line_p1);
+      match_vic[i] = tail_vic[i] & (vic_line_all[i*LINE_W+:LINE_W] == pipe_cmp_line_p1);
+    end
+  end
+
+  // A tail retiring in the compare cycle leaves nothing to chain behind
+  wire [TRK_NUM-1:0] self_bit = ONE << pipe_cmp_trk_p1;
+  wire [TRK_NUM-1:0] cmp_match = (match_req | match_vic) & active & ~retiring & ~self_bit;
+  wire cmp_found;
+  wire [TRK_W-1:0] cmp_idx;
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_cmp_ffs (
+      .req(cmp_match),
+      .found(cmp_found),
+      .idx(cmp_idx),
+      .onehot(cmp_ffs_onehot)
+  );
+
+  // Compare result carried to P4 with the predecessor's retirement
+  reg cmp_valid_p2;
+  reg [TRK_W-1:0] cmp_trk_p2;
+  reg cmp_vic_p2;
+  reg cmp_valid_p3;
+  reg [TRK_W-1:0] cmp_trk_p3;
+  reg cmp_hit_p3;
+  reg [TRK_W-1:0] cmp_pred_p3;
+  reg cmp_vic_p3;
+  reg cmp_gone_p3;
+  reg cmp_valid_p4;
+  reg [TRK_W-1:0] cmp_trk_p4;
+  reg cmp_hit_p4;
+  reg [TRK_W-1:0] cmp_pred_p4;
+  reg cmp_vic_p4;
+  reg cmp_gone_p4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_cmp_hit_p2 <= 1'b0;
+      trk_cmp_pred_p2 <= {TRK_W{1'b0}};
+      cmp_valid_p2 <= 1'b0;
+      cmp_trk_p2 <= {TRK_W{1'b0}};
+      cmp_vic_p2 <= 1'b0;
+      cmp_valid_p3 <= 1'b0;
+      cmp_trk_p3 <= {TRK_W{1'b0}};
+      cmp_hit_p3 <= 1'b0;
+      cmp_pred_p3 <= {TRK_W{1'b0}};
+      cmp_vic_p3 <= 1'b0;
+      cmp_gone_p3 <= 1'b0;
+      cmp_valid_p4 <= 1'b0;
+      cmp_trk_p4 <= {TRK_W{1'b0}};
+      cmp_hit_p4 <= 1'b0;
+      cmp_pred_p4 <= {TRK_W{1'b0}};
+      cmp_vic_p4 <= 1'b0;
+      cmp_gone_p4 <= 1'b0;
+    end else begin
+      trk_cmp_hit_p2 <= pipe_cmp_valid_p1 & cmp_found;
+      trk_cmp_pred_p2 <= cmp_idx;
+      cmp_valid_p2 <= pipe_cmp_valid_p1;
+      cmp_trk_p2 <= pipe_cmp_trk_p1;
+      cmp_vic_p2 <= ~match_req[cmp_idx];
+      cmp_valid_p3 <= cmp_valid_p2;
+      cmp_trk_p3 <= cmp_trk_p2;
+      cmp_hit_p3 <= trk_cmp_hit_p2;
+      cmp_pred_p3 <= trk_cmp_pred_p2;
+      cmp_vic_p3 <= cmp_vic_p2;
+      cmp_gone_p3 <= retiring[trk_cmp_pred_p2];
+      cmp_valid_p4 <= cmp_valid_p3;
+      cmp_trk_p4 <= cmp_trk_p3;
+      cmp_hit_p4 <= cmp_hit_p3;
+      cmp_pred_p4 <= cmp_pred_p3;
+      cmp_vic_p4 <= cmp_vic_p3;
+      cmp_gone_p4 <= cmp_gone_p3 | retiring[cmp_pred_p3];
+    end
+  end
+
+  wire res_cmp_ok = cmp_valid_p4 & (cmp_trk_p4 == pipe_res_trk_p4);
+  wire res_cmp_hit = res_cmp_ok & cmp_hit_p4;
+  wire pred_gone = res_cmp_ok ? (cmp_gone_p4 | retiring[cmp_pred_p4]) : 1'b1;
+
+  // Eviction-buffer entries reserved by trackers
+  reg [EVB_NUM-1:0] evb_inuse;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evb_inuse <= {EVB_NUM{1'b0}};
+    end else begin
+      if (evb_free_valid) evb_inuse[evb_free_idx] <= 1'b0;
+      if (evb_take_valid) evb_inuse[evb_take_idx] <= 1'b1;
+    end
+  end
+
+  wire evb_gone = ~evb_inuse[pipe_res_evb_p4] | (evb_free_valid & (evb_free_idx == pipe_res_evb_p4));
+
+  // Owners of the result's set, a retirement in this cycle excluded
+  wire [SET_W-1:0] res_set = set_all[pipe_res_trk_p4*SET_W+:SET_W];
+  reg [TRK_NUM-1:0] set_owner;
+
+  always @* begin
+    for (i = 0; i < TRK_NUM; i = i + 1) begin
+      set_owner[i] = own_valid[i] & ~retiring[i] & (set_all[i*SET_W+:SET_W] == res_set);
+    end
+  end
+
+  reg now;
+  always @* begin
+    case (pipe_res_kind_p4)
+      RES_CHAIN: now = pred_gone;
+      RES_EVB_WAIT: now = evb_gone;
+      RES_NO_WAY: now = ~|set_owner;
+      default: now = 1'b1;
+    endcase
+  end
+  assign res_now = now;
+
+  // Tail flags
+  wire res_fresh = |(res_bit & fresh);
+  wire res_runs = (pipe_res_kind_p4 == RES_HIT) | (pipe_res_kind_p4 == RES_MISS) |
+      (pipe_res_kind_p4 == RES_NOALLOC_MISS);
+  wire res_short = res_runs & ((pipe_res_act_p4 == ACT_EVICT) | (pipe_res_act_p4 == ACT_NONE));
+  wire res_chain = pipe_res_kind_p4 == RES_CHAIN;
+  wire res_tail = pipe_res_valid_p4 & res_fresh & ~res_short & (res_chain | ~res_cmp_hit);
+  wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
+      {TRK_NUM{1'b0}};
+  wire vic_tail = pipe_res_valid_p4 & (pipe_res_kind_p4 == RES_MISS) & pipe_res_vic_valid_p4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_req <= {TRK_NUM{1'b0}};
+      tail_vic <= {TRK_NUM{1'b0}};
+    end else begin
+      tail_req <= (tail_req & ~(cmp_vic_p4 ? {TRK_NUM{1'b0}} : pred_bit) |
+                   (res_tail ? res_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
+      tail_vic <= (tail_vic & ~(cmp_vic_p4 ? pred_bit : {TRK_NUM{1'b0}}) |
+                   (vic_tail ? res_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
+    end
+  end
+
+  // Allocation order for oldest-first re-entry
+  reg [TRK_NUM-1:0] older[0:TRK_NUM-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < TRK_NUM; i = i + 1) older[i] <= {TRK_NUM{1'b0}};
+    end else begin
+      for (i = 0; i < TRK_NUM; i = i + 1) begin
+        if (alloc_bit[i]) older[i] <= active & ~retiring;
+        else older[i] <= older[i] & ~alloc_bit;
+      end
+    end
+  end
+
+  // Set block: only the blocking tracker may look up that set
+  reg [TRK_NUM-1:0] blocked;
+  always @* begin
+    for (i = 0; i < TRK_NUM; i = i + 1) begin
+      blocked[i] = trk_set_block_valid & (set_all[i*SET_W+:SET_W] == trk_set_block_set) &
+          ({26'd0, trk_set_block_trk} != i);
+    end
+  end
+
+  wire block_found;
+  wire [TRK_W-1:0] block_idx;
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_block_ffs (
+      .req(block_want),
+      .found(block_found),
+      .idx(block_idx),
+      .onehot(block_ffs_onehot)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_set_block_valid <= 1'b0;
+      trk_set_block_set   <= {SET_W{1'b0}};
+      trk_set_block_trk   <= {TRK_W{1'b0}};
+    end else if (trk_set_block_valid) begin
+      if (~block_want[trk_set_block_trk]) trk_set_block_valid <= 1'b0;
+    end else if (block_found) begin
+      trk_set_block_valid <= 1'b1;
+      trk_set_block_set   <= set_all[block_idx*SET_W+:SET_W];
+      trk_set_block_trk   <= block_idx;
+    end
+  end
+
+  // Oldest ready tracker is offered next
+  assign reent_take = (ing_reent_take & trk_reent_valid) ? (ONE << trk_reent_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] cand = reent_ready & ~blocked & ~reent_take;
+  reg  [TRK_NUM-1:0] oldest;
+
+  always @* begin
+    for (i = 0; i < TRK_NUM; i = i + 1) oldest[i] = cand[i] & ~|(cand & older[i]);
+  end
+
+  wire offer_found;
+  wire [TRK_W-1:0] offer_idx;
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_offer_ffs (
+      .req(oldest),
+      .found(offer_found),
+      .idx(offer_idx),
+      .onehot(offer_ffs_onehot)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_reent_valid <= 1'b0;
+      trk_reent_trk <= {TRK_W{1'b0}};
+      trk_reent_op <= {OP_W{1'b0}};
+      trk_reent_src <= {SRC_W{1'b0}};
+      trk_reent_line <= {LINE_W{1'b0}};
+      trk_reent_cls <= {CLS_W{1'b0}};
+      trk_reent_core <= {CORE_W{1'b0}};
+      trk_reent_rid <= {MSG_RID_W{1'b0}};
+      trk_reent_way <= {WAY_W{1'b0}};
+      trk_reent_replay <= 1'b0;
+    end else begin
+      trk_reent_valid <= offer_found;
+      trk_reent_trk <= offer_idx;
+      trk_reent_op <= op_all[offer_idx*OP_W+:OP_W];
+      trk_reent_src <= src_all[offer_idx*SRC_W+:SRC_W];
+      trk_reent_line <= line_all[offer_idx*LINE_W+:LINE_W];
+      trk_reent_cls <= cls_all[offer_idx*CLS_W+:CLS_W];
+      trk_reent_core <= core_all[offer_idx*CORE_W+:CORE_W];
+      trk_reent_rid <= rid_all[offer_idx*MSG_RID_W+:MSG_RID_W];
+      trk_reent_way <= way_all[offer_idx*WAY_W+:WAY_W];
+      trk_reent_replay <= replay_all[offer_idx];
+    end
+  end
+
+endmodule
