@@ -56,5 +56,7 @@ package kl_ref_pkg;
 
   `include "kl_repl_model.svh"
   `include "kl_loop_trace.svh"
+  `include "kl_sb_types.svh"
+  `include "kl_scoreboard.svh"
 
 endpackage
