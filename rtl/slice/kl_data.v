@@ -1,0 +1,475 @@
+// Data array
+
+module kl_data #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    clk,
+    rst_n,
+    pipe_dat_rd_valid_p4,
+    pipe_dat_rd_set_p4,
+    pipe_dat_rd_way_p4,
+    pipe_dat_rd_tag_p4,
+    trk_dat_rd_valid,
+    trk_dat_rd_set,
+    trk_dat_rd_way,
+    trk_dat_rd_tag,
+    dat_trk_rd_ready,
+    trk_dat_wr_valid,
+    trk_dat_wr_set,
+    trk_dat_wr_way,
+    trk_dat_wr_trk,
+    trk_dat_wr_data,
+    dat_trk_wr_ready,
+    dat_wr_done_valid,
+    dat_wr_done_trk,
+    dat_pre_valid_d3,
+    dat_pre_tag_d3,
+    dat_rsp_valid_d4,
+    dat_rsp_tag_d4,
+    dat_rsp_data_d4,
+    dat_rsp_ue_d4,
+    dat_rsp_ce_d4,
+    dat_bubble_req,
+    dat_err_valid,
+    dat_err_type,
+    dat_err_set,
+    dat_err_way,
+    dat_err_line,
+    dat_err_syn
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_tag_defs.vh"
+  `include "kl_err_defs.vh"
+  `include "kl_slice_defs.vh"
+
+  // Line code: eight 64-bit words, each with 8 SECDED bits
+  localparam WORDS = 8;
+  localparam WORD_DATA_W = 64;
+  localparam WORD_CHECK_W = 8;
+  localparam WORD_W = WORD_DATA_W + WORD_CHECK_W;
+  localparam CODE_W = WORDS * WORD_W;
+  localparam DEPTH = NUM_SETS / DATA_BANKS * NUM_WAYS;
+  localparam RAM_ADDR_W = SET_W - DATA_BANK_W + WAY_W;
+
+  // Tracker request queue, shared by reads and writes in acceptance order
+  localparam QUEUE = 4;
+  localparam Q_W = $clog2(QUEUE + 1);
+  localparam [Q_W-1:0] Q_ROOM = QUEUE - 2;
+  localparam ENTRY_W = 1 + SET_W + WAY_W + DTAG_W;
+
+  // Head wait before asking ingress for an empty slot, and the spacing of
+  // the requests, which is the distance from admission to P4 plus one
+  localparam WAIT_W = 4;
+  localparam [WAIT_W-1:0] STARVE_LIMIT = 4'd8;
+  localparam [2:0] BUBBLE_GAP = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire pipe_dat_rd_valid_p4;
+  input wire [SET_W-1:0] pipe_dat_rd_set_p4;
+  input wire [WAY_W-1:0] pipe_dat_rd_way_p4;
+  input wire [DTAG_W-1:0] pipe_dat_rd_tag_p4;
+  input wire trk_dat_rd_valid;
+  input wire [SET_W-1:0] trk_dat_rd_set;
+  input wire [WAY_W-1:0] trk_dat_rd_way;
+  input wire [DTAG_W-1:0] trk_dat_rd_tag;
+  output wire dat_trk_rd_ready;
+  input wire trk_dat_wr_valid;
+  input wire [SET_W-1:0] trk_dat_wr_set;
+  input wire [WAY_W-1:0] trk_dat_wr_way;
+  input wire [TRK_W-1:0] trk_dat_wr_trk;
+  input wire [LINE_BITS-1:0] trk_dat_wr_data;
+  output wire dat_trk_wr_ready;
+  output wire dat_wr_done_valid;
+  output wire [TRK_W-1:0] dat_wr_done_trk;
+  output wire dat_pre_valid_d3;
+  output wire [DTAG_W-1:0] dat_pre_tag_d3;
+  output reg dat_rsp_valid_d4;
+  output reg [DTAG_W-1:0] dat_rsp_tag_d4;
+  output reg [LINE_BITS-1:0] dat_rsp_data_d4;
+  output reg dat_rsp_ue_d4;
+  output reg dat_rsp_ce_d4;
+  output reg dat_bubble_req;
+  output wire dat_err_valid;
+  output wire [ERR_TYPE_W-1:0] dat_err_type;
+  output wire [SET_W-1:0] dat_err_set;
+  output wire [WAY_W-1:0] dat_err_way;
+  output wire [LINE_W-1:0] dat_err_line;
+  output wire [ERR_SYN_W-1:0] dat_err_syn;
+
+  // Tracker queue entries {write, set, way, tag}; write data waits in its
+  // own FIFO because writes leave in order among themselves
+  reg [QUEUE*ENTRY_W-1:0] queue;
+  reg [Q_W-1:0] queue_count;
+  wire [LINE_BITS-1:0] wr_data_head;
+  wire [$clog2(QUEUE+1)-1:0] unused_wr_data_count;
+  wire unused_wr_data_full;
+  wire unused_wr_data_empty;
+
+  // Queue heads
+  wire head_valid = queue_count != {Q_W{1'b0}};
+  wire second_valid = queue_count > {{(Q_W - 1) {1'b0}}, 1'b1};
+  wire [ENTRY_W-1:0] head = queue[0+:ENTRY_W];
+  wire [ENTRY_W-1:0] second = queue[ENTRY_W+:ENTRY_W];
+  wire head_write = head[ENTRY_W-1];
+  wire second_write = second[ENTRY_W-1];
+  wire [SET_W-1:0] head_set = head[DTAG_W+WAY_W+:SET_W];
+  wire [SET_W-1:0] second_set = second[DTAG_W+WAY_W+:SET_W];
+  wire [DATA_BANK_W-1:0] head_bank = head_set[DATA_BANK_W-1:0];
+  wire [DATA_BANK_W-1:0] second_bank = second_set[DATA_BANK_W-1:0];
+
+  // Starvation guard
+  reg [WAIT_W-1:0] head_wait;
+  reg [2:0] bubble_gap;
+  wire starving = head_wait >= STARVE_LIMIT;
+  wire bypass_ok = ~starving;
+
+  // Slot choice
+  wire read_head;
+  wire read_second;
+  wire read_any;
+  wire [DATA_BANK_W-1:0] read_bank;
+  wire write_head;
+  wire write_second;
+  wire take_head;
+  wire take_second;
+  wire [ENTRY_W-1:0] read_entry;
+  wire [ENTRY_W-1:0] write_entry;
+  wire unused_entry_bits = ^{read_entry[ENTRY_W-1], write_entry[ENTRY_W-1], write_entry[DTAG_W-1:TRK_W]};
+  wire [WORDS*WORD_CHECK_W-1:0] wr_check;
+  wire [Q_W-1:0] kept;
+  wire [Q_W-1:0] push_base;
+  wire push_read = trk_dat_rd_valid & dat_trk_rd_ready;
+  wire push_write = trk_dat_wr_valid & dat_trk_wr_ready;
+
+  // D1: distribution registers in front of the macros
+  reg rd_valid_d1;
+  reg [DATA_BANK_W-1:0] rd_bank_d1;
+  reg [RAM_ADDR_W-1:0] rd_addr_d1;
+  reg [DTAG_W-1:0] rd_tag_d1;
+  reg [SET_W-1:0] rd_set_d1;
+  reg [WAY_W-1:0] rd_way_d1;
+  reg wr_valid_d1;
+  reg [DATA_BANK_W-1:0] wr_bank_d1;
+  reg [RAM_ADDR_W-1:0] wr_addr_d1;
+  reg [CODE_W-1:0] wr_code_d1;
+  reg [TRK_W-1:0] wr_trk_d1;
+
+  // D2 and D3: macro access and return register
+  reg rd_valid_d2;
+  reg [DATA_BANK_W-1:0] rd_bank_d2;
+  reg [DTAG_W-1:0] rd_tag_d2;
+  reg [SET_W-1:0] rd_set_d2;
+  reg [WAY_W-1:0] rd_way_d2;
+  reg rd_valid_d3;
+  reg [DTAG_W-1:0] rd_tag_d3;
+  reg [SET_W-1:0] rd_set_d3;
+  reg [WAY_W-1:0] rd_way_d3;
+  reg [CODE_W-1:0] rd_code_d3;
+  wire [DATA_BANKS*CODE_W-1:0] bank_rdata;
+
+  // D4: checked line and error record
+  wire [LINE_BITS-1:0] fixed_d3;
+  wire [WORDS-1:0] single_d3;
+  wire [WORDS-1:0] double_d3;
+  wire [WORDS*WORD_CHECK_W-1:0] syndrome_d3;
+  wire [WORDS*WORD_CHECK_W-1:0] unused_check_fixed;
+  wire [WORDS-1:0] unused_single_onehot;
+  wire [WORDS-1:0] unused_double_onehot;
+  wire unused_single_found;
+  wire unused_double_found;
+  wire [2:0] single_word;
+  wire [2:0] double_word;
+  reg [SET_W-1:0] err_set_d4;
+  reg [WAY_W-1:0] err_way_d4;
+  reg [ERR_SYN_W-1:0] err_syn_d4;
+
+  genvar b;
+  genvar k;
+
+  // Read slot: the P4 hit read always has it. Scrub and merge reads, when
+  // they arrive, sit between it and the tracker queue. Then the queue head,
+  // or the second entry when the head is a write of another set.
+  assign read_head = head_valid & ~head_write & ~pipe_dat_rd_valid_p4;
+  assign read_second = second_valid & ~second_write & head_write & bypass_ok &
+      (second_set != head_set) & ~pipe_dat_rd_valid_p4;
+  assign read_any = pipe_dat_rd_valid_p4 | read_head | read_second;
+  assign read_bank = pipe_dat_rd_valid_p4 ? pipe_dat_rd_set_p4[DATA_BANK_W-1:0] :
+      read_head ? head_bank : second_bank;
+  assign read_entry = read_head ? head : second;
+
+  // Write slot: the oldest write whose bank the read leaves free. Merge
+  // writes, when they arrive, go ahead of the tracker queue.
+  assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank));
+  assign write_second = second_valid & second_write & ~head_write & bypass_ok &
+      (second_set != head_set) & ~(read_any & (read_bank == second_bank));
+  assign write_entry = write_head ? head : second;
+
+  assign take_head = read_head | write_head;
+  assign take_second = read_second | write_second;
+
+  // Queue: remove the taken entries, then append a read and a write
+  assign kept = queue_count - {{(Q_W - 1) {1'b0}}, take_head} - {{(Q_W - 1) {1'b0}}, take_second};
+  assign push_base = kept + {{(Q_W - 1) {1'b0}}, push_read};
+  assign dat_trk_rd_ready = queue_count <= Q_ROOM;
+  assign dat_trk_wr_ready = queue_count <= Q_ROOM;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count <= {Q_W{1'b0}};
+    end else begin
+      queue_count <= push_base + {{(Q_W - 1) {1'b0}}, push_write};
+    end
+  end
+
+  generate
+    for (k = 0; k < QUEUE; k = k + 1) begin : g_queue
+      localparam [Q_W-1:0] SLOT = k;
+      wire [ENTRY_W-1:0] from_1 = (k + 1 < QUEUE) ? queue[((k+1)%QUEUE)*ENTRY_W+:ENTRY_W] :
+          {ENTRY_W{1'b0}};
+      wire [ENTRY_W-1:0] from_2 = (k + 2 < QUEUE) ? queue[((k+2)%QUEUE)*ENTRY_W+:ENTRY_W] :
+          {ENTRY_W{1'b0}};
+      reg [ENTRY_W-1:0] shifted;
+
+      // Close the gaps left by the taken entries
+      always @(*) begin
+        if (k == 0) begin
+          shifted = take_head ? (take_second ? from_2 : from_1) : queue[k*ENTRY_W+:ENTRY_W];
+        end else if (take_head && take_second) begin
+          shifted = from_2;
+        end else if (take_head || take_second) begin
+          shifted = from_1;
+        end else begin
+          shifted = queue[k*ENTRY_W+:ENTRY_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push_read && kept == SLOT) begin
+          queue[k*ENTRY_W+:ENTRY_W] <= {1'b0, trk_dat_rd_set, trk_dat_rd_way, trk_dat_rd_tag};
+        end else if (push_write && push_base == SLOT) begin
+          queue[k*ENTRY_W+:ENTRY_W] <= {
+            1'b1, trk_dat_wr_set, trk_dat_wr_way, {(DTAG_W - TRK_W) {1'b0}}, trk_dat_wr_trk
+          };
+        end else begin
+          queue[k*ENTRY_W+:ENTRY_W] <= shifted;
+        end
+      end
+    end
+  endgenerate
+
+  kl_lib_fifo #(
+      .WIDTH(LINE_BITS),
+      .DEPTH(QUEUE)
+  ) u_wr_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push_write),
+      .push_data(trk_dat_wr_data),
+      .pop(write_head | write_second),
+      .pop_data(wr_data_head),
+      .full(unused_wr_data_full),
+      .empty(unused_wr_data_empty),
+      .count(unused_wr_data_count)
+  );
+
+  // Ask ingress for an empty slot when the head has waited too long
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_wait <= {WAIT_W{1'b0}};
+      bubble_gap <= 3'd0;
+      dat_bubble_req <= 1'b0;
+    end else begin
+      if (!head_valid || take_head) begin
+        head_wait <= {WAIT_W{1'b0}};
+      end else if (!starving) begin
+        head_wait <= head_wait + 1'b1;
+      end
+      dat_bubble_req <= 1'b0;
+      if (bubble_gap != 3'd0) begin
+        bubble_gap <= bubble_gap - 1'b1;
+      end else if (starving && !take_head) begin
+        dat_bubble_req <= 1'b1;
+        bubble_gap <= BUBBLE_GAP;
+      end
+    end
+  end
+
+  // Encode the write line
+  generate
+    for (k = 0; k < WORDS; k = k + 1) begin : g_enc
+      kl_lib_secded_enc #(
+          .DATA_W (WORD_DATA_W),
+          .CHECK_W(WORD_CHECK_W)
+      ) u_enc (
+          .data (wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]),
+          .check(wr_check[k*WORD_CHECK_W+:WORD_CHECK_W])
+      );
+    end
+  endgenerate
+
+  // D1 registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_d1 <= 1'b0;
+      wr_valid_d1 <= 1'b0;
+    end else begin
+      rd_valid_d1 <= read_any;
+      wr_valid_d1 <= write_head | write_second;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_bank_d1 <= read_bank;
+    if (pipe_dat_rd_valid_p4) begin
+      rd_addr_d1 <= {pipe_dat_rd_set_p4[SET_W-1:DATA_BANK_W], pipe_dat_rd_way_p4};
+      rd_tag_d1  <= pipe_dat_rd_tag_p4;
+      rd_set_d1  <= pipe_dat_rd_set_p4;
+      rd_way_d1  <= pipe_dat_rd_way_p4;
+    end else begin
+      rd_addr_d1 <= {
+        read_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], read_entry[DTAG_W+:WAY_W]
+      };
+      rd_tag_d1 <= read_entry[DTAG_W-1:0];
+      rd_set_d1 <= read_entry[DTAG_W+WAY_W+:SET_W];
+      rd_way_d1 <= read_entry[DTAG_W+:WAY_W];
+    end
+    wr_bank_d1 <= write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
+    wr_addr_d1 <= {
+      write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
+    };
+    wr_trk_d1 <= write_entry[TRK_W-1:0];
+  end
+
+  generate
+    for (k = 0; k < WORDS; k = k + 1) begin : g_code
+      always @(posedge clk) begin
+        wr_code_d1[k*WORD_W+:WORD_W] <= {
+          wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]
+        };
+      end
+    end
+  endgenerate
+
+  assign dat_wr_done_valid = wr_valid_d1;
+  assign dat_wr_done_trk   = wr_trk_d1;
+
+  // Banks, one read and one write per cycle on different banks
+  generate
+    for (b = 0; b < DATA_BANKS; b = b + 1) begin : g_bank
+      localparam [DATA_BANK_W-1:0] BANK = b;
+      wire rd_here = rd_valid_d1 && rd_bank_d1 == BANK;
+      wire wr_here = wr_valid_d1 && wr_bank_d1 == BANK;
+
+      kl_lib_ram_sp #(
+          .DEPTH(DEPTH),
+          .WIDTH(CODE_W)
+      ) u_ram (
+          .clk(clk),
+          .en(rd_here | wr_here),
+          .we(wr_here),
+          .addr(wr_here ? wr_addr_d1 : rd_addr_d1),
+          .wdata(wr_code_d1),
+          .rdata(bank_rdata[b*CODE_W+:CODE_W])
+      );
+    end
+  endgenerate
+
+  // D2 and D3 registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_d2 <= 1'b0;
+      rd_valid_d3 <= 1'b0;
+    end else begin
+      rd_valid_d2 <= rd_valid_d1;
+      rd_valid_d3 <= rd_valid_d2;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_bank_d2 <= rd_bank_d1;
+    rd_tag_d2  <= rd_tag_d1;
+    rd_set_d2  <= rd_set_d1;
+    rd_way_d2  <= rd_way_d1;
+    rd_tag_d3  <= rd_tag_d2;
+    rd_set_d3  <= rd_set_d2;
+    rd_way_d3  <= rd_way_d2;
+    rd_code_d3 <= bank_rdata[rd_bank_d2*CODE_W+:CODE_W];
+  end
+
+  assign dat_pre_valid_d3 = rd_valid_d3;
+  assign dat_pre_tag_d3   = rd_tag_d3;
+
+  // Check and correct each word
+  generate
+    for (k = 0; k < WORDS; k = k + 1) begin : g_dec
+      kl_lib_secded_dec #(
+          .DATA_W (WORD_DATA_W),
+          .CHECK_W(WORD_CHECK_W)
+      ) u_dec (
+          .data(rd_code_d3[k*WORD_W+:WORD_DATA_W]),
+          .check(rd_code_d3[k*WORD_W+WORD_DATA_W+:WORD_CHECK_W]),
+          .data_fixed(fixed_d3[k*WORD_DATA_W+:WORD_DATA_W]),
+          .check_fixed(unused_check_fixed[k*WORD_CHECK_W+:WORD_CHECK_W]),
+          .err_single(single_d3[k]),
+          .err_double(double_d3[k]),
+          .syndrome(syndrome_d3[k*WORD_CHECK_W+:WORD_CHECK_W])
+      );
+    end
+  endgenerate
+
+  // First failing word of each kind
+  kl_lib_ffs #(
+      .N(WORDS)
+  ) u_single_word (
+      .req(single_d3),
+      .found(unused_single_found),
+      .idx(single_word),
+      .onehot(unused_single_onehot)
+  );
+
+  kl_lib_ffs #(
+      .N(WORDS)
+  ) u_double_word (
+      .req(double_d3),
+      .found(unused_double_found),
+      .idx(double_word),
+      .onehot(unused_double_onehot)
+  );
+
+  // D4 registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_rsp_valid_d4 <= 1'b0;
+      dat_rsp_ue_d4 <= 1'b0;
+      dat_rsp_ce_d4 <= 1'b0;
+    end else begin
+      dat_rsp_valid_d4 <= rd_valid_d3;
+      dat_rsp_ue_d4 <= rd_valid_d3 & |double_d3;
+      dat_rsp_ce_d4 <= rd_valid_d3 & |single_d3;
+    end
+  end
+
+  always @(posedge clk) begin
+    dat_rsp_tag_d4 <= rd_tag_d3;
+    dat_rsp_data_d4 <= fixed_d3;
+    err_set_d4 <= rd_set_d3;
+    err_way_d4 <= rd_way_d3;
+    err_syn_d4 <= (|double_d3) ? syndrome_d3[double_word*WORD_CHECK_W+:WORD_CHECK_W] :
+        syndrome_d3[single_word*WORD_CHECK_W+:WORD_CHECK_W];
+  end
+
+  // Error event; the array holds no line address, so the line is left 0
+  assign dat_err_valid = dat_rsp_ue_d4 | dat_rsp_ce_d4;
+  assign dat_err_type  = dat_rsp_ue_d4 ? ERR_DATA_UE : ERR_DATA_CE;
+  assign dat_err_set   = err_set_d4;
+  assign dat_err_way   = err_way_d4;
+  assign dat_err_line  = {LINE_W{1'b0}};
+  assign dat_err_syn   = err_syn_d4;
+
+endmodule

@@ -1,0 +1,238 @@
+// Epochs, escape histogram and escape points
+
+module kl_repl_epoch #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    clk,
+    rst_n,
+    cfg_epoch_log2,
+    fill_p4,
+    hist_en_p5,
+    hist_range_p5,
+    epoch,
+    epoch_bumped,
+    escape_mask,
+    escape_points
+);
+
+  `include "kl_params.vh"
+  `include "kl_tag_defs.vh"
+
+  localparam HIST_W = 16;
+  localparam LOG_W = 5;
+  localparam COUNT_W = 17;
+  localparam [LOG_W-1:0] LOG_MIN = 5'd10;
+  localparam [LOG_W-1:0] LOG_MAX = 5'd16;
+  localparam [HIST_W-1:0] HIST_MAX = {HIST_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire [4:0] cfg_epoch_log2;
+  input wire fill_p4;
+  input wire hist_en_p5;
+  input wire [NUM_WAYS-1:0] hist_range_p5;
+  output reg [EPOCH_W-1:0] epoch;
+  output reg epoch_bumped;
+  output wire [3*NUM_WAYS-1:0] escape_mask;
+  output wire [3*4-1:0] escape_points;
+
+  reg [LOG_W-1:0] epoch_log2;
+  reg [COUNT_W-1:0] fill_count;
+  reg epoch_end_p5;
+  reg [NUM_WAYS*HIST_W-1:0] hist;
+  reg [NUM_WAYS*LOG_W-1:0] hist_log;
+  reg [NUM_WAYS-1:0] hist_zero;
+  reg [NUM_WAYS-1:0] hist_pow2;
+  reg [NUM_WAYS-1:0] hist_sat;
+  reg [3*NUM_WAYS-1:0] mask_q;
+
+  wire [COUNT_W-1:0] epoch_last = ({{(COUNT_W - 1) {1'b0}}, 1'b1} << epoch_log2) - 1'b1;
+  wire at_last = fill_count >= epoch_last;
+  wire epoch_end = fill_p4 & at_last;
+  wire [NUM_WAYS-1:0] hist_inc;
+  wire [NUM_WAYS*HIST_W-1:0] hist_next;
+  wire [NUM_WAYS*LOG_W-1:0] escape_stay;
+  wire [NUM_WAYS*LOG_W-1:0] escape_bump;
+  wire [NUM_WAYS-1:0] rise;
+  wire [3*NUM_WAYS-1:0] mask_found;
+  wire [3*NUM_WAYS-1:0] mask_new;
+
+  genvar k;
+  genvar i;
+
+  // Escape value N - log, floored at zero
+  function [LOG_W-1:0] escape_value;
+    input [LOG_W-1:0] log2_n;
+    input [LOG_W-1:0] log_h;
+    begin
+      escape_value = (log_h >= log2_n) ? {LOG_W{1'b0}} : log2_n - log_h;
+    end
+  endfunction
+
+  // Clamp the epoch size
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_log2 <= LOG_MIN;
+    end else if (cfg_epoch_log2 < LOG_MIN) begin
+      epoch_log2 <= LOG_MIN;
+    end else if (cfg_epoch_log2 > LOG_MAX) begin
+      epoch_log2 <= LOG_MAX;
+    end else begin
+      epoch_log2 <= cfg_epoch_log2;
+    end
+  end
+
+  // Count fills and end the epoch
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_count <= {COUNT_W{1'b0}};
+      epoch <= {EPOCH_W{1'b0}};
+      epoch_bumped <= 1'b0;
+      epoch_end_p5 <= 1'b0;
+    end else begin
+      if (fill_p4) begin
+        fill_count <= at_last ? {COUNT_W{1'b0}} : fill_count + 1'b1;
+      end
+      if (epoch_end) begin
+        epoch <= epoch + 1'b1;
+      end
+      epoch_bumped <= epoch_end;
+      epoch_end_p5 <= epoch_end;
+    end
+  end
+
+  // Histogram with its log, zero, power-of-two and saturation flags
+  generate
+    for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_hist
+      wire [HIST_W-1:0] value = hist[k*HIST_W+:HIST_W];
+      wire [ LOG_W-1:0] log_h = hist_log[k*LOG_W+:LOG_W];
+      wire              grows = hist_inc[k] & ~hist_sat[k];
+      wire [HIST_W-1:0] value_next = hist_next[k*HIST_W+:HIST_W];
+
+      assign hist_inc[k] = hist_en_p5 & hist_range_p5[k];
+      assign hist_next[k*HIST_W+:HIST_W] = epoch_end_p5 ? {HIST_W{1'b0}} :
+          grows ? value + 1'b1 : value;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hist[k*HIST_W+:HIST_W] <= {HIST_W{1'b0}};
+          hist_log[k*LOG_W+:LOG_W] <= {LOG_W{1'b0}};
+          hist_zero[k] <= 1'b1;
+          hist_pow2[k] <= 1'b0;
+          hist_sat[k] <= 1'b0;
+        end else begin
+          hist[k*HIST_W+:HIST_W] <= value_next;
+          if (epoch_end_p5) begin
+            hist_log[k*LOG_W+:LOG_W] <= {LOG_W{1'b0}};
+            hist_zero[k] <= 1'b1;
+          end else if (grows) begin
+            hist_zero[k] <= 1'b0;
+            if (!hist_zero[k] && hist_pow2[k]) begin
+              hist_log[k*LOG_W+:LOG_W] <= log_h + 1'b1;
+            end
+          end
+          hist_pow2[k] <= (value_next != {HIST_W{1'b0}}) &&
+              ((value_next & (value_next - 1'b1)) == {HIST_W{1'b0}});
+          hist_sat[k] <= value_next == HIST_MAX;
+        end
+      end
+
+      // Escape value with and without this cycle's increment
+      assign escape_stay[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 + 1'b1 : escape_value(
+          epoch_log2, log_h
+      );
+      assign escape_bump[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 :
+          (hist_pow2[k] && !hist_sat[k]) ? escape_value(
+          epoch_log2, log_h + 1'b1
+      ) : escape_value(
+          epoch_log2, log_h
+      );
+    end
+  endgenerate
+
+  // Rises of the escape value as the epoch ends, from the histogram that
+  // includes this cycle's increment. The four pairings are compared before
+  // the increment is known to keep the increment late in the path.
+  assign rise[0] = 1'b0;
+  generate
+    for (k = 1; k < NUM_WAYS; k = k + 1) begin : g_rise
+      wire [LOG_W-1:0] here_stay = escape_stay[k*LOG_W+:LOG_W];
+      wire [LOG_W-1:0] here_bump = escape_bump[k*LOG_W+:LOG_W];
+      wire [LOG_W-1:0] below_stay = escape_stay[(k-1)*LOG_W+:LOG_W];
+      wire [LOG_W-1:0] below_bump = escape_bump[(k-1)*LOG_W+:LOG_W];
+      wire rise_ss = here_stay > below_stay;
+      wire rise_sb = here_stay > below_bump;
+      wire rise_bs = here_bump > below_stay;
+      wire rise_bb = here_bump > below_bump;
+
+      assign rise[k] = hist_inc[k] ? (hist_inc[k-1] ? rise_bb : rise_bs) :
+          (hist_inc[k-1] ? rise_sb : rise_ss);
+    end
+  endgenerate
+
+  // Masks of positions at or above the first, second and third rise
+  generate
+    for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_mask
+      if (k == 0) begin : g_first
+        assign mask_found[k] = rise[k];
+        assign mask_found[NUM_WAYS+k] = 1'b0;
+        assign mask_found[2*NUM_WAYS+k] = 1'b0;
+      end else begin : g_next
+        assign mask_found[k] = mask_found[k-1] | rise[k];
+        assign mask_found[NUM_WAYS+k] = mask_found[NUM_WAYS+k-1] | (rise[k] & mask_found[k-1]);
+        assign mask_found[2*NUM_WAYS+k] = mask_found[2*NUM_WAYS+k-1] |
+            (rise[k] & mask_found[NUM_WAYS+k-1]);
+      end
+    end
+  endgenerate
+
+  // A point without a rise keeps its value
+  generate
+    for (i = 0; i < 3; i = i + 1) begin : g_point
+      wire found = mask_found[i*NUM_WAYS+NUM_WAYS-1];
+      wire [NUM_WAYS-1:0] point_mask = mask_q[i*NUM_WAYS+:NUM_WAYS];
+      wire [WAY_W-1:0] point;
+      wire unused_found;
+      wire [NUM_WAYS-1:0] unused_onehot;
+
+      assign mask_new[i*NUM_WAYS+:NUM_WAYS] = found ? mask_found[i*NUM_WAYS+:NUM_WAYS] : point_mask;
+
+      kl_lib_ffs #(
+          .N(NUM_WAYS)
+      ) u_point (
+          .req(point_mask),
+          .found(unused_found),
+          .idx(point),
+          .onehot(unused_onehot)
+      );
+
+      if (WAY_W < 4) begin : g_pad
+        assign escape_points[i*4+:4] = {{(4 - WAY_W) {1'b0}}, point};
+      end else begin : g_full
+        assign escape_points[i*4+:4] = point;
+      end
+    end
+  endgenerate
+
+  // Take the new points with the epoch end so that the next lookup uses them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= {
+        {(NUM_WAYS / 2) {1'b1}},
+        {(NUM_WAYS / 2) {1'b0}},
+        {(NUM_WAYS * 3 / 4) {1'b1}},
+        {(NUM_WAYS / 4) {1'b0}},
+        {(NUM_WAYS - 1) {1'b1}},
+        1'b0
+      };
+    end else if (epoch_end) begin
+      mask_q <= mask_new;
+    end
+  end
+
+  assign escape_mask = mask_q;
+
+endmodule

@@ -1,0 +1,206 @@
+// Tag bank with write queues
+
+module kl_tag_bank #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16,
+    parameter TAG_QUEUE  = 8,
+    parameter RS_QUEUE   = 8
+) (
+    clk,
+    rst_n,
+    init_busy,
+    init_row,
+    init_tag_word,
+    init_rs_word,
+    rd_en,
+    rd_row,
+    fwd_row,
+    tag_push_a,
+    tag_push_a_row,
+    tag_push_a_way,
+    tag_push_a_word,
+    tag_push_b,
+    tag_push_b_row,
+    tag_push_b_way,
+    tag_push_b_word,
+    rs_push,
+    rs_push_row,
+    rs_push_word,
+    rd_entry,
+    rd_rs,
+    tag_count,
+    rs_count
+);
+
+  `include "kl_params.vh"
+  `include "kl_tag_defs.vh"
+
+  localparam ROWS = NUM_SETS / TAG_BANKS;
+  localparam ROW_W = SET_W - TAG_BANK_W;
+  localparam TQ_W = $clog2(TAG_QUEUE + 1);
+  localparam RQ_W = $clog2(RS_QUEUE + 1);
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_busy;
+  input wire [ROW_W-1:0] init_row;
+  input wire [TE_W-1:0] init_tag_word;
+  input wire [RS_SET_W-1:0] init_rs_word;
+  input wire rd_en;
+  input wire [ROW_W-1:0] rd_row;
+  input wire [ROW_W-1:0] fwd_row;
+  input wire tag_push_a;
+  input wire [ROW_W-1:0] tag_push_a_row;
+  input wire [WAY_W-1:0] tag_push_a_way;
+  input wire [TE_W-1:0] tag_push_a_word;
+  input wire tag_push_b;
+  input wire [ROW_W-1:0] tag_push_b_row;
+  input wire [WAY_W-1:0] tag_push_b_way;
+  input wire [TE_W-1:0] tag_push_b_word;
+  input wire rs_push;
+  input wire [ROW_W-1:0] rs_push_row;
+  input wire [RS_SET_W-1:0] rs_push_word;
+  output reg [NUM_WAYS*TE_W-1:0] rd_entry;
+  output reg [RS_SET_W-1:0] rd_rs;
+  output reg [TQ_W-1:0] tag_count;
+  output reg [RQ_W-1:0] rs_count;
+
+  // Tag queue, entry 0 oldest
+  reg [TAG_QUEUE*ROW_W-1:0] tq_row;
+  reg [TAG_QUEUE*WAY_W-1:0] tq_way;
+  reg [TAG_QUEUE*TE_W-1:0] tq_word;
+
+  // Replacement-state queue, entry 0 oldest
+  reg [RS_QUEUE*ROW_W-1:0] rq_row;
+  reg [RS_QUEUE*RS_SET_W-1:0] rq_word;
+
+  wire tag_drain = ~rd_en & ~init_busy & (tag_count != {TQ_W{1'b0}});
+  wire rs_drain = ~rd_en & ~init_busy & (rs_count != {RQ_W{1'b0}});
+  wire [ROW_W-1:0] tag_head_row = tq_row[ROW_W-1:0];
+  wire [WAY_W-1:0] tag_head_way = tq_way[WAY_W-1:0];
+  wire [TQ_W-1:0] tag_base = tag_count - {{(TQ_W - 1) {1'b0}}, tag_drain};
+  wire [TQ_W-1:0] tag_base_b = tag_base + {{(TQ_W - 1) {1'b0}}, tag_push_a};
+  wire [RQ_W-1:0] rs_base = rs_count - {{(RQ_W - 1) {1'b0}}, rs_drain};
+  wire [TAG_QUEUE*ROW_W-1:0] tq_row_up = {{ROW_W{1'b0}}, tq_row[TAG_QUEUE*ROW_W-1:ROW_W]};
+  wire [TAG_QUEUE*WAY_W-1:0] tq_way_up = {{WAY_W{1'b0}}, tq_way[TAG_QUEUE*WAY_W-1:WAY_W]};
+  wire [TAG_QUEUE*TE_W-1:0] tq_word_up = {{TE_W{1'b0}}, tq_word[TAG_QUEUE*TE_W-1:TE_W]};
+  wire [RS_QUEUE*ROW_W-1:0] rq_row_up = {{ROW_W{1'b0}}, rq_row[RS_QUEUE*ROW_W-1:ROW_W]};
+  wire [RS_QUEUE*RS_SET_W-1:0] rq_word_up = {
+    {RS_SET_W{1'b0}}, rq_word[RS_QUEUE*RS_SET_W-1:RS_SET_W]
+  };
+  wire [NUM_WAYS*TE_W-1:0] ram_entry;
+  wire [RS_SET_W-1:0] ram_rs;
+
+  genvar w;
+  genvar e;
+  integer i;
+
+  // Tag RAMs, one per way
+  generate
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_way
+      localparam [WAY_W-1:0] WAY_IDX = w;
+      wire drain_here = tag_drain && (tag_head_way == WAY_IDX);
+
+      kl_lib_ram_sp #(
+          .DEPTH(ROWS),
+          .WIDTH(TE_W)
+      ) u_ram (
+          .clk(clk),
+          .en(rd_en | init_busy | drain_here),
+          .we(init_busy | drain_here),
+          .addr(init_busy ? init_row : rd_en ? rd_row : tag_head_row),
+          .wdata(init_busy ? init_tag_word : tq_word[TE_W-1:0]),
+          .rdata(ram_entry[w*TE_W+:TE_W])
+      );
+    end
+  endgenerate
+
+  // Replacement-state RAM
+  kl_lib_ram_sp #(
+      .DEPTH(ROWS),
+      .WIDTH(RS_SET_W)
+  ) u_rs_ram (
+      .clk(clk),
+      .en(rd_en | init_busy | rs_drain),
+      .we(init_busy | rs_drain),
+      .addr(init_busy ? init_row : rd_en ? rd_row : rq_row[ROW_W-1:0]),
+      .wdata(init_busy ? init_rs_word : rq_word[RS_SET_W-1:0]),
+      .rdata(ram_rs)
+  );
+
+  // Tag queue: drain the head, then append up to two writes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_count <= {TQ_W{1'b0}};
+    end else begin
+      tag_count <= tag_base + {{(TQ_W - 1) {1'b0}}, tag_push_a} + {{(TQ_W - 1) {1'b0}}, tag_push_b};
+    end
+  end
+
+  generate
+    for (e = 0; e < TAG_QUEUE; e = e + 1) begin : g_tq
+      localparam [TQ_W-1:0] SLOT = e;
+      always @(posedge clk) begin
+        if (tag_push_a && tag_base == SLOT) begin
+          tq_row[e*ROW_W+:ROW_W] <= tag_push_a_row;
+          tq_way[e*WAY_W+:WAY_W] <= tag_push_a_way;
+          tq_word[e*TE_W+:TE_W]  <= tag_push_a_word;
+        end else if (tag_push_b && tag_base_b == SLOT) begin
+          tq_row[e*ROW_W+:ROW_W] <= tag_push_b_row;
+          tq_way[e*WAY_W+:WAY_W] <= tag_push_b_way;
+          tq_word[e*TE_W+:TE_W]  <= tag_push_b_word;
+        end else if (tag_drain) begin
+          tq_row[e*ROW_W+:ROW_W] <= tq_row_up[e*ROW_W+:ROW_W];
+          tq_way[e*WAY_W+:WAY_W] <= tq_way_up[e*WAY_W+:WAY_W];
+          tq_word[e*TE_W+:TE_W]  <= tq_word_up[e*TE_W+:TE_W];
+        end
+      end
+    end
+  endgenerate
+
+  // Replacement-state queue: drain the head, then append one write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_count <= {RQ_W{1'b0}};
+    end else begin
+      rs_count <= rs_base + {{(RQ_W - 1) {1'b0}}, rs_push};
+    end
+  end
+
+  generate
+    for (e = 0; e < RS_QUEUE; e = e + 1) begin : g_rq
+      localparam [RQ_W-1:0] SLOT = e;
+      always @(posedge clk) begin
+        if (rs_push && rs_base == SLOT) begin
+          rq_row[e*ROW_W+:ROW_W] <= rs_push_row;
+          rq_word[e*RS_SET_W+:RS_SET_W] <= rs_push_word;
+        end else if (rs_drain) begin
+          rq_row[e*ROW_W+:ROW_W] <= rq_row_up[e*ROW_W+:ROW_W];
+          rq_word[e*RS_SET_W+:RS_SET_W] <= rq_word_up[e*RS_SET_W+:RS_SET_W];
+        end
+      end
+    end
+  endgenerate
+
+  // Forward queued writes into the read result, newest last so it wins
+  always @(*) begin
+    rd_entry = ram_entry;
+    for (i = 0; i < TAG_QUEUE; i = i + 1) begin
+      if (i < tag_count && tq_row[i*ROW_W+:ROW_W] == fwd_row) begin
+        rd_entry[tq_way[i*WAY_W+:WAY_W]*TE_W+:TE_W] = tq_word[i*TE_W+:TE_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    rd_rs = ram_rs;
+    for (i = 0; i < RS_QUEUE; i = i + 1) begin
+      if (i < rs_count && rq_row[i*ROW_W+:ROW_W] == fwd_row) begin
+        rd_rs = rq_word[i*RS_SET_W+:RS_SET_W];
+      end
+    end
+  end
+
+endmodule
