@@ -127,3 +127,22 @@ check-tools:
 	  if command -v $$t >/dev/null 2>&1; then echo "[tools] $$t: $$(command -v $$t)"; \
 	  else echo "[tools] required tool $$t is not on PATH" >&2; missing=1; fi; \
 	done; [ $$missing -eq 0 ]
+
+# Run a testbench that must be stopped by a checker:
+# $(call sim_run_fail,NAME,FILELIST,TOP,SEED,EXTRA,PATTERN)
+define sim_run_fail
+@$(call need_tool,$(SIM)); \
+mkdir -p $(BUILD)/sim/$(1) $(RESULT_DIR); \
+echo "[sim] $(1): $(3) seed $(4), expecting '$(6)'"; \
+cd $(BUILD)/sim/$(1) && { $(SIM) sim $(SIM_FLAGS) $(call list_opts,$(2)) \
+  --top $(3) --seed $(4) $(5) > run.log 2>&1; rc=$$?; }; \
+cd $(ROOT); \
+if [ $$rc -ne 0 ] && grep -q '$(6)' $(BUILD)/sim/$(1)/run.log; then \
+  echo "PASS $(1)" >> $(RESULTS); touch $(RESULT_DIR)/$@.pass; \
+  echo "[test] PASS $(1) (checker fired as expected)"; \
+else \
+  echo "FAIL $(1)" >> $(RESULTS); touch $(RESULT_DIR)/$@.fail; \
+  echo "[test] FAIL $(1) (exit $$rc, expected '$(6)' in $(BUILD)/sim/$(1)/run.log)"; \
+  exit 1; \
+fi
+endef
