@@ -6,6 +6,7 @@ SHELL := /bin/bash
 include tools/tools.mk
 
 TEST_TARGETS :=
+VL_TEST_TARGETS :=
 MODEL_TARGETS :=
 
 # Shipped builds as name:slices:sets:ways:cores
@@ -24,35 +25,45 @@ LIB_MODULES := $(sort $(basename $(notdir $(wildcard rtl/lib/kl_lib_*.v))))
 HAVE_LLC := $(wildcard rtl/top/kl_llc.v)
 HAVE_SLICE := $(wildcard rtl/slice/kl_slice.v)
 
-.PHONY: help lint test elab model synth clean filelists $(TEST_TARGETS) $(MODEL_TARGETS)
+.PHONY: help lint test vl elab model synth clean filelists $(TEST_TARGETS) $(VL_TEST_TARGETS) $(MODEL_TARGETS)
 
 help:
-	@echo "Targets: lint test elab model synth clean filelists"
+	@echo "Targets: lint test vl elab model synth clean filelists"
 
-# Lint and elaboration targets, per build of the top level or of what exists so far
-ifneq ($(HAVE_LLC),)
-LINT_TARGETS := $(foreach b,$(BUILDS),lint-llc-$(call build_name,$(b)))
-ELAB_TARGETS := $(foreach b,$(BUILDS),elab-llc-$(call build_name,$(b)))
-$(foreach b,$(BUILDS),$(eval lint-llc-$(call build_name,$(b)): ; \
-  $$(call lint_run,llc-$(call build_name,$(b)),rtl/kl_llc.f,kl_llc,$(call build_params,$(b)))))
-$(foreach b,$(BUILDS),$(eval elab-llc-$(call build_name,$(b)): ; \
-  $$(call elab_run,llc-$(call build_name,$(b)),rtl/kl_llc.f,kl_llc,$(call build_params,$(b)))))
-else
-LINT_TARGETS := $(foreach m,$(LIB_MODULES),lint-$(m))
-ELAB_TARGETS := $(foreach m,$(LIB_MODULES),elab-$(m))
+# Library modules on their own, at default parameters
+LIB_LINT_TARGETS := $(foreach m,$(LIB_MODULES),lint-$(m))
+LIB_ELAB_TARGETS := $(foreach m,$(LIB_MODULES),elab-$(m))
 $(foreach m,$(LIB_MODULES),$(eval lint-$(m): ; $$(call lint_run,$(m),rtl/kl_lib.f,$(m),)))
 $(foreach m,$(LIB_MODULES),$(eval elab-$(m): ; $$(call elab_run,$(m),rtl/kl_lib.f,$(m),)))
-ifneq ($(HAVE_SLICE),)
-LINT_TARGETS += $(foreach b,$(BUILDS),lint-slice-$(call build_name,$(b)))
-ELAB_TARGETS += $(foreach b,$(BUILDS),elab-slice-$(call build_name,$(b)))
+
+# Shipped builds of the slice and of the top level
 $(foreach b,$(BUILDS),$(eval lint-slice-$(call build_name,$(b)): ; \
   $$(call lint_run,slice-$(call build_name,$(b)),rtl/kl_slice.f,kl_slice,$(call build_params,$(b)))))
 $(foreach b,$(BUILDS),$(eval elab-slice-$(call build_name,$(b)): ; \
   $$(call elab_run,slice-$(call build_name,$(b)),rtl/kl_slice.f,kl_slice,$(call build_params,$(b)))))
+$(foreach b,$(BUILDS),$(eval lint-llc-$(call build_name,$(b)): ; \
+  $$(call lint_run,llc-$(call build_name,$(b)),rtl/kl_llc.f,kl_llc,$(call build_params,$(b)))))
+$(foreach b,$(BUILDS),$(eval elab-llc-$(call build_name,$(b)): ; \
+  $$(call elab_run,llc-$(call build_name,$(b)),rtl/kl_llc.f,kl_llc,$(call build_params,$(b)))))
+
+# Lint and elaborate the top level once it exists, else what exists so far
+ifneq ($(HAVE_LLC),)
+LINT_TARGETS := $(LIB_LINT_TARGETS) $(foreach b,$(BUILDS),lint-llc-$(call build_name,$(b)))
+ELAB_TARGETS := $(LIB_ELAB_TARGETS) $(foreach b,$(BUILDS),elab-llc-$(call build_name,$(b)))
+else
+LINT_TARGETS := $(LIB_LINT_TARGETS)
+ELAB_TARGETS := $(LIB_ELAB_TARGETS)
+ifneq ($(HAVE_SLICE),)
+LINT_TARGETS += $(foreach b,$(BUILDS),lint-slice-$(call build_name,$(b)))
+ELAB_TARGETS += $(foreach b,$(BUILDS),elab-slice-$(call build_name,$(b)))
 endif
 endif
 
-.PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: $(LIB_LINT_TARGETS) $(LIB_ELAB_TARGETS) $(LINT_TARGETS) $(ELAB_TARGETS)
+
+lint-lib: $(LIB_LINT_TARGETS)
+
+elab-lib: $(LIB_ELAB_TARGETS)
 
 lint:
 	@$(if $(HAVE_LLC),,echo "[lint] no kl_llc yet, linting the library$(if $(HAVE_SLICE), and kl_slice)")
@@ -77,6 +88,11 @@ test:
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# Same testbenches in Verilator
+vl:
+	@$(if $(strip $(VL_TEST_TARGETS)),,echo "[vl] no Verilator targets defined"; exit 1)
+	@$(MAKE) --no-print-directory $(VL_TEST_TARGETS)
 
 model:
 	@$(if $(strip $(MODEL_TARGETS)),,echo "[model] no model targets defined"; exit 1)

@@ -1,1 +1,10 @@
 -F kl_slice.f
+top/kl_fab.v
+top/kl_fab_credit.v
+top/kl_fab_ddat.v
+top/kl_fab_down.v
+top/kl_fab_req.v
+top/kl_fab_udat.v
+top/kl_fab_ursp.v
+top/kl_hash.v
+top/kl_llc.v

@@ -1,2 +1,24 @@
 -F kl_lib.f
+slice/kl_axim.v
+slice/kl_data.v
+slice/kl_evb.v
+slice/kl_ingress.v
+slice/kl_pipe.v
+slice/kl_pipe_way.v
+slice/kl_qos.v
+slice/kl_repl.v
+slice/kl_repl_duel.v
+slice/kl_repl_epoch.v
+slice/kl_repl_qual.v
+slice/kl_repl_tree.v
+slice/kl_repl_update.v
+slice/kl_repl_victim.v
 slice/kl_slice.v
+slice/kl_snp.v
+slice/kl_tag.v
+slice/kl_tag_bank.v
+slice/kl_trk.v
+slice/kl_trk_buf.v
+slice/kl_trk_chain.v
+slice/kl_trk_entry.v
+slice/kl_trk_port.v
