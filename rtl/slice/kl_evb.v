@@ -1,0 +1,433 @@
+// Eviction buffer
+
+module kl_evb #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    clk,
+    rst_n,
+    trk_evb_alloc_valid,
+    trk_evb_alloc_line,
+    evb_alloc_ready,
+    evb_alloc_idx,
+    trk_evb_wr_valid,
+    trk_evb_wr_idx,
+    trk_evb_wr_data,
+    evb_trk_wr_ready,
+    dat_rsp_valid_d4,
+    dat_rsp_tag_d4,
+    dat_rsp_data_d4,
+    trk_evb_commit_valid,
+    trk_evb_commit_idx,
+    trk_evb_commit_drop,
+    evb_free_valid,
+    evb_free_idx,
+    pipe_cmp_valid_p1,
+    pipe_cmp_line_p1,
+    evb_cmp_hit_p2,
+    evb_cmp_idx_p2,
+    evb_busy,
+    evb_aw_valid,
+    evb_aw_idx,
+    evb_aw_line,
+    axim_aw_ready,
+    evb_w_valid,
+    evb_w_data,
+    evb_w_strb,
+    evb_w_last,
+    axim_w_ready,
+    axim_b_valid,
+    axim_b_id,
+    axim_b_err,
+    evb_ev_writeback,
+    evb_err_valid,
+    evb_err_type,
+    evb_err_set,
+    evb_err_way,
+    evb_err_line,
+    evb_err_syn
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_tag_defs.vh"
+  `include "kl_err_defs.vh"
+  `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Reservation by a tracker
+  input wire trk_evb_alloc_valid;
+  input wire [LINE_W-1:0] trk_evb_alloc_line;
+  output reg evb_alloc_ready;
+  output reg [EVB_W-1:0] evb_alloc_idx;
+
+  // Line writes
+  input wire trk_evb_wr_valid;
+  input wire [EVB_W-1:0] trk_evb_wr_idx;
+  input wire [LINE_BITS-1:0] trk_evb_wr_data;
+  output wire evb_trk_wr_ready;
+  input wire dat_rsp_valid_d4;
+  input wire [DTAG_W-1:0] dat_rsp_tag_d4;
+  input wire [LINE_BITS-1:0] dat_rsp_data_d4;
+
+  // Commit and free
+  input wire trk_evb_commit_valid;
+  input wire [EVB_W-1:0] trk_evb_commit_idx;
+  input wire trk_evb_commit_drop;
+  output wire evb_free_valid;
+  output wire [EVB_W-1:0] evb_free_idx;
+
+  // Lookup compare
+  input wire pipe_cmp_valid_p1;
+  input wire [LINE_W-1:0] pipe_cmp_line_p1;
+  output reg evb_cmp_hit_p2;
+  output reg [EVB_W-1:0] evb_cmp_idx_p2;
+  output wire [EVB_NUM-1:0] evb_busy;
+
+  // Memory writes
+  output wire evb_aw_valid;
+  output wire [EVB_W-1:0] evb_aw_idx;
+  output wire [LINE_W-1:0] evb_aw_line;
+  input wire axim_aw_ready;
+  output wire evb_w_valid;
+  output wire [BEAT_BITS-1:0] evb_w_data;
+  output wire [BEAT_BYTES-1:0] evb_w_strb;
+  output wire evb_w_last;
+  input wire axim_w_ready;
+  input wire axim_b_valid;
+  input wire [EVB_W-1:0] axim_b_id;
+  input wire axim_b_err;
+
+  // Events
+  output wire evb_ev_writeback;
+  output reg evb_err_valid;
+  output wire [ERR_TYPE_W-1:0] evb_err_type;
+  output reg [SET_W-1:0] evb_err_set;
+  output wire [WAY_W-1:0] evb_err_way;
+  output reg [LINE_W-1:0] evb_err_line;
+  output wire [ERR_SYN_W-1:0] evb_err_syn;
+
+  localparam CQ_CNT_W = $clog2(EVB_NUM + 1);
+
+  // Entry state
+  reg     [   EVB_NUM-1:0] busy_q;
+  reg     [   EVB_NUM-1:0] written_q;
+  reg     [   EVB_NUM-1:0] free_pend_q;
+  reg     [    LINE_W-1:0] line_q              [0:EVB_NUM-1];
+  reg     [LINE_BYTES-1:0] strb_q              [0:EVB_NUM-1];
+
+  // Write skid for tracker lines
+  reg                      skid_valid_q;
+  reg     [     EVB_W-1:0] skid_idx_q;
+  reg     [ LINE_BITS-1:0] skid_data_q;
+
+  // Address and data toward memory
+  reg                      aw_valid_q;
+  reg     [     EVB_W-1:0] aw_idx_q;
+  reg                      wl_valid_q;
+  reg                      wl_fresh_q;
+  reg                      wl_beat_q;
+  reg     [     EVB_W-1:0] wl_idx_q;
+  reg     [ LINE_BITS-1:0] wl_line_q;
+
+  // One-port line RAM
+  reg                      ram_en;
+  reg                      ram_we;
+  reg     [     EVB_W-1:0] ram_addr;
+  reg     [ LINE_BITS-1:0] ram_wdata;
+  wire    [ LINE_BITS-1:0] ram_rdata;
+
+  wire                     d4_write;
+  wire    [     EVB_W-1:0] d4_idx;
+  wire                     trk_take;
+  wire                     cq_empty;
+  wire                     unused_cq_full;
+  wire    [  CQ_CNT_W-1:0] unused_cq_count;
+  wire    [     EVB_W-1:0] cq_head;
+  wire                     cq_push;
+  wire                     head_ready;
+  wire                     w_accept;
+  wire                     aw_accept;
+  wire                     w_free_next;
+  wire                     aw_free_next;
+  wire                     issue;
+  reg                      trk_write;
+  reg                      trk_write_from_skid;
+  wire    [   EVB_NUM-1:0] busy_next;
+  wire    [   EVB_NUM-1:0] alloc_onehot;
+  wire    [   EVB_NUM-1:0] free_onehot;
+  wire                     offer_found;
+  wire    [     EVB_W-1:0] offer_idx;
+  wire    [   EVB_NUM-1:0] unused_offer_onehot;
+  wire    [   EVB_NUM-1:0] cmp_match;
+  wire                     cmp_found;
+  wire    [     EVB_W-1:0] cmp_idx;
+  wire    [   EVB_NUM-1:0] unused_cmp_onehot;
+  wire                     unused_d4_tag;
+  wire    [   EVB_NUM-1:0] written_set;
+  wire    [   EVB_NUM-1:0] free_set;
+  wire    [   EVB_NUM-1:0] unused_free_onehot;
+
+  integer                  i;
+
+  // Writes from D4 always take the RAM port
+  assign d4_write = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB);
+  assign d4_idx = dat_rsp_tag_d4[DT_EVB_LSB+:EVB_W];
+  assign unused_d4_tag = ^{dat_rsp_tag_d4[DTAG_W-1:DT_EVB_LSB+EVB_W],
+                           dat_rsp_tag_d4[DT_EVB_LSB-1:DT_KIND_LSB+DK_W]};
+
+  assign evb_trk_wr_ready = !skid_valid_q;
+  assign trk_take = trk_evb_wr_valid && !skid_valid_q;
+
+  // Keep committed entries in order
+  assign cq_push = trk_evb_commit_valid && !trk_evb_commit_drop;
+
+  kl_lib_fifo #(
+      .WIDTH(EVB_W),
+      .DEPTH(EVB_NUM)
+  ) u_commit_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cq_push),
+      .push_data(trk_evb_commit_idx),
+      .pop      (issue),
+      .pop_data (cq_head),
+      .full     (unused_cq_full),
+      .empty    (cq_empty),
+      .count    (unused_cq_count)
+  );
+
+  // Start the next write once its data is in and both channels free up
+  assign head_ready = !cq_empty && written_q[cq_head];
+  assign w_accept = wl_valid_q && axim_w_ready;
+  assign aw_accept = aw_valid_q && axim_aw_ready;
+  assign w_free_next = !wl_valid_q || (wl_beat_q && w_accept);
+  assign aw_free_next = !aw_valid_q || aw_accept;
+  assign issue = head_ready && w_free_next && aw_free_next && !d4_write;
+
+  // Share the RAM port: D4 writes, then reads, then tracker writes
+  always @(*) begin
+    trk_write = 1'b0;
+    trk_write_from_skid = 1'b0;
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = cq_head;
+    ram_wdata = dat_rsp_data_d4;
+    if (d4_write) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = d4_idx;
+    end else if (issue) begin
+      ram_en = 1'b1;
+    end else if (skid_valid_q) begin
+      trk_write = 1'b1;
+      trk_write_from_skid = 1'b1;
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = skid_idx_q;
+      ram_wdata = skid_data_q;
+    end else if (trk_take) begin
+      trk_write = 1'b1;
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = trk_evb_wr_idx;
+      ram_wdata = trk_evb_wr_data;
+    end
+  end
+
+  kl_lib_ram_sp #(
+      .DEPTH(EVB_NUM),
+      .WIDTH(LINE_BITS)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Park a tracker line that lost the port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (trk_write_from_skid) begin
+      skid_valid_q <= 1'b0;
+    end else if (trk_take && !trk_write) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_take && !trk_write) begin
+      skid_idx_q  <= trk_evb_wr_idx;
+      skid_data_q <= trk_evb_wr_data;
+    end
+  end
+
+  // Offer the lowest free entry, registered
+  assign alloc_onehot = (trk_evb_alloc_valid && evb_alloc_ready) ?
+      ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << evb_alloc_idx) : {EVB_NUM{1'b0}};
+  assign free_onehot = evb_free_valid ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << evb_free_idx) :
+      {EVB_NUM{1'b0}};
+  assign busy_next = (busy_q | alloc_onehot) & ~free_onehot;
+
+  kl_lib_ffs #(
+      .N(EVB_NUM)
+  ) u_offer_ffs (
+      .req   (~busy_next),
+      .found (offer_found),
+      .idx   (offer_idx),
+      .onehot(unused_offer_onehot)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evb_alloc_ready <= 1'b0;
+      evb_alloc_idx   <= {EVB_W{1'b0}};
+    end else begin
+      evb_alloc_ready <= offer_found;
+      evb_alloc_idx   <= offer_idx;
+    end
+  end
+
+  // Track each entry from reservation to its free pulse
+  assign written_set = (d4_write ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << d4_idx) : {EVB_NUM{1'b0}}) |
+      (trk_write ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << ram_addr) : {EVB_NUM{1'b0}});
+  assign free_set = (axim_b_valid ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << axim_b_id) :
+      {EVB_NUM{1'b0}}) | ((trk_evb_commit_valid && trk_evb_commit_drop) ?
+      ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << trk_evb_commit_idx) : {EVB_NUM{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= {EVB_NUM{1'b0}};
+      written_q <= {EVB_NUM{1'b0}};
+      free_pend_q <= {EVB_NUM{1'b0}};
+    end else begin
+      busy_q <= busy_next;
+      written_q <= (written_q | written_set) & ~alloc_onehot;
+      free_pend_q <= (free_pend_q | free_set) & ~free_onehot;
+    end
+  end
+
+  // Victims write every byte
+  always @(posedge clk) begin
+    for (i = 0; i < EVB_NUM; i = i + 1) begin
+      if (alloc_onehot[i]) begin
+        line_q[i] <= trk_evb_alloc_line;
+        strb_q[i] <= {LINE_BYTES{1'b1}};
+      end
+    end
+  end
+
+  // Send one free pulse per cycle, lowest entry first
+  kl_lib_ffs #(
+      .N(EVB_NUM)
+  ) u_free_ffs (
+      .req   (free_pend_q),
+      .found (evb_free_valid),
+      .idx   (evb_free_idx),
+      .onehot(unused_free_onehot)
+  );
+
+  assign evb_busy = busy_q;
+
+  // Compare the lookup line at P1, answer at P2
+  genvar e;
+
+  generate
+    for (e = 0; e < EVB_NUM; e = e + 1) begin : g_cmp
+      assign cmp_match[e] = busy_q[e] && (line_q[e] == pipe_cmp_line_p1);
+    end
+  endgenerate
+
+  kl_lib_ffs #(
+      .N(EVB_NUM)
+  ) u_cmp_ffs (
+      .req   (cmp_match),
+      .found (cmp_found),
+      .idx   (cmp_idx),
+      .onehot(unused_cmp_onehot)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evb_cmp_hit_p2 <= 1'b0;
+      evb_cmp_idx_p2 <= {EVB_W{1'b0}};
+    end else begin
+      evb_cmp_hit_p2 <= pipe_cmp_valid_p1 && cmp_found;
+      evb_cmp_idx_p2 <= cmp_idx;
+    end
+  end
+
+  // Send the address and both beats of each committed entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      aw_idx_q   <= {EVB_W{1'b0}};
+      wl_valid_q <= 1'b0;
+      wl_fresh_q <= 1'b0;
+      wl_beat_q  <= 1'b0;
+      wl_idx_q   <= {EVB_W{1'b0}};
+    end else begin
+      if (issue) begin
+        aw_valid_q <= 1'b1;
+        aw_idx_q   <= cq_head;
+      end else if (aw_accept) begin
+        aw_valid_q <= 1'b0;
+      end
+      wl_fresh_q <= issue;
+      if (issue) begin
+        wl_valid_q <= 1'b1;
+        wl_beat_q  <= 1'b0;
+        wl_idx_q   <= cq_head;
+      end else if (w_accept) begin
+        wl_valid_q <= !wl_beat_q;
+        wl_beat_q  <= 1'b1;
+      end
+    end
+  end
+
+  // Read data lands one cycle after the read, so capture it then
+  always @(posedge clk) begin
+    if (wl_fresh_q) begin
+      wl_line_q <= ram_rdata;
+    end
+  end
+
+  assign evb_aw_valid = aw_valid_q;
+  assign evb_aw_idx = aw_idx_q;
+  assign evb_aw_line = line_q[aw_idx_q];
+  assign evb_w_valid = wl_valid_q;
+  assign evb_w_data = wl_fresh_q ? ram_rdata[BEAT_BITS-1:0] :
+      (wl_beat_q ? wl_line_q[BEAT_BITS+:BEAT_BITS] : wl_line_q[BEAT_BITS-1:0]);
+  assign evb_w_strb = wl_beat_q ? strb_q[wl_idx_q][BEAT_BYTES+:BEAT_BYTES] :
+      strb_q[wl_idx_q][BEAT_BYTES-1:0];
+  assign evb_w_last = wl_beat_q;
+  assign evb_ev_writeback = aw_accept;
+
+  // Log a write error response against the entry's line
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evb_err_valid <= 1'b0;
+    end else begin
+      evb_err_valid <= axim_b_valid && axim_b_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (axim_b_valid && axim_b_err) begin
+      evb_err_line <= line_q[axim_b_id];
+      evb_err_set  <= line_q[axim_b_id][SLICE_BITS+:SET_W];
+    end
+  end
+
+  assign evb_err_type = ERR_MEM_WR;
+  assign evb_err_way  = {WAY_W{1'b0}};
+  assign evb_err_syn  = {ERR_SYN_W{1'b0}};
+
+endmodule
