@@ -1,0 +1,336 @@
+// Data out
+
+module kl_dout #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    clk,
+    rst_n,
+    cfg_slice_id,
+    ing_rb_reserve,
+    pipe_rb_release_p4,
+    trk_rb_release,
+    dout_rb_avail,
+    dat_pre_valid_d3,
+    dat_pre_tag_d3,
+    dat_rsp_valid_d4,
+    dat_rsp_tag_d4,
+    dat_rsp_data_d4,
+    dat_rsp_ue_d4,
+    trk_dout_valid,
+    trk_dout_tag,
+    trk_dout_data,
+    trk_dout_err,
+    dout_trk_ready,
+    slice_dout_req,
+    fab_dout_gnt,
+    slice_dout_valid,
+    slice_dout_dest,
+    slice_dout_flit
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_tag_defs.vh"
+  `include "kl_err_defs.vh"
+  `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2:0] cfg_slice_id;
+
+  // Return-buffer reservations
+  input wire ing_rb_reserve;
+  input wire pipe_rb_release_p4;
+  input wire trk_rb_release;
+  output wire dout_rb_avail;
+
+  // Lines from the data array and the trackers
+  input wire dat_pre_valid_d3;
+  input wire [DTAG_W-1:0] dat_pre_tag_d3;
+  input wire dat_rsp_valid_d4;
+  input wire [DTAG_W-1:0] dat_rsp_tag_d4;
+  input wire [LINE_BITS-1:0] dat_rsp_data_d4;
+  input wire dat_rsp_ue_d4;
+  input wire trk_dout_valid;
+  input wire [DTAG_W-1:0] trk_dout_tag;
+  input wire [LINE_BITS-1:0] trk_dout_data;
+  input wire trk_dout_err;
+  output wire dout_trk_ready;
+
+  // Request and grant with the fabric
+  output reg [NUM_DEST-1:0] slice_dout_req;
+  input wire [NUM_DEST-1:0] fab_dout_gnt;
+  output reg slice_dout_valid;
+  output reg [DOUT_DEST_W-1:0] slice_dout_dest;
+  output reg [DDAT_W-1:0] slice_dout_flit;
+
+  localparam CNT_W = RB_W + 1;
+  localparam ARB_W = $clog2(NUM_DEST);
+  localparam [CNT_W-1:0] RB_SIZE = RB_NUM;
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam [CNT_W-1:0] CNT_TWO = 2;
+
+  // Fills get one line in every FILL_LIMIT+1 while hits keep coming
+  localparam FILL_SKIP_W = 3;
+  localparam [FILL_SKIP_W-1:0] FILL_LIMIT = 4;
+
+  // Counts and entry state
+  reg     [      CNT_W-1:0] reserved_q;
+  reg     [      CNT_W-1:0] used_q;
+  reg                       trk_wait_q;
+  reg                       d4_core_next_q;
+  reg     [     RB_NUM-1:0] valid_q;
+  reg     [     RB_NUM-1:0] hit_q;
+  reg     [DOUT_DEST_W-1:0] dest_q            [  0:RB_NUM-1];
+  reg     [  DDAT_OP_W-1:0] op_q              [  0:RB_NUM-1];
+  reg     [     RB_NUM-1:0] err_q;
+  reg     [  MSG_RID_W-1:0] rid_q             [  0:RB_NUM-1];
+  reg     [      TRK_W-1:0] trk_q             [  0:RB_NUM-1];
+  reg     [  BEAT_BITS-1:0] beat0_q           [  0:RB_NUM-1];
+  reg     [     RB_NUM-1:0] older_q           [  0:RB_NUM-1];
+
+  // Line in flight toward the fabric
+  reg                       beat1_q;
+  reg     [DOUT_DEST_W-1:0] cur_dest_q;
+  reg     [  DDAT_OP_W-1:0] cur_op_q;
+  reg                       cur_err_q;
+  reg     [  MSG_RID_W-1:0] cur_rid_q;
+  reg     [      TRK_W-1:0] cur_trk_q;
+  reg     [FILL_SKIP_W-1:0] fill_skip_q;
+
+  wire    [      CNT_W-1:0] free_cnt;
+  wire                      d4_core;
+  wire                      trk_write;
+  wire                      write;
+  wire    [     DTAG_W-1:0] wr_tag;
+  wire    [  LINE_BITS-1:0] wr_data;
+  wire                      wr_err;
+  wire    [     RB_NUM-1:0] wr_onehot;
+  wire    [       RB_W-1:0] wr_idx;
+  wire                      unused_wr_found;
+  wire                      fill_mode;
+  wire    [     RB_NUM-1:0] pref;
+  wire    [   NUM_DEST-1:0] has_line;
+  wire    [   NUM_DEST-1:0] has_pref;
+  wire    [   NUM_DEST-1:0] gnt_line;
+  wire    [   NUM_DEST-1:0] gnt_pref;
+  wire    [   NUM_DEST-1:0] arb_grant;
+  wire    [      ARB_W-1:0] arb_idx;
+  wire                      arb_valid;
+  wire                      accept;
+  wire                      chosen_pref;
+  wire    [     RB_NUM-1:0] cand;
+  wire    [     RB_NUM-1:0] sel_onehot;
+  wire    [       RB_W-1:0] sel_idx;
+  wire                      unused_sel_found;
+  wire    [     RB_NUM-1:0] free_onehot;
+  wire    [     RB_NUM-1:0] valid_next;
+  wire    [  BEAT_BITS-1:0] beat1_data;
+  wire                      pre_core;
+  wire    [DOUT_DEST_W-1:0] pre_dest;
+  wire    [     RB_NUM-1:0] dest_match        [0:NUM_DEST-1];
+  wire    [     RB_NUM-1:0] next_match        [0:NUM_DEST-1];
+  wire                      unused_tags;
+  wire    [   NUM_DEST-1:0] req_next;
+  wire    [     RB_NUM-1:0] unused_sel_onehot;
+
+  integer                   i;
+
+  // Count entries neither reserved nor holding a line
+  assign free_cnt = RB_SIZE - reserved_q - used_q;
+
+  // Hold off new reads while a tracker line waits for room
+  assign dout_rb_avail = (free_cnt >= CNT_ONE) && !trk_wait_q;
+
+  // Tracker lines need an unreserved entry and the write port
+  assign dout_trk_ready = !d4_core_next_q &&
+      ((free_cnt >= CNT_TWO) || ((free_cnt >= CNT_ONE) && trk_wait_q));
+
+  assign d4_core = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
+  assign trk_write = trk_dout_valid && dout_trk_ready;
+  assign write = d4_core || trk_write;
+  assign wr_tag = d4_core ? dat_rsp_tag_d4 : trk_dout_tag;
+  assign wr_data = d4_core ? dat_rsp_data_d4 : trk_dout_data;
+  assign wr_err = d4_core ? dat_rsp_ue_d4 : trk_dout_err;
+
+  assign pre_core = dat_pre_valid_d3 && (dat_pre_tag_d3[DT_KIND_LSB+:DK_W] == DK_CORE);
+  assign pre_dest = dat_pre_tag_d3[DT_DEST_LSB+:DOUT_DEST_W];
+
+  assign unused_tags = ^{dat_pre_tag_d3[DTAG_W-1:DT_DEST_LSB+DOUT_DEST_W],
+                         dat_pre_tag_d3[DT_DEST_LSB-1:DT_KIND_LSB+DK_W],
+                         wr_tag[DT_HIT_BIT-1:DT_EVB_LSB]};
+
+  // Write each new line to the lowest empty entry
+  kl_lib_ffs #(
+      .N(RB_NUM)
+  ) u_wr_ffs (
+      .req   (~valid_q),
+      .found (unused_wr_found),
+      .idx   (wr_idx),
+      .onehot(wr_onehot)
+  );
+
+  // Beat 1 waits in a RAM; it is read when beat 0 leaves
+  kl_lib_ram_1r1w #(
+      .DEPTH(RB_NUM),
+      .WIDTH(BEAT_BITS)
+  ) u_beat1 (
+      .clk    (clk),
+      .rd_en  (accept),
+      .rd_addr(sel_idx),
+      .rd_data(beat1_data),
+      .wr_en  (write),
+      .wr_addr(wr_idx),
+      .wr_data(wr_data[BEAT_BITS+:BEAT_BITS])
+  );
+
+  // Prefer hit lines, or fill lines once they have waited long enough
+  assign fill_mode = (fill_skip_q == FILL_LIMIT);
+  assign pref = fill_mode ? ~hit_q : hit_q;
+
+  genvar d;
+  genvar e;
+
+  generate
+    for (d = 0; d < NUM_DEST; d = d + 1) begin : g_dest
+      for (e = 0; e < RB_NUM; e = e + 1) begin : g_entry
+        assign dest_match[d][e] = valid_q[e] && (dest_q[e] == d);
+        assign next_match[d][e] = write && wr_onehot[e] ? (wr_tag[DT_DEST_LSB+:DOUT_DEST_W] == d) :
+            (valid_next[e] && (dest_q[e] == d));
+      end
+
+      assign has_line[d] = |dest_match[d];
+
+      // Post a request a cycle ahead of a D4 line, so the grant meets it
+      assign req_next[d] = (|next_match[d]) || (pre_core && (pre_dest == d));
+      assign has_pref[d] = |(dest_match[d] & pref);
+    end
+  endgenerate
+
+  // Take one grant per cycle, round robin among destinations
+  assign gnt_line = beat1_q ? {NUM_DEST{1'b0}} : (fab_dout_gnt & has_line);
+  assign gnt_pref = gnt_line & has_pref;
+
+  kl_lib_rr_arb #(
+      .N(NUM_DEST)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        ((|gnt_pref) ? gnt_pref : gnt_line),
+      .advance    (1'b1),
+      .grant      (arb_grant),
+      .grant_idx  (arb_idx),
+      .grant_valid(arb_valid)
+  );
+
+  assign accept = arb_valid;
+  assign chosen_pref = |(arb_grant & has_pref);
+
+  // Send the oldest line of the chosen class for that destination
+  assign cand = dest_match[arb_idx] & (chosen_pref ? pref : {RB_NUM{1'b1}});
+
+  generate
+    for (e = 0; e < RB_NUM; e = e + 1) begin : g_sel
+      assign sel_onehot[e] = cand[e] && !(|(cand & older_q[e]));
+    end
+  endgenerate
+
+  kl_lib_ffs #(
+      .N(RB_NUM)
+  ) u_sel_ffs (
+      .req   (sel_onehot),
+      .found (unused_sel_found),
+      .idx   (sel_idx),
+      .onehot(unused_sel_onehot)
+  );
+
+  assign free_onehot = accept ? sel_onehot : {RB_NUM{1'b0}};
+  assign valid_next  = (valid_q & ~free_onehot) | (write ? wr_onehot : {RB_NUM{1'b0}});
+
+  // Drive beat 0 from the entry, or beat 1 of the line in flight
+  always @(*) begin
+    slice_dout_valid = accept || beat1_q;
+    slice_dout_flit = {DDAT_W{1'b0}};
+    slice_dout_flit[DDAT_SLICE_LSB+:MSG_SLICE_W] = cfg_slice_id;
+    if (beat1_q) begin
+      slice_dout_dest = cur_dest_q;
+      slice_dout_flit[DDAT_OP_LSB+:DDAT_OP_W] = cur_op_q;
+      slice_dout_flit[DDAT_ERR_BIT] = cur_err_q;
+      slice_dout_flit[DDAT_BEAT_BIT] = 1'b1;
+      slice_dout_flit[DDAT_RID_LSB+:MSG_RID_W] = cur_rid_q;
+      slice_dout_flit[DDAT_TRK_LSB+:MSG_TRK_W] = cur_trk_q;
+      slice_dout_flit[DDAT_DATA_LSB+:MSG_DATA_W] = beat1_data;
+    end else begin
+      slice_dout_dest = dest_q[sel_idx];
+      slice_dout_flit[DDAT_OP_LSB+:DDAT_OP_W] = op_q[sel_idx];
+      slice_dout_flit[DDAT_ERR_BIT] = err_q[sel_idx];
+      slice_dout_flit[DDAT_BEAT_BIT] = 1'b0;
+      slice_dout_flit[DDAT_RID_LSB+:MSG_RID_W] = rid_q[sel_idx];
+      slice_dout_flit[DDAT_TRK_LSB+:MSG_TRK_W] = trk_q[sel_idx];
+      slice_dout_flit[DDAT_DATA_LSB+:MSG_DATA_W] = beat0_q[sel_idx];
+    end
+  end
+
+  // Update counts, entries and the line in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= {CNT_W{1'b0}};
+      used_q <= {CNT_W{1'b0}};
+      trk_wait_q <= 1'b0;
+      d4_core_next_q <= 1'b0;
+      valid_q <= {RB_NUM{1'b0}};
+      beat1_q <= 1'b0;
+      fill_skip_q <= {FILL_SKIP_W{1'b0}};
+      slice_dout_req <= {NUM_DEST{1'b0}};
+    end else begin
+      reserved_q <= reserved_q + {{(CNT_W - 1) {1'b0}}, ing_rb_reserve} -
+          {{(CNT_W - 1) {1'b0}}, pipe_rb_release_p4} - {{(CNT_W - 1) {1'b0}}, trk_rb_release} -
+          {{(CNT_W - 1) {1'b0}}, d4_core};
+      used_q <= used_q + {{(CNT_W - 1) {1'b0}}, write} - {{(CNT_W - 1) {1'b0}}, accept};
+      trk_wait_q <= trk_dout_valid && !dout_trk_ready;
+      d4_core_next_q <= pre_core;
+      valid_q <= valid_next;
+      beat1_q <= accept;
+      if (accept) begin
+        if (hit_q[sel_idx] && (|(valid_q & ~hit_q))) begin
+          fill_skip_q <= fill_mode ? fill_skip_q : fill_skip_q + 1'b1;
+        end else if (!hit_q[sel_idx]) begin
+          fill_skip_q <= {FILL_SKIP_W{1'b0}};
+        end
+      end
+      slice_dout_req <= req_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      cur_dest_q <= dest_q[sel_idx];
+      cur_op_q   <= op_q[sel_idx];
+      cur_err_q  <= err_q[sel_idx];
+      cur_rid_q  <= rid_q[sel_idx];
+      cur_trk_q  <= trk_q[sel_idx];
+    end
+  end
+
+  // Record a new line and its age against the lines already waiting
+  always @(posedge clk) begin
+    for (i = 0; i < RB_NUM; i = i + 1) begin
+      if (write && wr_onehot[i]) begin
+        hit_q[i] <= wr_tag[DT_HIT_BIT];
+        dest_q[i] <= wr_tag[DT_DEST_LSB+:DOUT_DEST_W];
+        op_q[i] <= wr_tag[DT_OP_BIT];
+        err_q[i] <= wr_err;
+        rid_q[i] <= wr_tag[DT_RID_LSB+:MSG_RID_W];
+        trk_q[i] <= wr_tag[DT_TRK_LSB+:TRK_W];
+        beat0_q[i] <= wr_data[BEAT_BITS-1:0];
+        older_q[i] <= valid_q & ~free_onehot;
+      end else if (write) begin
+        older_q[i] <= older_q[i] & ~wr_onehot;
+      end
+    end
+  end
+
+endmodule
