@@ -100,7 +100,8 @@ class kl_core_model;
   bit out_drsp_credit;
   bit out_ddat_credit;
 
-  // Counters
+  // Counters and cover points
+  longint covered[string];
   longint reqs_sent;
   longint reads_done;
   longint snoops_seen;
@@ -144,12 +145,13 @@ class kl_core_model;
     ursp_q.delete();
     udat_q.delete();
     udat_line_q.delete();
-    out_req_valid = 0;
-    out_ursp_valid = 0;
-    out_udat_valid = 0;
-    out_snp_credit = 0;
+    out_req_valid   = 0;
+    out_ursp_valid  = 0;
+    out_udat_valid  = 0;
+    out_snp_credit  = 0;
     out_drsp_credit = 0;
     out_ddat_credit = 0;
+    covered.delete();
     reqs_sent = 0;
     reads_done = 0;
     snoops_seen = 0;
@@ -220,6 +222,10 @@ class kl_core_model;
     $error("[CORE%0d] cycle %0d: %s", id, cyc, msg);
   endfunction
 
+  function void count(string name);
+    covered[name]++;
+  endfunction
+
   // Pre-edge sample and decision for the edge that closes cycle now
   function void sample (longint now);
     cyc = now;
@@ -243,6 +249,7 @@ class kl_core_model;
       out_req.sent = 1;
       out_req.sent_cyc = cyc;
       reqs_sent++;
+      count(kl_req_name(out_req.op));
       last_activity = cyc;
       if (verbose)
         $display(
@@ -304,8 +311,16 @@ class kl_core_model;
     sb.core_snoop(id, cyc, m.op, m.slice, m.trk, m.line);
     st = get_state(m.line);
     send_data = 0;
-    foreach (by_rid[r])
-    if (by_rid[r].line == m.line && by_rid[r].op == REQ_UPGRADE) upgrade_snoops++;
+    foreach (by_rid[r]) begin
+      if (by_rid[r].line == m.line && by_rid[r].op == REQ_UPGRADE) begin
+        upgrade_snoops++;
+        count("snoop meets own UPGRADE");
+      end else if (by_rid[r].line == m.line && by_rid[r].op != REQ_WRITEBACK) begin
+        count("snoop meets own read");
+      end
+    end
+    if (wb_data.exists(m.line)) count("snoop meets write-back buffer");
+    else count($sformatf("%s in %s", (m.op == SNP_INV) ? "SNP_INV" : "SNP_SHARED", st.name()));
     rsp.op = URSP_SNP_RESP;
     rsp.slice = m.slice;
     rsp.trk = m.trk;
@@ -386,6 +401,7 @@ class kl_core_model;
         end
         state[r.line] = LINE_E;
         comps++;
+        count("COMP");
         if (cfg.store_on_grant) store(r.line);
         ack.op = URSP_COMP_ACK;
         ack.slice = m.slice;
@@ -400,6 +416,7 @@ class kl_core_model;
           fail($sformatf("write-back reply for %s line %h", kl_req_name(r.op), r.line));
           return;
         end
+        count((m.op == DRSP_WB_GO) ? "WB_GO" : "WB_STALE");
         if (m.op == DRSP_WB_GO) queue_line_up(m.slice, m.trk, wb_data[r.line]);
         wb_data.delete(r.line);
         wb_given.delete(r.line);
@@ -442,6 +459,14 @@ class kl_core_model;
     if (m.err != r.err0) fail($sformatf("error flag differs between the beats of line %h", r.line));
     m.err = m.err | r.err0;
     if (m.err) data_errors++;
+    count($sformatf(
+          "%s for %s%s",
+          (m.op == DDAT_DATA_E) ? "DATA_E" : "DATA_S",
+          kl_req_name(
+              r.op
+          ),
+          m.err ? " with error" : ""
+          ));
     sb.core_data_down(id, cyc, m.op, m.err, m.rid, m.slice, m.trk, line_data);
     reads_done++;
     if (r.op != REQ_RD_SHARED && m.op != DDAT_DATA_E)
@@ -478,6 +503,7 @@ class kl_core_model;
     data[line][word*64+:64] = value;
     state[line] = LINE_M;
     stores_done++;
+    count("store");
     sb.core_store(id, cyc, line, data[line]);
   endfunction
 

@@ -26,6 +26,9 @@ class kl_env;
   longint last_progress;
   bit hung;
 
+  // Cover points the running test must reach
+  string must_cover[$];
+
   int errors;
   int retired_sb_errors;
   bit verbose;
@@ -233,6 +236,36 @@ class kl_env;
              misses);
     $display("[ENV] scoreboard: %0d demand hits, %0d demand misses", sb.demand_hits(),
              sb.demand_misses());
+    cover_report();
+  endfunction
+
+  // Cover points seen in this run
+  function void cover_report();
+    longint merged[string];
+    string kind_names[10] = '{
+        "result HIT",
+        "result MISS",
+        "result CHAIN",
+        "result EVB_WAIT",
+        "result NO_WAY",
+        "result REPLAY",
+        "result NOALLOC_MISS",
+        "result kind 7",
+        "victim valid",
+        "re-entry"
+    };
+    foreach (cores[c]) foreach (cores[c].covered[name]) merged[name] += cores[c].covered[name];
+    foreach (probes[s]) foreach (probes[s].kinds[k]) merged[kind_names[k]] += probes[s].kinds[k];
+    foreach (mems[s]) begin
+      merged["memory read"] += mems[s].reads;
+      merged["memory write"] += mems[s].writes;
+      merged["memory read error"] += mems[s].read_errors;
+      merged["memory write error"] += mems[s].write_errors;
+    end
+    foreach (merged[name]) $display("[COVER] %s: %0d", name, merged[name]);
+    foreach (must_cover[i])
+    if (!merged.exists(must_cover[i]) || merged[must_cover[i]] == 0)
+      fail($sformatf("cover point '%s' was never reached", must_cover[i]));
   endfunction
 
   // Final checks and the verdict

@@ -16,6 +16,8 @@ class kl_probe_mon;
   longint hits;
   longint misses;
   longint kinds[int];
+  int last_kind;
+  int last_way;
   longint last_activity;
 
   function new(int slice, virtual kl_probe_if vif, kl_scoreboard sb, kl_stats stats);
@@ -64,6 +66,9 @@ class kl_probe_mon;
       if (vif.res_kind == KIND_HIT) hits++;
       if (vif.res_kind == KIND_MISS) misses++;
       kinds[vif.res_kind]++;
+      last_kind = vif.res_kind;
+      last_way  = vif.res_way;
+      if (vif.res_vic_valid === 1'b1) kinds[8]++;
       if (verbose)
         $display(
             "[PROBE%0d] %0d: result trk %0d kind %0d way %0d victim %0d line %h",
@@ -88,6 +93,7 @@ class kl_probe_mon;
       if (adm_cyc.exists(trk)) fail($sformatf("tracker %0d admitted twice", trk));
       adm_cyc[trk] = cyc;
       if (!vif.adm_reent) active++;
+      else kinds[9]++;
       if (verbose)
         $display(
             "[PROBE%0d] %0d: admit trk %0d op %0d line %h cls %0d core %0d rid %0d reent %0d",

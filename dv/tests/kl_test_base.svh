@@ -16,6 +16,10 @@ class kl_test_base;
     $error("[TEST] %s: %s", name, msg);
   endfunction
 
+  function void must_cover(string names[$]);
+    foreach (names[i]) env.must_cover.push_back(names[i]);
+  endfunction
+
   function void note(string msg);
     $display("[TEST] %0d: %s", env.cyc, msg);
   endfunction
@@ -75,6 +79,13 @@ class kl_test_base;
     env.apb.write(REG_QUOTA_BASE + REG_CLASS_STRIDE * cls, quota, err);
     if (err) fail($sformatf("quota %0d of class %0d refused", quota, cls));
     else env.sb.set_quota(cls, quota);
+  endtask
+
+  task set_epoch_log2(int n);
+    bit err;
+    env.apb.write(REG_EPOCH_LOG2, n, err);
+    if (err) fail($sformatf("epoch size %0d refused", n));
+    else env.sb.set_epoch_log2(n);
   endtask
 
   function bit [15:0] slice_reg(int slice, int word);

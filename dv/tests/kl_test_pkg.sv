@@ -71,6 +71,10 @@ package kl_test_pkg;
         kl_test_fill_error t = new();
         test = t;
       end
+      "mask_shrink": begin
+        kl_test_mask_shrink t = new();
+        test = t;
+      end
       "apb": begin
         kl_test_apb t = new();
         test = t;

@@ -88,9 +88,14 @@ class kl_test_random extends kl_test_base;
   endfunction
 
   virtual function void configure();
+    if (name == "random")
+      must_cover('{"result HIT", "result MISS", "victim valid", "result CHAIN", "re-entry", "WB_GO",
+                 "SNP_INV in M", "SNP_INV in S"});
   endfunction
 
+  // Short epochs so that epoch ends fall among fills, leader sets included
   virtual task setup_registers();
+    set_epoch_log2(EPOCH_LOG2_MIN);
   endtask
 
   function longint total_requests();
@@ -121,6 +126,7 @@ endclass
 // Backpressure on every memory channel and on every credit the cores return
 class kl_test_backpressure extends kl_test_random;
   virtual function void configure();
+    must_cover('{"result EVB_WAIT"});
     foreach (env.mems[s]) begin
       env.mems[s].cfg.set_backpressure(40);
       env.mems[s].cfg.rd_latency = 60;
@@ -171,6 +177,7 @@ endclass
 // Mostly dirty victims held in M by the cores, with memory answering at once
 class kl_test_dirty_victims extends kl_test_random;
   virtual function void configure();
+    must_cover('{"victim valid", "SNP_INV in M"});
     foreach (env.mems[s]) begin
       env.mems[s].cfg.rd_latency = 0;
       env.mems[s].cfg.wr_latency = 0;
@@ -230,6 +237,8 @@ endclass
 // Random traffic with classes confined to two ways or fewer
 class kl_test_narrow_random extends kl_test_random;
   virtual task setup_registers();
+    super.setup_registers();
+    must_cover('{"result NO_WAY"});
     set_way_mask(0, 'b0011);
     set_way_mask(1, 'b1100);
     set_way_mask(2, 'b0110);

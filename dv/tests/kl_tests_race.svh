@@ -8,6 +8,7 @@ class kl_test_narrow_mask extends kl_test_base;
     bit err;
     int holders;
     super.run(env);
+    must_cover('{"result NO_WAY"});
     set_way_mask(1, 'b11);
 
     // A zero mask is refused and the old mask stays
@@ -38,6 +39,7 @@ class kl_test_same_set_race extends kl_test_base;
   virtual task run(kl_env env);
     int scenario;
     super.run(env);
+    must_cover('{"snoop meets write-back buffer", "WB_STALE", "result CHAIN", "re-entry"});
     set_way_mask(2, 'b1);
     scenario = 0;
     for (int kind = 0; kind < 3; kind++) begin
@@ -118,6 +120,7 @@ class kl_test_upgrade_race extends kl_test_base;
     int racers;
     super.run(env);
     racers = (env.num_cores < 4) ? env.num_cores : 4;
+    must_cover('{"COMP", "DATA_E for UPGRADE", "snoop meets own UPGRADE"});
     for (int c = 0; c < racers; c++) env.cores[c].cfg.store_on_grant = 1;
     for (int trial = 0; trial < trials; trial++) begin
       longint line;
@@ -158,6 +161,7 @@ class kl_test_backinv_upgrade extends kl_test_base;
   virtual task run(kl_env env);
     longint races;
     super.run(env);
+    must_cover('{"DATA_E for UPGRADE"});
     set_way_mask(3, 'b1);
     for (int offset = -2; offset <= 4; offset++) begin
       longint line;
@@ -201,6 +205,7 @@ endclass
 class kl_test_fill_error extends kl_test_base;
   virtual task run(kl_env env);
     super.run(env);
+    must_cover('{"DATA_E for RD_SHARED with error"});
     for (int trial = 0; trial < 2; trial++) begin
       longint line;
       int slice;
@@ -225,5 +230,58 @@ class kl_test_fill_error extends kl_test_base;
       if (env.cores[0].snoops_seen != snoops_before)
         fail("core 0 was snooped although its fill failed");
     end
+  endtask
+endclass
+
+// A class's way mask shrinks while it holds lines outside the new mask
+class kl_test_mask_shrink extends kl_test_base;
+  virtual task run(kl_env env);
+    longint old_lines[$];
+    longint new_lines[$];
+    longint hits_before;
+    bit [31:0] value;
+    super.run(env);
+    same_set_lines(0, 11, env.num_ways, 'hA0, old_lines);
+    same_set_lines(0, 11, 4, 'hC0, new_lines);
+
+    // Fill every way of the set in class 4
+    note("class 4 fills every way of one set");
+    foreach (old_lines[i]) begin
+      request(0, REQ_RD_SHARED, old_lines[i], 4);
+      env.cores[0].drop(old_lines[i]);
+    end
+    set_way_mask(4, 'b11);
+
+    // Lines outside the new mask still hit
+    hits_before = env.probes[0].hits;
+    for (int i = 2; i < old_lines.size(); i++) begin
+      request(0, REQ_RD_SHARED, old_lines[i], 4);
+      env.cores[0].drop(old_lines[i]);
+    end
+    if (env.probes[0].hits != hits_before + old_lines.size() - 2)
+      fail("a line outside the shrunk mask stopped hitting");
+
+    // New fills only replace ways inside the mask
+    note("class 4 misses after its mask shrank to two ways");
+    foreach (new_lines[i]) begin
+      request(0, REQ_RD_SHARED, new_lines[i], 4);
+      env.cores[0].drop(new_lines[i]);
+      if (env.probes[0].last_kind != KIND_MISS || env.probes[0].last_way > 1)
+        fail($sformatf(
+             "miss after the shrink took way %0d (result kind %0d)",
+             env.probes[0].last_way,
+             env.probes[0].last_kind
+             ));
+    end
+    hits_before = env.probes[0].hits;
+    for (int i = 2; i < old_lines.size(); i++) begin
+      request(0, REQ_RD_SHARED, old_lines[i], 4);
+      env.cores[0].drop(old_lines[i]);
+    end
+    if (env.probes[0].hits != hits_before + old_lines.size() - 2)
+      fail("fills inside the mask replaced a line outside it");
+    read_slice_reg(0, SREG_OCC_BASE + 4, value);
+    if (value[15:0] != env.num_ways)
+      fail($sformatf("class 4 occupancy %0d, expected %0d", value[15:0], env.num_ways));
   endtask
 endclass

@@ -24,6 +24,7 @@ TB_TESTS := \
   tb-upgrade-race:upgrade_race:2:64:8:4:1 \
   tb-backinv-upgrade:backinv_upgrade:1:64:8:4:1 \
   tb-fill-error:fill_error:2:64:8:4:1 \
+  tb-mask-shrink:mask_shrink:2:64:16:4:1 \
   tb-apb:apb:4:256:8:8:1 \
   tb-apb-s8:apb:8:256:16:16:1 \
   tb-hit-bandwidth:hit_bandwidth:8:256:16:16:1 \

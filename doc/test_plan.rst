@@ -1,0 +1,196 @@
+Test plan
+=========
+
+This plan maps every requirement, invariant, corner case and design-review
+finding of Kithara-LLC to the test or check that covers it, and lists the
+cover points that the top-level tests must reach. The tests themselves are
+described under Testbench and tests in the verification guide. A target
+named ``tb-*`` is a top-level test, ``test-model`` and ``test-repl-target``
+are tests of the reference model, and a ``kl_chk_*`` name is a bound
+checker that runs in every simulation.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Target
+     - Covered by
+     - Pass condition
+   * - Read hit at most 12 cycles from acceptance to the first data beat,
+       unloaded
+     - ``tb-hit-latency``, ``tb-hit-latency-s8``
+     - Largest measured latency is 12 or less. The figure is printed
+   * - Each slice's data-out channel at least 90% busy under saturating read
+       hits from 16 cores
+     - ``tb-hit-bandwidth``
+     - Lowest slice figure is 90% or more. Every slice's figure is printed
+   * - One core's 99th-percentile hit latency within twice its unloaded
+       value while 15 cores stream misses in other classes
+     - ``tb-hit-isolation``
+     - Loaded p99 is at most twice the unloaded p99, under the quota rule of
+       the specification (other classes hold 45 trackers, the measured core
+       keeps 2 outstanding). Both figures are printed
+   * - Pseudo-LIFO at most 85% of LRU's misses on the nested-loop trace, and
+       the RTL's count equal to the model's
+     - ``test-repl-target`` for the ratio. The scoreboard compares every
+       RTL hit, miss and victim with the model in every top-level test
+     - Ratio 0.85 or less. No scoreboard error
+
+Functions
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Function
+     - Covered by
+   * - Reads, upgrades, write-backs and evicts from every core, with data
+       checked against the model
+     - ``tb-random``, ``tb-random-s8``, ``tb-random-s1``, ``tb-smoke``
+   * - Snoops and back-invalidation of victims held in cores
+     - ``tb-random``, ``tb-dirty-victims``, ``tb-same-set-race``
+   * - Way masks, quotas and occupancy per class
+     - ``tb-narrow-mask``, ``tb-narrow-random``, ``tb-mask-shrink``,
+       ``tb-hit-isolation``
+   * - Memory read and write errors
+     - ``tb-mem-error``, ``tb-fill-error``
+   * - Backpressure on every memory channel and every credit a core returns
+     - ``tb-backpressure``
+   * - Reset in mid-traffic and an access in the first cycle after credits
+       return
+     - ``tb-reset-mid``
+   * - Random initial state of every flop
+     - ``tb-rand-init``
+   * - Registers, refused writes, unmapped addresses, interrupt, counters
+     - ``tb-apb``, ``tb-apb-s8``
+   * - Build sizes: slices 1, 2, 4, 8, ways 8 and 16, cores 4, 8, 16
+     - 1 slice in ``tb-smoke``, ``tb-random-s1``, ``tb-narrow-mask`` and
+       ``tb-backinv-upgrade``. 8 slices in ``tb-smoke-s8``,
+       ``tb-random-s8``, ``tb-apb-s8`` and the performance tests. 16 ways
+       in every ``-s8`` test, ``tb-random-s1``, ``tb-backpressure`` and
+       ``tb-mask-shrink``. 16 cores in ``tb-random``, ``tb-mem-error`` and
+       every ``-s8`` test
+   * - Stash port, maintenance engine, patrol scrub
+     - Not covered. The specification holds them off in this release, and
+       ``tb-apb`` checks that a maintenance start is refused
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Invariant
+     - Checked by
+   * - Valid ways' fill positions in a set always form a permutation
+     - The scoreboard holds the replacement state and compares every victim,
+       so a fill stack that stops being a permutation shows as a wrong victim
+   * - The core-valid vector covers every core copy, and at most one core
+       holds the line in E or M
+     - The scoreboard, at every message to a core and at ``final_check``.
+       The core models fail on ``COMP`` for a line they no longer hold
+   * - Dirty data exists in exactly one place until memory acknowledges it
+     - The scoreboard, at every memory write and at ``final_check``, in
+       every random test and ``tb-dirty-victims``
+   * - Every tracker retires within a bound
+     - The scoreboard's retirement bound per tracker, and the testbench
+       watchdog (20,000 cycles without progress fails the test)
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Corner case
+     - Covered by
+   * - A back-invalidation hits a line whose upgrade from the same core is
+       still in flight
+     - ``tb-backinv-upgrade`` sweeps the upgrade from 2 cycles before to 4
+       cycles after the miss and fails unless a snoop met the upgrade
+   * - An epoch boundary falls during a leader-set fill
+     - The random tests set the epoch to 2\ :sup:`10` fills and crowd sets
+       that include leader sets, and the scoreboard checks every victim
+       across the boundary. No test forces the exact cycle
+   * - A class's way mask shrinks while the class still holds lines outside
+       the new mask
+     - ``tb-mask-shrink``
+   * - A double-bit error appears in a dirty victim
+     - Not covered. It needs an error-injection hook in the data RAM wrapper
+   * - A range flush meets an in-flight miss to the same set
+     - Not covered. The maintenance engine is not in this release
+
+Design-review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Finding
+     - Covered by
+   * - Same-set miss racing a ``WRITEBACK``, ``UPGRADE`` or read of the
+       victim line
+     - ``tb-same-set-race`` at gaps of 1 to 4 cycles
+   * - Narrow class mask with no candidate way, zero mask
+     - ``tb-narrow-mask``, ``tb-narrow-random``, ``tb-apb``
+   * - Scrub or set/way maintenance racing a tracker
+     - Not covered. Scrub and maintenance are held off in this release
+   * - Stuck tag bit and endless replay
+     - Not covered. It needs a fault-injection hook in the tag RAM wrapper
+   * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``
+     - ``tb-fill-error``
+   * - Dirty or exclusively held victims and the tracker's line buffer
+     - ``tb-dirty-victims``
+   * - Racing upgrades from two or more cores
+     - ``tb-upgrade-race``
+   * - Stash ordering across slices
+     - Not covered. The stash port is held off in this release
+   * - Miss throughput and latency isolation under quotas
+     - ``tb-hit-isolation``
+   * - Maintenance start during the initialization sweep
+     - ``tb-apb`` writes the start right after reset and expects ``PSLVERR``
+
+Cover points
+------------
+
+Every top-level test prints a ``[COVER]`` line per event it saw, summed over
+all cores and slices. A test fails when it misses a point that the table
+requires of it, because the point then shows a hole in the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Test that must reach it
+   * - ``result HIT``, ``result MISS``, ``victim valid``, ``result CHAIN``,
+       ``re-entry``, ``WB_GO``, ``SNP_INV in M``, ``SNP_INV in S``
+     - ``random`` (``tb-random``, ``tb-random-s8``, ``tb-random-s1``)
+   * - ``result EVB_WAIT``
+     - ``tb-backpressure``
+   * - ``victim valid``, ``SNP_INV in M``
+     - ``tb-dirty-victims``
+   * - ``result NO_WAY``
+     - ``tb-narrow-mask``, ``tb-narrow-random``
+   * - ``snoop meets write-back buffer``, ``WB_STALE``, ``result CHAIN``,
+       ``re-entry``
+     - ``tb-same-set-race``
+   * - ``COMP``, ``DATA_E for UPGRADE``, ``snoop meets own UPGRADE``
+     - ``tb-upgrade-race``
+   * - ``DATA_E for UPGRADE``, ``snoop meets own UPGRADE``
+     - ``tb-backinv-upgrade``
+   * - ``DATA_E for RD_SHARED with error``
+     - ``tb-fill-error``
+   * - ``memory read error``, ``memory write error``, an error flag at a core
+     - ``tb-mem-error``
+
+The other points (``result NOALLOC_MISS``, ``result REPLAY``, snoops of each
+type in each core state) are printed for information. ``result REPLAY`` needs
+a tag error, which no test injects.
