@@ -42,6 +42,7 @@ class kl_scoreboard;
   longint now;
   int errors;
   int max_reports;
+  bit silent;
   bit verbose;
 
   function new(int num_slices, int num_sets, int num_ways, int num_cores);
@@ -69,6 +70,7 @@ class kl_scoreboard;
     now = 0;
     errors = 0;
     max_reports = 50;
+    silent = 0;
     verbose = 0;
     set_env_limits(256, 64, 16);
   endfunction
@@ -78,7 +80,8 @@ class kl_scoreboard;
 
   function void fail(string msg);
     errors++;
-    if (errors <= max_reports) $error("[SB] %s", msg);
+    if (silent) note(msg);
+    else if (errors <= max_reports) $error("[SB] %s", msg);
     else if (errors == max_reports + 1) $error("[SB] further errors are counted only");
   endfunction
 
@@ -182,6 +185,11 @@ class kl_scoreboard;
 
   function void set_verbose(bit on);
     verbose = on;
+  endfunction
+
+  // Count errors without reporting them, for tests that plant faults
+  function void set_silent(bit on);
+    silent = on;
   endfunction
 
   // ---------------------------------------------------------------------

@@ -1,11 +1,20 @@
 # Reference model tests
 
+MODEL_UNIT_F := dv/unit/model/model_unit.f
 REPL_TARGET_F := dv/unit/model/repl_target.f
 REPL_RECIPE := $(ROOT)/dv/tests/cases/nested_loop.recipe
 
-TEST_TARGETS += test-repl-target
+TEST_TARGETS += test-model test-model-vl test-repl-target
 
-.PHONY: test-repl-target
+.PHONY: test-model test-model-vl test-repl-target
+
+# Directed checks of the model against worked cases
+test-model:
+	$(call sim_run,model-unit,$(MODEL_UNIT_F),tb_model_unit,1,+TEST=all)
+
+# The same checks built by Verilator
+test-model-vl:
+	$(call vl_run,model-unit,$(MODEL_UNIT_F),tb_model_unit,1,+TEST=all)
 
 # Pseudo-LIFO against LRU on the nested-loop trace
 test-repl-target:

@@ -1,0 +1,456 @@
+// Reference model unit tests
+
+module tb_model_unit;
+  import kl_ref_pkg::*;
+
+  // Build used by the scoreboard cases: one slice of 64 sets, 8 ways, 4 cores
+  localparam int SETS = 64;
+  localparam int WAYS = 8;
+  localparam int CORES = 4;
+
+  // Lines of set 1
+  localparam longint LINE_A = 64'h41;
+  localparam longint LINE_B = 64'h81;
+
+  // Faults planted into the scoreboard flow
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_CHAIN_AS_HIT,
+    FAULT_WRONG_VICTIM,
+    FAULT_DATA_E_FOR_SHARED,
+    FAULT_EARLY_GRANT,
+    FAULT_STALE_READ_DATA,
+    FAULT_STALE_WRITE_DATA,
+    FAULT_MISSING_SNOOP,
+    FAULT_EXTRA_SNOOP,
+    FAULT_NO_RETIRE,
+    FAULT_LATE_RETIRE,
+    FAULT_MISSING_WRITE,
+    FAULT_OUT_OF_ORDER
+  } fault_e;
+
+  int failures;
+  int checks;
+  string test_name;
+
+  function void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $error("[MODEL] %s: %s", test_name, what);
+    end
+  endfunction
+
+  function bit [511:0] pattern(int seed);
+    bit [511:0] data;
+    for (int word = 0; word < 16; word++) data[word*32+:32] = 32'h1234_0000 + seed * 64 + word;
+    return data;
+  endfunction
+
+  function bit is_permutation(kl_repl_model model, int set, bit use_recency);
+    int seen;
+    seen = 0;
+    for (int way = 0; way < model.num_ways; way++) begin
+      int value;
+      value = use_recency ? model.recency[set*model.num_ways+way] :
+          model.fill_pos[set*model.num_ways+way];
+      if (value < 0 || value >= model.num_ways || seen[value]) return 0;
+      seen[value] = 1'b1;
+    end
+    return 1;
+  endfunction
+
+  // Hashing against the worked examples of the specification
+  task automatic test_hash();
+    longint line;
+    test_name = "hash";
+    line = 64'h123_4567_8940 >> 6;
+    check(kl_line_slice(line, 8) == 5 && kl_line_set(line, 8, 2048) == 964,
+          "8 slices, 0x12345678940");
+    check(kl_line_slice(line, 4) == 0 && kl_line_set(line, 4, 256) == 137,
+          "4 slices, 0x12345678940");
+    check(kl_line_slice(line, 1) == 0 && kl_line_set(line, 1, 64) == 37, "1 slice, 0x12345678940");
+    line = 64'hABC_DEF0_1240 >> 6;
+    check(kl_line_slice(line, 8) == 6 && kl_line_set(line, 8, 2048) == 9,
+          "8 slices, 0xABCDEF01240");
+    check(kl_line_slice(line, 4) == 3 && kl_line_set(line, 4, 256) == 18,
+          "4 slices, 0xABCDEF01240");
+    line = 64'h40 >> 6;
+    check(kl_line_slice(line, 8) == 1 && kl_line_set(line, 8, 2048) == 0, "8 slices, 0x40");
+    check(kl_line_slice(line, 1) == 0 && kl_line_set(line, 1, 64) == 1, "1 slice, 0x40");
+  endtask
+
+  // Fill stack after allocations, worked by hand for eight ways
+  task automatic test_fill_stack();
+    kl_repl_model model;
+    int expect_after_5[8] = '{1, 2, 3, 4, 5, 0, 6, 7};
+    int expect_after_7[8] = '{2, 3, 4, 5, 6, 1, 7, 0};
+    int expect_after_2[8] = '{3, 4, 0, 5, 6, 2, 7, 1};
+    int state;
+    test_name = "fill_stack";
+    model = new(SETS, WAYS, 10);
+
+    model.record_fill(3, 5, 0);
+    for (int way = 0; way < WAYS; way++)
+      check(model.fill_pos[3*WAYS+way] == expect_after_5[way], $sformatf("way %0d after way 5", way
+            ));
+    model.record_fill(3, 7, 0);
+    for (int way = 0; way < WAYS; way++)
+      check(model.fill_pos[3*WAYS+way] == expect_after_7[way], $sformatf("way %0d after way 7", way
+            ));
+    model.record_fill(3, 2, 0);
+    for (int way = 0; way < WAYS; way++)
+      check(model.fill_pos[3*WAYS+way] == expect_after_2[way], $sformatf("way %0d after way 2", way
+            ));
+    check(model.last_hit[3*WAYS+2] == 0 && model.recency[3*WAYS+2] == 0, "filled way state");
+    check(model.fill_pos[4*WAYS+6] == 6, "other sets untouched");
+
+    // Hits leave fill positions alone
+    model.record_hit(3, 6);
+    for (int way = 0; way < WAYS; way++)
+      check(model.fill_pos[3*WAYS+way] == expect_after_2[way], $sformatf("way %0d after a hit", way
+            ));
+
+    // Any allocation order keeps both orders permutations
+    state = 7;
+    for (int step = 0; step < 2000; step++) begin
+      state = (state * 1103515245 + 12345) & 32'h7fff_ffff;
+      if (state % 3 == 0) model.record_hit(3, (state >> 8) % WAYS);
+      else model.record_fill(3, (state >> 8) % WAYS, 0);
+      if (!is_permutation(model, 3, 0) || !is_permutation(model, 3, 1)) begin
+        check(0, $sformatf("order not a permutation after step %0d", step));
+        break;
+      end
+    end
+  endtask
+
+  // Histogram and last hit on hits, worked by hand
+  task automatic test_hit_histogram();
+    kl_repl_model model;
+    test_name = "hit_histogram";
+    model = new(SETS, WAYS, 10);
+
+    // Way 4 sits at fill position 5 with a last hit at 2 in this epoch
+    model.fill_pos[2*WAYS+4] = 5;
+    model.fill_pos[2*WAYS+5] = 4;
+    model.last_hit[2*WAYS+4] = 2;
+    model.hit_epoch[2*WAYS+4] = 0;
+    model.record_hit(2, 4);
+    for (int k = 0; k < WAYS; k++)
+      check(model.hist[k] == ((k >= 2 && k <= 4) ? 1 : 0), $sformatf(
+            "H[%0d] after hit at 5 from 2", k));
+    check(model.last_hit[2*WAYS+4] == 5 && model.hit_epoch[2*WAYS+4] == model.epoch_id,
+          "last hit recorded");
+
+    // A second hit at the same position adds nothing
+    model.record_hit(2, 4);
+    check(model.hist[2] == 1 && model.hist[4] == 1 && model.hist[5] == 0, "repeat hit at 5");
+
+    // A last hit from an earlier epoch counts as position 0
+    model.hit_epoch[2*WAYS+4] = (model.epoch_id + 3) % 4;
+    model.record_hit(2, 4);
+    check(model.hist[0] == 1 && model.hist[1] == 1 && model.hist[2] == 2 && model.hist[4] == 2,
+          "stale last hit counts from 0");
+
+    // Saturation at the counter limit
+    model.hist[0] = KL_HIST_MAX;
+    model.hit_epoch[2*WAYS+4] = (model.epoch_id + 1) % 4;
+    model.record_hit(2, 4);
+    check(model.hist[0] == KL_HIST_MAX, "H saturates");
+
+    // Recency: the hit way becomes most recent
+    check(model.recency[2*WAYS+4] == 0 && is_permutation(model, 2, 1), "recency after hits");
+  endtask
+
+  // Escape values and points
+  task automatic test_escape_points();
+    kl_repl_model model;
+    int expect_e[8] = '{4, 4, 8, 11, 11, 11, 11, 11};
+    test_name = "escape_points";
+    model = new(SETS, WAYS, 10);
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 4, "reset points");
+
+    // Example of the specification: H = 40, 40, 3, 0, ...
+    model.hist[0] = 40;
+    model.hist[1] = 40;
+    model.hist[2] = 3;
+    model.end_epoch();
+    for (int k = 0; k < WAYS; k++)
+      check(model.escape_value[k] == expect_e[k], $sformatf(
+            "E[%0d] is %0d", k, model.escape_value[k]));
+    check(model.escape[0] == 2 && model.escape[1] == 3 && model.escape[2] == 4,
+          "points 2, 3, kept 4");
+    check(model.epoch_id == 1 && model.hist[0] == 0 && model.epoch_fills == 0, "epoch restarts");
+
+    // Three rises from H = 900, 300, 100, 20, 20, 1, 0, 0 with N = 10
+    // E = 0, 1, 3, 5, 5, 10, 11, 11: rises at 1, 2, 3
+    model.hist[0] = 900;
+    model.hist[1] = 300;
+    model.hist[2] = 100;
+    model.hist[3] = 20;
+    model.hist[4] = 20;
+    model.hist[5] = 1;
+    model.end_epoch();
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 3, "three rises");
+
+    // No rise keeps every point
+    for (int k = 0; k < WAYS; k++) model.hist[k] = 5;
+    model.end_epoch();
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 3, "no rise");
+
+    // Count larger than the epoch clamps E at 0, and the epoch number wraps
+    model.hist[0] = 5000;
+    model.hist[1] = 0;
+    model.end_epoch();
+    check(model.escape_value[0] == 0 && model.escape_value[1] == 11 && model.escape[0] == 1,
+          "clamp at 0");
+    check(model.epoch_id == 0 && model.epochs_done == 4, "epoch number wraps at 4");
+
+    // The epoch ends on the 2^N-th allocation
+    model = new(SETS, WAYS, 10);
+    model.hist[1] = 2;
+    for (int fill = 0; fill < 1023; fill++) model.record_fill(5, fill % WAYS, 0);
+    check(model.epochs_done == 0 && model.epoch_fills == 1023, "1023 fills stay in the epoch");
+    model.record_fill(5, 0, 0);
+    check(model.epochs_done == 1 && model.epoch_fills == 0 && model.escape[0] == 2,
+          "fill 1024 ends the epoch");
+  endtask
+
+  // Selector counters, worked by hand from the reset value 512
+  task automatic test_dueling();
+    kl_repl_model model;
+    test_name = "dueling";
+    model = new(SETS, WAYS, 16);
+    check(model.leader_policy(0) == 0 && model.leader_policy(21) == 1 && model.leader_policy(42
+          ) == 2 && model.leader_policy(63) == 3, "leader sets");
+    check(model.leader_policy(64 + 21) == 1 && model.leader_policy(128) == 0,
+          "leader slots repeat every 64 sets");
+    check(model.leader_policy(1) == -1 && model.leader_policy(22) == -1, "followers");
+    check(model.winner(0) == KL_POLICY_LRU, "reset winner is LRU");
+
+    // P0 leader: A 513, R stays (wa is P1, wb is LRU)
+    model.record_fill(0, 0, 3);
+    check(model.sel_pair[3][0] == 513 && model.sel_final[3] == 512, "P0 leader allocation");
+
+    // P1 leader: A 512, and P1 is wa so R 513
+    model.record_fill(21, 0, 3);
+    check(model.sel_pair[3][0] == 512 && model.sel_final[3] == 513, "P1 leader allocation");
+
+    // LRU leader: B 511, and LRU is wb so R 512
+    model.record_fill(63, 0, 3);
+    check(model.sel_pair[3][1] == 511 && model.sel_final[3] == 512, "LRU leader allocation");
+    check(model.winner(3) == 2, "winner P2 (A 512, B 511, R 512)");
+
+    // P2 leader: B 512, and P2 is wb so R 511, winner becomes wa = P1
+    model.record_fill(42, 0, 3);
+    check(model.sel_pair[3][1] == 512 && model.sel_final[3] == 511 && model.winner(3) == 1,
+          "P2 leader allocation");
+
+    // Other classes and follower sets are untouched
+    model.record_fill(5, 0, 3);
+    check(model.sel_pair[3][0] == 512 && model.sel_pair[3][1] == 512 && model.sel_final[3] == 511,
+          "follower allocation");
+    check(model.sel_pair[2][0] == 512 && model.sel_final[2] == 512 && model.winner(2) == 3,
+          "other class");
+
+    // Saturation at 1023 and 0
+    for (int i = 0; i < 600; i++) model.record_fill(0, 0, 4);
+    check(model.sel_pair[4][0] == 1023, "A saturates at 1023");
+    for (int i = 0; i < 1100; i++) model.record_fill(21, 0, 4);
+    check(model.sel_pair[4][0] == 0, "A saturates at 0");
+
+    // Followers take the winner of their own class, leaders their own policy
+    check(model.policy_of(5, 4) == model.winner(4) && model.policy_of(42, 4) == 2,
+          "policy in force");
+  endtask
+
+  // Victim order of LRU and of an escape-point policy
+  task automatic test_victims();
+    kl_repl_model model;
+    kl_repl_result_t result;
+    int order[8] = '{3, 6, 0, 1, 2, 4, 5, 7};
+    test_name = "victims";
+    model = new(SETS, WAYS, 10);
+
+    // Invalid ways go first, lowest way number first
+    for (int i = 0; i < WAYS; i++) begin
+      result = model.access(63, 64'h1000 + i * 64 + 63, 0);
+      check(!result.hit && result.way == i && !result.victim_valid, $sformatf("cold fill %0d", i));
+    end
+
+    // LRU leader: touch in a known order, victims follow recency
+    foreach (order[i]) void'(model.access(63, 64'h1000 + order[i] * 64 + 63, 0));
+    foreach (order[i]) begin
+      result = model.access(63, 64'h2000 + i * 64 + 63, 0);
+      check(
+          result.way == order[i] && result.victim_valid &&
+            result.victim_line == 64'h1000 + order[i] * 64 + 63,
+          $sformatf("LRU victim %0d is way %0d", i, result.way));
+    end
+
+    // A mask restricts the candidates
+    model.way_mask[1] = 8'b0011_0000;
+    result = model.access(63, 64'h3000 + 63, 1);
+    check(result.way == 4 || result.way == 5, "victim inside the mask");
+    check(model.pick_victim(63, 1, 0, 8'hff) == -1, "no candidate");
+
+    // P0 leader with ep0 = 1: the newest block past position 0 without a hit there
+    model = new(SETS, WAYS, 10);
+    for (int i = 0; i < WAYS; i++) void'(model.access(0, 64'h4000 + i * 64, 0));
+    // Fill positions are now way 7 at 0, way 6 at 1, ..., way 0 at 7
+    check(model.pick_victim(0, 0, 8'hff, 8'hff) == 6, "P0 takes position 1");
+    void'(model.access(0, 64'h4000 + 6 * 64, 0));
+    check(model.pick_victim(0, 0, 8'hff, 8'hff) == 5, "hit at its position protects way 6");
+    check(model.pick_victim(0, 0, 8'b1000_0000, 8'hff) == 7, "only position 0 left falls to LRU");
+    model.escape[0] = 5;
+    check(model.pick_victim(0, 0, 8'hff, 8'hff) == 2, "ep0 = 5 takes position 5");
+    check(model.pick_victim(0, 0, 8'hff, 8'b1110_1111) == 4, "invalid candidate first");
+  endtask
+
+  // One scoreboard flow through a miss, a snoop, a chain and a dirty victim
+  function automatic int run_flow(fault_e fault);
+    kl_scoreboard sb;
+    bit [511:0] stored;
+    bit [511:0] line_c;
+    longint cyc;
+
+    sb = new(1, SETS, WAYS, CORES);
+    sb.set_silent(fault != FAULT_NONE);
+    stored = pattern(1);
+
+    // Core 0 reads A unique: miss into invalid way 0
+    sb.core_req(0, 10, REQ_RD_UNIQUE, 1, 0, LINE_A);
+    sb.probe_admit(0, 12, 0, OP_RD_UNIQUE, LINE_A, 0, 0, 1, 0);
+    sb.probe_result(0, 15, 0, RES_MISS, (fault == FAULT_WRONG_VICTIM) ? 3 : 0, 0, 0);
+    sb.mem_read(0, 18, 0, LINE_A << 6);
+    sb.mem_read_done(0, 150, 0, 0);
+    sb.core_data_down(0, 160, DDAT_DATA_E, 0, 1, 0, 0, kl_mem_init(LINE_A));
+    sb.core_comp_ack(0, 165, 0, 0);
+    sb.probe_retire(0, 166, 0);
+    sb.core_store(0, 170, LINE_A, stored);
+
+    // Core 1 reads A shared: snoop core 0, which keeps S and returns data
+    sb.core_req(1, 198, REQ_RD_SHARED, 2, 0, LINE_A);
+    sb.probe_admit(0, 200, 1, OP_RD_SHARED, LINE_A, 0, 1, 2, 0);
+    sb.probe_result(0, 203, 1, RES_HIT, 0, 0, 0);
+    if (fault == FAULT_EARLY_GRANT) sb.core_data_down(1, 205, DDAT_DATA_S, 0, 2, 0, 1, stored);
+    if (fault != FAULT_MISSING_SNOOP) begin
+      sb.core_snoop(0, 206, SNP_SHARED, 0, 1, LINE_A);
+      sb.core_snoop_resp(0, 210, 0, 1, 1, 1);
+      sb.core_data_up(0, 212, 0, 1, stored);
+    end
+
+    // Core 2 asks for A unique while tracker 1 is active: chained
+    sb.core_req(2, 214, REQ_RD_UNIQUE, 3, 0, LINE_A);
+    sb.probe_admit(0, 216, 2, OP_RD_UNIQUE, LINE_A, 0, 2, 3, 0);
+    sb.probe_result(0, 219, 2, (fault == FAULT_CHAIN_AS_HIT) ? RES_HIT : RES_CHAIN, 0, 0, 0);
+
+    if (fault != FAULT_EARLY_GRANT)
+      sb.core_data_down(1, 220, (fault == FAULT_DATA_E_FOR_SHARED) ? DDAT_DATA_E : DDAT_DATA_S, 0,
+                        2, 0, 1, (fault == FAULT_STALE_READ_DATA) ? kl_mem_init(LINE_A) : stored);
+    sb.core_comp_ack(1, 225, 0, 1);
+    sb.probe_retire(0, 226, 1);
+
+    // The chained request re-enters, invalidates both sharers and gets the dirty data
+    sb.probe_admit(0, 230, 2, OP_RD_UNIQUE, LINE_A, 0, 2, 3, 1);
+    sb.probe_result(0, 233, 2, RES_HIT, 0, 0, 0);
+    sb.core_snoop(0, 236, SNP_INV, 0, 2, LINE_A);
+    sb.core_snoop(1, 237, SNP_INV, 0, 2, LINE_A);
+    if (fault == FAULT_EXTRA_SNOOP) sb.core_snoop(3, 238, SNP_INV, 0, 2, LINE_A);
+    sb.core_snoop_resp(0, 240, 0, 2, 0, 0);
+    sb.core_snoop_resp(1, 241, 0, 2, 0, 0);
+    sb.core_data_down(2, 250, DDAT_DATA_E, 0, 3, 0, 2, stored);
+    sb.core_comp_ack(2, 255, 0, 2);
+    sb.probe_retire(0, 256, 2);
+
+    // Core 3 fills ways 1 to 7 of set 1, which makes way 0 the LRU way
+    cyc = 300;
+    for (int i = 1; i < WAYS; i++) begin
+      longint line;
+      line = LINE_A + i * 64 + 64;
+      if (fault == FAULT_OUT_OF_ORDER && i == 2) begin
+        sb.core_req(3, cyc, REQ_RD_SHARED, 20, 0, line + 64 * 20);
+        cyc += 2;
+      end
+      sb.core_req(3, cyc, REQ_RD_SHARED, i, 0, line);
+      sb.probe_admit(0, cyc + 2, 3, OP_RD_SHARED, line, 0, 3, i, 0);
+      sb.probe_result(0, cyc + 5, 3, RES_MISS, i, 0, 0);
+      sb.mem_read(0, cyc + 6, 3, line << 6);
+      sb.mem_read_done(0, cyc + 20, 3, 0);
+      sb.core_data_down(3, cyc + 22, DDAT_DATA_E, 0, i, 0, 3, kl_mem_init(line));
+      sb.core_comp_ack(3, cyc + 25, 0, 3);
+      sb.probe_retire(0, cyc + 26, 3);
+      cyc += 40;
+    end
+
+    // A miss to B evicts dirty A: back-invalidate core 2, write A to memory
+    line_c = kl_mem_init(LINE_B);
+    sb.core_req(1, cyc, REQ_RD_SHARED, 9, 0, LINE_B);
+    sb.probe_admit(0, cyc + 2, 4, OP_RD_SHARED, LINE_B, 0, 1, 9, 0);
+    sb.probe_result(0, cyc + 5, 4, RES_MISS, 0, 1, LINE_A);
+    sb.core_snoop(2, cyc + 7, SNP_INV, 0, 4, LINE_A);
+    sb.mem_read(0, cyc + 8, 4, LINE_B << 6);
+    sb.core_snoop_resp(2, cyc + 12, 0, 4, 0, 0);
+    if (fault != FAULT_MISSING_WRITE) begin
+      sb.mem_write(0, cyc + 15, 0, LINE_A << 6, (fault == FAULT_STALE_WRITE_DATA) ? kl_mem_init(
+                   LINE_A) : stored, '1);
+      sb.mem_write_resp(0, cyc + 140, 0, 0);
+    end
+    sb.mem_read_done(0, cyc + 150, 4, 0);
+    sb.core_data_down(1, cyc + 155, DDAT_DATA_E, 0, 9, 0, 4, line_c);
+    sb.core_comp_ack(1, cyc + 160, 0, 4);
+    if (fault == FAULT_LATE_RETIRE) sb.probe_retire(0, cyc + 100000, 4);
+    else if (fault != FAULT_NO_RETIRE) sb.probe_retire(0, cyc + 161, 4);
+
+    // Core 3 still owes the request it sent out of order
+    if (fault == FAULT_OUT_OF_ORDER) begin
+      sb.probe_admit(0, cyc + 200, 5, OP_RD_SHARED, LINE_A + 64 * 23, 0, 3, 20, 0);
+    end
+
+    sb.final_check();
+    if (fault == FAULT_NONE) begin
+      check(sb.demand_hits() == 2 && sb.demand_misses() == 9, $sformatf(
+            "counts %0d hits %0d misses", sb.demand_hits(), sb.demand_misses()));
+      check(sb.memory_of(LINE_A) == stored, "memory holds the evicted dirty data");
+    end
+    return sb.error_count();
+  endfunction
+
+  // Clean flow passes, and every planted fault is caught
+  task automatic test_scoreboard();
+    int count;
+    test_name = "scoreboard";
+    count = run_flow(FAULT_NONE);
+    check(count == 0, $sformatf("clean flow has %0d errors", count));
+    for (int fault = int'(FAULT_CHAIN_AS_HIT); fault <= int'(FAULT_OUT_OF_ORDER); fault++) begin
+      fault_e planted;
+      string  fault_name;
+      planted = fault_e'(fault);
+      fault_name = planted.name();
+      count = run_flow(planted);
+      $display("[MODEL] planted %s: %0d errors", fault_name, count);
+      check(count > 0, $sformatf("fault %s not caught", fault_name));
+    end
+  endtask
+
+  initial begin
+    string selected;
+    failures = 0;
+    checks   = 0;
+    if (!$value$plusargs("TEST=%s", selected)) selected = "all";
+
+    if (selected == "all" || selected == "hash") test_hash();
+    if (selected == "all" || selected == "fill_stack") test_fill_stack();
+    if (selected == "all" || selected == "hit_histogram") test_hit_histogram();
+    if (selected == "all" || selected == "escape_points") test_escape_points();
+    if (selected == "all" || selected == "dueling") test_dueling();
+    if (selected == "all" || selected == "victims") test_victims();
+    if (selected == "all" || selected == "scoreboard") test_scoreboard();
+
+    $display("[MODEL] %0d checks, %0d failed", checks, failures);
+    if (checks == 0) $display("TEST FAILED (no test named %s)", selected);
+    else if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+endmodule
