@@ -1,0 +1,12 @@
+# Replacement engine unit tests
+
+REPL_TB_F := dv/unit/repl/repl.f
+
+TEST_TARGETS += test-repl
+
+test-repl:
+	$(call sim_run,repl-w16,$(REPL_TB_F),tb_kl_repl,1,+TEST=random)
+	$(call sim_run,repl-w8,$(REPL_TB_F),tb_kl_repl,2,-GNUM_WAYS=8 +TEST=random)
+	$(call sim_run,repl-w16-leaders,$(REPL_TB_F),tb_kl_repl,3,-GNUM_SETS=256 +TEST=leaders)
+	$(call sim_run,repl-w8-parity,$(REPL_TB_F),tb_kl_repl,4,-GNUM_WAYS=8 +TEST=parity)
+	$(call sim_run,repl-w16-epoch12,$(REPL_TB_F),tb_kl_repl,5,-GEPOCH_LOG2=12 -GLOOKUPS=70000 -GMIN_EPOCHS=6 +TEST=random)
