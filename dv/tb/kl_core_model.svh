@@ -315,7 +315,8 @@ class kl_core_model;
       if (by_rid[r].line == m.line && by_rid[r].op == REQ_UPGRADE) begin
         upgrade_snoops++;
         count("snoop meets own UPGRADE");
-      end else if (by_rid[r].line == m.line && by_rid[r].op != REQ_WRITEBACK) begin
+      end else if (by_rid[r].line == m.line &&
+                   (by_rid[r].op == REQ_RD_SHARED || by_rid[r].op == REQ_RD_UNIQUE)) begin
         count("snoop meets own read");
       end
     end

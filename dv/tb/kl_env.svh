@@ -21,8 +21,9 @@ class kl_env;
   bit in_reset;
   longint resets;
 
-  // Watchdog
+  // Watchdog and the longest run a test may take
   int watchdog_limit = 20000;
+  longint max_cycles = 2000000;
   longint last_progress;
   bit hung;
 
@@ -109,6 +110,10 @@ class kl_env;
     if (!hung && cyc - last_progress > watchdog_limit) begin
       hung = 1;
       fail($sformatf("no progress for %0d cycles with work outstanding", watchdog_limit));
+    end
+    if (!hung && cyc > max_cycles) begin
+      hung = 1;
+      fail($sformatf("test still running after %0d cycles", max_cycles));
     end
   endfunction
 
