@@ -230,3 +230,226 @@ Tests
      - 8, 256, 16, 16
      - Core 0's 99th-percentile hit latency stays within twice its unloaded
        value while 15 cores stream misses in their own classes
+
+Reference model
+---------------
+
+The reference model is the package ``kl_ref_pkg`` (``dv/model``). It is
+written from the interface specification alone and predicts every lookup
+result, every message to a core and every memory write of the block. The
+testbench drives it through the class ``kl_scoreboard``. The replacement
+engine's model, ``kl_repl_model``, can also run alone on a trace.
+
+Initial memory content is given by ``kl_mem_init(line)``. Each 64-bit word
+``w`` of a line is ``{line[31:0], w, 24'hC0FFEE}``, and the memory model of
+the testbench uses the same function for lines that were never written.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State
+     - Contents
+   * - Directory
+     - Per slice, set and way: state (invalid, valid, pending), line, dirty
+       bit, exclusive bit, owning class and core-valid vector
+   * - Replacement
+     - One ``kl_repl_model`` per slice: fill position, recency rank,
+       last-hit position and last-hit epoch per way, the histogram, fill
+       count, epoch number, escape points and the three selector counters
+       of every class
+   * - Trackers
+     - Per slice, the 64 trackers with their request, the P1 snapshot of the
+       tracker compare and of the owned ways, the result, the victim, the
+       snoops owed and answered, the answer owed to the requester, the
+       ``COMP_ACK`` or write-back data due and the memory read
+   * - Eviction buffer
+     - Per slice, the dirty lines owed to memory and the writes in flight by
+       ``AWID``
+   * - Line values
+     - The latest coherent value of every line written by a core, and the
+       value memory holds after every acknowledged write
+   * - Cores
+     - The MESI state of every copy as the messages show it, the requests
+       sent and not yet admitted, and the ``COMP_ACK`` each core owes
+
+Prediction
+~~~~~~~~~~
+
+The model applies lookups in the order in which their results appear, which
+is the order in which each slice reaches victim choice. A new lookup
+(``probe_adm_reent`` low) that matches the request line or victim line of a
+tracker active at P1 must be ``CHAIN``. Otherwise a line in the eviction
+buffer must give ``EVB_WAIT``, a valid line ``HIT`` at its way, a demand read
+or stash write ``MISS`` and any other operation ``NOALLOC_MISS``. For a miss
+the model chooses the victim among the ways in the class's mask that no
+tracker owned at P1 or owns at P4, exactly as the replacement section of the
+specification gives it, and checks the way, the victim valid flag and the
+victim line. When there is no candidate, ``NO_WAY`` is expected.
+
+Note that a tracker may retire in the cycle in which a lookup of its line is
+at P1, and that the testbench reports a retirement after the admissions of
+the same cycle. The specification leaves that boundary open, so the model
+accepts both outcomes when the retirement falls in the P1 cycle or the one
+before it. The same holds for an owned way released at P1, for an
+eviction-buffer entry freed within two cycles of P1 and for a way-mask
+write within eight cycles of victim choice. ``REPLAY`` is accepted at any
+time, because tag errors are injected outside the model's view, but a
+replayed lookup must not replay again.
+
+After a disagreement the model follows the design's outcome, so that one
+fault is reported once and does not cascade.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Call
+     - Checked
+   * - ``probe_admit``
+     - The tracker is idle (or waiting, for a re-entry that has been woken),
+       the line hashes to the slice, and the request is one its core sent,
+       with the same opcode, line and class and in order among that core's
+       requests to the slice
+   * - ``probe_result``
+     - Kind, hit way, victim way, victim valid flag and victim line
+   * - ``probe_retire``
+     - Every snoop was sent and answered, with its data, the answer was
+       sent, and the ``COMP_ACK``, write-back data and memory read arrived
+   * - ``core_snoop``, ``core_snoop_resp``
+     - Opcode, line and core are the ones the tracker owes, no snoop goes to
+       a core that owes a ``COMP_ACK`` for the line, and the answer matches
+       the copy the core holds
+   * - ``core_rsp_down``, ``core_data_down``
+     - The answer goes to the requester with its request ID, is the one the
+       directory calls for (``DATA_E`` or ``DATA_S``, ``COMP``, ``WB_GO`` or
+       ``WB_STALE``), comes after every snoop response and the fill, carries
+       the latest value of the line unless the error flag is set, and
+       carries the flag after a failed memory read
+   * - ``core_data_up``
+     - Write-back and snoop data are the latest value of the line
+   * - ``core_store``
+     - The core holds the line in E or M and the directory names it as the
+       exclusive holder
+   * - ``mem_read``
+     - The tracker owes a read of that line and no write of the line is in
+       flight
+   * - ``mem_write``
+     - The slice owes dirty data of that line to memory, the data is the
+       latest value under the strobes, no core still holds the line dirty
+       and the ``AWID`` is free
+   * - ``final_check``
+     - Nothing is outstanding, and memory holds the latest value of every
+       line that no cache or core holds dirty
+
+After every grant the model checks that at most one core holds the line in E
+or M and that the core-valid vector covers every copy. ``WB_STALE`` to a core
+whose dirty write-back data no snoop took is reported as lost data.
+
+Every tracker must retire within the bound of the specification's
+tracker retirement section, ``C * T_own`` cycles from its allocation
+(plus the no-candidate wait for a tracker that saw ``NO_WAY``), and within
+``T_own`` cycles of its last lookup. The bound depends on the limits of the
+environment, which you give with ``set_env_limits(l_mem, l_core, l_cred)``.
+The defaults are 256, 64 and 16 cycles.
+
+Besides the calls of the testbench, the class has ``set_env_limits``,
+``set_verbose`` (print every event) and ``set_silent`` (count errors without
+reporting them, for tests that plant faults).
+
+The model does not yet cover the stash port and the maintenance engine,
+which are not part of this release. A line touched by a device write or a
+stash allocation is marked unknown, and the first data seen for it becomes
+its value. Set/way operations and scrub follow the design's result and own
+their way on a hit. A tag double-bit error drops a line without a message,
+so a test that injects one will see the model disagree.
+
+Nested-loop trace
+~~~~~~~~~~~~~~~~~
+
+The replacement target is measured by ``make test-repl-target``. It expands
+the recipe in ``dv/tests/cases/nested_loop.recipe`` and runs the trace from
+reset through two replacement models of one slice, one with pseudo-LIFO and
+set dueling, the other with LRU in every set. The test fails when the
+pseudo-LIFO misses are above 85% of the LRU misses, when fewer than eight
+epochs complete, or when LRU keeps any far line from one pass to the next.
+
+The slice is reduced to 256 sets of 16 ways (4,096 lines), with the reset
+epoch size of 2\ :sup:`12` allocations and one class with every way in its
+mask. Each pass streams a far set of 6,144 line addresses (1.5 times the
+slice capacity) in order, touches every far line a second time 384 lines
+after its first touch, and touches one of 64 hot lines every 16 lines. The
+hot lines are drawn from a 64-bit xorshift with a fixed seed, so every
+simulator expands the same 152,352 accesses over 12 passes. Line ``L`` maps
+to set ``L mod 256``, as the block's hash gives it with one slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Trace
+     - Pseudo-LIFO misses
+     - LRU misses
+     - Ratio
+   * - Committed recipe (11 epochs)
+     - 47,045
+     - 73,897
+     - 0.637
+
+The target also holds when one parameter of the recipe is changed: the ratio
+was 0.80, 0.68 and 0.81 with the second touch 64, 1,024 and 4,096 lines
+after the first, 0.70 with 1,024 hot lines, 0.62 with 24 passes and 0.62
+with an epoch of 2\ :sup:`10` allocations. With an epoch of 2\ :sup:`16`
+allocations no epoch completes on this trace, and the test fails as it
+should.
+
+Unit tests
+~~~~~~~~~~
+
+``make test-model`` runs ``tb_model_unit`` in the simulator, and
+``make test-model-vl`` builds and runs it in Verilator. You select one case
+with ``+TEST=name``. Every expected value below was worked by hand from the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - What it checks
+   * - ``hash``
+     - Slice and set of the hash examples in the specification
+   * - ``fill_stack``
+     - Fill positions after three allocations in an 8-way set, no change on
+       hits, and both orders staying permutations over 2,000 random steps
+   * - ``hit_histogram``
+     - ``H[2]`` to ``H[4]`` after a hit at position 5 from a last hit at 2,
+       no count for a repeat hit, a stale last hit counted from 0, and
+       saturation
+   * - ``escape_points``
+     - The worked example of the specification, three rises, no rise,
+       clamping at 0, the 2-bit epoch number wrapping, and the epoch ending
+       on its 1,024th allocation
+   * - ``dueling``
+     - Leader sets, counters A, B and R after allocations in each kind of
+       leader set from 512, the winner they give, other classes and
+       followers untouched, and saturation at 0 and 1023
+   * - ``victims``
+     - Invalid ways first, LRU victims in recency order, the class mask, no
+       candidate, and P0 taking the newest block past ep0 that has no hit
+       at its position
+   * - ``scoreboard``
+     - A flow through a miss, a snoop of an M holder, a chained request, a
+       re-entry that invalidates two sharers and a dirty victim written to
+       memory passes with no error. Each of 12 planted faults (a chain
+       reported as a hit, a wrong victim, ``DATA_E`` for a shared line, a
+       grant before the snoop response, stale read data, stale write data,
+       a missing or an extra snoop, a tracker that never retires or retires
+       too late, a missing write-back and requests taken out of order) is
+       reported

@@ -75,7 +75,6 @@ class kl_scoreboard;
     set_env_limits(256, 64, 16);
   endfunction
 
-  // ---------------------------------------------------------------------
   // Helpers
 
   function void fail(string msg);
@@ -150,7 +149,6 @@ class kl_scoreboard;
     end
   endfunction
 
-  // ---------------------------------------------------------------------
   // Configuration
 
   function void set_way_mask(int cls, int mask);
@@ -192,7 +190,6 @@ class kl_scoreboard;
     silent = on;
   endfunction
 
-  // ---------------------------------------------------------------------
   // Retirement bound
 
   function void tick(longint cyc);
@@ -223,7 +220,6 @@ class kl_scoreboard;
     end
   endfunction
 
-  // ---------------------------------------------------------------------
   // Slice probes
 
   function void probe_admit(int slice, longint cyc, int trk, int op, longint line, int cls,
@@ -858,7 +854,6 @@ class kl_scoreboard;
     t.snp_victim = 0;
   endfunction
 
-  // ---------------------------------------------------------------------
   // Core port
 
   function void core_req(int core, longint cyc, int op, int rid, int cls, longint line);
@@ -1269,7 +1264,6 @@ class kl_scoreboard;
       fail($sformatf("line %h is held by cores %h outside its vector %h", line, copies, cv));
   endfunction
 
-  // ---------------------------------------------------------------------
   // Memory
 
   function void mem_read(int slice, longint cyc, int id, longint addr);
@@ -1373,7 +1367,6 @@ class kl_scoreboard;
     end
   endfunction
 
-  // ---------------------------------------------------------------------
   // End of test
 
   function void final_check();
