@@ -8,3 +8,4 @@ top/kl_fab_udat.v
 top/kl_fab_ursp.v
 top/kl_hash.v
 top/kl_llc.v
+top/kl_regs.v

@@ -1,6 +1,7 @@
 -F kl_lib.f
 slice/kl_axim.v
 slice/kl_data.v
+slice/kl_dout.v
 slice/kl_evb.v
 slice/kl_ingress.v
 slice/kl_pipe.v
@@ -15,6 +16,7 @@ slice/kl_repl_update.v
 slice/kl_repl_victim.v
 slice/kl_slice.v
 slice/kl_snp.v
+slice/kl_sregs.v
 slice/kl_tag.v
 slice/kl_tag_bank.v
 slice/kl_trk.v
