@@ -1,0 +1,141 @@
+// Fabric checker
+
+module kl_chk_fab #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [              NUM_SLICES-1:0] slice_init_done,
+    input logic [               NUM_CORES-1:0] core_req_credit,
+    input logic [               NUM_CORES-1:0] core_ursp_credit,
+    input logic [               NUM_CORES-1:0] core_udat_credit,
+    input logic [               NUM_CORES-1:0] core_ddat_valid,
+    input logic [           NUM_CORES*273-1:0] core_ddat_flit,
+    input logic [    NUM_SLICES*NUM_CORES-1:0] fab_req_valid,
+    input logic [              NUM_SLICES-1:0] slice_snp_valid,
+    input logic [            NUM_SLICES*4-1:0] slice_snp_core,
+    input logic [              NUM_SLICES-1:0] slice_drsp_valid,
+    input logic [            NUM_SLICES*4-1:0] slice_drsp_core,
+    input logic [NUM_SLICES*(NUM_CORES+1)-1:0] fab_dout_gnt,
+    input logic [              NUM_SLICES-1:0] slice_dout_valid,
+    input logic [            NUM_SLICES*5-1:0] slice_dout_dest,
+    input logic [          NUM_SLICES*273-1:0] slice_dout_flit
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+
+  genvar s;
+  genvar c;
+  genvar d;
+
+  // Return no credit until every slice has swept its tags
+  a_credit_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|{core_req_credit, core_ursp_credit, core_udat_credit}) |-> $past(&slice_init_done, 2))
+  else $error("kl_chk_fab: credit returned before initialization in %m");
+
+  generate
+    // Offer each core's request to one slice at most
+    for (c = 0; c < NUM_CORES; c = c + 1) begin : g_core
+      wire [NUM_SLICES-1:0] offered;
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_offer
+        assign offered[s] = fab_req_valid[s*NUM_CORES+c];
+      end
+
+      a_req_one_slice :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(offered))
+      else $error("kl_chk_fab: core %0d request offered to several slices in %m", c);
+
+      // Deliver the two beats of a line at a core back to back
+      a_ddat_beat1_follows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (core_ddat_valid[c] && !core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT]) |=>
+          (core_ddat_valid[c] && core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT] &&
+           core_ddat_flit[c*DDAT_W+DDAT_SLICE_LSB+:MSG_SLICE_W] ==
+           $past(core_ddat_flit[c*DDAT_W+DDAT_SLICE_LSB+:MSG_SLICE_W])))
+      else $error("kl_chk_fab: core %0d beat 1 did not follow beat 0 in %m", c);
+
+      a_ddat_beat1_after_beat0 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (core_ddat_valid[c] && core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT]) |->
+          $past(core_ddat_valid[c] && !core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT]))
+      else $error("kl_chk_fab: core %0d beat 1 without beat 0 in %m", c);
+    end
+
+    // Grant each destination to one slice at most
+    for (d = 0; d < NUM_DEST; d = d + 1) begin : g_dest
+      wire [NUM_SLICES-1:0] granted;
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_gnt
+        assign granted[s] = fab_dout_gnt[s*NUM_DEST+d];
+      end
+
+      a_gnt_one_slice :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(granted))
+      else $error("kl_chk_fab: destination %0d granted to several slices in %m", d);
+    end
+
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_slice
+      wire [4:0] dest = slice_dout_dest[s*5+:5];
+      wire       beat = slice_dout_flit[s*DDAT_W+DDAT_BEAT_BIT];
+
+      // Send beat 0 only on a grant, then beat 1 to the same destination
+      a_beat0_granted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (slice_dout_valid[s] && !beat) |->
+          (dest < NUM_DEST) && fab_dout_gnt[s*NUM_DEST+dest])
+      else $error("kl_chk_fab: slice %0d sent beat 0 without a grant in %m", s);
+
+      a_beat1_next :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (slice_dout_valid[s] && !beat) |=>
+          (slice_dout_valid[s] && beat && dest == $past(dest)))
+      else $error("kl_chk_fab: slice %0d did not send beat 1 next in %m", s);
+
+      a_beat1_after_beat0 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (slice_dout_valid[s] && beat) |-> $past(slice_dout_valid[s] && !beat))
+      else $error("kl_chk_fab: slice %0d sent a lone beat 1 in %m", s);
+
+      // Address snoops and responses to cores that exist
+      a_snp_core_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slice_snp_valid[s] |-> (slice_snp_core[s*4+:4] < NUM_CORES))
+      else $error("kl_chk_fab: slice %0d snoops core %0d in %m", s, slice_snp_core[s*4+:4]);
+
+      a_drsp_core_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slice_drsp_valid[s] |-> (slice_drsp_core[s*4+:4] < NUM_CORES))
+      else $error("kl_chk_fab: slice %0d answers core %0d in %m", s, slice_drsp_core[s*4+:4]);
+    end
+  endgenerate
+
+endmodule
+
+bind kl_fab kl_chk_fab #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES)
+) u_chk_fab (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .slice_init_done (slice_init_done),
+    .core_req_credit (core_req_credit),
+    .core_ursp_credit(core_ursp_credit),
+    .core_udat_credit(core_udat_credit),
+    .core_ddat_valid (core_ddat_valid),
+    .core_ddat_flit  (core_ddat_flit),
+    .fab_req_valid   (fab_req_valid),
+    .slice_snp_valid (slice_snp_valid),
+    .slice_snp_core  (slice_snp_core),
+    .slice_drsp_valid(slice_drsp_valid),
+    .slice_drsp_core (slice_drsp_core),
+    .fab_dout_gnt    (fab_dout_gnt),
+    .slice_dout_valid(slice_dout_valid),
+    .slice_dout_dest (slice_dout_dest),
+    .slice_dout_flit (slice_dout_flit)
+);
