@@ -88,6 +88,7 @@ class kl_sb_trk;
   int snp_data_early;
   int snp_shared;
   bit snp_dirty;
+  bit [511:0] snp_value;
 
   // Answer to the requester
   kl_answer_e answer;
@@ -135,6 +136,7 @@ class kl_sb_trk;
     snp_data_early = 0;
     snp_shared = 0;
     snp_dirty = 0;
+    snp_value = '0;
     answer = KL_ANS_NONE;
     answer_sent = 0;
     ack_due = 0;

@@ -15,9 +15,13 @@ class kl_scoreboard;
   int quota[KL_NUM_CLASSES];
   int epoch_log2;
 
-  // Line values: the latest coherent value and what memory holds
+  // Line values: the latest coherent value, and the copies held by memory,
+  // the data array, the eviction buffer and the cores
   bit [511:0] latest[longint];
   bit [511:0] memory[longint];
+  bit [511:0] array_data[longint];
+  bit [511:0] evb_data[longint];
+  bit [511:0] copy_data[longint];
   bit unknown[longint];
 
   // Core side: copies, requests in flight and acknowledgements owed
@@ -110,6 +114,30 @@ class kl_scoreboard;
   function bit [511:0] memory_of(longint line);
     if (memory.exists(line)) return memory[line];
     return kl_mem_init(line);
+  endfunction
+
+  // Value the array returns for a resident line
+  function bit [511:0] array_of(longint line);
+    if (array_data.exists(line)) return array_data[line];
+    return memory_of(line);
+  endfunction
+
+  // Compare a line with the copy the model expects it to come from
+  function void check_copy(string what, string source, bit [511:0] data, bit [511:0] copy,
+                           bit [63:0] strb);
+    for (int b = 0; b < 64; b++) begin
+      if (strb[b] && data[b*8+:8] != copy[b*8+:8]) begin
+        fail($sformatf(
+             "%s differs from the %s at byte %0d (%h, expected %h)",
+             what,
+             source,
+             b,
+             data[b*8+:8],
+             copy[b*8+:8]
+             ));
+        return;
+      end
+    end
   endfunction
 
   function bit is_read(int op);
@@ -730,6 +758,8 @@ class kl_scoreboard;
       t.vic_dirty = s.dir_dirty[index];
       t.vic_exclusive = s.dir_excl[index];
       s.where.delete(t.vic_line);
+      if (t.vic_dirty) evb_data[t.vic_line] = array_of(t.vic_line);
+      array_data.delete(t.vic_line);
       t.snp_line = t.vic_line;
       t.snp_op = int'(SNP_INV);
       t.snp_victim = 1;
@@ -811,6 +841,8 @@ class kl_scoreboard;
 
     // A victim whose holders returned no data needs no write
     resolve_victim(s, t, cyc);
+    if (t.vic_valid && !t.vic_dirty && t.vic_exclusive && !t.snp_dirty)
+      s.evb_freed_cyc[t.vic_line] = cyc;
 
     // Keep the retirement for lookups that met it at P1
     record.index = trk;
@@ -955,6 +987,7 @@ class kl_scoreboard;
           if (t.snp_dirty) s.dir_dirty[index] = 1;
         end
         set_copy(core, t.line, KL_CS_E);
+        if (!copy_data.exists(key(core, t.line))) copy_data[key(core, t.line)] = value_of(t.line);
         t.ack_due = 1;
         acks_owed[key(core, t.line)] = acks_owed.exists(key(core, t.line)) ?
             acks_owed[key(core, t.line)] + 1 : 1;
@@ -1049,6 +1082,12 @@ class kl_scoreboard;
       fail($sformatf(
            "%s sent data without the error flag after a failed memory read", where_text(slice, trk)
            ));
+    if (!err && !unknown.exists(t.line))
+      check_copy(
+          $sformatf("data to core %0d from %s", core, where_text(slice, trk)),
+          t.snp_dirty ? "snoop data" : (t.kind == int'(RES_MISS)) ? "memory copy" : "array copy",
+          data, t.snp_dirty ? t.snp_value : (t.kind == int'(RES_MISS)) ? memory_of(t.line
+          ) : array_of(t.line), '1);
     if (!err)
       check_data($sformatf("data to core %0d from %s", core, where_text(slice, trk)), t.line, data,
                  '1);
@@ -1060,12 +1099,14 @@ class kl_scoreboard;
         s.where.delete(t.line);
         s.dir_cv[index] = 0;
       end else begin
+        if (t.kind == int'(RES_MISS)) array_data[t.line] = memory_of(t.line);
         s.dir_state[index] = int'(ST_VALID);
         s.dir_cv[index] = others | (err ? 0 : (1 << core));
         s.dir_excl[index] = !err && (op == int'(DDAT_DATA_E));
         if (t.snp_dirty) s.dir_dirty[index] = 1;
       end
     end
+    if (!err) copy_data[key(core, t.line)] = data;
     set_copy(core, t.line, err ? KL_CS_I : ((op == int'(DDAT_DATA_E)) ? KL_CS_E : KL_CS_S));
     t.ack_due = 1;
     acks_owed[key(core, t.line)] = acks_owed.exists(key(core, t.line)) ?
@@ -1163,6 +1204,11 @@ class kl_scoreboard;
     if (t.wb_data_due && core == t.core) begin
       t.wb_data_due = 0;
       check_data($sformatf("write-back data of core %0d", core), t.line, data, '1);
+      if (copy_data.exists(key(core, t.line)))
+        check_copy($sformatf("write-back data of core %0d", core), "core copy", data, copy_data[key(
+                   core, t.line)], '1);
+      array_data[t.line] = data;
+      copy_data.delete(key(core, t.line));
       index = t.set * num_ways + t.way;
       if (t.way >= 0) begin
         s.dir_dirty[index] = 1;
@@ -1175,6 +1221,12 @@ class kl_scoreboard;
 
     // Snoop data, before or after its response
     check_data($sformatf("snoop data of core %0d", core), t.snp_line, data, '1);
+    if (copy_data.exists(key(core, t.snp_line)))
+      check_copy($sformatf("snoop data of core %0d", core), "core copy", data, copy_data[key(
+                 core, t.snp_line)], '1);
+    t.snp_value = data;
+    if (t.snp_victim || (t.vic_valid && t.snp_line == t.vic_line)) evb_data[t.snp_line] = data;
+    else array_data[t.snp_line] = data;
     if (t.snp_data_due[core]) t.snp_data_due[core] = 1'b0;
     else if (t.snp_sent[core] && !t.snp_answered[core]) t.snp_data_early[core] = 1'b1;
     else
@@ -1210,6 +1262,7 @@ class kl_scoreboard;
       return;
     end
     set_copy(core, line, KL_CS_M);
+    copy_data[key(core, line)] = data;
     latest[line] = data;
     unknown.delete(line);
 
@@ -1321,6 +1374,9 @@ class kl_scoreboard;
       fail($sformatf("slice %0d writes line %h to memory, which owes no dirty data", slice, line));
 
     check_data($sformatf("memory write of slice %0d", slice), line, data, strb);
+    if (evb_data.exists(line))
+      check_copy($sformatf("memory write of slice %0d line %h", slice, line),
+                 "eviction buffer copy", data, evb_data[line], strb);
     for (int core = 0; core < num_cores; core++) begin
       kl_core_state_e state;
       state = copy_of(core, line);
@@ -1354,6 +1410,7 @@ class kl_scoreboard;
       latest[line] = memory_of(line);
       lost_lines++;
     end
+    if (!evb_busy(s, line, cyc, 0)) evb_data.delete(line);
     s.wr_line.delete(id);
     s.wr_data.delete(id);
     s.wr_strb.delete(id);
