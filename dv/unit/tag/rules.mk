@@ -1,0 +1,13 @@
+# Tag array unit tests
+
+TAG_TB_F := dv/unit/tag/tag.f
+
+TEST_TARGETS += test-tag
+
+test-tag:
+	$(call sim_run,tag-init,$(TAG_TB_F),tb_kl_tag,1,+TEST=init)
+	$(call sim_run,tag-random-w16,$(TAG_TB_F),tb_kl_tag,2,+TEST=random)
+	$(call sim_run,tag-random-w8,$(TAG_TB_F),tb_kl_tag,3,-GNUM_WAYS=8 -GNUM_SETS=128 -GNUM_CORES=16 +TEST=random)
+	$(call sim_run,tag-bank,$(TAG_TB_F),tb_kl_tag,4,+TEST=bank)
+	$(call sim_run,tag-bank-w8,$(TAG_TB_F),tb_kl_tag,5,-GNUM_WAYS=8 -GNUM_CORES=8 +TEST=bank)
+	$(call sim_run,tag-ecc,$(TAG_TB_F),tb_kl_tag,6,+TEST=ecc)
