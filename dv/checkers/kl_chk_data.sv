@@ -1,0 +1,174 @@
+// Data array checker
+
+module kl_chk_data #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16,
+    parameter QUEUE      = 4
+) (
+    clk,
+    rst_n,
+    pipe_dat_rd_valid_p4,
+    pipe_dat_rd_tag_p4,
+    trk_dat_rd_valid,
+    trk_dat_rd_set,
+    trk_dat_rd_way,
+    trk_dat_rd_tag,
+    dat_trk_rd_ready,
+    trk_dat_wr_valid,
+    trk_dat_wr_set,
+    trk_dat_wr_way,
+    trk_dat_wr_trk,
+    dat_trk_wr_ready,
+    dat_pre_valid_d3,
+    dat_pre_tag_d3,
+    dat_rsp_valid_d4,
+    dat_rsp_tag_d4,
+    dat_bubble_req,
+    rd_valid_d1,
+    rd_bank_d1,
+    wr_valid_d1,
+    wr_bank_d1,
+    queue_count
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_slice_defs.vh"
+
+  localparam Q_W = $clog2(QUEUE + 1);
+
+  input logic clk;
+  input logic rst_n;
+  input logic pipe_dat_rd_valid_p4;
+  input logic [DTAG_W-1:0] pipe_dat_rd_tag_p4;
+  input logic trk_dat_rd_valid;
+  input logic [SET_W-1:0] trk_dat_rd_set;
+  input logic [WAY_W-1:0] trk_dat_rd_way;
+  input logic [DTAG_W-1:0] trk_dat_rd_tag;
+  input logic dat_trk_rd_ready;
+  input logic trk_dat_wr_valid;
+  input logic [SET_W-1:0] trk_dat_wr_set;
+  input logic [WAY_W-1:0] trk_dat_wr_way;
+  input logic [TRK_W-1:0] trk_dat_wr_trk;
+  input logic dat_trk_wr_ready;
+  input logic dat_pre_valid_d3;
+  input logic [DTAG_W-1:0] dat_pre_tag_d3;
+  input logic dat_rsp_valid_d4;
+  input logic [DTAG_W-1:0] dat_rsp_tag_d4;
+  input logic dat_bubble_req;
+  input logic rd_valid_d1;
+  input logic [DATA_BANK_W-1:0] rd_bank_d1;
+  input logic wr_valid_d1;
+  input logic [DATA_BANK_W-1:0] wr_bank_d1;
+  input logic [Q_W-1:0] queue_count;
+
+  // One read and one write per cycle, never on one bank
+  a_banks_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_valid_d1 && wr_valid_d1) |-> (rd_bank_d1 != wr_bank_d1))
+  else $error("kl_chk_data: read and write on bank %0d in one cycle in %m", rd_bank_d1);
+
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE)
+  else $error("kl_chk_data: tracker queue overflowed in %m");
+
+  // A hit read is answered at D4, four cycles after P4, with its tag
+  a_hit_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_dat_rd_valid_p4 |-> ##4 (dat_rsp_valid_d4 && dat_rsp_tag_d4 == $past(
+      pipe_dat_rd_tag_p4, 4
+  )))
+  else $error("kl_chk_data: hit read not answered four cycles after P4 in %m");
+
+  // The D3 announcement names the next D4 response
+  a_announce :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_pre_valid_d3 |=> (dat_rsp_valid_d4 && dat_rsp_tag_d4 == $past(
+      dat_pre_tag_d3
+  )))
+  else $error("kl_chk_data: D4 response does not follow its announcement in %m");
+
+  a_no_unannounced :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_rsp_valid_d4 |-> $past(dat_pre_valid_d3))
+  else $error("kl_chk_data: D4 response without an announcement in %m");
+
+  // Empty-slot requests are single pulses
+  a_bubble_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_bubble_req |=> !dat_bubble_req)
+  else $error("kl_chk_data: empty-slot request longer than one cycle in %m");
+
+  // Tracker requests are held until taken
+  a_trk_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_dat_rd_valid && !dat_trk_rd_ready) |=>
+      (trk_dat_rd_valid && $stable(
+      trk_dat_rd_set
+  ) && $stable(
+      trk_dat_rd_way
+  ) && $stable(
+      trk_dat_rd_tag
+  )))
+  else $error("kl_chk_data: tracker read dropped or changed before it was taken in %m");
+
+  a_trk_write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_dat_wr_valid && !dat_trk_wr_ready) |=>
+      (trk_dat_wr_valid && $stable(
+      trk_dat_wr_set
+  ) && $stable(
+      trk_dat_wr_way
+  ) && $stable(
+      trk_dat_wr_trk
+  )))
+  else $error("kl_chk_data: tracker write dropped or changed before it was taken in %m");
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        pipe_dat_rd_valid_p4,
+        trk_dat_rd_valid,
+        trk_dat_wr_valid,
+        dat_trk_rd_ready,
+        dat_trk_wr_ready,
+        dat_rsp_valid_d4,
+        dat_bubble_req
+      }
+  ))
+  else $error("kl_chk_data: unknown control in %m");
+
+endmodule
+
+bind kl_data kl_chk_data #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES),
+    .QUEUE     (QUEUE)
+) u_chk_data (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .pipe_dat_rd_valid_p4(pipe_dat_rd_valid_p4),
+    .pipe_dat_rd_tag_p4  (pipe_dat_rd_tag_p4),
+    .trk_dat_rd_valid    (trk_dat_rd_valid),
+    .trk_dat_rd_set      (trk_dat_rd_set),
+    .trk_dat_rd_way      (trk_dat_rd_way),
+    .trk_dat_rd_tag      (trk_dat_rd_tag),
+    .dat_trk_rd_ready    (dat_trk_rd_ready),
+    .trk_dat_wr_valid    (trk_dat_wr_valid),
+    .trk_dat_wr_set      (trk_dat_wr_set),
+    .trk_dat_wr_way      (trk_dat_wr_way),
+    .trk_dat_wr_trk      (trk_dat_wr_trk),
+    .dat_trk_wr_ready    (dat_trk_wr_ready),
+    .dat_pre_valid_d3    (dat_pre_valid_d3),
+    .dat_pre_tag_d3      (dat_pre_tag_d3),
+    .dat_rsp_valid_d4    (dat_rsp_valid_d4),
+    .dat_rsp_tag_d4      (dat_rsp_tag_d4),
+    .dat_bubble_req      (dat_bubble_req),
+    .rd_valid_d1         (rd_valid_d1),
+    .rd_bank_d1          (rd_bank_d1),
+    .wr_valid_d1         (wr_valid_d1),
+    .wr_bank_d1          (wr_bank_d1),
+    .queue_count         (queue_count)
+);

@@ -1,0 +1,568 @@
+// Data array unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_kl_data;
+
+  parameter NUM_SLICES = 1;
+  parameter NUM_SETS = 64;
+  parameter NUM_WAYS = 16;
+  parameter NUM_CORES = 4;
+  parameter CYCLES = 20000;
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_tag_defs.vh"
+  `include "kl_err_defs.vh"
+  `include "kl_slice_defs.vh"
+
+  localparam WORDS = 8;
+  localparam SERIAL_W = 17;
+  localparam TILE_W = 256;
+  localparam WAIT_LIMIT = 64;
+
+  logic                  clk;
+  logic                  rst_n;
+  logic                  pipe_dat_rd_valid_p4;
+  logic [     SET_W-1:0] pipe_dat_rd_set_p4;
+  logic [     WAY_W-1:0] pipe_dat_rd_way_p4;
+  logic [    DTAG_W-1:0] pipe_dat_rd_tag_p4;
+  logic                  trk_dat_rd_valid;
+  logic [     SET_W-1:0] trk_dat_rd_set;
+  logic [     WAY_W-1:0] trk_dat_rd_way;
+  logic [    DTAG_W-1:0] trk_dat_rd_tag;
+  logic                  dat_trk_rd_ready;
+  logic                  trk_dat_wr_valid;
+  logic [     SET_W-1:0] trk_dat_wr_set;
+  logic [     WAY_W-1:0] trk_dat_wr_way;
+  logic [     TRK_W-1:0] trk_dat_wr_trk;
+  logic [ LINE_BITS-1:0] trk_dat_wr_data;
+  logic                  dat_trk_wr_ready;
+  logic                  dat_wr_done_valid;
+  logic [     TRK_W-1:0] dat_wr_done_trk;
+  logic                  dat_pre_valid_d3;
+  logic [    DTAG_W-1:0] dat_pre_tag_d3;
+  logic                  dat_rsp_valid_d4;
+  logic [    DTAG_W-1:0] dat_rsp_tag_d4;
+  logic [ LINE_BITS-1:0] dat_rsp_data_d4;
+  logic                  dat_rsp_ue_d4;
+  logic                  dat_rsp_ce_d4;
+  logic                  dat_bubble_req;
+  logic                  dat_err_valid;
+  logic [ERR_TYPE_W-1:0] dat_err_type;
+  logic [     SET_W-1:0] dat_err_set;
+  logic [     WAY_W-1:0] dat_err_way;
+  logic [    LINE_W-1:0] dat_err_line;
+  logic [ ERR_SYN_W-1:0] dat_err_syn;
+
+  kl_data #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pipe_dat_rd_valid_p4(pipe_dat_rd_valid_p4),
+      .pipe_dat_rd_set_p4  (pipe_dat_rd_set_p4),
+      .pipe_dat_rd_way_p4  (pipe_dat_rd_way_p4),
+      .pipe_dat_rd_tag_p4  (pipe_dat_rd_tag_p4),
+      .trk_dat_rd_valid    (trk_dat_rd_valid),
+      .trk_dat_rd_set      (trk_dat_rd_set),
+      .trk_dat_rd_way      (trk_dat_rd_way),
+      .trk_dat_rd_tag      (trk_dat_rd_tag),
+      .dat_trk_rd_ready    (dat_trk_rd_ready),
+      .trk_dat_wr_valid    (trk_dat_wr_valid),
+      .trk_dat_wr_set      (trk_dat_wr_set),
+      .trk_dat_wr_way      (trk_dat_wr_way),
+      .trk_dat_wr_trk      (trk_dat_wr_trk),
+      .trk_dat_wr_data     (trk_dat_wr_data),
+      .dat_trk_wr_ready    (dat_trk_wr_ready),
+      .dat_wr_done_valid   (dat_wr_done_valid),
+      .dat_wr_done_trk     (dat_wr_done_trk),
+      .dat_pre_valid_d3    (dat_pre_valid_d3),
+      .dat_pre_tag_d3      (dat_pre_tag_d3),
+      .dat_rsp_valid_d4    (dat_rsp_valid_d4),
+      .dat_rsp_tag_d4      (dat_rsp_tag_d4),
+      .dat_rsp_data_d4     (dat_rsp_data_d4),
+      .dat_rsp_ue_d4       (dat_rsp_ue_d4),
+      .dat_rsp_ce_d4       (dat_rsp_ce_d4),
+      .dat_bubble_req      (dat_bubble_req),
+      .dat_err_valid       (dat_err_valid),
+      .dat_err_type        (dat_err_type),
+      .dat_err_set         (dat_err_set),
+      .dat_err_way         (dat_err_way),
+      .dat_err_line        (dat_err_line),
+      .dat_err_syn         (dat_err_syn)
+  );
+
+  // SECDED (72,64) code of the library, used to predict syndromes
+  class secded_ref;
+    int pos[64];
+
+    function new();
+      int p = 3;
+      for (int i = 0; i < 64; i++) begin
+        while ((p & (p - 1)) == 0) p++;
+        pos[i] = p;
+        p++;
+      end
+    endfunction
+
+    function logic [6:0] hamming(logic [63:0] data);
+      logic [6:0] ham = '0;
+      for (int i = 0; i < 64; i++) if (data[i]) ham ^= 7'(pos[i]);
+      return ham;
+    endfunction
+
+    function logic [71:0] encode(logic [63:0] data);
+      logic [6:0] ham = hamming(data);
+      return {^{data, ham}, ham, data};
+    endfunction
+
+    function logic [7:0] syndrome(logic [71:0] code);
+      return {^code, hamming(code[63:0]) ^ code[70:64]};
+    endfunction
+  endclass
+
+  // A read waiting for its D4 response
+  typedef struct {
+    bit pipe;
+    int set;
+    int way;
+    int issue_cycle;
+    bit known;
+    logic [LINE_BITS-1:0] data;
+    logic [WORDS-1:0] single;
+    logic [WORDS-1:0] double;
+    logic [WORDS*8-1:0] syn;
+  } read_t;
+
+  typedef struct {
+    int trk;
+    int set;
+    int way;
+    logic [LINE_BITS-1:0] data;
+  } write_t;
+
+  secded_ref code;
+  string test_name;
+
+  // Array contents in acceptance order and in the order writes are done
+  logic [LINE_BITS-1:0] line_taken[NUM_SETS][NUM_WAYS];
+  logic [LINE_BITS-1:0] line_done[NUM_SETS][NUM_WAYS];
+  logic [71:0] flip_mask[NUM_SETS][NUM_WAYS][WORDS];
+  int writes_queued[NUM_SETS][NUM_WAYS];
+
+  read_t reads[int];
+  write_t writes[$];
+  int pipe_at[int];
+  int pipe_set[int];
+  int pipe_way[int];
+  int pipe_serial[int];
+  int pending_d1[$];
+  int serial = 0;
+  int next_trk = 0;
+  int cycle = 0;
+  int errors = 0;
+  int pipe_reads = 0;
+  int trk_reads = 0;
+  int trk_writes = 0;
+  int responses = 0;
+  int bubbles = 0;
+  int ce_seen = 0;
+  int ue_seen = 0;
+  int wait_max = 0;
+  int rd_wait = 0;
+  int wr_wait = 0;
+  int pipe_pct = 40;
+  int trk_rd_pct = 30;
+  int trk_wr_pct = 30;
+  int set_pool = NUM_SETS;
+  bit traffic_on = 1'b1;
+  bit filling = 1'b0;
+  int fill_next = 0;
+
+  // Bit flips in the macro model, one tile at a time
+  event flip_ev;
+  int flip_bank;
+  int flip_addr;
+  int flip_bit;
+
+  genvar gb;
+  genvar gc;
+  generate
+    for (gb = 0; gb < DATA_BANKS; gb++) begin : g_flip_bank
+      for (gc = 0; gc < 3; gc++) begin : g_flip_col
+        always @(flip_ev) begin
+          if (flip_bank == gb && flip_bit / TILE_W == gc) begin
+            dut.g_bank[gb].u_ram.g_macro.g_one_row.g_col[gc].u_tile.g_256x256.u_macro.mem[flip_addr][flip_bit%TILE_W] ^= 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 20) $error("[data] cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic logic [LINE_BITS-1:0] random_line();
+    logic [LINE_BITS-1:0] value;
+    for (int i = 0; i < LINE_BITS; i += 32) value[i+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic logic [DTAG_W-1:0] make_tag(int number, bit pipe);
+    logic [DTAG_W-1:0] tag = '0;
+    tag[DT_KIND_LSB+:DK_W] = pipe ? DK_CORE : ($urandom_range(1) ? DK_EVB : DK_TRK);
+    tag[DT_TRK_LSB+:SERIAL_W] = SERIAL_W'(number);
+    tag[DT_HIT_BIT] = pipe;
+    return tag;
+  endfunction
+
+  // Expected response of a line whose stored words may carry flips
+  function automatic read_t expect_line(int s, int w, logic [LINE_BITS-1:0] data);
+    read_t item;
+    item.set = s;
+    item.way = w;
+    item.known = 1'b1;
+    item.data = data;
+    item.single = '0;
+    item.double = '0;
+    item.syn = '0;
+    for (int k = 0; k < WORDS; k++) begin
+      logic [71:0] stored = code.encode(data[k*64+:64]) ^ flip_mask[s][w][k];
+      int flips = $countones(flip_mask[s][w][k]);
+      item.syn[k*8+:8] = code.syndrome(stored);
+      if (flips == 1) item.single[k] = 1'b1;
+      if (flips == 2) item.double[k] = 1'b1;
+    end
+    return item;
+  endfunction
+
+  function automatic int pick_set();
+    return $urandom_range(set_pool - 1) * (NUM_SETS / set_pool);
+  endfunction
+
+  // Check a D4 response against what its read should have seen
+  task automatic check_response();
+    int number;
+    read_t item;
+    logic [LINE_BITS-1:0] mask;
+    int first;
+    if (!dat_rsp_valid_d4) return;
+    responses++;
+    number = dat_rsp_tag_d4[DT_TRK_LSB+:SERIAL_W];
+    if (!reads.exists(number)) begin
+      fail($sformatf("response with unknown tag %h", dat_rsp_tag_d4));
+      return;
+    end
+    item = reads[number];
+    reads.delete(number);
+    if (item.pipe && cycle - item.issue_cycle != 4)
+      fail($sformatf("hit read answered after %0d cycles, expected 4", cycle - item.issue_cycle));
+    if (!item.pipe && cycle - item.issue_cycle > wait_max) wait_max = cycle - item.issue_cycle;
+    if (!item.known) begin
+      fail("response before its read reached the array");
+      return;
+    end
+    mask = '1;
+    for (int k = 0; k < WORDS; k++) if (item.double[k]) mask[k*64+:64] = '0;
+    if ((dat_rsp_data_d4 & mask) !== (item.data & mask))
+      fail($sformatf(
+           "set %0d way %0d line differs (%s read)",
+           item.set,
+           item.way,
+           item.pipe ? "hit" : "tracker"
+           ));
+    if (dat_rsp_ce_d4 !== (item.single != 0) || dat_rsp_ue_d4 !== (item.double != 0))
+      fail($sformatf(
+           "set %0d way %0d flags ce %0b ue %0b, expected %0b %0b",
+           item.set,
+           item.way,
+           dat_rsp_ce_d4,
+           dat_rsp_ue_d4,
+           item.single != 0,
+           item.double != 0
+           ));
+    if (dat_rsp_ce_d4) ce_seen++;
+    if (dat_rsp_ue_d4) ue_seen++;
+
+    // Error event with the syndrome of the first failing word of its kind
+    if (dat_err_valid !== ((item.single | item.double) != 0)) begin
+      fail("error event does not match the flags");
+    end else if (dat_err_valid) begin
+      first = -1;
+      for (int k = WORDS - 1; k >= 0; k--) begin
+        if ((item.double != 0) ? item.double[k] : item.single[k]) first = k;
+      end
+      if (dat_err_type != ((item.double != 0) ? ERR_DATA_UE : ERR_DATA_CE) ||
+          dat_err_set != item.set || dat_err_way != item.way ||
+          dat_err_syn != item.syn[first*8+:8])
+        fail($sformatf(
+             "error event type %0d set %0d way %0d syndrome %h, expected set %0d way %0d word %0d syndrome %h",
+             dat_err_type,
+             dat_err_set,
+             dat_err_way,
+             dat_err_syn,
+             item.set,
+             item.way,
+             first,
+             item.syn[first*8+:8]
+             ));
+    end
+  endtask
+
+  // One cycle of stimulus and checking
+  task automatic step();
+    bit rd_take;
+    bit wr_take;
+    int s;
+    int w;
+
+    @(negedge clk);
+    cycle++;
+
+    // Writes done last cycle edge are in the array from now on
+    if (dat_wr_done_valid) begin
+      if (writes.size() == 0 || writes[0].trk != dat_wr_done_trk) begin
+        fail($sformatf("write of tracker %0d done out of order", dat_wr_done_trk));
+      end else begin
+        line_done[writes[0].set][writes[0].way] = writes[0].data;
+        writes_queued[writes[0].set][writes[0].way]--;
+        for (int k = 0; k < WORDS; k++) flip_mask[writes[0].set][writes[0].way][k] = '0;
+        void'(writes.pop_front());
+      end
+    end
+
+    // Hit reads issued last cycle read the array now
+    while (pending_d1.size() > 0) begin
+      int number = pending_d1.pop_front();
+      read_t item = reads[number];
+      read_t seen = expect_line(item.set, item.way, line_done[item.set][item.way]);
+      item.known = 1'b1;
+      item.data = seen.data;
+      item.single = seen.single;
+      item.double = seen.double;
+      item.syn = seen.syn;
+      reads[number] = item;
+    end
+
+    check_response();
+    if (dat_pre_valid_d3 && !reads.exists(dat_pre_tag_d3[DT_TRK_LSB+:SERIAL_W]))
+      fail("announcement with unknown tag");
+
+    // Hit read at P4 unless ingress left this slot empty
+    pipe_dat_rd_valid_p4 = 1'b0;
+    if (pipe_at.exists(cycle)) begin
+      int number = serial++;
+      read_t item;
+      item.pipe = 1'b1;
+      item.set = pipe_set[cycle];
+      item.way = pipe_way[cycle];
+      item.issue_cycle = cycle;
+      item.known = 1'b0;
+      reads[number] = item;
+      pending_d1.push_back(number);
+      pipe_dat_rd_valid_p4 = 1'b1;
+      pipe_dat_rd_set_p4   = SET_W'(item.set);
+      pipe_dat_rd_way_p4   = WAY_W'(item.way);
+      pipe_dat_rd_tag_p4   = make_tag(number, 1'b1);
+      pipe_reads++;
+      pipe_at.delete(cycle);
+    end
+    if (dat_bubble_req) begin
+      bubbles++;
+    end else if (traffic_on && !filling && $urandom_range(99) < pipe_pct) begin
+      pipe_at[cycle+4]  = 1;
+      pipe_set[cycle+4] = pick_set();
+      pipe_way[cycle+4] = $urandom_range(NUM_WAYS - 1);
+    end
+
+    // Tracker read and write, each held until taken
+    if (!trk_dat_rd_valid && traffic_on && !filling && $urandom_range(99) < trk_rd_pct) begin
+      trk_dat_rd_valid = 1'b1;
+      trk_dat_rd_set   = SET_W'(pick_set());
+      trk_dat_rd_way   = WAY_W'($urandom_range(NUM_WAYS - 1));
+      trk_dat_rd_tag   = make_tag(serial, 1'b0);
+      serial++;
+      rd_wait = 0;
+    end
+    if (!trk_dat_wr_valid && (filling ? fill_next < NUM_SETS * NUM_WAYS :
+                                        traffic_on && $urandom_range(
+            99
+        ) < trk_wr_pct)) begin
+      if (filling) begin
+        s = fill_next / NUM_WAYS;
+        w = fill_next % NUM_WAYS;
+        fill_next++;
+      end else begin
+        s = pick_set();
+        w = $urandom_range(NUM_WAYS - 1);
+      end
+      trk_dat_wr_valid = 1'b1;
+      trk_dat_wr_set = SET_W'(s);
+      trk_dat_wr_way = WAY_W'(w);
+      trk_dat_wr_trk = TRK_W'(next_trk);
+      trk_dat_wr_data = random_line();
+      next_trk = (next_trk + 1) % TRK_NUM;
+      wr_wait = 0;
+    end
+    rd_take = trk_dat_rd_valid && dat_trk_rd_ready;
+    wr_take = trk_dat_wr_valid && dat_trk_wr_ready;
+
+    // A tracker read sees every tracker write taken before it
+    if (rd_take) begin
+      int number = trk_dat_rd_tag[DT_TRK_LSB+:SERIAL_W];
+      read_t item = expect_line(
+          trk_dat_rd_set, trk_dat_rd_way, line_taken[trk_dat_rd_set][trk_dat_rd_way]
+      );
+      item.pipe = 1'b0;
+      item.issue_cycle = cycle;
+      reads[number] = item;
+      trk_reads++;
+    end
+    if (wr_take) begin
+      write_t item = '{
+          trk: trk_dat_wr_trk,
+          set: trk_dat_wr_set,
+          way: trk_dat_wr_way,
+          data: trk_dat_wr_data
+      };
+      writes.push_back(item);
+      line_taken[trk_dat_wr_set][trk_dat_wr_way] = trk_dat_wr_data;
+      writes_queued[trk_dat_wr_set][trk_dat_wr_way]++;
+      trk_writes++;
+    end
+    if (trk_dat_rd_valid) rd_wait++;
+    if (trk_dat_wr_valid) wr_wait++;
+    if (rd_wait > WAIT_LIMIT || wr_wait > WAIT_LIMIT) fail("tracker request starved");
+
+    @(posedge clk);
+    #0.1;
+    if (rd_take) trk_dat_rd_valid = 1'b0;
+    if (wr_take) trk_dat_wr_valid = 1'b0;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic drain();
+    bit was_on = traffic_on;
+    traffic_on = 1'b0;
+    while (trk_dat_rd_valid || trk_dat_wr_valid || writes.size() > 0 || reads.size() > 0) begin
+      step();
+      if (cycle > 10 * CYCLES) begin
+        fail("array did not drain");
+        break;
+      end
+    end
+    traffic_on = was_on;
+  endtask
+
+  // Flip one bit, or two bits of one word, of lines resting in the array
+  task automatic inject(int count);
+    for (int n = 0; n < count; n++) begin
+      int s = pick_set();
+      int w = $urandom_range(NUM_WAYS - 1);
+      int k = $urandom_range(WORDS - 1);
+      int first = $urandom_range(71);
+      if (writes_queued[s][w] != 0 || flip_mask[s][w][k] != '0) continue;
+      flip_bank = s % DATA_BANKS;
+      flip_addr = (s / DATA_BANKS) * NUM_WAYS + w;
+      flip_bit  = k * 72 + first;
+      ->flip_ev;
+      #0;
+      flip_mask[s][w][k][first] ^= 1'b1;
+      if ($urandom_range(1)) begin
+        int second = (first + 1 + $urandom_range(70)) % 72;
+        flip_bit = k * 72 + second;
+        ->flip_ev;
+        #0;
+        flip_mask[s][w][k][second] ^= 1'b1;
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    $display("[data] test %s: %0d ways, %0d sets", test_name, NUM_WAYS, NUM_SETS);
+    code = new();
+    for (int s = 0; s < NUM_SETS; s++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        writes_queued[s][w] = 0;
+        for (int k = 0; k < WORDS; k++) flip_mask[s][w][k] = '0;
+      end
+    end
+    rst_n = 1'b0;
+    pipe_dat_rd_valid_p4 = 1'b0;
+    pipe_dat_rd_set_p4 = '0;
+    pipe_dat_rd_way_p4 = '0;
+    pipe_dat_rd_tag_p4 = '0;
+    trk_dat_rd_valid = 1'b0;
+    trk_dat_rd_set = '0;
+    trk_dat_rd_way = '0;
+    trk_dat_rd_tag = '0;
+    trk_dat_wr_valid = 1'b0;
+    trk_dat_wr_set = '0;
+    trk_dat_wr_way = '0;
+    trk_dat_wr_trk = '0;
+    trk_dat_wr_data = '0;
+    repeat (3) @(negedge clk);
+    rst_n   = 1'b1;
+
+    // Write every line once so that no read meets an unwritten line
+    filling = 1'b1;
+    while (fill_next < NUM_SETS * NUM_WAYS) step();
+    filling = 1'b0;
+    drain();
+    $display("[data] %0d lines written", trk_writes);
+
+    case (test_name)
+      "random": run(CYCLES);
+      "order": begin
+        // Few sets, so reads and writes of one set meet in the queue
+        set_pool   = 2;
+        trk_rd_pct = 60;
+        trk_wr_pct = 60;
+        run(CYCLES);
+      end
+      "hitstorm": begin
+        // A hit read every cycle; tracker requests live on empty slots
+        pipe_pct   = 100;
+        trk_rd_pct = 50;
+        trk_wr_pct = 50;
+        run(CYCLES);
+        if (bubbles == 0) fail("no empty slot was asked for");
+      end
+      "ecc": begin
+        for (int round = 0; round < 100; round++) begin
+          run(150);
+          drain();
+          inject(12);
+        end
+        run(2000);
+        if (ce_seen == 0 || ue_seen == 0) fail("injected errors were not reported");
+      end
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
+    drain();
+
+    $display("[data] %0d hit reads, %0d tracker reads, %0d tracker writes, %0d responses",
+             pipe_reads, trk_reads, trk_writes, responses);
+    $display(
+        "[data] %0d empty slots asked, longest tracker read %0d cycles, %0d ce and %0d ue reads",
+        bubbles, wait_max, ce_seen, ue_seen);
+    if (pipe_reads == 0 || trk_reads == 0) fail("a read source never read");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
