@@ -1,0 +1,16 @@
+// APB signals of the register unit testbench
+
+interface tb_regs_apb_if (
+    input logic clk
+);
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic        pready;
+  logic [31:0] prdata;
+  logic        pslverr;
+endinterface
