@@ -32,10 +32,21 @@ module kl_chk_fab #(
   genvar c;
   genvar d;
 
+  // Keep the history the properties look back on
+  reg [1:0] init_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen_q <= 2'b00;
+    end else begin
+      init_seen_q <= {init_seen_q[0], &slice_init_done};
+    end
+  end
+
   // Return no credit until every slice has swept its tags
   a_credit_after_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|{core_req_credit, core_ursp_credit, core_udat_credit}) |-> $past(&slice_init_done, 2))
+      (|{core_req_credit, core_ursp_credit, core_udat_credit}) |-> init_seen_q[1])
   else $error("kl_chk_fab: credit returned before initialization in %m");
 
   generate
@@ -46,6 +57,19 @@ module kl_chk_fab #(
         assign offered[s] = fab_req_valid[s*NUM_CORES+c];
       end
 
+      reg       core_beat0_q;
+      reg [2:0] core_slice_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          core_beat0_q <= 1'b0;
+          core_slice_q <= 3'd0;
+        end else begin
+          core_beat0_q <= core_ddat_valid[c] && !core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT];
+          core_slice_q <= core_ddat_flit[c*DDAT_W+DDAT_SLICE_LSB+:MSG_SLICE_W];
+        end
+      end
+
       a_req_one_slice :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(offered))
       else $error("kl_chk_fab: core %0d request offered to several slices in %m", c);
@@ -53,16 +77,13 @@ module kl_chk_fab #(
       // Deliver the two beats of a line at a core back to back
       a_ddat_beat1_follows :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (core_ddat_valid[c] && !core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT]) |=>
-          (core_ddat_valid[c] && core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT] &&
-           core_ddat_flit[c*DDAT_W+DDAT_SLICE_LSB+:MSG_SLICE_W] ==
-           $past(core_ddat_flit[c*DDAT_W+DDAT_SLICE_LSB+:MSG_SLICE_W])))
+          core_beat0_q |-> (core_ddat_valid[c] && core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT] &&
+          core_ddat_flit[c*DDAT_W+DDAT_SLICE_LSB+:MSG_SLICE_W] == core_slice_q))
       else $error("kl_chk_fab: core %0d beat 1 did not follow beat 0 in %m", c);
 
       a_ddat_beat1_after_beat0 :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (core_ddat_valid[c] && core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT]) |->
-          $past(core_ddat_valid[c] && !core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT]))
+          (core_ddat_valid[c] && core_ddat_flit[c*DDAT_W+DDAT_BEAT_BIT]) |-> core_beat0_q)
       else $error("kl_chk_fab: core %0d beat 1 without beat 0 in %m", c);
     end
 
@@ -81,6 +102,18 @@ module kl_chk_fab #(
     for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_slice
       wire [4:0] dest = slice_dout_dest[s*5+:5];
       wire       beat = slice_dout_flit[s*DDAT_W+DDAT_BEAT_BIT];
+      reg        beat0_q;
+      reg  [4:0] dest_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          beat0_q <= 1'b0;
+          dest_q  <= 5'd0;
+        end else begin
+          beat0_q <= slice_dout_valid[s] && !beat;
+          dest_q  <= dest;
+        end
+      end
 
       // Send beat 0 only on a grant, then beat 1 to the same destination
       a_beat0_granted :
@@ -91,13 +124,12 @@ module kl_chk_fab #(
 
       a_beat1_next :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (slice_dout_valid[s] && !beat) |=>
-          (slice_dout_valid[s] && beat && dest == $past(dest)))
+          beat0_q |-> (slice_dout_valid[s] && beat && dest == dest_q))
       else $error("kl_chk_fab: slice %0d did not send beat 1 next in %m", s);
 
       a_beat1_after_beat0 :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (slice_dout_valid[s] && beat) |-> $past(slice_dout_valid[s] && !beat))
+          (slice_dout_valid[s] && beat) |-> beat0_q)
       else $error("kl_chk_fab: slice %0d sent a lone beat 1 in %m", s);
 
       // Address snoops and responses to cores that exist
