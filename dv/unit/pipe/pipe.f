@@ -1,0 +1,10 @@
+-F ../../../rtl/kl_lib.f
+../../../rtl/slice/kl_ingress.v
+../../../rtl/slice/kl_pipe.v
+../../../rtl/slice/kl_pipe_way.v
+../../../rtl/slice/kl_qos.v
+../../checkers/kl_chk_ingress.sv
+../../checkers/kl_chk_pipe.sv
+../../checkers/kl_chk_qos.sv
++incdir+.
+tb_kl_pipe.sv
