@@ -63,6 +63,7 @@ class kl_sb_trk;
 
   // Waiting
   int wait_kind;
+  longint chain_pred;
   bit woken;
   bit replayed;
   bit saw_no_way;
@@ -115,6 +116,7 @@ class kl_sb_trk;
     busy_ways = 0;
     busy_maybe = 0;
     wait_kind = -1;
+    chain_pred = -1;
     woken = 0;
     replayed = 0;
     saw_no_way = 0;

@@ -26,6 +26,7 @@ class kl_scoreboard;
 
   // Core side: copies, requests in flight and acknowledgements owed
   int core_state[longint];
+  longint evict_cyc[longint];
   kl_sb_req requests[int][$];
   int acks_owed[longint];
 
@@ -75,7 +76,7 @@ class kl_scoreboard;
     errors = 0;
     max_reports = 50;
     silent = 0;
-    verbose = 0;
+    verbose = $test$plusargs("SB_VERBOSE");
     set_env_limits(256, 64, 16);
   endfunction
 
@@ -647,8 +648,6 @@ class kl_scoreboard;
   endfunction
 
   function void enter_wait(kl_sb_slice s, kl_sb_trk t, int kind, longint cyc);
-    bit chain_strict;
-    bit chain_loose;
     t.state = KL_TS_WAIT;
     t.wait_kind = kind;
     t.woken = 0;
@@ -658,9 +657,16 @@ class kl_scoreboard;
         if (s.recent[r].set == t.set && s.recent[r].cyc >= t.adm_cyc - 1) t.woken = 1;
       end
     end
+    // A chained tracker waits for the youngest tracker of its line
     if (kind == int'(RES_CHAIN)) begin
-      chain_status(s, t, chain_strict, chain_loose);
-      if (!chain_strict) t.woken = 1;
+      t.chain_pred = -1;
+      foreach (t.chain_serial[i]) begin
+        if (t.chain_serial[i] > t.chain_pred) t.chain_pred = t.chain_serial[i];
+      end
+      t.woken = 1;
+      foreach (s.trk[o]) begin
+        if (s.trk[o].state != KL_TS_IDLE && s.trk[o].serial == t.chain_pred) t.woken = 0;
+      end
     end
     if (kind == int'(RES_EVB_WAIT) && !evb_busy(s, t.line, cyc, 0)) t.woken = 1;
     if (kind == int'(RES_REPLAY)) t.woken = 1;
@@ -862,9 +868,7 @@ class kl_scoreboard;
       kl_sb_trk other;
       other = s.trk[o];
       if (other.state != KL_TS_WAIT || o == trk) continue;
-      if (other.wait_kind == int'(RES_CHAIN) &&
-          (other.line == t.line || (t.vic_valid && other.line == t.vic_line)))
-        other.woken = 1;
+      if (other.wait_kind == int'(RES_CHAIN) && other.chain_pred == t.serial) other.woken = 1;
       if (other.wait_kind == int'(RES_NO_WAY) && other.set == t.set) other.woken = 1;
     end
 
@@ -914,14 +918,29 @@ class kl_scoreboard;
                "core %0d writes back line %h that it holds in state %0d", core, line, state));
         else set_copy(core, line, KL_CS_WB);
       end
-      int'(REQ_EVICT): set_copy(core, line, KL_CS_I);
+      int'(REQ_EVICT): begin
+        set_copy(core, line, KL_CS_I);
+        evict_cyc[key(core, line)] = cyc;
+      end
       int'(REQ_RD_SHARED), int'(REQ_RD_UNIQUE): begin
-        if (state == KL_CS_M || state == KL_CS_WB)
+        if (state == KL_CS_M || (state == KL_CS_WB && !write_back_going(core, line)))
           fail($sformatf("core %0d reads line %h that it holds dirty", core, line));
         set_copy(core, line, KL_CS_I);
       end
       default: ;
     endcase
+  endfunction
+
+  // A write-back whose data leaves in the cycle of the core's next request
+  function bit write_back_going(int core, longint line);
+    kl_sb_slice s;
+    s = slices[kl_line_slice(line, num_slices)];
+    foreach (s.trk[t]) begin
+      if (s.trk[t].state == KL_TS_WORK && s.trk[t].wb_data_due && s.trk[t].core == core &&
+          s.trk[t].line == line)
+        return 1;
+    end
+    return 0;
   endfunction
 
   function kl_sb_trk answering(int core, int slice, int trk, string what);
@@ -1082,12 +1101,14 @@ class kl_scoreboard;
       fail($sformatf(
            "%s sent data without the error flag after a failed memory read", where_text(slice, trk)
            ));
-    if (!err && !unknown.exists(t.line))
-      check_copy(
-          $sformatf("data to core %0d from %s", core, where_text(slice, trk)),
-          t.snp_dirty ? "snoop data" : (t.kind == int'(RES_MISS)) ? "memory copy" : "array copy",
-          data, t.snp_dirty ? t.snp_value : (t.kind == int'(RES_MISS)) ? memory_of(t.line
-          ) : array_of(t.line), '1);
+    if (!err && !unknown.exists(t.line)) begin
+      if (t.kind == int'(RES_MISS))
+        check_copy($sformatf("data to core %0d from %s", core, where_text(slice, trk)),
+                   "memory copy", data, memory_of(t.line), '1);
+      else
+        check_copy($sformatf("data to core %0d from %s", core, where_text(slice, trk)),
+                   "array copy", data, array_of(t.line), '1);
+    end
     if (!err)
       check_data($sformatf("data to core %0d from %s", core, where_text(slice, trk)), t.line, data,
                  '1);
@@ -1103,7 +1124,7 @@ class kl_scoreboard;
         s.dir_state[index] = int'(ST_VALID);
         s.dir_cv[index] = others | (err ? 0 : (1 << core));
         s.dir_excl[index] = !err && (op == int'(DDAT_DATA_E));
-        if (t.snp_dirty) s.dir_dirty[index] = 1;
+        if (t.kind == int'(RES_HIT) && t.snp_dirty) s.dir_dirty[index] = 1;
       end
     end
     if (!err) copy_data[key(core, t.line)] = data;
@@ -1169,7 +1190,15 @@ class kl_scoreboard;
       fail($sformatf(
            "core %0d returns data for line %h that it holds in state %0d", core, t.snp_line, state
            ));
-    if (shared && (t.snp_op == int'(SNP_INV) || state == KL_CS_WB || state == KL_CS_I))
+    // A core may answer from S and send EVICT in the same cycle, reported first
+    if (shared && state == KL_CS_I && evict_cyc.exists(
+            key(core, t.snp_line)
+        ) && evict_cyc[key(
+            core, t.snp_line
+        )] == cyc && t.snp_op == int'(SNP_SHARED)) begin
+      t.snp_shared[core] = 1'b1;
+      shared = 0;
+    end else if (shared && (t.snp_op == int'(SNP_INV) || state == KL_CS_WB || state == KL_CS_I))
       fail($sformatf(
            "core %0d keeps line %h after snoop op %0d in state %0d",
            core,
