@@ -156,7 +156,7 @@ module kl_ingress #(
   output reg ing_replay_p1;
   output wire ing_proto_err;
 
-  // Set is held by an older lookup in P1 to P5
+  // Test a set against the lookups in P1 to P5
   function set_in_flight;
     input [SET_W-1:0] set;
     input [STAGES-1:0] stage_valid;
@@ -172,7 +172,7 @@ module kl_ingress #(
     end
   endfunction
 
-  // Core reads need a return-buffer entry
+  // Flag core reads, which need a return-buffer entry
   function op_is_read;
     input [OP_W-1:0] op;
     begin
@@ -180,7 +180,7 @@ module kl_ingress #(
     end
   endfunction
 
-  // Lowest set bit of a core vector
+  // Find the lowest requesting core
   function [CORE_W-1:0] lowest_core;
     input [NUM_CORES-1:0] req;
     integer c;
@@ -205,7 +205,7 @@ module kl_ingress #(
   reg [AGE_W-1:0] ing_age_q;
   reg [CORE_W-1:0] ing_rr_ptr_q;
 
-  // Admission window for every source
+  // Close admission before init, in data bubbles and behind a replay
   wire adm_open = tag_init_done & ~dat_bubble_req & ~ing_bubble_q;
 
   // Per-core request buffers, two entries each
@@ -311,7 +311,7 @@ module kl_ingress #(
   wire sel_core = adm_open & core_any & ~sel_reent & ~sel_aux;
   wire adm_any = sel_reent | sel_aux | sel_core;
 
-  // Fields of the winning core head
+  // Decode the winning core head
   wire [REQ_W-1:0] win_flit = buf_head_q[core_win];
   wire [LINE_W-1:0] win_line = win_flit[REQ_LINE_LSB+:LINE_W];
   wire [OP_W-1:0] win_op = {{(OP_W - REQ_OP_W) {1'b0}}, win_flit[REQ_OP_LSB+:REQ_OP_W]};
@@ -328,7 +328,7 @@ module kl_ingress #(
     end
   endgenerate
 
-  // New tracker for core and aux requests
+  // Allocate a tracker for core and aux requests
   assign ing_alloc_valid = sel_core | sel_aux;
   assign ing_alloc_trk = sel_aux ? aux_trk : win_trk;
   assign ing_alloc_pool = sel_aux ? aux_pool : win_pool;

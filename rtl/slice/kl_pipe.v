@@ -211,7 +211,7 @@ module kl_pipe #(
   output reg [LINE_W-1:0] pipe_err_line;
   output reg [ERR_SYN_W-1:0] pipe_err_syn;
 
-  // Full line address from a tag, its set and the slice number
+  // Rebuild a full line address from its tag, set and slice number
   function [LINE_W-1:0] rebuild_line;
     input [TAG_W-1:0] tag;
     input [SET_W-1:0] set;
@@ -235,7 +235,7 @@ module kl_pipe #(
     end
   endfunction
 
-  // Tag entry from its fields
+  // Pack a tag entry
   function [TE_DATA_W-1:0] make_entry;
     input [TAG_W-1:0] tag;
     input [ST_W-1:0] state;
@@ -254,7 +254,7 @@ module kl_pipe #(
     end
   endfunction
 
-  // Lowest set bit of a way vector
+  // Find the lowest set way
   function [WAY_W-1:0] lowest_way;
     input [NUM_WAYS-1:0] vec;
     integer w;
@@ -268,7 +268,7 @@ module kl_pipe #(
     end
   endfunction
 
-  // P1: tag read, compares and busy ways
+  // P1: issue the tag read and the compares
   wire [SET_W-1:0] set_p1 = ing_line_p1[SLICE_BITS+:SET_W];
 
   assign pipe_tag_rd_valid_p1 = ing_valid_p1;
@@ -372,7 +372,7 @@ module kl_pipe #(
     p3_evb_idx <= evb_cmp_idx_p2;
   end
 
-  // P3: tag compare and syndrome check per way
+  // P3: compare tags and check syndromes per way
   wire [SET_W-1:0] set_p3 = p3_set;
   wire [TAG_W-1:0] tag_p3 = p3_tag;
   wire [NUM_WAYS*TE_DATA_W-1:0] entry_p3;
@@ -419,7 +419,7 @@ module kl_pipe #(
   wire op_read_p3 = (p3_op == OP_RD_SHARED) || (p3_op == OP_RD_UNIQUE) || (p3_op == OP_UPGRADE);
   wire demand_p3 = (p3_src == SRC_CORE) & op_read_p3;
 
-  // Replacement inputs
+  // Present the lookup to victim choice
   assign pipe_rp_valid_p3 = p3_valid;
   assign pipe_rp_set_p3 = set_p3;
   assign pipe_rp_rs_p3 = p3_rs;
@@ -430,7 +430,7 @@ module kl_pipe #(
   assign pipe_rp_cls_p3 = p3_cls;
   assign pipe_rp_demand_p3 = demand_p3;
 
-  // Directory read-out of the hit way
+  // Read out the directory of the hit way
   wire [NUM_CORES-1:0] req_mask_p3 = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << p3_core;
   wire [NUM_CORES-1:0] hit_cv_p3 = hit_entry_p3[TE_CV_LSB+:NUM_CORES];
   wire [NUM_CORES-1:0] others_p3 = hit_cv_p3 & ~req_mask_p3;
@@ -575,7 +575,7 @@ module kl_pipe #(
     p4_alloc <= hp_alloc_p3;
   end
 
-  // P4: victim read-out
+  // P4: read out the victim
   wire [SET_W-1:0] set_p4 = p4_set;
   wire [TAG_W-1:0] tag_p4 = p4_tag;
   wire [TE_DATA_W-1:0] vic_entry_p4 = p4_entry[repl_victim_way_p4*TE_DATA_W+:TE_DATA_W];
@@ -709,7 +709,7 @@ module kl_pipe #(
   assign pipe_tag_wr_way_p4 = wr_way_p4;
   assign pipe_tag_wr_entry_p4 = wr_entry_p4;
 
-  // Hit data read toward the requesting core
+  // Tag the hit data read for the requesting core
   reg [DTAG_W-1:0] dat_tag_p4;
   always @* begin
     dat_tag_p4 = {DTAG_W{1'b0}};
@@ -726,14 +726,14 @@ module kl_pipe #(
   assign pipe_dat_rd_way_p4 = p4_hit_way;
   assign pipe_dat_rd_tag_p4 = dat_tag_p4;
 
-  // Occupancy follows allocations, replaced lines and dropped entries
+  // Count allocations, replaced lines and dropped entries
   assign pipe_occ_inc_valid_p4 = p4_valid & fill_p4;
   assign pipe_occ_inc_cls_p4 = p4_cls;
   assign pipe_occ_dec_valid_p4 = p4_valid & ((fill_p4 & vic_ok_p4) | (double_drop_p4 & double_used_p4));
   assign pipe_occ_dec_cls_p4 = (fill_p4 & vic_ok_p4) ? vic_entry_p4[TE_CLS_LSB+:CLS_W] :
       p4_double_raw[TE_CLS_LSB+:CLS_W];
 
-  // Error record of the bad way
+  // Record the bad way for the error log
   wire err_double_p4 = (err_type_p4 == ERR_TAG_UE);
   wire [WAY_W-1:0] err_way_p4 = err_double_p4 ? p4_double_way : p4_single_way;
   wire [TAG_W-1:0] err_tag_p4 = err_double_p4 ? p4_double_raw[TE_TAG_LSB+:TAG_W] :
@@ -742,7 +742,7 @@ module kl_pipe #(
   wire [ERR_SYN_W-1:0] err_syn_p4 = err_double_p4 ?
       {err_dirty_p4, p4_double_syn} : {1'b0, p4_single_syn};
 
-  // P5: counters, error event and the interlock entry
+  // P5: register counters, the error event and the interlock entry
   reg p5_valid;
   reg [SET_W-1:0] p5_set;
 
