@@ -87,6 +87,11 @@ class kl_core_model;
   kl_ursp_msg_t ursp_q[$];
   kl_udat_msg_t udat_q[$];
   bit [LINE_BITS-1:0] udat_line_q[$];
+  longint ursp_addr_q[$];
+  longint udat_addr_q[$];
+
+  // Lines whose snoop response or snoop data has not left yet
+  int snoop_pending[longint];
 
   // Flits driven for the coming edge
   bit out_req_valid;
@@ -96,6 +101,8 @@ class kl_core_model;
   bit out_udat_valid;
   kl_udat_msg_t out_udat;
   bit [LINE_BITS-1:0] out_udat_line;
+  longint out_ursp_addr;
+  longint out_udat_addr;
   bit out_snp_credit;
   bit out_drsp_credit;
   bit out_ddat_credit;
@@ -145,6 +152,9 @@ class kl_core_model;
     ursp_q.delete();
     udat_q.delete();
     udat_line_q.delete();
+    ursp_addr_q.delete();
+    udat_addr_q.delete();
+    snoop_pending.delete();
     out_req_valid   = 0;
     out_ursp_valid  = 0;
     out_udat_valid  = 0;
@@ -180,6 +190,7 @@ class kl_core_model;
   // Queue a directed request; it waits while the line is busy
   function void issue(int op, longint line, int cls = -1);
     kl_core_req r;
+    if ((line >> MSG_LINE_W) != 0) fail($sformatf("line %h does not fit the line field", line));
     r = new();
     r.op = op;
     r.line = line;
@@ -242,8 +253,23 @@ class kl_core_model;
     choose_outputs();
   endfunction
 
-  // Report the flits that the block takes at this edge
+  // Report the flits that the block takes at this edge, answers first
   function void report_sent();
+    if (out_ursp_valid) begin
+      last_activity = cyc;
+      if (out_ursp.op == URSP_COMP_ACK) sb.core_comp_ack(id, cyc, out_ursp.slice, out_ursp.trk);
+      else begin
+        sb.core_snoop_resp(id, cyc, out_ursp.slice, out_ursp.trk, out_ursp.shared, out_ursp.data);
+        snoop_done(out_ursp_addr);
+      end
+    end
+    if (out_udat_valid) begin
+      last_activity = cyc;
+      if (out_udat.beat == 1) begin
+        sb.core_data_up(id, cyc, out_udat.slice, out_udat.trk, out_udat_line);
+        if (out_udat_addr >= 0) snoop_done(out_udat_addr);
+      end
+    end
     if (out_req_valid) begin
       if (first_req_cyc < 0) first_req_cyc = cyc;
       out_req.sent = 1;
@@ -265,16 +291,12 @@ class kl_core_model;
       sb.core_req(id, cyc, out_req.op, out_req.rid, out_req.cls, out_req.line);
       if (out_req.op == REQ_EVICT) release_req(out_req);
     end
-    if (out_ursp_valid) begin
-      last_activity = cyc;
-      if (out_ursp.op == URSP_COMP_ACK) sb.core_comp_ack(id, cyc, out_ursp.slice, out_ursp.trk);
-      else
-        sb.core_snoop_resp(id, cyc, out_ursp.slice, out_ursp.trk, out_ursp.shared, out_ursp.data);
-    end
-    if (out_udat_valid) begin
-      last_activity = cyc;
-      if (out_udat.beat == 1) sb.core_data_up(id, cyc, out_udat.slice, out_udat.trk, out_udat_line);
-    end
+  endfunction
+
+  function void snoop_done(longint line);
+    if (!snoop_pending.exists(line)) return;
+    snoop_pending[line]--;
+    if (snoop_pending[line] <= 0) snoop_pending.delete(line);
   endfunction
 
   function void take_credits();
@@ -321,7 +343,9 @@ class kl_core_model;
       end
     end
     if (wb_data.exists(m.line)) count("snoop meets write-back buffer");
-    else count($sformatf("%s in %s", (m.op == SNP_INV) ? "SNP_INV" : "SNP_SHARED", st.name()));
+    else
+      count($sformatf(
+            "%s in %s", (m.op == SNP_INV) ? "SNP_INV" : "SNP_SHARED", st.name().substr(5, 5)));
     rsp.op = URSP_SNP_RESP;
     rsp.slice = m.slice;
     rsp.trk = m.trk;
@@ -362,11 +386,13 @@ class kl_core_model;
           send_data
       );
     rsp.data = send_data;
+    snoop_pending[m.line] += send_data ? 2 : 1;
     ursp_q.push_back(rsp);
-    if (send_data) queue_line_up(m.slice, m.trk, line_data);
+    ursp_addr_q.push_back(m.line);
+    if (send_data) queue_line_up(m.slice, m.trk, line_data, m.line);
   endfunction
 
-  function void queue_line_up(int slice, int trk, bit [LINE_BITS-1:0] line_data);
+  function void queue_line_up(int slice, int trk, bit [LINE_BITS-1:0] line_data, longint addr);
     kl_udat_msg_t beat;
     beat.slice = slice;
     beat.trk   = trk;
@@ -375,6 +401,7 @@ class kl_core_model;
       beat.data = line_data[b*MSG_DATA_W+:MSG_DATA_W];
       udat_q.push_back(beat);
       udat_line_q.push_back(line_data);
+      udat_addr_q.push_back(addr);
     end
   endfunction
 
@@ -410,6 +437,7 @@ class kl_core_model;
         ack.shared = 0;
         ack.data = 0;
         ursp_q.push_back(ack);
+        ursp_addr_q.push_back(-1);
         release_req(r);
       end
       DRSP_WB_GO, DRSP_WB_STALE: begin
@@ -418,7 +446,7 @@ class kl_core_model;
           return;
         end
         count((m.op == DRSP_WB_GO) ? "WB_GO" : "WB_STALE");
-        if (m.op == DRSP_WB_GO) queue_line_up(m.slice, m.trk, wb_data[r.line]);
+        if (m.op == DRSP_WB_GO) queue_line_up(m.slice, m.trk, wb_data[r.line], -1);
         wb_data.delete(r.line);
         wb_given.delete(r.line);
         release_req(r);
@@ -468,6 +496,16 @@ class kl_core_model;
           ),
           m.err ? " with error" : ""
           ));
+    if (verbose)
+      $display(
+          "[CORE%0d] %0d: %s line %h rid %0d err %0d",
+          id,
+          cyc,
+          (m.op == DDAT_DATA_E) ? "DATA_E" : "DATA_S",
+          r.line,
+          m.rid,
+          m.err
+      );
     sb.core_data_down(id, cyc, m.op, m.err, m.rid, m.slice, m.trk, line_data);
     reads_done++;
     if (r.op != REQ_RD_SHARED && m.op != DDAT_DATA_E)
@@ -492,6 +530,7 @@ class kl_core_model;
     ack.shared = 0;
     ack.data = 0;
     ursp_q.push_back(ack);
+    ursp_addr_q.push_back(-1);
     release_req(r);
   endfunction
 
@@ -538,7 +577,7 @@ class kl_core_model;
       return;
     end
     line = cfg.pool[$urandom_range(cfg.pool.size()-1)];
-    if (line_busy.exists(line) || wb_data.exists(line)) return;
+    if (line_busy.exists(line) || wb_data.exists(line) || snoop_pending.exists(line)) return;
     st = get_state(line);
     op = -1;
     case (st)
@@ -586,7 +625,7 @@ class kl_core_model;
     kl_line_state_e st;
     if (directed_q.size() == 0 || free_rids.size() == 0) return;
     r = directed_q[0];
-    if (line_busy.exists(r.line) || wb_data.exists(r.line)) return;
+    if (line_busy.exists(r.line) || wb_data.exists(r.line) || snoop_pending.exists(r.line)) return;
     void'(directed_q.pop_front());
     st = get_state(r.line);
 
@@ -617,27 +656,61 @@ class kl_core_model;
     launch(r);
   endfunction
 
-  // Apply the request's own state change and queue it
+  // Queue a request; its state change happens when it is sent
   function void launch(kl_core_req r);
     r.rid = free_rids.pop_front();
     r.sent = 0;
     r.have_beat0 = 0;
+    by_rid[r.rid] = r;
+    line_busy[r.line] = 1;
+    req_q.push_back(r);
+  endfunction
+
+  // Check the line state as the request leaves and apply its change
+  function bit commit(kl_core_req r);
+    kl_line_state_e st;
+    st = get_state(r.line);
     case (r.op)
-      REQ_WRITEBACK: begin
+      REQ_RD_SHARED, REQ_RD_UNIQUE: if (st == LINE_I) return 1;
+      REQ_UPGRADE: begin
+        if (st == LINE_S) return 1;
+        if (st == LINE_I) begin
+          r.op = REQ_RD_UNIQUE;
+          return 1;
+        end
+      end
+      REQ_WRITEBACK:
+      if (st == LINE_M) begin
         wb_data[r.line]  = data[r.line];
         wb_given[r.line] = 0;
         state.delete(r.line);
         data.delete(r.line);
+        return 1;
       end
-      REQ_EVICT: begin
+      REQ_EVICT:
+      if (st == LINE_E || st == LINE_S) begin
         state.delete(r.line);
         data.delete(r.line);
+        return 1;
       end
       default: ;
     endcase
-    by_rid[r.rid] = r;
-    if (r.op != REQ_EVICT) line_busy[r.line] = 1;
-    req_q.push_back(r);
+
+    // A snoop or a store changed the line while the request waited
+    if (verbose)
+      $display(
+          "[CORE%0d] %0d: %s of line %h dropped, line now %s",
+          id,
+          cyc,
+          kl_req_name(
+              r.op
+          ),
+          r.line,
+          st.name()
+      );
+    count("request dropped before it left");
+    release_req(r);
+    return 0;
   endfunction
 
   function bit take_due(ref longint due[$]);
@@ -655,19 +728,23 @@ class kl_core_model;
     out_req_valid  = 0;
     out_ursp_valid = 0;
     out_udat_valid = 0;
-    if (req_q.size() != 0 && req_credits > 0) begin
+    while (req_q.size() != 0 && req_credits > 0 && !out_req_valid) begin
       out_req = req_q.pop_front();
-      out_req_valid = 1;
-      req_credits--;
+      if (commit(out_req)) begin
+        out_req_valid = 1;
+        req_credits--;
+      end
     end
     if (ursp_q.size() != 0 && ursp_credits > 0) begin
       out_ursp = ursp_q.pop_front();
+      out_ursp_addr = ursp_addr_q.pop_front();
       out_ursp_valid = 1;
       ursp_credits--;
     end
     if (udat_q.size() != 0 && udat_credits > 0) begin
       out_udat = udat_q.pop_front();
       out_udat_line = udat_line_q.pop_front();
+      out_udat_addr = udat_addr_q.pop_front();
       out_udat_valid = 1;
       udat_credits--;
     end

@@ -11,6 +11,7 @@ class kl_probe_mon;
 
   // Admission cycle of each tracker's lookup, to time its result
   longint adm_cyc[int];
+  int adm_op[int];
   int active;
   longint lookups;
   longint hits;
@@ -36,6 +37,7 @@ class kl_probe_mon;
 
   function void reset();
     adm_cyc.delete();
+    adm_op.delete();
     active = 0;
     lookups = 0;
     hits = 0;
@@ -63,8 +65,12 @@ class kl_probe_mon;
         fail($sformatf("result for tracker %0d %0d cycles after its lookup", trk, cyc - adm_cyc[trk]
              ));
       adm_cyc.delete(trk);
-      if (vif.res_kind == KIND_HIT) hits++;
-      if (vif.res_kind == KIND_MISS) misses++;
+
+      // Demand hits and misses are those of reads and upgrades
+      if (adm_op.exists(trk) && adm_op[trk] <= OP_UPGRADE) begin
+        if (vif.res_kind == KIND_HIT) hits++;
+        if (vif.res_kind == KIND_MISS) misses++;
+      end
       kinds[vif.res_kind]++;
       last_kind = vif.res_kind;
       last_way  = vif.res_way;
@@ -92,6 +98,7 @@ class kl_probe_mon;
       lookups++;
       if (adm_cyc.exists(trk)) fail($sformatf("tracker %0d admitted twice", trk));
       adm_cyc[trk] = cyc;
+      adm_op[trk]  = vif.adm_op;
       if (!vif.adm_reent) active++;
       else kinds[9]++;
       if (verbose)

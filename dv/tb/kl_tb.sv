@@ -21,73 +21,75 @@ module kl_tb #(
   initial u_sys_if.rst_n = 1'b0;
 
   // Flattened core ports
-  logic              [       NUM_CORES-1:0] core_req_valid;
-  logic              [ NUM_CORES*REQ_W-1:0] core_req_flit;
-  logic              [       NUM_CORES-1:0] core_req_credit;
-  logic              [       NUM_CORES-1:0] core_ursp_valid;
-  logic              [NUM_CORES*URSP_W-1:0] core_ursp_flit;
-  logic              [       NUM_CORES-1:0] core_ursp_credit;
-  logic              [       NUM_CORES-1:0] core_udat_valid;
-  logic              [NUM_CORES*UDAT_W-1:0] core_udat_flit;
-  logic              [       NUM_CORES-1:0] core_udat_credit;
-  logic              [       NUM_CORES-1:0] core_snp_valid;
-  logic              [ NUM_CORES*SNP_W-1:0] core_snp_flit;
-  logic              [       NUM_CORES-1:0] core_snp_credit;
-  logic              [       NUM_CORES-1:0] core_drsp_valid;
-  logic              [NUM_CORES*DRSP_W-1:0] core_drsp_flit;
-  logic              [       NUM_CORES-1:0] core_drsp_credit;
-  logic              [       NUM_CORES-1:0] core_ddat_valid;
-  logic              [NUM_CORES*DDAT_W-1:0] core_ddat_flit;
-  logic              [       NUM_CORES-1:0] core_ddat_credit;
+  logic [       NUM_CORES-1:0] core_req_valid;
+  logic [ NUM_CORES*REQ_W-1:0] core_req_flit;
+  logic [       NUM_CORES-1:0] core_req_credit;
+  logic [       NUM_CORES-1:0] core_ursp_valid;
+  logic [NUM_CORES*URSP_W-1:0] core_ursp_flit;
+  logic [       NUM_CORES-1:0] core_ursp_credit;
+  logic [       NUM_CORES-1:0] core_udat_valid;
+  logic [NUM_CORES*UDAT_W-1:0] core_udat_flit;
+  logic [       NUM_CORES-1:0] core_udat_credit;
+  logic [       NUM_CORES-1:0] core_snp_valid;
+  logic [ NUM_CORES*SNP_W-1:0] core_snp_flit;
+  logic [       NUM_CORES-1:0] core_snp_credit;
+  logic [       NUM_CORES-1:0] core_drsp_valid;
+  logic [NUM_CORES*DRSP_W-1:0] core_drsp_flit;
+  logic [       NUM_CORES-1:0] core_drsp_credit;
+  logic [       NUM_CORES-1:0] core_ddat_valid;
+  logic [NUM_CORES*DDAT_W-1:0] core_ddat_flit;
+  logic [       NUM_CORES-1:0] core_ddat_credit;
 
   // Flattened memory ports
-  logic              [      NUM_SLICES-1:0] mem_arvalid;
-  logic              [      NUM_SLICES-1:0] mem_arready;
-  logic              [    NUM_SLICES*6-1:0] mem_arid;
-  logic              [   NUM_SLICES*44-1:0] mem_araddr;
-  logic              [    NUM_SLICES*8-1:0] mem_arlen;
-  logic              [    NUM_SLICES*3-1:0] mem_arsize;
-  logic              [    NUM_SLICES*2-1:0] mem_arburst;
-  logic              [      NUM_SLICES-1:0] mem_rvalid;
-  logic              [      NUM_SLICES-1:0] mem_rready;
-  logic              [    NUM_SLICES*6-1:0] mem_rid;
-  logic              [  NUM_SLICES*256-1:0] mem_rdata;
-  logic              [    NUM_SLICES*2-1:0] mem_rresp;
-  logic              [      NUM_SLICES-1:0] mem_rlast;
-  logic              [      NUM_SLICES-1:0] mem_awvalid;
-  logic              [      NUM_SLICES-1:0] mem_awready;
-  logic              [    NUM_SLICES*6-1:0] mem_awid;
-  logic              [   NUM_SLICES*44-1:0] mem_awaddr;
-  logic              [    NUM_SLICES*8-1:0] mem_awlen;
-  logic              [    NUM_SLICES*3-1:0] mem_awsize;
-  logic              [    NUM_SLICES*2-1:0] mem_awburst;
-  logic              [      NUM_SLICES-1:0] mem_wvalid;
-  logic              [      NUM_SLICES-1:0] mem_wready;
-  logic              [  NUM_SLICES*256-1:0] mem_wdata;
-  logic              [   NUM_SLICES*32-1:0] mem_wstrb;
-  logic              [      NUM_SLICES-1:0] mem_wlast;
-  logic              [      NUM_SLICES-1:0] mem_bvalid;
-  logic              [      NUM_SLICES-1:0] mem_bready;
-  logic              [    NUM_SLICES*6-1:0] mem_bid;
-  logic              [    NUM_SLICES*2-1:0] mem_bresp;
+  logic [      NUM_SLICES-1:0] mem_arvalid;
+  logic [      NUM_SLICES-1:0] mem_arready;
+  logic [    NUM_SLICES*6-1:0] mem_arid;
+  logic [   NUM_SLICES*44-1:0] mem_araddr;
+  logic [    NUM_SLICES*8-1:0] mem_arlen;
+  logic [    NUM_SLICES*3-1:0] mem_arsize;
+  logic [    NUM_SLICES*2-1:0] mem_arburst;
+  logic [      NUM_SLICES-1:0] mem_rvalid;
+  logic [      NUM_SLICES-1:0] mem_rready;
+  logic [    NUM_SLICES*6-1:0] mem_rid;
+  logic [  NUM_SLICES*256-1:0] mem_rdata;
+  logic [    NUM_SLICES*2-1:0] mem_rresp;
+  logic [      NUM_SLICES-1:0] mem_rlast;
+  logic [      NUM_SLICES-1:0] mem_awvalid;
+  logic [      NUM_SLICES-1:0] mem_awready;
+  logic [    NUM_SLICES*6-1:0] mem_awid;
+  logic [   NUM_SLICES*44-1:0] mem_awaddr;
+  logic [    NUM_SLICES*8-1:0] mem_awlen;
+  logic [    NUM_SLICES*3-1:0] mem_awsize;
+  logic [    NUM_SLICES*2-1:0] mem_awburst;
+  logic [      NUM_SLICES-1:0] mem_wvalid;
+  logic [      NUM_SLICES-1:0] mem_wready;
+  logic [  NUM_SLICES*256-1:0] mem_wdata;
+  logic [   NUM_SLICES*32-1:0] mem_wstrb;
+  logic [      NUM_SLICES-1:0] mem_wlast;
+  logic [      NUM_SLICES-1:0] mem_bvalid;
+  logic [      NUM_SLICES-1:0] mem_bready;
+  logic [    NUM_SLICES*6-1:0] mem_bid;
+  logic [    NUM_SLICES*2-1:0] mem_bresp;
 
   // Stash port, idle until a device master drives it
-  logic                                     stash_awready;
-  logic                                     stash_wready;
-  logic                                     stash_bvalid;
-  logic              [                 7:0] stash_bid;
-  logic              [                 1:0] stash_bresp;
-  logic                                     stash_arready;
-  logic                                     stash_rvalid;
-  logic              [                 7:0] stash_rid;
-  logic              [               255:0] stash_rdata;
-  logic              [                 1:0] stash_rresp;
-  logic                                     stash_rlast;
+  logic                        stash_awready;
+  logic                        stash_wready;
+  logic                        stash_bvalid;
+  logic [                 7:0] stash_bid;
+  logic [                 1:0] stash_bresp;
+  logic                        stash_arready;
+  logic                        stash_rvalid;
+  logic [                 7:0] stash_rid;
+  logic [               255:0] stash_rdata;
+  logic [                 1:0] stash_rresp;
+  logic                        stash_rlast;
 
-  logic                                     irq;
+  logic                        irq;
+
+  assign u_sys_if.irq = irq;
 
   // Per-core interfaces
-  virtual kl_core_if                        core_vifs        [NUM_CORES];
+  virtual kl_core_if core_vifs[NUM_CORES];
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     kl_core_if u_core_if (.clk(clk));
 

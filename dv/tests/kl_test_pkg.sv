@@ -75,6 +75,10 @@ package kl_test_pkg;
         kl_test_mask_shrink t = new();
         test = t;
       end
+      "apb_reset": begin
+        kl_test_apb_reset t = new();
+        test = t;
+      end
       "apb": begin
         kl_test_apb t = new();
         test = t;

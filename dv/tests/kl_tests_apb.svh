@@ -32,16 +32,7 @@ class kl_test_apb extends kl_test_base;
     this.env = env;
     all_ways = (1 << env.num_ways) - 1;
 
-    // Registers answer during the sweep, maintenance does not start
-    env.reset();
-    note("register access right after reset");
-    env.apb.write(REG_MNT_CTRL, 32'h8000_0007, err);
-    if (!err) fail("maintenance start during the sweep was not refused");
-    env.apb.read_ok(REG_INIT_STATUS, value);
-    note($sformatf("init status %h during the sweep", value));
-    if (value[REG_INIT_ALL_BIT] && env.num_sets >= 256)
-      fail("initialization reported done before the sweep could finish");
-    env.wait_ready();
+    start();
     expect_read(REG_INIT_STATUS, (1 << 31) | ((1 << env.num_slices) - 1), "REG_INIT_STATUS");
 
     // Identification and build
@@ -98,7 +89,7 @@ class kl_test_apb extends kl_test_base;
 
     // Interrupt on initialization done
     note("interrupt");
-    if (env.sys.irq !== 1'b0) fail("interrupt high with nothing enabled");
+    if (env.sys.irq !== 1'b0) fail($sformatf("interrupt is %b with nothing enabled", env.sys.irq));
     env.apb.write_ok(REG_IRQ_ENABLE, 1 << IRQ_INIT_DONE_BIT);
     env.wait_cycles(2);
     if (env.sys.irq !== 1'b1) fail("interrupt low with initialization done enabled");
@@ -121,5 +112,25 @@ class kl_test_apb extends kl_test_base;
     expect_read(slice_reg(0, SREG_OCC_BASE), 3, "SREG_OCC(0) after clear");
     expect_read(slice_reg(0, SREG_ESCAPE),
                 1 | ((env.num_ways / 4) << 4) | ((env.num_ways / 2) << 8), "SREG_ESCAPE");
+  endtask
+endclass
+
+// Register access in the first cycle after reset, during the sweep
+class kl_test_apb_reset extends kl_test_apb;
+  virtual task run(kl_env env);
+    bit [31:0] value;
+    bit err;
+    this.env = env;
+    env.reset();
+    note("maintenance start in the first cycle after reset");
+    env.apb.write(REG_MNT_CTRL, 32'h8000_0007, err);
+    if (!err) fail("maintenance start during the sweep was not refused");
+    env.apb.read_ok(REG_INIT_STATUS, value);
+    note($sformatf("init status %h during the sweep", value));
+    if (value[REG_INIT_ALL_BIT] && env.num_sets >= 256)
+      fail("initialization reported done before the sweep could finish");
+    env.wait_ready();
+    expect_read(REG_INIT_STATUS, (1 << 31) | ((1 << env.num_slices) - 1), "REG_INIT_STATUS");
+    expect_read(REG_ID, REG_ID_VALUE, "REG_ID");
   endtask
 endclass

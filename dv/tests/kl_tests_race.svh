@@ -166,10 +166,10 @@ class kl_test_backinv_upgrade extends kl_test_base;
     for (int offset = -2; offset <= 4; offset++) begin
       longint line;
       longint missed;
-      int set;
-      set = 30 + offset;
-      line = env.amap.make_line(0, set, 'h600 + offset + 2);
-      missed = env.amap.make_line(0, set, 'h680 + offset + 2);
+      int trial;
+      trial  = offset + 2;
+      line   = env.amap.make_line(0, 28 + trial, 'h600 + trial);
+      missed = env.amap.make_line(0, 28 + trial, 'h680 + trial);
 
       // Cores 0 and 1 share the line in the class's only way
       request(0, REQ_RD_SHARED, line, 3);
