@@ -90,15 +90,18 @@ cd $(ROOT) && $(call judge_log,$(1),$(BUILD)/vl/$(1)/run.log,$$rc)
 endef
 
 # Verilator -Wall and slang on one build: $(call lint_run,NAME,FILELIST,TOP,PARAMS)
+# Paths stay relative so that the waiver file patterns match.
+lint_opts = $(foreach f,$(LIB_SIM_F) $(1),-F $(f)) $(foreach d,$(INCDIRS),+incdir+$(d))
+
 define lint_run
 @$(call need_tool,$(VERILATOR)); $(call need_tool,$(SLANG)); \
 mkdir -p $(BUILD)/lint/$(1); \
 echo "[lint] $(1): verilator on $(3) $(4)"; \
-$(VERILATOR) $(VL_LINT_FLAGS) $(ROOT)/rtl/lint_waivers.vlt $(call list_opts,$(2)) \
+$(VERILATOR) $(VL_LINT_FLAGS) rtl/lint_waivers.vlt $(call lint_opts,$(2)) \
   --top-module $(3) $(4) > $(BUILD)/lint/$(1)/verilator.log 2>&1 \
   || { cat $(BUILD)/lint/$(1)/verilator.log; echo "[lint] $(1): verilator failed"; exit 1; }; \
 echo "[lint] $(1): slang on $(3)"; \
-$(SLANG) $(SLANG_FLAGS) $(call list_opts,$(2)) --top $(3) $(4) \
+$(SLANG) $(SLANG_FLAGS) $(call lint_opts,$(2)) --top $(3) $(4) \
   > $(BUILD)/lint/$(1)/slang.log 2>&1 \
   || { cat $(BUILD)/lint/$(1)/slang.log; echo "[lint] $(1): slang failed"; exit 1; }; \
 if grep -q 'warning:' $(BUILD)/lint/$(1)/slang.log; then \
