@@ -1,8 +1,9 @@
 `verilator_config
 
 // Build parameters and derived widths are shared by every module through the
-// include files, so most modules leave some of them unused.
-lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh"
+// include files, so most modules leave some of them unused. Verilator reports
+// these against the including module, so the waiver cannot name the files.
+lint_off -rule UNUSEDPARAM
 
 // The RAM wrappers widen addresses and data before slicing them for the
 // chosen macro, so the top bits of these helper wires are never read.

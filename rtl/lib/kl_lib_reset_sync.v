@@ -6,17 +6,20 @@ module kl_lib_reset_sync (
     output wire rst_n_out
 );
 
-  reg [1:0] sync_q;
+  reg meta_q;
+  reg sync_q;
 
   // Assert at once, release after two clock edges
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      sync_q <= 2'b00;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_n_out = sync_q[1];
+  assign rst_n_out = sync_q;
 
 endmodule
