@@ -67,9 +67,12 @@ request per line outstanding. Its schedule is either directed, through
 address pool and chooses the request by the line's state with the weights
 of ``kl_core_cfg``. Stores happen at random in lines held in E or M, or at
 once on a grant when ``store_on_grant`` is set, and each store is reported
-with ``core_store``. A directed request whose line has changed state by the
-time it leaves is adjusted as a core would do it (an ``UPGRADE`` from I
-becomes ``RD_UNIQUE``) or skipped.
+with ``core_store``. A request takes effect when it leaves the core, so a
+``WRITEBACK`` moves its line to the write-back buffer and an ``EVICT`` drops
+its line only then. A request whose line changed state while it waited for a
+credit is adjusted as a core would do it (an ``UPGRADE`` from I becomes
+``RD_UNIQUE``) or dropped. A line whose snoop answer or snoop data has not
+left yet gets no new request.
 
 After reset the core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
