@@ -330,8 +330,13 @@ module tb_kl_evb;
       sb.checks++;
       if (evb_cmp_hit_p2 !== cmp_expect_hit ||
           (cmp_expect_hit && evb_cmp_idx_p2 !== EVB_W'(cmp_expect_idx)))
-        sb.fail($sformatf("compare: hit %0b idx %0d, expected hit %0b idx %0d", evb_cmp_hit_p2,
-                          evb_cmp_idx_p2, cmp_expect_hit, cmp_expect_idx));
+        sb.fail($sformatf(
+                "compare: hit %0b idx %0d, expected hit %0b idx %0d",
+                evb_cmp_hit_p2,
+                evb_cmp_idx_p2,
+                cmp_expect_hit,
+                cmp_expect_idx
+                ));
       sb.cmp_hits += cmp_expect_hit;
     end
     pipe_cmp_valid_p1 = ($urandom_range(99) < 70);
@@ -356,8 +361,8 @@ module tb_kl_evb;
   task automatic step_free();
     for (int i = 0; i < EVB_NUM; i++) begin
       if (evb_busy[i] !== (sb.entries[i].state != E_FREE))
-        sb.fail($sformatf("entry %0d busy %0b, model state %s", i, evb_busy[i],
-                          sb.entries[i].state.name()));
+        sb.fail($sformatf(
+                "entry %0d busy %0b, model state %s", i, evb_busy[i], sb.entries[i].state.name()));
     end
     if (evb_free_valid) begin
       int idx[$];
@@ -377,8 +382,12 @@ module tb_kl_evb;
       end else begin
         if (evb_err_type !== ERR_MEM_WR || evb_err_line !== sb.err_line_expect[0] ||
             evb_err_set !== sb.err_line_expect[0][SLICE_BITS+:SET_W])
-          sb.fail($sformatf("write error logged as type %0d line %h, expected line %h",
-                            evb_err_type, evb_err_line, sb.err_line_expect[0]));
+          sb.fail($sformatf(
+                  "write error logged as type %0d line %h, expected line %h",
+                  evb_err_type,
+                  evb_err_line,
+                  sb.err_line_expect[0]
+                  ));
         void'(sb.err_expect.pop_front());
         void'(sb.err_line_expect.pop_front());
       end
@@ -416,7 +425,7 @@ module tb_kl_evb;
 
     // Victim data from an array read at D4
     dat_rsp_valid_d4 = 1'b0;
-    dat_rsp_tag_d4 = '0;
+    dat_rsp_tag_d4   = '0;
     if (writable.size() != 0 && ($urandom_range(99) < 40)) begin
       int e;
       e = writable.pop_front();
@@ -451,7 +460,7 @@ module tb_kl_evb;
 
     // Commit a written entry, or drop one that never got data
     trk_evb_commit_valid = 1'b0;
-    trk_evb_commit_drop = 1'b0;
+    trk_evb_commit_drop  = 1'b0;
     if (writable.size() != 0 && ($urandom_range(99) < 3)) begin
       int e;
       e = writable.pop_front();
@@ -474,7 +483,7 @@ module tb_kl_evb;
   // Memory write side: AW, both W beats, then B after a while
   task automatic step_mem_write();
     mem_awready = ($urandom_range(99) < ready_pct);
-    mem_wready = ($urandom_range(99) < ready_pct);
+    mem_wready  = ($urandom_range(99) < ready_pct);
 
     if (mem_awvalid && mem_awready) begin
       write_burst w;
@@ -490,8 +499,9 @@ module tb_kl_evb;
         e = sb.commit_order.pop_front();
         if (e != w.id) sb.fail($sformatf("write of entry %0d out of order, expected %0d", w.id, e));
         if (w.addr !== {sb.entries[w.id].line, 6'd0})
-          sb.fail($sformatf("entry %0d written to %h, expected line %h", w.id, w.addr,
-                            sb.entries[w.id].line));
+          sb.fail($sformatf(
+                  "entry %0d written to %h, expected line %h", w.id, w.addr, sb.entries[w.id].line
+                  ));
         sb.entries[w.id].state = E_SENT;
       end
       if (mem_awlen !== 8'd1 || mem_awsize !== 3'd5 || mem_awburst !== 2'd1)
@@ -514,7 +524,8 @@ module tb_kl_evb;
           sb.fail($sformatf("entry %0d beat %0d data differs", w.id, b));
         if (sb.w_strb[0] !== '1)
           sb.fail($sformatf("entry %0d beat %0d strobes %h", w.id, b, sb.w_strb[0]));
-        if (sb.w_last[0] !== (b == 1)) sb.fail($sformatf("entry %0d beat %0d wlast wrong", w.id, b));
+        if (sb.w_last[0] !== (b == 1))
+          sb.fail($sformatf("entry %0d beat %0d wlast wrong", w.id, b));
         void'(sb.w_data.pop_front());
         void'(sb.w_strb.pop_front());
         void'(sb.w_last.pop_front());
@@ -619,9 +630,15 @@ module tb_kl_evb;
       end else begin
         if (axim_r_id !== TRK_W'(sb.r_expect_id[0]) || axim_r_beat !== sb.r_expect_beat[0][0] ||
             axim_r_data !== sb.r_expect_data[0] || axim_r_err !== sb.r_expect_err[0])
-          sb.fail($sformatf("read beat id %0d beat %0d err %0b, expected id %0d beat %0d err %0b",
-                            axim_r_id, axim_r_beat, axim_r_err, sb.r_expect_id[0],
-                            sb.r_expect_beat[0], sb.r_expect_err[0]));
+          sb.fail($sformatf(
+                  "read beat id %0d beat %0d err %0b, expected id %0d beat %0d err %0b",
+                  axim_r_id,
+                  axim_r_beat,
+                  axim_r_err,
+                  sb.r_expect_id[0],
+                  sb.r_expect_beat[0],
+                  sb.r_expect_err[0]
+                  ));
         if (sb.r_expect_beat[0] == 1) begin
           sb.read_out[sb.r_expect_id[0]] = 1'b0;
           sb.reads_done++;
@@ -650,15 +667,15 @@ module tb_kl_evb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     case (test_name)
       "random": begin
-        ready_pct = 70;
-        b_err_pct = 5;
-        r_err_pct = 5;
+        ready_pct   = 70;
+        b_err_pct   = 5;
+        r_err_pct   = 5;
         mem_latency = 120;
       end
       "stream": begin
-        ready_pct = 100;
-        b_err_pct = 0;
-        r_err_pct = 0;
+        ready_pct   = 100;
+        b_err_pct   = 0;
+        r_err_pct   = 0;
         mem_latency = 4;
       end
       default: begin

@@ -131,7 +131,7 @@ module tb_kl_fab;
     logic [2:0] home;
     sb = $clog2(NUM_SLICES);
     if (sb == 0) return 0;
-    pa = {line, 6'd0};
+    pa   = {line, 6'd0};
     mask = 3'((1 << sb) - 1);
     home = 3'(pa >> 6) & mask;
     for (pos = 6 + sb; pos < 44; pos += sb) begin
@@ -154,8 +154,8 @@ module tb_kl_fab;
       int want;
       want = (NUM_SLICES == 8) ? expect_8[i] : (NUM_SLICES == 4) ? expect_4[i] : 0;
       if (NUM_SLICES != 2 && model_hash(pa[i][43:6]) != want) begin
-        $error("[fab] hash model gives slice %0d for PA %h, specification %0d",
-               model_hash(pa[i][43:6]), pa[i], want);
+        $error("[fab] hash model gives slice %0d for PA %h, specification %0d", model_hash(
+               pa[i][43:6]), pa[i], want);
         bad++;
       end
     end
@@ -216,8 +216,14 @@ module tb_kl_fab;
         return;
       end
       if (req_exp[c][0] !== flit || req_slice_exp[c][0] != s) begin
-        fail($sformatf("REQ from core %0d at slice %0d: %h, expected %h at slice %0d", c, s,
-                       flit, req_exp[c][0], req_slice_exp[c][0]));
+        fail($sformatf(
+             "REQ from core %0d at slice %0d: %h, expected %h at slice %0d",
+             c,
+             s,
+             flit,
+             req_exp[c][0],
+             req_slice_exp[c][0]
+             ));
       end
       void'(req_exp[c].pop_front());
       void'(req_slice_exp[c].pop_front());
@@ -230,8 +236,14 @@ module tb_kl_fab;
         return;
       end
       if (ursp_exp[c][0] !== flit || ursp_slice_exp[c][0] != s) begin
-        fail($sformatf("RSP up from core %0d at slice %0d: %h, expected %h at slice %0d", c, s,
-                       flit, ursp_exp[c][0], ursp_slice_exp[c][0]));
+        fail($sformatf(
+             "RSP up from core %0d at slice %0d: %h, expected %h at slice %0d",
+             c,
+             s,
+             flit,
+             ursp_exp[c][0],
+             ursp_slice_exp[c][0]
+             ));
       end
       void'(ursp_exp[c].pop_front());
       void'(ursp_slice_exp[c].pop_front());
@@ -244,8 +256,12 @@ module tb_kl_fab;
         return;
       end
       if (udat_exp[c][0] !== flit || udat_slice_exp[c][0] != s) begin
-        fail($sformatf("DAT up beat from core %0d at slice %0d differs (expected slice %0d)", c,
-                       s, udat_slice_exp[c][0]));
+        fail($sformatf(
+             "DAT up beat from core %0d at slice %0d differs (expected slice %0d)",
+             c,
+             s,
+             udat_slice_exp[c][0]
+             ));
       end
       void'(udat_exp[c].pop_front());
       void'(udat_slice_exp[c].pop_front());
@@ -259,7 +275,8 @@ module tb_kl_fab;
         fail($sformatf("SNP at core %0d from slice %0d not expected", c, s));
         return;
       end
-      if (snp_exp[s][c][0] !== flit) fail($sformatf("SNP at core %0d from slice %0d reordered", c, s));
+      if (snp_exp[s][c][0] !== flit)
+        fail($sformatf("SNP at core %0d from slice %0d reordered", c, s));
       void'(snp_exp[s][c].pop_front());
     endfunction
 
@@ -532,7 +549,8 @@ module tb_kl_fab;
           core_udat_valid[c] = 1'b1;
           core_udat_flit[c*UDAT_W+:UDAT_W] = m.udat_beat1;
           sb.udat_exp[c].push_back(m.udat_beat1);
-          sb.udat_slice_exp[c].push_back(int'(m.udat_beat1[UDAT_SLICE_LSB+:MSG_SLICE_W]) < NUM_SLICES ?
+          sb.udat_slice_exp[c].push_back(
+              int'(m.udat_beat1[UDAT_SLICE_LSB+:MSG_SLICE_W]) < NUM_SLICES ?
                                          int'(m.udat_beat1[UDAT_SLICE_LSB+:MSG_SLICE_W]) : 0);
           m.udat_credits--;
           m.udat_used++;
@@ -655,8 +673,9 @@ module tb_kl_fab;
       end
 
       // Keep the return buffer topped up, one new line per cycle at most
-      if (traffic_on && m.line_dest.size() < LINE_QUEUE &&
-          ($urandom_range(99) < ((test_name == "saturate") ? 100 : m.down_pct))) begin
+      if (traffic_on && m.line_dest.size() < LINE_QUEUE && ($urandom_range(
+              99
+          ) < ((test_name == "saturate") ? 100 : m.down_pct))) begin
         m.line_dest.push_back($urandom_range(NUM_CORES - 1));
         m.line_data.push_back({random_beat(), random_beat()});
       end
@@ -731,7 +750,7 @@ module tb_kl_fab;
     slice_dout_req = '0;
     slice_dout_valid = '0;
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     running = 1'b1;
 
     // Traffic after the slices are up, then let everything drain
@@ -746,18 +765,23 @@ module tb_kl_fab;
 
     // Every flit must have arrived, with credits only after initialization
     if (sb.outstanding() != 0) sb.fail($sformatf("%0d flits never arrived", sb.outstanding()));
-    if (pulses_before_init != 0) sb.fail($sformatf("%0d credits before initialization",
-                                                    pulses_before_init));
+    if (pulses_before_init != 0)
+      sb.fail($sformatf("%0d credits before initialization", pulses_before_init));
     for (int c = 0; c < NUM_CORES; c++) begin
       if (cores[c].req_credits != CREDITS_REQ || cores[c].ursp_credits != CREDITS_URSP ||
           cores[c].udat_credits != CREDITS_UDAT)
-        sb.fail($sformatf("core %0d holds %0d/%0d/%0d credits after draining", c,
-                          cores[c].req_credits, cores[c].ursp_credits, cores[c].udat_credits));
+        sb.fail($sformatf(
+                "core %0d holds %0d/%0d/%0d credits after draining",
+                c,
+                cores[c].req_credits,
+                cores[c].ursp_credits,
+                cores[c].udat_credits
+                ));
     end
 
     // Data-out busy under saturation
     if (saturate) begin
-      window = measure_end - measure_start;
+      window   = measure_end - measure_start;
       busy_min = window;
       for (int s = 0; s < NUM_SLICES; s++) begin
         $display("[fab] slice %0d data-out busy %0.1f%%", s,
