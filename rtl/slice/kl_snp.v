@@ -6,48 +6,78 @@ module kl_snp #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [2:0] cfg_slice_id,
-
-    // Jobs from the trackers
-    input wire trk_snp_job_valid,
-    input wire [TRK_W-1:0] trk_snp_job_trk,
-    input wire [SNP_OP_W-1:0] trk_snp_job_op,
-    input wire [LINE_W-1:0] trk_snp_job_line,
-    input wire [NUM_CORES-1:0] trk_snp_job_mask,
-    input wire trk_snp_job_backinv,
-    output wire snp_job_ready,
-
-    // SNP down
-    output wire slice_snp_valid,
-    output wire [3:0] slice_snp_core,
-    output wire [SNP_W-1:0] slice_snp_flit,
-    input wire fab_snp_ready,
-
-    // Snoop responses
-    input wire ursp_snp_valid,
-    input wire [URSP_W-1:0] ursp_flit,
-    input wire [CORE_W-1:0] ursp_core,
-    output reg snp_done_valid,
-    output reg [TRK_W-1:0] snp_done_trk,
-    output reg snp_done_data,
-    output reg [NUM_CORES-1:0] snp_done_keep,
-
-    // Events and errors
-    output reg snp_ev_snoop,
-    output reg snp_ev_backinv,
-    output reg snp_err_valid,
-    output reg [ERR_TYPE_W-1:0] snp_err_type,
-    output reg [SET_W-1:0] snp_err_set,
-    output reg [WAY_W-1:0] snp_err_way,
-    output reg [LINE_W-1:0] snp_err_line,
-    output reg [ERR_SYN_W-1:0] snp_err_syn
+    clk,
+    rst_n,
+    cfg_slice_id,
+    trk_snp_job_valid,
+    trk_snp_job_trk,
+    trk_snp_job_op,
+    trk_snp_job_line,
+    trk_snp_job_mask,
+    trk_snp_job_backinv,
+    snp_job_ready,
+    slice_snp_valid,
+    slice_snp_core,
+    slice_snp_flit,
+    fab_snp_ready,
+    ursp_snp_valid,
+    ursp_flit,
+    ursp_core,
+    snp_done_valid,
+    snp_done_trk,
+    snp_done_data,
+    snp_done_keep,
+    snp_ev_snoop,
+    snp_ev_backinv,
+    snp_err_valid,
+    snp_err_type,
+    snp_err_set,
+    snp_err_way,
+    snp_err_line,
+    snp_err_syn
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_err_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2:0] cfg_slice_id;
+
+  // Jobs from the trackers
+  input wire trk_snp_job_valid;
+  input wire [TRK_W-1:0] trk_snp_job_trk;
+  input wire [SNP_OP_W-1:0] trk_snp_job_op;
+  input wire [LINE_W-1:0] trk_snp_job_line;
+  input wire [NUM_CORES-1:0] trk_snp_job_mask;
+  input wire trk_snp_job_backinv;
+  output wire snp_job_ready;
+
+  // SNP down
+  output wire slice_snp_valid;
+  output wire [3:0] slice_snp_core;
+  output wire [SNP_W-1:0] slice_snp_flit;
+  input wire fab_snp_ready;
+
+  // Snoop responses
+  input wire ursp_snp_valid;
+  input wire [URSP_W-1:0] ursp_flit;
+  input wire [CORE_W-1:0] ursp_core;
+  output reg snp_done_valid;
+  output reg [TRK_W-1:0] snp_done_trk;
+  output reg snp_done_data;
+  output reg [NUM_CORES-1:0] snp_done_keep;
+
+  // Events and errors
+  output reg snp_ev_snoop;
+  output reg snp_ev_backinv;
+  output reg snp_err_valid;
+  output reg [ERR_TYPE_W-1:0] snp_err_type;
+  output reg [SET_W-1:0] snp_err_set;
+  output reg [WAY_W-1:0] snp_err_way;
+  output reg [LINE_W-1:0] snp_err_line;
+  output reg [ERR_SYN_W-1:0] snp_err_syn;
 
   localparam [NUM_CORES-1:0] CORE_ONE = {{(NUM_CORES - 1) {1'b0}}, 1'b1};
 

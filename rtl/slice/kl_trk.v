@@ -6,165 +6,141 @@ module kl_trk #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [2:0] cfg_slice_id,
-    input wire [NUM_CLASSES*QUOTA_W-1:0] cfg_quota,
-
-    // Allocation
-    output wire [2:0] trk_free_valid,
-    output wire [3*TRK_W-1:0] trk_free_idx,
-    output wire [NUM_CLASSES-1:0] trk_cls_full,
-    input wire ing_alloc_valid,
-    input wire [TRK_W-1:0] ing_alloc_trk,
-    input wire [POOL_W-1:0] ing_alloc_pool,
-    input wire [OP_W-1:0] ing_alloc_op,
-    input wire [SRC_W-1:0] ing_alloc_src,
-    input wire [LINE_W-1:0] ing_alloc_line,
-    input wire [CLS_W-1:0] ing_alloc_cls,
-    input wire [CORE_W-1:0] ing_alloc_core,
-    input wire [MSG_RID_W-1:0] ing_alloc_rid,
-    input wire [WAY_W-1:0] ing_alloc_way,
-
-    // Re-entry
-    output wire trk_reent_valid,
-    output wire [TRK_W-1:0] trk_reent_trk,
-    output wire [OP_W-1:0] trk_reent_op,
-    output wire [SRC_W-1:0] trk_reent_src,
-    output wire [LINE_W-1:0] trk_reent_line,
-    output wire [CLS_W-1:0] trk_reent_cls,
-    output wire [CORE_W-1:0] trk_reent_core,
-    output wire [MSG_RID_W-1:0] trk_reent_rid,
-    output wire [WAY_W-1:0] trk_reent_way,
-    output wire trk_reent_replay,
-    input wire ing_reent_take,
-    output wire trk_set_block_valid,
-    output wire [SET_W-1:0] trk_set_block_set,
-    output wire [TRK_W-1:0] trk_set_block_trk,
-
-    // Line compare and owned ways
-    input wire pipe_cmp_valid_p1,
-    input wire [LINE_W-1:0] pipe_cmp_line_p1,
-    input wire [TRK_W-1:0] pipe_cmp_trk_p1,
-    output wire trk_cmp_hit_p2,
-    output wire [TRK_W-1:0] trk_cmp_pred_p2,
-    output wire [TRK_NUM-1:0] trk_own_valid,
-    output wire [TRK_NUM*SET_W-1:0] trk_own_set,
-    output wire [TRK_NUM*WAY_W-1:0] trk_own_way,
-
-    // Lookup result
-    input wire pipe_res_valid_p4,
-    input wire [TRK_W-1:0] pipe_res_trk_p4,
-    input wire [RES_W-1:0] pipe_res_kind_p4,
-    input wire [ACT_W-1:0] pipe_res_act_p4,
-    input wire [WAY_W-1:0] pipe_res_way_p4,
-    input wire [TE_DATA_W-1:0] pipe_res_entry_p4,
-    input wire [DDAT_OP_W-1:0] pipe_res_data_op_p4,
-    input wire [NUM_CORES-1:0] pipe_res_snp_mask_p4,
-    input wire pipe_res_vic_valid_p4,
-    input wire [LINE_W-1:0] pipe_res_vic_line_p4,
-    input wire pipe_res_vic_dirty_p4,
-    input wire pipe_res_vic_evb_p4,
-    input wire [NUM_CORES-1:0] pipe_res_vic_mask_p4,
-    input wire [CLS_W-1:0] pipe_res_vic_cls_p4,
-    input wire [TRK_W-1:0] pipe_res_pred_p4,
-    input wire [EVB_W-1:0] pipe_res_evb_p4,
-
-    // Core messages
-    input wire ursp_ack_valid,
-    input wire [URSP_W-1:0] ursp_flit,
-    input wire [CORE_W-1:0] ursp_core,
-    input wire fab_udat_valid,
-    input wire [UDAT_W-1:0] fab_udat_flit,
-    input wire [CORE_W-1:0] fab_udat_core,
-    output wire slice_drsp_valid,
-    output wire [3:0] slice_drsp_core,
-    output wire [DRSP_W-1:0] slice_drsp_flit,
-    input wire fab_drsp_ready,
-
-    // Tag finish write
-    output wire trk_tag_wr_valid,
-    output wire [SET_W-1:0] trk_tag_wr_set,
-    output wire [WAY_W-1:0] trk_tag_wr_way,
-    output wire [TE_DATA_W-1:0] trk_tag_wr_entry,
-    input wire tag_trk_wr_ready,
-
-    // Data array
-    output wire trk_dat_rd_valid,
-    output wire [SET_W-1:0] trk_dat_rd_set,
-    output wire [WAY_W-1:0] trk_dat_rd_way,
-    output wire [DTAG_W-1:0] trk_dat_rd_tag,
-    input wire dat_trk_rd_ready,
-    output wire trk_dat_wr_valid,
-    output wire [SET_W-1:0] trk_dat_wr_set,
-    output wire [WAY_W-1:0] trk_dat_wr_way,
-    output wire [TRK_W-1:0] trk_dat_wr_trk,
-    output wire [LINE_BITS-1:0] trk_dat_wr_data,
-    input wire dat_trk_wr_ready,
-    input wire dat_wr_done_valid,
-    input wire [TRK_W-1:0] dat_wr_done_trk,
-    input wire dat_rsp_valid_d4,
-    input wire [DTAG_W-1:0] dat_rsp_tag_d4,
-    input wire dat_rsp_ue_d4,
-
-    // Data out
-    output wire trk_dout_valid,
-    output wire [DTAG_W-1:0] trk_dout_tag,
-    output wire [LINE_BITS-1:0] trk_dout_data,
-    output wire trk_dout_err,
-    input wire dout_trk_ready,
-    output wire trk_rb_release,
-
-    // Snoop engine
-    output wire trk_snp_job_valid,
-    output wire [TRK_W-1:0] trk_snp_job_trk,
-    output wire [SNP_OP_W-1:0] trk_snp_job_op,
-    output wire [LINE_W-1:0] trk_snp_job_line,
-    output wire [NUM_CORES-1:0] trk_snp_job_mask,
-    output wire trk_snp_job_backinv,
-    input wire snp_job_ready,
-    input wire snp_done_valid,
-    input wire [TRK_W-1:0] snp_done_trk,
-    input wire snp_done_data,
-    input wire [NUM_CORES-1:0] snp_done_keep,
-
-    // Memory read
-    output wire trk_ar_valid,
-    output wire [TRK_W-1:0] trk_ar_id,
-    output wire [LINE_W-1:0] trk_ar_line,
-    input wire axim_ar_ready,
-    input wire axim_r_valid,
-    input wire [TRK_W-1:0] axim_r_id,
-    input wire axim_r_beat,
-    input wire [BEAT_BITS-1:0] axim_r_data,
-    input wire axim_r_err,
-
-    // Eviction buffer
-    output wire trk_evb_alloc_valid,
-    output wire [LINE_W-1:0] trk_evb_alloc_line,
-    input wire evb_alloc_ready,
-    input wire [EVB_W-1:0] evb_alloc_idx,
-    output wire trk_evb_wr_valid,
-    output wire [EVB_W-1:0] trk_evb_wr_idx,
-    output wire [LINE_BITS-1:0] trk_evb_wr_data,
-    input wire evb_trk_wr_ready,
-    output wire trk_evb_commit_valid,
-    output wire [EVB_W-1:0] trk_evb_commit_idx,
-    output wire trk_evb_commit_drop,
-    input wire evb_free_valid,
-    input wire [EVB_W-1:0] evb_free_idx,
-
-    // Occupancy, retirement and errors
-    output reg trk_occ_dec_valid,
-    output reg [CLS_W-1:0] trk_occ_dec_cls,
-    output wire trk_retire_valid,
-    output wire [TRK_W-1:0] trk_retire_idx,
-    output reg trk_err_valid,
-    output reg [ERR_TYPE_W-1:0] trk_err_type,
-    output reg [SET_W-1:0] trk_err_set,
-    output reg [WAY_W-1:0] trk_err_way,
-    output reg [LINE_W-1:0] trk_err_line,
-    output reg [ERR_SYN_W-1:0] trk_err_syn
+    clk,
+    rst_n,
+    cfg_slice_id,
+    cfg_quota,
+    trk_free_valid,
+    trk_free_idx,
+    trk_cls_full,
+    ing_alloc_valid,
+    ing_alloc_trk,
+    ing_alloc_pool,
+    ing_alloc_op,
+    ing_alloc_src,
+    ing_alloc_line,
+    ing_alloc_cls,
+    ing_alloc_core,
+    ing_alloc_rid,
+    ing_alloc_way,
+    trk_reent_valid,
+    trk_reent_trk,
+    trk_reent_op,
+    trk_reent_src,
+    trk_reent_line,
+    trk_reent_cls,
+    trk_reent_core,
+    trk_reent_rid,
+    trk_reent_way,
+    trk_reent_replay,
+    ing_reent_take,
+    trk_set_block_valid,
+    trk_set_block_set,
+    trk_set_block_trk,
+    pipe_cmp_valid_p1,
+    pipe_cmp_line_p1,
+    pipe_cmp_trk_p1,
+    trk_cmp_hit_p2,
+    trk_cmp_pred_p2,
+    trk_own_valid,
+    trk_own_set,
+    trk_own_way,
+    pipe_res_valid_p4,
+    pipe_res_trk_p4,
+    pipe_res_kind_p4,
+    pipe_res_act_p4,
+    pipe_res_way_p4,
+    pipe_res_entry_p4,
+    pipe_res_data_op_p4,
+    pipe_res_snp_mask_p4,
+    pipe_res_vic_valid_p4,
+    pipe_res_vic_line_p4,
+    pipe_res_vic_dirty_p4,
+    pipe_res_vic_evb_p4,
+    pipe_res_vic_mask_p4,
+    pipe_res_vic_cls_p4,
+    pipe_res_pred_p4,
+    pipe_res_evb_p4,
+    ursp_ack_valid,
+    ursp_flit,
+    ursp_core,
+    fab_udat_valid,
+    fab_udat_flit,
+    fab_udat_core,
+    slice_drsp_valid,
+    slice_drsp_core,
+    slice_drsp_flit,
+    fab_drsp_ready,
+    trk_tag_wr_valid,
+    trk_tag_wr_set,
+    trk_tag_wr_way,
+    trk_tag_wr_entry,
+    tag_trk_wr_ready,
+    trk_dat_rd_valid,
+    trk_dat_rd_set,
+    trk_dat_rd_way,
+    trk_dat_rd_tag,
+    dat_trk_rd_ready,
+    trk_dat_wr_valid,
+    trk_dat_wr_set,
+    trk_dat_wr_way,
+    trk_dat_wr_trk,
+    trk_dat_wr_data,
+    dat_trk_wr_ready,
+    dat_wr_done_valid,
+    dat_wr_done_trk,
+    dat_rsp_valid_d4,
+    dat_rsp_tag_d4,
+    dat_rsp_ue_d4,
+    trk_dout_valid,
+    trk_dout_tag,
+    trk_dout_data,
+    trk_dout_err,
+    dout_trk_ready,
+    trk_rb_release,
+    trk_snp_job_valid,
+    trk_snp_job_trk,
+    trk_snp_job_op,
+    trk_snp_job_line,
+    trk_snp_job_mask,
+    trk_snp_job_backinv,
+    snp_job_ready,
+    snp_done_valid,
+    snp_done_trk,
+    snp_done_data,
+    snp_done_keep,
+    trk_ar_valid,
+    trk_ar_id,
+    trk_ar_line,
+    axim_ar_ready,
+    axim_r_valid,
+    axim_r_id,
+    axim_r_beat,
+    axim_r_data,
+    axim_r_err,
+    trk_evb_alloc_valid,
+    trk_evb_alloc_line,
+    evb_alloc_ready,
+    evb_alloc_idx,
+    trk_evb_wr_valid,
+    trk_evb_wr_idx,
+    trk_evb_wr_data,
+    evb_trk_wr_ready,
+    trk_evb_commit_valid,
+    trk_evb_commit_idx,
+    trk_evb_commit_drop,
+    evb_free_valid,
+    evb_free_idx,
+    trk_occ_dec_valid,
+    trk_occ_dec_cls,
+    trk_retire_valid,
+    trk_retire_idx,
+    trk_err_valid,
+    trk_err_type,
+    trk_err_set,
+    trk_err_way,
+    trk_err_line,
+    trk_err_syn
 );
 
   `include "kl_params.vh"
@@ -172,6 +148,166 @@ module kl_trk #(
   `include "kl_tag_defs.vh"
   `include "kl_err_defs.vh"
   `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2:0] cfg_slice_id;
+  input wire [NUM_CLASSES*QUOTA_W-1:0] cfg_quota;
+
+  // Allocation
+  output wire [2:0] trk_free_valid;
+  output wire [3*TRK_W-1:0] trk_free_idx;
+  output wire [NUM_CLASSES-1:0] trk_cls_full;
+  input wire ing_alloc_valid;
+  input wire [TRK_W-1:0] ing_alloc_trk;
+  input wire [POOL_W-1:0] ing_alloc_pool;
+  input wire [OP_W-1:0] ing_alloc_op;
+  input wire [SRC_W-1:0] ing_alloc_src;
+  input wire [LINE_W-1:0] ing_alloc_line;
+  input wire [CLS_W-1:0] ing_alloc_cls;
+  input wire [CORE_W-1:0] ing_alloc_core;
+  input wire [MSG_RID_W-1:0] ing_alloc_rid;
+  input wire [WAY_W-1:0] ing_alloc_way;
+
+  // Re-entry
+  output wire trk_reent_valid;
+  output wire [TRK_W-1:0] trk_reent_trk;
+  output wire [OP_W-1:0] trk_reent_op;
+  output wire [SRC_W-1:0] trk_reent_src;
+  output wire [LINE_W-1:0] trk_reent_line;
+  output wire [CLS_W-1:0] trk_reent_cls;
+  output wire [CORE_W-1:0] trk_reent_core;
+  output wire [MSG_RID_W-1:0] trk_reent_rid;
+  output wire [WAY_W-1:0] trk_reent_way;
+  output wire trk_reent_replay;
+  input wire ing_reent_take;
+  output wire trk_set_block_valid;
+  output wire [SET_W-1:0] trk_set_block_set;
+  output wire [TRK_W-1:0] trk_set_block_trk;
+
+  // Line compare and owned ways
+  input wire pipe_cmp_valid_p1;
+  input wire [LINE_W-1:0] pipe_cmp_line_p1;
+  input wire [TRK_W-1:0] pipe_cmp_trk_p1;
+  output wire trk_cmp_hit_p2;
+  output wire [TRK_W-1:0] trk_cmp_pred_p2;
+  output wire [TRK_NUM-1:0] trk_own_valid;
+  output wire [TRK_NUM*SET_W-1:0] trk_own_set;
+  output wire [TRK_NUM*WAY_W-1:0] trk_own_way;
+
+  // Lookup result
+  input wire pipe_res_valid_p4;
+  input wire [TRK_W-1:0] pipe_res_trk_p4;
+  input wire [RES_W-1:0] pipe_res_kind_p4;
+  input wire [ACT_W-1:0] pipe_res_act_p4;
+  input wire [WAY_W-1:0] pipe_res_way_p4;
+  input wire [TE_DATA_W-1:0] pipe_res_entry_p4;
+  input wire [DDAT_OP_W-1:0] pipe_res_data_op_p4;
+  input wire [NUM_CORES-1:0] pipe_res_snp_mask_p4;
+  input wire pipe_res_vic_valid_p4;
+  input wire [LINE_W-1:0] pipe_res_vic_line_p4;
+  input wire pipe_res_vic_dirty_p4;
+  input wire pipe_res_vic_evb_p4;
+  input wire [NUM_CORES-1:0] pipe_res_vic_mask_p4;
+  input wire [CLS_W-1:0] pipe_res_vic_cls_p4;
+  input wire [TRK_W-1:0] pipe_res_pred_p4;
+  input wire [EVB_W-1:0] pipe_res_evb_p4;
+
+  // Core messages
+  input wire ursp_ack_valid;
+  input wire [URSP_W-1:0] ursp_flit;
+  input wire [CORE_W-1:0] ursp_core;
+  input wire fab_udat_valid;
+  input wire [UDAT_W-1:0] fab_udat_flit;
+  input wire [CORE_W-1:0] fab_udat_core;
+  output wire slice_drsp_valid;
+  output wire [3:0] slice_drsp_core;
+  output wire [DRSP_W-1:0] slice_drsp_flit;
+  input wire fab_drsp_ready;
+
+  // Tag finish write
+  output wire trk_tag_wr_valid;
+  output wire [SET_W-1:0] trk_tag_wr_set;
+  output wire [WAY_W-1:0] trk_tag_wr_way;
+  output wire [TE_DATA_W-1:0] trk_tag_wr_entry;
+  input wire tag_trk_wr_ready;
+
+  // Data array
+  output wire trk_dat_rd_valid;
+  output wire [SET_W-1:0] trk_dat_rd_set;
+  output wire [WAY_W-1:0] trk_dat_rd_way;
+  output wire [DTAG_W-1:0] trk_dat_rd_tag;
+  input wire dat_trk_rd_ready;
+  output wire trk_dat_wr_valid;
+  output wire [SET_W-1:0] trk_dat_wr_set;
+  output wire [WAY_W-1:0] trk_dat_wr_way;
+  output wire [TRK_W-1:0] trk_dat_wr_trk;
+  output wire [LINE_BITS-1:0] trk_dat_wr_data;
+  input wire dat_trk_wr_ready;
+  input wire dat_wr_done_valid;
+  input wire [TRK_W-1:0] dat_wr_done_trk;
+  input wire dat_rsp_valid_d4;
+  input wire [DTAG_W-1:0] dat_rsp_tag_d4;
+  input wire dat_rsp_ue_d4;
+
+  // Data out
+  output wire trk_dout_valid;
+  output wire [DTAG_W-1:0] trk_dout_tag;
+  output wire [LINE_BITS-1:0] trk_dout_data;
+  output wire trk_dout_err;
+  input wire dout_trk_ready;
+  output wire trk_rb_release;
+
+  // Snoop engine
+  output wire trk_snp_job_valid;
+  output wire [TRK_W-1:0] trk_snp_job_trk;
+  output wire [SNP_OP_W-1:0] trk_snp_job_op;
+  output wire [LINE_W-1:0] trk_snp_job_line;
+  output wire [NUM_CORES-1:0] trk_snp_job_mask;
+  output wire trk_snp_job_backinv;
+  input wire snp_job_ready;
+  input wire snp_done_valid;
+  input wire [TRK_W-1:0] snp_done_trk;
+  input wire snp_done_data;
+  input wire [NUM_CORES-1:0] snp_done_keep;
+
+  // Memory read
+  output wire trk_ar_valid;
+  output wire [TRK_W-1:0] trk_ar_id;
+  output wire [LINE_W-1:0] trk_ar_line;
+  input wire axim_ar_ready;
+  input wire axim_r_valid;
+  input wire [TRK_W-1:0] axim_r_id;
+  input wire axim_r_beat;
+  input wire [BEAT_BITS-1:0] axim_r_data;
+  input wire axim_r_err;
+
+  // Eviction buffer
+  output wire trk_evb_alloc_valid;
+  output wire [LINE_W-1:0] trk_evb_alloc_line;
+  input wire evb_alloc_ready;
+  input wire [EVB_W-1:0] evb_alloc_idx;
+  output wire trk_evb_wr_valid;
+  output wire [EVB_W-1:0] trk_evb_wr_idx;
+  output wire [LINE_BITS-1:0] trk_evb_wr_data;
+  input wire evb_trk_wr_ready;
+  output wire trk_evb_commit_valid;
+  output wire [EVB_W-1:0] trk_evb_commit_idx;
+  output wire trk_evb_commit_drop;
+  input wire evb_free_valid;
+  input wire [EVB_W-1:0] evb_free_idx;
+
+  // Occupancy, retirement and errors
+  output reg trk_occ_dec_valid;
+  output reg [CLS_W-1:0] trk_occ_dec_cls;
+  output wire trk_retire_valid;
+  output wire [TRK_W-1:0] trk_retire_idx;
+  output reg trk_err_valid;
+  output reg [ERR_TYPE_W-1:0] trk_err_type;
+  output reg [SET_W-1:0] trk_err_set;
+  output reg [WAY_W-1:0] trk_err_way;
+  output reg [LINE_W-1:0] trk_err_line;
+  output reg [ERR_SYN_W-1:0] trk_err_syn;
 
   localparam [TRK_NUM-1:0] ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
   localparam DRSP_PW = DRSP_OP_W + MSG_RID_W + CORE_W;
@@ -242,6 +378,7 @@ module kl_trk #(
   wire [TRK_NUM-1:0] retiring;
   wire [TRK_NUM-1:0] gnt_rbrel;
   wire [TRK_NUM-1:0] reent_take;
+  wire [TRK_NUM-1:0] rechain;
   wire res_now;
 
   // Completions decoded per tracker
@@ -323,6 +460,8 @@ module kl_trk #(
           .res_vic_mask(pipe_res_vic_mask_p4),
           .res_pred(pipe_res_pred_p4),
           .res_evb(pipe_res_evb_p4),
+          .rechain(rechain[t]),
+          .rechain_pred(pipe_res_trk_p4),
           .retire_valid(trk_retire_valid),
           .retire_idx(trk_retire_idx),
           .retire_own(retire_own),
@@ -493,8 +632,10 @@ module kl_trk #(
       .pipe_res_kind_p4(pipe_res_kind_p4),
       .pipe_res_act_p4(pipe_res_act_p4),
       .pipe_res_vic_valid_p4(pipe_res_vic_valid_p4),
+      .pipe_res_vic_line_p4(pipe_res_vic_line_p4),
       .pipe_res_evb_p4(pipe_res_evb_p4),
       .res_now(res_now),
+      .rechain(rechain),
       .evb_take_valid(evb_take),
       .evb_take_idx(evb_alloc_idx),
       .evb_free_valid(evb_free_valid),

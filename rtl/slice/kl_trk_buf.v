@@ -6,75 +6,128 @@ module kl_trk_buf #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Memory read data
-    input wire axim_r_valid,
-    input wire [TRK_W-1:0] axim_r_id,
-    input wire axim_r_beat,
-    input wire [BEAT_BITS-1:0] axim_r_data,
-    input wire axim_r_err,
-
-    // DAT up
-    input wire fab_udat_valid,
-    input wire [UDAT_W-1:0] fab_udat_flit,
-    input wire [CORE_W-1:0] fab_udat_core,
-    input wire [TRK_NUM-1:0] udat_expect,
-    input wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all,
-    input wire [TRK_NUM-1:0] udat_evb,
-    input wire [TRK_NUM*EVB_W-1:0] evb_idx_all,
-
-    // Line arrivals
-    output reg buf_wr_valid,
-    output reg [TRK_W-1:0] buf_wr_trk,
-    output reg buf_wr_r,
-    output reg buf_wr_err,
-    output reg mem_err_valid,
-    output reg [TRK_W-1:0] mem_err_trk,
-    output reg udat_err_valid,
-    output reg [TRK_W-1:0] udat_err_trk,
-    output reg [CORE_W-1:0] udat_err_core,
-
-    // Victim lines to the eviction buffer
-    output wire trk_evb_wr_valid,
-    output wire [EVB_W-1:0] trk_evb_wr_idx,
-    output wire [LINE_BITS-1:0] trk_evb_wr_data,
-    input wire evb_trk_wr_ready,
-    output wire evb_wr_done_valid,
-    output wire [TRK_W-1:0] evb_wr_done_trk,
-    output wire evb_fifo_busy,
-
-    // Buffer read
-    input wire rd_valid,
-    input wire [TRK_W-1:0] rd_trk,
-    input wire rd_to_arr,
-    input wire rd_to_dout,
-    input wire rd_err,
-    input wire [SET_W-1:0] rd_set,
-    input wire [WAY_W-1:0] rd_way,
-    input wire [DTAG_W-1:0] rd_dtag,
-    output wire rd_ready,
-
-    // Line out to the array and data out
-    output wire trk_dat_wr_valid,
-    output reg [SET_W-1:0] trk_dat_wr_set,
-    output reg [WAY_W-1:0] trk_dat_wr_way,
-    output reg [TRK_W-1:0] trk_dat_wr_trk,
-    output wire [LINE_BITS-1:0] trk_dat_wr_data,
-    input wire dat_trk_wr_ready,
-    output wire trk_dout_valid,
-    output reg [DTAG_W-1:0] trk_dout_tag,
-    output wire [LINE_BITS-1:0] trk_dout_data,
-    output reg trk_dout_err,
-    input wire dout_trk_ready,
-    output wire out_release_valid,
-    output wire dout_acc_valid
+    clk,
+    rst_n,
+    axim_r_valid,
+    axim_r_id,
+    axim_r_beat,
+    axim_r_data,
+    axim_r_err,
+    fab_udat_valid,
+    fab_udat_flit,
+    fab_udat_core,
+    udat_expect,
+    udat_mask_all,
+    udat_evb,
+    evb_idx_all,
+    buf_wr_valid,
+    buf_wr_trk,
+    buf_wr_r,
+    buf_wr_err,
+    mem_err_valid,
+    mem_err_trk,
+    udat_err_valid,
+    udat_err_trk,
+    udat_err_core,
+    trk_evb_wr_valid,
+    trk_evb_wr_idx,
+    trk_evb_wr_data,
+    evb_trk_wr_ready,
+    evb_wr_done_valid,
+    evb_wr_done_trk,
+    evb_fifo_busy,
+    rd_valid,
+    rd_trk,
+    rd_to_arr,
+    rd_to_dout,
+    rd_err,
+    rd_set,
+    rd_way,
+    rd_dtag,
+    rd_ready,
+    trk_dat_wr_valid,
+    trk_dat_wr_set,
+    trk_dat_wr_way,
+    trk_dat_wr_trk,
+    trk_dat_wr_data,
+    dat_trk_wr_ready,
+    trk_dout_valid,
+    trk_dout_tag,
+    trk_dout_data,
+    trk_dout_err,
+    dout_trk_ready,
+    out_release_valid,
+    dout_acc_valid
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Memory read data
+  input wire axim_r_valid;
+  input wire [TRK_W-1:0] axim_r_id;
+  input wire axim_r_beat;
+  input wire [BEAT_BITS-1:0] axim_r_data;
+  input wire axim_r_err;
+
+  // DAT up
+  input wire fab_udat_valid;
+  input wire [UDAT_W-1:0] fab_udat_flit;
+  input wire [CORE_W-1:0] fab_udat_core;
+  input wire [TRK_NUM-1:0] udat_expect;
+  input wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all;
+  input wire [TRK_NUM-1:0] udat_evb;
+  input wire [TRK_NUM*EVB_W-1:0] evb_idx_all;
+
+  // Line arrivals
+  output reg buf_wr_valid;
+  output reg [TRK_W-1:0] buf_wr_trk;
+  output reg buf_wr_r;
+  output reg buf_wr_err;
+  output reg mem_err_valid;
+  output reg [TRK_W-1:0] mem_err_trk;
+  output reg udat_err_valid;
+  output reg [TRK_W-1:0] udat_err_trk;
+  output reg [CORE_W-1:0] udat_err_core;
+
+  // Victim lines to the eviction buffer
+  output wire trk_evb_wr_valid;
+  output wire [EVB_W-1:0] trk_evb_wr_idx;
+  output wire [LINE_BITS-1:0] trk_evb_wr_data;
+  input wire evb_trk_wr_ready;
+  output wire evb_wr_done_valid;
+  output wire [TRK_W-1:0] evb_wr_done_trk;
+  output wire evb_fifo_busy;
+
+  // Buffer read
+  input wire rd_valid;
+  input wire [TRK_W-1:0] rd_trk;
+  input wire rd_to_arr;
+  input wire rd_to_dout;
+  input wire rd_err;
+  input wire [SET_W-1:0] rd_set;
+  input wire [WAY_W-1:0] rd_way;
+  input wire [DTAG_W-1:0] rd_dtag;
+  output wire rd_ready;
+
+  // Line out to the array and data out
+  output wire trk_dat_wr_valid;
+  output reg [SET_W-1:0] trk_dat_wr_set;
+  output reg [WAY_W-1:0] trk_dat_wr_way;
+  output reg [TRK_W-1:0] trk_dat_wr_trk;
+  output wire [LINE_BITS-1:0] trk_dat_wr_data;
+  input wire dat_trk_wr_ready;
+  output wire trk_dout_valid;
+  output reg [DTAG_W-1:0] trk_dout_tag;
+  output wire [LINE_BITS-1:0] trk_dout_data;
+  output reg trk_dout_err;
+  input wire dout_trk_ready;
+  output wire out_release_valid;
+  output wire dout_acc_valid;
 
   localparam VQ_W = EVB_W + TRK_W + LINE_BITS;
   localparam VQ_DEPTH = 4;

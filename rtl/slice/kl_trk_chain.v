@@ -6,81 +6,142 @@ module kl_trk_chain #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [NUM_CLASSES*QUOTA_W-1:0] cfg_quota,
-
-    // Tracker state
-    input wire [TRK_NUM-1:0] active,
-    input wire [TRK_NUM-1:0] own_valid,
-    input wire [TRK_NUM-1:0] fresh,
-    input wire [TRK_NUM-1:0] reent_ready,
-    input wire [TRK_NUM-1:0] block_want,
-    input wire [TRK_NUM*LINE_W-1:0] line_all,
-    input wire [TRK_NUM*LINE_W-1:0] vic_line_all,
-    input wire [TRK_NUM*SET_W-1:0] set_all,
-    input wire [TRK_NUM*CLS_W-1:0] cls_all,
-    input wire [TRK_NUM*OP_W-1:0] op_all,
-    input wire [TRK_NUM*SRC_W-1:0] src_all,
-    input wire [TRK_NUM*CORE_W-1:0] core_all,
-    input wire [TRK_NUM*MSG_RID_W-1:0] rid_all,
-    input wire [TRK_NUM*WAY_W-1:0] way_all,
-    input wire [TRK_NUM-1:0] replay_all,
-    input wire [TRK_NUM-1:0] retiring,
-
-    // Allocation
-    input wire ing_alloc_valid,
-    input wire [TRK_W-1:0] ing_alloc_trk,
-    input wire [CLS_W-1:0] ing_alloc_cls,
-    output reg [2:0] trk_free_valid,
-    output reg [3*TRK_W-1:0] trk_free_idx,
-    output reg [NUM_CLASSES-1:0] trk_cls_full,
-
-    // Line compare
-    input wire pipe_cmp_valid_p1,
-    input wire [LINE_W-1:0] pipe_cmp_line_p1,
-    input wire [TRK_W-1:0] pipe_cmp_trk_p1,
-    output reg trk_cmp_hit_p2,
-    output reg [TRK_W-1:0] trk_cmp_pred_p2,
-
-    // Lookup result
-    input wire pipe_res_valid_p4,
-    input wire [TRK_W-1:0] pipe_res_trk_p4,
-    input wire [RES_W-1:0] pipe_res_kind_p4,
-    input wire [ACT_W-1:0] pipe_res_act_p4,
-    input wire pipe_res_vic_valid_p4,
-    input wire [EVB_W-1:0] pipe_res_evb_p4,
-    output wire res_now,
-
-    // Eviction-buffer entries held by trackers
-    input wire evb_take_valid,
-    input wire [EVB_W-1:0] evb_take_idx,
-    input wire evb_free_valid,
-    input wire [EVB_W-1:0] evb_free_idx,
-
-    // Re-entry offer
-    output reg trk_reent_valid,
-    output reg [TRK_W-1:0] trk_reent_trk,
-    output reg [OP_W-1:0] trk_reent_op,
-    output reg [SRC_W-1:0] trk_reent_src,
-    output reg [LINE_W-1:0] trk_reent_line,
-    output reg [CLS_W-1:0] trk_reent_cls,
-    output reg [CORE_W-1:0] trk_reent_core,
-    output reg [MSG_RID_W-1:0] trk_reent_rid,
-    output reg [WAY_W-1:0] trk_reent_way,
-    output reg trk_reent_replay,
-    input wire ing_reent_take,
-    output wire [TRK_NUM-1:0] reent_take,
-
-    // Starvation block
-    output reg trk_set_block_valid,
-    output reg [SET_W-1:0] trk_set_block_set,
-    output reg [TRK_W-1:0] trk_set_block_trk
+    clk,
+    rst_n,
+    cfg_quota,
+    active,
+    own_valid,
+    fresh,
+    reent_ready,
+    block_want,
+    line_all,
+    vic_line_all,
+    set_all,
+    cls_all,
+    op_all,
+    src_all,
+    core_all,
+    rid_all,
+    way_all,
+    replay_all,
+    retiring,
+    ing_alloc_valid,
+    ing_alloc_trk,
+    ing_alloc_cls,
+    trk_free_valid,
+    trk_free_idx,
+    trk_cls_full,
+    pipe_cmp_valid_p1,
+    pipe_cmp_line_p1,
+    pipe_cmp_trk_p1,
+    trk_cmp_hit_p2,
+    trk_cmp_pred_p2,
+    pipe_res_valid_p4,
+    pipe_res_trk_p4,
+    pipe_res_kind_p4,
+    pipe_res_act_p4,
+    pipe_res_vic_valid_p4,
+    pipe_res_vic_line_p4,
+    pipe_res_evb_p4,
+    res_now,
+    rechain,
+    evb_take_valid,
+    evb_take_idx,
+    evb_free_valid,
+    evb_free_idx,
+    trk_reent_valid,
+    trk_reent_trk,
+    trk_reent_op,
+    trk_reent_src,
+    trk_reent_line,
+    trk_reent_cls,
+    trk_reent_core,
+    trk_reent_rid,
+    trk_reent_way,
+    trk_reent_replay,
+    ing_reent_take,
+    reent_take,
+    trk_set_block_valid,
+    trk_set_block_set,
+    trk_set_block_trk
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_CLASSES*QUOTA_W-1:0] cfg_quota;
+
+  // Tracker state
+  input wire [TRK_NUM-1:0] active;
+  input wire [TRK_NUM-1:0] own_valid;
+  input wire [TRK_NUM-1:0] fresh;
+  input wire [TRK_NUM-1:0] reent_ready;
+  input wire [TRK_NUM-1:0] block_want;
+  input wire [TRK_NUM*LINE_W-1:0] line_all;
+  input wire [TRK_NUM*LINE_W-1:0] vic_line_all;
+  input wire [TRK_NUM*SET_W-1:0] set_all;
+  input wire [TRK_NUM*CLS_W-1:0] cls_all;
+  input wire [TRK_NUM*OP_W-1:0] op_all;
+  input wire [TRK_NUM*SRC_W-1:0] src_all;
+  input wire [TRK_NUM*CORE_W-1:0] core_all;
+  input wire [TRK_NUM*MSG_RID_W-1:0] rid_all;
+  input wire [TRK_NUM*WAY_W-1:0] way_all;
+  input wire [TRK_NUM-1:0] replay_all;
+  input wire [TRK_NUM-1:0] retiring;
+
+  // Allocation
+  input wire ing_alloc_valid;
+  input wire [TRK_W-1:0] ing_alloc_trk;
+  input wire [CLS_W-1:0] ing_alloc_cls;
+  output reg [2:0] trk_free_valid;
+  output reg [3*TRK_W-1:0] trk_free_idx;
+  output reg [NUM_CLASSES-1:0] trk_cls_full;
+
+  // Line compare
+  input wire pipe_cmp_valid_p1;
+  input wire [LINE_W-1:0] pipe_cmp_line_p1;
+  input wire [TRK_W-1:0] pipe_cmp_trk_p1;
+  output reg trk_cmp_hit_p2;
+  output reg [TRK_W-1:0] trk_cmp_pred_p2;
+
+  // Lookup result
+  input wire pipe_res_valid_p4;
+  input wire [TRK_W-1:0] pipe_res_trk_p4;
+  input wire [RES_W-1:0] pipe_res_kind_p4;
+  input wire [ACT_W-1:0] pipe_res_act_p4;
+  input wire pipe_res_vic_valid_p4;
+  input wire [LINE_W-1:0] pipe_res_vic_line_p4;
+  input wire [EVB_W-1:0] pipe_res_evb_p4;
+  output wire res_now;
+  output wire [TRK_NUM-1:0] rechain;
+
+  // Eviction-buffer entries held by trackers
+  input wire evb_take_valid;
+  input wire [EVB_W-1:0] evb_take_idx;
+  input wire evb_free_valid;
+  input wire [EVB_W-1:0] evb_free_idx;
+
+  // Re-entry offer
+  output reg trk_reent_valid;
+  output reg [TRK_W-1:0] trk_reent_trk;
+  output reg [OP_W-1:0] trk_reent_op;
+  output reg [SRC_W-1:0] trk_reent_src;
+  output reg [LINE_W-1:0] trk_reent_line;
+  output reg [CLS_W-1:0] trk_reent_cls;
+  output reg [CORE_W-1:0] trk_reent_core;
+  output reg [MSG_RID_W-1:0] trk_reent_rid;
+  output reg [WAY_W-1:0] trk_reent_way;
+  output reg trk_reent_replay;
+  input wire ing_reent_take;
+  output wire [TRK_NUM-1:0] reent_take;
+
+  // Starvation block
+  output reg trk_set_block_valid;
+  output reg [SET_W-1:0] trk_set_block_set;
+  output reg [TRK_W-1:0] trk_set_block_trk;
 
   localparam [TRK_NUM-1:0] ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
   localparam CNT_W = QUOTA_W;
@@ -320,7 +381,24 @@ module kl_trk_chain #(
   wire res_tail = pipe_res_valid_p4 & res_fresh & ~res_short & (res_chain | ~res_cmp_hit);
   wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
       {TRK_NUM{1'b0}};
-  wire vic_tail = pipe_res_valid_p4 & (pipe_res_kind_p4 == RES_MISS) & pipe_res_vic_valid_p4;
+  // A victim line that still has a chain keeps its tail, and a tracker about
+  // to re-enter for it waits for the eviction instead, because re-entries
+  // skip the tracker compare and would miss on the line while its data moves.
+  reg [TRK_NUM-1:0] vic_tail_hit;
+  reg [TRK_NUM-1:0] vic_ready_hit;
+
+  always @* begin
+    for (i = 0; i < TRK_NUM; i = i + 1) begin
+      vic_tail_hit[i] = active[i] & ~retiring[i] &
+          ((tail_req[i] & (line_all[i*LINE_W+:LINE_W] == pipe_res_vic_line_p4)) |
+           (tail_vic[i] & (vic_line_all[i*LINE_W+:LINE_W] == pipe_res_vic_line_p4)));
+      vic_ready_hit[i] = reent_ready[i] & (line_all[i*LINE_W+:LINE_W] == pipe_res_vic_line_p4);
+    end
+  end
+
+  wire vic_new = pipe_res_valid_p4 & (pipe_res_kind_p4 == RES_MISS) & pipe_res_vic_valid_p4;
+  wire vic_tail = vic_new & ~|vic_tail_hit;
+  assign rechain = vic_new ? vic_ready_hit : {TRK_NUM{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,7 +463,7 @@ module kl_trk_chain #(
 
   // Oldest ready tracker is offered next
   assign reent_take = (ing_reent_take & trk_reent_valid) ? (ONE << trk_reent_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] cand = reent_ready & ~blocked & ~reent_take;
+  wire [TRK_NUM-1:0] cand = reent_ready & ~blocked & ~reent_take & ~rechain;
   reg  [TRK_NUM-1:0] oldest;
 
   always @* begin

@@ -6,126 +6,229 @@ module kl_trk_entry #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Allocation and re-entry
-    input wire alloc_en,
-    input wire [OP_W-1:0] alloc_op,
-    input wire [SRC_W-1:0] alloc_src,
-    input wire [LINE_W-1:0] alloc_line,
-    input wire [CLS_W-1:0] alloc_cls,
-    input wire [CORE_W-1:0] alloc_core,
-    input wire [MSG_RID_W-1:0] alloc_rid,
-    input wire [WAY_W-1:0] alloc_way,
-    input wire reent_take,
-
-    // Lookup result
-    input wire res_en,
-    input wire res_now,
-    input wire [RES_W-1:0] res_kind,
-    input wire [ACT_W-1:0] res_act,
-    input wire [WAY_W-1:0] res_way,
-    input wire [TE_DATA_W-1:0] res_entry,
-    input wire [DDAT_OP_W-1:0] res_data_op,
-    input wire [NUM_CORES-1:0] res_snp_mask,
-    input wire res_vic_valid,
-    input wire [LINE_W-1:0] res_vic_line,
-    input wire res_vic_dirty,
-    input wire res_vic_evb,
-    input wire [NUM_CORES-1:0] res_vic_mask,
-    input wire [TRK_W-1:0] res_pred,
-    input wire [EVB_W-1:0] res_evb,
-
-    // Wake-up sources
-    input wire retire_valid,
-    input wire [TRK_W-1:0] retire_idx,
-    input wire retire_own,
-    input wire [SET_W-1:0] retire_set,
-    input wire evb_free_valid,
-    input wire [EVB_W-1:0] evb_free_idx,
-    input wire retiring,
-
-    // Grants
-    input wire gnt_drsp,
-    input wire gnt_snp,
-    input wire gnt_ar,
-    input wire gnt_ealloc,
-    input wire [EVB_W-1:0] ealloc_idx,
-    input wire gnt_commit,
-    input wire gnt_dat_rd,
-    input wire gnt_buf,
-    input wire gnt_tag,
-    input wire gnt_rbrel,
-
-    // Completions
-    input wire snp_done_en,
-    input wire snp_done_data,
-    input wire [NUM_CORES-1:0] snp_done_keep,
-    input wire ack_en,
-    input wire buf_wr_en,
-    input wire buf_wr_r,
-    input wire buf_wr_err,
-    input wire evb_wr_en,
-    input wire buf_release,
-    input wire dout_acc,
-    input wire wr_done_en,
-    input wire d4_evb_en,
-
-    // State
-    output wire active,
-    output wire own_valid,
-    output wire [SET_W-1:0] set,
-    output reg [WAY_W-1:0] own_way,
-    output reg [LINE_W-1:0] line,
-    output reg [LINE_W-1:0] vic_line,
-    output reg [OP_W-1:0] op,
-    output reg [SRC_W-1:0] src,
-    output reg [CLS_W-1:0] cls,
-    output reg [CORE_W-1:0] core,
-    output reg [MSG_RID_W-1:0] rid,
-    output reg [WAY_W-1:0] req_way,
-    output reg fresh,
-    output reg replay,
-    output wire reent_ready,
-    output wire block_want,
-
-    // Requests
-    output wire rq_drsp,
-    output reg [DRSP_OP_W-1:0] drsp_op,
-    output wire rq_snp,
-    output wire [SNP_OP_W-1:0] snp_op,
-    output wire [LINE_W-1:0] snp_line,
-    output reg [NUM_CORES-1:0] snp_mask,
-    output reg snp_backinv,
-    output wire rq_ar,
-    output wire rq_ealloc,
-    output wire rq_commit,
-    output reg commit_drop,
-    output reg [EVB_W-1:0] evb_idx,
-    output wire rq_dat_rd,
-    output wire dat_rd_evb,
-    output reg [DDAT_OP_W-1:0] data_op,
-    output wire rq_buf,
-    output reg buf_to_arr,
-    output reg buf_to_dout,
-    output reg r_err,
-    output wire rq_tag,
-    output wire [TE_DATA_W-1:0] fin_entry,
-    output wire rq_retire,
-    output wire rq_rbrel,
-
-    // Expected messages
-    output wire udat_expect,
-    output reg [NUM_CORES-1:0] udat_mask,
-    output reg udat_evb,
-    output wire ack_expect
+    clk,
+    rst_n,
+    alloc_en,
+    alloc_op,
+    alloc_src,
+    alloc_line,
+    alloc_cls,
+    alloc_core,
+    alloc_rid,
+    alloc_way,
+    reent_take,
+    res_en,
+    res_now,
+    res_kind,
+    res_act,
+    res_way,
+    res_entry,
+    res_data_op,
+    res_snp_mask,
+    res_vic_valid,
+    res_vic_line,
+    res_vic_dirty,
+    res_vic_evb,
+    res_vic_mask,
+    res_pred,
+    res_evb,
+    rechain,
+    rechain_pred,
+    retire_valid,
+    retire_idx,
+    retire_own,
+    retire_set,
+    evb_free_valid,
+    evb_free_idx,
+    retiring,
+    gnt_drsp,
+    gnt_snp,
+    gnt_ar,
+    gnt_ealloc,
+    ealloc_idx,
+    gnt_commit,
+    gnt_dat_rd,
+    gnt_buf,
+    gnt_tag,
+    gnt_rbrel,
+    snp_done_en,
+    snp_done_data,
+    snp_done_keep,
+    ack_en,
+    buf_wr_en,
+    buf_wr_r,
+    buf_wr_err,
+    evb_wr_en,
+    buf_release,
+    dout_acc,
+    wr_done_en,
+    d4_evb_en,
+    active,
+    own_valid,
+    set,
+    own_way,
+    line,
+    vic_line,
+    op,
+    src,
+    cls,
+    core,
+    rid,
+    req_way,
+    fresh,
+    replay,
+    reent_ready,
+    block_want,
+    rq_drsp,
+    drsp_op,
+    rq_snp,
+    snp_op,
+    snp_line,
+    snp_mask,
+    snp_backinv,
+    rq_ar,
+    rq_ealloc,
+    rq_commit,
+    commit_drop,
+    evb_idx,
+    rq_dat_rd,
+    dat_rd_evb,
+    data_op,
+    rq_buf,
+    buf_to_arr,
+    buf_to_dout,
+    r_err,
+    rq_tag,
+    fin_entry,
+    rq_retire,
+    rq_rbrel,
+    udat_expect,
+    udat_mask,
+    udat_evb,
+    ack_expect
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_tag_defs.vh"
   `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation and re-entry
+  input wire alloc_en;
+  input wire [OP_W-1:0] alloc_op;
+  input wire [SRC_W-1:0] alloc_src;
+  input wire [LINE_W-1:0] alloc_line;
+  input wire [CLS_W-1:0] alloc_cls;
+  input wire [CORE_W-1:0] alloc_core;
+  input wire [MSG_RID_W-1:0] alloc_rid;
+  input wire [WAY_W-1:0] alloc_way;
+  input wire reent_take;
+
+  // Lookup result
+  input wire res_en;
+  input wire res_now;
+  input wire [RES_W-1:0] res_kind;
+  input wire [ACT_W-1:0] res_act;
+  input wire [WAY_W-1:0] res_way;
+  input wire [TE_DATA_W-1:0] res_entry;
+  input wire [DDAT_OP_W-1:0] res_data_op;
+  input wire [NUM_CORES-1:0] res_snp_mask;
+  input wire res_vic_valid;
+  input wire [LINE_W-1:0] res_vic_line;
+  input wire res_vic_dirty;
+  input wire res_vic_evb;
+  input wire [NUM_CORES-1:0] res_vic_mask;
+  input wire [TRK_W-1:0] res_pred;
+  input wire [EVB_W-1:0] res_evb;
+  input wire rechain;
+  input wire [TRK_W-1:0] rechain_pred;
+
+  // Wake-up sources
+  input wire retire_valid;
+  input wire [TRK_W-1:0] retire_idx;
+  input wire retire_own;
+  input wire [SET_W-1:0] retire_set;
+  input wire evb_free_valid;
+  input wire [EVB_W-1:0] evb_free_idx;
+  input wire retiring;
+
+  // Grants
+  input wire gnt_drsp;
+  input wire gnt_snp;
+  input wire gnt_ar;
+  input wire gnt_ealloc;
+  input wire [EVB_W-1:0] ealloc_idx;
+  input wire gnt_commit;
+  input wire gnt_dat_rd;
+  input wire gnt_buf;
+  input wire gnt_tag;
+  input wire gnt_rbrel;
+
+  // Completions
+  input wire snp_done_en;
+  input wire snp_done_data;
+  input wire [NUM_CORES-1:0] snp_done_keep;
+  input wire ack_en;
+  input wire buf_wr_en;
+  input wire buf_wr_r;
+  input wire buf_wr_err;
+  input wire evb_wr_en;
+  input wire buf_release;
+  input wire dout_acc;
+  input wire wr_done_en;
+  input wire d4_evb_en;
+
+  // State
+  output wire active;
+  output wire own_valid;
+  output wire [SET_W-1:0] set;
+  output reg [WAY_W-1:0] own_way;
+  output reg [LINE_W-1:0] line;
+  output reg [LINE_W-1:0] vic_line;
+  output reg [OP_W-1:0] op;
+  output reg [SRC_W-1:0] src;
+  output reg [CLS_W-1:0] cls;
+  output reg [CORE_W-1:0] core;
+  output reg [MSG_RID_W-1:0] rid;
+  output reg [WAY_W-1:0] req_way;
+  output reg fresh;
+  output reg replay;
+  output wire reent_ready;
+  output wire block_want;
+
+  // Requests
+  output wire rq_drsp;
+  output reg [DRSP_OP_W-1:0] drsp_op;
+  output wire rq_snp;
+  output wire [SNP_OP_W-1:0] snp_op;
+  output wire [LINE_W-1:0] snp_line;
+  output reg [NUM_CORES-1:0] snp_mask;
+  output reg snp_backinv;
+  output wire rq_ar;
+  output wire rq_ealloc;
+  output wire rq_commit;
+  output reg commit_drop;
+  output reg [EVB_W-1:0] evb_idx;
+  output wire rq_dat_rd;
+  output wire dat_rd_evb;
+  output reg [DDAT_OP_W-1:0] data_op;
+  output wire rq_buf;
+  output reg buf_to_arr;
+  output reg buf_to_dout;
+  output reg r_err;
+  output wire rq_tag;
+  output wire [TE_DATA_W-1:0] fin_entry;
+  output wire rq_retire;
+  output wire rq_rbrel;
+
+  // Expected messages
+  output wire udat_expect;
+  output reg [NUM_CORES-1:0] udat_mask;
+  output reg udat_evb;
+  output wire ack_expect;
 
   localparam TS_W = 3;
   localparam [TS_W-1:0] TS_IDLE = 3'd0;
@@ -330,6 +433,8 @@ module kl_trk_entry #(
       vic_evb <= res_vic_valid & res_vic_evb;
       pred <= res_pred;
       wait_evb <= res_evb;
+    end else if (rechain) begin
+      pred <= rechain_pred;
     end
   end
 
@@ -381,6 +486,9 @@ module kl_trk_entry #(
           own <= (res_kind == RES_HIT) | (res_kind == RES_MISS);
         end
       endcase
+    end else if (rechain) begin
+      state <= TS_WAIT;
+      wait_kind <= WK_CHAIN;
     end else if ((state == TS_WAIT) & wake) begin
       state <= TS_REENT;
     end else if (run & flow_done & (~needs_fin | tag_done)) begin

@@ -7,18 +7,28 @@ module kl_trk_port #(
     parameter NUM_CORES = 16,
     parameter WIDTH = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [TRK_NUM-1:0] req,
-    input wire [TRK_NUM*WIDTH-1:0] req_data,
-    input wire ready,
-    output reg valid,
-    output reg [TRK_W-1:0] trk,
-    output reg [WIDTH-1:0] data,
-    output wire [TRK_NUM-1:0] grant
+    clk,
+    rst_n,
+    req,
+    req_data,
+    ready,
+    valid,
+    trk,
+    data,
+    grant
 );
 
   `include "kl_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TRK_NUM-1:0] req;
+  input wire [TRK_NUM*WIDTH-1:0] req_data;
+  input wire ready;
+  output reg valid;
+  output reg [TRK_W-1:0] trk;
+  output reg [WIDTH-1:0] data;
+  output wire [TRK_NUM-1:0] grant;
 
   wire accept = valid & ready;
   wire load = ~valid | ready;
