@@ -1,0 +1,228 @@
+// Tracker checker
+
+module kl_chk_trk #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS = 2048,
+    parameter NUM_WAYS = 16,
+    parameter NUM_CORES = 16,
+    parameter TRK_BOUND_CYCLES = 4000
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [63:0] active,
+    input logic [63:0] own_valid,
+    input logic [64*$clog2(NUM_SETS)-1:0] own_set,
+    input logic [64*$clog2(NUM_WAYS)-1:0] own_way,
+    input logic [2:0] trk_free_valid,
+    input logic [17:0] trk_free_idx,
+    input logic ing_alloc_valid,
+    input logic [5:0] ing_alloc_trk,
+    input logic [1:0] ing_alloc_pool,
+    input logic pipe_res_valid_p4,
+    input logic [5:0] pipe_res_trk_p4,
+    input logic trk_reent_valid,
+    input logic [5:0] trk_reent_trk,
+    input logic ing_reent_take,
+    input logic trk_retire_valid,
+    input logic [5:0] trk_retire_idx,
+    input logic trk_tag_wr_valid,
+    input logic tag_trk_wr_ready,
+    input logic [$clog2(NUM_SETS)-1:0] trk_tag_wr_set,
+    input logic [$clog2(NUM_WAYS)-1:0] trk_tag_wr_way,
+    input logic trk_dat_rd_valid,
+    input logic dat_trk_rd_ready,
+    input logic trk_dat_wr_valid,
+    input logic dat_trk_wr_ready,
+    input logic trk_dout_valid,
+    input logic dout_trk_ready,
+    input logic trk_ar_valid,
+    input logic axim_ar_ready,
+    input logic [37:0] trk_ar_line,
+    input logic [5:0] trk_ar_id,
+    input logic slice_drsp_valid,
+    input logic fab_drsp_ready,
+    input logic [15:0] slice_drsp_flit,
+    input logic trk_evb_alloc_valid,
+    input logic evb_alloc_ready,
+    input logic buf_r_line_valid,
+    input logic buf_u_to_buf,
+    input logic buf_skid_valid
+);
+
+  `include "kl_params.vh"
+
+  // Cycles each tracker has been active
+  logic [15:0] age[64];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 64; t++) age[t] <= '0;
+    end else begin
+      for (int t = 0; t < 64; t++) begin
+        if (!active[t]) age[t] <= '0;
+        else if (age[t] != 16'hffff) age[t] <= age[t] + 1'b1;
+      end
+    end
+  end
+
+  logic over_bound;
+  logic own_twice;
+
+  always_comb begin
+    over_bound = 1'b0;
+    for (int t = 0; t < 64; t++) if (age[t] > TRK_BOUND_CYCLES) over_bound = 1'b1;
+    own_twice = 1'b0;
+    for (int i = 0; i < 64; i++) begin
+      for (int j = i + 1; j < 64; j++) begin
+        if (own_valid[i] && own_valid[j] && own_set[i*SET_W+:SET_W] == own_set[j*SET_W+:SET_W] &&
+            own_way[i*WAY_W+:WAY_W] == own_way[j*WAY_W+:WAY_W])
+          own_twice = 1'b1;
+      end
+    end
+  end
+
+  // Every tracker retires within the bound
+  a_retire_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !over_bound)
+  else $error("kl_chk_trk: a tracker stayed active past %0d cycles", TRK_BOUND_CYCLES);
+
+  // One owner per way
+  a_own_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !own_twice)
+  else $error("kl_chk_trk: two trackers own one way");
+
+  // Allocation takes a free tracker of the named pool
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_alloc_valid |-> !active[ing_alloc_trk])
+  else $error("kl_chk_trk: allocation of active tracker %0d", ing_alloc_trk);
+
+  a_offer_free_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_free_valid[0] |-> !active[trk_free_idx[0+:6]] && trk_free_idx[0+:6] < TRK_WB_BASE)
+  else $error("kl_chk_trk: general offer is busy or outside its pool");
+
+  a_offer_free_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_free_valid[1] |-> !active[trk_free_idx[6+:6]] && trk_free_idx[6+:6] >= TRK_WB_BASE &&
+      trk_free_idx[6+:6] < TRK_SNP_BASE)
+  else $error("kl_chk_trk: write-back offer is busy or outside its pool");
+
+  a_offer_free_snp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_free_valid[2] |-> !active[trk_free_idx[12+:6]] && trk_free_idx[12+:6] >= TRK_SNP_BASE)
+  else $error("kl_chk_trk: snoop offer is busy or outside its pool");
+
+  // Results, re-entries and retirements name active trackers
+  a_res_active :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_res_valid_p4 |-> active[pipe_res_trk_p4])
+  else $error("kl_chk_trk: result for idle tracker %0d", pipe_res_trk_p4);
+
+  a_reent_active :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_reent_valid |-> active[trk_reent_trk])
+  else $error("kl_chk_trk: re-entry offered for idle tracker %0d", trk_reent_trk);
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_reent_take |-> trk_reent_valid)
+  else $error("kl_chk_trk: re-entry taken with nothing offered");
+
+  a_retire_active :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_retire_valid |-> active[trk_retire_idx])
+  else $error("kl_chk_trk: retirement of idle tracker %0d", trk_retire_idx);
+
+  // Requests hold until taken
+  a_tag_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_tag_wr_valid && !tag_trk_wr_ready |=> trk_tag_wr_valid && $stable(
+      {trk_tag_wr_set, trk_tag_wr_way}
+  ))
+  else $error("kl_chk_trk: finish write withdrawn");
+
+  a_dat_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dat_rd_valid && !dat_trk_rd_ready |=> trk_dat_rd_valid)
+  else $error("kl_chk_trk: array read withdrawn");
+
+  a_dat_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dat_wr_valid && !dat_trk_wr_ready |=> trk_dat_wr_valid)
+  else $error("kl_chk_trk: array write withdrawn");
+
+  a_dout_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dout_valid && !dout_trk_ready |=> trk_dout_valid)
+  else $error("kl_chk_trk: data-out line withdrawn");
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_ar_valid && !axim_ar_ready |=> trk_ar_valid && $stable(
+      {trk_ar_line, trk_ar_id}
+  ))
+  else $error("kl_chk_trk: read request withdrawn");
+
+  a_drsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_drsp_valid && !fab_drsp_ready |=> slice_drsp_valid && $stable(
+      slice_drsp_flit
+  ))
+  else $error("kl_chk_trk: RSP down flit withdrawn");
+
+  a_ealloc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_evb_alloc_valid && !evb_alloc_ready |=> trk_evb_alloc_valid)
+  else $error("kl_chk_trk: eviction-buffer reservation withdrawn");
+
+  // R and DAT up always sink: the skid never has to hold two lines
+  a_buf_sink :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(buf_r_line_valid && buf_u_to_buf && buf_skid_valid))
+  else $error("kl_chk_trk: buffer write port overrun");
+
+endmodule
+
+bind kl_trk kl_chk_trk #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES)
+) u_chk_trk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .active             (active),
+    .own_valid          (own_valid),
+    .own_set            (set_all),
+    .own_way            (own_way_all),
+    .trk_free_valid     (trk_free_valid),
+    .trk_free_idx       (trk_free_idx),
+    .ing_alloc_valid    (ing_alloc_valid),
+    .ing_alloc_trk      (ing_alloc_trk),
+    .ing_alloc_pool     (ing_alloc_pool),
+    .pipe_res_valid_p4  (pipe_res_valid_p4),
+    .pipe_res_trk_p4    (pipe_res_trk_p4),
+    .trk_reent_valid    (trk_reent_valid),
+    .trk_reent_trk      (trk_reent_trk),
+    .ing_reent_take     (ing_reent_take),
+    .trk_retire_valid   (trk_retire_valid),
+    .trk_retire_idx     (trk_retire_idx),
+    .trk_tag_wr_valid   (trk_tag_wr_valid),
+    .tag_trk_wr_ready   (tag_trk_wr_ready),
+    .trk_tag_wr_set     (trk_tag_wr_set),
+    .trk_tag_wr_way     (trk_tag_wr_way),
+    .trk_dat_rd_valid   (trk_dat_rd_valid),
+    .dat_trk_rd_ready   (dat_trk_rd_ready),
+    .trk_dat_wr_valid   (trk_dat_wr_valid),
+    .dat_trk_wr_ready   (dat_trk_wr_ready),
+    .trk_dout_valid     (trk_dout_valid),
+    .dout_trk_ready     (dout_trk_ready),
+    .trk_ar_valid       (trk_ar_valid),
+    .axim_ar_ready      (axim_ar_ready),
+    .trk_ar_line        (trk_ar_line),
+    .trk_ar_id          (trk_ar_id),
+    .slice_drsp_valid   (slice_drsp_valid),
+    .fab_drsp_ready     (fab_drsp_ready),
+    .slice_drsp_flit    (slice_drsp_flit),
+    .trk_evb_alloc_valid(trk_evb_alloc_valid),
+    .evb_alloc_ready    (evb_alloc_ready),
+    .buf_r_line_valid   (u_buf.r_line_valid),
+    .buf_u_to_buf       (u_buf.u_to_buf),
+    .buf_skid_valid     (u_buf.skid_valid)
+);

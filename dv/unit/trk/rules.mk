@@ -1,0 +1,15 @@
+# Tracker and snoop engine unit tests
+
+TRK_TB_F := dv/unit/trk/trk.f
+
+TEST_TARGETS += test-trk
+
+.PHONY: test-trk
+
+test-trk:
+	$(call sim_run,trk-random,$(TRK_TB_F),tb_kl_trk,31,+test=random)
+	$(call sim_run,trk-chain,$(TRK_TB_F),tb_kl_trk,32,+test=chain)
+	$(call sim_run,trk-pools,$(TRK_TB_F),tb_kl_trk,33,+test=pools)
+	$(call sim_run,trk-noway,$(TRK_TB_F),tb_kl_trk,34,+test=noway)
+	$(call sim_run,trk-sink,$(TRK_TB_F),tb_kl_trk,35,+test=sink)
+	$(call sim_run,trk-bound,$(TRK_TB_F),tb_kl_trk,36,+test=bound)

@@ -1,0 +1,439 @@
+// Tracker and snoop engine unit testbench
+
+module tb_kl_trk;
+
+  import kl_trk_tb_pkg::*;
+
+  logic clk = 0;
+  always #1 clk = ~clk;
+
+  kl_trk_tb_if #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) tif (
+      .clk(clk)
+  );
+
+  // Snoop jobs pass between the two units
+  logic trk_snp_job_valid;
+  logic [TRK_W-1:0] trk_snp_job_trk;
+  logic [SNP_OP_W-1:0] trk_snp_job_op;
+  logic [LINE_W-1:0] trk_snp_job_line;
+  logic [NUM_CORES-1:0] trk_snp_job_mask;
+  logic trk_snp_job_backinv;
+  logic snp_job_ready;
+  logic snp_done_valid;
+  logic [TRK_W-1:0] snp_done_trk;
+  logic snp_done_data;
+  logic [NUM_CORES-1:0] snp_done_keep;
+  logic [SET_W-1:0] snp_err_set;
+  logic [WAY_W-1:0] snp_err_way;
+  logic [LINE_W-1:0] snp_err_line;
+  logic [ERR_SYN_W-1:0] snp_err_syn;
+
+  wire ursp_is_ack = tif.fab_ursp_flit[URSP_OP_LSB] == URSP_COMP_ACK;
+  wire ursp_ack_valid = tif.fab_ursp_valid & ursp_is_ack;
+  wire ursp_snp_valid = tif.fab_ursp_valid & ~ursp_is_ack;
+
+  kl_trk #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_trk (
+      .clk                  (clk),
+      .rst_n                (tif.rst_n),
+      .cfg_slice_id         (3'd1),
+      .cfg_quota            (tif.cfg_quota),
+      .trk_free_valid       (tif.trk_free_valid),
+      .trk_free_idx         (tif.trk_free_idx),
+      .trk_cls_full         (tif.trk_cls_full),
+      .ing_alloc_valid      (tif.ing_alloc_valid),
+      .ing_alloc_trk        (tif.ing_alloc_trk),
+      .ing_alloc_pool       (tif.ing_alloc_pool),
+      .ing_alloc_op         (tif.ing_alloc_op),
+      .ing_alloc_src        (tif.ing_alloc_src),
+      .ing_alloc_line       (tif.ing_alloc_line),
+      .ing_alloc_cls        (tif.ing_alloc_cls),
+      .ing_alloc_core       (tif.ing_alloc_core),
+      .ing_alloc_rid        (tif.ing_alloc_rid),
+      .ing_alloc_way        (tif.ing_alloc_way),
+      .trk_reent_valid      (tif.trk_reent_valid),
+      .trk_reent_trk        (tif.trk_reent_trk),
+      .trk_reent_op         (tif.trk_reent_op),
+      .trk_reent_src        (tif.trk_reent_src),
+      .trk_reent_line       (tif.trk_reent_line),
+      .trk_reent_cls        (tif.trk_reent_cls),
+      .trk_reent_core       (tif.trk_reent_core),
+      .trk_reent_rid        (tif.trk_reent_rid),
+      .trk_reent_way        (tif.trk_reent_way),
+      .trk_reent_replay     (tif.trk_reent_replay),
+      .ing_reent_take       (tif.ing_reent_take),
+      .trk_set_block_valid  (tif.trk_set_block_valid),
+      .trk_set_block_set    (tif.trk_set_block_set),
+      .trk_set_block_trk    (tif.trk_set_block_trk),
+      .pipe_cmp_valid_p1    (tif.pipe_cmp_valid_p1),
+      .pipe_cmp_line_p1     (tif.pipe_cmp_line_p1),
+      .pipe_cmp_trk_p1      (tif.pipe_cmp_trk_p1),
+      .trk_cmp_hit_p2       (tif.trk_cmp_hit_p2),
+      .trk_cmp_pred_p2      (tif.trk_cmp_pred_p2),
+      .trk_own_valid        (tif.trk_own_valid),
+      .trk_own_set          (tif.trk_own_set),
+      .trk_own_way          (tif.trk_own_way),
+      .pipe_res_valid_p4    (tif.pipe_res_valid_p4),
+      .pipe_res_trk_p4      (tif.pipe_res_trk_p4),
+      .pipe_res_kind_p4     (tif.pipe_res_kind_p4),
+      .pipe_res_act_p4      (tif.pipe_res_act_p4),
+      .pipe_res_way_p4      (tif.pipe_res_way_p4),
+      .pipe_res_entry_p4    (tif.pipe_res_entry_p4),
+      .pipe_res_data_op_p4  (tif.pipe_res_data_op_p4),
+      .pipe_res_snp_mask_p4 (tif.pipe_res_snp_mask_p4),
+      .pipe_res_vic_valid_p4(tif.pipe_res_vic_valid_p4),
+      .pipe_res_vic_line_p4 (tif.pipe_res_vic_line_p4),
+      .pipe_res_vic_dirty_p4(tif.pipe_res_vic_dirty_p4),
+      .pipe_res_vic_evb_p4  (tif.pipe_res_vic_evb_p4),
+      .pipe_res_vic_mask_p4 (tif.pipe_res_vic_mask_p4),
+      .pipe_res_vic_cls_p4  (tif.pipe_res_vic_cls_p4),
+      .pipe_res_pred_p4     (tif.pipe_res_pred_p4),
+      .pipe_res_evb_p4      (tif.pipe_res_evb_p4),
+      .ursp_ack_valid       (ursp_ack_valid),
+      .ursp_flit            (tif.fab_ursp_flit),
+      .ursp_core            (tif.fab_ursp_core),
+      .fab_udat_valid       (tif.fab_udat_valid),
+      .fab_udat_flit        (tif.fab_udat_flit),
+      .fab_udat_core        (tif.fab_udat_core),
+      .slice_drsp_valid     (tif.slice_drsp_valid),
+      .slice_drsp_core      (tif.slice_drsp_core),
+      .slice_drsp_flit      (tif.slice_drsp_flit),
+      .fab_drsp_ready       (tif.fab_drsp_ready),
+      .trk_tag_wr_valid     (tif.trk_tag_wr_valid),
+      .trk_tag_wr_set       (tif.trk_tag_wr_set),
+      .trk_tag_wr_way       (tif.trk_tag_wr_way),
+      .trk_tag_wr_entry     (tif.trk_tag_wr_entry),
+      .tag_trk_wr_ready     (tif.tag_trk_wr_ready),
+      .trk_dat_rd_valid     (tif.trk_dat_rd_valid),
+      .trk_dat_rd_set       (tif.trk_dat_rd_set),
+      .trk_dat_rd_way       (tif.trk_dat_rd_way),
+      .trk_dat_rd_tag       (tif.trk_dat_rd_tag),
+      .dat_trk_rd_ready     (tif.dat_trk_rd_ready),
+      .trk_dat_wr_valid     (tif.trk_dat_wr_valid),
+      .trk_dat_wr_set       (tif.trk_dat_wr_set),
+      .trk_dat_wr_way       (tif.trk_dat_wr_way),
+      .trk_dat_wr_trk       (tif.trk_dat_wr_trk),
+      .trk_dat_wr_data      (tif.trk_dat_wr_data),
+      .dat_trk_wr_ready     (tif.dat_trk_wr_ready),
+      .dat_wr_done_valid    (tif.dat_wr_done_valid),
+      .dat_wr_done_trk      (tif.dat_wr_done_trk),
+      .dat_rsp_valid_d4     (tif.dat_rsp_valid_d4),
+      .dat_rsp_tag_d4       (tif.dat_rsp_tag_d4),
+      .dat_rsp_ue_d4        (tif.dat_rsp_ue_d4),
+      .trk_dout_valid       (tif.trk_dout_valid),
+      .trk_dout_tag         (tif.trk_dout_tag),
+      .trk_dout_data        (tif.trk_dout_data),
+      .trk_dout_err         (tif.trk_dout_err),
+      .dout_trk_ready       (tif.dout_trk_ready),
+      .trk_rb_release       (tif.trk_rb_release),
+      .trk_snp_job_valid    (trk_snp_job_valid),
+      .trk_snp_job_trk      (trk_snp_job_trk),
+      .trk_snp_job_op       (trk_snp_job_op),
+      .trk_snp_job_line     (trk_snp_job_line),
+      .trk_snp_job_mask     (trk_snp_job_mask),
+      .trk_snp_job_backinv  (trk_snp_job_backinv),
+      .snp_job_ready        (snp_job_ready),
+      .snp_done_valid       (snp_done_valid),
+      .snp_done_trk         (snp_done_trk),
+      .snp_done_data        (snp_done_data),
+      .snp_done_keep        (snp_done_keep),
+      .trk_ar_valid         (tif.trk_ar_valid),
+      .trk_ar_id            (tif.trk_ar_id),
+      .trk_ar_line          (tif.trk_ar_line),
+      .axim_ar_ready        (tif.axim_ar_ready),
+      .axim_r_valid         (tif.axim_r_valid),
+      .axim_r_id            (tif.axim_r_id),
+      .axim_r_beat          (tif.axim_r_beat),
+      .axim_r_data          (tif.axim_r_data),
+      .axim_r_err           (tif.axim_r_err),
+      .trk_evb_alloc_valid  (tif.trk_evb_alloc_valid),
+      .trk_evb_alloc_line   (tif.trk_evb_alloc_line),
+      .evb_alloc_ready      (tif.evb_alloc_ready),
+      .evb_alloc_idx        (tif.evb_alloc_idx),
+      .trk_evb_wr_valid     (tif.trk_evb_wr_valid),
+      .trk_evb_wr_idx       (tif.trk_evb_wr_idx),
+      .trk_evb_wr_data      (tif.trk_evb_wr_data),
+      .evb_trk_wr_ready     (tif.evb_trk_wr_ready),
+      .trk_evb_commit_valid (tif.trk_evb_commit_valid),
+      .trk_evb_commit_idx   (tif.trk_evb_commit_idx),
+      .trk_evb_commit_drop  (tif.trk_evb_commit_drop),
+      .evb_free_valid       (tif.evb_free_valid),
+      .evb_free_idx         (tif.evb_free_idx),
+      .trk_occ_dec_valid    (tif.trk_occ_dec_valid),
+      .trk_occ_dec_cls      (tif.trk_occ_dec_cls),
+      .trk_retire_valid     (tif.trk_retire_valid),
+      .trk_retire_idx       (tif.trk_retire_idx),
+      .trk_err_valid        (tif.trk_err_valid),
+      .trk_err_type         (tif.trk_err_type),
+      .trk_err_set          (tif.trk_err_set),
+      .trk_err_way          (tif.trk_err_way),
+      .trk_err_line         (tif.trk_err_line),
+      .trk_err_syn          (tif.trk_err_syn)
+  );
+
+  kl_snp #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_snp (
+      .clk                (clk),
+      .rst_n              (tif.rst_n),
+      .cfg_slice_id       (3'd1),
+      .trk_snp_job_valid  (trk_snp_job_valid),
+      .trk_snp_job_trk    (trk_snp_job_trk),
+      .trk_snp_job_op     (trk_snp_job_op),
+      .trk_snp_job_line   (trk_snp_job_line),
+      .trk_snp_job_mask   (trk_snp_job_mask),
+      .trk_snp_job_backinv(trk_snp_job_backinv),
+      .snp_job_ready      (snp_job_ready),
+      .slice_snp_valid    (tif.slice_snp_valid),
+      .slice_snp_core     (tif.slice_snp_core),
+      .slice_snp_flit     (tif.slice_snp_flit),
+      .fab_snp_ready      (tif.fab_snp_ready),
+      .ursp_snp_valid     (ursp_snp_valid),
+      .ursp_flit          (tif.fab_ursp_flit),
+      .ursp_core          (tif.fab_ursp_core),
+      .snp_done_valid     (snp_done_valid),
+      .snp_done_trk       (snp_done_trk),
+      .snp_done_data      (snp_done_data),
+      .snp_done_keep      (snp_done_keep),
+      .snp_ev_snoop       (tif.snp_ev_snoop),
+      .snp_ev_backinv     (tif.snp_ev_backinv),
+      .snp_err_valid      (tif.snp_err_valid),
+      .snp_err_type       (tif.snp_err_type),
+      .snp_err_set        (snp_err_set),
+      .snp_err_way        (snp_err_way),
+      .snp_err_line       (snp_err_line),
+      .snp_err_syn        (snp_err_syn)
+  );
+
+  trk_env env;
+  string test;
+
+  // Quiet inputs before and during reset
+  task automatic reset_inputs();
+    tif.rst_n = 0;
+    tif.cfg_quota = {16{7'd52}};
+    tif.ing_alloc_valid = 0;
+    tif.ing_alloc_trk = '0;
+    tif.ing_alloc_pool = '0;
+    tif.ing_alloc_op = '0;
+    tif.ing_alloc_src = '0;
+    tif.ing_alloc_line = '0;
+    tif.ing_alloc_cls = '0;
+    tif.ing_alloc_core = '0;
+    tif.ing_alloc_rid = '0;
+    tif.ing_alloc_way = '0;
+    tif.ing_reent_take = 0;
+    tif.pipe_cmp_valid_p1 = 0;
+    tif.pipe_cmp_line_p1 = '0;
+    tif.pipe_cmp_trk_p1 = '0;
+    tif.pipe_res_valid_p4 = 0;
+    tif.pipe_res_trk_p4 = '0;
+    tif.pipe_res_kind_p4 = '0;
+    tif.pipe_res_act_p4 = '0;
+    tif.pipe_res_way_p4 = '0;
+    tif.pipe_res_entry_p4 = '0;
+    tif.pipe_res_data_op_p4 = '0;
+    tif.pipe_res_snp_mask_p4 = '0;
+    tif.pipe_res_vic_valid_p4 = 0;
+    tif.pipe_res_vic_line_p4 = '0;
+    tif.pipe_res_vic_dirty_p4 = 0;
+    tif.pipe_res_vic_evb_p4 = 0;
+    tif.pipe_res_vic_mask_p4 = '0;
+    tif.pipe_res_vic_cls_p4 = '0;
+    tif.pipe_res_pred_p4 = '0;
+    tif.pipe_res_evb_p4 = '0;
+    tif.fab_ursp_valid = 0;
+    tif.fab_ursp_flit = '0;
+    tif.fab_ursp_core = '0;
+    tif.fab_udat_valid = 0;
+    tif.fab_udat_flit = '0;
+    tif.fab_udat_core = '0;
+    tif.fab_drsp_ready = 0;
+    tif.fab_snp_ready = 0;
+    tif.tag_trk_wr_ready = 0;
+    tif.dat_trk_rd_ready = 0;
+    tif.dat_trk_wr_ready = 0;
+    tif.dat_wr_done_valid = 0;
+    tif.dat_wr_done_trk = '0;
+    tif.dat_rsp_valid_d4 = 0;
+    tif.dat_rsp_tag_d4 = '0;
+    tif.dat_rsp_data_d4 = '0;
+    tif.dat_rsp_ue_d4 = 0;
+    tif.dout_trk_ready = 0;
+    tif.axim_ar_ready = 0;
+    tif.axim_r_valid = 0;
+    tif.axim_r_id = '0;
+    tif.axim_r_beat = 0;
+    tif.axim_r_data = '0;
+    tif.axim_r_err = 0;
+    tif.evb_alloc_ready = 0;
+    tif.evb_alloc_idx = '0;
+    tif.evb_trk_wr_ready = 0;
+    tif.evb_free_valid = 0;
+    tif.evb_free_idx = '0;
+  endtask
+
+  // Random traffic over a few sets with every flow enabled
+  task automatic test_random();
+    env.replay_pct = 3;
+    env.mem_err_pct = 3;
+    env.way_mask[1] = 8'h0f;
+    env.random_traffic(8000, 3, 14, 6, 40);
+    env.drain(20000);
+    env.report();
+    if (env.cov_act[ACT_DATA] == 0 || env.cov_act[ACT_COMP] == 0 ||
+        env.cov_act[ACT_SNP_SHARED] == 0 || env.cov_act[ACT_SNP_INV] == 0 ||
+        env.cov_act[ACT_FILL] == 0 || env.cov_act[ACT_WB_GO] == 0 ||
+        env.cov_act[ACT_WB_STALE] == 0 || env.cov_act[ACT_EVICT] == 0)
+      env.fail("a flow never ran");
+    if (env.cov_kind[RES_CHAIN] == 0 || env.cov_kind[RES_REPLAY] == 0 ||
+        env.cov_kind[RES_NO_WAY] == 0)
+      env.fail("a wait kind never ran");
+    if (env.cov_vic_read == 0 || env.cov_vic_snoop_data == 0 || env.cov_vic_drop == 0 ||
+        env.cov_mem_err == 0 || env.cov_snp_data == 0)
+      env.fail("a victim or error case never ran");
+  endtask
+
+  // Many cores on two lines: chains and snoops back to back
+  task automatic test_chain();
+    env.random_traffic(4000, 1, 2, 2, 60);
+    env.drain(20000);
+    env.report();
+    if (env.cov_kind[RES_CHAIN] < 20) env.fail("too few chained lookups");
+    if (env.cov_snp_data == 0 || env.cov_act[ACT_SNP_INV] == 0) env.fail("no snoops with data");
+  endtask
+
+  // Quotas and pool exhaustion
+  task automatic test_pools();
+    int busy;
+    tif.cfg_quota[0+:QUOTA_W] = 7'd3;
+    for (int i = 0; i < 6; i++) env.preload(make_line(1, 10 + i), i, 0, '0, 0, 0, CS_I);
+    env.ack_hold[0] = 1;
+    for (int i = 0; i < 6; i++) void'(env.core_issue(0, OP_RD_SHARED, make_line(1, 10 + i), 0));
+    env.run_cycles(200);
+    busy = 0;
+    foreach (env.tm[t]) if (env.tm[t].ms != MS_IDLE) busy++;
+    $display("[tb] class 0 holds %0d trackers with quota 3", busy);
+    if (busy != 3 || !tif.trk_cls_full[0]) env.fail("quota of class 0 not enforced");
+    env.release_acks(0);
+    env.drain(4000);
+
+    // Nine write-backs against eight reserved trackers
+    for (int i = 0; i < 9; i++) begin
+      env.preload(make_line(2 + (i % 4), 20 + i), i / 4, 1, 4'b0010, 1, 0, CS_M);
+    end
+    env.udat_hold[1] = 1;
+    for (int i = 0; i < 9; i++) void'(env.core_issue(1, OP_WRITEBACK, make_line(2 + (i % 4), 20 + i), 1));
+    env.run_cycles(200);
+    busy = 0;
+    foreach (env.tm[t]) if (env.tm[t].ms != MS_IDLE) busy++;
+    $display("[tb] write-back pool holds %0d trackers", busy);
+    if (busy != TRK_WB_NUM || tif.trk_free_valid[POOL_WB]) env.fail("write-back pool not exhausted");
+    env.release_data(1);
+    env.drain(4000);
+    env.report();
+  endtask
+
+  // Third miss in a two-way class waits for a way; the owners retire at
+  // offsets around the miss's P4, one of them in the P4 cycle itself
+  task automatic test_noway();
+    env.way_mask[1] = 8'h03;
+    env.ack_delay_max = 0;
+    for (int k = 0; k < 10; k++) begin
+      int s = 4 + k;
+      line_t a = make_line(s, 1);
+      line_t b = make_line(s, 2);
+      line_t c = make_line(s, 3);
+      int issue_at;
+      int release_at;
+      env.preload(a, 0, 1, '0, 0, 0, CS_I);
+      env.preload(b, 1, 1, '0, 0, 0, CS_I);
+      env.ack_hold[1] = 1;
+      void'(env.core_issue(1, OP_RD_SHARED, a, 1));
+      void'(env.core_issue(1, OP_RD_SHARED, b, 1));
+      env.run_cycles(40);
+      issue_at = env.cycle + 10;
+      release_at = issue_at + k - 3;
+      while (env.cycle <= issue_at + 12) begin
+        if (env.cycle == release_at) begin
+          env.release_ack_line(1, a);
+          env.release_ack_line(1, b);
+          env.ack_hold[1] = 0;
+        end
+        if (env.cycle == issue_at) void'(env.core_issue(2, OP_RD_SHARED, c, 1));
+        env.step();
+      end
+      env.drain(4000);
+    end
+    env.report();
+    if (env.cov_kind[RES_NO_WAY] < 5) env.fail("no-candidate results missing");
+    if (env.cov_noway_same == 0) env.fail("no retirement met a no-candidate result in its cycle");
+  endtask
+
+  // Memory read data and DAT up lines arriving in the same cycles
+  task automatic test_sink();
+    env.align_r_udat = 1;
+    env.mem_lat_min = 4;
+    env.mem_lat_max = 4;
+    env.ready_pct = 100;
+    for (int k = 0; k < 20; k++) begin
+      line_t x = make_line(20 + (k % 8), 40 + k);
+      line_t y = make_line(30 + (k % 8), 40 + k);
+      env.preload(x, k / 8, 1, 4'b0010, 1, 0, CS_M);
+      void'(env.core_issue(1, OP_WRITEBACK, x, 1));
+      void'(env.core_issue(2, OP_RD_UNIQUE, y, 1));
+      env.run_cycles(3);
+    end
+    env.drain(4000);
+    env.report();
+    if (env.cov_sink_same == 0) env.fail("R and DAT up never completed together");
+  endtask
+
+  // Heavy backpressure everywhere; the retirement bound must still hold
+  task automatic test_bound();
+    env.ready_pct = 25;
+    env.ack_delay_max = 30;
+    env.snoop_delay_max = 20;
+    env.mem_lat_max = 120;
+    env.way_mask[0] = 8'h03;
+    env.random_traffic(6000, 2, 10, 8, 40);
+    env.drain(40000);
+    env.report();
+  endtask
+
+  initial begin
+    reset_inputs();
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    env = new(tif, test);
+    void'($value$plusargs("trace_line=%h", env.trace_line));
+    repeat (5) @(negedge clk);
+    tif.rst_n = 1;
+    repeat (2) @(negedge clk);
+    $display("[tb] running test %s", test);
+    case (test)
+      "random": test_random();
+      "chain": test_chain();
+      "pools": test_pools();
+      "noway": test_noway();
+      "sink": test_sink();
+      "bound": test_bound();
+      default: env.fail($sformatf("unknown test %s", test));
+    endcase
+    if (env.errors == 0 && env.completed > 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors, %0d transactions", env.errors, env.completed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,17 @@
+-F ../../../rtl/kl_lib.f
+../../../rtl/slice/kl_trk_port.v
+../../../rtl/slice/kl_trk_entry.v
+../../../rtl/slice/kl_trk_chain.v
+../../../rtl/slice/kl_trk_buf.v
+../../../rtl/slice/kl_trk.v
+../../../rtl/slice/kl_snp.v
+../../checkers/kl_chk_lib_fifo.sv
+../../checkers/kl_chk_lib_rr_arb.sv
+../../checkers/kl_chk_lib_ram_sp.sv
+../../checkers/kl_chk_lib_ram_1r1w.sv
+../../checkers/kl_chk_lib_bind.sv
+../../checkers/kl_chk_trk.sv
+../../checkers/kl_chk_snp.sv
+kl_trk_tb_if.sv
+kl_trk_tb_pkg.sv
+tb_kl_trk.sv
