@@ -37,6 +37,15 @@ class kl_sb_req;
   longint cyc;
 endclass
 
+// WB_STALE sent by a tracker that may retire before the core takes it
+class kl_sb_stale;
+  int core;
+  int rid;
+  int slice;
+  int trk;
+  longint line;
+endclass
+
 // One tracker of one slice
 class kl_sb_trk;
   int index;

@@ -29,6 +29,7 @@ class kl_scoreboard;
   longint evict_cyc[longint];
   kl_sb_req requests[int][$];
   int acks_owed[longint];
+  kl_sb_stale stale_due[$];
 
   // Limits of the environment for the retirement bound
   longint mem_limit;
@@ -75,7 +76,8 @@ class kl_scoreboard;
     now = 0;
     errors = 0;
     max_reports = 50;
-    silent = 0;
+    void'($value$plusargs("SB_MAX_REPORTS=%d", max_reports));
+    silent  = 0;
     verbose = $test$plusargs("SB_VERBOSE");
     set_env_limits(256, 64, 16);
   endfunction
@@ -621,10 +623,13 @@ class kl_scoreboard;
     foreach (choices[c]) if (choices[c] == way && way >= 0) matched = 1;
     if (!matched) begin
       detail = $sformatf(
-          "victim way %0d, model picks way %0d (candidates %h, valid %h, policy P%0d)",
+          "victim way %0d, model picks way %0d (candidates %h, owned at P1 %h, released at P1 %h, owned now %h, valid %h, policy P%0d)",
           way,
           choices[0],
           way_mask[t.cls] & ~(t.busy_ways | maybe) & ~owned_now,
+          t.busy_ways,
+          maybe,
+          owned_now,
           valid,
           s.repl.policy_of(
               t.set, t.cls
@@ -815,6 +820,16 @@ class kl_scoreboard;
     if (t.state != KL_TS_WORK) begin
       fail($sformatf("%s retires in state %0d", where_text(slice, trk), t.state));
       if (t.state == KL_TS_IDLE) return;
+    end else if (t.answer == KL_ANS_STALE && !t.answer_sent && t.snoops_done()) begin
+      // WB_STALE needs no answer, so it may still be on its way to the core
+      kl_sb_stale stale;
+      stale = new();
+      stale.core = t.core;
+      stale.rid = t.rid;
+      stale.slice = slice;
+      stale.trk = trk;
+      stale.line = t.line;
+      stale_due.push_back(stale);
     end else if (!t.work_done()) begin
       fail($sformatf(
            "%s (op %0d line %h) retires with work left: snoops %h sent %h answered %h data due %h, answer %0d sent %0d, ack due %0d, write-back data due %0d, memory read %0d done %0d",
@@ -970,6 +985,28 @@ class kl_scoreboard;
     kl_sb_slice s;
     int index;
     tick(cyc);
+
+    // WB_STALE of a tracker that has already retired
+    if (op == int'(DRSP_WB_STALE)) begin
+      foreach (stale_due[i]) begin
+        if (stale_due[i].core == core && stale_due[i].rid == rid && stale_due[i].slice == slice &&
+            stale_due[i].trk == trk) begin
+          if (copy_of(core, stale_due[i].line) == KL_CS_WB)
+            fail($sformatf(
+                 "%s sent WB_STALE to core %0d, whose dirty line %h no snoop took",
+                 where_text(
+                     slice, trk
+                 ),
+                 core,
+                 stale_due[i].line
+                 ));
+          set_copy(core, stale_due[i].line, KL_CS_I);
+          stale_due.delete(i);
+          return;
+        end
+      end
+    end
+
     t = answering(core, slice, trk, $sformatf("response %0d", op));
     if (t == null) return;
     s = slices[slice];
@@ -1492,6 +1529,13 @@ class kl_scoreboard;
            ));
     end
     foreach (acks_owed[k]) fail($sformatf("COMP_ACK owed for key %h at the end", k));
+    foreach (stale_due[i])
+    fail($sformatf(
+         "WB_STALE of slice %0d tracker %0d never reached core %0d",
+         stale_due[i].slice,
+         stale_due[i].trk,
+         stale_due[i].core
+         ));
 
     // Every clean line matches memory
     foreach (latest[line]) begin
