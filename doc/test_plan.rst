@@ -67,6 +67,8 @@ Functions
      - ``tb-rand-init``
    * - Registers, refused writes, unmapped addresses, interrupt, counters
      - ``tb-apb``, ``tb-apb-s8``
+   * - Register access in the first cycle after reset
+     - ``tb-apb-reset``
    * - Build sizes: slices 1, 2, 4, 8, ways 8 and 16, cores 4, 8, 16
      - 1 slice in ``tb-smoke``, ``tb-random-s1``, ``tb-narrow-mask`` and
        ``tb-backinv-upgrade``. 8 slices in ``tb-smoke-s8``,
@@ -74,7 +76,9 @@ Functions
        in every ``-s8`` test, ``tb-random-s1``, ``tb-backpressure`` and
        ``tb-mask-shrink``. 16 cores in ``tb-random``, ``tb-mem-error`` and
        every ``-s8`` test
-   * - Stash port, maintenance engine, patrol scrub
+   * - Stash port held off in this release
+     - ``tb-stash-held``
+   * - Maintenance engine, patrol scrub, stash writes and reads
      - Not covered. The specification holds them off in this release, and
        ``tb-apb`` checks that a maintenance start is refused
 
@@ -155,7 +159,8 @@ Design-review findings
    * - Miss throughput and latency isolation under quotas
      - ``tb-hit-isolation``
    * - Maintenance start during the initialization sweep
-     - ``tb-apb`` writes the start right after reset and expects ``PSLVERR``
+     - ``tb-apb-reset`` writes the start right after reset and expects
+       ``PSLVERR``
 
 Cover points
 ------------

@@ -225,6 +225,18 @@ Tests
      - 4, 256, 8, 8 and 8, 256, 16, 16
      - Identification, build parameters, class tables and their refusals,
        unmapped addresses, the interrupt and slice counters
+   * - ``tb-apb-reset``
+     - 2, 256, 8, 4
+     - A maintenance start and a status read in the first cycle after reset,
+       answered during the initialization sweep
+   * - ``tb-stash-held``
+     - 2, 64, 8, 4
+     - A stash write and read offered from reset on are never accepted or
+       answered, and core traffic runs beside them
+   * - ``tb-mask-shrink``
+     - 2, 64, 16, 4
+     - Lines of a class outside its shrunk way mask keep hitting, and new
+       fills of the class replace only ways inside the mask
    * - ``tb-hit-bandwidth``
      - 8, 256, 16, 16
      - Each slice's data-out channel is busy in at least 90% of cycles under

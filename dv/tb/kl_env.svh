@@ -15,6 +15,7 @@ class kl_env;
   kl_mem_model mems[];
   kl_probe_mon probes[];
   kl_apb_agent apb;
+  virtual kl_stash_if stash;
 
   // Cycle count since reset ended
   longint cyc;
@@ -56,6 +57,30 @@ class kl_env;
     verbose = 0;
     in_reset = 1;
     cyc = 0;
+  endfunction
+
+  // The stash port stays idle unless a test drives it
+  function void set_stash(virtual kl_stash_if vif);
+    stash = vif;
+    stash.awvalid = 0;
+    stash.awid = '0;
+    stash.awaddr = '0;
+    stash.awlen = '0;
+    stash.awsize = '0;
+    stash.awburst = '0;
+    stash.awuser = 0;
+    stash.wvalid = 0;
+    stash.wdata = '0;
+    stash.wstrb = '0;
+    stash.wlast = 0;
+    stash.bready = 1;
+    stash.arvalid = 0;
+    stash.arid = '0;
+    stash.araddr = '0;
+    stash.arlen = '0;
+    stash.arsize = '0;
+    stash.arburst = '0;
+    stash.rready = 1;
   endfunction
 
   function void add_core(int core, virtual kl_core_if vif);

@@ -1,11 +1,13 @@
 +incdir+.
 +incdir+../tests
++incdir+../model
 -F ../../rtl/kl_llc.f
 ../model/kl_ref_pkg.sv
 kl_sys_if.sv
 kl_core_if.sv
 kl_mem_if.sv
 kl_apb_if.sv
+kl_stash_if.sv
 kl_probe_if.sv
 kl_tb_pkg.sv
 ../tests/kl_test_pkg.sv

@@ -71,20 +71,10 @@ module kl_tb #(
   logic [    NUM_SLICES*6-1:0] mem_bid;
   logic [    NUM_SLICES*2-1:0] mem_bresp;
 
-  // Stash port, idle until a device master drives it
-  logic                        stash_awready;
-  logic                        stash_wready;
-  logic                        stash_bvalid;
-  logic [                 7:0] stash_bid;
-  logic [                 1:0] stash_bresp;
-  logic                        stash_arready;
-  logic                        stash_rvalid;
-  logic [                 7:0] stash_rid;
-  logic [               255:0] stash_rdata;
-  logic [                 1:0] stash_rresp;
-  logic                        stash_rlast;
+  // Stash port, driven by the tests that use it
+  kl_stash_if u_stash_if (.clk(clk));
 
-  logic                        irq;
+  logic irq;
 
   assign u_sys_if.irq = irq;
 
@@ -233,36 +223,36 @@ module kl_tb #(
       .mem_bready      (mem_bready),
       .mem_bid         (mem_bid),
       .mem_bresp       (mem_bresp),
-      .stash_awvalid   (1'b0),
-      .stash_awready   (stash_awready),
-      .stash_awid      (8'd0),
-      .stash_awaddr    (44'd0),
-      .stash_awlen     (8'd0),
-      .stash_awsize    (3'd0),
-      .stash_awburst   (2'd0),
-      .stash_awuser    (1'b0),
-      .stash_wvalid    (1'b0),
-      .stash_wready    (stash_wready),
-      .stash_wdata     (256'd0),
-      .stash_wstrb     (32'd0),
-      .stash_wlast     (1'b0),
-      .stash_bvalid    (stash_bvalid),
-      .stash_bready    (1'b1),
-      .stash_bid       (stash_bid),
-      .stash_bresp     (stash_bresp),
-      .stash_arvalid   (1'b0),
-      .stash_arready   (stash_arready),
-      .stash_arid      (8'd0),
-      .stash_araddr    (44'd0),
-      .stash_arlen     (8'd0),
-      .stash_arsize    (3'd0),
-      .stash_arburst   (2'd0),
-      .stash_rvalid    (stash_rvalid),
-      .stash_rready    (1'b1),
-      .stash_rid       (stash_rid),
-      .stash_rdata     (stash_rdata),
-      .stash_rresp     (stash_rresp),
-      .stash_rlast     (stash_rlast),
+      .stash_awvalid   (u_stash_if.awvalid),
+      .stash_awready   (u_stash_if.awready),
+      .stash_awid      (u_stash_if.awid),
+      .stash_awaddr    (u_stash_if.awaddr),
+      .stash_awlen     (u_stash_if.awlen),
+      .stash_awsize    (u_stash_if.awsize),
+      .stash_awburst   (u_stash_if.awburst),
+      .stash_awuser    (u_stash_if.awuser),
+      .stash_wvalid    (u_stash_if.wvalid),
+      .stash_wready    (u_stash_if.wready),
+      .stash_wdata     (u_stash_if.wdata),
+      .stash_wstrb     (u_stash_if.wstrb),
+      .stash_wlast     (u_stash_if.wlast),
+      .stash_bvalid    (u_stash_if.bvalid),
+      .stash_bready    (u_stash_if.bready),
+      .stash_bid       (u_stash_if.bid),
+      .stash_bresp     (u_stash_if.bresp),
+      .stash_arvalid   (u_stash_if.arvalid),
+      .stash_arready   (u_stash_if.arready),
+      .stash_arid      (u_stash_if.arid),
+      .stash_araddr    (u_stash_if.araddr),
+      .stash_arlen     (u_stash_if.arlen),
+      .stash_arsize    (u_stash_if.arsize),
+      .stash_arburst   (u_stash_if.arburst),
+      .stash_rvalid    (u_stash_if.rvalid),
+      .stash_rready    (u_stash_if.rready),
+      .stash_rid       (u_stash_if.rid),
+      .stash_rdata     (u_stash_if.rdata),
+      .stash_rresp     (u_stash_if.rresp),
+      .stash_rlast     (u_stash_if.rlast),
       .apb_psel        (u_apb_if.psel),
       .apb_penable     (u_apb_if.penable),
       .apb_pwrite      (u_apb_if.pwrite),
@@ -285,6 +275,7 @@ module kl_tb #(
     #(DRIVE_DELAY);
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env = new(NUM_SLICES, NUM_SETS, NUM_WAYS, NUM_CORES, u_sys_if, u_apb_if);
+    env.set_stash(u_stash_if);
     for (int c = 0; c < NUM_CORES; c++) env.add_core(c, core_vifs[c]);
     for (int s = 0; s < NUM_SLICES; s++) env.add_slice(s, mem_vifs[s], probe_vifs[s]);
     if ($test$plusargs("VERBOSE")) env.set_verbose(1);

@@ -79,6 +79,10 @@ package kl_test_pkg;
         kl_test_apb_reset t = new();
         test = t;
       end
+      "stash_held": begin
+        kl_test_stash_held t = new();
+        test = t;
+      end
       "apb": begin
         kl_test_apb t = new();
         test = t;

@@ -134,3 +134,54 @@ class kl_test_apb_reset extends kl_test_apb;
     expect_read(REG_ID, REG_ID_VALUE, "REG_ID");
   endtask
 endclass
+
+// The stash port is held off in this release
+class kl_test_stash_held extends kl_test_base;
+  int cycles = 300;
+
+  function void check_held(string when);
+    if (env.stash.awready !== 1'b0 || env.stash.wready !== 1'b0 || env.stash.arready !== 1'b0)
+      fail(
+          $sformatf(
+          "stash port ready %b%b%b %s", env.stash.awready, env.stash.wready, env.stash.arready, when
+          ));
+    if (env.stash.bvalid !== 1'b0 || env.stash.rvalid !== 1'b0)
+      fail($sformatf("stash port answered %s", when));
+  endfunction
+
+  virtual task run(kl_env env);
+    longint line;
+    this.env = env;
+
+    // A write burst with the hint and a read, offered from reset on
+    env.stash.awvalid = 1;
+    env.stash.awid = 8'h21;
+    env.stash.awaddr = 44'h000_0001_0040;
+    env.stash.awlen = 1;
+    env.stash.awsize = 5;
+    env.stash.awburst = 1;
+    env.stash.awuser = 1;
+    env.stash.wvalid = 1;
+    env.stash.wdata = {8{32'hD00D_F00D}};
+    env.stash.wstrb = '1;
+    env.stash.arvalid = 1;
+    env.stash.arid = 8'h22;
+    env.stash.araddr = 44'h000_0002_0080;
+    env.stash.arlen = 1;
+    env.stash.arsize = 5;
+    env.stash.arburst = 1;
+    env.reset();
+    note("stash write and read offered through reset and the sweep");
+    for (int i = 0; i < cycles; i++) begin
+      env.wait_cycles(1);
+      check_held("while the port is held off");
+    end
+    env.wait_ready();
+
+    // Core traffic still works with the stash port offering bursts
+    line = env.amap.make_line(0, 6, 'h66);
+    request(0, REQ_RD_SHARED, line);
+    expect_state(0, line, LINE_E);
+    check_held("after core traffic");
+  endtask
+endclass

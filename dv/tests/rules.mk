@@ -28,6 +28,7 @@ TB_TESTS := \
   tb-apb:apb:4:256:8:8:1 \
   tb-apb-s8:apb:8:256:16:16:1 \
   tb-apb-reset:apb_reset:2:256:8:4:1 \
+  tb-stash-held:stash_held:2:64:8:4:1 \
   tb-hit-bandwidth:hit_bandwidth:8:256:16:16:1 \
   tb-hit-isolation:hit_isolation:8:256:16:16:1
 
