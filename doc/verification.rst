@@ -1,5 +1,9 @@
+============
+Verification
+============
+
 Testbench and tests
-===================
+-------------------
 
 The top-level testbench ``kl_tb`` places one ``kl_llc`` with its four build
 parameters and surrounds it with models written from the interface
@@ -39,7 +43,7 @@ block sees it. The cycle count starts at 1 on the first rising edge after
 scoreboard call.
 
 Running tests
--------------
+~~~~~~~~~~~~~
 
 Each test is a make target that compiles the testbench for one build size
 and runs it in the simulator. You pick the test with ``+TEST=name``, and the
@@ -58,7 +62,7 @@ check and no model, monitor or test check has failed. Otherwise it prints
 ``TEST FAILED`` with the number of errors.
 
 Core model
-----------
+~~~~~~~~~~
 
 A core sends ``RD_SHARED`` or ``RD_UNIQUE`` from I, ``UPGRADE`` from S,
 ``WRITEBACK`` from M and ``EVICT`` from E or S, and it keeps at most one
@@ -87,7 +91,7 @@ has already invalidated, ``DATA_S`` for ``RD_UNIQUE`` or ``UPGRADE`` and a
 second beat without a first are errors.
 
 Memory model
-------------
+~~~~~~~~~~~~
 
 A read returns its two beats ``rd_latency`` cycles after its address is
 accepted (128 by default, 0 gives the next cycle), and a write is answered
@@ -102,7 +106,7 @@ data. A write with an error leaves the backing store unchanged, because the
 specification says the line is lost.
 
 Scoreboard calls
-----------------
+~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +142,7 @@ Errors counted by the scoreboard that was replaced still count in the
 verdict.
 
 Watchdog and end of test
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The environment fails the test when nothing moves for 20,000 cycles while a
 request, a burst or a tracker is outstanding. At the end of a test, random
@@ -147,7 +151,7 @@ burst is answered and every tracker has retired. It then calls
 ``final_check`` and adds up the errors.
 
 Measurements
-------------
+~~~~~~~~~~~~
 
 Read-hit latency counts from the cycle before ``probe_adm_valid`` (the
 acceptance cycle) to the cycle in which the first DAT down beat of that
@@ -157,7 +161,7 @@ DAT down beats carrying a slice's ID, over all core ports, divided by the
 cycles of the measuring window.
 
 Tests
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
