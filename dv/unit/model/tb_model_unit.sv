@@ -29,6 +29,15 @@ module tb_model_unit;
     FAULT_OUT_OF_ORDER
   } fault_e;
 
+  // Faults planted into the write-back flow
+  typedef enum int {
+    WB_FAULT_NONE,
+    WB_FAULT_STALE_DROPS_DATA,
+    WB_FAULT_GO_FOR_STALE,
+    WB_FAULT_WRONG_DATA,
+    WB_FAULT_STALE_NEVER_ARRIVES
+  } wb_fault_e;
+
   int failures;
   int checks;
   string test_name;
@@ -416,6 +425,78 @@ module tb_model_unit;
     return sb.error_count();
   endfunction
 
+  // Write-back taken, then a write-back overtaken by a snoop
+  function automatic int run_writeback_flow(wb_fault_e fault);
+    kl_scoreboard sb;
+    bit [511:0] first;
+    bit [511:0] second;
+
+    sb = new(1, SETS, WAYS, CORES);
+    sb.set_silent(fault != WB_FAULT_NONE);
+    first  = pattern(2);
+    second = pattern(3);
+
+    // Core 0 gets A in E and stores to it
+    sb.core_req(0, 10, REQ_RD_UNIQUE, 1, 0, LINE_A);
+    sb.probe_admit(0, 12, 0, OP_RD_UNIQUE, LINE_A, 0, 0, 1, 0);
+    sb.probe_result(0, 15, 0, RES_MISS, 0, 0, 0);
+    sb.mem_read(0, 18, 0, LINE_A << 6);
+    sb.mem_read_done(0, 40, 0, 0);
+    sb.core_data_down(0, 45, DDAT_DATA_E, 0, 1, 0, 0, kl_mem_init(LINE_A));
+    sb.core_comp_ack(0, 48, 0, 0);
+    sb.probe_retire(0, 49, 0);
+    sb.core_store(0, 50, LINE_A, first);
+
+    // Its write-back is taken: WB_GO and the data
+    sb.core_req(0, 60, REQ_WRITEBACK, 2, 0, LINE_A);
+    sb.probe_admit(0, 62, 1, OP_WRITEBACK, LINE_A, 0, 0, 2, 0);
+    sb.probe_result(0, 65, 1, RES_HIT, 0, 0, 0);
+    if (fault == WB_FAULT_STALE_DROPS_DATA) begin
+      sb.core_rsp_down(0, 68, DRSP_WB_STALE, 2, 0, 1);
+      sb.probe_retire(0, 69, 1);
+      return sb.error_count();
+    end
+    sb.core_rsp_down(0, 68, DRSP_WB_GO, 2, 0, 1);
+    sb.core_data_up(0, 72, 0, 1, (fault == WB_FAULT_WRONG_DATA) ? kl_mem_init(LINE_A) : first);
+    sb.probe_retire(0, 74, 1);
+
+    // Core 0 reads A again, alone, and gets the dirty data in E
+    sb.core_req(0, 80, REQ_RD_SHARED, 3, 0, LINE_A);
+    sb.probe_admit(0, 82, 2, OP_RD_SHARED, LINE_A, 0, 0, 3, 0);
+    sb.probe_result(0, 85, 2, RES_HIT, 0, 0, 0);
+    sb.core_data_down(0, 90, DDAT_DATA_E, 0, 3, 0, 2, first);
+    sb.core_comp_ack(0, 93, 0, 2);
+    sb.probe_retire(0, 94, 2);
+    sb.core_store(0, 95, LINE_A, second);
+
+    // Core 1 reads A unique while core 0 writes it back: the snoop takes the data
+    sb.core_req(1, 100, REQ_RD_UNIQUE, 4, 0, LINE_A);
+    sb.probe_admit(0, 102, 3, OP_RD_UNIQUE, LINE_A, 0, 1, 4, 0);
+    sb.probe_result(0, 105, 3, RES_HIT, 0, 0, 0);
+    sb.core_req(0, 106, REQ_WRITEBACK, 5, 0, LINE_A);
+    sb.core_snoop(0, 108, SNP_INV, 0, 3, LINE_A);
+    sb.probe_admit(0, 109, 4, OP_WRITEBACK, LINE_A, 0, 0, 5, 0);
+    sb.core_snoop_resp(0, 110, 0, 3, 0, 1);
+    sb.core_data_up(0, 111, 0, 3, second);
+    sb.probe_result(0, 112, 4, RES_CHAIN, 0, 0, 0);
+    sb.core_data_down(1, 115, DDAT_DATA_E, 0, 4, 0, 3, second);
+    sb.core_comp_ack(1, 118, 0, 3);
+    sb.probe_retire(0, 119, 3);
+
+    // The write-back re-enters, gets WB_STALE after its tracker retired
+    sb.probe_admit(0, 121, 4, OP_WRITEBACK, LINE_A, 0, 0, 5, 1);
+    sb.probe_result(0, 124, 4, RES_HIT, 0, 0, 0);
+    sb.probe_retire(0, 126, 4);
+    if (fault == WB_FAULT_GO_FOR_STALE) sb.core_rsp_down(0, 129, DRSP_WB_GO, 5, 0, 4);
+    else if (fault != WB_FAULT_STALE_NEVER_ARRIVES)
+      sb.core_rsp_down(0, 129, DRSP_WB_STALE, 5, 0, 4);
+
+    sb.final_check();
+    if (fault == WB_FAULT_NONE)
+      check(sb.array_of(LINE_A) == second, "array holds the snooped dirty data");
+    return sb.error_count();
+  endfunction
+
   // Clean flow passes, and every planted fault is caught
   task automatic test_scoreboard();
     int count;
@@ -428,6 +509,22 @@ module tb_model_unit;
       planted = fault_e'(fault);
       fault_name = planted.name();
       count = run_flow(planted);
+      $display("[MODEL] planted %s: %0d errors", fault_name, count);
+      check(count > 0, $sformatf("fault %s not caught", fault_name));
+    end
+
+    count = run_writeback_flow(WB_FAULT_NONE);
+    check(count == 0, $sformatf("clean write-back flow has %0d errors", count));
+    for (
+        int fault = int'(WB_FAULT_STALE_DROPS_DATA);
+        fault <= int'(WB_FAULT_STALE_NEVER_ARRIVES);
+        fault++
+    ) begin
+      wb_fault_e planted;
+      string fault_name;
+      planted = wb_fault_e'(fault);
+      fault_name = planted.name();
+      count = run_writeback_flow(planted);
       $display("[MODEL] planted %s: %0d errors", fault_name, count);
       check(count > 0, $sformatf("fault %s not caught", fault_name));
     end
