@@ -149,3 +149,35 @@ else \
   exit 1; \
 fi
 endef
+
+# ASAP7 slow-corner cells and the macros that the RAM wrappers use
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_VT ?= RVT
+SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_$(SYNTH_VT)_SS_nldm_211120.lib.gz INVBUF_$(SYNTH_VT)_SS_nldm_220122.lib.gz \
+  OA_$(SYNTH_VT)_SS_nldm_211120.lib.gz SEQ_$(SYNTH_VT)_SS_nldm_220123.lib \
+  SIMPLE_$(SYNTH_VT)_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(foreach m,$(basename $(notdir $(wildcard rtl/lib/sim/*.v))),$(ASAP7_LIB_DIR)/$(m).lib)
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS ?= 2
+
+# Synthesize and time one build: $(call synth_run,NAME,FILELIST,TOP,PARAMS,SDC)
+# The macro libraries go last because the first library sets the units.
+define synth_run
+@$(call need_tool,$(SYNTH)); \
+[ -n "$(FLOW_HOME)" ] || { echo "[synth] FLOW_HOME is not set, the ASAP7 platform is needed"; exit 1; }; \
+mkdir -p $(BUILD)/synth/$(1); \
+echo "[synth] $(1): $(3) $(4), log in $(BUILD)/synth/$(1)/synth.log"; \
+$(SYNTH) --top $(3) $(foreach l,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(l)) \
+  $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --threads $(SYNTH_THREADS) \
+  --sdc $(5) --same-polarity -o $(BUILD)/synth/$(1)/$(3).v \
+  $(foreach d,$(INCDIRS),+incdir+$(d)) $(foreach f,$(2),-F $(f)) $(subst -G,-G ,$(4)) \
+  > $(BUILD)/synth/$(1)/synth.log 2>&1 \
+  || { tail -n 20 $(BUILD)/synth/$(1)/synth.log; echo "[synth] $(1): failed"; exit 1; }; \
+grep -E 'FLOW-040|FLOW-046' $(BUILD)/synth/$(1)/synth.log; \
+if grep 'FLOW-040' $(BUILD)/synth/$(1)/synth.log | grep -q 'is met'; then \
+  echo "[synth] $(1): timing met"; \
+else \
+  echo "[synth] $(1): timing not met"; exit 1; \
+fi
+endef
