@@ -98,8 +98,11 @@ model:
 	@$(if $(strip $(MODEL_TARGETS)),,echo "[model] no model targets defined"; exit 1)
 	@$(MAKE) --no-print-directory $(MODEL_TARGETS)
 
+# Synthesize and time the full-size design
+SYNTH_SDC := syn/kl.sdc
+
 synth:
-	@echo "[synth] full-size synthesis is not set up yet"; exit 1
+	$(call synth_run,llc-default,rtl/kl_llc.f,kl_llc,$(call build_params,$(firstword $(BUILDS))),$(SYNTH_SDC))
 
 # Regenerate the RTL file lists from the source folders
 filelists:

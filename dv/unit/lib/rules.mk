@@ -8,6 +8,7 @@ test-lib-fifo:
 	$(call sim_run,lib-fifo-d5,$(LIB_TB_F),tb_kl_lib_fifo,1,+test=random)
 	$(call sim_run,lib-fifo-d1,$(LIB_TB_F),tb_kl_lib_fifo,2,-GDEPTH=1 +test=random)
 	$(call sim_run,lib-fifo-d8,$(LIB_TB_F),tb_kl_lib_fifo,3,-GDEPTH=8 -GWIDTH=72 +test=fill_drain)
+	$(call sim_run,lib-fifo-random-init,$(LIB_TB_F),tb_kl_lib_fifo,5,$(call sim_random_init,kl_lib_fifo,5) +test=random)
 	$(call sim_run_fail,lib-fifo-overflow,$(LIB_TB_F),tb_kl_lib_fifo,4,+test=overflow,push while full)
 
 TEST_TARGETS += test-lib-arb
@@ -17,6 +18,7 @@ test-lib-arb:
 	$(call sim_run,lib-arb-n1,$(LIB_TB_F),tb_kl_lib_arb,12,-GN=1)
 	$(call sim_run,lib-arb-n16,$(LIB_TB_F),tb_kl_lib_arb,13,-GN=16)
 	$(call sim_run,lib-arb-n17,$(LIB_TB_F),tb_kl_lib_arb,14,-GN=17)
+	$(call sim_run,lib-arb-random-init,$(LIB_TB_F),tb_kl_lib_arb,15,$(call sim_random_init,kl_lib_rr_arb,15))
 
 TEST_TARGETS += test-lib-secded
 

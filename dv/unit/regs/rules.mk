@@ -13,6 +13,7 @@ test-regs:
 	$(call sim_run,regs-irq-s1,$(REGS_TB_F),tb_kl_regs,6,-GNUM_SLICES=1 +test=irq)
 	$(call sim_run,regs-timeout,$(REGS_TB_F),tb_kl_regs,7,+test=timeout)
 	$(call sim_run,regs-reset-mid,$(REGS_TB_F),tb_kl_regs,8,+test=reset_mid)
+	$(call sim_run,regs-random-init,$(REGS_TB_F),tb_kl_regs,9,$(call sim_random_init,kl_regs,9) +test=random)
 
 TEST_TARGETS += test-sregs
 
@@ -20,6 +21,7 @@ test-sregs:
 	$(call sim_run,sregs-default,$(REGS_TB_F),tb_kl_sregs,11,)
 	$(call sim_run,sregs-small,$(REGS_TB_F),tb_kl_sregs,12,-GNUM_SLICES=1 -GNUM_SETS=64 -GNUM_WAYS=8 -GNUM_CORES=4)
 	$(call sim_run,sregs-mid,$(REGS_TB_F),tb_kl_sregs,13,-GNUM_SLICES=4 -GNUM_SETS=256 -GNUM_WAYS=8 -GNUM_CORES=16)
+	$(call sim_run,sregs-random-init,$(REGS_TB_F),tb_kl_sregs,14,$(call sim_random_init,kl_sregs,14))
 
 VL_TEST_TARGETS += vl-regs
 
