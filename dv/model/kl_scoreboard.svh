@@ -585,8 +585,9 @@ class kl_scoreboard;
     int owned_now;
     int maybe;
     int valid;
-    int strict_candidates;
-    int loose_candidates;
+    int certain;
+    int subset;
+    int candidates;
     bit any_empty;
     bit matched;
     int choices[$];
@@ -599,13 +600,26 @@ class kl_scoreboard;
     masks.push_back(way_mask[t.cls]);
     if (cyc <= mask_change_cyc[t.cls] + 8) masks.push_back(old_way_mask[t.cls]);
 
+    // The owned ways at P1 come first, then every choice for the ways released
+    // around P1
     any_empty = 0;
+    certain   = t.busy_ways & ~maybe;
     foreach (masks[m]) begin
-      strict_candidates = masks[m] & ~(t.busy_ways | maybe) & ~owned_now;
-      loose_candidates  = masks[m] & ~(t.busy_ways & ~maybe) & ~owned_now;
-      if (strict_candidates == 0) any_empty = 1;
-      choices.push_back(s.repl.pick_victim(t.set, t.cls, strict_candidates, valid));
-      choices.push_back(s.repl.pick_victim(t.set, t.cls, loose_candidates, valid));
+      candidates = masks[m] & ~t.busy_ways & ~owned_now;
+      if (candidates == 0) any_empty = 1;
+      choices.push_back(s.repl.pick_victim(t.set, t.cls, candidates, valid));
+      subset = maybe;
+      forever begin
+        candidates = masks[m] & ~(certain | subset) & ~owned_now;
+        if (candidates == 0) any_empty = 1;
+        choices.push_back(s.repl.pick_victim(t.set, t.cls, candidates, valid));
+        if (subset == 0 || $countones(maybe) > 4) break;
+        subset = (subset - 1) & maybe;
+      end
+      if ($countones(maybe) > 4) begin
+        candidates = masks[m] & ~certain & ~owned_now;
+        choices.push_back(s.repl.pick_victim(t.set, t.cls, candidates, valid));
+      end
     end
 
     detail = "";
@@ -1123,14 +1137,17 @@ class kl_scoreboard;
     expect_op = (t.answer == KL_ANS_DATAE || others == 0) ? int'(DDAT_DATA_E) : int'(DDAT_DATA_S);
     if (op != expect_op)
       fail($sformatf(
-           "%s sent data op %0d for op %0d line %h, expected %0d",
+           "%s sent data op %0d for op %0d line %h, expected %0d (vector %h, snooped %h, kept %h)",
            where_text(
                slice, trk
            ),
            op,
            t.op,
            t.line,
-           expect_op
+           expect_op,
+           (t.kind == int'(RES_HIT)) ? s.dir_cv[index] : 0,
+           t.snp_todo,
+           t.snp_shared
            ));
 
     // Payload and error flag
