@@ -440,6 +440,31 @@ class kl_scoreboard;
     loose = loose | strict;
   endfunction
 
+  // The trackers a lookup met at P1, for messages
+  function string chain_text(kl_sb_slice s, kl_sb_trk t);
+    string text;
+    text = "";
+    foreach (t.chain_with[i]) begin
+      kl_sb_trk other;
+      other = s.trk[t.chain_with[i]];
+      if (other.serial == t.chain_serial[i] && other.state != KL_TS_IDLE)
+        text = {text, $sformatf(" (active tracker %0d op %0d)", t.chain_with[i], other.op)};
+      else
+        foreach (s.recent[r])
+        if (s.recent[r].serial == t.chain_serial[i])
+          text = {
+            text,
+            $sformatf(
+                " (tracker %0d retired at %0d, P1 at %0d)",
+                t.chain_with[i],
+                s.recent[r].cyc,
+                t.adm_cyc
+            )
+          };
+    end
+    return text;
+  endfunction
+
   // Ways that retired around P1 and may or may not count as owned
   function int busy_maybe(kl_sb_slice s, kl_sb_trk t);
     int mask;
@@ -546,7 +571,7 @@ class kl_scoreboard;
       if (ok && kind == int'(RES_HIT) && way != hit_way) ok = 0;
       if (!ok)
         fail($sformatf(
-             "%s op %0d line %h: result kind %0d way %0d, expected kind %0d way %0d",
+             "%s op %0d line %h: result kind %0d way %0d, expected kind %0d way %0d%s",
              where_text(
                  slice, trk
              ),
@@ -555,7 +580,10 @@ class kl_scoreboard;
              kind,
              way,
              expect_kind,
-             hit_way
+             hit_way,
+             chain_text(
+                 s, t
+             )
              ));
     end
 
