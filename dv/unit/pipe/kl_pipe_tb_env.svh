@@ -1403,6 +1403,52 @@ class pipe_env;
     drain(4000);
   endtask
 
+  // Reset in mid-traffic: the models restart with the design, requests stay queued
+  task reset_mid_traffic();
+    @(posedge clk);
+    #0.1 rst_n = 1'b0;
+    tags = new();
+    trks = new();
+    for (int c = 0; c < NUM_CORES; c++) bufm[c].delete();
+    for (int c = 0; c < NUM_CLASSES; c++) occ[c] = 0;
+    for (int s = 0; s < STAGES; s++) hist_v[s] = 0;
+    for (int s = 0; s < 5; s++) rec_v[s] = 0;
+    exp5_v = 0;
+    rs_wr_p5 = 0;
+    rr_ptr = 0;
+    age = 0;
+    replay_bubble = 0;
+    nx_vic_valid = 0;
+    nx_cmp_hit = 0;
+    nx_evb_hit = 0;
+    nx_occ_dec = 0;
+    $display("[tb_kl_pipe] reset at cycle %0d with %0d lookups done", now, lookups);
+    start();
+  endtask
+
+  task test_reset_mid();
+    set_masks_random();
+    bubble_pct = 3;
+    mutate_pct = 25;
+    trks.rb_limit = 6;
+    start();
+    for (int round = 0; round < 3; round++) begin
+      for (int n = 0; n < 1200 + round * 37; n++) begin
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (stim[c].size() < 2 && ($urandom % 100) < 50) random_request(c, 8, NUM_WAYS + 3);
+        end
+        cycle();
+      end
+      if (round < 2) begin
+        reset_mid_traffic();
+        trks.rb_limit = 6;
+      end
+    end
+    bubble_pct = 0;
+    mutate_pct = 0;
+    drain(4000);
+  endtask
+
   function void report_seen();
     $display("[tb_kl_pipe] kinds %p", seen_kind);
     $display("[tb_kl_pipe] actions %p", seen_act);
@@ -1434,6 +1480,7 @@ class pipe_env;
       "bank": test_bank();
       "rr": test_rr();
       "age": test_age();
+      "reset_mid": test_reset_mid();
       default: begin
         fail($sformatf("unknown test %s", name));
         ok = 0;

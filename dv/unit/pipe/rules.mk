@@ -21,6 +21,7 @@ test-pipe:
 	$(call sim_run,pipe-bank,$(PIPE_TB_F),tb_kl_pipe,11,+test=bank +seed=11)
 	$(call sim_run,pipe-rr,$(PIPE_TB_F),tb_kl_pipe,12,$(PIPE_BIG) +test=rr +seed=12)
 	$(call sim_run,pipe-age,$(PIPE_TB_F),tb_kl_pipe,13,+test=age +seed=13)
+	$(call sim_run,pipe-reset-mid,$(PIPE_TB_F),tb_kl_pipe,18,$(PIPE_BIG) +test=reset_mid +seed=18)
 	$(call sim_run,pipe-random-init-pipe,$(PIPE_TB_F),tb_kl_pipe,15,$(call sim_random_init,kl_pipe,15) +test=random +seed=15)
 	$(call sim_run,pipe-random-init-ingress,$(PIPE_TB_F),tb_kl_pipe,16,$(call sim_random_init,kl_ingress,16) +test=random +seed=16)
 	$(call sim_run,pipe-random-init-qos,$(PIPE_TB_F),tb_kl_pipe,17,$(call sim_random_init,kl_qos,17) +test=rr +seed=17)
