@@ -309,15 +309,21 @@ tracker owned at P1 or owns at P4, exactly as the replacement section of the
 specification gives it, and checks the way, the victim valid flag and the
 victim line. When there is no candidate, ``NO_WAY`` is expected.
 
-Note that a tracker may retire in the cycle in which a lookup of its line is
-at P1, and that the testbench reports a retirement after the admissions of
-the same cycle. The specification leaves that boundary open, so the model
-accepts both outcomes when the retirement falls in the P1 cycle or the one
-before it. The same holds for an owned way released at P1, for an
-eviction-buffer entry freed within two cycles of P1 and for a way-mask
-write within eight cycles of victim choice. ``REPLAY`` is accepted at any
-time, because tag errors are injected outside the model's view, but a
-replayed lookup must not replay again.
+A tracker that retires in the P1 cycle of a lookup still counts as active
+and as the owner of its way, because it retires at the end of that cycle.
+The testbench reports a retirement after the admissions of the same cycle,
+which gives this reading directly. The model also accepts the other outcome
+when the retirement falls in the P1 cycle or the one before it, and it tries
+every combination of the ways released in those two cycles. The same
+tolerance applies to an eviction-buffer entry freed within two cycles of P1
+and to a way-mask write within eight cycles of victim choice. ``REPLAY`` is
+accepted at any time, because tag errors are injected outside the model's
+view, but a replayed lookup must not replay again.
+
+A chained tracker waits for the youngest tracker it met at P1 and may
+re-enter only after that tracker retires. A tracker that saw ``NO_WAY`` may
+re-enter after any tracker of its set retires, and one that saw
+``EVB_WAIT`` after the write of its line is answered.
 
 After a disagreement the model follows the design's outcome, so that one
 fault is reported once and does not cascade.
@@ -378,9 +384,14 @@ tracker retirement section, ``C * T_own`` cycles from its allocation
 environment, which you give with ``set_env_limits(l_mem, l_core, l_cred)``.
 The defaults are 256, 64 and 16 cycles.
 
+A tracker may retire as soon as it has sent ``WB_STALE``, because no answer
+follows it, so the model accepts that response after the tracker retired.
+
 Besides the calls of the testbench, the class has ``set_env_limits``,
 ``set_verbose`` (print every event) and ``set_silent`` (count errors without
-reporting them, for tests that plant faults).
+reporting them, for tests that plant faults). The plusarg ``+SB_VERBOSE``
+prints every event, and ``+SB_MAX_REPORTS=n`` changes how many errors are
+printed (50 by default). Every error is counted either way.
 
 The model does not yet cover the stash port and the maintenance engine,
 which are not part of this release. A line touched by a device write or a
@@ -471,4 +482,8 @@ specification.
        grant before the snoop response, stale read data, stale write data,
        a missing or an extra snoop, a tracker that never retires or retires
        too late, a missing write-back and requests taken out of order) is
-       reported
+       reported. A second flow takes a write-back with ``WB_GO``, then has
+       a snoop take the data of a later write-back, which gets ``WB_STALE``
+       after its tracker retired. Four faults planted there (``WB_STALE``
+       that drops dirty data, ``WB_GO`` for a stale write-back, wrong
+       write-back data and a ``WB_STALE`` that never arrives) are reported
