@@ -630,7 +630,6 @@ module kl_trk #(
       .pipe_res_valid_p4(pipe_res_valid_p4),
       .pipe_res_trk_p4(pipe_res_trk_p4),
       .pipe_res_kind_p4(pipe_res_kind_p4),
-      .pipe_res_act_p4(pipe_res_act_p4),
       .pipe_res_vic_valid_p4(pipe_res_vic_valid_p4),
       .pipe_res_vic_line_p4(pipe_res_vic_line_p4),
       .pipe_res_evb_p4(pipe_res_evb_p4),

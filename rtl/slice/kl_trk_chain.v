@@ -39,7 +39,6 @@ module kl_trk_chain #(
     pipe_res_valid_p4,
     pipe_res_trk_p4,
     pipe_res_kind_p4,
-    pipe_res_act_p4,
     pipe_res_vic_valid_p4,
     pipe_res_vic_line_p4,
     pipe_res_evb_p4,
@@ -111,7 +110,6 @@ module kl_trk_chain #(
   input wire pipe_res_valid_p4;
   input wire [TRK_W-1:0] pipe_res_trk_p4;
   input wire [RES_W-1:0] pipe_res_kind_p4;
-  input wire [ACT_W-1:0] pipe_res_act_p4;
   input wire pipe_res_vic_valid_p4;
   input wire [LINE_W-1:0] pipe_res_vic_line_p4;
   input wire [EVB_W-1:0] pipe_res_evb_p4;
@@ -374,11 +372,8 @@ module kl_trk_chain #(
 
   // Tail flags
   wire res_fresh = |(res_bit & fresh);
-  wire res_runs = (pipe_res_kind_p4 == RES_HIT) | (pipe_res_kind_p4 == RES_MISS) |
-      (pipe_res_kind_p4 == RES_NOALLOC_MISS);
-  wire res_short = res_runs & ((pipe_res_act_p4 == ACT_EVICT) | (pipe_res_act_p4 == ACT_NONE));
   wire res_chain = pipe_res_kind_p4 == RES_CHAIN;
-  wire res_tail = pipe_res_valid_p4 & res_fresh & ~res_short & (res_chain | ~res_cmp_hit);
+  wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit);
   wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
       {TRK_NUM{1'b0}};
   // A victim line that still has a chain keeps its tail, and a tracker about

@@ -214,7 +214,7 @@ module kl_trk_entry #(
   output reg [EVB_W-1:0] evb_idx;
   output wire rq_dat_rd;
   output wire dat_rd_evb;
-  output reg [DDAT_OP_W-1:0] data_op;
+  output wire [DDAT_OP_W-1:0] data_op;
   output wire rq_buf;
   output reg buf_to_arr;
   output reg buf_to_dout;
@@ -254,6 +254,7 @@ module kl_trk_entry #(
 
   reg [TS_W-1:0] state;
   reg [WK_W-1:0] wait_kind;
+  reg [DDAT_OP_W-1:0] res_op;
   reg [TRK_W-1:0] pred;
   reg [EVB_W-1:0] wait_evb;
   reg [NW_W-1:0] nw_count;
@@ -312,7 +313,11 @@ module kl_trk_entry #(
   wire is_snoop = (act == ACT_SNP_SHARED) | (act == ACT_SNP_INV);
   wire upgrade_comp = (act == ACT_SNP_INV) & (op == OP_UPGRADE) & entry_cv[core];
 
-  reg  flow_done;
+  // A shared read whose holder kept nothing gets the line exclusive
+  wire kept_other = |(snp_keep & ~core_bit);
+  assign data_op = ((act == ACT_SNP_SHARED) & ~kept_other) ? DDAT_DATA_E : res_op;
+
+  reg flow_done;
   always @* begin
     case (act)
       ACT_DATA: flow_done = ack_got;
@@ -362,7 +367,7 @@ module kl_trk_entry #(
       end
       ACT_SNP_SHARED: begin
         fin[TE_DIRTY_BIT] = entry[TE_DIRTY_BIT] | snp_data;
-        fin[TE_EXCL_BIT] = 1'b0;
+        fin[TE_EXCL_BIT] = ~kept_other;
         fin[TE_CV_LSB+:NUM_CORES] = snp_keep | core_bit;
       end
       ACT_SNP_INV: begin
@@ -417,7 +422,7 @@ module kl_trk_entry #(
       act <= ACT_NONE;
       own_way <= {WAY_W{1'b0}};
       entry <= {TE_DATA_W{1'b0}};
-      data_op <= {DDAT_OP_W{1'b0}};
+      res_op <= {DDAT_OP_W{1'b0}};
       vic_line <= {LINE_W{1'b0}};
       vic_dirty <= 1'b0;
       vic_evb <= 1'b0;
@@ -427,7 +432,7 @@ module kl_trk_entry #(
       act <= res_act;
       own_way <= res_way;
       entry <= res_entry;
-      data_op <= res_data_op;
+      res_op <= res_data_op;
       vic_line <= res_vic_line;
       vic_dirty <= res_vic_dirty;
       vic_evb <= res_vic_valid & res_vic_evb;
@@ -646,6 +651,7 @@ module kl_trk_entry #(
       // Incoming completions
       if (snp_done_en) begin
         snp_wait <= 1'b0;
+        // Data announced where none was expected is ignored, so the tracker never waits for it
         snp_data <= snp_done_data & (udat_open | udat_got);
         snp_keep <= snp_done_keep;
         if (~snp_done_data) udat_open <= 1'b0;
