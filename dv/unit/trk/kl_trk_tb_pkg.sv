@@ -568,8 +568,7 @@ package kl_trk_tb_pkg;
         $display("[%0d] trace: result %0d act %0d for %0d (p0 %0d fresh %0b pred %0d) line %h",
                  cycle, kind, act, lk.trk, lk.p0, lk.fresh, lk.exp_pred, m.line);
       cov_kind[kind]++;
-      if (lk.fresh && kind != RES_CHAIN && !(kind inside {RES_HIT, RES_MISS, RES_NOALLOC_MISS} &&
-                                             act inside {ACT_EVICT, ACT_NONE})) begin
+      if (lk.fresh && kind != RES_CHAIN) begin
         if (!tail_of.exists(m.line) || tm[tail_of[m.line]].ms == MS_IDLE ||
             tm[tail_of[m.line]].seq != tail_seq[m.line]) begin
           tail_of[m.line] = lk.trk;
@@ -827,7 +826,7 @@ package kl_trk_tb_pkg;
         end
         ACT_SNP_SHARED: begin
           exp[TE_DIRTY_BIT] = m.entry[TE_DIRTY_BIT] | m.snp_data;
-          exp[TE_EXCL_BIT] = 0;
+          exp[TE_EXCL_BIT] = (m.snp_keep & ~r) == 0;
           exp[TE_CV_LSB+:NUM_CORES] = m.snp_keep | r;
         end
         ACT_SNP_INV: begin
@@ -933,6 +932,8 @@ package kl_trk_tb_pkg;
           tm[t].vic_read = 1;
           cov_vic_read++;
         end else begin
+          if (tm[t].act == ACT_SNP_SHARED && (tm[t].snp_keep & ~(1 << tm[t].core)) == 0)
+            tm[t].data_op = DDAT_DATA_E;
           if (tag[DT_DEST_LSB+:DOUT_DEST_W] != tm[t].core || tag[DT_RID_LSB+:MSG_RID_W] != tm[t].rid
               || tag[DT_OP_BIT] != tm[t].data_op)
             fail($sformatf("tracker %0d data read tag %h", t, tag));
@@ -1459,6 +1460,13 @@ package kl_trk_tb_pkg;
           int st;
           if (!coin(30) || out_count[c] >= max_out || req_q[c].size() > 1) continue;
           l = make_line($urandom % n_sets, 1 + ($urandom % n_tags));
+
+          // Revisit a line the core holds, so stores and write-backs follow
+          if (coin(40)) begin
+            line_t held[$];
+            foreach (cst[c][h]) if (cst[c][h] != CS_I) held.push_back(h);
+            if (held.size() > 0) l = held[$urandom % held.size()];
+          end
           st = core_state(c, l);
           if (pending(c, l) || wb_buf[c].exists(l) || owes_ack[c].exists(l)) continue;
           case (st)
