@@ -343,9 +343,7 @@ class kl_core_model;
       end
     end
     if (wb_data.exists(m.line)) count("snoop meets write-back buffer");
-    else
-      count($sformatf(
-            "%s in %s", (m.op == SNP_INV) ? "SNP_INV" : "SNP_SHARED", st.name().substr(5, 5)));
+    else count({kl_snp_name(m.op), " in ", st.name().substr(5, 5)});
     rsp.op = URSP_SNP_RESP;
     rsp.slice = m.slice;
     rsp.trk = m.trk;
@@ -379,7 +377,9 @@ class kl_core_model;
           "[CORE%0d] %0d: snoop %s line %h in %s, keep %0d data %0d",
           id,
           cyc,
-          (m.op == SNP_INV) ? "INV" : "SHARED",
+          kl_snp_name(
+              m.op
+          ),
           m.line,
           st.name(),
           rsp.shared,
@@ -445,7 +445,7 @@ class kl_core_model;
           fail($sformatf("write-back reply for %s line %h", kl_req_name(r.op), r.line));
           return;
         end
-        count((m.op == DRSP_WB_GO) ? "WB_GO" : "WB_STALE");
+        count(kl_drsp_name(m.op));
         if (m.op == DRSP_WB_GO) queue_line_up(m.slice, m.trk, wb_data[r.line], -1);
         wb_data.delete(r.line);
         wb_given.delete(r.line);
@@ -488,20 +488,16 @@ class kl_core_model;
     if (m.err != r.err0) fail($sformatf("error flag differs between the beats of line %h", r.line));
     m.err = m.err | r.err0;
     if (m.err) data_errors++;
-    count($sformatf(
-          "%s for %s%s",
-          (m.op == DDAT_DATA_E) ? "DATA_E" : "DATA_S",
-          kl_req_name(
-              r.op
-          ),
-          m.err ? " with error" : ""
-          ));
+    if (m.err) count({kl_ddat_name(m.op), " for ", kl_req_name(r.op), " with error"});
+    else count({kl_ddat_name(m.op), " for ", kl_req_name(r.op)});
     if (verbose)
       $display(
           "[CORE%0d] %0d: %s line %h rid %0d err %0d",
           id,
           cyc,
-          (m.op == DDAT_DATA_E) ? "DATA_E" : "DATA_S",
+          kl_ddat_name(
+              m.op
+          ),
           r.line,
           m.rid,
           m.err

@@ -148,6 +148,32 @@ package kl_tb_pkg;
     return m;
   endfunction
 
+  // Message names; string variables keep every simulator from padding them
+  function automatic string kl_snp_name(int op);
+    string name;
+    if (op == SNP_INV) name = "SNP_INV";
+    else name = "SNP_SHARED";
+    return name;
+  endfunction
+
+  function automatic string kl_ddat_name(int op);
+    string name;
+    if (op == DDAT_DATA_E) name = "DATA_E";
+    else name = "DATA_S";
+    return name;
+  endfunction
+
+  function automatic string kl_drsp_name(int op);
+    string name;
+    case (op)
+      DRSP_COMP: name = "COMP";
+      DRSP_WB_GO: name = "WB_GO";
+      DRSP_WB_STALE: name = "WB_STALE";
+      default: name = $sformatf("RSP%0d", op);
+    endcase
+    return name;
+  endfunction
+
   // Request opcode names
   function automatic string kl_req_name(int op);
     case (op)

@@ -62,7 +62,11 @@ class kl_test_same_set_race extends kl_test_base;
     set = 8 + scenario;
     victim = env.amap.make_line(slice, set, 'h300 + scenario);
     missed = env.amap.make_line(slice, set, 'h380 + scenario);
-    label = (kind == 0) ? "WRITEBACK" : (kind == 1) ? "UPGRADE" : "read";
+    case (kind)
+      0: label = "WRITEBACK";
+      1: label = "UPGRADE";
+      default: label = "read";
+    endcase
     note($sformatf(
          "%s of the victim %0d cycles after a miss in slice %0d set %0d", label, gap, slice, set));
 
