@@ -1061,6 +1061,8 @@ class pipe_env;
     repl_victim_valid_p4 = 0;
     repl_victim_way_p4 = '0;
     cfg_slice_id = 3'(SLICE_ID % NUM_SLICES);
+    nx_init = 0;
+    compute_drives();
     drive();
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;

@@ -144,6 +144,8 @@ class trk_model;
   function new();
     for (int i = 0; i < TRK_NUM; i++) begin
       t[i].st = T_IDLE;
+      t[i].line = '0;
+      t[i].vic_line = '0;
       t[i].own = 0;
       t[i].has_vic = 0;
       t[i].holds_rb = 0;
