@@ -232,7 +232,7 @@ module kl_axim #(
   assign mem_rready = resp_ready_q;
   assign mem_bready = resp_ready_q;
 
-  // Number read beats within a burst; memory never interleaves bursts
+  // Number the read beats of each burst, as memory never interleaves bursts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_beat_q <= 1'b0;

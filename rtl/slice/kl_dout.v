@@ -145,7 +145,7 @@ module kl_dout #(
   // Hold off new reads while a tracker line waits for room
   assign dout_rb_avail = (free_cnt >= CNT_ONE) && !trk_wait_q;
 
-  // Tracker lines need an unreserved entry and the write port
+  // Take a tracker line only into an unreserved entry and a free write port
   assign dout_trk_ready = !d4_core_next_q &&
       ((free_cnt >= CNT_TWO) || ((free_cnt >= CNT_ONE) && trk_wait_q));
 
@@ -173,7 +173,7 @@ module kl_dout #(
       .onehot(wr_onehot)
   );
 
-  // Beat 1 waits in a RAM; it is read when beat 0 leaves
+  // Keep beat 1 in a RAM and read it as beat 0 leaves
   kl_lib_ram_1r1w #(
       .DEPTH(RB_NUM),
       .WIDTH(BEAT_BITS)

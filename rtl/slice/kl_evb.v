@@ -174,7 +174,7 @@ module kl_evb #(
 
   integer                  i;
 
-  // Writes from D4 always take the RAM port
+  // Pick out victim lines at D4, which never wait
   assign d4_write = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB);
   assign d4_idx = dat_rsp_tag_d4[DT_EVB_LSB+:EVB_W];
   assign unused_d4_tag = ^{dat_rsp_tag_d4[DTAG_W-1:DT_EVB_LSB+EVB_W],
@@ -314,7 +314,7 @@ module kl_evb #(
     end
   end
 
-  // Victims write every byte
+  // Set every strobe, as victims write whole lines
   always @(posedge clk) begin
     for (i = 0; i < EVB_NUM; i = i + 1) begin
       if (alloc_onehot[i]) begin
@@ -392,7 +392,7 @@ module kl_evb #(
     end
   end
 
-  // Read data lands one cycle after the read, so capture it then
+  // Capture the read data in the cycle after the read
   always @(posedge clk) begin
     if (wl_fresh_q) begin
       wl_line_q <= ram_rdata;

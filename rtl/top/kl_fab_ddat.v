@@ -34,7 +34,7 @@ module kl_fab_ddat #(
   genvar d;
   genvar s;
 
-  // A slice that sends beat 0 now sends beat 1 next cycle
+  // Mark slices that send beat 1 next cycle
   generate
     for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_slice
       assign slice_first[s] = slice_dout_valid[s] && !slice_dout_flit[s*DDAT_W+DDAT_BEAT_BIT];
@@ -72,7 +72,7 @@ module kl_fab_ddat #(
         assign sending[s] = gnt_q[s] && slice_dout_valid[s] && (slice_dout_dest[s*5+:5] == d);
       end
 
-      // Beat 0 from the granted slice accepts the grant
+      // Take beat 0 from the granted slice as its accept
       assign accept = !hold_q && |(sending & slice_first);
       assign has_credit = (credit_q >= CREDIT_LINE);
 

@@ -71,7 +71,7 @@ module kl_fab_udat #(
           ({1'b0, flit_slice} < SLICE_LIMIT) ? flit_slice : {MSG_SLICE_W{1'b0}};
       assign head_beat = head_flit[c*UDAT_W+UDAT_BEAT_BIT];
 
-      // Offer a line once both beats are here; a stray beat 1 goes alone
+      // Offer a line once both beats are here, or a stray beat 1 alone
       assign head_valid[c] = !empty && (head_beat || (count >= CNT_PAIR)) && !core_second[c];
 
       for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_granted

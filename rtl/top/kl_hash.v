@@ -24,7 +24,7 @@ module kl_hash #(
     end
   end
 
-  // One slice always maps to zero
+  // Map every line to slice 0 in a one-slice build
   generate
     if (SLICE_BITS > 0) begin : g_fold
       assign slice = {{(MSG_SLICE_W - FOLD_W) {1'b0}}, fold};

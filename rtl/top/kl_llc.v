@@ -112,7 +112,7 @@ module kl_llc #(
   `include "kl_msg.vh"
   `include "kl_slice_defs.vh"
 
-  // Top reset for the fabric and registers; each slice syncs its own
+  // Sync the reset of the fabric and registers
   wire top_rst_n;
 
   kl_lib_reset_sync u_reset_sync (
@@ -381,8 +381,8 @@ module kl_llc #(
     end
   endgenerate
 
-  // The stash unit is not built in this release. Its slave answers nothing:
-  // every ready and valid stays low, so a device master waits for ever.
+  // The stash unit is not built in this release, so its slave holds every
+  // ready and valid low and answers nothing.
   assign stash_awready = 1'b0;
   assign stash_wready = 1'b0;
   assign stash_arready = 1'b0;
