@@ -13,6 +13,8 @@ class kl_scoreboard;
   int old_way_mask[KL_NUM_CLASSES];
   longint mask_change_cyc[KL_NUM_CLASSES];
   int quota[KL_NUM_CLASSES];
+  int old_quota[KL_NUM_CLASSES];
+  longint quota_change_cyc[KL_NUM_CLASSES];
   int epoch_log2;
 
   // Line values: the latest coherent value, and the copies held by memory,
@@ -63,6 +65,8 @@ class kl_scoreboard;
       old_way_mask[cls] = way_mask[cls];
       mask_change_cyc[cls] = -100;
       quota[cls] = TRK_GEN_NUM;
+      old_quota[cls] = TRK_GEN_NUM;
+      quota_change_cyc[cls] = -100;
     end
     epoch_log2 = KL_EPOCH_LOG2_RESET;
     set_epoch_log2(epoch_log2);
@@ -189,7 +193,32 @@ class kl_scoreboard;
   endfunction
 
   function void set_quota(int cls, int quota);
+    old_quota[cls] = this.quota[cls];
     this.quota[cls] = quota;
+    quota_change_cyc[cls] = now;
+  endfunction
+
+  // A class may take a general tracker only below its quota
+  function void check_quota(kl_sb_slice s, kl_sb_trk t, longint cyc);
+    int in_use;
+    int limit;
+    if (t.index >= TRK_GEN_NUM) return;
+    in_use = 0;
+    foreach (s.trk[o]) begin
+      if (o != t.index && o < TRK_GEN_NUM && s.trk[o].state != KL_TS_IDLE && s.trk[o].cls == t.cls)
+        in_use++;
+    end
+    limit = quota[t.cls];
+    if (cyc <= quota_change_cyc[t.cls] + 4 && old_quota[t.cls] > limit) limit = old_quota[t.cls];
+    if (in_use >= limit)
+      fail($sformatf(
+           "slice %0d gives class %0d general tracker %0d with %0d in use, quota %0d",
+           s.id,
+           t.cls,
+           t.index,
+           in_use,
+           quota[t.cls]
+           ));
   endfunction
 
   function void set_epoch_log2(int n);
@@ -308,6 +337,7 @@ class kl_scoreboard;
       t.alloc_cyc = cyc;
       t.reentry = 0;
       if (op <= int'(OP_EVICT)) match_request(slice, t);
+      check_quota(s, t, cyc);
       if (!is_set_way(op) && kl_line_slice(line, num_slices) != slice)
         fail($sformatf(
              "%s admitted line %h of slice %0d",

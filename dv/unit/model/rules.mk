@@ -4,9 +4,9 @@ MODEL_UNIT_F := dv/unit/model/model_unit.f
 REPL_TARGET_F := dv/unit/model/repl_target.f
 REPL_RECIPE := $(ROOT)/dv/tests/cases/nested_loop.recipe
 
-TEST_TARGETS += test-model test-model-vl test-repl-target
+TEST_TARGETS += test-model test-model-vl test-repl-target test-repl-target-vl
 
-.PHONY: test-model test-model-vl test-repl-target
+.PHONY: test-model test-model-vl test-repl-target test-repl-target-vl
 
 # Directed checks of the model against worked cases
 test-model:
@@ -19,3 +19,7 @@ test-model-vl:
 # Pseudo-LIFO against LRU on the nested-loop trace
 test-repl-target:
 	$(call sim_run,repl-target,$(REPL_TARGET_F),tb_repl_target,1,+RECIPE=$(REPL_RECIPE))
+
+# The same trace built by Verilator
+test-repl-target-vl:
+	$(call vl_run,repl-target,$(REPL_TARGET_F),tb_repl_target,1,+RECIPE=$(REPL_RECIPE))

@@ -497,6 +497,27 @@ module tb_model_unit;
     return sb.error_count();
   endfunction
 
+  // Quota of one general tracker: a second one in use is reported
+  function automatic int run_quota_case(bit second_while_busy);
+    kl_scoreboard sb;
+    sb = new(1, SETS, WAYS, CORES);
+    sb.set_silent(1);
+    sb.set_quota(5, 1);
+    sb.core_req(0, 20, REQ_RD_SHARED, 1, 5, LINE_A);
+    sb.core_req(1, 20, REQ_RD_SHARED, 1, 5, LINE_B);
+    sb.probe_admit(0, 22, 0, OP_RD_SHARED, LINE_A, 5, 0, 1, 0);
+    sb.probe_result(0, 25, 0, RES_MISS, 0, 0, 0);
+    if (!second_while_busy) begin
+      sb.mem_read(0, 26, 0, LINE_A << 6);
+      sb.mem_read_done(0, 40, 0, 0);
+      sb.core_data_down(0, 42, DDAT_DATA_E, 0, 1, 0, 0, kl_mem_init(LINE_A));
+      sb.core_comp_ack(0, 44, 0, 0);
+      sb.probe_retire(0, 45, 0);
+    end
+    sb.probe_admit(0, 50, 1, OP_RD_SHARED, LINE_B, 5, 1, 1, 0);
+    return sb.error_count();
+  endfunction
+
   // Clean flow passes, and every planted fault is caught
   task automatic test_scoreboard();
     int count;
@@ -512,6 +533,9 @@ module tb_model_unit;
       $display("[MODEL] planted %s: %0d errors", fault_name, count);
       check(count > 0, $sformatf("fault %s not caught", fault_name));
     end
+
+    check(run_quota_case(0) == 0, "second tracker after the first retired");
+    check(run_quota_case(1) > 0, "second tracker over a quota of 1 not caught");
 
     count = run_writeback_flow(WB_FAULT_NONE);
     check(count == 0, $sformatf("clean write-back flow has %0d errors", count));
