@@ -341,7 +341,9 @@ Checks
      - The tracker is idle (or waiting, for a re-entry that has been woken),
        the line hashes to the slice, and the request is one its core sent,
        with the same opcode, line and class and in order among that core's
-       requests to the slice
+       requests to the slice. A general tracker (index below 52) goes to a
+       class only while the class holds fewer general trackers than its
+       quota
    * - ``probe_result``
      - Kind, hit way, victim way, victim valid flag and victim line
    * - ``probe_retire``
@@ -475,7 +477,8 @@ specification.
        candidate, and P0 taking the newest block past ep0 that has no hit
        at its position
    * - ``scoreboard``
-     - A flow through a miss, a snoop of an M holder, a chained request, a
+     - A second general tracker for a class with a quota of 1 is reported,
+       and one taken after the first retired is not. A flow through a miss, a snoop of an M holder, a chained request, a
        re-entry that invalidates two sharers and a dirty victim written to
        memory passes with no error. Each of 12 planted faults (a chain
        reported as a hit, a wrong victim, ``DATA_E`` for a shared line, a
