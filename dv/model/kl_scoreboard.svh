@@ -45,6 +45,10 @@ class kl_scoreboard;
   longint misses;
   longint replays;
   longint lost_lines;
+  longint results_checked;
+  longint grants_checked;
+  longint snoops_checked;
+  longint writes_checked;
   longint serial;
   longint last_bound_check;
   longint now;
@@ -75,6 +79,10 @@ class kl_scoreboard;
     misses = 0;
     replays = 0;
     lost_lines = 0;
+    results_checked = 0;
+    grants_checked = 0;
+    snoops_checked = 0;
+    writes_checked = 0;
     serial = 0;
     last_bound_check = 0;
     now = 0;
@@ -560,6 +568,8 @@ class kl_scoreboard;
       return;
     end
     t.replayed = 0;
+
+    results_checked++;
 
     // Predict the kind
     if (t.reentry) begin
@@ -1101,6 +1111,7 @@ class kl_scoreboard;
       return;
     end
     t.answer_sent = 1;
+    grants_checked++;
     index = t.set * num_ways + t.way;
 
     case (op)
@@ -1174,6 +1185,7 @@ class kl_scoreboard;
       return;
     end
     t.answer_sent = 1;
+    grants_checked++;
     if (t.answer != KL_ANS_READ && t.answer != KL_ANS_DATAE) begin
       fail($sformatf("%s sent data, expected answer %0d", where_text(slice, trk), t.answer));
       return;
@@ -1278,6 +1290,7 @@ class kl_scoreboard;
            line
            ));
     t.snp_sent[core] = 1'b1;
+    snoops_checked++;
   endfunction
 
   function void core_snoop_resp(int core, longint cyc, int slice, int trk, bit shared,
@@ -1525,6 +1538,7 @@ class kl_scoreboard;
         fail($sformatf("line %h written to memory while core %0d holds it dirty", line, core));
     end
     s.wr_line[id] = line;
+    writes_checked++;
     s.wr_data[id] = data;
     s.wr_strb[id] = strb;
   endfunction
@@ -1629,6 +1643,8 @@ class kl_scoreboard;
     $display(
         "[SB] final: %0d demand hits, %0d demand misses, %0d replays, %0d lines lost to write errors, %0d errors",
         hits, misses, replays, lost_lines, errors);
+    $display("[SB] checked %0d lookup results, %0d grants, %0d snoops and %0d memory writes",
+             results_checked, grants_checked, snoops_checked, writes_checked);
   endfunction
 
   function int error_count();
