@@ -756,10 +756,10 @@ package kl_trk_tb_pkg;
     // Retirement: check what the tracker owed, then wake its waiters
     function void on_retire(int t);
       trk_state m = tm[t];
-      if (m.line == trace_line || (m.vic_valid && m.vic_line == trace_line))
-        $display("[%0d] trace: retire %0d line %h", cycle, t, m.line);
       int s = line_set(m.line);
       bit owned = m.kind inside {RES_HIT, RES_MISS} && m.ms == MS_RUN;
+      if (m.line == trace_line || (m.vic_valid && m.vic_line == trace_line))
+        $display("[%0d] trace: retire %0d line %h", cycle, t, m.line);
       if (m.ms != MS_RUN) begin
         fail($sformatf("tracker %0d retired in state %0d", t, m.ms));
         return;

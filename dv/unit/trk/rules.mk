@@ -13,3 +13,11 @@ test-trk:
 	$(call sim_run,trk-noway,$(TRK_TB_F),tb_kl_trk,34,+test=noway)
 	$(call sim_run,trk-sink,$(TRK_TB_F),tb_kl_trk,35,+test=sink)
 	$(call sim_run,trk-bound,$(TRK_TB_F),tb_kl_trk,36,+test=bound)
+
+VL_TEST_TARGETS += vl-trk
+
+.PHONY: vl-trk
+
+vl-trk:
+	$(call vl_run,vl-trk-random,$(TRK_TB_F),tb_kl_trk,31,+test=random)
+	$(call vl_run,vl-trk-noway,$(TRK_TB_F),tb_kl_trk,34,+test=noway)
