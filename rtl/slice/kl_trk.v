@@ -774,7 +774,8 @@ module kl_trk #(
   assign trk_evb_commit_idx  = commit_out[0+:EVB_W];
   assign trk_evb_commit_drop = commit_out[EVB_W];
 
-  // Data-array reads; victim reads wait while victim snoop data is queued
+  // Array reads. Victim reads pause while victim snoop data waits for the
+  // eviction buffer, because that buffer gives its write port to D4 first.
   wire evb_fifo_busy;
   wire [DRD_PW-1:0] drd_out;
   wire [TRK_W-1:0] drd_trk;

@@ -225,7 +225,7 @@ module kl_trk_buf #(
     end
   end
 
-  // Share the buffer write port; the skid takes the loser of a collision
+  // Share the buffer write port, with a skid for the loser of a collision
   reg skid_valid;
   reg [TRK_W-1:0] skid_trk;
   reg [LINE_BITS-1:0] skid_line;
