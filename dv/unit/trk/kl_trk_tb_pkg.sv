@@ -89,6 +89,7 @@ package kl_trk_tb_pkg;
   // Timed flit toward the slice
   class up_msg;
     int at;
+    bit stray;
     int core;
     logic [URSP_W-1:0] rsp;
     bit is_data;
@@ -268,6 +269,10 @@ package kl_trk_tb_pkg;
     int completed;
     int retire_cycle = -1;
     int rb_seen;
+    int trk_proto_seen;
+    int trk_proto_max;
+    int snp_proto_seen;
+    int snp_proto_max;
     int rb_done;
     int retire_set = -1;
     bit udat_hold[NUM_CORES];
@@ -1062,7 +1067,10 @@ package kl_trk_tb_pkg;
         if (t < 0 || vif.trk_occ_dec_cls != tm[t].cls) fail("occupancy decrement nobody owed");
         else tm[t].got_occ = 1;
       end
-      if (vif.trk_err_valid) begin
+      if (vif.trk_err_valid && vif.trk_err_type == ERR_PROTOCOL) begin
+        trk_proto_seen++;
+        if (trk_proto_seen > trk_proto_max) fail("protocol error with no stray message");
+      end else if (vif.trk_err_valid) begin
         int t = -1;
         if (vif.trk_err_type != ERR_MEM_RD) fail($sformatf("error type %0d", vif.trk_err_type));
         foreach (tm[j]) if (tm[j].ms == MS_RUN && tm[j].mem_err && !tm[j].got_err &&
@@ -1070,7 +1078,11 @@ package kl_trk_tb_pkg;
         if (t < 0) fail("memory error logged for no tracker");
         else tm[t].got_err = 1;
       end
-      if (vif.snp_err_valid) fail("snoop engine logged a protocol error");
+      if (vif.snp_err_valid) begin
+        snp_proto_seen++;
+        if (vif.snp_err_type != ERR_PROTOCOL || snp_proto_seen > snp_proto_max)
+          fail("snoop engine logged an error with no stray response");
+      end
       if (vif.trk_set_block_valid) begin
         int t = vif.trk_set_block_trk;
         if ((tm[t].ms == MS_IDLE || tm[t].nw_count < 4) && cycle - tm[t].way_at > 2)
@@ -1196,6 +1208,18 @@ package kl_trk_tb_pkg;
       foreach (rsp_q[i]) if (rsp_q[i].core == c && rsp_q[i].at == 32'h7fff_ffff) rsp_q[i].at = cycle;
     endfunction
 
+    // Messages that no tracker expects
+    function void stray_rsp(int c, int t, bit ack);
+      up_msg u = new();
+      u.at = cycle;
+      u.core = c;
+      u.stray = 1;
+      u.rsp = '0;
+      u.rsp[URSP_OP_LSB] = ack ? URSP_COMP_ACK : URSP_SNP_RESP;
+      u.rsp[URSP_TRK_LSB+:MSG_TRK_W] = t;
+      rsp_q.push_back(u);
+    endfunction
+
     function void release_data(int c);
       udat_hold[c] = 0;
       foreach (dat_q[i]) if (dat_q[i].core == c && dat_q[i].at == 32'h7fff_ffff) dat_q[i].at = cycle;
@@ -1310,7 +1334,9 @@ package kl_trk_tb_pkg;
           vif.fab_ursp_valid = 1;
           vif.fab_ursp_flit = u.rsp;
           vif.fab_ursp_core = u.core;
-          if (u.rsp[URSP_OP_LSB] == URSP_COMP_ACK) begin
+          if (u.stray) begin
+            // Nothing in the model expects it
+          end else if (u.rsp[URSP_OP_LSB] == URSP_COMP_ACK) begin
             int t = u.trk;
             owes_ack[u.core].delete(u.data[LINE_W-1:0]);
             tm[t].got_ack = 1;

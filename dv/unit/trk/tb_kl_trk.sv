@@ -401,6 +401,30 @@ module tb_kl_trk;
     if (env.cov_sink_same == 0) env.fail("R and DAT up never completed together");
   endtask
 
+  // COMP_ACK, SNP_RESP and DAT up that no tracker expects are logged and dropped
+  task automatic test_proto();
+    env.random_traffic(600, 2, 8, 4, 40);
+    env.drain(8000);
+    env.trk_proto_max = 1;
+    env.stray_rsp(0, 5, 1);
+    env.run_cycles(20);
+    if (env.trk_proto_seen != 1) env.fail("stray COMP_ACK not logged");
+    env.snp_proto_max = 1;
+    env.stray_rsp(1, 6, 0);
+    env.run_cycles(20);
+    if (env.snp_proto_seen != 1) env.fail("stray SNP_RESP not logged");
+    env.trk_proto_max = 3;
+    env.queue_data(2, 7, pattern(make_line(3, 3), 77), 0);
+    env.run_cycles(20);
+    if (env.trk_proto_seen < 2) env.fail("stray DAT up not logged");
+    $display("[tb] protocol errors: tracker %0d, snoop %0d", env.trk_proto_seen,
+             env.snp_proto_seen);
+    env.trk_proto_max = env.trk_proto_seen;
+    env.random_traffic(600, 2, 8, 4, 40);
+    env.drain(8000);
+    env.report();
+  endtask
+
   // Heavy backpressure everywhere; the retirement bound must still hold
   task automatic test_bound();
     env.ready_pct = 25;
@@ -429,6 +453,7 @@ module tb_kl_trk;
       "noway": test_noway();
       "sink": test_sink();
       "bound": test_bound();
+      "proto": test_proto();
       default: env.fail($sformatf("unknown test %s", test));
     endcase
     if (env.errors == 0 && env.completed > 0) $display("TEST PASSED");
