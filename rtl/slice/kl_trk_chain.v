@@ -197,10 +197,15 @@ module kl_trk_chain #(
       .onehot(free_snp_onehot)
   );
 
+  // Offer the first tracker of every pool straight out of reset
+  localparam [TRK_W-1:0] GEN_FIRST = TRK_GEN_BASE;
+  localparam [TRK_W-1:0] WB_FIRST = TRK_WB_BASE;
+  localparam [TRK_W-1:0] SNP_FIRST = TRK_SNP_BASE;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trk_free_valid <= 3'b000;
-      trk_free_idx   <= {3 * TRK_W{1'b0}};
+      trk_free_valid <= 3'b111;
+      trk_free_idx   <= {SNP_FIRST, WB_FIRST, GEN_FIRST};
     end else begin
       trk_free_valid <= pool_found;
       trk_free_idx   <= pool_idx;
