@@ -14,6 +14,7 @@ test-trk:
 	$(call sim_run,trk-sink,$(TRK_TB_F),tb_kl_trk,35,+test=sink)
 	$(call sim_run,trk-bound,$(TRK_TB_F),tb_kl_trk,36,+test=bound)
 	$(call sim_run,trk-proto,$(TRK_TB_F),tb_kl_trk,37,+test=proto)
+	$(call sim_run,trk-reset,$(TRK_TB_F),tb_kl_trk,38,+test=reset)
 
 VL_TEST_TARGETS += vl-trk
 

@@ -425,6 +425,23 @@ module tb_kl_trk;
     env.report();
   endtask
 
+  // Reset in mid-traffic, with requests from the first cycle after it
+  task automatic test_reset();
+    for (int k = 0; k < 3; k++) begin
+      env.replay_pct = 3;
+      env.random_traffic(700 + 150 * k, 2, 8, 6, 40);
+      $display("[tb] reset with %0d transactions done", env.completed);
+      reset_inputs();
+      repeat (2 + k) @(negedge clk);
+      env = new(tif, test);
+      tif.rst_n = 1;
+      env.random_traffic(400, 2, 8, 6, 40);
+      env.drain(8000);
+      if (env.errors != 0) break;
+    end
+    env.report();
+  endtask
+
   // Heavy backpressure everywhere; the retirement bound must still hold
   task automatic test_bound();
     env.ready_pct = 25;
@@ -454,6 +471,7 @@ module tb_kl_trk;
       "sink": test_sink();
       "bound": test_bound();
       "proto": test_proto();
+      "reset": test_reset();
       default: env.fail($sformatf("unknown test %s", test));
     endcase
     if (env.errors == 0 && env.completed > 0) $display("TEST PASSED");
