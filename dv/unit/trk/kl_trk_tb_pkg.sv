@@ -387,6 +387,8 @@ package kl_trk_tb_pkg;
         end else if (tm[t].ms != MS_READY)
           fail($sformatf("re-entry offered for tracker %0d in state %0d (wait %0d pred %0d set %0d evb %0d)",
                          t, tm[t].ms, tm[t].wait_kind, tm[t].pred, tm[t].wait_set, tm[t].wait_evb));
+        else if (prev_block_valid && prev_block_set == line_set(tm[t].line) && prev_block_trk != t)
+          fail($sformatf("re-entry of %0d offered into a blocked set", t));
         else if (vif.trk_reent_line != tm[t].line || vif.trk_reent_replay != tm[t].replay)
           fail($sformatf("re-entry fields of tracker %0d", t));
         else begin
@@ -475,6 +477,15 @@ package kl_trk_tb_pkg;
       for (int p = 0; p < 3; p++) begin
         if (vif.trk_free_valid[p] != free_any[p])
           fail($sformatf("pool %0d offer %0b, model %0b", p, vif.trk_free_valid[p], free_any[p]));
+      end
+      // Owned ways follow the HIT and MISS results until retirement
+      foreach (tm[t]) begin
+        bit own = tm[t].ms == MS_RUN && tm[t].kind inside {RES_HIT, RES_MISS};
+        if (vif.trk_own_valid[t] != own)
+          fail($sformatf("tracker %0d ownership %0b, model %0b", t, vif.trk_own_valid[t], own));
+        else if (own && (vif.trk_own_set[t*SET_W+:SET_W] != line_set(tm[t].line) ||
+                         vif.trk_own_way[t*WAY_W+:WAY_W] != tm[t].way))
+          fail($sformatf("tracker %0d owns the wrong way", t));
       end
       for (int c = 0; c < 16; c++) begin
         bit full = used[c] >= vif.cfg_quota[c*QUOTA_W+:QUOTA_W];
