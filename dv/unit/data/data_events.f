@@ -1,0 +1,2 @@
+-F data.f
+tb_kl_data_events.sv

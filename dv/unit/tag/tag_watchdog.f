@@ -1,0 +1,2 @@
+-F tag.f
+tb_kl_tag_watchdog.sv
