@@ -23,3 +23,13 @@ VL_TEST_TARGETS += vl-trk
 vl-trk:
 	$(call vl_run,vl-trk-random,$(TRK_TB_F),tb_kl_trk,31,+test=random)
 	$(call vl_run,vl-trk-noway,$(TRK_TB_F),tb_kl_trk,34,+test=noway)
+
+# Stray responses against the error log format of the interface
+TRK_LOG_F := dv/unit/trk/trk_log.f
+
+TEST_TARGETS += test-trk-error-log
+
+.PHONY: test-trk-error-log
+
+test-trk-error-log:
+	$(call sim_run,trk-error-log,$(TRK_LOG_F),tb_kl_trk,41,+test=proto)
