@@ -1640,6 +1640,34 @@ class kl_scoreboard;
         fail($sformatf("memory holds a stale copy of clean line %h", line));
     end
 
+    // Every copy a core holds is in its line's vector, and the array copy
+    // of a line that no core holds in M is the latest value
+    foreach (core_state[copy_key]) begin
+      longint line;
+      int core;
+      kl_sb_slice s;
+      line = copy_key & ((longint'(1) << 40) - 1);
+      core = int'(copy_key >> 40);
+      s = slices[kl_line_slice(line, num_slices)];
+      if (core_state[copy_key] == int'(KL_CS_WB)) continue;
+      if (!s.where.exists(line) || !s.dir_cv[s.where[line]][core])
+        fail($sformatf(
+             "core %0d holds line %h in state %0d outside its vector at the end",
+             core,
+             line,
+             core_state[copy_key]
+             ));
+      else if (core_state[copy_key] != int'(KL_CS_M)) check_line(line);
+    end
+    foreach (array_data[line]) begin
+      bit held_dirty;
+      held_dirty = 0;
+      for (int core = 0; core < num_cores; core++)
+      if (copy_of(core, line) == KL_CS_M) held_dirty = 1;
+      if (!held_dirty && !unknown.exists(line) && array_data[line] != value_of(line))
+        fail($sformatf("array copy of line %h is not its latest value at the end", line));
+    end
+
     $display(
         "[SB] final: %0d demand hits, %0d demand misses, %0d replays, %0d lines lost to write errors, %0d errors",
         hits, misses, replays, lost_lines, errors);
