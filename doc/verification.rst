@@ -290,7 +290,8 @@ State
        ``AWID``
    * - Line values
      - The latest coherent value of every line written by a core, and the
-       value memory holds after every acknowledged write
+       copies held by memory (after every acknowledged write), the data
+       array, the eviction buffer and each core
    * - Cores
      - The MESI state of every copy as the messages show it, the requests
        sent and not yet admitted, and the ``COMP_ACK`` each core owes
@@ -357,8 +358,9 @@ Checks
      - The answer goes to the requester with its request ID, is the one the
        directory calls for (``DATA_E`` or ``DATA_S``, ``COMP``, ``WB_GO`` or
        ``WB_STALE``), comes after every snoop response and the fill, carries
-       the latest value of the line unless the error flag is set, and
-       carries the flag after a failed memory read
+       the array or memory copy it comes from, which must be the latest
+       value of the line, unless the error flag is set, and carries the
+       flag after a failed memory read
    * - ``core_data_up``
      - Write-back and snoop data are the latest value of the line
    * - ``core_store``
@@ -372,8 +374,10 @@ Checks
        latest value under the strobes, no core still holds the line dirty
        and the ``AWID`` is free
    * - ``final_check``
-     - Nothing is outstanding, and memory holds the latest value of every
-       line that no cache or core holds dirty
+     - Nothing is outstanding, memory holds the latest value of every line
+       that no cache or core holds dirty, every copy a core still holds is
+       in its line's vector, and the array copy of a line that no core
+       holds in M is its latest value
 
 After every grant the model checks that at most one core holds the line in E
 or M and that the core-valid vector covers every copy. ``WB_STALE`` to a core
