@@ -266,7 +266,9 @@ module kl_snp #(
     end
   end
 
-  // Unexpected responses
+  // Unexpected responses, logged with the core and the protocol kind
+  localparam [3:0] PROTO_SNP_RESP = 4'd3;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snp_err_valid <= 1'b0;
@@ -278,10 +280,10 @@ module kl_snp #(
     end else begin
       snp_err_valid <= rsp_bad;
       snp_err_type  <= ERR_PROTOCOL;
-      snp_err_set   <= job_line[rsp_trk][SLICE_BITS+:SET_W];
+      snp_err_set   <= {SET_W{1'b0}};
       snp_err_way   <= {WAY_W{1'b0}};
-      snp_err_line  <= job_line[rsp_trk];
-      snp_err_syn   <= {{(ERR_SYN_W - CORE_W) {1'b0}}, ursp_core};
+      snp_err_line  <= {LINE_W{1'b0}};
+      snp_err_syn   <= {{(4 - CORE_W) {1'b0}}, ursp_core, PROTO_SNP_RESP};
     end
   end
 

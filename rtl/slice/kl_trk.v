@@ -984,6 +984,15 @@ module kl_trk #(
   reg [CORE_W-1:0] udat_pend_core;
 
   wire ack_err = ursp_ack_valid & ~ack_ok;
+
+  // Syndromes: the protocol kind and the core, or the read response. The
+  // memory master passes only an error flag, so a failed read is logged as
+  // SLVERR whether memory answered SLVERR or DECERR.
+  localparam [3:0] PROTO_COMP_ACK = 4'd2;
+  localparam [3:0] PROTO_DAT_UP = 4'd4;
+  localparam [ERR_SYN_W-1:0] SYN_MEM_RD = 8'h02;
+  wire [ERR_SYN_W-1:0] ack_syn = {{(4 - CORE_W) {1'b0}}, ack_pend_core, PROTO_COMP_ACK};
+  wire [ERR_SYN_W-1:0] udat_syn = {{(4 - CORE_W) {1'b0}}, udat_pend_core, PROTO_DAT_UP};
   wire send_mem = mem_pend;
   wire send_ack = ack_pend & ~mem_pend;
   wire send_udat = udat_pend & ~mem_pend & ~ack_pend;
@@ -1033,12 +1042,11 @@ module kl_trk #(
       trk_err_syn   <= {ERR_SYN_W{1'b0}};
     end else begin
       trk_err_valid <= send_mem | send_ack | send_udat;
-      trk_err_type <= send_mem ? ERR_MEM_RD : ERR_PROTOCOL;
-      trk_err_set <= set_all[err_trk*SET_W+:SET_W];
-      trk_err_way <= send_mem ? own_way_all[err_trk*WAY_W+:WAY_W] : {WAY_W{1'b0}};
-      trk_err_line <= line_all[err_trk*LINE_W+:LINE_W];
-      trk_err_syn <= send_ack ? {{(ERR_SYN_W - CORE_W) {1'b0}}, ack_pend_core} :
-          (send_udat ? {{(ERR_SYN_W - CORE_W) {1'b0}}, udat_pend_core} : {ERR_SYN_W{1'b0}});
+      trk_err_type  <= send_mem ? ERR_MEM_RD : ERR_PROTOCOL;
+      trk_err_set   <= send_mem ? set_all[err_trk*SET_W+:SET_W] : {SET_W{1'b0}};
+      trk_err_way   <= send_mem ? own_way_all[err_trk*WAY_W+:WAY_W] : {WAY_W{1'b0}};
+      trk_err_line  <= send_mem ? line_all[err_trk*LINE_W+:LINE_W] : {LINE_W{1'b0}};
+      trk_err_syn   <= send_mem ? SYN_MEM_RD : (send_ack ? ack_syn : udat_syn);
     end
   end
 
