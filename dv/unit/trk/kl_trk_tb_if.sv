@@ -162,5 +162,7 @@ interface kl_trk_tb_if #(
   logic snp_ev_backinv;
   logic snp_err_valid;
   logic [ERR_TYPE_W-1:0] snp_err_type;
+  logic [ERR_SYN_W-1:0] snp_err_syn;
+  logic [LINE_W-1:0] snp_err_line;
 
 endinterface

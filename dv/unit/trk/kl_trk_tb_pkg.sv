@@ -1081,17 +1081,24 @@ package kl_trk_tb_pkg;
       if (vif.trk_err_valid && vif.trk_err_type == ERR_PROTOCOL) begin
         trk_proto_seen++;
         if (trk_proto_seen > trk_proto_max) fail("protocol error with no stray message");
+        if (!(vif.trk_err_syn[3:0] inside {4'd2, 4'd4}) || vif.trk_err_set != 0 ||
+            vif.trk_err_way != 0 || vif.trk_err_line != 0)
+          fail($sformatf("protocol error logged with syndrome %h", vif.trk_err_syn));
       end else if (vif.trk_err_valid) begin
         int t = -1;
         if (vif.trk_err_type != ERR_MEM_RD) fail($sformatf("error type %0d", vif.trk_err_type));
         foreach (tm[j]) if (tm[j].ms == MS_RUN && tm[j].mem_err && !tm[j].got_err &&
                             tm[j].line == vif.trk_err_line) t = j;
         if (t < 0) fail("memory error logged for no tracker");
+        else if (vif.trk_err_syn != 8'h02 || vif.trk_err_set != line_set(tm[t].line) ||
+                 vif.trk_err_way != tm[t].way)
+          fail($sformatf("memory error of tracker %0d logged as %h", t, vif.trk_err_syn));
         else tm[t].got_err = 1;
       end
       if (vif.snp_err_valid) begin
         snp_proto_seen++;
-        if (vif.snp_err_type != ERR_PROTOCOL || snp_proto_seen > snp_proto_max)
+        if (vif.snp_err_type != ERR_PROTOCOL || snp_proto_seen > snp_proto_max ||
+            vif.snp_err_syn[3:0] != 4'd3 || vif.snp_err_line != 0)
           fail("snoop engine logged an error with no stray response");
       end
       if (vif.trk_set_block_valid) begin

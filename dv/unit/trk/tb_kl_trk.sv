@@ -30,8 +30,6 @@ module tb_kl_trk;
   logic [NUM_CORES-1:0] snp_done_keep;
   logic [SET_W-1:0] snp_err_set;
   logic [WAY_W-1:0] snp_err_way;
-  logic [LINE_W-1:0] snp_err_line;
-  logic [ERR_SYN_W-1:0] snp_err_syn;
 
   wire ursp_is_ack = tif.fab_ursp_flit[URSP_OP_LSB] == URSP_COMP_ACK;
   wire ursp_ack_valid = tif.fab_ursp_valid & ursp_is_ack;
@@ -213,8 +211,8 @@ module tb_kl_trk;
       .snp_err_type       (tif.snp_err_type),
       .snp_err_set        (snp_err_set),
       .snp_err_way        (snp_err_way),
-      .snp_err_line       (snp_err_line),
-      .snp_err_syn        (snp_err_syn)
+      .snp_err_line       (tif.snp_err_line),
+      .snp_err_syn        (tif.snp_err_syn)
   );
 
   trk_env env;
