@@ -97,33 +97,24 @@ module tb_kl_data;
   );
 
   // SECDED (72,64) code of the library, used to predict syndromes
-  class secded_ref;
-    int pos[64];
+  int code_pos[64];
 
-    function new();
-      int p = 3;
-      for (int i = 0; i < 64; i++) begin
-        while ((p & (p - 1)) == 0) p++;
-        pos[i] = p;
-        p++;
-      end
-    endfunction
+  function automatic logic [6:0] hamming(logic [63:0] data);
+    logic [6:0] ham;
+    ham = '0;
+    for (int i = 0; i < 64; i++) if (data[i]) ham ^= 7'(code_pos[i]);
+    return ham;
+  endfunction
 
-    function logic [6:0] hamming(logic [63:0] data);
-      logic [6:0] ham = '0;
-      for (int i = 0; i < 64; i++) if (data[i]) ham ^= 7'(pos[i]);
-      return ham;
-    endfunction
+  function automatic logic [71:0] encode(logic [63:0] data);
+    logic [6:0] ham;
+    ham = hamming(data);
+    return {^{data, ham}, ham, data};
+  endfunction
 
-    function logic [71:0] encode(logic [63:0] data);
-      logic [6:0] ham = hamming(data);
-      return {^{data, ham}, ham, data};
-    endfunction
-
-    function logic [7:0] syndrome(logic [71:0] code);
-      return {^code, hamming(code[63:0]) ^ code[70:64]};
-    endfunction
-  endclass
+  function automatic logic [7:0] syndrome(logic [71:0] word);
+    return {^word, hamming(word[63:0]) ^ word[70:64]};
+  endfunction
 
   // A read waiting for its D4 response
   typedef struct {
@@ -145,7 +136,6 @@ module tb_kl_data;
     logic [LINE_BITS-1:0] data;
   } write_t;
 
-  secded_ref code;
   string test_name;
 
   // Array contents in acceptance order and in the order writes are done
@@ -236,9 +226,9 @@ module tb_kl_data;
     item.double = '0;
     item.syn = '0;
     for (int k = 0; k < WORDS; k++) begin
-      logic [71:0] stored = code.encode(data[k*64+:64]) ^ flip_mask[s][w][k];
+      logic [71:0] stored = encode(data[k*64+:64]) ^ flip_mask[s][w][k];
       int flips = $countones(flip_mask[s][w][k]);
-      item.syn[k*8+:8] = code.syndrome(stored);
+      item.syn[k*8+:8] = syndrome(stored);
       if (flips == 1) item.single[k] = 1'b1;
       if (flips == 2) item.double[k] = 1'b1;
     end
@@ -493,7 +483,14 @@ module tb_kl_data;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     $display("[data] test %s: %0d ways, %0d sets", test_name, NUM_WAYS, NUM_SETS);
-    code = new();
+    begin
+      int p = 3;
+      for (int i = 0; i < 64; i++) begin
+        while ((p & (p - 1)) == 0) p++;
+        code_pos[i] = p;
+        p++;
+      end
+    end
     for (int s = 0; s < NUM_SETS; s++) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         writes_queued[s][w] = 0;

@@ -10,3 +10,9 @@ test-repl:
 	$(call sim_run,repl-w16-leaders,$(REPL_TB_F),tb_kl_repl,3,-GNUM_SETS=256 +TEST=leaders)
 	$(call sim_run,repl-w8-parity,$(REPL_TB_F),tb_kl_repl,4,-GNUM_WAYS=8 +TEST=parity)
 	$(call sim_run,repl-w16-epoch12,$(REPL_TB_F),tb_kl_repl,5,-GEPOCH_LOG2=12 -GLOOKUPS=70000 -GMIN_EPOCHS=6 +TEST=random)
+	$(call sim_run,repl-w16-random-init,$(REPL_TB_F),tb_kl_repl,6,$(call sim_random_init,kl_repl,6) +TEST=random)
+
+VL_TEST_TARGETS += vl-repl
+
+vl-repl:
+	$(call vl_run,vl-repl,$(REPL_TB_F),tb_kl_repl,1,+TEST=random)

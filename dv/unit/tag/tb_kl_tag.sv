@@ -71,37 +71,33 @@ module tb_kl_tag;
 
   // SECDED code of the library: data bit i sits at the i-th codeword
   // position that is not a power of two, counting from 3
-  class secded_ref;
-    int pos[TE_DATA_W];
+  int code_pos[TE_DATA_W];
 
-    function new();
-      int p = 3;
-      for (int i = 0; i < TE_DATA_W; i++) begin
-        while ((p & (p - 1)) == 0) p++;
-        pos[i] = p;
-        p++;
-      end
-    endfunction
+  function automatic logic [TE_ECC_W-1:0] encode(logic [TE_DATA_W-1:0] data);
+    logic [HAM_W-1:0] ham;
+    ham = '0;
+    for (int i = 0; i < TE_DATA_W; i++) if (data[i]) ham ^= HAM_W'(code_pos[i]);
+    return {^{data, ham}, ham};
+  endfunction
 
-    function logic [TE_ECC_W-1:0] encode(logic [TE_DATA_W-1:0] data);
-      logic [HAM_W-1:0] ham = '0;
-      for (int i = 0; i < TE_DATA_W; i++) if (data[i]) ham ^= HAM_W'(pos[i]);
-      return {^{data, ham}, ham};
-    endfunction
-
-    // 0 clean, 1 single (fixed returned), 2 double
-    function int decode(logic [TE_W-1:0] code, output logic [TE_DATA_W-1:0] fixed);
-      logic [TE_DATA_W-1:0] data = code[TE_DATA_W-1:0];
-      logic [TE_ECC_W-1:0] check = code[TE_W-1:TE_DATA_W];
-      logic [HAM_W-1:0] syn = encode(data) [HAM_W-1:0] ^ check[HAM_W-1:0];
-      logic odd = ^code;
-      fixed = data;
-      if (!odd && syn == 0) return 0;
-      if (!odd) return 2;
-      for (int i = 0; i < TE_DATA_W; i++) if (pos[i] == syn) fixed[i] = ~fixed[i];
-      return 1;
-    endfunction
-  endclass
+  // 0 clean, 1 single (fixed returned), 2 double
+  function automatic int decode(logic [TE_W-1:0] word, output logic [TE_DATA_W-1:0] fixed);
+    logic [TE_DATA_W-1:0] data;
+    logic [ TE_ECC_W-1:0] check;
+    logic [ TE_ECC_W-1:0] recomputed;
+    logic [    HAM_W-1:0] syn;
+    logic                 odd;
+    data = word[TE_DATA_W-1:0];
+    check = word[TE_W-1:TE_DATA_W];
+    recomputed = encode(data);
+    syn = recomputed[HAM_W-1:0] ^ check[HAM_W-1:0];
+    odd = ^word;
+    fixed = data;
+    if (!odd && syn == 0) return 0;
+    if (!odd) return 2;
+    for (int i = 0; i < TE_DATA_W; i++) if (code_pos[i] == syn) fixed[i] = ~fixed[i];
+    return 1;
+  endfunction
 
   // Reference contents, updated as each write is accepted
   logic [TE_DATA_W-1:0] entry_ref[NUM_SETS][NUM_WAYS];
@@ -121,7 +117,6 @@ module tb_kl_tag;
   bit want_valid;
   int want_set;
 
-  secded_ref code;
   string test_name;
   int cycle = 0;
   int errors = 0;
@@ -181,7 +176,7 @@ module tb_kl_tag;
   function automatic logic [NUM_WAYS*TE_W-1:0] ref_entries(int s);
     logic [NUM_WAYS*TE_W-1:0] all;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      all[w*TE_W+:TE_W] = {code.encode(entry_ref[s][w]), entry_ref[s][w]} ^ entry_flip[s][w];
+      all[w*TE_W+:TE_W] = {encode(entry_ref[s][w]), entry_ref[s][w]} ^ entry_flip[s][w];
     end
     return all;
   endfunction
@@ -226,13 +221,15 @@ module tb_kl_tag;
              "set %0d way %0d read %h, expected %h", want_set, w, got, want_entry[w*TE_W+:TE_W]));
         continue;
       end
-      kind = code.decode(got, fixed);
+      kind = decode(got, fixed);
       if (kind == 1) singles++;
       if (kind == 2) doubles++;
       if (kind < 2 && fixed !== want_data[w*TE_DATA_W+:TE_DATA_W])
         fail($sformatf("set %0d way %0d does not decode to its entry", want_set, w));
       if (!want_flipped[w] && kind != 0)
-        fail($sformatf("set %0d way %0d has a bad code without a flip", want_set, w));
+        fail($sformatf(
+             "set %0d way %0d has a bad code %h (kind %0d) without a flip", want_set, w, got, kind
+             ));
     end
     if (tag_rd_rs_p2 !== want_rs)
       fail($sformatf("set %0d state read %h, expected %h", want_set, tag_rd_rs_p2, want_rs));
@@ -406,7 +403,14 @@ module tb_kl_tag;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     $display("[tag] test %s: %0d ways, %0d sets, entry %0d bits", test_name, NUM_WAYS, NUM_SETS,
              TE_W);
-    code = new();
+    begin
+      int p = 3;
+      for (int i = 0; i < TE_DATA_W; i++) begin
+        while ((p & (p - 1)) == 0) p++;
+        code_pos[i] = p;
+        p++;
+      end
+    end
     for (int s = 0; s < NUM_SETS; s++) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         entry_ref[s][w]  = '0;
