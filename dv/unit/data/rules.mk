@@ -10,3 +10,12 @@ test-data:
 	$(call sim_run,data-hitstorm,$(DATA_TB_F),tb_kl_data,3,+TEST=hitstorm)
 	$(call sim_run,data-ecc,$(DATA_TB_F),tb_kl_data,4,+TEST=ecc)
 	$(call sim_run,data-random-init,$(DATA_TB_F),tb_kl_data,5,$(call sim_random_init,kl_data,5) +TEST=random)
+
+# Data tests with every error event tied to its read response
+DATA_EVENTS_F := dv/unit/data/data_events.f
+
+TEST_TARGETS += test-data-events
+
+test-data-events:
+	$(call sim_run,data-events-random,$(DATA_EVENTS_F),tb_kl_data,41,+TEST=random)
+	$(call sim_run,data-events-ecc,$(DATA_EVENTS_F),tb_kl_data,44,+TEST=ecc)

@@ -12,3 +12,13 @@ test-tag:
 	$(call sim_run,tag-bank-w8,$(TAG_TB_F),tb_kl_tag,5,-GNUM_WAYS=8 -GNUM_CORES=8 +TEST=bank)
 	$(call sim_run,tag-ecc,$(TAG_TB_F),tb_kl_tag,6,+TEST=ecc)
 	$(call sim_run,tag-random-init,$(TAG_TB_F),tb_kl_tag,7,$(call sim_random_init,kl_tag,7) +TEST=random)
+
+# Tag tests under a progress watchdog, which ends a stalled run
+TAG_WATCHDOG_F := dv/unit/tag/tag_watchdog.f
+
+TEST_TARGETS += test-tag-watchdog
+
+test-tag-watchdog:
+	$(call sim_run,tag-watchdog-init,$(TAG_WATCHDOG_F),tb_kl_tag,41,+TEST=init)
+	$(call sim_run,tag-watchdog-random,$(TAG_WATCHDOG_F),tb_kl_tag,42,+TEST=random)
+	$(call sim_run,tag-watchdog-bank,$(TAG_WATCHDOG_F),tb_kl_tag,43,+TEST=bank)
