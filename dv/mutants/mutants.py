@@ -513,6 +513,8 @@ def cmd_pick(args):
     header, rows = read_table(args.table)
     taken = {(r["file"], r["line"]) for r in rows}
     group_count = {}
+    for r in rows:
+        group_count[r["unit"]] = group_count.get(r["unit"], 0) + 1
     kind_count = {"control": 0, "datapath": 0}
     quota = {"control": args.control, "datapath": args.datapath}
     shuffled = []
@@ -561,7 +563,8 @@ def cmd_pick(args):
             continue
         take(cand)
 
-    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    removed = [int(m) for line in header for m in re.findall(r"^# Removed M(\d+)", line)]
+    next_id = max([int(r["id"][1:]) for r in rows] + removed + [0]) + 1
     for cand in picked:
         cand["id"] = f"M{next_id:02d}"
         next_id += 1
@@ -586,10 +589,11 @@ def cmd_row(args):
 def cmd_ids(args):
     _, rows = read_table(args.table)
     for row in rows:
-        print(row["id"], row["test"], row["outcome"].split(" ")[0] if row["outcome"] else "")
+        outcome = re.split(r"[ :,]", row["outcome"])[0] if row["outcome"] else "none"
+        print(row["id"], row["test"], outcome)
 
 
-# Apply one row to a copy; the line may have moved, never changed
+# Apply one row to a copy; the line may have moved but not changed
 def cmd_apply(args):
     _, rows = read_table(args.table)
     row = next((r for r in rows if r["id"] == args.id), None)
@@ -607,8 +611,10 @@ def cmd_apply(args):
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         where = number
     else:
+        # Take the nearest copy of the line, and none when two are equally near
         hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(hits) == 1:
+        hits.sort(key=lambda hit: abs(hit - number))
+        if len(hits) == 1 or (len(hits) > 1 and abs(hits[0] - number) < abs(hits[1] - number)):
             where = hits[0]
     if where is None:
         print("gone")
@@ -618,6 +624,33 @@ def cmd_apply(args):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     print(where)
+
+
+# Remove a row whose mutant does not build or whose line is gone
+def cmd_remove(args):
+    header, rows = read_table(args.table)
+    if not any(r["id"] == args.id for r in rows):
+        print(f"[mutants] no row {args.id}", file=sys.stderr)
+        sys.exit(1)
+    rows = [r for r in rows if r["id"] != args.id]
+    header.append(f"# Removed {args.id}: {args.reason}")
+    write_table(args.table, header, rows)
+
+
+# Change the test or outcome of one row
+def cmd_set(args):
+    header, rows = read_table(args.table)
+    row = next((r for r in rows if r["id"] == args.id), None)
+    if row is None:
+        print(f"[mutants] no row {args.id}", file=sys.stderr)
+        sys.exit(1)
+    for item in args.fields:
+        key, _, value = item.partition("=")
+        if key not in ("test", "outcome") or "\t" in value:
+            print(f"[mutants] only test and outcome may change: {item}", file=sys.stderr)
+            sys.exit(1)
+        row[key] = value
+    write_table(args.table, header, rows)
 
 
 def main():
@@ -644,6 +677,16 @@ def main():
     p.add_argument("--tree", required=True)
     p.add_argument("id")
     p.set_defaults(func=cmd_apply)
+    p = sub.add_parser("remove")
+    p.add_argument("--table", required=True)
+    p.add_argument("--reason", required=True)
+    p.add_argument("id")
+    p.set_defaults(func=cmd_remove)
+    p = sub.add_parser("set")
+    p.add_argument("--table", required=True)
+    p.add_argument("id")
+    p.add_argument("fields", nargs="+")
+    p.set_defaults(func=cmd_set)
     args = parser.parse_args()
     args.func(args)
 

@@ -1,0 +1,219 @@
+#!/bin/bash
+# Mutant runner
+
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+root=$(pwd)
+table=dv/mutants/mutants.tsv
+out=build/mutants
+results=$out/results.tsv
+jobs=${MUTANT_JOBS:-3}
+limit=${MUTANT_TIMEOUT:-600}
+tool="python3 dv/mutants/mutants.py"
+
+mkdir -p "$out"
+
+usage() {
+  echo "usage: run.sh ID...        run rows of the table"
+  echo "       run.sh --base TEST  run a test target on an unchanged copy"
+  echo "       run.sh --all        run every row whose test passes unchanged, then judge"
+  echo "       run.sh --proofs     run the equivalence proofs"
+  echo "       run.sh --summary    judge the results of the last runs"
+  exit 2
+}
+
+# Copy the working tree without build outputs and git data
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  rsync -a --exclude=/build --exclude=/.git "$root/" "$1/"
+}
+
+record() {
+  (
+    flock 9
+    [ -s "$results" ] || printf "id\ttest\tresult\tline\tseconds\tdetail\n" > "$results"
+    printf "%s\n" "$1" >> "$results"
+  ) 9> "$out/results.lock"
+}
+
+# Judge a failed make run: a compile error is no kill, anything the test saw is
+judge_failure() {
+  local dir=$1 log=$2 runlog
+  if grep -q '^\[tools\]' "$log"; then
+    echo "build error (tool missing)"
+    return
+  fi
+  if grep -q '^\[vl\] .*build failed' "$log"; then
+    echo "build error ($(grep -m1 '%Error' "$dir"/build/vl/*/build.log 2>/dev/null | cut -c1-120))"
+    return
+  fi
+  runlog=$(grep -o 'log build/sim/[^)]*' "$log" | tail -n 1 | cut -d' ' -f2)
+  if [ -z "$runlog" ] || [ ! -f "$dir/$runlog" ]; then
+    echo "build error (no simulation log)"
+    return
+  fi
+  if grep -Eq '^[^ ]+:[0-9]+: error:' "$dir/$runlog"; then
+    echo "build error ($(grep -E -m1 '^[^ ]+:[0-9]+: error:' "$dir/$runlog" | sed 's|.*/||' | cut -c1-120))"
+    return
+  fi
+  local first
+  first=$(grep -E -m1 'TEST FAILED|ERROR|Error|FATAL|Fatal|watchdog' "$dir/$runlog" | sed "s|$root/$dir/||" | cut -c1-160)
+  echo "killed ($(basename "$(dirname "$runlog")"): ${first:-no pass line})"
+}
+
+run_row() {
+  local id=$1 row file test dir where start rc verdict seconds
+  row=$($tool row --table "$table" "$id") || { echo "[mutant] $id: no such row"; return 1; }
+  file=$(cut -f2 <<< "$row")
+  test=$(cut -f7 <<< "$row")
+  dir=$out/$id
+
+  echo "[mutant] $id: $file:$(cut -f3 <<< "$row") against $test"
+
+  # Retry a build error once on a fresh copy, because the tree may have been
+  # caught in the middle of another write
+  for attempt in 1 2; do
+    copy_tree "$dir"
+    where=$($tool apply --table "$table" --tree "$dir" "$id")
+    if [ "$where" = "gone" ]; then
+      echo "[mutant] $id: line gone"
+      record "$id	$test	line gone	-	0	old text not found in $file"
+      echo "line gone" > "$out/$id.result"
+      return 0
+    fi
+    diff "$root/$file" "$dir/$file" \
+      | grep '^[<>]' | sed "s/^/[mutant] $id: /"
+
+    start=$(date +%s)
+    (cd "$dir" && timeout "$limit" make --no-print-directory "$test" > mutant.log 2>&1)
+    rc=$?
+    seconds=$(($(date +%s) - start))
+    if [ $rc -eq 0 ]; then
+      verdict="survived"
+    elif [ $rc -eq 124 ]; then
+      verdict="timeout after ${limit} s (no kill)"
+    else
+      verdict=$(judge_failure "$dir" "$dir/mutant.log")
+    fi
+    case "$verdict" in
+      "build error"*) [ $attempt -eq 1 ] && echo "[mutant] $id: $verdict, copying again" ;;
+      *) break ;;
+    esac
+  done
+  echo "[mutant] $id: $verdict (${seconds} s)"
+  record "$id	$test	${verdict%% (*}	$where	$seconds	$verdict"
+  echo "${verdict%% (*}" > "$out/$id.result"
+}
+
+run_base() {
+  local test=$1 dir=$out/base-$1 rc
+  echo "[mutant] unchanged copy against $test"
+  copy_tree "$dir"
+  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" > mutant.log 2>&1)
+  rc=$?
+  if [ $rc -eq 0 ]; then
+    echo pass > "$out/base-$test.result"
+    echo "[mutant] $test passes unchanged"
+  else
+    echo fail > "$out/base-$test.result"
+    echo "[mutant] $test fails unchanged (exit $rc), its rows are not run"
+  fi
+}
+
+# Prove the mutants that the table calls equivalent
+run_proofs() {
+  local proof name status=0
+  command -v sby >/dev/null || { echo "[mutant] sby not found, equivalence proofs cannot run"; return 1; }
+  for proof in dv/mutants/proofs/*.sby; do
+    name=$(basename "$proof" .sby)
+    mkdir -p "$out/proofs"
+    if (cd dv/mutants/proofs && timeout "$limit" sby -f -d "$root/$out/proofs/$name" "$name.sby" \
+      > "$root/$out/proofs/$name.log" 2>&1); then
+      echo "[mutant] proof $name: pass"
+    else
+      echo "[mutant] proof $name: FAILED, see $out/proofs/$name.log"
+      status=1
+    fi
+  done
+  return $status
+}
+
+# Judge every row: survivors need an equivalence proof or a waiver in the table
+summary() {
+  local bad=0 killed=0 skipped=0 accepted=0 id test outcome result
+  while read -r id test outcome; do
+    if [ ! -f "$out/base-$test.result" ] || [ "$(cat "$out/base-$test.result")" != pass ]; then
+      echo "[mutant] $id: not run, $test does not pass unchanged"
+      skipped=$((skipped + 1))
+      continue
+    fi
+    result=$(cat "$out/$id.result" 2>/dev/null || echo "no result")
+    case "$result" in
+      killed)
+        killed=$((killed + 1))
+        ;;
+      survived)
+        if [ "$outcome" = equivalent ] || [ "$outcome" = waived ]; then
+          echo "[mutant] $id: survived, $outcome in the table"
+          accepted=$((accepted + 1))
+        else
+          echo "[mutant] $id: SURVIVED $test"
+          bad=$((bad + 1))
+        fi
+        ;;
+      "line gone")
+        echo "[mutant] $id: line gone, remove the row from the table"
+        skipped=$((skipped + 1))
+        ;;
+      *)
+        echo "[mutant] $id: $result"
+        bad=$((bad + 1))
+        ;;
+    esac
+  done < <($tool ids --table "$table")
+  echo "[mutant] $killed killed, $accepted equivalent or waived, $skipped not run, $bad failing"
+  [ $bad -eq 0 ]
+}
+
+[ $# -ge 1 ] || usage
+export -f run_row run_base copy_tree record judge_failure
+export root table out results limit tool
+
+case "$1" in
+  --base)
+    [ $# -eq 2 ] || usage
+    run_base "$2"
+    ;;
+  --summary)
+    summary
+    ;;
+  --all)
+    # Two runs would share the copies under build/mutants
+    exec 8> "$out/run.lock"
+    flock -n 8 || { echo "[mutant] another mutant run holds $out/run.lock"; exit 1; }
+    rm -f "$results" "$out"/*.result
+    $tool ids --table "$table" | cut -d' ' -f2 | sort -u \
+      | xargs -P "$jobs" -I{} bash -c 'run_base "$1"' _ {}
+    $tool ids --table "$table" | while read -r id test outcome; do
+      [ "$(cat "$out/base-$test.result")" = pass ] && echo "$id"
+    done | xargs -r -P "$jobs" -I{} bash -c 'run_row "$1"' _ {}
+    proofs=0
+    run_proofs || proofs=1
+    summary && [ $proofs -eq 0 ]
+    ;;
+  --proofs)
+    run_proofs
+    ;;
+  -*)
+    usage
+    ;;
+  *)
+    status=0
+    for id in "$@"; do
+      run_row "$id" || status=1
+    done
+    exit $status
+    ;;
+esac
