@@ -494,3 +494,255 @@ specification.
        after its tracker retired. Four faults planted there (``WB_STALE``
        that drops dirty data, ``WB_GO`` for a stale write-back, wrong
        write-back data and a ``WB_STALE`` that never arrives) are reported
+
+Mutation testing
+----------------
+
+A mutant is a deliberate test bug: one RTL line changed by one operator. It
+shows whether a test catches a real fault on that line. Mutants live only in
+the table ``dv/mutants/mutants.tsv`` and are applied to a copy of the tree
+under ``build/mutants/``. The RTL of the project never contains a mutant or a
+switch that selects one.
+
+Drawing the lines
+~~~~~~~~~~~~~~~~~
+
+``dv/mutants/draw.sh`` lists every logic line of ``rtl/slice``, ``rtl/top``
+and ``rtl/lib`` at a given commit, shuffles the list with ``shuf`` and picks
+30 lines. The shuffle takes its random bytes from a stream keyed by a fixed
+seed (``MUTANT_SEED``, ``kithara-mutants-1`` by default), so the same commit
+and seed always give the same table. The commit and seed of every draw are
+written into the table header.
+
+Comments, blank lines, declarations without an assignment, parameters, port
+lists, instance connections, include lines, generate conditions, loop
+headers, the reset test ``if (!rst_n)``, functions that only compute
+parameters and ``unused`` lint sinks are not candidates. Bit selects and
+replication counts are never changed, because a change there is a width
+error rather than a fault.
+
+A line is control when it is an ``if`` condition, sits in a reset branch,
+assigns a single-bit signal, compares or combines conditions (``==``,
+``<``, ``&&``, ``!``), or assigns a valid, ready, enable, state, counter,
+pointer or similar signal. Every other line is datapath. The draw takes 15
+lines of each kind. It first takes one line from every unit group below,
+alternating the kind, and then follows the shuffled order with at most four
+lines per group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 50 35
+
+   * - Group
+     - Files
+     - Test target
+   * - pipe
+     - ``kl_ingress``, ``kl_pipe``, ``kl_pipe_way``, ``kl_qos``
+     - ``test-pipe``
+   * - tag
+     - ``kl_tag``, ``kl_tag_bank``
+     - ``test-tag``
+   * - repl
+     - ``kl_repl`` and its submodules
+     - ``test-repl``
+   * - data
+     - ``kl_data``
+     - ``test-data``
+   * - trk, snp
+     - ``kl_trk`` and its submodules, ``kl_snp``
+     - ``test-trk``
+   * - evb
+     - ``kl_evb``, ``kl_axim``
+     - ``test-evb``
+   * - dout
+     - ``kl_dout``
+     - ``test-fab-dout``
+   * - fab
+     - ``kl_fab`` and its submodules, ``kl_hash``
+     - ``test-fab``
+   * - regs
+     - ``kl_regs``, ``kl_sregs``
+     - ``test-regs``, ``test-sregs``
+   * - lib
+     - ``kl_lib_*``
+     - the ``test-lib-*`` target of the module
+   * - top
+     - ``kl_slice``, ``kl_llc``
+     - ``tb-random``
+
+Each drawn line gets the first operator of this fixed list that applies to
+its expression (the right-hand side, or the condition of an ``if``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 25 70
+
+   * - Order
+     - Operator
+     - Change
+   * - 1
+     - ``eq-to-ne``
+     - ``==`` becomes ``!=``
+   * - 2
+     - ``ne-to-eq``
+     - ``!=`` becomes ``==``
+   * - 3
+     - ``and-to-or``
+     - ``&&`` becomes ``||``
+   * - 4
+     - ``or-to-and``
+     - ``||`` becomes ``&&``
+   * - 5
+     - ``relational``
+     - ``<`` and ``<=`` swap, as do ``>`` and ``>=``
+   * - 6
+     - ``step-1-to-2``
+     - ``+ 1`` becomes ``+ 2`` (and ``- 1`` becomes ``- 2``)
+   * - 7
+     - ``drop-not``
+     - The first ``~`` or ``!`` is removed
+   * - 8
+     - ``bitand-to-bitor``
+     - Binary ``&`` becomes ``|``
+   * - 9
+     - ``bitor-to-bitand``
+     - Binary ``|`` becomes ``&``
+   * - 10
+     - ``xor-to-or``
+     - Binary ``^`` becomes ``|``
+   * - 11
+     - ``flip-bit``
+     - The first ``1'b0`` or ``1'b1`` is inverted
+   * - 12
+     - ``add-sub-swap``
+     - Binary ``+`` and ``-`` swap
+   * - 13
+     - ``negate-if``
+     - ``if (c)`` becomes ``if (!(c))``
+   * - 14
+     - ``swap-arms``
+     - ``c ? a : b`` becomes ``c ? b : a``
+   * - 15
+     - ``invert-rhs``
+     - ``x <= e;`` becomes ``x <= ~(e);``
+
+The table is committed before any mutant runs. Later draws only add rows
+(``draw.sh`` skips lines already in the table and numbers on). A row is
+removed only when its mutant does not build or its line is gone from the RTL.
+
+Running mutants
+~~~~~~~~~~~~~~~
+
+.. code-block:: sh
+
+   make mutants             # every row, three at a time
+   make mutant-M07          # one row
+   dv/mutants/run.sh M07    # the same, without make
+
+For each row the runner copies the working tree without ``build`` and
+``.git`` into ``build/mutants/<id>/``, checks that the old text is still on
+its line, changes that line and runs the row's test target there under a
+600 s wall-clock limit. A line that has moved is found by its exact text,
+and the nearest copy is taken. The verdict goes to
+``build/mutants/results.tsv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - The target failed in simulation: a check, an assertion, a missing
+       ``TEST PASSED`` or a testbench cycle watchdog
+   * - survived
+     - The target passed with the mutant in place
+   * - build error
+     - The mutant did not compile. This is no kill. The runner copies the
+       tree again and retries once, because another write can catch the
+       copy half done
+   * - timeout
+     - The run passed the wall-clock limit. This is no kill
+   * - line gone
+     - The old text is no longer in the file, and the row must be removed
+
+``make mutants`` first runs every test target of the table on an unchanged
+copy. Rows whose target fails unchanged are reported and not run. It then
+runs the remaining rows and the equivalence proofs in
+``dv/mutants/proofs``. It fails when a row survives without ``equivalent``
+or ``waived`` in its outcome column, when a row does not build or times out,
+or when a proof fails.
+
+A surviving mutant is resolved in one of three ways:
+
+#. A new test that kills it is added to the testbench of its unit, and the
+   row's test column names that target.
+#. It is proved equivalent, and the proof is kept in ``dv/mutants/proofs``.
+#. It is waived with a written reason in the outcome column. At most two
+   rows may be waived.
+
+Results
+~~~~~~~
+
+The first draw was taken at commit ``b6778f8`` with the default seed from
+2,338 candidate lines. Every target in the table passed unchanged. M06 was
+later removed because its line was replaced when the snoop engine took the
+protocol error syndrome of the interface, and a second draw with the seed
+``kithara-mutants-2`` added M31, a datapath line like the one it replaced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Outcome
+     - Rows
+     - Mutants
+   * - Killed by the unit tests
+     - 26
+     - M01, M03 to M05, M07 to M12, M14 to M28, M31
+   * - Killed by a new test
+     - 2
+     - M02, M30
+   * - Equivalent
+     - 1
+     - M13
+   * - Waived
+     - 1
+     - M29
+
+Of the 30 rows, 15 are control and 15 datapath, and every unit group except
+top has at least one.
+
+M02 sets the count of replacement-state slots held in a tag bank to all
+ones. The bank then never opens and the tag testbench waited forever, which
+is no kill under the wall-clock rule. ``test-tag-watchdog`` runs the tag
+tests with a bound watchdog that stops the run after 1,000 cycles with
+neither a read nor an accepted tracker write. The longest such stretch in a
+passing run is 49 cycles.
+
+M30 resets ``dat_rsp_ue_d4`` to 1, which reports an uncorrectable data error
+in the first cycle after reset with no read behind it. The data testbench
+checked error events only with responses. ``test-data-events`` runs the data
+tests with a bound monitor that fails any error event without a read
+response in the same cycle.
+
+M13 changes the value that ``kl_repl_epoch`` clamps an epoch size above 16
+to. The register block refuses such a write with ``PSLVERR``, so the branch
+can never be taken in the block. ``dv/mutants/proofs/epoch_range.sby``
+proves with PDR, without a depth bound, that ``cfg_epoch_log2`` of
+``kl_regs`` stays within 10 to 16 for every APB sequence that keeps to the
+protocol. You can check that the proof can fail by narrowing the bound to
+15, which gives a counterexample.
+
+M29 changes the reset value of ``snp_err_way``. The field is written to 0 on
+every clock after reset, and the error log takes it only with
+``snp_err_valid``, which resets low. No port can see the change, and no test
+can check it, so the row is waived.
+
+The removed M06 changed the padding of the protocol error syndrome of the
+snoop engine and survived. ``test-trk-error-log`` was written for it. It
+runs the tracker protocol test with a bound monitor that checks each logged
+stray ``SNP_RESP`` against the error log format of the interface (kind 3 in
+bits 3 to 0, core in bits 7 to 4, set, way and line 0). The RTL of the first
+draw failed that test, and the snoop engine was changed to the interface
+format, which removed the drawn line.
