@@ -144,7 +144,7 @@ def replace_span(text, start, end, new):
     return text[:start] + new + text[end:]
 
 
-# Fixed operator list, tried in order; the first that applies is used
+# Fixed operator list, tried in order until one applies
 def op_eq(region, mask, kind):
     m = find_first(region, mask, RE_EQ)
     return None if m is None else replace_span(region, m.start(), m.end(), "!=")
@@ -593,7 +593,7 @@ def cmd_ids(args):
         print(row["id"], row["test"], outcome)
 
 
-# Apply one row to a copy; the line may have moved but not changed
+# Apply one row to a copy, where the line may have moved but not changed
 def cmd_apply(args):
     _, rows = read_table(args.table)
     row = next((r for r in rows if r["id"] == args.id), None)

@@ -38,7 +38,7 @@ record() {
   ) 9> "$out/results.lock"
 }
 
-# Judge a failed make run: a compile error is no kill, anything the test saw is
+# Judge a failed make run, where a compile error is no kill and a test failure is
 judge_failure() {
   local dir=$1 log=$2 runlog
   if grep -q '^\[tools\]' "$log"; then
