@@ -316,8 +316,10 @@ The testbench reports a retirement after the admissions of the same cycle,
 which gives this reading directly. The model also accepts the other outcome
 when the retirement falls in the P1 cycle or the one before it, and it tries
 every combination of the ways released in those two cycles. The same
-tolerance applies to an eviction-buffer entry freed within two cycles of P1
-and to a way-mask write within eight cycles of victim choice. ``REPLAY`` is
+tolerance applies to an eviction-buffer entry whose write response came
+within four cycles before P1 (the specification does not say when the
+buffer sees the response) and to a way-mask write within eight cycles of
+victim choice. ``REPLAY`` is
 accepted at any time, because tag errors are injected outside the model's
 view, but a replayed lookup must not replay again.
 

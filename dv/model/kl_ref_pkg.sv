@@ -22,8 +22,10 @@ package kl_ref_pkg;
   localparam longint KL_HIST_MAX = 65535;
   localparam int KL_LEADER_SLOT[4] = '{0, 21, 42, 63};
 
-  // Scoreboard limits
-  localparam longint KL_RETIRE_BOUND = 2000;
+  // An eviction-buffer entry may still match a lookup at P1 this many cycles
+  // after its write response, because the specification does not say when
+  // the buffer sees the response.
+  localparam longint KL_EVB_FREE_LAG = 4;
 
   // Initial memory content of a line never written
   function automatic bit [511:0] kl_mem_init(longint line);

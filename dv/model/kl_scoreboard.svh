@@ -449,7 +449,7 @@ class kl_scoreboard;
     foreach (s.wr_line[id]) if (s.wr_line[id] == line) return 1;
     if (!loose) return 0;
     if (s.evb_maybe.exists(line) && s.evb_maybe[line] > 0) return 1;
-    if (s.evb_freed_cyc.exists(line) && s.evb_freed_cyc[line] >= cyc - 2) return 1;
+    if (s.evb_freed_cyc.exists(line) && s.evb_freed_cyc[line] >= cyc - KL_EVB_FREE_LAG) return 1;
     return 0;
   endfunction
 
@@ -1556,6 +1556,8 @@ class kl_scoreboard;
       return;
     end
     line = s.wr_line[id];
+    note($sformatf(
+         "%0d: write response slice %0d ID %0d line %h error %0d", cyc, slice, id, line, err));
     if (!err) begin
       merged = memory_of(line);
       for (int b = 0; b < 64; b++) if (s.wr_strb[id][b]) merged[b*8+:8] = s.wr_data[id][b*8+:8];
