@@ -192,9 +192,10 @@ module kl_data #(
   genvar b;
   genvar k;
 
-  // Read slot: the P4 hit read always has it. Scrub and merge reads, when
-  // they arrive, sit between it and the tracker queue. Then the queue head,
-  // or the second entry when the head is a write of another set.
+  // Give the read slot to the P4 hit read whenever it comes. Scrub and
+  // merge reads, when they arrive, sit between it and the tracker queue,
+  // which offers its head, or its second entry when the head is a write of
+  // another set.
   assign read_head = head_valid & ~head_write & ~pipe_dat_rd_valid_p4;
   assign read_second = second_valid & ~second_write & head_write & bypass_ok &
       (second_set != head_set) & ~pipe_dat_rd_valid_p4;
@@ -203,8 +204,8 @@ module kl_data #(
       read_head ? head_bank : second_bank;
   assign read_entry = read_head ? head : second;
 
-  // Write slot: the oldest write whose bank the read leaves free. Merge
-  // writes, when they arrive, go ahead of the tracker queue.
+  // Give the write slot to the oldest write whose bank the read leaves
+  // free. Merge writes, when they arrive, go ahead of the tracker queue.
   assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank));
   assign write_second = second_valid & second_write & ~head_write & bypass_ok &
       (second_set != head_set) & ~(read_any & (read_bank == second_bank));
@@ -213,7 +214,7 @@ module kl_data #(
   assign take_head = read_head | write_head;
   assign take_second = read_second | write_second;
 
-  // Queue: remove the taken entries, then append a read and a write
+  // Remove the taken entries, then append a read and a write
   assign kept = queue_count - {{(Q_W - 1) {1'b0}}, take_head} - {{(Q_W - 1) {1'b0}}, take_second};
   assign push_base = kept + {{(Q_W - 1) {1'b0}}, push_read};
   assign dat_trk_rd_ready = queue_count <= Q_ROOM;
@@ -313,7 +314,7 @@ module kl_data #(
     end
   endgenerate
 
-  // D1 registers
+  // Register D1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_d1 <= 1'b0;
@@ -359,7 +360,7 @@ module kl_data #(
   assign dat_wr_done_valid = wr_valid_d1;
   assign dat_wr_done_trk   = wr_trk_d1;
 
-  // Banks, one read and one write per cycle on different banks
+  // Drive the banks, one read and one write per cycle on different banks
   generate
     for (b = 0; b < DATA_BANKS; b = b + 1) begin : g_bank
       localparam [DATA_BANK_W-1:0] BANK = b;
@@ -380,7 +381,7 @@ module kl_data #(
     end
   endgenerate
 
-  // D2 and D3 registers
+  // Register D2 and D3
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_d2 <= 1'b0;
@@ -423,7 +424,7 @@ module kl_data #(
     end
   endgenerate
 
-  // First failing word of each kind
+  // Find the first failing word of each kind
   kl_lib_ffs #(
       .N(WORDS)
   ) u_single_word (
@@ -442,7 +443,7 @@ module kl_data #(
       .onehot(unused_double_onehot)
   );
 
-  // D4 registers
+  // Register D4
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dat_rsp_valid_d4 <= 1'b0;
@@ -464,7 +465,7 @@ module kl_data #(
         syndrome_d3[single_word*WORD_CHECK_W+:WORD_CHECK_W];
   end
 
-  // Error event; the array holds no line address, so the line is left 0
+  // Report errors. The array holds no line address, so the line is left 0.
   assign dat_err_valid = dat_rsp_ue_d4 | dat_rsp_ce_d4;
   assign dat_err_type  = dat_rsp_ue_d4 ? ERR_DATA_UE : ERR_DATA_CE;
   assign dat_err_set   = err_set_d4;

@@ -142,7 +142,7 @@ module kl_repl #(
 
   genvar w;
 
-  // Leader policy of the set
+  // Look up the leader policy of the set
   always @(*) begin
     case (set_low_p3)
       LEADER_P0: leader_policy_p3 = POLICY_P0;
@@ -218,7 +218,7 @@ module kl_repl #(
     end
   endgenerate
 
-  // Policy in force
+  // Pick the policy in force
   assign policy_p4 = leader_p4 ? leader_policy_p4 : winners[cls_p4*POLICY_W+:POLICY_W];
 
   kl_repl_victim #(
@@ -240,7 +240,7 @@ module kl_repl #(
   assign repl_victim_valid_p4 = valid_p4 & victim_valid_p4;
   assign repl_victim_way_p4   = victim_way_p4;
 
-  // Selectors, epochs and escape points
+  // Keep the selectors, epochs and escape points
   kl_repl_duel #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -301,7 +301,7 @@ module kl_repl #(
     hist_range_p5 <= hist_range_p4;
   end
 
-  // New set state
+  // Build the new set state
   kl_repl_update #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -320,7 +320,7 @@ module kl_repl #(
   assign repl_rs_wr_valid_p5 = valid_p5;
   assign repl_rs_wr_set_p5 = set_p5;
 
-  // Parity error event
+  // Report a parity error
   assign repl_err_valid = valid_p5 & parity_bad_p5;
   assign repl_err_type = ERR_REPL_PARITY;
   assign repl_err_set = set_p5;

@@ -33,7 +33,7 @@ module kl_repl_duel #(
 
   genvar c;
 
-  // Counters A, B and R of each class; the top bit is the >= 512 test
+  // Count A, B and R per class, whose top bit is the test against 512
   generate
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin : g_class
       localparam [CLS_W-1:0] CLS = c;

@@ -63,7 +63,7 @@ module kl_repl_epoch #(
   genvar k;
   genvar i;
 
-  // Escape value N - log, floored at zero
+  // Compute N - log, floored at zero
   function [LOG_W-1:0] escape_value;
     input [LOG_W-1:0] log2_n;
     input [LOG_W-1:0] log_h;
@@ -104,7 +104,7 @@ module kl_repl_epoch #(
     end
   end
 
-  // Histogram with its log, zero, power-of-two and saturation flags
+  // Keep the histogram with its log, zero, power-of-two and saturation flags
   generate
     for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_hist
       wire [HIST_W-1:0] value = hist[k*HIST_W+:HIST_W];
@@ -140,7 +140,7 @@ module kl_repl_epoch #(
         end
       end
 
-      // Escape value with and without this cycle's increment
+      // Form the escape value with and without this cycle's increment
       assign escape_stay[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 + 1'b1 : escape_value(
           epoch_log2, log_h
       );
@@ -153,7 +153,7 @@ module kl_repl_epoch #(
     end
   endgenerate
 
-  // Rises of the escape value as the epoch ends, from the histogram that
+  // Find the rises of the escape value as the epoch ends, from the histogram that
   // includes this cycle's increment. The four pairings are compared before
   // the increment is known to keep the increment late in the path.
   assign rise[0] = 1'b0;
@@ -173,7 +173,7 @@ module kl_repl_epoch #(
     end
   endgenerate
 
-  // Masks of positions at or above the first, second and third rise
+  // Mark the positions at or above the first, second and third rise
   generate
     for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_mask
       if (k == 0) begin : g_first
@@ -189,7 +189,7 @@ module kl_repl_epoch #(
     end
   endgenerate
 
-  // A point without a rise keeps its value
+  // Keep a point that found no rise
   generate
     for (i = 0; i < 3; i = i + 1) begin : g_point
       wire found = mask_found[i*NUM_WAYS+NUM_WAYS-1];

@@ -63,7 +63,7 @@ module kl_repl_qual #(
       .onehot(unused_onehot)
   );
 
-  // Per-way qualifiers on the checked state
+  // Qualify each way on the checked state
   generate
     for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_qual
       wire [  POS_W-1:0] fill = rs_fixed[w*RS_WAY_W+RS_FILL_LSB+:POS_W];

@@ -22,7 +22,7 @@ module kl_repl_tree #(
 
   genvar g;
 
-  // Leaves
+  // Load the leaves
   generate
     for (g = 0; g < N; g = g + 1) begin : g_leaf
       localparam [IDX_W-1:0] LEAF_IDX = g;
@@ -32,7 +32,7 @@ module kl_repl_tree #(
     end
   endgenerate
 
-  // Inner nodes
+  // Keep the better child at each node
   generate
     for (g = 0; g < N - 1; g = g + 1) begin : g_node
       wire             left_valid = node_valid[2*g+1];

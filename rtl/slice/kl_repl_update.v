@@ -33,7 +33,7 @@ module kl_repl_update #(
 
   genvar w;
 
-  // New fields per way, parity last
+  // Update the fields of each way, then its parity
   generate
     for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_way
       wire [  POS_W-1:0] fill = rs[w*RS_WAY_W+RS_FILL_LSB+:POS_W];

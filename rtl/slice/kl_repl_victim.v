@@ -41,7 +41,7 @@ module kl_repl_victim #(
 
   genvar g;
 
-  // Invalid candidate first
+  // Take an invalid candidate first
   kl_lib_ffs #(
       .N(NUM_WAYS)
   ) u_invalid (
@@ -51,7 +51,7 @@ module kl_repl_victim #(
       .onehot(unused_onehot)
   );
 
-  // Lowest qualifying fill position per escape policy
+  // Find the lowest qualifying fill position per escape policy
   generate
     for (g = 0; g < 3; g = g + 1) begin : g_escape
       kl_repl_tree #(
@@ -68,7 +68,7 @@ module kl_repl_victim #(
     end
   endgenerate
 
-  // Oldest recency
+  // Find the oldest candidate
   kl_repl_tree #(
       .N(NUM_WAYS),
       .KEY_W(POS_W),

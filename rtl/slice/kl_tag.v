@@ -116,7 +116,7 @@ module kl_tag #(
   genvar w;
   integer s;
 
-  // Code of an all-zero, invalid entry
+  // Encode the all-zero, invalid entry
   kl_lib_secded_enc #(
       .DATA_W (TE_DATA_W),
       .CHECK_W(TE_ECC_W)
@@ -125,7 +125,7 @@ module kl_tag #(
       .check(init_ecc)
   );
 
-  // Reset state of a set: fill position and recency equal to the way
+  // Build the reset state of a set, fill position and recency equal to the way
   generate
     for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_init_rs
       localparam [POS_W-1:0] WAY_POS = w;
@@ -209,7 +209,7 @@ module kl_tag #(
     rd_row_p2  <= pipe_tag_rd_set_p1[SET_W-1:TAG_BANK_W];
   end
 
-  // Banks
+  // Build the banks
   generate
     for (b = 0; b < TAG_BANKS; b = b + 1) begin : g_bank
       localparam [TAG_BANK_W-1:0] BANK = b;
@@ -218,7 +218,7 @@ module kl_tag #(
       wire [TQ_W:0] tag_used;
       wire [RQ_W:0] rs_used;
 
-      // Slots held by lookups in flight
+      // Count the slots held by lookups in flight
       always @(*) begin
         tag_held = {(TQ_W + 1) {1'b0}};
         rs_held  = {(RQ_W + 1) {1'b0}};
@@ -236,7 +236,7 @@ module kl_tag #(
           {{TQ_W{1'b0}}, trk_stage_valid && trk_stage_set[TAG_BANK_W-1:0] == BANK};
       assign rs_used = {1'b0, bank_rs_count[b*RQ_W+:RQ_W]} + rs_held;
 
-      // Room for one lookup and one tracker write in the same cycle
+      // Leave room for one lookup and one tracker write in the same cycle
       assign bank_tag_room[b] = tag_used <= TAG_ROOM;
       assign tag_bank_ok[b] = tag_init_done & bank_tag_room[b] & (rs_used <= RS_ROOM);
 
@@ -276,10 +276,10 @@ module kl_tag #(
     end
   endgenerate
 
-  // Tracker writes take only room no lookup has claimed
+  // Give tracker writes only room that no lookup has claimed
   assign tag_trk_wr_ready = tag_init_done & bank_tag_room[trk_bank];
 
-  // Read result of the bank read at P1
+  // Return the bank read at P1
   assign tag_rd_entry_p2 = bank_entry[rd_bank_p2*NUM_WAYS*TE_W+:NUM_WAYS*TE_W];
   assign tag_rd_rs_p2 = bank_rs[rd_bank_p2*RS_SET_W+:RS_SET_W];
 

@@ -97,7 +97,7 @@ module kl_tag_bank #(
   genvar e;
   integer i;
 
-  // Tag RAMs, one per way
+  // Keep one tag RAM per way
   generate
     for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_way
       localparam [WAY_W-1:0] WAY_IDX = w;
@@ -117,7 +117,7 @@ module kl_tag_bank #(
     end
   endgenerate
 
-  // Replacement-state RAM
+  // Keep the replacement state in its own RAM
   kl_lib_ram_sp #(
       .DEPTH(ROWS),
       .WIDTH(RS_SET_W)
@@ -130,7 +130,7 @@ module kl_tag_bank #(
       .rdata(ram_rs)
   );
 
-  // Tag queue: drain the head, then append up to two writes
+  // Drain the tag queue head, then append up to two writes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_count <= {TQ_W{1'b0}};
@@ -160,7 +160,7 @@ module kl_tag_bank #(
     end
   endgenerate
 
-  // Replacement-state queue: drain the head, then append one write
+  // Drain the state queue head, then append one write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rs_count <= {RQ_W{1'b0}};
