@@ -43,13 +43,14 @@ localparam DT_HIT_BIT = DT_EVB_LSB + EVB_W;
 localparam DTAG_W = DT_HIT_BIT + 1;
 
 // Error event sources into the slice's log
-localparam ERR_SRC_NUM = 6;
+localparam ERR_SRC_NUM = 7;
 localparam ERR_SRC_PIPE = 0;
 localparam ERR_SRC_REPL = 1;
 localparam ERR_SRC_DATA = 2;
 localparam ERR_SRC_TRK = 3;
 localparam ERR_SRC_SNP = 4;
 localparam ERR_SRC_EVB = 5;
+localparam ERR_SRC_ING = 6;
 
 // Register bus inside the block
 localparam REGS_SLICE_AW = 8;

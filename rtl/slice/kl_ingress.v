@@ -65,7 +65,12 @@ module kl_ingress #(
     ing_way_p1,
     ing_reent_p1,
     ing_replay_p1,
-    ing_proto_err
+    ing_err_valid,
+    ing_err_type,
+    ing_err_set,
+    ing_err_way,
+    ing_err_line,
+    ing_err_syn
 );
 
   `include "kl_params.vh"
@@ -154,7 +159,12 @@ module kl_ingress #(
   output reg [WAY_W-1:0] ing_way_p1;
   output reg ing_reent_p1;
   output reg ing_replay_p1;
-  output wire ing_proto_err;
+  output reg ing_err_valid;
+  output wire [ERR_TYPE_W-1:0] ing_err_type;
+  output wire [SET_W-1:0] ing_err_set;
+  output wire [WAY_W-1:0] ing_err_way;
+  output reg [LINE_W-1:0] ing_err_line;
+  output reg [ERR_SYN_W-1:0] ing_err_syn;
 
   // Test a set against the lookups in P1 to P5
   function set_in_flight;
@@ -345,7 +355,26 @@ module kl_ingress #(
   assign ing_adm_valid_p0 = adm_any;
   assign ing_adm_set_p0 = sel_reent ? reent_set : (sel_aux ? aux_set : head_set[core_win*SET_W+:SET_W]);
   assign ing_rb_reserve = (sel_reent & reent_read) | (sel_core & head_read[core_win]);
-  assign ing_proto_err = drop_valid;
+
+  // Log a dropped reserved opcode with its core and line
+  assign ing_err_type = ERR_PROTOCOL;
+  assign ing_err_set = {SET_W{1'b0}};
+  assign ing_err_way = {WAY_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_err_valid <= 1'b0;
+    end else begin
+      ing_err_valid <= drop_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drop_valid) begin
+      ing_err_line <= buf_head_q[drop_core][REQ_LINE_LSB+:LINE_W];
+      ing_err_syn  <= {{(ERR_SYN_W - 4 - CORE_W) {1'b0}}, drop_core, 4'd1};
+    end
+  end
 
   // Register the admitted lookup into P1
   always @(posedge clk or negedge rst_n) begin

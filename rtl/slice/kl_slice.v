@@ -2,9 +2,9 @@
 
 module kl_slice #(
     parameter NUM_SLICES = 8,
-    parameter NUM_SETS = 2048,
-    parameter NUM_WAYS = 16,
-    parameter NUM_CORES = 16
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -149,7 +149,12 @@ module kl_slice #(
   wire ing_adm_valid_p0;
   wire [SET_W-1:0] ing_adm_set_p0;
   wire ing_rb_reserve;
-  wire ing_proto_err;
+  wire ing_err_valid;
+  wire [ERR_TYPE_W-1:0] ing_err_type;
+  wire [SET_W-1:0] ing_err_set;
+  wire [WAY_W-1:0] ing_err_way;
+  wire [LINE_W-1:0] ing_err_line;
+  wire [ERR_SYN_W-1:0] ing_err_syn;
   wire ing_aux_ready;
 
   // Pipeline
@@ -390,9 +395,9 @@ module kl_slice #(
   // Ingress and lookup pipeline
   kl_ingress #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_ingress (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -453,14 +458,19 @@ module kl_slice #(
       .ing_way_p1(ing_way_p1),
       .ing_reent_p1(ing_reent_p1),
       .ing_replay_p1(ing_replay_p1),
-      .ing_proto_err(ing_proto_err)
+      .ing_err_valid(ing_err_valid),
+      .ing_err_type(ing_err_type),
+      .ing_err_set(ing_err_set),
+      .ing_err_way(ing_err_way),
+      .ing_err_line(ing_err_line),
+      .ing_err_syn(ing_err_syn)
   );
 
   kl_pipe #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_pipe (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -551,9 +561,9 @@ module kl_slice #(
 
   kl_qos #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_qos (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -569,9 +579,9 @@ module kl_slice #(
   // Tag, replacement state and data arrays
   kl_tag #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_tag (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -599,9 +609,9 @@ module kl_slice #(
 
   kl_repl #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_repl (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -633,9 +643,9 @@ module kl_slice #(
 
   kl_data #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_data (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -675,9 +685,9 @@ module kl_slice #(
   // Trackers and snoops
   kl_trk #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_trk (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -818,9 +828,9 @@ module kl_slice #(
 
   kl_snp #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_snp (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -856,9 +866,9 @@ module kl_slice #(
   // Eviction buffer, memory master and data out
   kl_evb #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_evb (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -906,9 +916,9 @@ module kl_slice #(
 
   kl_axim #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_axim (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -967,9 +977,9 @@ module kl_slice #(
 
   kl_dout #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_dout (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -999,9 +1009,9 @@ module kl_slice #(
   // Counters and error log
   kl_sregs #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
   ) u_sregs (
       .clk(clk),
       .rst_n(slice_rst_n),
@@ -1025,12 +1035,42 @@ module kl_slice #(
       .occ_count(qos_occ_count),
       .repl_escape_points(repl_escape_points),
       .repl_winners(repl_winners),
-      .err_valid({evb_err_valid, snp_err_valid, trk_err_valid, dat_err_valid, repl_err_valid, pipe_err_valid}),
-      .err_type({evb_err_type, snp_err_type, trk_err_type, dat_err_type, repl_err_type, pipe_err_type}),
-      .err_set({evb_err_set, snp_err_set, trk_err_set, dat_err_set, repl_err_set, pipe_err_set}),
-      .err_way({evb_err_way, snp_err_way, trk_err_way, dat_err_way, repl_err_way, pipe_err_way}),
-      .err_line({evb_err_line, snp_err_line, trk_err_line, dat_err_line, repl_err_line, pipe_err_line}),
-      .err_syn({evb_err_syn, snp_err_syn, trk_err_syn, dat_err_syn, repl_err_syn, pipe_err_syn}),
+      .err_valid({
+        ing_err_valid,
+        evb_err_valid,
+        snp_err_valid,
+        trk_err_valid,
+        dat_err_valid,
+        repl_err_valid,
+        pipe_err_valid
+      }),
+      .err_type({
+        ing_err_type,
+        evb_err_type,
+        snp_err_type,
+        trk_err_type,
+        dat_err_type,
+        repl_err_type,
+        pipe_err_type
+      }),
+      .err_set({
+        ing_err_set, evb_err_set, snp_err_set, trk_err_set, dat_err_set, repl_err_set, pipe_err_set
+      }),
+      .err_way({
+        ing_err_way, evb_err_way, snp_err_way, trk_err_way, dat_err_way, repl_err_way, pipe_err_way
+      }),
+      .err_line({
+        ing_err_line,
+        evb_err_line,
+        snp_err_line,
+        trk_err_line,
+        dat_err_line,
+        repl_err_line,
+        pipe_err_line
+      }),
+      .err_syn({
+        ing_err_syn, evb_err_syn, snp_err_syn, trk_err_syn, dat_err_syn, repl_err_syn, pipe_err_syn
+      }),
       .slice_err_event(slice_err_event)
   );
 

@@ -28,12 +28,12 @@ module kl_sregs #(
     input  wire [             16*16-1:0] occ_count,
     input  wire [               3*4-1:0] repl_escape_points,
     input  wire [              16*2-1:0] repl_winners,
-    input  wire [                   5:0] err_valid,
-    input  wire [               6*4-1:0] err_type,
-    input  wire [6*$clog2(NUM_SETS)-1:0] err_set,
-    input  wire [6*$clog2(NUM_WAYS)-1:0] err_way,
-    input  wire [              6*38-1:0] err_line,
-    input  wire [               6*8-1:0] err_syn,
+    input  wire [                   6:0] err_valid,
+    input  wire [               7*4-1:0] err_type,
+    input  wire [7*$clog2(NUM_SETS)-1:0] err_set,
+    input  wire [7*$clog2(NUM_WAYS)-1:0] err_way,
+    input  wire [              7*38-1:0] err_line,
+    input  wire [               7*8-1:0] err_syn,
     output reg                           slice_err_event
 );
 
@@ -45,7 +45,7 @@ module kl_sregs #(
 
   localparam NUM_EVENTS = 8;
   localparam CNT_W = 32;
-  localparam NUM_SRC = 6;
+  localparam NUM_SRC = 7;
   localparam NUM_ERR_TYPES = SREG_ERR_CNT_NUM;
   localparam SRC_CNT_W = 3;
   localparam ERR_IDX_W = 4;

@@ -11,6 +11,8 @@ class pipe_env;
   // Stimulus per core, and the model of the two-entry request buffers
   req_t stim[NUM_CORES][$];
   req_t bufm[NUM_CORES][$];
+  int drop_prev = -1;
+  line_t drop_prev_line;
   int rid_next[NUM_CORES];
 
   // Ingress model
@@ -837,7 +839,12 @@ class pipe_env;
     check_eq("re-entry taken", ing_reent_take, exp_reent);
     check_eq("allocation", ing_alloc_valid, exp_core);
     check_eq("admission", ing_adm_valid_p0, exp_reent || exp_core);
-    check_eq("protocol error", ing_proto_err, drop >= 0);
+    check_eq("protocol error", ing_err_valid, drop_prev >= 0);
+    if (drop_prev >= 0) begin
+      check_eq("protocol error type", ing_err_type, ERR_PROTOCOL);
+      check_eq("protocol error line", ing_err_line, drop_prev_line);
+      check_eq("protocol error syndrome", ing_err_syn, (drop_prev << 4) | 1);
+    end
     if (exp_core) begin
       req_t h;
       int   pool;
@@ -902,7 +909,11 @@ class pipe_env;
       void'(trks.replay_q.pop_front());
       trks.t[i].st = T_LOOKUP;
     end
-    if (ing_proto_err && drop >= 0) void'(bufm[drop].pop_front());
+    drop_prev = drop;
+    if (drop >= 0) begin
+      drop_prev_line = bufm[drop][0].line;
+      void'(bufm[drop].pop_front());
+    end
     if (ing_rb_reserve) trks.rb_count++;
     if (ing_adm_valid_p0) begin
       tags.reserved[ing_adm_set_p0%TAG_BANKS] += 2;
@@ -1420,6 +1431,7 @@ class pipe_env;
     rr_ptr = 0;
     age = 0;
     replay_bubble = 0;
+    drop_prev = -1;
     nx_vic_valid = 0;
     nx_cmp_hit = 0;
     nx_evb_hit = 0;

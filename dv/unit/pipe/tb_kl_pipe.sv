@@ -85,7 +85,12 @@ module tb_kl_pipe;
   logic [WAY_W-1:0] ing_way_p1;
   logic ing_reent_p1;
   logic ing_replay_p1;
-  logic ing_proto_err;
+  logic ing_err_valid;
+  logic [ERR_TYPE_W-1:0] ing_err_type;
+  logic [SET_W-1:0] ing_err_set;
+  logic [WAY_W-1:0] ing_err_way;
+  logic [LINE_W-1:0] ing_err_line;
+  logic [ERR_SYN_W-1:0] ing_err_syn;
 
   // Pipeline ports
   logic pipe_tag_rd_valid_p1;
@@ -248,7 +253,12 @@ module tb_kl_pipe;
       .ing_way_p1(ing_way_p1),
       .ing_reent_p1(ing_reent_p1),
       .ing_replay_p1(ing_replay_p1),
-      .ing_proto_err(ing_proto_err)
+      .ing_err_valid(ing_err_valid),
+      .ing_err_type(ing_err_type),
+      .ing_err_set(ing_err_set),
+      .ing_err_way(ing_err_way),
+      .ing_err_line(ing_err_line),
+      .ing_err_syn(ing_err_syn)
   );
 
   kl_pipe #(

@@ -14,7 +14,7 @@ module tb_kl_sregs;
   `include "kl_err_defs.vh"
   `include "kl_regmap.vh"
 
-  localparam NUM_SRC = 6;
+  localparam NUM_SRC = 7;
   localparam NUM_EVENTS = 8;
   localparam NUM_TYPES = 9;
   localparam MAX_WAIT = 16;
