@@ -126,7 +126,9 @@ module kl_regs #(
 
   genvar g;
 
-  assign setup = apb_psel & ~apb_penable & (state_q == ST_IDLE);
+  // Start on an access phase too, since its setup phase may have fallen in
+  // the last cycles of reset
+  assign setup = apb_psel & (state_q == ST_IDLE);
   assign finish = pready_q & apb_psel & apb_penable;
   assign addr = {apb_paddr[15:2], 2'b00};
   assign cls = apb_paddr[5:2];

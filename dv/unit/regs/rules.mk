@@ -13,6 +13,7 @@ test-regs:
 	$(call sim_run,regs-irq-s1,$(REGS_TB_F),tb_kl_regs,6,-GNUM_SLICES=1 +test=irq)
 	$(call sim_run,regs-timeout,$(REGS_TB_F),tb_kl_regs,7,+test=timeout)
 	$(call sim_run,regs-reset-mid,$(REGS_TB_F),tb_kl_regs,8,+test=reset_mid)
+	$(call sim_run,regs-reset-setup,$(REGS_TB_F),tb_kl_regs,10,+test=reset_setup)
 	$(call sim_run,regs-random-init,$(REGS_TB_F),tb_kl_regs,9,$(call sim_random_init,kl_regs,9) +test=random)
 
 TEST_TARGETS += test-sregs

@@ -328,6 +328,7 @@ module tb_kl_regs;
   logic expected_write;
   logic [31:0] expected_wdata;
   int checked;
+  bit reset_overlap;
 
   // Serve slice requests and check their routing
   always @(posedge clk) begin
@@ -400,7 +401,7 @@ module tb_kl_regs;
     if (!write && !err && expected !== 'x && rdata !== expected) begin
       fail($sformatf("read %h gave %h, model %h", addr, rdata, expected));
     end
-    if (!in_window && waits != 0)
+    if (!in_window && waits != 0 && !reset_overlap)
       fail($sformatf("global access %h waited %0d cycles", addr, waits));
     if (waits > MAX_WAIT) fail($sformatf("access %h waited %0d cycles", addr, waits));
     model.check_outputs();
@@ -431,7 +432,7 @@ module tb_kl_regs;
   endfunction
 
   // Reset the block and the model
-  task automatic apply_reset(int cycles);
+  task automatic apply_reset(int cycles, bit check = 1);
     #1 rst_n = 1'b0;
     model.reset();
     foreach (responders[s]) responders[s].busy = 0;
@@ -439,8 +440,8 @@ module tb_kl_regs;
     repeat (cycles) @(posedge clk);
     #1;
     if (apb.pready !== 1'b0 || apb.pslverr !== 1'b0) fail("pready or pslverr high in reset");
-    model.check_outputs();
     if (irq !== 1'b0) fail("irq high in reset");
+    if (check) model.check_outputs();
     rst_n = 1'b1;
   endtask
 
@@ -585,6 +586,23 @@ module tb_kl_regs;
           access (0, 16'h0034, 0);
           for (int s = 0; s < NUM_SLICES; s++) responders[s].busy = 0;
           repeat (12) @(posedge clk);
+        end
+      end
+
+      "reset_setup": begin
+        reset_overlap = 1;
+        for (int n = 0; n < 60; n++) begin
+          // Set up a transfer while reset is still asserted
+          fork
+            apply_reset($urandom_range(1, 4), 0);
+            begin
+              @(posedge clk);
+              addr = (n % 2 == 0) ? random_addr() :
+                  16'h1000 + 16'($urandom_range(NUM_SLICES * 256 - 1) * 4);
+              access ($urandom_range(1), addr, random_wdata(addr));
+            end
+          join
+          repeat ($urandom_range(0, 3)) @(posedge clk);
         end
       end
 
