@@ -6,8 +6,10 @@
 lint_off -rule UNUSEDPARAM
 
 // The RAM wrappers widen addresses and data before slicing them for the
-// chosen macro, so the top bits of these helper wires are never read.
+// chosen macro, and the last macro column may be wider than the data, so the
+// top bits of these wires are never read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/kl_lib_ram_*.v" -match "*_ext*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/kl_lib_ram_*.v" -match "*row_rd*"
 
 // The register block ignores PSTRB, PPROT and the byte offset inside a word,
 // as the register specification states, so these inputs are left unread.
