@@ -19,7 +19,7 @@ build_name = $(word 1,$(subst :, ,$(1)))
 build_params = $(addprefix -G,$(join NUM_SLICES= NUM_SETS= NUM_WAYS= NUM_CORES=,$(wordlist 2,5,$(subst :, ,$(1)))))
 
 # Test fragments
--include $(sort $(wildcard dv/unit/*/rules.mk dv/tests/rules.mk dv/protocol/rules.mk))
+-include $(sort $(wildcard dv/unit/*/rules.mk dv/tests/rules.mk dv/protocol/rules.mk dv/mutants/rules.mk))
 
 LIB_MODULES := $(sort $(basename $(notdir $(wildcard rtl/lib/kl_lib_*.v))))
 HAVE_LLC := $(wildcard rtl/top/kl_llc.v)
