@@ -45,7 +45,7 @@ module kl_sregs #(
 
   localparam NUM_EVENTS = 8;
   localparam CNT_W = 32;
-  localparam NUM_SRC = 7;
+  localparam NUM_SRC = ERR_SRC_NUM;
   localparam NUM_ERR_TYPES = SREG_ERR_CNT_NUM;
   localparam SRC_CNT_W = 3;
   localparam ERR_IDX_W = 4;

@@ -11,10 +11,12 @@ module tb_kl_sregs;
   parameter ROUNDS = 12;
 
   `include "kl_params.vh"
+  `include "kl_msg.vh"
   `include "kl_err_defs.vh"
+  `include "kl_slice_defs.vh"
   `include "kl_regmap.vh"
 
-  localparam NUM_SRC = 7;
+  localparam NUM_SRC = ERR_SRC_NUM;
   localparam NUM_EVENTS = 8;
   localparam NUM_TYPES = 9;
   localparam MAX_WAIT = 16;
