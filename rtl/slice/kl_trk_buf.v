@@ -225,61 +225,42 @@ module kl_trk_buf #(
     end
   end
 
-  // Share the buffer write port, with a skid for the loser of a collision
+  // Share the buffer write port. R lines go straight in, and a DAT up line
+  // that meets one waits a cycle in the skid. Each assembler completes a line
+  // at most every other cycle, so the skid is empty again before it is needed.
   reg skid_valid;
   reg [TRK_W-1:0] skid_trk;
   reg [LINE_BITS-1:0] skid_line;
-  reg skid_r;
-  reg skid_err;
 
   wire u_to_buf = u_line_valid & ~u_line_evb;
-  wire wr_en = skid_valid | r_line_valid | u_to_buf;
+  wire u_waits = u_to_buf & (r_line_valid | skid_valid);
+  wire wr_en = r_line_valid | skid_valid | u_to_buf;
   reg [TRK_W-1:0] wr_trk;
   reg [LINE_BITS-1:0] wr_line;
-  reg wr_r;
-  reg wr_err;
 
   always @* begin
-    if (skid_valid) begin
-      wr_trk = skid_trk;
-      wr_line = skid_line;
-      wr_r = skid_r;
-      wr_err = skid_err;
-    end else if (r_line_valid) begin
-      wr_trk = r_line_trk;
+    if (r_line_valid) begin
+      wr_trk  = r_line_trk;
       wr_line = r_line;
-      wr_r = 1'b1;
-      wr_err = r_line_err;
+    end else if (skid_valid) begin
+      wr_trk  = skid_trk;
+      wr_line = skid_line;
     end else begin
-      wr_trk = u_line_trk;
+      wr_trk  = u_line_trk;
       wr_line = u_line;
-      wr_r = 1'b0;
-      wr_err = 1'b0;
     end
   end
-
-  wire r_waits = r_line_valid & skid_valid;
-  wire u_waits = u_to_buf & (skid_valid | r_line_valid);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_valid <= 1'b0;
-      skid_trk <= {TRK_W{1'b0}};
-      skid_line <= {LINE_BITS{1'b0}};
-      skid_r <= 1'b0;
-      skid_err <= 1'b0;
+      skid_trk   <= {TRK_W{1'b0}};
+      skid_line  <= {LINE_BITS{1'b0}};
     end else begin
-      skid_valid <= r_waits | u_waits;
-      if (r_waits) begin
-        skid_trk <= r_line_trk;
-        skid_line <= r_line;
-        skid_r <= 1'b1;
-        skid_err <= r_line_err;
-      end else if (u_waits) begin
-        skid_trk <= u_line_trk;
+      skid_valid <= u_waits;
+      if (u_waits) begin
+        skid_trk  <= u_line_trk;
         skid_line <= u_line;
-        skid_r <= 1'b0;
-        skid_err <= 1'b0;
       end
     end
   end
@@ -293,8 +274,8 @@ module kl_trk_buf #(
     end else begin
       buf_wr_valid <= wr_en;
       buf_wr_trk <= wr_trk;
-      buf_wr_r <= wr_r;
-      buf_wr_err <= wr_err;
+      buf_wr_r <= r_line_valid;
+      buf_wr_err <= r_line_valid & r_line_err;
     end
   end
 
