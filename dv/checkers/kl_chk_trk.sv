@@ -45,7 +45,6 @@ module kl_chk_trk #(
     input logic trk_evb_alloc_valid,
     input logic evb_alloc_ready,
     input logic buf_r_line_valid,
-    input logic buf_u_to_buf,
     input logic buf_skid_valid
 );
 
@@ -171,10 +170,9 @@ module kl_chk_trk #(
       trk_evb_alloc_valid && !evb_alloc_ready |=> trk_evb_alloc_valid)
   else $error("kl_chk_trk: eviction-buffer reservation withdrawn");
 
-  // R and DAT up always sink: the skid never has to hold two lines
+  // R and DAT up always sink: an R line never finds the skid busy
   a_buf_sink :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(buf_r_line_valid && buf_u_to_buf && buf_skid_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(buf_r_line_valid && buf_skid_valid))
   else $error("kl_chk_trk: buffer write port overrun");
 
 endmodule
@@ -223,6 +221,5 @@ bind kl_trk kl_chk_trk #(
     .trk_evb_alloc_valid(trk_evb_alloc_valid),
     .evb_alloc_ready    (evb_alloc_ready),
     .buf_r_line_valid   (u_buf.r_line_valid),
-    .buf_u_to_buf       (u_buf.u_to_buf),
     .buf_skid_valid     (u_buf.skid_valid)
 );
