@@ -23,6 +23,8 @@ VL_TEST_TARGETS += vl-trk
 vl-trk:
 	$(call vl_run,vl-trk-random,$(TRK_TB_F),tb_kl_trk,31,+test=random)
 	$(call vl_run,vl-trk-noway,$(TRK_TB_F),tb_kl_trk,34,+test=noway)
+	$(call vl_run,vl-trk-bound,$(TRK_TB_F),tb_kl_trk,36,+test=bound)
+	$(call vl_run,vl-trk-proto,$(TRK_TB_F),tb_kl_trk,37,+test=proto)
 
 # Stray responses against the error log format of the interface
 TRK_LOG_F := dv/unit/trk/trk_log.f
