@@ -11,6 +11,11 @@ test-data:
 	$(call sim_run,data-ecc,$(DATA_TB_F),tb_kl_data,4,+TEST=ecc)
 	$(call sim_run,data-random-init,$(DATA_TB_F),tb_kl_data,5,$(call sim_random_init,kl_data,5) +TEST=random)
 
+VL_TEST_TARGETS += vl-data
+
+vl-data:
+	$(call vl_run,vl-data,$(DATA_TB_F),tb_kl_data,1,+TEST=ecc)
+
 # Data tests with every error event tied to its read response
 DATA_EVENTS_F := dv/unit/data/data_events.f
 

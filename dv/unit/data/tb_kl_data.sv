@@ -97,22 +97,29 @@ module tb_kl_data;
   );
 
   // SECDED (72,64) code of the library, used to predict syndromes
-  int code_pos[64];
-
   function automatic logic [6:0] hamming(logic [63:0] data);
+    /* verilator no_inline_task */
     logic [6:0] ham;
+    int pos;
     ham = '0;
-    for (int i = 0; i < 64; i++) if (data[i]) ham ^= 7'(code_pos[i]);
+    pos = 3;
+    for (int i = 0; i < 64; i++) begin
+      if ((pos & (pos - 1)) == 0) pos++;
+      if (data[i]) ham ^= 7'(pos);
+      pos++;
+    end
     return ham;
   endfunction
 
   function automatic logic [71:0] encode(logic [63:0] data);
+    /* verilator no_inline_task */
     logic [6:0] ham;
     ham = hamming(data);
     return {^{data, ham}, ham, data};
   endfunction
 
   function automatic logic [7:0] syndrome(logic [71:0] word);
+    /* verilator no_inline_task */
     return {^word, hamming(word[63:0]) ^ word[70:64]};
   endfunction
 
@@ -216,7 +223,7 @@ module tb_kl_data;
   endfunction
 
   // Expected response of a line whose stored words may carry flips
-  function automatic read_t expect_line(int s, int w, logic [LINE_BITS-1:0] data);
+  function automatic read_t expect_line(int s, int w, logic [LINE_BITS-1:0] data, bit fresh);
     read_t item;
     item.set = s;
     item.way = w;
@@ -226,8 +233,9 @@ module tb_kl_data;
     item.double = '0;
     item.syn = '0;
     for (int k = 0; k < WORDS; k++) begin
-      logic [71:0] stored = encode(data[k*64+:64]) ^ flip_mask[s][w][k];
-      int flips = $countones(flip_mask[s][w][k]);
+      logic [71:0] flip = fresh ? '0 : flip_mask[s][w][k];
+      logic [71:0] stored = encode(data[k*64+:64]) ^ flip;
+      int flips = $countones(flip);
       item.syn[k*8+:8] = syndrome(stored);
       if (flips == 1) item.single[k] = 1'b1;
       if (flips == 2) item.double[k] = 1'b1;
@@ -334,7 +342,7 @@ module tb_kl_data;
     while (pending_d1.size() > 0) begin
       int number = pending_d1.pop_front();
       read_t item = reads[number];
-      read_t seen = expect_line(item.set, item.way, line_done[item.set][item.way]);
+      read_t seen = expect_line(item.set, item.way, line_done[item.set][item.way], 1'b0);
       item.known = 1'b1;
       item.data = seen.data;
       item.single = seen.single;
@@ -409,8 +417,12 @@ module tb_kl_data;
     // A tracker read sees every tracker write taken before it
     if (rd_take) begin
       int number = trk_dat_rd_tag[DT_TRK_LSB+:SERIAL_W];
+      // A write taken before this read lands first and clears any flip
       read_t item = expect_line(
-          trk_dat_rd_set, trk_dat_rd_way, line_taken[trk_dat_rd_set][trk_dat_rd_way]
+          trk_dat_rd_set,
+          trk_dat_rd_way,
+          line_taken[trk_dat_rd_set][trk_dat_rd_way],
+          writes_queued[trk_dat_rd_set][trk_dat_rd_way] != 0
       );
       item.pipe = 1'b0;
       item.issue_cycle = cycle;
@@ -468,13 +480,13 @@ module tb_kl_data;
       flip_addr = (s / DATA_BANKS) * NUM_WAYS + w;
       flip_bit  = k * 72 + first;
       ->flip_ev;
-      #0;
+      #0.01;
       flip_mask[s][w][k][first] ^= 1'b1;
       if ($urandom_range(1)) begin
         int second = (first + 1 + $urandom_range(70)) % 72;
         flip_bit = k * 72 + second;
         ->flip_ev;
-        #0;
+        #0.01;
         flip_mask[s][w][k][second] ^= 1'b1;
       end
     end
@@ -483,14 +495,6 @@ module tb_kl_data;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     $display("[data] test %s: %0d ways, %0d sets", test_name, NUM_WAYS, NUM_SETS);
-    begin
-      int p = 3;
-      for (int i = 0; i < 64; i++) begin
-        while ((p & (p - 1)) == 0) p++;
-        code_pos[i] = p;
-        p++;
-      end
-    end
     for (int s = 0; s < NUM_SETS; s++) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         writes_queued[s][w] = 0;

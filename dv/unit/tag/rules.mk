@@ -13,6 +13,11 @@ test-tag:
 	$(call sim_run,tag-ecc,$(TAG_TB_F),tb_kl_tag,6,+TEST=ecc)
 	$(call sim_run,tag-random-init,$(TAG_TB_F),tb_kl_tag,7,$(call sim_random_init,kl_tag,7) +TEST=random)
 
+VL_TEST_TARGETS += vl-tag
+
+vl-tag:
+	$(call vl_run,vl-tag,$(TAG_TB_F),tb_kl_tag,2,+TEST=ecc)
+
 # Tag tests under a progress watchdog, which ends a stalled run
 TAG_WATCHDOG_F := dv/unit/tag/tag_watchdog.f
 

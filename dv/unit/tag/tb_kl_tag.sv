@@ -71,22 +71,29 @@ module tb_kl_tag;
 
   // SECDED code of the library: data bit i sits at the i-th codeword
   // position that is not a power of two, counting from 3
-  int code_pos[TE_DATA_W];
-
   function automatic logic [TE_ECC_W-1:0] encode(logic [TE_DATA_W-1:0] data);
+    /* verilator no_inline_task */
     logic [HAM_W-1:0] ham;
+    int pos;
     ham = '0;
-    for (int i = 0; i < TE_DATA_W; i++) if (data[i]) ham ^= HAM_W'(code_pos[i]);
+    pos = 3;
+    for (int i = 0; i < TE_DATA_W; i++) begin
+      if ((pos & (pos - 1)) == 0) pos++;
+      if (data[i]) ham ^= HAM_W'(pos);
+      pos++;
+    end
     return {^{data, ham}, ham};
   endfunction
 
   // 0 clean, 1 single (fixed returned), 2 double
   function automatic int decode(logic [TE_W-1:0] word, output logic [TE_DATA_W-1:0] fixed);
+    /* verilator no_inline_task */
     logic [TE_DATA_W-1:0] data;
     logic [ TE_ECC_W-1:0] check;
     logic [ TE_ECC_W-1:0] recomputed;
     logic [    HAM_W-1:0] syn;
     logic                 odd;
+    int                   pos;
     data = word[TE_DATA_W-1:0];
     check = word[TE_W-1:TE_DATA_W];
     recomputed = encode(data);
@@ -95,7 +102,12 @@ module tb_kl_tag;
     fixed = data;
     if (!odd && syn == 0) return 0;
     if (!odd) return 2;
-    for (int i = 0; i < TE_DATA_W; i++) if (code_pos[i] == syn) fixed[i] = ~fixed[i];
+    pos = 3;
+    for (int i = 0; i < TE_DATA_W; i++) begin
+      if ((pos & (pos - 1)) == 0) pos++;
+      if (HAM_W'(pos) == syn) fixed[i] = ~fixed[i];
+      pos++;
+    end
     return 1;
   endfunction
 
@@ -192,13 +204,13 @@ module tb_kl_tag;
 
   function automatic logic [TE_DATA_W-1:0] random_entry();
     logic [TE_DATA_W-1:0] value;
-    for (int i = 0; i < TE_DATA_W; i += 32) value[i+:32] = $urandom();
+    for (int i = 0; i < TE_DATA_W; i++) value[i] = $urandom_range(1);
     return value;
   endfunction
 
   function automatic logic [RS_SET_W-1:0] random_rs();
     logic [RS_SET_W-1:0] value;
-    for (int i = 0; i < RS_SET_W; i += 32) value[i+:32] = $urandom();
+    for (int i = 0; i < RS_SET_W; i++) value[i] = $urandom_range(1);
     return value;
   endfunction
 
@@ -356,7 +368,7 @@ module tb_kl_tag;
     if (flip_rs) begin
       flip_bit = $urandom_range(RS_SET_W - 1);
       ->flip_ev;
-      #0;
+      #0.01;
       rs_flip[s][flip_bit] ^= 1'b1;
       return;
     end
@@ -365,12 +377,12 @@ module tb_kl_tag;
     if (entry_flip[s][flip_way] != '0) return;
     flip_bit = $urandom_range(TE_W - 1);
     ->flip_ev;
-    #0;
+    #0.01;
     entry_flip[s][flip_way][flip_bit] ^= 1'b1;
     if (two) begin
       flip_bit = (flip_bit + 1 + $urandom_range(TE_W - 2)) % TE_W;
       ->flip_ev;
-      #0;
+      #0.01;
       entry_flip[s][flip_way][flip_bit] ^= 1'b1;
     end
   endtask
@@ -403,14 +415,6 @@ module tb_kl_tag;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     $display("[tag] test %s: %0d ways, %0d sets, entry %0d bits", test_name, NUM_WAYS, NUM_SETS,
              TE_W);
-    begin
-      int p = 3;
-      for (int i = 0; i < TE_DATA_W; i++) begin
-        while ((p & (p - 1)) == 0) p++;
-        code_pos[i] = p;
-        p++;
-      end
-    end
     for (int s = 0; s < NUM_SETS; s++) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         entry_ref[s][w]  = '0;
