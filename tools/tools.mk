@@ -162,19 +162,28 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS ?= 2
 
 # Synthesize and time one build: $(call synth_run,NAME,FILELIST,TOP,PARAMS,SDC)
-# The macro libraries go last because the first library sets the units.
+# The macro libraries go last because the first library sets the units. The
+# script writes the netlist and the timing reports into build/synth/NAME.
+SYNTH_PATHS ?= 10
+
 define synth_run
 @$(call need_tool,$(SYNTH)); \
 [ -n "$(FLOW_HOME)" ] || { echo "[synth] FLOW_HOME is not set, the ASAP7 platform is needed"; exit 1; }; \
 mkdir -p $(BUILD)/synth/$(1); \
 echo "[synth] $(1): $(3) $(4), log in $(BUILD)/synth/$(1)/synth.log"; \
-$(SYNTH) --top $(3) $(foreach l,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(l)) \
-  $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --threads $(SYNTH_THREADS) \
-  --sdc $(5) --same-polarity -o $(BUILD)/synth/$(1)/$(3).v \
-  $(foreach d,$(INCDIRS),+incdir+$(d)) $(foreach f,$(2),-F $(f)) $(subst -G,-G ,$(4)) \
+start=$$(date +%s); \
+$(SYNTH) tools/synth.tcl -top $(3) -out $(BUILD)/synth/$(1) -sdc $(5) \
+  -threads $(SYNTH_THREADS) -paths $(SYNTH_PATHS) \
+  $(foreach l,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),-lib $(l)) \
+  $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') \
+  $(foreach d,$(INCDIRS),-incdir $(d)) $(foreach f,$(2),-filelist $(f)) \
+  $(foreach p,$(4),-param $(patsubst -G%,%,$(p))) \
   > $(BUILD)/synth/$(1)/synth.log 2>&1 \
   || { tail -n 20 $(BUILD)/synth/$(1)/synth.log; echo "[synth] $(1): failed"; exit 1; }; \
+echo "[synth] $(1): finished in $$(( $$(date +%s) - start )) s"; \
 grep -E 'FLOW-040|FLOW-046' $(BUILD)/synth/$(1)/synth.log; \
+grep -E '^(cells|worst slack|total negative slack)' $(BUILD)/synth/$(1)/results.txt | sed 's/^/[synth] $(1): /'; \
+echo "[synth] $(1): $$(grep -c '^Endpoint' $(BUILD)/synth/$(1)/failing.txt) failing endpoints"; \
 if grep 'FLOW-040' $(BUILD)/synth/$(1)/synth.log | grep -q 'is met'; then \
   echo "[synth] $(1): timing met"; \
 else \
