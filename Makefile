@@ -25,10 +25,10 @@ LIB_MODULES := $(sort $(basename $(notdir $(wildcard rtl/lib/kl_lib_*.v))))
 HAVE_LLC := $(wildcard rtl/top/kl_llc.v)
 HAVE_SLICE := $(wildcard rtl/slice/kl_slice.v)
 
-.PHONY: help lint test vl elab model synth clean filelists $(TEST_TARGETS) $(VL_TEST_TARGETS) $(MODEL_TARGETS)
+.PHONY: help lint test vl elab model synth synth-slice clean filelists $(TEST_TARGETS) $(VL_TEST_TARGETS) $(MODEL_TARGETS)
 
 help:
-	@echo "Targets: lint test vl elab model synth clean filelists"
+	@echo "Targets: lint test vl elab model synth synth-slice clean filelists"
 
 # Library modules on their own, at default parameters
 LIB_LINT_TARGETS := $(foreach m,$(LIB_MODULES),lint-$(m))
@@ -103,6 +103,13 @@ SYNTH_SDC := syn/kl.sdc
 
 synth:
 	$(call synth_run,llc-default,rtl/kl_llc.f,kl_llc,$(call build_params,$(firstword $(BUILDS))),$(SYNTH_SDC))
+
+# One slice at the layout size, for per-unit timing
+SLICE_BUILD := slice:8:256:16:16
+SLICE_SDC := syn/kl_slice.sdc
+
+synth-slice:
+	$(call synth_run,slice-256,rtl/kl_slice.f,kl_slice,$(call build_params,$(SLICE_BUILD)),$(SLICE_SDC))
 
 # Regenerate the RTL file lists from the source folders
 filelists:

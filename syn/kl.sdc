@@ -10,9 +10,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 # each side gets 40% of the cycle for its logic and wire.
 set io_max [expr {0.4 * $clk_period}]
 set io_min 20
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
+set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
