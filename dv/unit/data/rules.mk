@@ -15,6 +15,7 @@ VL_TEST_TARGETS += vl-data
 
 vl-data:
 	$(call vl_run,vl-data,$(DATA_TB_F),tb_kl_data,1,+TEST=ecc)
+	$(call vl_run,vl-data-hitstorm,$(DATA_TB_F),tb_kl_data,3,+TEST=hitstorm)
 
 # Data tests with every error event tied to its read response
 DATA_EVENTS_F := dv/unit/data/data_events.f

@@ -17,6 +17,9 @@ module tb_kl_repl;
   `include "kl_err_defs.vh"
 
   localparam HIST_MAX = 65535;
+
+  // The engine holds the epoch size to 10..16
+  localparam MODEL_LOG2 = (EPOCH_LOG2 < 10) ? 10 : (EPOCH_LOG2 > 16) ? 16 : EPOCH_LOG2;
   localparam SEL_MID = 512;
   localparam SEL_MAX = 1023;
 
@@ -432,7 +435,7 @@ module tb_kl_repl;
       model.hit(at_p4.set, at_p4.hit_way);
     end else if (commit) begin
       victims++;
-      model.alloc(at_p4.set, expect_way, at_p4.cls, EPOCH_LOG2);
+      model.alloc(at_p4.set, expect_way, at_p4.cls, MODEL_LOG2);
       ways_valid[at_p4.set][expect_way] = 1'b1;
     end
     if (commit || at_p4.injected) begin
@@ -457,8 +460,8 @@ module tb_kl_repl;
         $finish;
       end
     endcase
-    $display("[repl] test %s: %0d ways, %0d sets, epoch 2^%0d, %0d lookups", test_name, NUM_WAYS,
-             NUM_SETS, EPOCH_LOG2, LOOKUPS);
+    $display("[repl] test %s: %0d ways, %0d sets, epoch size %0d (2^%0d), %0d lookups", test_name,
+             NUM_WAYS, NUM_SETS, EPOCH_LOG2, MODEL_LOG2, LOOKUPS);
 
     model = new();
     for (int s = 0; s < NUM_SETS; s++) begin
