@@ -84,13 +84,13 @@ module kl_dout #(
   reg                       d4_core_next_q;
   reg     [     RB_NUM-1:0] valid_q;
   reg     [     RB_NUM-1:0] hit_q;
-  reg     [DOUT_DEST_W-1:0] dest_q            [  0:RB_NUM-1];
-  reg     [  DDAT_OP_W-1:0] op_q              [  0:RB_NUM-1];
+  reg     [DOUT_DEST_W-1:0] dest_q           [  0:RB_NUM-1];
+  reg     [  DDAT_OP_W-1:0] op_q             [  0:RB_NUM-1];
   reg     [     RB_NUM-1:0] err_q;
-  reg     [  MSG_RID_W-1:0] rid_q             [  0:RB_NUM-1];
-  reg     [      TRK_W-1:0] trk_q             [  0:RB_NUM-1];
-  reg     [  BEAT_BITS-1:0] beat0_q           [  0:RB_NUM-1];
-  reg     [     RB_NUM-1:0] older_q           [  0:RB_NUM-1];
+  reg     [  MSG_RID_W-1:0] rid_q            [  0:RB_NUM-1];
+  reg     [      TRK_W-1:0] trk_q            [  0:RB_NUM-1];
+  reg     [  BEAT_BITS-1:0] beat0_q          [  0:RB_NUM-1];
+  reg     [     RB_NUM-1:0] older_q          [  0:RB_NUM-1];
 
   // Line in flight toward the fabric
   reg                       beat1_q;
@@ -131,13 +131,21 @@ module kl_dout #(
   wire    [  BEAT_BITS-1:0] beat1_data;
   wire                      pre_core;
   wire    [DOUT_DEST_W-1:0] pre_dest;
-  wire    [     RB_NUM-1:0] dest_match        [0:NUM_DEST-1];
-  wire    [     RB_NUM-1:0] next_match        [0:NUM_DEST-1];
+  wire    [     RB_NUM-1:0] dest_match       [0:NUM_DEST-1];
+  wire    [     RB_NUM-1:0] next_match       [0:NUM_DEST-1];
   wire                      unused_tags;
   wire    [   NUM_DEST-1:0] req_next;
-  wire    [     RB_NUM-1:0] unused_sel_onehot;
+  wire    [     RB_NUM-1:0] sel_first;
+  reg     [     RB_NUM-1:0] grant_match;
+  reg     [DOUT_DEST_W-1:0] arb_dest;
+  reg     [  DDAT_OP_W-1:0] sel_op;
+  reg     [  MSG_RID_W-1:0] sel_rid;
+  reg     [      TRK_W-1:0] sel_trk;
+  reg     [  BEAT_BITS-1:0] sel_beat0;
 
   integer                   i;
+  integer                   j;
+  integer                   k;
 
   // Count entries neither reserved nor holding a line
   assign free_cnt = RB_SIZE - reserved_q - used_q;
@@ -227,10 +235,25 @@ module kl_dout #(
   );
 
   assign accept = arb_valid;
+
+  // Take the destination from the grant, which every line it picks shares
+  always @(*) begin
+    arb_dest = {DOUT_DEST_W{1'b0}};
+    arb_dest[ARB_W-1:0] = arb_idx;
+  end
   assign chosen_pref = |(arb_grant & has_pref);
 
+  // Pick the lines of the granted destination by the one-hot grant, which
+  // keeps the grant-to-flit path free of an index encode and decode.
+  always @(*) begin
+    grant_match = {RB_NUM{1'b0}};
+    for (j = 0; j < NUM_DEST; j = j + 1) begin
+      grant_match = grant_match | ({RB_NUM{arb_grant[j]}} & dest_match[j]);
+    end
+  end
+
   // Send the oldest line of the chosen class for that destination
-  assign cand = dest_match[arb_idx] & (chosen_pref ? pref : {RB_NUM{1'b1}});
+  assign cand = grant_match & (chosen_pref ? pref : {RB_NUM{1'b1}});
 
   generate
     for (e = 0; e < RB_NUM; e = e + 1) begin : g_sel
@@ -244,8 +267,22 @@ module kl_dout #(
       .req   (sel_onehot),
       .found (unused_sel_found),
       .idx   (sel_idx),
-      .onehot(unused_sel_onehot)
+      .onehot(sel_first)
   );
+
+  // Read the chosen entry through its one-hot select
+  always @(*) begin
+    sel_op    = {DDAT_OP_W{1'b0}};
+    sel_rid   = {MSG_RID_W{1'b0}};
+    sel_trk   = {TRK_W{1'b0}};
+    sel_beat0 = {BEAT_BITS{1'b0}};
+    for (k = 0; k < RB_NUM; k = k + 1) begin
+      sel_op    = sel_op | ({DDAT_OP_W{sel_first[k]}} & op_q[k]);
+      sel_rid   = sel_rid | ({MSG_RID_W{sel_first[k]}} & rid_q[k]);
+      sel_trk   = sel_trk | ({TRK_W{sel_first[k]}} & trk_q[k]);
+      sel_beat0 = sel_beat0 | ({BEAT_BITS{sel_first[k]}} & beat0_q[k]);
+    end
+  end
 
   assign free_onehot = accept ? sel_onehot : {RB_NUM{1'b0}};
   assign valid_next  = (valid_q & ~free_onehot) | (write ? wr_onehot : {RB_NUM{1'b0}});
@@ -264,13 +301,13 @@ module kl_dout #(
       slice_dout_flit[DDAT_TRK_LSB+:MSG_TRK_W] = cur_trk_q;
       slice_dout_flit[DDAT_DATA_LSB+:MSG_DATA_W] = beat1_data;
     end else begin
-      slice_dout_dest = dest_q[sel_idx];
-      slice_dout_flit[DDAT_OP_LSB+:DDAT_OP_W] = op_q[sel_idx];
-      slice_dout_flit[DDAT_ERR_BIT] = err_q[sel_idx];
+      slice_dout_dest = arb_dest;
+      slice_dout_flit[DDAT_OP_LSB+:DDAT_OP_W] = sel_op;
+      slice_dout_flit[DDAT_ERR_BIT] = |(sel_first & err_q);
       slice_dout_flit[DDAT_BEAT_BIT] = 1'b0;
-      slice_dout_flit[DDAT_RID_LSB+:MSG_RID_W] = rid_q[sel_idx];
-      slice_dout_flit[DDAT_TRK_LSB+:MSG_TRK_W] = trk_q[sel_idx];
-      slice_dout_flit[DDAT_DATA_LSB+:MSG_DATA_W] = beat0_q[sel_idx];
+      slice_dout_flit[DDAT_RID_LSB+:MSG_RID_W] = sel_rid;
+      slice_dout_flit[DDAT_TRK_LSB+:MSG_TRK_W] = sel_trk;
+      slice_dout_flit[DDAT_DATA_LSB+:MSG_DATA_W] = sel_beat0;
     end
   end
 
@@ -295,9 +332,9 @@ module kl_dout #(
       valid_q <= valid_next;
       beat1_q <= accept;
       if (accept) begin
-        if (hit_q[sel_idx] && (|(valid_q & ~hit_q))) begin
+        if ((|(sel_first & hit_q)) && (|(valid_q & ~hit_q))) begin
           fill_skip_q <= fill_mode ? fill_skip_q : fill_skip_q + 1'b1;
-        end else if (!hit_q[sel_idx]) begin
+        end else if (!(|(sel_first & hit_q))) begin
           fill_skip_q <= {FILL_SKIP_W{1'b0}};
         end
       end
@@ -307,11 +344,11 @@ module kl_dout #(
 
   always @(posedge clk) begin
     if (accept) begin
-      cur_dest_q <= dest_q[sel_idx];
-      cur_op_q   <= op_q[sel_idx];
-      cur_err_q  <= err_q[sel_idx];
-      cur_rid_q  <= rid_q[sel_idx];
-      cur_trk_q  <= trk_q[sel_idx];
+      cur_dest_q <= arb_dest;
+      cur_op_q   <= sel_op;
+      cur_err_q  <= |(sel_first & err_q);
+      cur_rid_q  <= sel_rid;
+      cur_trk_q  <= sel_trk;
     end
   end
 
