@@ -162,7 +162,8 @@ module kl_evb #(
   wire    [   EVB_NUM-1:0] free_onehot;
   wire                     offer_found;
   wire    [     EVB_W-1:0] offer_idx;
-  wire    [   EVB_NUM-1:0] unused_offer_onehot;
+  wire    [   EVB_NUM-1:0] offer_onehot;
+  reg     [   EVB_NUM-1:0] offer_onehot_q;
   wire    [   EVB_NUM-1:0] cmp_match;
   wire                     cmp_found;
   wire    [     EVB_W-1:0] cmp_idx;
@@ -170,7 +171,6 @@ module kl_evb #(
   wire                     unused_d4_tag;
   wire    [   EVB_NUM-1:0] written_set;
   wire    [   EVB_NUM-1:0] free_set;
-  wire    [   EVB_NUM-1:0] unused_free_onehot;
 
   integer                  i;
 
@@ -269,11 +269,10 @@ module kl_evb #(
     end
   end
 
-  // Offer the lowest free entry, registered
-  assign alloc_onehot = (trk_evb_alloc_valid && evb_alloc_ready) ?
-      ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << evb_alloc_idx) : {EVB_NUM{1'b0}};
-  assign free_onehot = evb_free_valid ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << evb_free_idx) :
-      {EVB_NUM{1'b0}};
+  // Offer the lowest free entry, registered. The offer is kept one-hot
+  // beside its index and the free pulse is taken one-hot from its search,
+  // so that no index is decoded again on the way to the next offer.
+  assign alloc_onehot = (trk_evb_alloc_valid && evb_alloc_ready) ? offer_onehot_q : {EVB_NUM{1'b0}};
   assign busy_next = (busy_q | alloc_onehot) & ~free_onehot;
 
   kl_lib_ffs #(
@@ -282,16 +281,18 @@ module kl_evb #(
       .req   (~busy_next),
       .found (offer_found),
       .idx   (offer_idx),
-      .onehot(unused_offer_onehot)
+      .onehot(offer_onehot)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evb_alloc_ready <= 1'b0;
       evb_alloc_idx   <= {EVB_W{1'b0}};
+      offer_onehot_q  <= {EVB_NUM{1'b0}};
     end else begin
       evb_alloc_ready <= offer_found;
       evb_alloc_idx   <= offer_idx;
+      offer_onehot_q  <= offer_onehot;
     end
   end
 
@@ -331,7 +332,7 @@ module kl_evb #(
       .req   (free_pend_q),
       .found (evb_free_valid),
       .idx   (evb_free_idx),
-      .onehot(unused_free_onehot)
+      .onehot(free_onehot)
   );
 
   assign evb_busy = busy_q;
