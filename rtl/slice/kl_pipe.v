@@ -327,6 +327,38 @@ module kl_pipe #(
   // P2: register the tag read and the compare results
   wire [NUM_WAYS-1:0] class_mask_p2 = cfg_way_mask[p2_cls*NUM_WAYS+:NUM_WAYS];
 
+  // Correct a replay's entries here, so that the P3 compare and the hit
+  // read-out see plain register bits and no decoder. Other lookups use the
+  // raw bits, which equal the corrected ones whenever their result stands,
+  // because any single error turns the lookup into a replay.
+  wire [NUM_WAYS*TE_DATA_W-1:0] raw_p2;
+  wire [NUM_WAYS*TE_DATA_W-1:0] fixed_p2;
+
+  genvar w;
+  generate
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_fix
+      wire [TE_ECC_W-1:0] unused_check_fixed;
+      wire unused_single;
+      wire unused_double;
+      wire [TE_ECC_W-1:0] unused_syndrome;
+
+      assign raw_p2[w*TE_DATA_W+:TE_DATA_W] = tag_rd_entry_p2[w*TE_W+:TE_DATA_W];
+
+      kl_lib_secded_dec #(
+          .DATA_W (TE_DATA_W),
+          .CHECK_W(TE_ECC_W)
+      ) u_fix (
+          .data(tag_rd_entry_p2[w*TE_W+:TE_DATA_W]),
+          .check(tag_rd_entry_p2[w*TE_W+TE_DATA_W+:TE_ECC_W]),
+          .data_fixed(fixed_p2[w*TE_DATA_W+:TE_DATA_W]),
+          .check_fixed(unused_check_fixed),
+          .err_single(unused_single),
+          .err_double(unused_double),
+          .syndrome(unused_syndrome)
+      );
+    end
+  endgenerate
+
   reg p3_valid;
   reg [TRK_W-1:0] p3_trk;
   reg [OP_W-1:0] p3_op;
@@ -339,6 +371,7 @@ module kl_pipe #(
   reg p3_replay;
   reg [NUM_WAYS-1:0] p3_cand;
   reg [NUM_WAYS*TE_W-1:0] p3_code;
+  reg [NUM_WAYS*TE_DATA_W-1:0] p3_cmp;
   reg [RS_SET_W-1:0] p3_rs;
   reg p3_chain;
   reg [TRK_W-1:0] p3_pred;
@@ -365,6 +398,7 @@ module kl_pipe #(
     p3_replay <= p2_replay;
     p3_cand <= class_mask_p2 & ~p2_busy;
     p3_code <= tag_rd_entry_p2;
+    p3_cmp <= p2_replay ? fixed_p2 : raw_p2;
     p3_rs <= tag_rd_rs_p2;
     p3_chain <= trk_cmp_hit_p2 & ~p2_reent;
     p3_pred <= trk_cmp_pred_p2;
@@ -383,7 +417,6 @@ module kl_pipe #(
   wire [NUM_WAYS*TE_ECC_W-1:0] syndrome_p3;
   wire [NUM_WAYS-1:0] vic_ok_p3;
 
-  genvar w;
   generate
     for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_way
       kl_pipe_way #(
@@ -394,7 +427,8 @@ module kl_pipe #(
       ) u_way (
           .way_code_p3(p3_code[w*TE_W+:TE_W]),
           .way_tag_p3(tag_p3),
-          .way_replay_p3(p3_replay),
+          .way_cmp_state_p3(p3_cmp[w*TE_DATA_W+TE_STATE_LSB+:ST_W]),
+          .way_cmp_tag_p3(p3_cmp[w*TE_DATA_W+TE_TAG_LSB+:TAG_W]),
           .way_entry_p3(entry_p3[w*TE_DATA_W+:TE_DATA_W]),
           .way_match_p3(match_p3[w]),
           .way_used_p3(used_p3[w]),
@@ -409,7 +443,17 @@ module kl_pipe #(
 
   wire hit_p3 = |match_p3;
   wire [WAY_W-1:0] hit_way_p3 = lowest_way(match_p3);
-  wire [TE_DATA_W-1:0] hit_entry_p3 = entry_p3[hit_way_p3*TE_DATA_W+:TE_DATA_W];
+  wire [NUM_WAYS-1:0] hit_first_p3 = match_p3 & (~match_p3 + 1'b1);
+  reg [TE_DATA_W-1:0] hit_entry_p3;
+  integer r;
+
+  // Read the hit entry through the one-hot first match
+  always @* begin
+    hit_entry_p3 = {TE_DATA_W{1'b0}};
+    for (r = 0; r < NUM_WAYS; r = r + 1) begin
+      hit_entry_p3 = hit_entry_p3 | ({TE_DATA_W{hit_first_p3[r]}} & p3_cmp[r*TE_DATA_W+:TE_DATA_W]);
+    end
+  end
   wire single_any_p3 = |single_p3;
   wire [WAY_W-1:0] single_way_p3 = lowest_way(single_p3);
   wire double_any_p3 = |double_p3;

@@ -8,7 +8,8 @@ module kl_pipe_way #(
 ) (
     way_code_p3,
     way_tag_p3,
-    way_replay_p3,
+    way_cmp_state_p3,
+    way_cmp_tag_p3,
     way_entry_p3,
     way_match_p3,
     way_used_p3,
@@ -25,7 +26,8 @@ module kl_pipe_way #(
 
   input wire [TE_W-1:0] way_code_p3;
   input wire [TAG_W-1:0] way_tag_p3;
-  input wire way_replay_p3;
+  input wire [ST_W-1:0] way_cmp_state_p3;
+  input wire [TAG_W-1:0] way_cmp_tag_p3;
   output wire [TE_DATA_W-1:0] way_entry_p3;
   output wire way_match_p3;
   output wire way_used_p3;
@@ -51,12 +53,9 @@ module kl_pipe_way #(
       .syndrome(way_syndrome_p3)
   );
 
-  // A replay compares on the corrected entry, every other lookup on raw bits
-  wire [ST_W-1:0] state = way_replay_p3 ? way_entry_p3[TE_STATE_LSB+:ST_W] : raw[TE_STATE_LSB+:ST_W];
-  wire [TAG_W-1:0] tag = way_replay_p3 ? way_entry_p3[TE_TAG_LSB+:TAG_W] : raw[TE_TAG_LSB+:TAG_W];
-
-  assign way_used_p3  = (state != ST_INVALID) & ~way_double_p3;
-  assign way_match_p3 = way_used_p3 & (tag == way_tag_p3);
+  // Compare on the entry that P2 chose, corrected for a replay and raw otherwise
+  assign way_used_p3  = (way_cmp_state_p3 != ST_INVALID) & ~way_double_p3;
+  assign way_match_p3 = way_used_p3 & (way_cmp_tag_p3 == way_tag_p3);
 
   // The check bits are rewritten from the data on every tag write
   wire unused_check = ^check_fixed;
