@@ -1545,12 +1545,29 @@ Same-address and same-resource outcomes
 =======================================
 
 A slice looks up one request per cycle. Requests for one line are served one
-at a time, in the order in which the slice admits them. A request that finds
-an active tracker for its line (as its request line or its victim line) is
-chained behind the youngest such tracker and re-enters when that tracker
-retires. Which of several ready requests the slice admits first is decided by
-its arbiter and is free, except that the requests of one core to one slice
-keep their order.
+at a time, in the order in which the slice admits them. Which of several
+ready requests the slice admits first is decided by its arbiter and is free,
+except that the requests of one core to one slice keep their order.
+
+A request that finds an active tracker for its line is chained and re-enters
+when that tracker retires. These rules decide where it is chained:
+
+* It is chained behind the youngest tracker that requested the same line.
+  When there is none, it is chained behind the tracker whose victim is the
+  line. A tracker that allocates a way therefore heads two chains, one for
+  its own line and one for its victim line.
+* Every retirement releases the trackers chained behind it, also when the
+  tracker finished at its own lookup (an ``EVICT``, or a ``WRITEBACK``
+  answered with ``WB_STALE``).
+* A re-entry is compared again with the trackers that have passed their
+  lookup, and it is chained again behind one that works on the same line as
+  its request or victim line. The line can have been chosen as a victim
+  while the request waited, and its back-invalidation may still be in
+  flight.
+* A wait never misses its wake-up. When the predecessor retired, the
+  eviction-buffer write completed or a tracker of the set retired between
+  the lookup's compare and the recording of its wait, the request re-enters
+  at once.
 
 .. list-table::
    :header-rows: 1
