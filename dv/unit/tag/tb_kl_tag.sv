@@ -147,6 +147,9 @@ module tb_kl_tag;
   int rs_wr_pct = 80;
   int trk_pct = 30;
   bit traffic_on = 1'b1;
+  int burst_left = 0;
+  int burst_next = 0;
+  int burst_cycles_max = 0;
   bit sweep_mode = 1'b0;
   int sweep_next = 0;
 
@@ -279,6 +282,16 @@ module tb_kl_tag;
         ing_adm_valid_p0 = 1'b1;
         ing_adm_set_p0   = SET_W'(s);
         sweep_next++;
+      end
+    end else if (burst_left > 0) begin
+      // Offer the next lookup of the burst until the bank takes it
+      s = burst_next * TAG_BANKS + only_bank;
+      if (!tag_bank_ok[only_bank]) ok_low_cycles++;
+      if (set_free(s) && tag_bank_ok[only_bank]) begin
+        ing_adm_valid_p0 = 1'b1;
+        ing_adm_set_p0   = SET_W'(s);
+        burst_left--;
+        burst_next = (burst_next + 1) % ROWS;
       end
     end else if (traffic_on && $urandom_range(99) < adm_pct) begin
       s = $urandom_range(NUM_SETS - 1);
@@ -476,6 +489,20 @@ module tb_kl_tag;
           run(32);
           drain();
         end
+
+        // Bursts of 32 lookups to one bank, each offered until taken
+        for (int round = 0; round < 16; round++) begin
+          int start;
+          start = cycle;
+          only_bank = round % TAG_BANKS;
+          burst_left = 32;
+          burst_next = $urandom_range(ROWS - 1);
+          while (burst_left > 0) step();
+          if (cycle - start > burst_cycles_max) burst_cycles_max = cycle - start;
+          drain();
+        end
+        $display("[tag] 32 lookups to one bank took at most %0d cycles", burst_cycles_max);
+        if (burst_cycles_max > 4 * 32) fail("a burst of 32 lookups to one bank took too long");
         if (ok_low_cycles == 0) fail("bank ok never fell under single-bank traffic");
         sweep_all();
       end
