@@ -171,6 +171,13 @@ module kl_evb #(
   wire                     unused_d4_tag;
   wire    [   EVB_NUM-1:0] written_set;
   wire    [   EVB_NUM-1:0] free_set;
+  wire    [   EVB_NUM-1:0] free_pend_next;
+  wire                     free_found_next;
+  wire    [     EVB_W-1:0] free_idx_next;
+  wire    [   EVB_NUM-1:0] free_onehot_next;
+  reg                      free_valid_q;
+  reg     [     EVB_W-1:0] free_idx_q;
+  reg     [   EVB_NUM-1:0] free_onehot_q;
 
   integer                  i;
 
@@ -311,7 +318,7 @@ module kl_evb #(
     end else begin
       busy_q <= busy_next;
       written_q <= (written_q | written_set) & ~alloc_onehot;
-      free_pend_q <= (free_pend_q | free_set) & ~free_onehot;
+      free_pend_q <= free_pend_next;
     end
   end
 
@@ -325,15 +332,35 @@ module kl_evb #(
     end
   end
 
-  // Send one free pulse per cycle, lowest entry first
+  // Send one free pulse per cycle, lowest entry first. The search runs on
+  // the next pending set and its result is registered, so the pulse leaves
+  // in the same cycle as before but straight from flops.
+  assign free_pend_next = (free_pend_q | free_set) & ~free_onehot;
+
   kl_lib_ffs #(
       .N(EVB_NUM)
   ) u_free_ffs (
-      .req   (free_pend_q),
-      .found (evb_free_valid),
-      .idx   (evb_free_idx),
-      .onehot(free_onehot)
+      .req   (free_pend_next),
+      .found (free_found_next),
+      .idx   (free_idx_next),
+      .onehot(free_onehot_next)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q  <= 1'b0;
+      free_idx_q    <= {EVB_W{1'b0}};
+      free_onehot_q <= {EVB_NUM{1'b0}};
+    end else begin
+      free_valid_q  <= free_found_next;
+      free_idx_q    <= free_idx_next;
+      free_onehot_q <= free_onehot_next;
+    end
+  end
+
+  assign evb_free_valid = free_valid_q;
+  assign evb_free_idx = free_idx_q;
+  assign free_onehot = free_onehot_q;
 
   assign evb_busy = busy_q;
 
