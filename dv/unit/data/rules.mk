@@ -10,6 +10,7 @@ test-data:
 	$(call sim_run,data-hitstorm,$(DATA_TB_F),tb_kl_data,3,+TEST=hitstorm)
 	$(call sim_run,data-ecc,$(DATA_TB_F),tb_kl_data,4,+TEST=ecc)
 	$(call sim_run,data-random-init,$(DATA_TB_F),tb_kl_data,5,$(call sim_random_init,kl_data,5) +TEST=random)
+	$(call sim_run,data-reset,$(DATA_TB_F),tb_kl_data,6,+TEST=reset)
 
 VL_TEST_TARGETS += vl-data
 

@@ -179,6 +179,7 @@ module tb_kl_data;
   bit traffic_on = 1'b1;
   bit filling = 1'b0;
   int fill_next = 0;
+  int resets = 0;
 
   // Bit flips in the macro model, one tile at a time
   event flip_ev;
@@ -455,6 +456,51 @@ module tb_kl_data;
     repeat (cycles) step();
   endtask
 
+  // Reset in the middle of traffic. Requests in flight are lost, the
+  // array keeps what was written, and the first cycle after reset is used.
+  task automatic reset_mid_traffic();
+    int s;
+    rst_n = 1'b0;
+    pipe_dat_rd_valid_p4 = 1'b0;
+    trk_dat_rd_valid = 1'b0;
+    trk_dat_wr_valid = 1'b0;
+    reads.delete();
+    pending_d1.delete();
+    pipe_at.delete();
+    writes.delete();
+    for (int s = 0; s < NUM_SETS; s++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        line_taken[s][w] = line_done[s][w];
+        writes_queued[s][w] = 0;
+      end
+    end
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    resets++;
+
+    // Hit read, tracker read and tracker write in the first cycle
+    s = pick_set();
+    pipe_at[cycle+1] = 1;
+    pipe_set[cycle+1] = s;
+    pipe_way[cycle+1] = $urandom_range(NUM_WAYS - 1);
+    trk_dat_rd_valid = 1'b1;
+    trk_dat_rd_set = SET_W'((s + 1) % NUM_SETS);
+    trk_dat_rd_way = WAY_W'($urandom_range(NUM_WAYS - 1));
+    trk_dat_rd_tag = make_tag(serial, 1'b0);
+    serial++;
+    trk_dat_wr_valid = 1'b1;
+    trk_dat_wr_set = SET_W'((s + 2) % NUM_SETS);
+    trk_dat_wr_way = WAY_W'($urandom_range(NUM_WAYS - 1));
+    trk_dat_wr_trk = TRK_W'(next_trk);
+    trk_dat_wr_data = random_line();
+    next_trk = (next_trk + 1) % TRK_NUM;
+    rd_wait = 0;
+    wr_wait = 0;
+    step();
+    if (trk_dat_rd_valid || trk_dat_wr_valid) fail("tracker request refused in the first cycle");
+  endtask
+
   task automatic drain();
     bit was_on = traffic_on;
     traffic_on = 1'b0;
@@ -533,6 +579,14 @@ module tb_kl_data;
         trk_rd_pct = 60;
         trk_wr_pct = 60;
         run(CYCLES);
+      end
+      "reset": begin
+        for (int round = 0; round < 8; round++) begin
+          run(500 + $urandom_range(1000));
+          reset_mid_traffic();
+        end
+        run(500);
+        if (resets == 0) fail("no reset was applied");
       end
       "hitstorm": begin
         // A hit read every cycle; tracker requests live on empty slots

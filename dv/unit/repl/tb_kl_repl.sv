@@ -294,6 +294,10 @@ module tb_kl_repl;
   int leader_pct = 10;
   int inject_per_mille = 5;
   string test_name;
+  int next_reset = -1;
+  int resets = 0;
+  int epochs_before = 0;
+  int changes_before = 0;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -449,12 +453,38 @@ module tb_kl_repl;
     end
   endtask
 
+  // Reset in the middle of traffic and look up in the first cycle after
+  task automatic reset_mid_traffic();
+    lookup_t first;
+    @(negedge clk);
+    #0.3;
+    rst_n = 1'b0;
+    pipe_rp_commit_p4 <= 1'b0;
+    drive_idle();
+    repeat (3) @(negedge clk);
+    epochs_before += model.epochs_done;
+    changes_before += model.point_changes;
+    model = new();
+    for (int s = 0; s < NUM_SETS; s++) begin
+      rs_mem[s] = model.pack(s);
+      ways_valid[s] = '0;
+    end
+    want_p5.valid = 1'b0;
+    rst_n = 1'b1;
+    first = new_lookup(-1);
+    drive_lookup(first);
+    at_p4 = first;
+    resets++;
+    $display("[repl] reset after %0d lookups", lookups);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     case (test_name)
       "random":  ;
       "leaders": leader_pct = 60;
       "parity":  inject_per_mille = 60;
+      "reset":   next_reset = 5000;
       default: begin
         $error("[repl] unknown test %s", test_name);
         $finish;
@@ -478,6 +508,10 @@ module tb_kl_repl;
 
     while (lookups < LOOKUPS) begin
       lookup_t next;
+      if (next_reset >= 0 && lookups >= next_reset) begin
+        reset_mid_traffic();
+        next_reset = lookups + 6000 + $urandom_range(3000);
+      end
       @(negedge clk);
       check_p5();
       if (repl_escape_points !== model.points())
@@ -512,10 +546,13 @@ module tb_kl_repl;
 
     $display(
         "[repl] %0d lookups, %0d allocations, %0d writes, %0d parity events, %0d epochs, %0d point changes",
-        lookups, victims, writes, parity_events, model.epochs_done, model.point_changes);
-    if (model.epochs_done < MIN_EPOCHS) fail($sformatf("only %0d epochs ran", model.epochs_done));
-    if (model.point_changes == 0) fail("the escape points never moved");
+        lookups, victims, writes, parity_events, epochs_before + model.epochs_done,
+        changes_before + model.point_changes);
+    if (epochs_before + model.epochs_done < MIN_EPOCHS)
+      fail($sformatf("only %0d epochs ran", epochs_before + model.epochs_done));
+    if (changes_before + model.point_changes == 0) fail("the escape points never moved");
     if (test_name == "parity" && parity_events == 0) fail("no parity error was seen");
+    if (test_name == "reset" && resets == 0) fail("no reset was applied");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

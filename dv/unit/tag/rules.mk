@@ -12,6 +12,7 @@ test-tag:
 	$(call sim_run,tag-bank-w8,$(TAG_TB_F),tb_kl_tag,5,-GNUM_WAYS=8 -GNUM_CORES=8 +TEST=bank)
 	$(call sim_run,tag-ecc,$(TAG_TB_F),tb_kl_tag,6,+TEST=ecc)
 	$(call sim_run,tag-random-init,$(TAG_TB_F),tb_kl_tag,7,$(call sim_random_init,kl_tag,7) +TEST=random)
+	$(call sim_run,tag-reset,$(TAG_TB_F),tb_kl_tag,8,+TEST=reset)
 
 VL_TEST_TARGETS += vl-tag
 

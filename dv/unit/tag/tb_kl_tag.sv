@@ -422,12 +422,8 @@ module tb_kl_tag;
     run(4);
   endtask
 
-  initial begin
-    int init_cycles;
-
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    $display("[tag] test %s: %0d ways, %0d sets, entry %0d bits", test_name, NUM_WAYS, NUM_SETS,
-             TE_W);
+  // Clear the reference as the sweep will leave the array
+  task automatic clear_reference();
     for (int s = 0; s < NUM_SETS; s++) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         entry_ref[s][w]  = '0;
@@ -438,6 +434,58 @@ module tb_kl_tag;
     end
     foreach (stage_valid[k]) stage_valid[k] = 1'b0;
     want_valid = 1'b0;
+  endtask
+
+  // Release reset and time the sweep, ending just after the edge on which
+  // the sweep finishes so that the next step uses its first cycle
+  task automatic release_reset();
+    int init_cycles = 0;
+    rst_n = 1'b1;
+    while (1) begin
+      @(posedge clk);
+      #0.1;
+      init_cycles++;
+      if (tag_init_done) break;
+      if (tag_bank_ok != '0 || tag_trk_wr_ready) fail("bank ok or tracker ready during the sweep");
+      if (init_cycles > 4 * ROWS) break;
+    end
+    if (init_cycles != ROWS)
+      fail($sformatf("sweep took %0d cycles, expected %0d", init_cycles, ROWS));
+    $display("[tag] sweep done after %0d cycles", init_cycles);
+  endtask
+
+  // Reset in the middle of traffic, then use the first cycle after the sweep
+  task automatic reset_mid_traffic();
+    @(negedge clk);
+    #0.3;
+    rst_n = 1'b0;
+    ing_adm_valid_p0 = 1'b0;
+    pipe_tag_wr_valid_p4 = 1'b0;
+    repl_rs_wr_valid_p5 = 1'b0;
+    trk_tag_wr_valid = 1'b0;
+    pipe_tag_rd_valid_p1 = 1'b0;
+    clear_reference();
+    repeat (3) @(negedge clk);
+    release_reset();
+    only_bank = $urandom_range(TAG_BANKS - 1);
+    burst_left = 1;
+    burst_next = $urandom_range(ROWS - 1);
+    trk_tag_wr_valid = 1'b1;
+    trk_tag_wr_set = SET_W'($urandom_range(NUM_SETS - 1));
+    trk_tag_wr_way = WAY_W'(2 * $urandom_range(NUM_WAYS / 2 - 1) + 1);
+    trk_tag_wr_entry = random_entry();
+    trk_wait = 0;
+    step();
+    if (burst_left != 0) fail("no lookup was taken in the first cycle after the sweep");
+    if (trk_tag_wr_valid) fail("no tracker write was taken in the first cycle after the sweep");
+    only_bank = -1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    $display("[tag] test %s: %0d ways, %0d sets, entry %0d bits", test_name, NUM_WAYS, NUM_SETS,
+             TE_W);
+    clear_reference();
     rst_n = 1'b0;
     ing_adm_valid_p0 = 1'b0;
     ing_adm_set_p0 = '0;
@@ -455,20 +503,7 @@ module tb_kl_tag;
     trk_tag_wr_way = '0;
     trk_tag_wr_entry = '0;
     repeat (3) @(negedge clk);
-
-    // Initialization sweep: one row per cycle, banks in parallel
-    rst_n = 1'b1;
-    init_cycles = 0;
-    while (!tag_init_done) begin
-      @(negedge clk);
-      init_cycles++;
-      if (!tag_init_done && (tag_bank_ok != '0 || tag_trk_wr_ready))
-        fail("bank ok or tracker ready before the sweep ended");
-      if (init_cycles > 4 * ROWS) break;
-    end
-    if (init_cycles != ROWS)
-      fail($sformatf("sweep took %0d cycles, expected %0d", init_cycles, ROWS));
-    $display("[tag] sweep done after %0d cycles", init_cycles);
+    release_reset();
     sweep_all();
     $display("[tag] swept contents checked, %0d reads", reads);
 
@@ -477,6 +512,14 @@ module tb_kl_tag;
       "random": begin
         run(CYCLES);
         sweep_all();
+      end
+      "reset": begin
+        for (int round = 0; round < 6; round++) begin
+          run(300 + $urandom_range(300));
+          reset_mid_traffic();
+          run(200);
+          sweep_all();
+        end
       end
       "bank": begin
         // Lookups to one bank every cycle, with tracker writes to it
