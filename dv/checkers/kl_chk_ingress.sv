@@ -9,6 +9,7 @@ module kl_chk_ingress #(
     input logic clk,
     input logic rst_n,
     input logic [NUM_CORES-1:0] fab_req_valid,
+    input logic [NUM_CORES*50-1:0] fab_req_flit,
     input logic [NUM_CORES-1:0] ing_req_ready,
     input logic tag_init_done,
     input logic [3:0] tag_bank_ok,
@@ -99,9 +100,32 @@ module kl_chk_ingress #(
   )))
   else $error("kl_chk_ingress: P1 valid does not follow admission in %m");
 
-  a_req_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (fab_req_valid & ~ing_req_ready) == '0)
-  else $error("kl_chk_ingress: request pushed into a full buffer in %m");
+  // Keep the previous cycle's offers; $past is avoided in bound checkers
+  // because one simulator misreads it inside generate blocks
+  logic [NUM_CORES-1:0] req_wait_q;
+  logic [NUM_CORES*REQ_W-1:0] req_flit_q;
+  logic [NUM_CORES-1:0] req_dropped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q <= '0;
+    end else begin
+      req_wait_q <= fab_req_valid & ~ing_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_flit_q <= fab_req_flit;
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_req_hold
+    assign req_dropped[c] = req_wait_q[c] &&
+        (!fab_req_valid[c] || (fab_req_flit[c*REQ_W+:REQ_W] != req_flit_q[c*REQ_W+:REQ_W]));
+  end
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) req_dropped == '0)
+  else $error("kl_chk_ingress: a request offered to a full buffer was withdrawn or changed in %m");
 
 endmodule
 
@@ -114,6 +138,7 @@ bind kl_ingress kl_chk_ingress #(
     .clk                (clk),
     .rst_n              (rst_n),
     .fab_req_valid      (fab_req_valid),
+    .fab_req_flit       (fab_req_flit),
     .ing_req_ready      (ing_req_ready),
     .tag_init_done      (tag_init_done),
     .tag_bank_ok        (tag_bank_ok),

@@ -2,6 +2,7 @@
 +incdir+../tests
 +incdir+../model
 -F ../../rtl/kl_llc.f
+-F ../checkers/kl_chk.f
 ../model/kl_ref_pkg.sv
 kl_sys_if.sv
 kl_core_if.sv
