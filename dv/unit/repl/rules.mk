@@ -14,6 +14,8 @@ test-repl:
 	$(call sim_run,repl-w16-epoch-high,$(REPL_TB_F),tb_kl_repl,8,-GEPOCH_LOG2=20 -GLOOKUPS=150000 -GMIN_EPOCHS=1 +TEST=random)
 	$(call sim_run,repl-w16-random-init,$(REPL_TB_F),tb_kl_repl,6,$(call sim_random_init,kl_repl,6) +TEST=random)
 	$(call sim_run,repl-w16-reset,$(REPL_TB_F),tb_kl_repl,9,-GLOOKUPS=40000 +TEST=reset)
+	$(call sim_run,repl-w8-example,$(REPL_TB_F),tb_kl_repl,10,-GNUM_WAYS=8 -GLOOKUPS=1064 -GMIN_EPOCHS=1 +TEST=example)
+	$(call sim_run,repl-w16-example,$(REPL_TB_F),tb_kl_repl,11,-GLOOKUPS=1064 -GMIN_EPOCHS=1 +TEST=example)
 
 VL_TEST_TARGETS += vl-repl
 

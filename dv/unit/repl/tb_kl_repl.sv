@@ -270,6 +270,7 @@ module tb_kl_repl;
     bit demand;
     bit injected;
     int bad_way;
+    bit must_commit;
   } lookup_t;
 
   typedef struct {
@@ -295,6 +296,7 @@ module tb_kl_repl;
   int inject_per_mille = 5;
   string test_name;
   int next_reset = -1;
+  lookup_t directed[$];
   int resets = 0;
   int epochs_before = 0;
   int changes_before = 0;
@@ -344,6 +346,7 @@ module tb_kl_repl;
     look.cls = ($urandom_range(99) < 80) ? $urandom_range(3) : $urandom_range(NUM_CLASSES - 1);
     look.demand = ($urandom_range(99) < 90);
     look.injected = ($urandom_range(999) < inject_per_mille);
+    look.must_commit = 1'b0;
     look.bad_way = $urandom_range(NUM_WAYS - 1);
     return look;
   endfunction
@@ -432,7 +435,8 @@ module tb_kl_repl;
            expect_way
            ));
     end
-    if (at_p4.hit) commit = at_p4.demand && ($urandom_range(99) < 90);
+    if (at_p4.must_commit) commit = at_p4.hit || (expect_way >= 0);
+    else if (at_p4.hit) commit = at_p4.demand && ($urandom_range(99) < 90);
     else commit = (expect_way >= 0) && ($urandom_range(99) < 90);
     pipe_rp_commit_p4 <= commit;
     if (commit && at_p4.hit) begin
@@ -452,6 +456,29 @@ module tb_kl_repl;
       };
     end
   endtask
+
+  // Build the histogram of the specification's example, H = (40, 40, 3),
+  // from single hits at fill positions 2 and 3 of untouched follower sets,
+  // then end the epoch with allocations
+  function automatic void build_example(int log2_n);
+    int followers[$];
+    for (int s = 0; s < NUM_SETS; s++) if (s % 21 != 0) followers.push_back(s);
+    for (int n = 0; n < 40 + (1 << log2_n); n++) begin
+      lookup_t look;
+      look.valid = 1'b1;
+      look.set = followers[n%followers.size()];
+      look.valid_ways = '1;
+      look.cand = '1;
+      look.hit = n < 40;
+      look.hit_way = (n < 37) ? 2 : 3;
+      look.cls = 0;
+      look.demand = 1'b1;
+      look.injected = 1'b0;
+      look.bad_way = 0;
+      look.must_commit = 1'b1;
+      directed.push_back(look);
+    end
+  endfunction
 
   // Reset in the middle of traffic and look up in the first cycle after
   task automatic reset_mid_traffic();
@@ -485,6 +512,10 @@ module tb_kl_repl;
       "leaders": leader_pct = 60;
       "parity":  inject_per_mille = 60;
       "reset":   next_reset = 5000;
+      "example": begin
+        inject_per_mille = 0;
+        build_example(MODEL_LOG2);
+      end
       default: begin
         $error("[repl] unknown test %s", test_name);
         $finish;
@@ -521,7 +552,8 @@ module tb_kl_repl;
       do_p4();
       want_p5 = want_p6;
       if ($urandom_range(99) < 85) begin
-        next = new_lookup(at_p4.valid ? at_p4.set : -1);
+        if (directed.size() > 0) next = directed.pop_front();
+        else next = new_lookup(at_p4.valid ? at_p4.set : -1);
         drive_lookup(next);
       end else begin
         next.valid = 1'b0;
@@ -553,6 +585,9 @@ module tb_kl_repl;
     if (changes_before + model.point_changes == 0) fail("the escape points never moved");
     if (test_name == "parity" && parity_events == 0) fail("no parity error was seen");
     if (test_name == "reset" && resets == 0) fail("no reset was applied");
+    if (test_name == "example" && (model.ep[0] != 2 || model.ep[1] != 3 ||
+                                   model.ep[2] != NUM_WAYS / 2 || repl_escape_points !== model.points()))
+      fail($sformatf("example points %h, expected 2, 3 and %0d", repl_escape_points, NUM_WAYS / 2));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
