@@ -164,6 +164,20 @@ module kl_evb #(
   wire    [     EVB_W-1:0] offer_idx;
   wire    [   EVB_NUM-1:0] offer_onehot;
   reg     [   EVB_NUM-1:0] offer_onehot_q;
+  wire                     alloc_take;
+  wire                     offer_stay_found;
+  wire    [     EVB_W-1:0] offer_stay_idx;
+  wire    [   EVB_NUM-1:0] offer_stay_onehot;
+  wire                     offer_taken_found;
+  wire    [     EVB_W-1:0] offer_taken_idx;
+  wire    [   EVB_NUM-1:0] offer_taken_onehot;
+  wire                     free_keep_found;
+  wire    [     EVB_W-1:0] free_keep_idx;
+  wire    [   EVB_NUM-1:0] free_keep_onehot;
+  wire                     bresp_new;
+  wire                     drop_new;
+  wire                     bresp_first;
+  wire                     drop_first;
   wire    [   EVB_NUM-1:0] cmp_match;
   wire                     cmp_found;
   wire    [     EVB_W-1:0] cmp_idx;
@@ -279,17 +293,33 @@ module kl_evb #(
   // Offer the lowest free entry, registered. The offer is kept one-hot
   // beside its index and the free pulse is taken one-hot from its search,
   // so that no index is decoded again on the way to the next offer.
-  assign alloc_onehot = (trk_evb_alloc_valid && evb_alloc_ready) ? offer_onehot_q : {EVB_NUM{1'b0}};
+  assign alloc_onehot = alloc_take ? offer_onehot_q : {EVB_NUM{1'b0}};
   assign busy_next = (busy_q | alloc_onehot) & ~free_onehot;
+
+  // Search the next offer both with and without this cycle's allocation,
+  // because the allocation request arrives late from the trackers
+  kl_lib_ffs #(
+      .N(EVB_NUM)
+  ) u_offer_stay_ffs (
+      .req   (~(busy_q & ~free_onehot)),
+      .found (offer_stay_found),
+      .idx   (offer_stay_idx),
+      .onehot(offer_stay_onehot)
+  );
 
   kl_lib_ffs #(
       .N(EVB_NUM)
-  ) u_offer_ffs (
-      .req   (~busy_next),
-      .found (offer_found),
-      .idx   (offer_idx),
-      .onehot(offer_onehot)
+  ) u_offer_taken_ffs (
+      .req   (~((busy_q | offer_onehot_q) & ~free_onehot)),
+      .found (offer_taken_found),
+      .idx   (offer_taken_idx),
+      .onehot(offer_taken_onehot)
   );
+
+  assign alloc_take = trk_evb_alloc_valid && evb_alloc_ready;
+  assign offer_found = alloc_take ? offer_taken_found : offer_stay_found;
+  assign offer_idx = alloc_take ? offer_taken_idx : offer_stay_idx;
+  assign offer_onehot = alloc_take ? offer_taken_onehot : offer_stay_onehot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,14 +367,31 @@ module kl_evb #(
   // in the same cycle as before but straight from flops.
   assign free_pend_next = (free_pend_q | free_set) & ~free_onehot;
 
+  // Search the entries that stay pending, then place the write response and
+  // the dropped commit of this cycle by comparing their indexes, which
+  // arrive late. A new free of the entry that pulses now is masked, as in
+  // the pending set.
   kl_lib_ffs #(
       .N(EVB_NUM)
   ) u_free_ffs (
-      .req   (free_pend_next),
-      .found (free_found_next),
-      .idx   (free_idx_next),
-      .onehot(free_onehot_next)
+      .req   (free_pend_q & ~free_onehot),
+      .found (free_keep_found),
+      .idx   (free_keep_idx),
+      .onehot(free_keep_onehot)
   );
+
+  assign bresp_new = axim_b_valid && !(free_valid_q && (free_idx_q == axim_b_id));
+  assign drop_new = trk_evb_commit_valid && trk_evb_commit_drop &&
+      !(free_valid_q && (free_idx_q == trk_evb_commit_idx));
+  assign bresp_first = bresp_new && (!free_keep_found || (axim_b_id < free_keep_idx)) &&
+      (!drop_new || (axim_b_id <= trk_evb_commit_idx));
+  assign drop_first = drop_new && (!free_keep_found || (trk_evb_commit_idx < free_keep_idx)) &&
+      (!bresp_new || (trk_evb_commit_idx < axim_b_id));
+
+  assign free_found_next = free_keep_found | bresp_new | drop_new;
+  assign free_idx_next = bresp_first ? axim_b_id : (drop_first ? trk_evb_commit_idx : free_keep_idx);
+  assign free_onehot_next = bresp_first ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << axim_b_id) :
+      (drop_first ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << trk_evb_commit_idx) : free_keep_onehot);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
