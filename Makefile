@@ -25,10 +25,10 @@ LIB_MODULES := $(sort $(basename $(notdir $(wildcard rtl/lib/kl_lib_*.v))))
 HAVE_LLC := $(wildcard rtl/top/kl_llc.v)
 HAVE_SLICE := $(wildcard rtl/slice/kl_slice.v)
 
-.PHONY: help lint test vl elab model synth synth-slice clean filelists $(TEST_TARGETS) $(VL_TEST_TARGETS) $(MODEL_TARGETS)
+.PHONY: help lint test vl elab model synth synth-slice synth-units clean filelists $(TEST_TARGETS) $(VL_TEST_TARGETS) $(MODEL_TARGETS)
 
 help:
-	@echo "Targets: lint test vl elab model synth synth-slice clean filelists"
+	@echo "Targets: lint test vl elab model synth synth-slice synth-units clean filelists"
 
 # Library modules on their own, at default parameters
 LIB_LINT_TARGETS := $(foreach m,$(LIB_MODULES),lint-$(m))
@@ -110,6 +110,15 @@ SLICE_SDC := syn/kl_slice.sdc
 
 synth-slice:
 	$(call synth_run,slice-256,rtl/kl_slice.f,kl_slice,$(call build_params,$(SLICE_BUILD)),$(SLICE_SDC))
+
+# Slice units on their own at the same size, free of paths in other units
+SYNTH_UNITS := kl_ingress kl_pipe kl_qos kl_evb kl_axim kl_dout
+
+synth-units:
+	@$(MAKE) --no-print-directory -k $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-unit-%:
+	$(call synth_run,unit-$*,rtl/kl_slice.f,$*,$(call build_params,$(SLICE_BUILD)),$(SLICE_SDC))
 
 # Regenerate the RTL file lists from the source folders
 filelists:
