@@ -379,6 +379,7 @@ module kl_trk #(
   wire [TRK_NUM-1:0] gnt_rbrel;
   wire [TRK_NUM-1:0] reent_take;
   wire [TRK_NUM-1:0] rechain;
+  wire [TRK_W-1:0] rechain_trk;
   wire res_now;
 
   // Completions decoded per tracker
@@ -461,7 +462,7 @@ module kl_trk #(
           .res_pred(pipe_res_pred_p4),
           .res_evb(pipe_res_evb_p4),
           .rechain(rechain[t]),
-          .rechain_pred(pipe_res_trk_p4),
+          .rechain_pred(rechain_trk),
           .retire_valid(trk_retire_valid),
           .retire_idx(trk_retire_idx),
           .retire_own(retire_own),
@@ -635,6 +636,7 @@ module kl_trk #(
       .pipe_res_evb_p4(pipe_res_evb_p4),
       .res_now(res_now),
       .rechain(rechain),
+      .rechain_trk(rechain_trk),
       .evb_take_valid(evb_take),
       .evb_take_idx(evb_alloc_idx),
       .evb_free_valid(evb_free_valid),

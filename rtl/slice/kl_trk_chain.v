@@ -44,6 +44,7 @@ module kl_trk_chain #(
     pipe_res_evb_p4,
     res_now,
     rechain,
+    rechain_trk,
     evb_take_valid,
     evb_take_idx,
     evb_free_valid,
@@ -115,6 +116,7 @@ module kl_trk_chain #(
   input wire [EVB_W-1:0] pipe_res_evb_p4;
   output wire res_now;
   output wire [TRK_NUM-1:0] rechain;
+  output reg [TRK_W-1:0] rechain_trk;
 
   // Eviction-buffer entries held by trackers
   input wire evb_take_valid;
@@ -154,7 +156,6 @@ module kl_trk_chain #(
   wire [TRK_NUM-1:0] retire_ffs_onehot;
   wire [TRK_NUM-1:0] cmp_ffs_onehot;
   wire [TRK_NUM-1:0] block_ffs_onehot;
-  wire [TRK_NUM-1:0] offer_ffs_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [TRK_NUM-1:0] alloc_bit = ing_alloc_valid ? (ONE << ing_alloc_trk) : {TRK_NUM{1'b0}};
@@ -381,24 +382,51 @@ module kl_trk_chain #(
   wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit);
   wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
       {TRK_NUM{1'b0}};
-  // A victim line that still has a chain keeps its tail, and a tracker about
-  // to re-enter for it waits for the eviction instead, because re-entries
-  // skip the tracker compare and would miss on the line while its data moves.
+  // A victim line that still has a chain keeps its tail
   reg [TRK_NUM-1:0] vic_tail_hit;
-  reg [TRK_NUM-1:0] vic_ready_hit;
 
   always @* begin
     for (i = 0; i < TRK_NUM; i = i + 1) begin
       vic_tail_hit[i] = active[i] & ~retiring[i] &
           ((tail_req[i] & (line_all[i*LINE_W+:LINE_W] == pipe_res_vic_line_p4)) |
            (tail_vic[i] & (vic_line_all[i*LINE_W+:LINE_W] == pipe_res_vic_line_p4)));
-      vic_ready_hit[i] = reent_ready[i] & (line_all[i*LINE_W+:LINE_W] == pipe_res_vic_line_p4);
     end
   end
 
   wire vic_new = pipe_res_valid_p4 & (pipe_res_kind_p4 == RES_MISS) & pipe_res_vic_valid_p4;
   wire vic_tail = vic_new & ~|vic_tail_hit;
-  assign rechain = vic_new ? vic_ready_hit : {TRK_NUM{1'b0}};
+
+  // Register the victim for the re-entry hold
+  reg vic_new_p5;
+  reg [LINE_W-1:0] vic_line_p5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_new_p5  <= 1'b0;
+      vic_line_p5 <= {LINE_W{1'b0}};
+      rechain_trk <= {TRK_W{1'b0}};
+    end else begin
+      vic_new_p5  <= vic_new;
+      vic_line_p5 <= pipe_res_vic_line_p4;
+      rechain_trk <= pipe_res_trk_p4;
+    end
+  end
+
+  // A tracker about to re-enter for the victim line waits for the eviction,
+  // because re-entries skip the tracker compare and would miss on the line
+  // while its data moves. The hold is taken at P5 to keep the victim choice
+  // off this path. The offer made in the P5 cycle cannot be taken for the
+  // victim line, because the ingress set interlock still sees the P5 lookup
+  // of the same set.
+  reg [TRK_NUM-1:0] vic_ready_hit;
+
+  always @* begin
+    for (i = 0; i < TRK_NUM; i = i + 1) begin
+      vic_ready_hit[i] = reent_ready[i] & (line_all[i*LINE_W+:LINE_W] == vic_line_p5);
+    end
+  end
+
+  assign rechain = vic_new_p5 ? vic_ready_hit : {TRK_NUM{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,7 +489,8 @@ module kl_trk_chain #(
     end
   end
 
-  // Oldest ready tracker is offered next
+  // Oldest ready tracker is offered next. The allocation order is total over
+  // active trackers, so at most one bit of oldest is set.
   assign reent_take = (ing_reent_take & trk_reent_valid) ? (ONE << trk_reent_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] cand = reent_ready & ~blocked & ~reent_take & ~rechain;
   reg  [TRK_NUM-1:0] oldest;
@@ -470,17 +499,41 @@ module kl_trk_chain #(
     for (i = 0; i < TRK_NUM; i = i + 1) oldest[i] = cand[i] & ~|(cand & older[i]);
   end
 
-  wire offer_found;
-  wire [TRK_W-1:0] offer_idx;
+  // Select the offer fields through the one-hot oldest vector
+  reg offer_found;
+  reg [TRK_W-1:0] offer_idx;
+  reg [OP_W-1:0] offer_op;
+  reg [SRC_W-1:0] offer_src;
+  reg [LINE_W-1:0] offer_line;
+  reg [CLS_W-1:0] offer_cls;
+  reg [CORE_W-1:0] offer_core;
+  reg [MSG_RID_W-1:0] offer_rid;
+  reg [WAY_W-1:0] offer_way;
+  reg offer_replay;
 
-  kl_lib_ffs #(
-      .N(TRK_NUM)
-  ) u_offer_ffs (
-      .req(oldest),
-      .found(offer_found),
-      .idx(offer_idx),
-      .onehot(offer_ffs_onehot)
-  );
+  always @* begin
+    offer_found = |oldest;
+    offer_idx = {TRK_W{1'b0}};
+    offer_op = {OP_W{1'b0}};
+    offer_src = {SRC_W{1'b0}};
+    offer_line = {LINE_W{1'b0}};
+    offer_cls = {CLS_W{1'b0}};
+    offer_core = {CORE_W{1'b0}};
+    offer_rid = {MSG_RID_W{1'b0}};
+    offer_way = {WAY_W{1'b0}};
+    offer_replay = 1'b0;
+    for (i = 0; i < TRK_NUM; i = i + 1) begin
+      offer_idx = offer_idx | ({TRK_W{oldest[i]}} & i[TRK_W-1:0]);
+      offer_op = offer_op | ({OP_W{oldest[i]}} & op_all[i*OP_W+:OP_W]);
+      offer_src = offer_src | ({SRC_W{oldest[i]}} & src_all[i*SRC_W+:SRC_W]);
+      offer_line = offer_line | ({LINE_W{oldest[i]}} & line_all[i*LINE_W+:LINE_W]);
+      offer_cls = offer_cls | ({CLS_W{oldest[i]}} & cls_all[i*CLS_W+:CLS_W]);
+      offer_core = offer_core | ({CORE_W{oldest[i]}} & core_all[i*CORE_W+:CORE_W]);
+      offer_rid = offer_rid | ({MSG_RID_W{oldest[i]}} & rid_all[i*MSG_RID_W+:MSG_RID_W]);
+      offer_way = offer_way | ({WAY_W{oldest[i]}} & way_all[i*WAY_W+:WAY_W]);
+      offer_replay = offer_replay | (oldest[i] & replay_all[i]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,14 +550,14 @@ module kl_trk_chain #(
     end else begin
       trk_reent_valid <= offer_found;
       trk_reent_trk <= offer_idx;
-      trk_reent_op <= op_all[offer_idx*OP_W+:OP_W];
-      trk_reent_src <= src_all[offer_idx*SRC_W+:SRC_W];
-      trk_reent_line <= line_all[offer_idx*LINE_W+:LINE_W];
-      trk_reent_cls <= cls_all[offer_idx*CLS_W+:CLS_W];
-      trk_reent_core <= core_all[offer_idx*CORE_W+:CORE_W];
-      trk_reent_rid <= rid_all[offer_idx*MSG_RID_W+:MSG_RID_W];
-      trk_reent_way <= way_all[offer_idx*WAY_W+:WAY_W];
-      trk_reent_replay <= replay_all[offer_idx];
+      trk_reent_op <= offer_op;
+      trk_reent_src <= offer_src;
+      trk_reent_line <= offer_line;
+      trk_reent_cls <= offer_cls;
+      trk_reent_core <= offer_core;
+      trk_reent_rid <= offer_rid;
+      trk_reent_way <= offer_way;
+      trk_reent_replay <= offer_replay;
     end
   end
 

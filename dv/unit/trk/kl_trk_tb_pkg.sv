@@ -276,6 +276,11 @@ package kl_trk_tb_pkg;
     int rb_done;
     int retire_set = -1;
     bit udat_hold[NUM_CORES];
+    // Victim of the last P4, held against re-entry at P5
+    bit hold_valid;
+    line_t hold_line;
+    int hold_trk;
+    int hold_seq;
 
     function new(tb_vif_t vif, string test);
       this.vif = vif;
@@ -721,21 +726,16 @@ package kl_trk_tb_pkg;
           vif.pipe_res_vic_evb_p4 = m.vic_evb;
           vif.pipe_res_vic_mask_p4 = m.vic_mask;
           vif.pipe_res_vic_cls_p4 = dir_cls[s][v];
-          // A victim with a chain keeps it; a tracker about to re-enter for it waits
+          // A victim with a chain keeps it
           if (!tail_of.exists(m.vic_line) || tm[tail_of[m.vic_line]].ms == MS_IDLE ||
               tm[tail_of[m.vic_line]].seq != tail_seq[m.vic_line]) begin
             tail_of[m.vic_line] = lk.trk;
             tail_seq[m.vic_line] = m.seq;
           end
-          foreach (tm[j]) begin
-            if (tm[j].ms == MS_READY && tm[j].line == m.vic_line) begin
-              tm[j].ms = MS_WAIT;
-              tm[j].wait_kind = WK_CHAIN;
-              tm[j].pred = lk.trk;
-              tm[j].pred_seq = m.seq;
-              tm[j].rechained_at = cycle;
-            end
-          end
+          hold_valid = 1;
+          hold_line = m.vic_line;
+          hold_trk = lk.trk;
+          hold_seq = m.seq;
         end
         dir_state[s][v] = ST_PENDING;
         dir_tag[s][v] = line_tag(m.line);
@@ -1429,10 +1429,27 @@ package kl_trk_tb_pkg;
       end
     endfunction
 
+    // Hold trackers ready for the last victim line behind its tracker, one
+    // cycle after P4 and before this cycle's wake-ups
+    function void hold_victim_line();
+      if (!hold_valid) return;
+      hold_valid = 0;
+      foreach (tm[j]) begin
+        if (tm[j].ms == MS_READY && tm[j].line == hold_line) begin
+          tm[j].ms = MS_WAIT;
+          tm[j].wait_kind = WK_CHAIN;
+          tm[j].pred = hold_trk;
+          tm[j].pred_seq = hold_seq;
+          tm[j].rechained_at = cycle;
+        end
+      end
+    endfunction
+
     // One cycle: check registered outputs, observe transfers, drive inputs
     task step();
       @(negedge vif.clk);
       cycle++;
+      hold_victim_line();
       check_offers();
       drive_readies();
       observe();
