@@ -748,3 +748,79 @@ stray ``SNP_RESP`` against the error log format of the interface (kind 3 in
 bits 3 to 0, core in bits 7 to 4, set, way and line 0). The RTL of the first
 draw failed that test, and the snoop engine was changed to the interface
 format, which removed the drawn line.
+
+Replacement target at the top level
+-----------------------------------
+
+``tb-loop-trace`` drives the nested-loop trace through ``kl_llc`` and checks
+that the block misses exactly as often as the reference model. The block is
+built with one slice of 256 sets and 16 ways and four cores, the slice that
+the recipe describes, and the test fails on any other build. It reads the
+same recipe as ``test-repl-target`` (``dv/tests/cases/nested_loop.recipe``),
+which it finds by searching upward from the run folder. You can give another
+recipe with ``+RECIPE=path``.
+
+Core 0 reads each line of the trace with ``RD_SHARED`` in class 0. When the
+data has arrived and the ``COMP_ACK`` has been sent, the core sends an
+``EVICT`` for the line. The next read starts only when every core, the memory
+model and every tracker of the slice are idle, so the block sees the trace one
+access at a time and in the model's order. The core keeps no copy, so every
+access reaches the cache. An ``EVICT`` changes no replacement state and
+leaves the comparison undisturbed. Memory answers every burst after 12 cycles
+to keep the run short.
+
+The same trace runs from reset through two standalone ``kl_repl_model``
+instances, one with set dueling and one with LRU in every set. The test
+writes the recipe's epoch size to ``REG_EPOCH_LOG2`` before the first access
+and gives both models the same size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Seen in the block
+     - Must equal
+   * - ``SREG_MISSES`` of slice 0 after the trace
+     - Misses of the pseudo-LIFO model
+   * - Demand misses counted by the scoreboard
+     - Misses of the pseudo-LIFO model
+   * - ``SREG_HITS`` of slice 0 after the trace
+     - Hits of the pseudo-LIFO model
+   * - Rise of the scoreboard's demand misses over each access
+     - 1 when the model misses and 0 when it hits
+   * - Escape points in ``SREG_ESCAPE``
+     - Escape points of the model
+   * - Winner of class 0 in ``SREG_WINNERS``
+     - Winner of class 0 in the model
+
+The test also fails when fewer than eight epochs complete. It prints the
+first ten accesses whose outcome differs from the model, with their index,
+line and set, and a progress line every 10,000 accesses. The LRU count and
+the ratio are printed for reference only, because ``test-repl-target`` checks
+the ratio.
+
+The whole trace takes about 50 seconds in the simulator, compilation
+included, so the regression runs it unshortened.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 17 17 17 17
+
+   * - Accesses
+     - Cycles
+     - Model misses
+     - Block misses
+     - LRU misses
+     - Ratio
+   * - 152,352
+     - 5,383,743
+     - 47,045
+     - 47,045
+     - 73,897
+     - 0.637
+
+``SREG_MISSES`` and the scoreboard both gave 47,045, and ``SREG_HITS`` gave
+105,307. No access differed from the model, and the escape points ended at
+7, 11 and 13 with P0 winning class 0 in both. With the model's epoch set one
+step larger than the block's, the same run fails on every count, on the
+escape points and on 22,790 single accesses.

@@ -14,6 +14,7 @@ package kl_test_pkg;
   `include "kl_tests_race.svh"
   `include "kl_tests_apb.svh"
   `include "kl_tests_perf.svh"
+  `include "kl_tests_loop.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -93,6 +94,10 @@ package kl_test_pkg;
       end
       "hit_isolation": begin
         kl_test_hit_isolation t = new();
+        test = t;
+      end
+      "loop_trace": begin
+        kl_test_loop_trace t = new();
         test = t;
       end
       default: test = null;

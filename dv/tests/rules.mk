@@ -30,7 +30,8 @@ TB_TESTS := \
   tb-apb-reset:apb_reset:2:256:8:4:1 \
   tb-stash-held:stash_held:2:64:8:4:1 \
   tb-hit-bandwidth:hit_bandwidth:8:256:16:16:1 \
-  tb-hit-isolation:hit_isolation:8:256:16:16:1
+  tb-hit-isolation:hit_isolation:8:256:16:16:1 \
+  tb-loop-trace:loop_trace:1:256:16:4:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)
