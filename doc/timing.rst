@@ -31,6 +31,11 @@ point at the OpenROAD flow scripts, whose ASAP7 platform holds the libraries.
        ``NUM_SETS=256``, ``NUM_WAYS=16``, ``NUM_CORES=16``), with
        ``syn/kl_slice.sdc``
      - ``build/synth/slice-256``
+   * - ``make synth-units``
+     - ``kl_ingress``, ``kl_pipe``, ``kl_qos``, ``kl_evb``, ``kl_axim``
+       and ``kl_dout`` on their own, at the slice size and with
+       ``syn/kl_slice.sdc``
+     - ``build/synth/unit-NAME``
 
 Each run writes the netlist, the log and the reports that the tools guide
 lists. The worst paths are in ``paths.txt`` and every failing endpoint is a
@@ -108,38 +113,102 @@ Results
      - 4,296
      - 264 s, 2 threads
    * - ``make synth-slice``, slice constraints and the fixes below
-     - 1,223,532
-     - 313,409
-     - -397
-     - -609
-     - 2,668
-     - 259 s, 1 thread
+     - 1,227,084
+     - 313,410
+     - -277
+     - -702
+     - 1,172
+     - 235 s, 1 thread
 
 The estimate column is the slack that synthesis reports at the end of its
 log, with its estimate of the layout. The report column and the failing
 endpoints come from a timing of the netlist with ideal clocks and wires by
 fan-out (``paths.txt`` and ``failing.txt``). The full-size area is
-9,937,662 um2 and the slice area is 326,058 um2. The first slice row used
-``syn/kl.sdc``, which was the only constraint file at the time.
+9,937,662 um2 and the slice area is 326,325 um2. The first slice row used
+``syn/kl.sdc``, which was the only constraint file at the time. The total
+negative slack of the slice fell from -1,119,007 ps to -151,268 ps.
 
 Note that when one path misses the clock by far, synthesis stops pushing
 the other paths toward the clock, so they can miss by up to as much as the
 worst one. The failing-endpoint counts are therefore upper bounds, and a
 unit whose paths fail only by a little may pass once the worst paths are
-fixed.
+fixed. For the same reason the worst path moves by about 100 ps from one
+run to the next, as other units change. The unit runs below avoid this.
 
 The ``make synth`` row was taken before the RTL fixes below, with the block
 constraints as they are now. It has not been repeated since.
 
+Slice units on their own
+------------------------
+
+``make synth-units`` synthesizes each unit alone, so that a late path in
+another unit does not relax its clock. Ports named in ``syn/kl_slice.sdc``
+keep their budgets and every other unit port gets 40% of the cycle on the
+far side. That is pessimistic for a unit port whose partner is a flop in the
+slice, so a path from a unit input straight to a unit output can fail here
+and still pass in the slice. The "before" figures come from the same run
+on the RTL as it was before the fixes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 12 24
+
+   * - Unit
+     - Cells
+     - Estimate (ps), before
+     - Estimate (ps), after
+     - Report (ps), after
+     - Latest path, after
+   * - ``kl_ingress``
+     - 8,694
+     - not run
+     - -287
+     - -199
+     - ``pipe_stage_set`` to ``ing_alloc_trk``, port to port
+   * - ``kl_pipe``
+     - 16,769
+     - -45
+     - -39
+     - +66
+     - ``repl_victim_way_p4`` to ``pipe_res_vic_line_p4``, port to port
+   * - ``kl_qos``
+     - 1,689
+     - +428
+     - +774
+     - +696
+     - Class input to an occupancy counter
+   * - ``kl_evb``
+     - 20,881
+     - +7
+     - +105
+     - +136
+     - ``pipe_cmp_line_p1`` to ``evb_cmp_idx_p2``
+   * - ``kl_axim``
+     - 3,584
+     - not run
+     - +639
+     - +849
+     - Write skid pointer to ``mem_wdata``
+   * - ``kl_dout``
+     - 34,759
+     - +12
+     - +6
+     - +171
+     - Fill skip count to ``slice_dout_flit``
+
+Every failing endpoint of ``kl_ingress`` and every path of ``kl_pipe`` over
+the estimate lies between two unit ports. Before the fixes, the report of
+``kl_evb`` had 10 failing endpoints at up to -153 ps, on the path from the
+allocation request to the next offer.
+
 Worst paths of one slice
 ------------------------
 
-The ten worst endpoints of the final slice run all start at the epoch state
-of the replacement engine (``u_repl.u_epoch.epoch_bumped``) and end at the
-re-entry registers of the tracker chain (``u_trk.u_chain.trk_reent_cls``,
-``trk_reent_rid`` and ``trk_reent_core``), with slacks from -609 ps to
--568 ps. Every failing path of the run falls into one of the groups below,
-ordered by their worst slack.
+The ten worst endpoints of the final slice run all start at the set state
+of the replacement engine at P4 (``u_repl.rs_p4``) and end at the re-entry
+line register of the tracker chain (``u_trk.u_chain.trk_reent_line``), with
+slacks from -702 ps to -678 ps. Every failing path of the run falls into one
+of the groups below, ordered by their worst slack.
 
 .. list-table::
    :header-rows: 1
@@ -150,83 +219,59 @@ ordered by their worst slack.
      - Slack (ps)
      - Ends
      - Logic on the way
-   * - ``kl_repl`` epoch and set state (P4)
+   * - ``kl_repl`` set state (P4)
      - ``kl_trk_chain`` re-entry registers
-     - -609
-     - 125
+     - -702
+     - 120
      - Victim choice, victim entry select in ``kl_pipe``, 64 compares of
        the victim line in ``kl_trk_chain``, oldest-first choice over 64
        trackers, priority search and the 64-to-1 field select
    * - ``kl_trk_entry`` state
-     - ``kl_trk`` arbiter pointers (``u_ar``, ``u_drsp``, ``u_tag``,
-       ``u_retire``, ``u_ealloc``, ``u_buf_rd``, ``u_commit``,
-       ``u_snp_job``, ``u_rbrel``)
-     - -355
-     - 130
+     - ``kl_trk`` arbiter pointers (``u_snp_job``, ``u_ealloc``,
+       ``u_commit``, ``u_buf_rd``, ``u_drsp``, ``u_ar``, ``u_rbrel``,
+       ``u_tag``, ``u_retire``)
+     - -369
+     - 206
      - Request decode in each of the 64 entries, a 64-way round-robin
        search in ``kl_lib_rr_arb`` and its pointer update
    * - ``kl_tag`` admission counts
-     - ``kl_trk_chain`` free tracker index
-     - -355
-     - 44
-     - Bank hold counts over the admitted lookups, ``tag_bank_ok``, the
-       admission rules and core round robin in ``kl_ingress``, tracker
-       allocation and the free-tracker search
-   * - ``kl_tag`` admission counts
      - ``kl_trk_entry`` fields
-     - -286
-     - 2046
-     - The same admission logic, then the write of the new tracker's fields
-   * - ``kl_trk_buf`` queue count
-     - ``kl_trk`` data-read arbiter
-     - -282
-     - 10
-     - Queue room, request decode and the 64-way round-robin search
-   * - ``kl_repl`` epoch state
-     - ``kl_qos`` occupancy counters
-     - -166
-     - 137
-     - Victim choice, victim class select in ``kl_pipe``, class decode and
-       the counter step select
+     - -348
+     - 663
+     - Bank hold counts over the admitted lookups, ``tag_bank_ok``, the
+       admission rules and core round robin in ``kl_ingress``, then the
+       write of the new tracker's fields
    * - ``fab_ursp_flit`` (input port)
      - ``kl_snp`` job registers
-     - -149
-     - 48
+     - -315
+     - 63
      - Response decode, the match against 64 snoop jobs and the job-empty
        search
-   * - ``kl_repl`` epoch state
-     - ``kl_data`` request queue
-     - -112
-     - 108
-     - Victim choice, victim select in ``kl_pipe`` and the victim-read
-       request into the data array queue
-   * - ``kl_trk`` retire port
-     - ``kl_trk_chain`` class-full flags
-     - -105
-     - 5
-     - Per-class tracker count update and the quota compare
-   * - ``kl_trk`` commit port
+   * - ``kl_tag`` admission counts
+     - ``kl_trk_chain`` free tracker index
+     - -288
+     - 20
+     - The same admission logic, tracker allocation and the free-tracker
+       search
+   * - ``kl_trk_buf`` victim queue count
+     - ``kl_trk`` data-read arbiter
+     - -255
+     - 18
+     - ``evb_fifo_busy``, the data-read request mask and the 64-way
+       round-robin search
+   * - ``kl_evb`` free pulse
      - ``kl_evb`` free pulse
-     - -92
-     - 4
-     - Commit-drop index decode, the pending set and the 64-entry search
-       for the next free pulse
-   * - ``kl_trk`` eviction allocation
-     - ``kl_evb`` offer index
-     - -63
-     - 3
-     - Allocation into the busy set and the 64-entry search for the next
-       offer
-   * - ``kl_trk_entry`` state
-     - ``kl_trk_chain`` set block
-     - -51
+     - -228
+     - 75
+     - Search of the pending set, index compares and the one-hot select.
+       ``kl_evb`` on its own meets the clock with 136 ps to spare, so this
+       is the relaxed clock described above
+   * - ``kl_repl`` set state (P4)
+     - ``kl_qos`` occupancy counters
+     - -21
      - 7
-     - Set-block request of each entry and its 64-way selection
-   * - ``kl_repl`` epoch state
-     - ``kl_repl_duel`` counter
-     - -4
-     - 1
-     - Leader-set miss into the selector counters of one class
+     - Victim choice, victim class select in ``kl_pipe``, class decode and
+       the counter step select
 
 Worst paths at full size
 ------------------------
@@ -252,12 +297,12 @@ slice at 256 sets does not have. Its figures predate the RTL fixes.
      - ``kl_fab_ddat`` credit and grant registers
      - -334
      - 4704
-     - Fixed in ``kl_dout`` since (see below)
+     - Shortened in ``kl_dout`` since, not yet timed at full size
    * - ``kl_evb`` pending frees
      - ``kl_evb`` offer index
      - -223
      - 12
-     - Fixed in ``kl_evb`` since
+     - Shortened in ``kl_evb`` since, not yet timed at full size
    * - ``kl_repl`` set state
      - ``kl_trk_entry`` state
      - -164
@@ -302,15 +347,20 @@ pipeline contract and the read-hit latency are unchanged.
        because any single error turns the lookup into a replay.
    * - ``kl_evb``
      - The offer and the free pulse are kept one-hot beside their
-       indexes, and the free pulse is searched on the next pending set and
-       registered, so it leaves in the same cycle straight from flops.
+       indexes, and both are registered, so they leave straight from flops
+       in the same cycle as before. The next offer is searched both with
+       and without the allocation of the cycle, which arrives late, and
+       the late request only selects one. The next free pulse is searched
+       on the entries that stay pending, and the write response and the
+       dropped commit of the cycle are placed by comparing their indexes
+       with the one found.
    * - ``kl_qos``
      - Each occupancy counter forms its plus-one, minus-one and minus-two
        steps from the count alone, and the late events only select one.
 
-After these changes no failing path starts and ends inside ``kl_dout``,
-``kl_pipe`` or ``kl_evb``, and the slice has no failing path from a port to
-a port.
+After these changes the slice has no failing path from a port to a port,
+none inside ``kl_dout`` or ``kl_pipe``, and none from the trackers into
+``kl_evb``.
 
 Open paths and proposed fixes
 -----------------------------
@@ -323,59 +373,54 @@ Open paths and proposed fixes
      - Slack (ps)
      - Proposal
    * - ``kl_trk_chain``
-     - -609
+     - -702
      - Register the victim-line compare (``vic_ready_hit`` and
        ``vic_tail_hit``) and apply it one cycle later, and pick the
        re-entry fields with the one-hot oldest vector instead of the
        searched index. The re-entry offer is registered already, so the
        extra cycle falls only on a tracker that waits for an eviction.
    * - ``kl_trk``
-     - -355
+     - -369
      - Register each entry's request bits to the nine 64-way arbiters, or
        split each arbiter into eight groups of eight with a registered
        group pointer.
    * - ``kl_tag``
-     - -355
+     - -348
      - Register ``tag_bank_ok`` from next-cycle counts. The admitted
        lookups and the bank counts of the next cycle are known a cycle
        ahead, so the hold counters leave the admission cycle.
+   * - ``kl_snp``
+     - -315
+     - Register the decoded response (job index and response bits) before
+       the job update and the job-empty search, Responses always sink, so
+       a cycle of delay there holds nothing back.
    * - ``kl_trk_buf``
-     - -282
+     - -255
      - Compute ``evb_fifo_busy`` from the next state of the victim queue
        and register it, so that a flop gates the data-read requests.
-   * - ``kl_repl``, ``kl_pipe``, ``kl_qos``
-     - -166
-     - Register the occupancy events in ``kl_qos`` and count them one cycle
-       later. The occupancy only feeds the register block, so the delay is
-       not visible to software, but the bound checker of ``kl_qos`` must
-       compare the delayed events.
-   * - ``kl_snp``
-     - -149
-     - Register the decoded response (job index and response bits) before
-       the job update and the job-empty search, since responses always
-       sink and a cycle of delay does not change the protocol.
    * - ``kl_data``
      - -127 (full size)
      - Give each macro column its own registered copy of the address and
        enables in the distribution stage, so that one flop drives a few
        macros instead of all of them.
-   * - ``kl_trk``, ``kl_evb``
-     - -92
-     - Register the commit-drop index in ``kl_trk`` before it reaches
-       ``kl_evb``, or let ``kl_evb`` search the pending set without the
-       frees of the current cycle. Both delay a dropped entry's free pulse
-       by one cycle, which the eviction-buffer match window must allow.
+   * - ``kl_repl``, ``kl_pipe``, ``kl_qos``
+     - -21
+     - Register the occupancy events in ``kl_qos`` and count them one cycle
+       later. The occupancy only feeds the register block, so the delay is
+       not visible to software, but the bound checker of ``kl_qos`` must
+       compare the delayed events.
 
 Tests after the fixes
 ---------------------
 
-These targets were rerun after each change and pass: ``make test-pipe``,
-``make test-evb``, ``make test-fab``, ``make test-fab-dout``,
-``make tb-smoke``, ``make tb-hit-latency`` and ``make tb-random``. The
-unloaded read-hit latency stays at 10 cycles against the limit of 12.
-``make tb-dirty-victims``, ``make tb-mask-shrink``, ``make tb-apb``,
-``make tb-random-s8``, ``make tb-backpressure`` and ``make tb-mem-error``
-also pass, and ``make lint-llc-s1`` and ``make lint-llc-default`` are clean.
+These targets were rerun after each change and pass on the final RTL:
+``make test-pipe``, ``make test-evb``, ``make test-fab``,
+``make test-fab-dout``, ``make tb-smoke``, ``make tb-hit-latency`` and
+``make tb-random``. The unloaded read-hit latency stays at 10 cycles
+against the limit of 12. ``make tb-dirty-victims``, ``make tb-random-s8``,
+``make tb-backpressure`` and ``make tb-mem-error`` also pass, and
+``make lint-llc-s1``, ``make lint-llc-default``, ``make elab-llc-s1`` and
+``make elab-llc-default`` are clean.
 
 What was not run
 ----------------
