@@ -12,7 +12,7 @@ The tools and their versions are listed in ``tools/README.rst``.
 Running synthesis
 -----------------
 
-Two make targets synthesize and time the design. Both need ``FLOW_HOME`` to
+Three make targets synthesize and time the design. All need ``FLOW_HOME`` to
 point at the OpenROAD flow scripts, whose ASAP7 platform holds the libraries.
 
 .. list-table::
@@ -146,8 +146,8 @@ another unit does not relax its clock. Ports named in ``syn/kl_slice.sdc``
 keep their budgets and every other unit port gets 40% of the cycle on the
 far side. That is pessimistic for a unit port whose partner is a flop in the
 slice, so a path from a unit input straight to a unit output can fail here
-and still pass in the slice. The "before" figures come from the same run
-on the RTL as it was before the fixes below.
+and still pass in the slice. The "before" figures come from the same
+script and constraints, run on the RTL as it was before the fixes below.
 
 .. list-table::
    :header-rows: 1
@@ -196,8 +196,9 @@ on the RTL as it was before the fixes below.
      - +171
      - Fill skip count to ``slice_dout_flit``
 
-Every failing endpoint of ``kl_ingress`` and every path of ``kl_pipe`` over
-the estimate lies between two unit ports. Before the fixes, the report of
+The latest paths of ``kl_ingress`` and ``kl_pipe``, and every failing
+endpoint of ``kl_ingress``, run from one unit port to another. Before the
+fixes, the report of
 ``kl_evb`` had 10 failing endpoints at up to -153 ps, on the path from the
 allocation request to the next offer.
 
