@@ -1,0 +1,33 @@
+# Protocol models, run by make model
+
+MODEL_DIR := build/model
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
+MODEL_THREADS ?= 2
+MODEL_TIMEOUT ?= 300
+MODEL_NAMES := kl_protocol kl_pipeline
+
+MODEL_TARGETS += $(addprefix model-,$(MODEL_NAMES))
+
+# Generate and compile a verifier
+$(MODEL_DIR)/%: dv/protocol/%.m
+	@mkdir -p $(MODEL_DIR)
+	@echo "[model] generating the verifier for $*"
+	@$(RUMUR) --quiet --threads $(MODEL_THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
+	@echo "[model] compiling $*"
+	@$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $@.c -lpthread
+
+# Run a verifier, keep its log and fail on any error or on the time limit
+define model_rule
+model-$(1): $(MODEL_DIR)/$(1)
+	@echo "[model] checking $(1), limit $(MODEL_TIMEOUT) s"
+	@start=$$$$(date +%s); \
+	timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$(1) > $(MODEL_DIR)/$(1).log 2>&1; rc=$$$$?; \
+	end=$$$$(date +%s); \
+	grep -E "states, .* rules fired|error\(s\) found|failed|deadlock" $(MODEL_DIR)/$(1).log | sed 's/^[[:space:]]*/[model] /'; \
+	if [ $$$$rc -eq 124 ]; then echo "[model] $(1) FAILED: over the time limit"; exit 1; fi; \
+	if [ $$$$rc -ne 0 ]; then echo "[model] $(1) FAILED after $$$$((end - start)) s, see $(MODEL_DIR)/$(1).log"; exit 1; fi; \
+	echo "[model] $(1) passed in $$$$((end - start)) s"
+endef
+$(foreach m,$(MODEL_NAMES),$(eval $(call model_rule,$(m))))
