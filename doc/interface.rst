@@ -782,7 +782,10 @@ its old shared copy is gone.
 
 A ``WRITEBACK`` is sent when a core gives up a line in M. The core moves the
 line to its write-back buffer and answers snoops from there until the
-write-back ends. ``WB_GO`` means the block takes the data. The core sends the
+write-back ends. The block answers ``WB_GO`` when the directory records the
+requester as the single, exclusive holder of the line, and ``WB_STALE``
+otherwise, including when the line is not in the cache. ``WB_GO`` means the
+block takes the data. The core sends the
 two beats on DAT up with the slice and tracker IDs of the ``WB_GO`` and then
 frees its buffer. ``WB_STALE`` means a snoop has already taken the data, and
 the core frees its buffer without sending anything. No ``COMP_ACK`` follows
@@ -1277,7 +1280,9 @@ bytes (``AxLEN`` = 1, ``AxSIZE`` = 5, ``AxBURST`` = INCR) at a line-aligned
 address. ``ARID`` is the index of the tracker that reads, and ``AWID`` is the
 index of the eviction-buffer entry that writes, so at most 64 reads and 64
 writes of a slice are outstanding at a time and no two of them share an ID.
-``WSTRB`` is all ones for victims and cleans. A partial device write that
+``WSTRB`` is all ones for victims and cleans. Only dirty data is written. A
+clean victim is never written to memory, even when a core held it
+exclusively and answered its snoop without data. A partial device write that
 missed carries the device's own strobes. ``RREADY`` and ``BREADY`` are high
 in every cycle once the block is out of reset. The write data of a burst may
 be sent before, with or after its address.
