@@ -759,8 +759,17 @@ gives what a core may send and what it gets back.
      - I
 
 The block answers ``RD_SHARED`` with ``DATA_E`` when no core other than the
-requester holds the line once any snoop it needed is answered, and with
-``DATA_S`` otherwise. A read that misses always gets ``DATA_E``.
+requester is left in the core-valid vector once any snoop it needed is
+answered, and with ``DATA_S`` otherwise. A core that dropped a clean line
+silently still counts until a snoop removes it. A read that misses always gets ``DATA_E``.
+
+A read or upgrade that finds other cores recorded sends them snoops first:
+``SNP_SHARED`` to an exclusive holder for ``RD_SHARED``, and ``SNP_INV`` to
+every other recorded core for ``RD_UNIQUE`` and ``UPGRADE``. The answer is
+sent only after every snoop has been answered. Dirty data returned by a
+snoop is written to the array with the dirty bit set and is the data of the
+answer. A read that misses back-invalidates the holders of its victim line
+with ``SNP_INV`` before its data is sent.
 
 ``UPGRADE`` gets ``COMP`` when the directory still records the requester as
 a holder of the line when the upgrade is looked up. Otherwise the requester
@@ -1820,6 +1829,5 @@ retires within:
 
 ``T_retire = C * T_own``
 
-The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. The stash
-port is held off in this release. When it arrives, its line operations add to
-``C``.
+The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. Line
+operations of the stash port will add to ``C`` once the port is built.
