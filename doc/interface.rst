@@ -769,7 +769,8 @@ every other recorded core for ``RD_UNIQUE`` and ``UPGRADE``. The answer is
 sent only after every snoop has been answered. Dirty data returned by a
 snoop is written to the array with the dirty bit set and is the data of the
 answer. A read that misses back-invalidates the holders of its victim line
-with ``SNP_INV`` before its data is sent.
+with ``SNP_INV``. Its answer may be sent before those snoops are answered,
+and its tracker retires only after all of them.
 
 ``UPGRADE`` gets ``COMP`` when the directory still records the requester as
 a holder of the line when the upgrade is looked up. Otherwise the requester

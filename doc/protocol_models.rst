@@ -323,4 +323,8 @@ the interface specification:
   comes back.
 * Snoop data for a hit is written to the array with the dirty bit set
   before the answer is sent.
+* The model sends a fill's answer only after the back-invalidation of its
+  victim is complete. The specification also allows the answer earlier,
+  because the two concern different lines. The model does not cover that
+  order.
 * A memory write error loses the line, which the log records.
