@@ -914,8 +914,9 @@ returns its credit in these cases:
   not follow a beat 0 of the same tracker
 * an RSP up or DAT up flit whose slice ID is not below ``NUM_SLICES``
 
-The slice named by the flit logs it. A REQ up flit with a reserved opcode and
-a flit with an out-of-range slice ID are logged by slice 0. Nothing else
+The slice named by the flit logs it. A REQ up flit with a reserved opcode is
+logged by the home slice of its line address, and a flit with an
+out-of-range slice ID by slice 0. Nothing else
 changes, and no tracker state is touched.
 
 Registers
