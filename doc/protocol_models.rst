@@ -12,12 +12,13 @@ to the smallest case in which requests collide.
 Running the models
 ==================
 
-You run both models with ``make model``. The target is not part of CI. For
-each model, rumur generates a verifier in C, which is compiled with
+You run both models with ``make model``, which needs rumur (Debian package
+``rumur``). The target is not part of CI. For each model, rumur generates a
+verifier in C, which is compiled with
 ``-O2 -mcx16`` and run on two threads with a limit of five minutes. The
 verifier log is kept in ``build/model/<name>.log``. A model fails on any
-violated invariant, failed assertion or liveness property, and on the time
-limit.
+violated invariant, failed assertion, deadlock or liveness property, and on
+the time limit.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +37,7 @@ limit.
      - 3,585,348
      - 189 s
 
-Run times were measured on two threads of the shared build machine.
+Run times were measured with two threads.
 
 Message model
 =============
