@@ -914,9 +914,8 @@ returns its credit in these cases:
   not follow a beat 0 of the same tracker
 * an RSP up or DAT up flit whose slice ID is not below ``NUM_SLICES``
 
-The slice named by the flit logs it. A REQ up flit with a reserved opcode is
-logged by the home slice of its line address, and a flit with an
-out-of-range slice ID by slice 0. Nothing else
+The slice named by the flit logs it. A REQ up flit with a reserved opcode
+and a flit with an out-of-range slice ID are logged by slice 0. Nothing else
 changes, and no tracker state is touched.
 
 Registers
@@ -1575,11 +1574,11 @@ when that tracker retires. These rules decide where it is chained:
 * Every retirement releases the trackers chained behind it, also when the
   tracker finished at its own lookup (an ``EVICT``, or a ``WRITEBACK``
   answered with ``WB_STALE``).
-* A re-entry is compared again with the trackers that have passed their
-  lookup, and it is chained again behind one that works on the same line as
-  its request or victim line. The line can have been chosen as a victim
-  while the request waited, and its back-invalidation may still be in
-  flight.
+* A re-entry is not compared with trackers again, because it heads its
+  chain. Its line can still have been chosen as another tracker's victim
+  while it waited, with the back-invalidation in flight. Such a request is
+  held and re-enters only after the evicting tracker retires, so it then
+  misses, or waits for the eviction-buffer write of its line.
 * A wait never misses its wake-up. When the predecessor retired, the
   eviction-buffer write completed or a tracker of the set retired between
   the lookup's compare and the recording of its wait, the request re-enters
