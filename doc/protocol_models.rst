@@ -263,7 +263,9 @@ the last column is to be written for the top-level testbench.
        another way and grant E while the back-invalidation of the line was
        still in flight. The present model sizes (one way in the message
        model, two trackers in the pipeline model) no longer reach this case
-     - A re-entry is compared again with trackers working on the line
+     - A request waiting to re-enter is held while its line is another
+       tracker's victim, and re-enters after that tracker retires (the
+       model compared the re-entry again instead; both close the case)
      - ``test_victim_while_waiting``: core A's read of X is chained behind
        core B's read of X, and core C's miss to Y in the same set takes X's
        way when B retires
