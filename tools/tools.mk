@@ -16,7 +16,7 @@ RESULT_DIR := $(BUILD)/results
 
 # Macro models, added to every simulation and lint run
 LIB_SIM_F := rtl/kl_lib_sim.f
-INCDIRS := rtl/include dv/include
+INCDIRS := rtl/include
 
 # Simulator options
 SIM_THREADS ?= 1
