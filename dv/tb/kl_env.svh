@@ -105,7 +105,7 @@ class kl_env;
     apb.verbose = on;
   endfunction
 
-  // Per-cycle loop: drive after each edge, sample just before the next
+  // Drive after each edge and sample just before the next
   task run();
     forever begin
       @(posedge sys.clk);
@@ -123,7 +123,7 @@ class kl_env;
     end
   endtask
 
-  // A stretch with work pending and nothing moving is a hang
+  // Fail a stretch with work pending and nothing moving
   function void watchdog();
     longint latest;
     latest = last_progress;
@@ -211,7 +211,7 @@ class kl_env;
     return n;
   endfunction
 
-  // Nothing queued or outstanding anywhere
+  // Check that nothing is queued or outstanding
   function bit quiet();
     foreach (cores[c]) if (!cores[c].idle()) return 0;
     foreach (mems[s]) if (!mems[s].idle()) return 0;

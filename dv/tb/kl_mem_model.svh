@@ -170,7 +170,7 @@ class kl_mem_model;
     choose_outputs();
   endfunction
 
-  // Read address accepted: data is taken from the store now
+  // Take the read data from the store when the address is accepted
   function void take_ar();
     kl_axi_burst b;
     if (!(out_arready && vif.arvalid === 1'b1)) return;
@@ -260,7 +260,7 @@ class kl_mem_model;
     sb.mem_write_resp(slice, cyc, b.id, b.resp != AXI_OKAY);
   endfunction
 
-  // A valid stays up until it is taken
+  // Hold every valid until it is taken
   function void choose_outputs();
     bit r_taken;
     bit b_taken;
