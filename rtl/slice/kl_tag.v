@@ -47,12 +47,15 @@ module kl_tag #(
   localparam RS_HOLD = 6;
   localparam [TQ_W:0] TAG_ROOM = TAG_QUEUE - 2;
   localparam [RQ_W:0] RS_ROOM = RS_QUEUE - 1;
+  localparam [TQ_W:0] TAG_ROOM_LESS1 = TAG_QUEUE - 3;
+  localparam [TQ_W:0] TAG_ROOM_LESS2 = TAG_QUEUE - 4;
+  localparam [RQ_W:0] RS_ROOM_LESS1 = RS_QUEUE - 2;
 
   input wire clk;
   input wire rst_n;
   input wire ing_adm_valid_p0;
   input wire [SET_W-1:0] ing_adm_set_p0;
-  output wire [TAG_BANKS-1:0] tag_bank_ok;
+  output reg [TAG_BANKS-1:0] tag_bank_ok;
   input wire pipe_tag_rd_valid_p1;
   input wire [SET_W-1:0] pipe_tag_rd_set_p1;
   output wire [NUM_WAYS*TE_W-1:0] tag_rd_entry_p2;
@@ -105,12 +108,20 @@ module kl_tag #(
   wire [TAG_BANKS*NUM_WAYS*TE_W-1:0] bank_entry;
   wire [TAG_BANKS*RS_SET_W-1:0] bank_rs;
   wire [TAG_BANKS*TQ_W-1:0] bank_tag_count;
+  // The state-queue counts are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TAG_BANKS*RQ_W-1:0] bank_rs_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAG_BANKS*TQ_W-1:0] bank_tag_count_next;
+  wire [TAG_BANKS*RQ_W-1:0] bank_rs_count_next;
   wire [TAG_BANKS-1:0] bank_tag_room;
+  wire [TAG_BANKS-1:0] bank_ok_next;
 
   wire [TAG_BANK_W-1:0] rd_bank_p1 = pipe_tag_rd_set_p1[TAG_BANK_W-1:0];
   wire [TAG_BANK_W-1:0] trk_bank = trk_tag_wr_set[TAG_BANK_W-1:0];
+  wire [TAG_BANK_W-1:0] adm_bank_p0 = ing_adm_set_p0[TAG_BANK_W-1:0];
   wire [ROW_W-1:0] unused_adm_row = ing_adm_set_p0[SET_W-1:TAG_BANK_W];
+  wire init_done_next = tag_init_done | (init_busy & (init_row == ROW_LAST));
 
   genvar b;
   genvar w;
@@ -213,32 +224,63 @@ module kl_tag #(
   generate
     for (b = 0; b < TAG_BANKS; b = b + 1) begin : g_bank
       localparam [TAG_BANK_W-1:0] BANK = b;
-      reg  [TQ_W:0] tag_held;
-      reg  [RQ_W:0] rs_held;
+      reg [TQ_W:0] tag_held;
       wire [TQ_W:0] tag_used;
-      wire [RQ_W:0] rs_used;
+      reg [TQ_W:0] tag_held_next;
+      reg [RQ_W:0] rs_held_next;
+      wire [TQ_W:0] tag_used_next;
+      wire [RQ_W:0] rs_used_next;
+      wire adm_here;
+      wire trk_here;
 
       // Count the slots held by lookups in flight
       always @(*) begin
         tag_held = {(TQ_W + 1) {1'b0}};
-        rs_held  = {(RQ_W + 1) {1'b0}};
-        for (s = 0; s < RS_HOLD; s = s + 1) begin
+        for (s = 0; s < TAG_HOLD; s = s + 1) begin
           if (adm_valid[s] && adm_bank[s*TAG_BANK_W+:TAG_BANK_W] == BANK) begin
-            rs_held = rs_held + 1'b1;
-            if (s < TAG_HOLD) begin
-              tag_held = tag_held + 1'b1;
-            end
+            tag_held = tag_held + 1'b1;
           end
         end
       end
 
       assign tag_used = {1'b0, bank_tag_count[b*TQ_W+:TQ_W]} + tag_held +
           {{TQ_W{1'b0}}, trk_stage_valid && trk_stage_set[TAG_BANK_W-1:0] == BANK};
-      assign rs_used = {1'b0, bank_rs_count[b*RQ_W+:RQ_W]} + rs_held;
 
       // Leave room for one lookup and one tracker write in the same cycle
       assign bank_tag_room[b] = tag_used <= TAG_ROOM;
-      assign tag_bank_ok[b] = tag_init_done & bank_tag_room[b] & (rs_used <= RS_ROOM);
+
+      // Count the slots that stay held into the next cycle
+      always @(*) begin
+        tag_held_next = {(TQ_W + 1) {1'b0}};
+        rs_held_next  = {(RQ_W + 1) {1'b0}};
+        for (s = 0; s < RS_HOLD - 1; s = s + 1) begin
+          if (adm_valid[s] && adm_bank[s*TAG_BANK_W+:TAG_BANK_W] == BANK) begin
+            rs_held_next = rs_held_next + 1'b1;
+            if (s < TAG_HOLD - 1) begin
+              tag_held_next = tag_held_next + 1'b1;
+            end
+          end
+        end
+      end
+
+      assign tag_used_next = {1'b0, bank_tag_count_next[b*TQ_W+:TQ_W]} + tag_held_next;
+      assign rs_used_next = {1'b0, bank_rs_count_next[b*RQ_W+:RQ_W]} + rs_held_next;
+      assign adm_here = ing_adm_valid_p0 & (adm_bank_p0 == BANK);
+      assign trk_here = trk_accept & (trk_bank == BANK);
+
+      // Compare the room against each count of late arrivals, then let this
+      // cycle's admission and tracker write pick one. The flag is then
+      // registered and equals the room check of the next cycle exactly.
+      wire tag_fit0 = tag_used_next <= TAG_ROOM;
+      wire tag_fit1 = tag_used_next <= TAG_ROOM_LESS1;
+      wire tag_fit2 = tag_used_next <= TAG_ROOM_LESS2;
+      wire rs_fit0 = rs_used_next <= RS_ROOM;
+      wire rs_fit1 = rs_used_next <= RS_ROOM_LESS1;
+      wire tag_fit_adm = trk_here ? tag_fit2 : tag_fit1;
+      wire tag_fit_idle = trk_here ? tag_fit1 : tag_fit0;
+
+      assign bank_ok_next[b] = init_done_next &
+          (adm_here ? (rs_fit1 & tag_fit_adm) : (rs_fit0 & tag_fit_idle));
 
       kl_tag_bank #(
           .NUM_SLICES(NUM_SLICES),
@@ -271,10 +313,21 @@ module kl_tag #(
           .rd_entry(bank_entry[b*NUM_WAYS*TE_W+:NUM_WAYS*TE_W]),
           .rd_rs(bank_rs[b*RS_SET_W+:RS_SET_W]),
           .tag_count(bank_tag_count[b*TQ_W+:TQ_W]),
-          .rs_count(bank_rs_count[b*RQ_W+:RQ_W])
+          .rs_count(bank_rs_count[b*RQ_W+:RQ_W]),
+          .tag_count_next(bank_tag_count_next[b*TQ_W+:TQ_W]),
+          .rs_count_next(bank_rs_count_next[b*RQ_W+:RQ_W])
       );
     end
   endgenerate
+
+  // Register the admission flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_bank_ok <= {TAG_BANKS{1'b0}};
+    end else begin
+      tag_bank_ok <= bank_ok_next;
+    end
+  end
 
   // Give tracker writes only room that no lookup has claimed
   assign tag_trk_wr_ready = tag_init_done & bank_tag_room[trk_bank];

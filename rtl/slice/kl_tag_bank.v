@@ -31,7 +31,9 @@ module kl_tag_bank #(
     rd_entry,
     rd_rs,
     tag_count,
-    rs_count
+    rs_count,
+    tag_count_next,
+    rs_count_next
 );
 
   `include "kl_params.vh"
@@ -66,6 +68,8 @@ module kl_tag_bank #(
   output reg [RS_SET_W-1:0] rd_rs;
   output reg [TQ_W-1:0] tag_count;
   output reg [RQ_W-1:0] rs_count;
+  output wire [TQ_W-1:0] tag_count_next;
+  output wire [RQ_W-1:0] rs_count_next;
 
   // Tag queue, entry 0 oldest
   reg [TAG_QUEUE*ROW_W-1:0] tq_row;
@@ -83,6 +87,11 @@ module kl_tag_bank #(
   wire [TQ_W-1:0] tag_base = tag_count - {{(TQ_W - 1) {1'b0}}, tag_drain};
   wire [TQ_W-1:0] tag_base_b = tag_base + {{(TQ_W - 1) {1'b0}}, tag_push_a};
   wire [RQ_W-1:0] rs_base = rs_count - {{(RQ_W - 1) {1'b0}}, rs_drain};
+
+  // Queue occupancy after this cycle
+  assign tag_count_next = tag_base + {{(TQ_W - 1) {1'b0}}, tag_push_a} +
+      {{(TQ_W - 1) {1'b0}}, tag_push_b};
+  assign rs_count_next = rs_base + {{(RQ_W - 1) {1'b0}}, rs_push};
   wire [TAG_QUEUE*ROW_W-1:0] tq_row_up = {{ROW_W{1'b0}}, tq_row[TAG_QUEUE*ROW_W-1:ROW_W]};
   wire [TAG_QUEUE*WAY_W-1:0] tq_way_up = {{WAY_W{1'b0}}, tq_way[TAG_QUEUE*WAY_W-1:WAY_W]};
   wire [TAG_QUEUE*TE_W-1:0] tq_word_up = {{TE_W{1'b0}}, tq_word[TAG_QUEUE*TE_W-1:TE_W]};
@@ -135,7 +144,7 @@ module kl_tag_bank #(
     if (!rst_n) begin
       tag_count <= {TQ_W{1'b0}};
     end else begin
-      tag_count <= tag_base + {{(TQ_W - 1) {1'b0}}, tag_push_a} + {{(TQ_W - 1) {1'b0}}, tag_push_b};
+      tag_count <= tag_count_next;
     end
   end
 
@@ -165,7 +174,7 @@ module kl_tag_bank #(
     if (!rst_n) begin
       rs_count <= {RQ_W{1'b0}};
     end else begin
-      rs_count <= rs_base + {{(RQ_W - 1) {1'b0}}, rs_push};
+      rs_count <= rs_count_next;
     end
   end
 
