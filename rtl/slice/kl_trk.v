@@ -317,10 +317,10 @@ module kl_trk #(
   localparam BUF_PW = 3 + SET_W + WAY_W + DTAG_W;
   localparam TAG_PW = SET_W + WAY_W + TE_DATA_W;
 
-  // Not used here: the pool follows from the index, and uncorrectable
-  // array data is flagged by data out and logged by the array.
+  // Not used here: allocation takes the pool's one-hot offer, and
+  // uncorrectable array data is flagged by data out and logged by the array.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{ing_alloc_pool, dat_rsp_tag_d4, pipe_res_vic_cls_p4, dat_rsp_ue_d4, ursp_flit[URSP_OP_LSB],
+  wire unused_inputs = ^{ing_alloc_trk, dat_rsp_tag_d4, pipe_res_vic_cls_p4, dat_rsp_ue_d4, ursp_flit[URSP_OP_LSB],
                          ursp_flit[URSP_SLICE_LSB+:MSG_SLICE_W], ursp_flit[URSP_SHARED_BIT],
                          ursp_flit[URSP_DATA_BIT], fab_udat_flit[UDAT_SLICE_LSB+:MSG_SLICE_W]};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -405,7 +405,7 @@ module kl_trk #(
   wire [TRK_NUM-1:0] evb_wr_bit = evb_wr_done_valid ? (ONE << evb_wr_done_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] release_bit = out_release_valid ? (ONE << trk_dat_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] dout_acc_bit = dout_acc_valid ? (ONE << trk_dat_wr_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] alloc_bit = ing_alloc_valid ? (ONE << ing_alloc_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] alloc_bit;
   wire [TRK_NUM-1:0] res_bit = pipe_res_valid_p4 ? (ONE << pipe_res_trk_p4) : {TRK_NUM{1'b0}};
 
   wire retire_own = own_valid[trk_retire_idx];
@@ -617,9 +617,12 @@ module kl_trk #(
       .way_all(req_way_all),
       .replay_all(replay),
       .retiring(retiring),
+      .retire_valid(trk_retire_valid),
+      .retire_idx(trk_retire_idx),
       .ing_alloc_valid(ing_alloc_valid),
-      .ing_alloc_trk(ing_alloc_trk),
+      .ing_alloc_pool(ing_alloc_pool),
       .ing_alloc_cls(ing_alloc_cls),
+      .alloc_bit(alloc_bit),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
       .trk_cls_full(trk_cls_full),

@@ -25,9 +25,12 @@ module kl_trk_chain #(
     way_all,
     replay_all,
     retiring,
+    retire_valid,
+    retire_idx,
     ing_alloc_valid,
-    ing_alloc_trk,
+    ing_alloc_pool,
     ing_alloc_cls,
+    alloc_bit,
     trk_free_valid,
     trk_free_idx,
     trk_cls_full,
@@ -91,11 +94,14 @@ module kl_trk_chain #(
   input wire [TRK_NUM*WAY_W-1:0] way_all;
   input wire [TRK_NUM-1:0] replay_all;
   input wire [TRK_NUM-1:0] retiring;
+  input wire retire_valid;
+  input wire [TRK_W-1:0] retire_idx;
 
   // Allocation
   input wire ing_alloc_valid;
-  input wire [TRK_W-1:0] ing_alloc_trk;
+  input wire [POOL_W-1:0] ing_alloc_pool;
   input wire [CLS_W-1:0] ing_alloc_cls;
+  output wire [TRK_NUM-1:0] alloc_bit;
   output reg [2:0] trk_free_valid;
   output reg [3*TRK_W-1:0] trk_free_idx;
   output reg [NUM_CLASSES-1:0] trk_cls_full;
@@ -150,93 +156,138 @@ module kl_trk_chain #(
 
   // Only the index of each search is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TRK_NUM-1:0] free_gen_onehot;
-  wire [TRK_NUM-1:0] free_wb_onehot;
-  wire [TRK_NUM-1:0] free_snp_onehot;
-  wire [TRK_NUM-1:0] retire_ffs_onehot;
   wire [TRK_NUM-1:0] cmp_ffs_onehot;
   wire [TRK_NUM-1:0] block_ffs_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [TRK_NUM-1:0] alloc_bit = ing_alloc_valid ? (ONE << ing_alloc_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] res_bit = pipe_res_valid_p4 ? (ONE << pipe_res_trk_p4) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] active_next = (active | alloc_bit) & ~retiring;
-
-  // Free index per pool
+  // Pools
   localparam [TRK_NUM-1:0] GEN_MASK = {{(TRK_NUM - TRK_GEN_NUM) {1'b0}}, {TRK_GEN_NUM{1'b1}}};
   localparam [TRK_NUM-1:0] SNP_MASK = {{TRK_SNP_NUM{1'b1}}, {(TRK_NUM - TRK_SNP_NUM) {1'b0}}};
   localparam [TRK_NUM-1:0] WB_MASK = ~GEN_MASK & ~SNP_MASK;
-
-  wire [TRK_NUM-1:0] free_next = ~active_next;
-  wire [2:0] pool_found;
-  wire [3*TRK_W-1:0] pool_idx;
-
-  kl_lib_ffs #(
-      .N(TRK_NUM)
-  ) u_free_gen (
-      .req(free_next & GEN_MASK),
-      .found(pool_found[POOL_GEN]),
-      .idx(pool_idx[POOL_GEN*TRK_W+:TRK_W]),
-      .onehot(free_gen_onehot)
-  );
-
-  kl_lib_ffs #(
-      .N(TRK_NUM)
-  ) u_free_wb (
-      .req(free_next & WB_MASK),
-      .found(pool_found[POOL_WB]),
-      .idx(pool_idx[POOL_WB*TRK_W+:TRK_W]),
-      .onehot(free_wb_onehot)
-  );
-
-  kl_lib_ffs #(
-      .N(TRK_NUM)
-  ) u_free_snp (
-      .req(free_next & SNP_MASK),
-      .found(pool_found[POOL_SNP]),
-      .idx(pool_idx[POOL_SNP*TRK_W+:TRK_W]),
-      .onehot(free_snp_onehot)
-  );
 
   // Offer the first tracker of every pool straight out of reset
   localparam [TRK_W-1:0] GEN_FIRST = TRK_GEN_BASE;
   localparam [TRK_W-1:0] WB_FIRST = TRK_WB_BASE;
   localparam [TRK_W-1:0] SNP_FIRST = TRK_SNP_BASE;
+  localparam [TRK_NUM-1:0] FIRST_ONEHOT = (ONE << GEN_FIRST) | (ONE << WB_FIRST) | (ONE << SNP_FIRST);
+
+  // Allocation always takes the offer of its pool, so the registered one-hot
+  // offer gives the allocated tracker without decoding the index.
+  reg [TRK_NUM-1:0] free_onehot;
+  wire [2:0] pool_take;
+
+  assign pool_take[POOL_GEN] = ing_alloc_valid & (ing_alloc_pool == POOL_GEN);
+  assign pool_take[POOL_WB] = ing_alloc_valid & (ing_alloc_pool == POOL_WB);
+  assign pool_take[POOL_SNP] = ing_alloc_valid & (ing_alloc_pool == POOL_SNP);
+  assign alloc_bit = free_onehot & (({TRK_NUM{pool_take[POOL_GEN]}} & GEN_MASK) |
+                                    ({TRK_NUM{pool_take[POOL_WB]}} & WB_MASK) |
+                                    ({TRK_NUM{pool_take[POOL_SNP]}} & SNP_MASK));
+
+  wire [TRK_NUM-1:0] res_bit = pipe_res_valid_p4 ? (ONE << pipe_res_trk_p4) : {TRK_NUM{1'b0}};
+
+  // Search each pool with and without its current offer, so that this
+  // cycle's allocation only selects the result
+  wire [TRK_NUM-1:0] free_now = ~active | retiring;
+  wire [TRK_NUM-1:0] pool_mask[0:2];
+  wire [2:0] keep_found;
+  wire [3*TRK_W-1:0] keep_idx;
+  wire [3*TRK_NUM-1:0] keep_onehot;
+  wire [2:0] take_found;
+  wire [3*TRK_W-1:0] take_idx;
+  wire [3*TRK_NUM-1:0] take_onehot;
+
+  assign pool_mask[POOL_GEN] = GEN_MASK;
+  assign pool_mask[POOL_WB]  = WB_MASK;
+  assign pool_mask[POOL_SNP] = SNP_MASK;
+
+  genvar p;
+  generate
+    for (p = 0; p < 3; p = p + 1) begin : g_pool
+      kl_lib_ffs #(
+          .N(TRK_NUM)
+      ) u_keep (
+          .req(free_now & pool_mask[p]),
+          .found(keep_found[p]),
+          .idx(keep_idx[p*TRK_W+:TRK_W]),
+          .onehot(keep_onehot[p*TRK_NUM+:TRK_NUM])
+      );
+
+      kl_lib_ffs #(
+          .N(TRK_NUM)
+      ) u_take (
+          .req(free_now & pool_mask[p] & ~free_onehot),
+          .found(take_found[p]),
+          .idx(take_idx[p*TRK_W+:TRK_W]),
+          .onehot(take_onehot[p*TRK_NUM+:TRK_NUM])
+      );
+    end
+  endgenerate
+
+  // Register the offers
+  reg [2:0] offer_next_valid;
+  reg [3*TRK_W-1:0] offer_next_idx;
+  reg [TRK_NUM-1:0] offer_next_onehot;
+
+  always @* begin
+    offer_next_onehot = {TRK_NUM{1'b0}};
+    for (i = 0; i < 3; i = i + 1) begin
+      if (pool_take[i]) begin
+        offer_next_valid[i] = take_found[i];
+        offer_next_idx[i*TRK_W+:TRK_W] = take_idx[i*TRK_W+:TRK_W];
+        offer_next_onehot = offer_next_onehot | take_onehot[i*TRK_NUM+:TRK_NUM];
+      end else begin
+        offer_next_valid[i] = keep_found[i];
+        offer_next_idx[i*TRK_W+:TRK_W] = keep_idx[i*TRK_W+:TRK_W];
+        offer_next_onehot = offer_next_onehot | keep_onehot[i*TRK_NUM+:TRK_NUM];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_free_valid <= 3'b111;
-      trk_free_idx   <= {SNP_FIRST, WB_FIRST, GEN_FIRST};
+      trk_free_idx <= {SNP_FIRST, WB_FIRST, GEN_FIRST};
+      free_onehot <= FIRST_ONEHOT;
     end else begin
-      trk_free_valid <= pool_found;
-      trk_free_idx   <= pool_idx;
+      trk_free_valid <= offer_next_valid;
+      trk_free_idx <= offer_next_idx;
+      free_onehot <= offer_next_onehot;
     end
   end
 
   // General-pool trackers in use per class
   reg [CNT_W-1:0] cls_count[0:NUM_CLASSES-1];
   reg [CNT_W-1:0] cls_next[0:NUM_CLASSES-1];
-  wire retire_any;
-  wire [TRK_W-1:0] retire_idx;
+  reg [NUM_CLASSES-1:0] cls_full_next;
+  reg [CNT_W-1:0] cls_up;
+  reg [CNT_W-1:0] cls_down;
+  reg [CNT_W-1:0] cls_quota;
+  reg cls_inc;
+  reg cls_dec;
 
-  kl_lib_ffs #(
-      .N(TRK_NUM)
-  ) u_retire_ffs (
-      .req(retiring),
-      .found(retire_any),
-      .idx(retire_idx),
-      .onehot(retire_ffs_onehot)
-  );
-
-  wire alloc_gen = ing_alloc_valid & (ing_alloc_trk < TRK_GEN_NUM);
-  wire retire_gen = retire_any & (retire_idx < TRK_GEN_NUM);
+  wire alloc_gen = pool_take[POOL_GEN];
+  wire retire_gen = retire_valid & (retire_idx < TRK_GEN_NUM);
   wire [CLS_W-1:0] retire_cls = cls_all[retire_idx*CLS_W+:CLS_W];
 
+  // Form each class's steps and quota compares from the count alone, so
+  // that this cycle's allocation and retirement only select one
   always @* begin
     for (i = 0; i < NUM_CLASSES; i = i + 1) begin
-      cls_next[i] = cls_count[i];
-      if (alloc_gen & ({28'd0, ing_alloc_cls} == i)) cls_next[i] = cls_next[i] + 1'b1;
-      if (retire_gen & ({28'd0, retire_cls} == i)) cls_next[i] = cls_next[i] - 1'b1;
+      cls_up = cls_count[i] + 1'b1;
+      cls_down = cls_count[i] - 1'b1;
+      cls_quota = cfg_quota[i*QUOTA_W+:QUOTA_W];
+      cls_inc = alloc_gen & ({28'd0, ing_alloc_cls} == i);
+      cls_dec = retire_gen & ({28'd0, retire_cls} == i);
+      if (cls_inc & ~cls_dec) begin
+        cls_next[i] = cls_up;
+        cls_full_next[i] = cls_up >= cls_quota;
+      end else if (cls_dec & ~cls_inc) begin
+        cls_next[i] = cls_down;
+        cls_full_next[i] = cls_down >= cls_quota;
+      end else begin
+        cls_next[i] = cls_count[i];
+        cls_full_next[i] = cls_count[i] >= cls_quota;
+      end
     end
   end
 
@@ -245,10 +296,8 @@ module kl_trk_chain #(
       for (i = 0; i < NUM_CLASSES; i = i + 1) cls_count[i] <= {CNT_W{1'b0}};
       trk_cls_full <= {NUM_CLASSES{1'b0}};
     end else begin
-      for (i = 0; i < NUM_CLASSES; i = i + 1) begin
-        cls_count[i] <= cls_next[i];
-        trk_cls_full[i] <= cls_next[i] >= cfg_quota[i*QUOTA_W+:QUOTA_W];
-      end
+      for (i = 0; i < NUM_CLASSES; i = i + 1) cls_count[i] <= cls_next[i];
+      trk_cls_full <= cls_full_next;
     end
   end
 
