@@ -37,21 +37,61 @@ module kl_trk_port #(
   reg [TRK_NUM-1:0] held;
   wire [TRK_NUM-1:0] arb_req = req & ~held;
 
-  wire [TRK_NUM-1:0] arb_grant;
-  wire [TRK_W-1:0] arb_idx;
+  // Search from the pointer first, then from zero
+  reg [TRK_NUM-1:0] prio_mask;
+  wire [TRK_NUM-1:0] masked_req = arb_req & prio_mask;
+  wire masked_found;
+  wire [TRK_W-1:0] masked_idx;
+  wire [TRK_NUM-1:0] masked_onehot;
   wire arb_valid;
+  wire [TRK_W-1:0] plain_idx;
+  wire [TRK_NUM-1:0] plain_onehot;
 
-  kl_lib_rr_arb #(
+  kl_lib_ffs #(
       .N(TRK_NUM)
-  ) u_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(arb_req),
-      .advance(load),
-      .grant(arb_grant),
-      .grant_idx(arb_idx),
-      .grant_valid(arb_valid)
+  ) u_masked_ffs (
+      .req(masked_req),
+      .found(masked_found),
+      .idx(masked_idx),
+      .onehot(masked_onehot)
   );
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_plain_ffs (
+      .req(arb_req),
+      .found(arb_valid),
+      .idx(plain_idx),
+      .onehot(plain_onehot)
+  );
+
+  wire [TRK_NUM-1:0] arb_grant = masked_found ? masked_onehot : plain_onehot;
+  wire [  TRK_W-1:0] arb_idx = masked_found ? masked_idx : plain_idx;
+
+  // Mark the requests above the first one of a vector
+  function [TRK_NUM-1:0] above_first;
+    input [TRK_NUM-1:0] vector;
+    integer step;
+    reg [TRK_NUM-1:0] seen;
+    begin
+      seen = vector;
+      for (step = 1; step < TRK_NUM; step = step * 2) seen = seen | (seen << step);
+      above_first = seen << 1;
+    end
+  endfunction
+
+  // Move the pointer past the granted request. The new mask comes from
+  // prefix ORs of the requests, which run beside the search, so the grant
+  // does not feed a 64-bit decrement.
+  wire [TRK_NUM-1:0] mask_next = masked_found ? above_first(masked_req) : above_first(arb_req);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prio_mask <= {TRK_NUM{1'b1}};
+    end else if (load && arb_valid) begin
+      prio_mask <= mask_next;
+    end
+  end
 
   assign grant = accept ? held : {TRK_NUM{1'b0}};
 
