@@ -101,7 +101,7 @@ module kl_trk_buf #(
   input wire evb_trk_wr_ready;
   output wire evb_wr_done_valid;
   output wire [TRK_W-1:0] evb_wr_done_trk;
-  output wire evb_fifo_busy;
+  output reg evb_fifo_busy;
 
   // Buffer read
   input wire rd_valid;
@@ -307,7 +307,18 @@ module kl_trk_buf #(
   assign trk_evb_wr_data = vq_head[LINE_BITS-1:0];
   assign evb_wr_done_valid = vq_pop;
   assign evb_wr_done_trk = vq_head[LINE_BITS+:TRK_W];
-  assign evb_fifo_busy = ~vq_empty | vq_full | (vq_count != 0) | u_line_valid | u_half;
+
+  // Register the victim-read pause from the next queue state, so that a
+  // flop gates the 64 read requests
+  wire vq_stays = (vq_push & ~vq_full) | (vq_count > 1) | ((vq_count == 1) & ~vq_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evb_fifo_busy <= 1'b0;
+    end else begin
+      evb_fifo_busy <= vq_stays | u_second | u_first;
+    end
+  end
 
   // Buffer RAM
   wire [LINE_BITS-1:0] ram_rd_data;
