@@ -298,6 +298,11 @@ module kl_ingress #(
   wire core_any = |head_ok;
   wire [CORE_W-1:0] core_win = (|core_ok_upper) ? lowest_core(core_ok_upper) : lowest_core(head_ok);
 
+  // Select the winning head one-hot as well, because the admission checks
+  // settle late and the head fields should not wait for an index decode
+  wire [NUM_CORES-1:0] core_win_onehot = (|core_ok_upper) ?
+      (core_ok_upper & (~core_ok_upper + 1'b1)) : (head_ok & (~head_ok + 1'b1));
+
   // Re-entries skip the set block, which only holds back new trackers
   wire [SET_W-1:0] reent_set = trk_reent_line[SLICE_BITS+:SET_W];
   wire reent_read = (trk_reent_src == SRC_CORE) & op_is_read(trk_reent_op);
@@ -322,11 +327,24 @@ module kl_ingress #(
   wire adm_any = sel_reent | sel_aux | sel_core;
 
   // Decode the winning core head
-  wire [REQ_W-1:0] win_flit = buf_head_q[core_win];
+  reg [REQ_W-1:0] win_flit;
+  reg [SET_W-1:0] win_set;
+  integer h;
+
+  always @* begin
+    win_flit = {REQ_W{1'b0}};
+    win_set  = {SET_W{1'b0}};
+    for (h = 0; h < NUM_CORES; h = h + 1) begin
+      win_flit = win_flit | ({REQ_W{core_win_onehot[h]}} & buf_head_q[h]);
+      win_set  = win_set | ({SET_W{core_win_onehot[h]}} & head_set[h*SET_W+:SET_W]);
+    end
+  end
+
   wire [LINE_W-1:0] win_line = win_flit[REQ_LINE_LSB+:LINE_W];
   wire [OP_W-1:0] win_op = {{(OP_W - REQ_OP_W) {1'b0}}, win_flit[REQ_OP_LSB+:REQ_OP_W]};
-  wire [POOL_W-1:0] win_pool = head_wb_pool[core_win] ? POOL_WB : POOL_GEN;
-  wire [TRK_W-1:0] win_trk = head_wb_pool[core_win] ? free_wb_idx : free_gen_idx;
+  wire win_wb_pool = |(core_win_onehot & head_wb_pool);
+  wire [POOL_W-1:0] win_pool = win_wb_pool ? POOL_WB : POOL_GEN;
+  wire [TRK_W-1:0] win_trk = win_wb_pool ? free_wb_idx : free_gen_idx;
 
   wire [POOL_W-1:0] aux_pool = aux_stash ? POOL_GEN : POOL_SNP;
   wire [TRK_W-1:0] aux_trk = aux_stash ? free_gen_idx : free_snp_idx;
@@ -334,7 +352,7 @@ module kl_ingress #(
   genvar p;
   generate
     for (p = 0; p < NUM_CORES; p = p + 1) begin : g_pop
-      assign buf_pop[p] = (sel_core && (core_win == p)) || (drop_valid && (drop_core == p));
+      assign buf_pop[p] = (sel_core && core_win_onehot[p]) || (drop_valid && (drop_core == p));
     end
   endgenerate
 
@@ -353,8 +371,8 @@ module kl_ingress #(
   assign ing_reent_take = sel_reent;
   assign ing_aux_ready = sel_aux;
   assign ing_adm_valid_p0 = adm_any;
-  assign ing_adm_set_p0 = sel_reent ? reent_set : (sel_aux ? aux_set : head_set[core_win*SET_W+:SET_W]);
-  assign ing_rb_reserve = (sel_reent & reent_read) | (sel_core & head_read[core_win]);
+  assign ing_adm_set_p0 = sel_reent ? reent_set : (sel_aux ? aux_set : win_set);
+  assign ing_rb_reserve = (sel_reent & reent_read) | (sel_core & (|(core_win_onehot & head_read)));
 
   // Log a dropped reserved opcode with its core and line
   assign ing_err_type = ERR_PROTOCOL;
