@@ -234,8 +234,9 @@ Findings
 ========
 
 Each finding below was a counterexample of one of the models. The rule that
-closes it is in the interface specification, and the directed test named in
-the last column is to be written for the top-level testbench.
+closes it is in the interface specification, and the make target in the
+last column runs the directed top-level test of the case. The verification
+guide describes these tests under Protocol-model tests.
 
 .. list-table::
    :header-rows: 1
@@ -243,19 +244,19 @@ the last column is to be written for the top-level testbench.
 
    * - Finding
      - Rule
-     - Directed test
+     - Directed test target
    * - A tracker that finished at its own lookup (an ``EVICT``, a
        ``WRITEBACK`` answered ``WB_STALE``) did not release the tracker
        chained behind it, which then hung
      - Every retirement releases its chain, including one at lookup
-     - ``test_chain_after_evict``: core A reads X, sends ``EVICT`` X and a
+     - ``tb-cex-chain-after-evict``: core A reads X, sends ``EVICT`` X and a
        read of X while core B reads X, so B's read chains behind the
        ``EVICT``
    * - A fill heads two chains. Looking for the tail of all chains at once
        missed the tail of the line's own chain, and two trackers worked on
        one line
      - The tail is found per line
-     - ``test_two_chains``: a miss to Y that evicts X, followed within a few
+     - ``tb-cex-two-chains``: a miss to Y that evicts X, followed within a few
        cycles by a read of X and a read of Y from other cores
    * - A line was chosen as a victim while a request for it waited to
        re-enter, and two trackers then worked on one line. In a set of two
@@ -266,7 +267,7 @@ the last column is to be written for the top-level testbench.
      - A request waiting to re-enter is held while its line is another
        tracker's victim, and re-enters after that tracker retires (the
        model compared the re-entry again instead; both close the case)
-     - ``test_victim_while_waiting``: core A's read of X is chained behind
+     - ``tb-cex-victim-while-waiting``: core A's read of X is chained behind
        core B's read of X, and core C's miss to Y in the same set takes X's
        way when B retires
    * - A new request chained behind the tracker evicting its line, not
@@ -275,29 +276,29 @@ the last column is to be written for the top-level testbench.
        core from the vector after the read had granted it the line
      - Chain behind the youngest requester of the line first, and behind
        the evicting tracker only when there is none
-     - ``test_evict_then_read``: core A sends ``EVICT`` X and then a read of
+     - ``tb-cex-evict-then-read``: core A sends ``EVICT`` X and then a read of
        X while a miss of another core to the same set evicts X
    * - A chained lookup whose predecessor retired between P1 and P4 waited
        for a retirement that had already happened
      - Waits recorded at P4 check for the wake-up since P1
-     - ``test_chain_window``: a read of X admitted 1 to 3 cycles before the
+     - ``tb-cex-chain-window``: a read of X admitted 1 to 3 cycles before the
        ``COMP_ACK`` of the tracker it chains behind
    * - A lookup that matched the eviction buffer at P1 recorded its wait
        after the write response had arrived and hung
      - Same rule
-     - ``test_evb_window``: a read of a line whose write response arrives 1
+     - ``tb-cex-evb-window``: a read of a line whose write response arrives 1
        to 3 cycles after the read is admitted
    * - A lookup with no candidate way recorded its wait after the
        retirement that freed a way and hung
      - Same rule, as the no-candidate rule states
-     - ``test_noway_window``: a one-way class mask, two misses owning the
+     - ``tb-cex-noway-window``: a one-way class mask, two misses owning the
        way, and a third miss admitted so that the owner retires between its
        P3 and P4
    * - With busy ways sampled only at P3, a finish write queued after the
        read by a tracker that retired before P3 left the lookup with an old
        entry of a way it saw as free (case 15 of the design review)
      - Ways owned at P1 stay busy through P4
-     - ``test_finish_window``: a fill completes (finish write and
+     - ``tb-cex-finish-window``: a fill completes (finish write and
        retirement) 0 to 3 cycles after the admission of a miss to the same
        set
 

@@ -824,3 +824,122 @@ included, so the regression runs it unshortened.
 7, 11 and 13 with P0 winning class 0 in both. With the model's epoch set one
 step larger than the block's, the same run fails on every count, on the
 escape points and on 22,790 single accesses.
+
+Protocol-model tests
+--------------------
+
+Each counterexample of the protocol models (see Findings in the protocol
+model guide) has a directed top-level test. All eight run on one slice of 64
+sets and 8 ways with four cores, and the scoreboard checks every result,
+message and data value as in every other test. Where a test needs a fixed
+victim, class 1 is confined to way 0. Memory answers reads after 24 cycles
+and writes after 48 (reads after 40 in ``tb-cex-victim-while-waiting`` and
+after 8 in ``tb-cex-evb-window``) to keep each trial short.
+
+A test keeps its own log of the probe events (admissions, re-entries,
+results and retirements) and of the memory write responses, each with its
+cycle. It reads from that log whether a trial reached its case, and it fails
+when no trial did. Every trial uses a set that no earlier trial used, and
+the cores give back their copies at the end of it, so that trials do not
+disturb each other. A trial that has not settled after 5,000 cycles fails
+the test and ends it, because a lost wake-up shows as exactly that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Target
+     - Stimulus
+     - Case reached when
+   * - ``tb-cex-chain-after-evict``
+     - Core 0 holds X and sends ``EVICT`` X and a read of X. Core 1 reads X
+       from 1 cycle before to 4 cycles after the ``EVICT``. In a second
+       series core 2 reads X first, so that the ``EVICT`` chains and then
+       finishes at its re-entry
+     - Core 1's read gets ``CHAIN`` and the youngest tracker of X at its P1
+       is the ``EVICT``
+   * - ``tb-cex-two-chains``
+     - Core 3 holds X in way 0. Core 0 misses to Y and evicts X, and cores 1
+       and 2 read X and Y 1 to 4 cycles later, in both orders
+     - The miss takes X as its victim and both reads get ``CHAIN`` while the
+       fill is active
+   * - ``tb-cex-victim-while-waiting``
+     - Core 1 misses to X in class 1 and stores on the grant. Core 0 reads X
+       in class 2 (ways 0 and 1) and core 2 misses to Y in class 1, 1 to 3
+       cycles apart, in both orders
+     - Core 2 takes X as its victim while core 0's read waits. The read must
+       re-enter only after core 2's tracker retires
+   * - ``tb-cex-evict-then-read``
+     - Core 0 holds X in way 0. Core 1 misses to Y, and core 0 sends
+       ``EVICT`` X and a read of X from 1 cycle before to 4 cycles after
+     - The ``EVICT`` chains behind the fill that evicts X, and the read
+       chains behind the ``EVICT``
+   * - ``tb-cex-chain-window``
+     - Core 1 reads X while core 0's read of X is served, first as a hit and
+       then as a fill
+     - ``CHAIN`` with core 0's tracker retiring 1 to 3 cycles after the P1
+       of core 1's read
+   * - ``tb-cex-evb-window``
+     - X is dirty in the array and core 1's miss evicts it. Core 2 reads X
+       around the write response
+     - ``EVB_WAIT`` with the write response 1 to 3 cycles after the read's
+       P1
+   * - ``tb-cex-noway-window``
+     - Misses of class 1, first with one owner of the way and then with two
+       misses owning it in turn, and a late miss around the last owner's
+       retirement
+     - ``NO_WAY`` with the owner retiring 1 to 3 cycles after the late
+       miss's P1
+   * - ``tb-cex-finish-window``
+     - Core 0 fills Y in class 1 and stores on the grant. Core 1 misses to Z
+       in class 1 around the fill's finish write and retirement
+     - ``NO_WAY``, or a miss that takes Y as its victim, with the fill
+       retiring 0 to 3 cycles after core 1's acceptance
+
+The four window tests sweep their distance cycle by cycle, from 0 to 4 (from
+-1 to 4 in ``tb-cex-finish-window``). A trial issues the second request a
+chosen number of cycles after the first, reads the distance that resulted
+from the log, and corrects the offset of the next trial by the difference,
+so every distance of the sweep is hit in one to four trials. The test fails
+when a distance of the required range was never reached with the result
+given above.
+
+.. list-table:: Results with seed 1
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Target
+     - Trials
+     - Trials that reached the case
+   * - ``tb-cex-chain-after-evict``
+     - 12
+     - 6, all in the second series
+   * - ``tb-cex-two-chains``
+     - 8
+     - 8
+   * - ``tb-cex-victim-while-waiting``
+     - 6
+     - 6
+   * - ``tb-cex-evict-then-read``
+     - 6
+     - 5
+   * - ``tb-cex-chain-window``
+     - 12
+     - 6
+   * - ``tb-cex-evb-window``
+     - 6
+     - 3
+   * - ``tb-cex-noway-window``
+     - 12
+     - 6
+   * - ``tb-cex-finish-window``
+     - 7
+     - 4
+
+Every target passes. In the first series of ``tb-cex-chain-after-evict`` the
+``EVICT`` retires before the set interlock admits the next lookup of its set,
+so core 1's read never meets it there. Only the second series, in which the
+``EVICT`` waits in a chain, reaches the case. In ``tb-cex-evict-then-read``
+the trial that sends the ``EVICT`` ahead of the miss has it hit, and the miss
+then finds no way, so that trial is not counted. The window counts include only the trials inside the
+required range.

@@ -15,6 +15,7 @@ package kl_test_pkg;
   `include "kl_tests_apb.svh"
   `include "kl_tests_perf.svh"
   `include "kl_tests_loop.svh"
+  `include "kl_tests_cex.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -98,6 +99,38 @@ package kl_test_pkg;
       end
       "loop_trace": begin
         kl_test_loop_trace t = new();
+        test = t;
+      end
+      "chain_after_evict": begin
+        kl_test_chain_after_evict t = new();
+        test = t;
+      end
+      "two_chains": begin
+        kl_test_two_chains t = new();
+        test = t;
+      end
+      "victim_while_waiting": begin
+        kl_test_victim_while_waiting t = new();
+        test = t;
+      end
+      "evict_then_read": begin
+        kl_test_evict_then_read t = new();
+        test = t;
+      end
+      "chain_window": begin
+        kl_test_chain_window t = new();
+        test = t;
+      end
+      "evb_window": begin
+        kl_test_evb_window t = new();
+        test = t;
+      end
+      "noway_window": begin
+        kl_test_noway_window t = new();
+        test = t;
+      end
+      "finish_window": begin
+        kl_test_finish_window t = new();
         test = t;
       end
       default: test = null;

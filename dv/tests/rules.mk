@@ -31,7 +31,15 @@ TB_TESTS := \
   tb-stash-held:stash_held:2:64:8:4:1 \
   tb-hit-bandwidth:hit_bandwidth:8:256:16:16:1 \
   tb-hit-isolation:hit_isolation:8:256:16:16:1 \
-  tb-loop-trace:loop_trace:1:256:16:4:1
+  tb-loop-trace:loop_trace:1:256:16:4:1 \
+  tb-cex-chain-after-evict:chain_after_evict:1:64:8:4:1 \
+  tb-cex-two-chains:two_chains:1:64:8:4:1 \
+  tb-cex-victim-while-waiting:victim_while_waiting:1:64:8:4:1 \
+  tb-cex-evict-then-read:evict_then_read:1:64:8:4:1 \
+  tb-cex-chain-window:chain_window:1:64:8:4:1 \
+  tb-cex-evb-window:evb_window:1:64:8:4:1 \
+  tb-cex-noway-window:noway_window:1:64:8:4:1 \
+  tb-cex-finish-window:finish_window:1:64:8:4:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)
