@@ -5,9 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and got only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
 against the requirements added four cases. The table keeps each failing case,
-its severity, the fix and the test or run that covers it. A test named as
-planned has not been written yet; the known-issues list in the README carries
-it until it is.
+its severity, the fix and the test or run that covers it. A run that does not
+exist yet is said so, and the known-issues list in the README carries it.
 
 First review
 ------------
@@ -29,9 +28,9 @@ First review
      - high
      - Set interlock at ingress for P1 to P5; the tracker compare moves to
        P1, in parallel with the tag read.
-     - planned: top-level directed test of same-set miss and same-line
-       ``WRITEBACK``, ``UPGRADE`` and read 1 to 4 cycles apart; pipeline
-       unit test of the interlock; pipeline protocol model
+     - ``tb-same-set-race`` (same-set miss and same-line ``WRITEBACK``,
+       ``UPGRADE`` and read 1 to 4 cycles apart), ``pipe-interlock``, the
+       pipeline protocol model, and ``kl_chk_pipe``
    * - 2
      - A class may fill two ways, both owned by trackers. A third miss of
        that class in the set finds no candidate, cannot stall and has no line
@@ -39,8 +38,8 @@ First review
      - high
      - The miss waits for the next retirement of a tracker in its set and
        re-enters. A zero way mask is refused with ``PSLVERR``.
-     - planned: directed test with a two-way mask and three same-set misses;
-       APB test of the zero mask
+     - ``tb-narrow-mask`` (two-way mask, three same-set misses),
+       ``tb-narrow-random``, ``trk-noway``, and ``tb-apb`` for the zero mask
    * - 3
      - Scrub or set/way maintenance of a way that a tracker owns has no line
        to compare, so its late write of old data can land after the
@@ -56,7 +55,9 @@ First review
      - high
      - One replay only, compared on the corrected entry with an empty cycle
        behind it; a repeat is logged as a hard error.
-     - planned: directed test with a forced stuck bit in the tag RAM model
+     - ``pipe-replay`` (a stuck bit forced in the tag model of the pipeline
+       testbench is replayed once and logged as a hard error) and
+       ``tag-ecc``; no top-level test forces a stuck bit
    * - 5
      - Memory answers a fill with ``SLVERR``; nothing says the core must not
        install, so it holds E that the directory does not record. A partial
@@ -64,8 +65,9 @@ First review
      - high
      - Error-flagged data leaves the requester in I. A failed merge read
        sends the device bytes to memory with strobes.
-     - planned: fill ``SLVERR`` then another core's ``RD_UNIQUE``; the stash
-       part comes with the stash port
+     - ``tb-fill-error`` (fill ``SLVERR`` then another core's
+       ``RD_UNIQUE``), ``tb-mem-error`` and the message protocol model; the
+       stash part comes with the stash port
    * - 6
      - A miss whose victim is held M needs one tracker buffer for both the
        victim's snoop data and the fill, or memory data and core data arrive
@@ -74,16 +76,15 @@ First review
      - Dirty or exclusively held victims reserve an eviction-buffer entry
        before their back-invalidation; the tracker buffer has line
        assemblers with a one-line skid.
-     - planned: random test with mostly dirty victims held M and
-       zero-latency memory; tracker unit test of simultaneous memory and core
-       data
+     - ``tb-dirty-victims`` (mostly dirty victims held M, zero-latency
+       memory) and ``trk-sink`` (memory and core data in the same cycle)
    * - 7
      - Two cores upgrade X from S. The first wins and writes X; the second,
        served as ``RD_UNIQUE``, gets the stale array copy.
      - high
      - Grants wait for every ``SNP_INV`` response; an exclusive holder's
        dirty data is written to the array and sent from there.
-     - planned: directed upgrade race; message protocol model
+     - ``tb-upgrade-race`` and the message protocol model
    * - 8
      - A device writes line A then flag F with one ``AWID``. F completes
        while A's invalidation is still queued, so a core reads new F and old
@@ -101,13 +102,15 @@ First review
      - The requirements' 64 trackers and reserved pools are kept; miss
        throughput is measured and reported, and the specification states the
        quotas under which the latency target holds.
-     - planned: miss-throughput run; latency isolation test
+     - ``tb-hit-isolation`` for the latency under the stated quotas; no run
+       measures miss throughput yet (listed in the README)
    * - 10
      - 32 eviction-buffer lines carry 0.25 dirty evictions per cycle, half
        the miss rate.
      - high
      - 64 lines, matched to the trackers.
-     - planned: dirty-eviction throughput run
+     - no run measures dirty-eviction throughput yet (listed in the
+       README); ``tb-dirty-victims`` exercises the buffer under load
    * - 11
      - Victim choice plus forwarding of the previous fill-stack update is
        about 27 gate levels in one cycle; arbitration plus a 160-way compare
@@ -116,7 +119,8 @@ First review
      - Set interlock removes the same-set loop; the fill-stack update moves
        to P5; the compare moves to P1; grant and accept are registered with
        the hit's request posted from D4.
-     - planned: synthesis and timing of one slice at 256 sets
+     - ``make synth-slice``; the clock is not met yet (see the timing
+       guide and the README)
    * - 12
      - With no far hits in an epoch every escape point falls to A-1 and
        every policy becomes FIFO; re-hits at the same position add nothing,
@@ -124,7 +128,7 @@ First review
      - high
      - Points without a rise keep their values; last-hit positions are
        epoch-relative.
-     - planned: reference model on the nested-loop trace over eight epochs
+     - ``test-repl-target`` (11 epochs from reset) and ``tb-loop-trace``
    * - 13
      - A partial write merged into a line with an uncorrectable word
        re-encodes bad data with fresh check bits.
@@ -138,8 +142,8 @@ First review
        unswept tags and writes garbage to memory.
      - medium
      - Ingress admits nothing from any source until the sweep is done.
-     - planned: pipeline unit test and a bound checker on admission before
-       the sweep ends
+     - ``kl_chk_ingress`` (no admission before the sweep, in every
+       simulation), ``pipe-reset-mid`` and ``tb-reset-mid``
 
 Second review
 -------------
@@ -160,7 +164,8 @@ Second review
      - high
      - Ways owned at P1 stay busy through P4; tag reads take queued tracker
        writes.
-     - planned: pipeline unit test of a retirement between P1 and P4
+     - ``pipe-busy-hold``, ``tb-cex-finish-window`` and the pipeline
+       protocol model
    * - 16
      - A miss with no candidate records its wait after the last tracker of
        its set retired and waits forever; or chained requests to another
@@ -168,15 +173,16 @@ Second review
      - high
      - Re-enter at once when no tracker of the set is active; after four
        failed attempts block the set to all but the waiter.
-     - planned: tracker unit test with a retirement in the same cycle as the
-       wait
+     - ``trk-noway`` (retirement in the same cycle as the wait) and
+       ``tb-cex-noway-window``
    * - 17
      - 32 lookups to one tag bank in a row leave no idle cycle to drain its
        write queue, which overflows.
      - high
      - A lookup is admitted only when its bank's queues have room for every
        lookup in flight to that bank; tracker writes wait.
-     - planned: tag and pipeline unit tests with 32 same-bank lookups
+     - ``pipe-bank``, ``tag-bank`` and ``tag-bank-w8`` (32 lookups to one
+       bank with tracker writes)
    * - 18
      - A clean retires once its data is in the eviction buffer, so
        completion is reported before memory has the data.
@@ -185,3 +191,50 @@ Second review
        entry in use when the last operation retired.
      - not built yet: maintenance comes in a later release; the rule is in
        the specification
+
+Protocol-model findings
+-----------------------
+
+The protocol models found these cases before the directory RTL was written.
+Each is described with its rule in the protocol-model guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 44 8 22 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 19
+     - A tracker that finished at its own lookup did not release the tracker
+       chained behind it.
+     - high
+     - Every retirement releases its chain.
+     - ``tb-cex-chain-after-evict``
+   * - 20
+     - A fill heads two chains, and a search for one tail over both missed
+       the tail of the line's own chain.
+     - high
+     - The tail is found per line.
+     - ``tb-cex-two-chains``
+   * - 21
+     - A line was chosen as a victim while a request for it waited to
+       re-enter.
+     - high
+     - The waiting request is held until the evicting tracker retires.
+     - ``tb-cex-victim-while-waiting``
+   * - 22
+     - A read chained behind the tracker evicting its line overtook the
+       same core's ``EVICT``.
+     - high
+     - Chain behind the youngest requester of the line first.
+     - ``tb-cex-evict-then-read``
+   * - 23
+     - A wait recorded at P4 missed a wake-up between P1 and P4 (chain,
+       eviction buffer, no candidate).
+     - high
+     - Waits check for wake-ups since P1.
+     - ``tb-cex-chain-window``, ``tb-cex-evb-window``,
+       ``tb-cex-noway-window``
