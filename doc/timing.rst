@@ -113,20 +113,24 @@ Results
      - 4,296
      - 264 s, 2 threads
    * - ``make synth-slice``, slice constraints and the fixes below
-     - 1,227,084
-     - 313,410
-     - -277
-     - -702
-     - 1,172
-     - 235 s, 1 thread
+     - 1,231,636
+     - 313,025
+     - -50
+     - -620
+     - 370
+     - 179 s, 2 threads
 
 The estimate column is the slack that synthesis reports at the end of its
 log, with its estimate of the layout. The report column and the failing
 endpoints come from a timing of the netlist with ideal clocks and wires by
 fan-out (``paths.txt`` and ``failing.txt``). The full-size area is
-9,937,662 um2 and the slice area is 326,325 um2. The first slice row used
-``syn/kl.sdc``, which was the only constraint file at the time. The total
-negative slack of the slice fell from -1,119,007 ps to -151,268 ps.
+9,937,662 um2 and the slice area is 326,582 um2. The first slice row used
+``syn/kl.sdc``, which was the only constraint file at the time. The last
+row also holds the timing changes made meanwhile in the tag array and the
+trackers. The total negative slack of the slice fell from -1,119,007 ps to
+-53,127 ps. The estimate misses the clock by 1.9%, less than the 3% by which
+layouts commonly differ from it, on the path from ``beat1_q`` of
+``kl_dout`` to ``slice_dout_flit``.
 
 Note that when one path misses the clock by far, synthesis stops pushing
 the other paths toward the clock, so they can miss by up to as much as the
@@ -160,11 +164,11 @@ script and constraints, run on the RTL as it was before the fixes below.
      - Report (ps), after
      - Latest path, after
    * - ``kl_ingress``
-     - 8,694
-     - not run
+     - 8,704
      - -287
-     - -199
-     - ``pipe_stage_set`` to ``ing_alloc_trk``, port to port
+     - -243
+     - -164
+     - ``trk_set_block_set`` to ``ing_alloc_line``, port to port
    * - ``kl_pipe``
      - 16,769
      - -45
@@ -205,11 +209,10 @@ allocation request to the next offer.
 Worst paths of one slice
 ------------------------
 
-The ten worst endpoints of the final slice run all start at the set state
-of the replacement engine at P4 (``u_repl.rs_p4``) and end at the re-entry
-line register of the tracker chain (``u_trk.u_chain.trk_reent_line``), with
-slacks from -702 ps to -678 ps. Every failing path of the run falls into one
-of the groups below, ordered by their worst slack.
+The ten worst endpoints of the final slice run all start at the
+``fab_ursp_core`` input and end at the job-empty flags of the snoop engine
+(``u_snp.job_empty``), at -620 ps. Every failing path of the run falls into
+one of the groups below, ordered by their worst slack.
 
 .. list-table::
    :header-rows: 1
@@ -220,59 +223,66 @@ of the groups below, ordered by their worst slack.
      - Slack (ps)
      - Ends
      - Logic on the way
-   * - ``kl_repl`` set state (P4)
-     - ``kl_trk_chain`` re-entry registers
-     - -702
-     - 120
-     - Victim choice, victim entry select in ``kl_pipe``, 64 compares of
-       the victim line in ``kl_trk_chain``, oldest-first choice over 64
-       trackers, priority search and the 64-to-1 field select
-   * - ``kl_trk_entry`` state
-     - ``kl_trk`` arbiter pointers (``u_snp_job``, ``u_ealloc``,
-       ``u_commit``, ``u_buf_rd``, ``u_drsp``, ``u_ar``, ``u_rbrel``,
-       ``u_tag``, ``u_retire``)
-     - -369
-     - 206
-     - Request decode in each of the 64 entries, a 64-way round-robin
-       search in ``kl_lib_rr_arb`` and its pointer update
-   * - ``kl_tag`` admission counts
-     - ``kl_trk_entry`` fields
-     - -348
-     - 663
-     - Bank hold counts over the admitted lookups, ``tag_bank_ok``, the
-       admission rules and core round robin in ``kl_ingress``, then the
-       write of the new tracker's fields
-   * - ``fab_ursp_flit`` (input port)
+   * - ``fab_ursp_flit``, ``fab_ursp_core`` (input ports)
      - ``kl_snp`` job registers
-     - -315
-     - 63
+     - -620
+     - 64
      - Response decode, the match against 64 snoop jobs and the job-empty
        search
-   * - ``kl_tag`` admission counts
-     - ``kl_trk_chain`` free tracker index
-     - -288
-     - 20
-     - The same admission logic, tracker allocation and the free-tracker
-       search
-   * - ``kl_trk_buf`` victim queue count
-     - ``kl_trk`` data-read arbiter
-     - -255
-     - 18
-     - ``evb_fifo_busy``, the data-read request mask and the 64-way
-       round-robin search
+   * - ``kl_trk_entry`` state
+     - ``kl_trk`` port registers and arbiter pointers (``u_commit``,
+       ``u_tag``, ``u_retire``, ``u_ar``, ``u_drsp``, ``u_buf_rd``,
+       ``u_rbrel``)
+     - -289
+     - 125
+     - Request decode in each of the 64 entries, a 64-way round-robin
+       search in ``kl_lib_rr_arb``, its pointer update and the field select
    * - ``kl_evb`` free pulse
      - ``kl_evb`` free pulse
-     - -228
-     - 75
-     - Search of the pending set, index compares and the one-hot select.
-       ``kl_evb`` on its own meets the clock with 136 ps to spare, so this
-       is the relaxed clock described above
+     - -195
+     - 72
+     - Search of the 64 pending entries, index compares and the one-hot
+       select
+   * - ``kl_dout`` reservation count
+     - ``kl_trk`` buffer-read arbiter
+     - -158
+     - 4
+     - Free-entry count (``dout_rb_avail``), the buffer-read request mask
+       and the 64-way round-robin search
+   * - ``kl_pipe`` stage sets
+     - ``kl_trk_entry`` fields
+     - -154
+     - 16
+     - Set interlock compare and the admission rules in ``kl_ingress``,
+       tracker allocation and the write of the new tracker's fields
+   * - ``fab_drsp_ready`` (input port)
+     - ``kl_trk`` response arbiter
+     - -135
+     - 5
+     - Response port ready, request mask and the 64-way round-robin search
+   * - ``kl_repl`` set state (P4)
+     - ``kl_trk_chain`` victim tails
+     - -125
+     - 64
+     - Victim choice, victim entry select in ``kl_pipe`` and 64 compares of
+       the victim line
+   * - ``kl_trk`` retire port
+     - ``kl_trk_chain`` free tracker index
+     - -45
+     - 3
+     - Retirement into the free set and the free-tracker search
    * - ``kl_repl`` set state (P4)
      - ``kl_qos`` occupancy counters
-     - -21
-     - 7
+     - -43
+     - 12
      - Victim choice, victim class select in ``kl_pipe``, class decode and
        the counter step select
+   * - ``kl_repl`` set state (P4)
+     - ``kl_data`` request queue
+     - -22
+     - 5
+     - Victim choice, victim select in ``kl_pipe`` and the victim-read
+       request into the data array queue
 
 Worst paths at full size
 ------------------------
@@ -358,10 +368,14 @@ pipeline contract and the read-hit latency are unchanged.
    * - ``kl_qos``
      - Each occupancy counter forms its plus-one, minus-one and minus-two
        steps from the count alone, and the late events only select one.
+   * - ``kl_ingress``
+     - The winning core head is also selected one-hot, and its fields, set,
+       pool and read flag are read through that select instead of the
+       encoded winner.
 
 After these changes the slice has no failing path from a port to a port,
-none inside ``kl_dout`` or ``kl_pipe``, and none from the trackers into
-``kl_evb``.
+none inside ``kl_dout``, ``kl_pipe`` or ``kl_ingress``, and none from the
+trackers into ``kl_evb``.
 
 Open paths and proposed fixes
 -----------------------------
@@ -373,39 +387,47 @@ Open paths and proposed fixes
    * - Unit
      - Slack (ps)
      - Proposal
-   * - ``kl_trk_chain``
-     - -702
-     - Register the victim-line compare (``vic_ready_hit`` and
-       ``vic_tail_hit``) and apply it one cycle later, and pick the
-       re-entry fields with the one-hot oldest vector instead of the
-       searched index. The re-entry offer is registered already, so the
-       extra cycle falls only on a tracker that waits for an eviction.
-   * - ``kl_trk``
-     - -369
-     - Register each entry's request bits to the nine 64-way arbiters, or
-       split each arbiter into eight groups of eight with a registered
-       group pointer.
-   * - ``kl_tag``
-     - -348
-     - Register ``tag_bank_ok`` from next-cycle counts. The admitted
-       lookups and the bank counts of the next cycle are known a cycle
-       ahead, so the hold counters leave the admission cycle.
    * - ``kl_snp``
-     - -315
+     - -620
      - Register the decoded response (job index and response bits) before
-       the job update and the job-empty search, Responses always sink, so
+       the job update and the job-empty search. Responses always sink, so
        a cycle of delay there holds nothing back.
-   * - ``kl_trk_buf``
-     - -255
-     - Compute ``evb_fifo_busy`` from the next state of the victim queue
-       and register it, so that a flop gates the data-read requests.
+   * - ``kl_trk``
+     - -289
+     - Register each entry's request bits to the 64-way arbiters, or split
+       each arbiter into eight groups of eight with a registered group
+       pointer.
+   * - ``kl_evb``
+     - -195
+     - Take the next offer as the smaller of the lowest idle entry of the
+       busy flags and the entry that is freed now (``free_idx_q``), so its
+       search starts from flops alone, and search the pending frees in two
+       levels of eight groups of eight entries.
+   * - ``kl_dout``
+     - -158
+     - Register ``dout_rb_avail`` from the reservation and use counts of
+       the next cycle, which are formed in the same cycle already.
+   * - ``kl_ingress``
+     - -154
+     - Compare each core head with the stage sets of the next cycle (this
+       cycle's P1 to P4 and the set admitted now) and register the result,
+       so the set interlock leaves the admission cycle.
+   * - ``kl_trk``
+     - -135
+     - Register ``fab_drsp_ready`` with a two-entry skid buffer in front of
+       the response port, so the port ready no longer gates the arbiter in
+       the same cycle.
+   * - ``kl_trk_chain``
+     - -125
+     - Register the victim line and the victim-valid flag at P5 and set
+       the victim tails from them, as the re-entry hold already does.
    * - ``kl_data``
      - -127 (full size)
      - Give each macro column its own registered copy of the address and
        enables in the distribution stage, so that one flop drives a few
        macros instead of all of them.
    * - ``kl_repl``, ``kl_pipe``, ``kl_qos``
-     - -21
+     - -43
      - Register the occupancy events in ``kl_qos`` and count them one cycle
        later. The occupancy only feeds the register block, so the delay is
        not visible to software, but the bound checker of ``kl_qos`` must
