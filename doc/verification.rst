@@ -827,7 +827,9 @@ the ratio are printed for reference only, because ``test-repl-target`` checks
 the ratio.
 
 The whole trace takes about 50 seconds in the simulator, compilation
-included, so the regression runs it unshortened.
+included, so the regression runs it unshortened. Its Verilator build
+(``vl-tb-loop-trace``) gives the same counts and passes, but it takes about
+14 minutes with coverage on.
 
 .. list-table::
    :header-rows: 1
