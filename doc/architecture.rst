@@ -289,7 +289,7 @@ within 16) and the default build, one tracker's own work takes at most
 at most 34 trackers, so every tracker retires within 34 x 870 = 29,580
 cycles, and a miss that waits for a candidate way adds at most
 68 x 870 = 59,160 cycles. The bound checker ``kl_chk_trk`` fails a tracker
-that stays active for more than 4,000 cycles, which no test comes near.
+that stays active for more than 4,000 cycles, and no test has tripped it.
 
 Budgets
 -------

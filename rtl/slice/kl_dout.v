@@ -102,6 +102,11 @@ module kl_dout #(
   reg     [FILL_SKIP_W-1:0] fill_skip_q;
 
   wire    [      CNT_W-1:0] free_cnt;
+  wire    [      CNT_W-1:0] reserved_next;
+  wire    [      CNT_W-1:0] used_next;
+  wire                      trk_wait_next;
+  wire    [      CNT_W-1:0] free_next;
+  reg                       rb_avail_q;
   wire                      d4_core;
   wire                      trk_write;
   wire                      write;
@@ -150,8 +155,16 @@ module kl_dout #(
   // Count entries neither reserved nor holding a line
   assign free_cnt = RB_SIZE - reserved_q - used_q;
 
-  // Hold off new reads while a tracker line waits for room
-  assign dout_rb_avail = (free_cnt >= CNT_ONE) && !trk_wait_q;
+  // Hold off new reads while a tracker line waits for room. The flag is
+  // formed from the counts of the next cycle and registered, because
+  // ingress and the tracker arbiters read it early in their cycle.
+  assign reserved_next = reserved_q + {{(CNT_W - 1) {1'b0}}, ing_rb_reserve} -
+      {{(CNT_W - 1) {1'b0}}, pipe_rb_release_p4} - {{(CNT_W - 1) {1'b0}}, trk_rb_release} -
+      {{(CNT_W - 1) {1'b0}}, d4_core};
+  assign used_next = used_q + {{(CNT_W - 1) {1'b0}}, write} - {{(CNT_W - 1) {1'b0}}, accept};
+  assign trk_wait_next = trk_dout_valid && !dout_trk_ready;
+  assign free_next = RB_SIZE - reserved_next - used_next;
+  assign dout_rb_avail = rb_avail_q;
 
   // Take a tracker line only into an unreserved entry and a free write port
   assign dout_trk_ready = !d4_core_next_q &&
@@ -317,17 +330,17 @@ module kl_dout #(
       reserved_q <= {CNT_W{1'b0}};
       used_q <= {CNT_W{1'b0}};
       trk_wait_q <= 1'b0;
+      rb_avail_q <= 1'b1;
       d4_core_next_q <= 1'b0;
       valid_q <= {RB_NUM{1'b0}};
       beat1_q <= 1'b0;
       fill_skip_q <= {FILL_SKIP_W{1'b0}};
       slice_dout_req <= {NUM_DEST{1'b0}};
     end else begin
-      reserved_q <= reserved_q + {{(CNT_W - 1) {1'b0}}, ing_rb_reserve} -
-          {{(CNT_W - 1) {1'b0}}, pipe_rb_release_p4} - {{(CNT_W - 1) {1'b0}}, trk_rb_release} -
-          {{(CNT_W - 1) {1'b0}}, d4_core};
-      used_q <= used_q + {{(CNT_W - 1) {1'b0}}, write} - {{(CNT_W - 1) {1'b0}}, accept};
-      trk_wait_q <= trk_dout_valid && !dout_trk_ready;
+      reserved_q <= reserved_next;
+      used_q <= used_next;
+      trk_wait_q <= trk_wait_next;
+      rb_avail_q <= (free_next >= CNT_ONE) && !trk_wait_next;
       d4_core_next_q <= pre_core;
       valid_q <= valid_next;
       beat1_q <= accept;
