@@ -35,9 +35,13 @@ Targets
        keeps 2 outstanding). Both figures are printed
    * - Pseudo-LIFO at most 85% of LRU's misses on the nested-loop trace, and
        the RTL's count equal to the model's
-     - ``test-repl-target`` for the ratio. The scoreboard compares every
-       RTL hit, miss and victim with the model in every top-level test
-     - Ratio 0.85 or less. No scoreboard error
+     - ``test-repl-target`` for the ratio, and ``tb-loop-trace``, which
+       drives the whole trace through the block and compares its miss and
+       hit counters, escape points and winner with the model. The
+       scoreboard also compares every RTL hit, miss and victim with the
+       model in every top-level test
+     - Ratio 0.85 or less. RTL miss count equal to the model's. No
+       scoreboard error
 
 Functions
 ---------
