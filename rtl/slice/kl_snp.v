@@ -80,7 +80,6 @@ module kl_snp #(
   output reg [ERR_SYN_W-1:0] snp_err_syn;
 
   localparam [NUM_CORES-1:0] CORE_ONE = {{(NUM_CORES - 1) {1'b0}}, 1'b1};
-  localparam [TRK_NUM-1:0] TRK_ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
 
   integer i;
 
@@ -189,22 +188,9 @@ module kl_snp #(
   // Responses are matched against the cores still owing one
   wire [TRK_W-1:0] rsp_trk = ursp_flit[URSP_TRK_LSB+:MSG_TRK_W];
   wire [NUM_CORES-1:0] rsp_bit = CORE_ONE << ursp_core;
-  wire [TRK_NUM-1:0] rsp_trk_bit = ursp_snp_valid ? (TRK_ONE << rsp_trk) : {TRK_NUM{1'b0}};
-  reg [TRK_NUM-1:0] rsp_hit;
-  reg [TRK_NUM-1:0] rsp_end;
-
-  // Match the response against every job at once, so that the job update
-  // does not wait for a select of the job state by the tracker field
-  always @* begin
-    for (i = 0; i < TRK_NUM; i = i + 1) begin
-      rsp_hit[i] = rsp_trk_bit[i] & job_busy[i] & |(job_left[i] & rsp_bit);
-      rsp_end[i] = rsp_hit[i] & ((job_left[i] & ~rsp_bit) == {NUM_CORES{1'b0}});
-    end
-  end
-
-  wire rsp_ok = |rsp_hit;
+  wire rsp_ok = ursp_snp_valid & job_busy[rsp_trk] & |(job_left[rsp_trk] & rsp_bit);
   wire rsp_bad = ursp_snp_valid & ~rsp_ok;
-  wire rsp_last = |rsp_end;
+  wire rsp_last = rsp_ok & ((job_left[rsp_trk] & ~rsp_bit) == {NUM_CORES{1'b0}});
   wire rsp_data = ursp_flit[URSP_DATA_BIT];
   wire rsp_shared = ursp_flit[URSP_SHARED_BIT];
 
@@ -249,13 +235,11 @@ module kl_snp #(
         job_busy[trk_snp_job_trk] <= ~job_none;
         job_empty[trk_snp_job_trk] <= job_none;
       end
-      for (i = 0; i < TRK_NUM; i = i + 1) begin
-        if (rsp_hit[i]) begin
-          job_left[i] <= job_left[i] & ~rsp_bit;
-          if (rsp_shared) job_keep[i] <= job_keep[i] | rsp_bit;
-          if (rsp_data) job_data[i] <= 1'b1;
-          if (rsp_end[i]) job_busy[i] <= 1'b0;
-        end
+      if (rsp_ok) begin
+        job_left[rsp_trk] <= job_left[rsp_trk] & ~rsp_bit;
+        if (rsp_shared) job_keep[rsp_trk] <= job_keep[rsp_trk] | rsp_bit;
+        if (rsp_data) job_data[rsp_trk] <= 1'b1;
+        if (rsp_last) job_busy[rsp_trk] <= 1'b0;
       end
       if (empty_done) job_empty <= job_empty & ~empty_bit;
     end
