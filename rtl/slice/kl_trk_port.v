@@ -95,6 +95,18 @@ module kl_trk_port #(
 
   assign grant = accept ? held : {TRK_NUM{1'b0}};
 
+  // Select the payload through the one-hot grant, so that the index bits
+  // do not each steer a 64-to-1 mux of the whole payload
+  reg [WIDTH-1:0] arb_data;
+  integer t;
+
+  always @* begin
+    arb_data = {WIDTH{1'b0}};
+    for (t = 0; t < TRK_NUM; t = t + 1) begin
+      arb_data = arb_data | ({WIDTH{arb_grant[t]}} & req_data[t*WIDTH+:WIDTH]);
+    end
+  end
+
   // Hold the chosen request until it is taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +118,7 @@ module kl_trk_port #(
       valid <= arb_valid;
       held  <= arb_grant;
       trk   <= arb_idx;
-      data  <= req_data[arb_idx*WIDTH+:WIDTH];
+      data  <= arb_data;
     end
   end
 
