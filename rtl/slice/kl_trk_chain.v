@@ -431,21 +431,9 @@ module kl_trk_chain #(
   wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit);
   wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
       {TRK_NUM{1'b0}};
-  // A victim line that still has a chain keeps its tail
-  reg [TRK_NUM-1:0] vic_tail_hit;
-
-  always @* begin
-    for (i = 0; i < TRK_NUM; i = i + 1) begin
-      vic_tail_hit[i] = active[i] & ~retiring[i] &
-          ((tail_req[i] & (line_all[i*LINE_W+:LINE_W] == pipe_res_vic_line_p4)) |
-           (tail_vic[i] & (vic_line_all[i*LINE_W+:LINE_W] == pipe_res_vic_line_p4)));
-    end
-  end
-
   wire vic_new = pipe_res_valid_p4 & (pipe_res_kind_p4 == RES_MISS) & pipe_res_vic_valid_p4;
-  wire vic_tail = vic_new & ~|vic_tail_hit;
 
-  // Register the victim for the re-entry hold
+  // Register the victim for the tail and the re-entry hold
   reg vic_new_p5;
   reg [LINE_W-1:0] vic_line_p5;
 
@@ -477,6 +465,23 @@ module kl_trk_chain #(
 
   assign rechain = vic_new_p5 ? vic_ready_hit : {TRK_NUM{1'b0}};
 
+  // A victim line that still has a chain keeps its tail, else the tracker
+  // that evicts it becomes the tail. This is also decided at P5. No lookup
+  // of the set reaches the P1 compare before then, because of the set
+  // interlock.
+  reg [TRK_NUM-1:0] vic_tail_hit;
+
+  always @* begin
+    for (i = 0; i < TRK_NUM; i = i + 1) begin
+      vic_tail_hit[i] = active[i] & ~retiring[i] &
+          ((tail_req[i] & (line_all[i*LINE_W+:LINE_W] == vic_line_p5)) |
+           (tail_vic[i] & (vic_line_all[i*LINE_W+:LINE_W] == vic_line_p5)));
+    end
+  end
+
+  wire vic_tail = vic_new_p5 & ~|vic_tail_hit;
+  wire [TRK_NUM-1:0] vic_bit = ONE << rechain_trk;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_req <= {TRK_NUM{1'b0}};
@@ -485,7 +490,7 @@ module kl_trk_chain #(
       tail_req <= (tail_req & ~(cmp_vic_p4 ? {TRK_NUM{1'b0}} : pred_bit) |
                    (res_tail ? res_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
       tail_vic <= (tail_vic & ~(cmp_vic_p4 ? pred_bit : {TRK_NUM{1'b0}}) |
-                   (vic_tail ? res_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
+                   (vic_tail ? vic_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
     end
   end
 

@@ -278,6 +278,7 @@ package kl_trk_tb_pkg;
     bit udat_hold[NUM_CORES];
     // Victim of the last P4, held against re-entry at P5
     bit hold_valid;
+    bit hold_tail;
     line_t hold_line;
     int hold_trk;
     int hold_seq;
@@ -726,12 +727,6 @@ package kl_trk_tb_pkg;
           vif.pipe_res_vic_evb_p4 = m.vic_evb;
           vif.pipe_res_vic_mask_p4 = m.vic_mask;
           vif.pipe_res_vic_cls_p4 = dir_cls[s][v];
-          // A victim with a chain keeps it
-          if (!tail_of.exists(m.vic_line) || tm[tail_of[m.vic_line]].ms == MS_IDLE ||
-              tm[tail_of[m.vic_line]].seq != tail_seq[m.vic_line]) begin
-            tail_of[m.vic_line] = lk.trk;
-            tail_seq[m.vic_line] = m.seq;
-          end
           hold_valid = 1;
           hold_line = m.vic_line;
           hold_trk = lk.trk;
@@ -1445,14 +1440,28 @@ package kl_trk_tb_pkg;
       end
     endfunction
 
+    // A victim with a chain keeps it, decided at P5 after this cycle's
+    // retirements
+    function void victim_tail();
+      if (!hold_tail) return;
+      hold_tail = 0;
+      if (!tail_of.exists(hold_line) || tm[tail_of[hold_line]].ms == MS_IDLE ||
+          tm[tail_of[hold_line]].seq != tail_seq[hold_line]) begin
+        tail_of[hold_line] = hold_trk;
+        tail_seq[hold_line] = hold_seq;
+      end
+    endfunction
+
     // One cycle: check registered outputs, observe transfers, drive inputs
     task step();
       @(negedge vif.clk);
       cycle++;
+      hold_tail = hold_valid;
       hold_victim_line();
       check_offers();
       drive_readies();
       observe();
+      victim_tail();
       drive_neighbours();
       drive_pipeline();
       drive_ingress();
