@@ -113,22 +113,22 @@ Results
      - 4,296
      - 264 s, 2 threads
    * - ``make synth-slice``, slice constraints and the fixes below
-     - 1,231,636
-     - 313,025
-     - -50
-     - -620
-     - 370
-     - 179 s, 2 threads
+     - 1,227,170
+     - 313,044
+     - -71
+     - -447
+     - 257
+     - 158 s, 2 threads
 
 The estimate column is the slack that synthesis reports at the end of its
 log, with its estimate of the layout. The report column and the failing
 endpoints come from a timing of the netlist with ideal clocks and wires by
 fan-out (``paths.txt`` and ``failing.txt``). The full-size area is
-9,937,662 um2 and the slice area is 326,582 um2. The first slice row used
+9,937,662 um2 and the slice area is 326,219 um2. The first slice row used
 ``syn/kl.sdc``, which was the only constraint file at the time. The last
 row also holds the timing changes made meanwhile in the tag array and the
 trackers. The total negative slack of the slice fell from -1,119,007 ps to
--53,127 ps. The estimate misses the clock by 1.9%, less than the 3% by which
+-35,131 ps. The estimate misses the clock by 2.7%, less than the 3% by which
 layouts commonly differ from it, on the path from ``beat1_q`` of
 ``kl_dout`` to ``slice_dout_flit``.
 
@@ -194,10 +194,10 @@ script and constraints, run on the RTL as it was before the fixes below.
      - +849
      - Write skid pointer to ``mem_wdata``
    * - ``kl_dout``
-     - 34,759
+     - 35,327
      - +12
-     - +6
-     - +171
+     - +4
+     - +22
      - Fill skip count to ``slice_dout_flit``
 
 The latest paths of ``kl_ingress`` and ``kl_pipe``, and every failing
@@ -210,9 +210,10 @@ Worst paths of one slice
 ------------------------
 
 The ten worst endpoints of the final slice run all start at the
-``fab_ursp_core`` input and end at the job-empty flags of the snoop engine
-(``u_snp.job_empty``), at -620 ps. Every failing path of the run falls into
-one of the groups below, ordered by their worst slack.
+``fab_ursp_flit`` input and end at the job-empty flags of the snoop engine
+(``u_snp.job_empty``), with slacks from -447 ps to -410 ps. Every failing
+path of the run falls into one of the groups below, ordered by their worst
+slack.
 
 .. list-table::
    :header-rows: 1
@@ -223,66 +224,36 @@ one of the groups below, ordered by their worst slack.
      - Slack (ps)
      - Ends
      - Logic on the way
-   * - ``fab_ursp_flit``, ``fab_ursp_core`` (input ports)
+   * - ``fab_ursp_flit`` (input port)
      - ``kl_snp`` job registers
-     - -620
-     - 64
+     - -447
+     - 63
      - Response decode, the match against 64 snoop jobs and the job-empty
        search
-   * - ``kl_trk_entry`` state
-     - ``kl_trk`` port registers and arbiter pointers (``u_commit``,
-       ``u_tag``, ``u_retire``, ``u_ar``, ``u_drsp``, ``u_buf_rd``,
-       ``u_rbrel``)
-     - -289
-     - 125
-     - Request decode in each of the 64 entries, a 64-way round-robin
-       search in ``kl_lib_rr_arb``, its pointer update and the field select
-   * - ``kl_evb`` free pulse
-     - ``kl_evb`` free pulse
-     - -195
-     - 72
-     - Search of the 64 pending entries, index compares and the one-hot
-       select
-   * - ``kl_dout`` reservation count
-     - ``kl_trk`` buffer-read arbiter
-     - -158
-     - 4
-     - Free-entry count (``dout_rb_avail``), the buffer-read request mask
-       and the 64-way round-robin search
-   * - ``kl_pipe`` stage sets
-     - ``kl_trk_entry`` fields
-     - -154
-     - 16
-     - Set interlock compare and the admission rules in ``kl_ingress``,
-       tracker allocation and the write of the new tracker's fields
-   * - ``fab_drsp_ready`` (input port)
-     - ``kl_trk`` response arbiter
-     - -135
-     - 5
-     - Response port ready, request mask and the 64-way round-robin search
    * - ``kl_repl`` set state (P4)
      - ``kl_trk_chain`` victim tails
-     - -125
+     - -338
      - 64
      - Victim choice, victim entry select in ``kl_pipe`` and 64 compares of
        the victim line
-   * - ``kl_trk`` retire port
-     - ``kl_trk_chain`` free tracker index
-     - -45
-     - 3
-     - Retirement into the free set and the free-tracker search
+   * - ``kl_evb`` free pulse
+     - ``kl_evb`` offer index
+     - -136
+     - 69
+     - Free mask on the busy flags, the 64-entry search for the next offer
+       and its select by the allocation request
    * - ``kl_repl`` set state (P4)
      - ``kl_qos`` occupancy counters
-     - -43
-     - 12
+     - -88
+     - 54
      - Victim choice, victim class select in ``kl_pipe``, class decode and
        the counter step select
-   * - ``kl_repl`` set state (P4)
-     - ``kl_data`` request queue
-     - -22
-     - 5
-     - Victim choice, victim select in ``kl_pipe`` and the victim-read
-       request into the data array queue
+   * - ``kl_trk_entry`` state
+     - ``kl_trk`` and ``kl_trk_chain`` port registers (``u_chain``,
+       ``u_tag``, ``u_commit``, ``u_retire``)
+     - -40
+     - 7
+     - Request decode in each of the 64 entries and a 64-way selection
 
 Worst paths at full size
 ------------------------
@@ -348,7 +319,9 @@ pipeline contract and the read-hit latency are unchanged.
        grant, and the chosen entry is read through its one-hot select, so
        the grant-to-flit path has no index encode and decode. The beat-0
        destination is taken from the grant index. This also removes a read
-       past the end of the destination array.
+       past the end of the destination array. The room flag
+       ``dout_rb_avail`` is formed from the reservation and use counts of
+       the next cycle and registered.
    * - ``kl_pipe``, ``kl_pipe_way``
      - A replay's tag entries are corrected at P2 and registered beside the
        raw code, so the P3 compare reads register bits and the SECDED
@@ -388,50 +361,34 @@ Open paths and proposed fixes
      - Slack (ps)
      - Proposal
    * - ``kl_snp``
-     - -620
+     - -447
      - Register the decoded response (job index and response bits) before
        the job update and the job-empty search. Responses always sink, so
        a cycle of delay there holds nothing back.
-   * - ``kl_trk``
-     - -289
-     - Register each entry's request bits to the 64-way arbiters, or split
-       each arbiter into eight groups of eight with a registered group
-       pointer.
+   * - ``kl_trk_chain``
+     - -338
+     - Register the victim line and the victim-valid flag at P5 and set
+       the victim tails from them, as the re-entry hold already does.
    * - ``kl_evb``
-     - -195
+     - -136
      - Take the next offer as the smaller of the lowest idle entry of the
        busy flags and the entry that is freed now (``free_idx_q``), so its
        search starts from flops alone, and search the pending frees in two
        levels of eight groups of eight entries.
-   * - ``kl_dout``
-     - -158
-     - Register ``dout_rb_avail`` from the reservation and use counts of
-       the next cycle, which are formed in the same cycle already.
-   * - ``kl_ingress``
-     - -154
-     - Compare each core head with the stage sets of the next cycle (this
-       cycle's P1 to P4 and the set admitted now) and register the result,
-       so the set interlock leaves the admission cycle.
-   * - ``kl_trk``
-     - -135
-     - Register ``fab_drsp_ready`` with a two-entry skid buffer in front of
-       the response port, so the port ready no longer gates the arbiter in
-       the same cycle.
-   * - ``kl_trk_chain``
-     - -125
-     - Register the victim line and the victim-valid flag at P5 and set
-       the victim tails from them, as the re-entry hold already does.
    * - ``kl_data``
      - -127 (full size)
      - Give each macro column its own registered copy of the address and
        enables in the distribution stage, so that one flop drives a few
        macros instead of all of them.
    * - ``kl_repl``, ``kl_pipe``, ``kl_qos``
-     - -43
+     - -88
      - Register the occupancy events in ``kl_qos`` and count them one cycle
        later. The occupancy only feeds the register block, so the delay is
        not visible to software, but the bound checker of ``kl_qos`` must
        compare the delayed events.
+   * - ``kl_trk``
+     - -40
+     - Register each entry's request bits to the 64-way port selections.
 
 Tests after the fixes
 ---------------------
