@@ -411,3 +411,168 @@ What was not run
 * ``make synth`` after the RTL fixes, so the full-size figures describe the
   RTL before them.
 * Timing of the other shipped builds (1, 2 and 4 slices).
+
+Fixes in the tracker and array units
+------------------------------------
+
+The tracker, tag array and tracker buffer were changed after the slice run
+in the results table above. The changes carry out the proposals for
+``kl_trk_chain``, ``kl_trk``, ``kl_tag`` and ``kl_trk_buf`` in the table of
+open paths. Only the first change moves a cycle, and it moves nothing that
+a unit port shows except the hold of a re-entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Change
+   * - ``kl_trk_chain``, re-entry
+     - The victim line and the tracker that evicts it are registered at P4.
+       At P5 every tracker that is ready to re-enter for that line is held
+       behind the evicting tracker, and the victim line gets its tail. Both
+       compares now start at flops. The re-entry offer made in the P4
+       cycle can still name a held tracker, but ingress cannot take it in
+       the P5 cycle, because the set interlock still sees the P5 lookup of
+       the same set. The same interlock keeps every lookup of the set out
+       of the P1 compare until the tail is set. A tracker that becomes
+       ready in the P5 cycle is now held too. The re-entry fields are
+       picked through the one-hot oldest vector, with no priority search,
+       because the allocation order is total over active trackers. The
+       tracker testbench applies the hold and the tail one cycle after P4.
+   * - ``kl_tag``
+     - ``tag_bank_ok`` is a register. Each bank forms its queue counts and
+       held slots of the next cycle, compares them with the room for zero,
+       one and two late arrivals, and lets the admission and the tracker
+       write of the cycle pick one result. The flag has the same value as
+       the old combinational one in every cycle.
+   * - ``kl_trk_chain``, allocation
+     - Each pool keeps its free tracker as a registered one-hot beside the
+       index. Allocation always takes the offer of its pool, so the new
+       tracker is that one-hot gated by ``ing_alloc_pool``, and
+       ``ing_alloc_trk`` is no longer decoded. The next offer is searched
+       with and without the current one, and the allocation of the cycle
+       selects the result. The class-full flags compare the count, the count
+       plus one and the count minus one with the quota, and the allocation
+       and retirement select one. Retirement is taken from the registered
+       index of the retire port instead of a search of the retire vector.
+   * - ``kl_trk_port``
+     - The round-robin pointer is formed from prefix ORs of the requests,
+       which run beside the search, instead of a decrement of the grant.
+       The payload is picked through the one-hot grant. The shared
+       ``kl_lib_rr_arb`` is unchanged.
+   * - ``kl_trk_buf``
+     - ``evb_fifo_busy`` is registered from the next state of the victim
+       queue and the up-data assembler, so a flop gates the 64 victim-read
+       requests. Its value is unchanged in every cycle.
+
+A parallel match of snoop responses against all 64 jobs in ``kl_snp`` was
+tried and taken out again. It loads the decoded response core with every
+job, and the snoop path got worse in both figures.
+
+Results after the fixes
+-----------------------
+
+You can repeat the run with ``make synth-slice``. It was made on the RTL
+with the fixes above and with the changes made to the other slice units in
+the same period, so it does not separate the two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 1,227,084
+     - 1,223,873
+   * - Registers
+     - 313,410
+     - 313,044
+   * - Worst slack, estimate (ps)
+     - -277
+     - +2
+   * - Worst slack, report (ps)
+     - -702
+     - -491
+   * - Total negative slack, report (ps)
+     - -151,268
+     - -47,594
+   * - Failing endpoints
+     - 1,172
+     - 475
+   * - Run time
+     - 235 s, 1 thread
+     - 151 s, 2 threads
+
+The estimate now meets the clock, and its latest path runs from
+``kl_dout`` to ``slice_dout_flit``. The report still misses the clock by
+491 ps, so the slice does not yet meet 384 MHz by that figure. No failing
+endpoint is left in ``kl_trk_chain``, ``kl_tag``, ``kl_trk_buf`` or the
+data-read and buffer-read arbiters. The groups of the report that remain
+in the tracker and array units are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 8 6 44
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Ends
+     - Note
+   * - ``fab_ursp_flit`` (input port)
+     - ``kl_snp`` job-empty flags
+     - -491
+     - 64
+     - The last response of a job holds back the completion of an empty
+       job, and that choice reaches all 64 flags. A registered slot for the
+       next empty job would take the response out of this path, at the
+       cost of one cycle on the completion of a job without cores.
+   * - ``fab_ursp_flit`` (input port)
+     - ``kl_snp`` cores still owing
+     - -119
+     - 176
+     - Select of the job by the tracker field and the core decode
+   * - ``kl_trk_entry`` state
+     - ``kl_trk`` commit arbiter
+     - -119
+     - 12
+     - Commit request decode and the 64-way search, pointer and payload
+   * - ``kl_repl`` set state (P4)
+     - ``kl_data`` request queue
+     - -61
+     - 71
+     - Victim choice and the victim-read request
+   * - ``kl_repl`` set state (P4)
+     - ``kl_repl_duel`` counters
+     - -39
+     - 10
+     - Leader-set miss into the selector counters
+   * - ``kl_pipe`` error line, ``kl_repl`` set state
+     - ``kl_trk_entry`` snoop and up-data masks
+     - -31
+     - 50
+     - Lookup result into the tracker that takes it
+   * - ``kl_trk_entry`` state
+     - ``kl_trk`` tag-write arbiter
+     - -24
+     - 2
+     - As the commit arbiter
+
+Tests after the fixes
+---------------------
+
+These targets pass on the final RTL: ``make test-trk``, ``make test-tag``,
+``make test-repl``, ``make test-data``, ``make test-pipe``,
+``make tb-smoke``, ``make tb-random``, ``make tb-random-s8``,
+``make tb-dirty-victims``, ``make tb-same-set-race``,
+``make tb-upgrade-race``, ``make tb-backinv-upgrade``,
+``make tb-narrow-mask``, ``make tb-hit-latency``, ``make tb-hit-bandwidth``,
+``make tb-hit-isolation``, ``make tb-mem-error`` and ``make tb-reset-mid``.
+The unloaded read-hit latency stays at 10 cycles, the loaded 99th
+percentile is 11 cycles, and each slice's data-out channel is at least
+97% busy under saturating hits. ``make lint-llc-s1`` and
+``make lint-llc-default`` are clean. Layout, the full-size ``make synth``
+and the other shipped builds were not run after these fixes.
