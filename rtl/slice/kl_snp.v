@@ -199,16 +199,33 @@ module kl_snp #(
   wire [TRK_W-1:0] empty_idx;
   wire [TRK_NUM-1:0] empty_bit;
 
+  // The completion of an empty job waits on the response of the cycle, so
+  // its flag is cleared one cycle later from a register. The search already
+  // leaves the cleared job out in that cycle.
+  reg empty_done_q;
+  reg [TRK_NUM-1:0] empty_bit_q;
+  wire [TRK_NUM-1:0] job_empty_now = job_empty & ~(empty_done_q ? empty_bit_q : {TRK_NUM{1'b0}});
+
   kl_lib_ffs #(
       .N(TRK_NUM)
   ) u_empty_ffs (
-      .req(job_empty),
+      .req(job_empty_now),
       .found(empty_found),
       .idx(empty_idx),
       .onehot(empty_bit)
   );
 
   wire empty_done = empty_found & ~rsp_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_done_q <= 1'b0;
+      empty_bit_q  <= {TRK_NUM{1'b0}};
+    end else begin
+      empty_done_q <= empty_done;
+      empty_bit_q  <= empty_bit;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,6 +241,7 @@ module kl_snp #(
         job_keep[i] <= {NUM_CORES{1'b0}};
       end
     end else begin
+      job_empty <= job_empty_now;
       if (job_take) begin
         job_line[trk_snp_job_trk] <= trk_snp_job_line;
         job_op[trk_snp_job_trk] <= trk_snp_job_op;
@@ -241,7 +259,6 @@ module kl_snp #(
         if (rsp_data) job_data[rsp_trk] <= 1'b1;
         if (rsp_last) job_busy[rsp_trk] <= 1'b0;
       end
-      if (empty_done) job_empty <= job_empty & ~empty_bit;
     end
   end
 
