@@ -415,11 +415,11 @@ What was not run
 Fixes in the tracker and array units
 ------------------------------------
 
-The tracker, tag array and tracker buffer were changed after the slice run
-in the results table above. The changes carry out the proposals for
-``kl_trk_chain``, ``kl_trk``, ``kl_tag`` and ``kl_trk_buf`` in the table of
-open paths. Only the first change moves a cycle, and it moves nothing that
-a unit port shows except the hold of a re-entry.
+The tracker, tag array, tracker buffer and snoop engine were changed after
+the slice run in the results table above. The changes carry out the
+proposals for ``kl_trk_chain``, ``kl_trk``, ``kl_tag`` and ``kl_trk_buf``
+in the table of open paths. Only the first change moves a cycle that a unit
+port shows, and only for the hold of a re-entry.
 
 .. list-table::
    :header-rows: 1
@@ -465,6 +465,13 @@ a unit port shows except the hold of a re-entry.
      - ``evb_fifo_busy`` is registered from the next state of the victim
        queue and the up-data assembler, so a flop gates the 64 victim-read
        requests. Its value is unchanged in every cycle.
+   * - ``kl_snp``
+     - A completed job without cores has its job-empty flag cleared one
+       cycle later from a register, and the search leaves that job out in
+       the meantime. The last response of the cycle then reaches one flop
+       instead of all 64 flags. A job taken in the cycle of such a
+       completion now keeps its own flag, which the old whole-vector write
+       could overwrite.
 
 A parallel match of snoop responses against all 64 jobs in ``kl_snp`` was
 tried and taken out again. It loads the decoded response core with every
@@ -473,45 +480,56 @@ job, and the snoop path got worse in both figures.
 Results after the fixes
 -----------------------
 
-You can repeat the run with ``make synth-slice``. It was made on the RTL
-with the fixes above and with the changes made to the other slice units in
-the same period, so it does not separate the two.
+You can repeat the run with ``make synth-slice``. Both runs after the
+fixes include the changes made to the other slice units in the same
+period, so they do not separate the two. The second run differs from the
+first only by the ``kl_snp`` change and those other changes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 34 22 22 22
 
    * - Figure
      - Before
-     - After
+     - Tracker fixes
+     - Final, with ``kl_snp``
    * - Cells
      - 1,227,084
      - 1,223,873
+     - 1,222,932
    * - Registers
      - 313,410
      - 313,044
+     - 313,109
    * - Worst slack, estimate (ps)
      - -277
      - +2
+     - -133
    * - Worst slack, report (ps)
      - -702
      - -491
+     - -218
    * - Total negative slack, report (ps)
      - -151,268
      - -47,594
+     - -55,390
    * - Failing endpoints
      - 1,172
      - 475
+     - 853
    * - Run time
      - 235 s, 1 thread
      - 151 s, 2 threads
+     - 161 s, 2 threads
 
-The estimate now meets the clock, and its latest path runs from
-``kl_dout`` to ``slice_dout_flit``. The report still misses the clock by
-491 ps, so the slice does not yet meet 384 MHz by that figure. No failing
-endpoint is left in ``kl_trk_chain``, ``kl_tag``, ``kl_trk_buf`` or the
-data-read and buffer-read arbiters. The groups of the report that remain
-in the tracker and array units are listed below.
+The slice does not meet 384 MHz on the final RTL. The latest path of the
+estimate runs from ``kl_dout`` to ``slice_dout_flit`` (-133 ps), as in the
+run before. The worst path of the report now misses by 218 ps. The run
+before showed that the endpoints and totals of the report move by several
+hundred endpoints between runs, so compare the worst slack rather than the
+counts. Neither final figure has a failing path in ``kl_snp`` or
+``kl_tag``. The groups that remain in the tracker and array units are
+listed below, from the report unless marked as from the estimate.
 
 .. list-table::
    :header-rows: 1
@@ -522,49 +540,61 @@ in the tracker and array units are listed below.
      - Slack (ps)
      - Ends
      - Note
-   * - ``fab_ursp_flit`` (input port)
-     - ``kl_snp`` job-empty flags
-     - -491
-     - 64
-     - The last response of a job holds back the completion of an empty
-       job, and that choice reaches all 64 flags. A registered slot for the
-       next empty job would take the response out of this path, at the
-       cost of one cycle on the completion of a job without cores.
-   * - ``fab_ursp_flit`` (input port)
-     - ``kl_snp`` cores still owing
-     - -119
-     - 176
-     - Select of the job by the tracker field and the core decode
-   * - ``kl_trk_entry`` state
-     - ``kl_trk`` commit arbiter
-     - -119
-     - 12
-     - Commit request decode and the 64-way search, pointer and payload
+   * - ``fab_drsp_ready`` (input port)
+     - ``kl_trk`` response arbiter pointer
+     - -218
+     - 13
+     - The ready of the port loads the pointer, payload and held request of
+       the arbiter. A skid register in ``kl_trk_port`` would take it off
+       this path.
    * - ``kl_repl`` set state (P4)
      - ``kl_data`` request queue
-     - -61
-     - 71
+     - -205
+     - 134
      - Victim choice and the victim-read request
-   * - ``kl_repl`` set state (P4)
-     - ``kl_repl_duel`` counters
-     - -39
-     - 10
-     - Leader-set miss into the selector counters
-   * - ``kl_pipe`` error line, ``kl_repl`` set state
-     - ``kl_trk_entry`` snoop and up-data masks
-     - -31
-     - 50
-     - Lookup result into the tracker that takes it
    * - ``kl_trk_entry`` state
-     - ``kl_trk`` tag-write arbiter
-     - -24
+     - ``kl_trk_chain`` set block
+     - -177
+     - 8
+     - Set-block request of each entry and its 64-way selection
+   * - ``kl_repl`` epoch size
+     - ``kl_repl_epoch`` mask
+     - -149
+     - 39
+     - Epoch mask from the size
+   * - ``kl_trk_entry`` state
+     - ``kl_trk`` tag-write, eviction, retire, commit and memory-read
+       arbiters
+     - -130
+     - 95
+     - Request decode and the 64-way search, pointer and payload
+   * - ``kl_repl`` set state (P4)
+     - ``kl_repl_duel`` counters and ``kl_trk_entry`` state
+     - -116
+     - 130
+     - Victim choice into the selector counters and into the tracker that
+       takes the miss
+   * - ``kl_pipe`` error line, ``kl_repl`` set state
+     - ``kl_trk_entry`` fields
+     - -70
+     - 220
+     - Lookup result into the tracker that takes it
+   * - ``kl_ingress`` P1 line
+     - ``kl_trk_chain`` re-entry offer
+     - -37 (estimate)
      - 2
-     - As the commit arbiter
+     - Re-entry take, the oldest-first choice and the offer registers
+   * - ``kl_trk_buf`` victim-read pause
+     - ``kl_trk`` data-read arbiter payload
+     - -32 (estimate)
+     - 1
+     - The registered pause, the request mask and the 64-way search
 
 Tests after the fixes
 ---------------------
 
-These targets pass on the final RTL: ``make test-trk``, ``make test-tag``,
+These targets pass on the final RTL: ``make test-trk``,
+``make test-trk-error-log``, ``make test-tag``,
 ``make test-repl``, ``make test-data``, ``make test-pipe``,
 ``make tb-smoke``, ``make tb-random``, ``make tb-random-s8``,
 ``make tb-dirty-victims``, ``make tb-same-set-race``,
