@@ -416,7 +416,9 @@ Fixes in the tracker and array units
 ------------------------------------
 
 The tracker, tag array, tracker buffer and snoop engine were changed after
-the slice run in the results table above. The changes carry out the
+a slice run whose figures are the "Before" column of the table below. The
+last slice row of the results table above was taken by a later run. The
+changes carry out the
 proposals for ``kl_trk_chain``, ``kl_trk``, ``kl_tag`` and ``kl_trk_buf``
 in the table of open paths. Only the first change moves a cycle that a unit
 port shows, and only for the hold of a re-entry.
@@ -480,7 +482,7 @@ job, and the snoop path got worse in both figures.
 Results after the fixes
 -----------------------
 
-You can repeat the run with ``make synth-slice``. Both runs after the
+You can repeat the runs with ``make synth-slice``. Both runs after the
 fixes include the changes made to the other slice units in the same
 period, so they do not separate the two. The second run differs from the
 first only by the ``kl_snp`` change and those other changes.
