@@ -95,6 +95,19 @@ module kl_chk_trk #(
   assert property (@(posedge clk) disable iff (!rst_n) ing_alloc_valid |-> !active[ing_alloc_trk])
   else $error("kl_chk_trk: allocation of active tracker %0d", ing_alloc_trk);
 
+  // The tracker file allocates from its pool's offer by pool alone, so
+  // ingress must name exactly the offered index of a pool that has one
+  a_alloc_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_alloc_valid |-> trk_free_valid[ing_alloc_pool] &&
+      (ing_alloc_trk == trk_free_idx[ing_alloc_pool*6+:6]))
+  else
+    $error(
+        "kl_chk_trk: allocation of tracker %0d is not the offer of pool %0d",
+        ing_alloc_trk,
+        ing_alloc_pool
+    );
+
   a_offer_free_gen :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_free_valid[0] |-> !active[trk_free_idx[0+:6]] && trk_free_idx[0+:6] < TRK_WB_BASE)
