@@ -258,6 +258,15 @@ class kl_scoreboard;
     silent = on;
   endfunction
 
+  // A test that corrupts the array copy of a dirty line gives the corrupted
+  // value here. It becomes the line's value, so the write-back of the line
+  // must carry it exactly.
+  function void corrupt_array(longint line, bit [511:0] value);
+    array_data[line] = value;
+    latest[line] = value;
+    unknown.delete(line);
+  endfunction
+
   // Retirement bound
 
   function void tick(longint cyc);

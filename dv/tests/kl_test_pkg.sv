@@ -16,6 +16,7 @@ package kl_test_pkg;
   `include "kl_tests_perf.svh"
   `include "kl_tests_loop.svh"
   `include "kl_tests_cex.svh"
+  `include "kl_tests_ded.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -131,6 +132,14 @@ package kl_test_pkg;
       end
       "finish_window": begin
         kl_test_finish_window t = new();
+        test = t;
+      end
+      "ded_dirty_victim": begin
+        kl_test_ded_dirty_victim t = new();
+        test = t;
+      end
+      "ded_hit": begin
+        kl_test_ded_hit t = new();
         test = t;
       end
       default: test = null;

@@ -39,7 +39,9 @@ TB_TESTS := \
   tb-cex-chain-window:chain_window:1:64:8:4:1 \
   tb-cex-evb-window:evb_window:1:64:8:4:1 \
   tb-cex-noway-window:noway_window:1:64:8:4:1 \
-  tb-cex-finish-window:finish_window:1:64:8:4:1
+  tb-cex-finish-window:finish_window:1:64:8:4:1 \
+  tb-ded-dirty-victim:ded_dirty_victim:1:64:8:4:1 \
+  tb-ded-hit:ded_hit:1:64:8:4:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)
