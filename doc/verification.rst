@@ -972,3 +972,83 @@ so core 1's read never meets it there. Only the second series, in which the
 the trial that sends the ``EVICT`` ahead of the miss has it hit, and the miss
 then finds no way, so that trial is not counted. The window counts include only the trials inside the
 required range.
+
+Data-array error tests
+----------------------
+
+Two directed tests place SECDED errors in the data array of slice 0 and
+check the outcomes that the specification gives under Errors and Error log.
+Both run on one slice of 64 sets and 8 ways with four cores.
+
+The errors are placed by ``kl_ded_injector`` (``dv/tests/kl_tests_ded.svh``).
+The RAM tiles under the wrapper change with the build, and the test package
+is compiled into every build, so the injector never names a macro. It waits
+for the next array write to a chosen set (and way, when one is given) and
+flips the chosen data bits in the code word that ``kl_data`` holds in its D1
+register, one cycle before the write reaches the bank. The stored word then
+holds the flipped bits. Word *w* of a line occupies bits 72\ *w* to
+72\ *w* + 63 of the code word, with its eight check bits above them, and
+the bank is ``set[1:0]``. The test draws the word and the bits from the
+seed and prints them. An injection that sees no matching write within
+20,000 cycles fails the test. Because the injector writes a register of the
+design from the test package, the simulator warns that a path leaves the
+package, once for every build.
+
+The scoreboard is told about a dirty line that was corrupted on purpose
+with ``corrupt_array(line, value)``. The corrupted value becomes the line's
+value, so the write-back must carry it exactly. A clean line is not given to
+it, because the model checks no data of an answer that has the error flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Target
+     - Stimulus
+     - Expected
+   * - ``tb-ded-dirty-victim``
+     - Core 0 takes X unique in class 6, stores to it and writes it back.
+       Two data bits of one word are flipped as the write-back enters the
+       array. Core 1 then reads other lines of X's set in class 6. After
+       seven fills, class 6 is confined to X's way, so the eighth evicts X.
+       Core 2 finally reads X again
+     - Exactly one memory write during the refill. The line in memory
+       differs from the value core 0 wrote in exactly the two flipped bits.
+       The log holds ``ERR_DATA_UE`` with X's set, way and line, a nonzero
+       syndrome and no overflow. The uncorrectable counter reads 1, the
+       corrected counter 0, and interrupt status bit 2 is set. Core 2 gets
+       the line from memory without the error flag, equal to what was
+       written
+   * - ``tb-ded-hit``
+     - Core 0 fills Y with two bits of one word flipped and evicts it. Core
+       1 reads Y, then core 2 reads it unique. After the log is cleared,
+       core 0 fills Z with one bit flipped and evicts it, and core 1 reads Z
+     - Both reads of Y hit and get ``DATA_E`` with the error flag. The
+       cores stay in I and send ``COMP_ACK``, and core 2's read sends no
+       snoop to core 1. The log holds ``ERR_DATA_UE`` with Y's set, way and
+       line, with a count of 1 after the first read and 2 with overflow
+       after the second. Z hits and comes back corrected and equal to
+       memory, without the flag, and core 1 holds it in E. The log then
+       holds ``ERR_DATA_CE`` with Z's set, way and line and a count of 1
+
+.. list-table:: Results with seed 1
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Target
+     - Result
+     - What differs from the expected outcome
+   * - ``tb-ded-dirty-victim``
+     - fails
+     - The line field of the log reads 0. Everything else matches, and the
+       written-back line differs from the stored value at bits 327 and 374,
+       the two bits that were flipped
+   * - ``tb-ded-hit``
+     - fails
+     - The line field reads 0 in all three records. Core 2's read of Y
+       snoops core 1, because the block recorded core 1 in the core-valid
+       vector although its data had the error flag. The scoreboard reports
+       that snoop as well
+
+Both faults are listed under Known issues in the README, and the tests stay
+in the suite unchanged.
