@@ -61,6 +61,14 @@ the plusargs to print every message that crosses a port. A test prints
 check and no model, monitor or test check has failed. Otherwise it prints
 ``TEST FAILED`` with the number of errors.
 
+Every top-level test also runs in Verilator, which the coverage flow needs.
+Each ``vl-`` target builds its own binary, and a build of 8 slices takes
+longer than 20 minutes on two cores. The 8-slice tests were therefore run in
+Verilator at 4 slices, 64 sets, 8 ways and 16 cores, where they pass like
+the others. ``tb-rand-init`` has no Verilator target, because its random
+start state is an option of the simulator. Verilator builds start every
+flop from a random value in any case.
+
 Core model
 ~~~~~~~~~~
 
