@@ -8,6 +8,9 @@ include tools/tools.mk
 TEST_TARGETS :=
 VL_TEST_TARGETS :=
 MODEL_TARGETS :=
+# Tests that fail on a listed known issue: they run, and their failure does
+# not fail the suite
+KNOWN_FAIL_TARGETS :=
 
 # Shipped builds as name:slices:sets:ways:cores
 BUILDS := default:8:2048:16:16 \
@@ -78,14 +81,20 @@ test:
 	@rm -rf $(RESULTS) $(RESULT_DIR); mkdir -p $(RESULT_DIR); touch $(RESULTS)
 	@$(if $(strip $(TEST_TARGETS)),,echo "[test] no test targets defined"; exit 1)
 	@$(MAKE) --no-print-directory -k $(TEST_TARGETS) || true
-	@pass=0; fail=0; \
+	@pass=0; fail=0; known=0; \
 	for t in $(TEST_TARGETS); do \
 	  if [ -f $(RESULT_DIR)/$$t.pass ] && [ ! -f $(RESULT_DIR)/$$t.fail ]; then \
 	    pass=$$((pass + 1)); \
+	    case " $(KNOWN_FAIL_TARGETS) " in *" $$t "*) \
+	      echo "[test] known issue now passes: $$t (take it off KNOWN_FAIL_TARGETS)";; esac; \
 	  else \
-	    fail=$$((fail + 1)); echo "[test] failed: $$t"; \
+	    case " $(KNOWN_FAIL_TARGETS) " in \
+	      *" $$t "*) known=$$((known + 1)); echo "[test] known issue, still failing: $$t";; \
+	      *) fail=$$((fail + 1)); echo "[test] failed: $$t";; \
+	    esac; \
 	  fi; \
 	done; \
+	echo "[test] $$known known issues still failing, listed in the README"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
