@@ -726,6 +726,9 @@ The first draw was taken at commit ``b6778f8`` with the default seed from
 later removed because its line was replaced when the snoop engine took the
 protocol error syndrome of the interface, and a second draw with the seed
 ``kithara-mutants-2`` added M31, a datapath line like the one it replaced.
+M02 was removed in the same way after the tag array's timing fix replaced its
+line, and a third draw with the seed ``kithara-mutants-3`` added M32, again a
+datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
 
 .. list-table::
    :header-rows: 1
@@ -735,11 +738,11 @@ protocol error syndrome of the interface, and a second draw with the seed
      - Rows
      - Mutants
    * - Killed by the unit tests
-     - 26
-     - M01, M03 to M05, M07 to M12, M14 to M28, M31
+     - 27
+     - M01, M03 to M05, M07 to M12, M14 to M28, M31, M32
    * - Killed by a new test
-     - 2
-     - M02, M30
+     - 1
+     - M30
    * - Equivalent
      - 1
      - M13
@@ -750,9 +753,9 @@ protocol error syndrome of the interface, and a second draw with the seed
 Of the 30 rows, 15 are control and 15 datapath, and every unit group except
 top has at least one.
 
-M02 sets the count of replacement-state slots held in a tag bank to all
-ones. The bank then never opens and the tag testbench waited forever, which
-is no kill under the wall-clock rule. ``test-tag-watchdog`` runs the tag
+M02, while it was in the table, set the count of replacement-state slots
+held in a tag bank to all ones. The bank then never opened and the tag testbench waited forever, which
+was no kill under the wall-clock rule. ``test-tag-watchdog`` runs the tag
 tests with a bound watchdog that stops the run after 1,000 cycles with
 neither a read nor an accepted tracker write. The longest such stretch in a
 passing run is 49 cycles.
