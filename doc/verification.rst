@@ -750,8 +750,9 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - 1
      - M29
 
-Of the 30 rows, 15 are control and 15 datapath, and every unit group except
-top has at least one.
+Of the 30 rows, 15 are control and 15 datapath. Every unit group except
+top and the tag array has at least one. The tag array's only row was M02,
+and the third draw took its replacement from the eviction buffer.
 
 M02, while it was in the table, set the count of replacement-state slots
 held in a tag bank to all ones. The bank then never opened and the tag testbench waited forever, which
