@@ -16,6 +16,7 @@ module kl_lib_ram_1r1w #(
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam FLOP_MAX_BITS = 4096;
   localparam NUM_KINDS = 3;
+  localparam SHALLOW_DEPTH = 32;
 
   // Macro depth by kind
   function integer kind_depth;
@@ -41,40 +42,7 @@ module kl_lib_ram_1r1w #(
     end
   endfunction
 
-  // Macros needed by one kind
-  function integer kind_tiles;
-    input integer kind;
-    begin
-      kind_tiles = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
-          ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
-    end
-  endfunction
-
-  // The kind with the fewest macros is chosen, and a tie goes to the
-  // earlier kind. A kind deeper than the array is skipped, except the
-  // 32-word one, which also serves shallower arrays.
-  function integer pick_kind;
-    input integer depth;
-    integer kind;
-    integer best;
-    begin
-      best = NUM_KINDS - 1;
-      for (kind = NUM_KINDS - 1; kind >= 0; kind = kind - 1) begin
-        if ((kind_depth(
-                kind
-            ) <= depth || kind_depth(
-                kind
-            ) == 32) && kind_tiles(
-                kind
-            ) <= kind_tiles(
-                best
-            )) begin
-          best = kind;
-        end
-      end
-      pick_kind = best;
-    end
-  endfunction
+  `include "kl_lib_ram_pick.vh"
 
   generate
     if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flop

@@ -15,35 +15,7 @@ module kl_lib_secded_dec #(
 
   localparam HAM_W = CHECK_W - 1;
 
-  // Codeword position of a data bit, skipping powers of two
-  function integer data_pos;
-    input integer bit_idx;
-    integer pos;
-    integer seen;
-    begin
-      data_pos = 0;
-      seen = 0;
-      for (pos = 3; pos < (1 << HAM_W); pos = pos + 1) begin
-        if ((pos & (pos - 1)) != 0) begin
-          if (seen == bit_idx) begin
-            data_pos = pos;
-          end
-          seen = seen + 1;
-        end
-      end
-    end
-  endfunction
-
-  // Data bits covered by one Hamming bit
-  function [DATA_W-1:0] cover_mask;
-    input integer ham_idx;
-    integer i;
-    begin
-      for (i = 0; i < DATA_W; i = i + 1) begin
-        cover_mask[i] = ((data_pos(i) >> ham_idx) & 1) != 0;
-      end
-    end
-  endfunction
+  `include "kl_lib_secded_fn.vh"
 
   localparam integer MAX_POS = data_pos(DATA_W - 1);
 
