@@ -206,6 +206,43 @@ requests, then patrol scrub, with an age count so a core's request is not
 held back indefinitely. Among cores the choice is round robin, skipping a core
 whose head request cannot be admitted.
 
+Stash path
+----------
+
+The stash unit (``kl_stash``) sits at the top level beside the fabric. It
+splits each AXI burst into line operations and sends every operation, with
+its data, to the line's home slice. The operation is one flit on a bus that
+all slices share, with one valid and one ready per slice, so the unit issues
+at most one line operation per cycle. The layout is ``STQ_*`` in
+``rtl/include/kl_msg.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Contents
+   * - op
+     - ``OP_DEV_RD``, ``OP_DEV_WR`` (no hint) or ``OP_STASH_WR`` (hint)
+   * - handle
+     - The unit's slot for the operation. Reads use handles below
+       ``STQ_RD_HANDLES``
+   * - class
+     - ``REG_STASH_CLASS`` for a hinted write, else 0
+   * - full
+     - Both beats carry every strobe, so the line needs no read
+   * - line
+     - Line address
+   * - strobes, data
+     - 64 byte strobes and the 64-byte line, beat 0 in the low half
+
+A slice answers a write with one completion flit (``STC_*``) once the write
+is performed, carrying the handle and ``OKAY`` or ``SLVERR``. The unit always
+accepts completions, one per slice per cycle. A read is answered with the
+two beats of ``DATA_*`` toward the stash destination of the data-out switch.
+The flit's RID field carries the handle and the error flag of each beat tells
+the unit to answer that beat with ``SLVERR``. A read gets no completion flit.
+
 Arrays
 ------
 

@@ -109,3 +109,26 @@ localparam [SRC_W-1:0] SRC_CORE = 3'd0;
 localparam [SRC_W-1:0] SRC_STASH = 3'd1;
 localparam [SRC_W-1:0] SRC_MNT = 3'd2;
 localparam [SRC_W-1:0] SRC_SCRUB = 3'd3;
+
+// Stash line operation, stash unit to the home slice, sent with its data:
+// opcode, handle, class, whole-line flag, line address, strobes, data
+localparam STQ_HANDLE_W = 6;
+localparam STQ_OP_LSB = 0;
+localparam STQ_HANDLE_LSB = STQ_OP_LSB + OP_W;
+localparam STQ_CLS_LSB = STQ_HANDLE_LSB + STQ_HANDLE_W;
+localparam STQ_FULL_BIT = STQ_CLS_LSB + MSG_CLS_W;
+localparam STQ_LINE_LSB = STQ_FULL_BIT + 1;
+localparam STQ_STRB_LSB = STQ_LINE_LSB + MSG_LINE_W;
+localparam STQ_DATA_LSB = STQ_STRB_LSB + 64;
+localparam STQ_W = STQ_DATA_LSB + 2 * MSG_DATA_W;
+
+// Reads use handles below this, so the handle fits the RID field of DAT down
+localparam STQ_RD_HANDLES = 32;
+
+// Stash write performed, slice to stash unit: handle, response
+localparam STC_HANDLE_LSB = 0;
+localparam STC_RESP_LSB = STC_HANDLE_LSB + STQ_HANDLE_W;
+localparam STC_W = STC_RESP_LSB + 2;
+
+localparam [1:0] STC_OKAY = 2'b00;
+localparam [1:0] STC_SLVERR = 2'b10;
