@@ -243,6 +243,29 @@ two beats of ``DATA_*`` toward the stash destination of the data-out switch.
 The flit's RID field carries the handle and the error flag of each beat tells
 the unit to answer that beat with ``SLVERR``. A read gets no completion flit.
 
+.. list-table:: Slice ports of the stash path
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``stq_valid``
+     - in
+     - A line operation for this slice is on ``stq_flit``
+   * - ``stq_flit[STQ_W-1:0]``
+     - in
+     - The shared operation flit, driven from a register of the stash unit
+   * - ``slice_stq_ready``
+     - out
+     - The slice takes the operation in this cycle
+   * - ``slice_stc_valid``
+     - out
+     - A write completion is on ``slice_stc_flit``, always accepted
+   * - ``slice_stc_flit[STC_W-1:0]``
+     - out
+     - Handle and response of the completed write
+
 Arrays
 ------
 
