@@ -47,6 +47,13 @@ module kl_slice #(
     output wire [4:0] slice_dout_dest,
     output wire [272:0] slice_dout_flit,
 
+    // Stash line operations and write completions
+    input wire stq_valid,
+    input wire [628:0] stq_flit,
+    output wire slice_stq_ready,
+    output wire slice_stc_valid,
+    output wire [7:0] slice_stc_flit,
+
     // Register bus
     input wire regs_req_valid,
     input wire regs_req_write,
@@ -1075,6 +1082,13 @@ module kl_slice #(
   );
 
   assign slice_init_done = tag_init_done;
+
+  // Refuse stash line operations until the slice takes them
+  assign slice_stq_ready = 1'b0;
+  assign slice_stc_valid = 1'b0;
+  assign slice_stc_flit  = {STC_W{1'b0}};
+
+  wire unused_stq = ^{stq_valid, stq_flit};
 
   // Observation points
   assign probe_adm_valid = ing_valid_p1;

@@ -162,6 +162,11 @@ module kl_llc #(
   wire [NUM_SLICES*DOUT_DEST_W-1:0] slice_dout_dest;
   wire [     NUM_SLICES*DDAT_W-1:0] slice_dout_flit;
 
+  // Stash line operations and completions
+  wire [            NUM_SLICES-1:0] slice_stq_ready;
+  wire [            NUM_SLICES-1:0] slice_stc_valid;
+  wire [      NUM_SLICES*STC_W-1:0] slice_stc_flit;
+
   // Data toward the stash unit
   wire                              stash_ddat_valid;
   wire [                DDAT_W-1:0] stash_ddat_flit;
@@ -316,6 +321,11 @@ module kl_llc #(
           .slice_dout_valid   (slice_dout_valid[s]),
           .slice_dout_dest    (slice_dout_dest[s*DOUT_DEST_W+:DOUT_DEST_W]),
           .slice_dout_flit    (slice_dout_flit[s*DDAT_W+:DDAT_W]),
+          .stq_valid          (1'b0),
+          .stq_flit           ({STQ_W{1'b0}}),
+          .slice_stq_ready    (slice_stq_ready[s]),
+          .slice_stc_valid    (slice_stc_valid[s]),
+          .slice_stc_flit     (slice_stc_flit[s*STC_W+:STC_W]),
           .regs_req_valid     (regs_req_valid[s]),
           .regs_req_write     (regs_req_write),
           .regs_req_addr      (regs_req_addr),
@@ -400,6 +410,7 @@ module kl_llc #(
                         stash_awburst, stash_awuser, stash_wvalid, stash_wdata, stash_wstrb,
                         stash_wlast, stash_bready, stash_arvalid, stash_arid, stash_araddr,
                         stash_arlen, stash_arsize, stash_arburst, stash_rready, stash_ddat_valid,
-                        stash_ddat_flit, cfg_stash_class, cfg_scrub_enable, cfg_scrub_interval};
+                        stash_ddat_flit, slice_stq_ready, slice_stc_valid,
+                        slice_stc_flit, cfg_stash_class, cfg_scrub_enable, cfg_scrub_interval};
 
 endmodule
