@@ -346,8 +346,9 @@ core response limits. With the limits of the testbench models (a memory that
 answers within 256 cycles, cores that answer within 64 and return a credit
 within 16) and the default build, one tracker's own work takes at most
 ``T_own`` = 6 + 384 + 256 + 160 + 64 = 870 cycles. A chain on one line holds
-at most 34 trackers, so every tracker retires within 34 x 870 = 29,580
-cycles, and a miss that waits for a candidate way adds at most
+at most 98 trackers (34 from the cores, maintenance and scrub, and 64 stash
+line operations), so every tracker retires within 98 x 870 = 85,260 cycles,
+and a miss that waits for a candidate way adds at most
 68 x 870 = 59,160 cycles. The bound checker ``kl_chk_trk`` fails a tracker
 that stays active for more than 4,000 cycles, and no test has tripped it.
 

@@ -1326,49 +1326,113 @@ buffer when it is evicted or cleaned, and it leaves the buffer only with an
 Stash slave
 ===========
 
-The stash slave is part of the interface, but it is not implemented in this
-release. Until it is, the block holds ``stash_awready``, ``stash_wready`` and
-``stash_arready`` low, and ``stash_bvalid`` and ``stash_rvalid`` stay low. The
-rest of this section describes the port as it will be built.
+The stash slave takes bursts with ``AxBURST`` INCR or WRAP and ``AxSIZE`` = 5
+(32 bytes per beat). It splits each accepted burst into line operations and
+sends each to the line's home slice. Reads and writes are independent: AXI
+gives them no order between each other, and the block adds none.
 
-The port takes bursts with ``AxBURST`` INCR or WRAP and ``AxSIZE`` = 5 (32
-bytes per beat). A burst with ``AxBURST`` FIXED, or with any other size,
-answers ``SLVERR`` and performs no write and no read. The unit splits each
-accepted burst into line operations and sends each to the line's home slice.
+Bursts
+------
+
+Beat *i* of a burst addresses the 32 bytes at ``A + 32*i`` for INCR, where
+``A`` is ``AxADDR`` with bits ``[4:0]`` cleared. For WRAP the beat address
+wraps inside the aligned block of ``32*(AxLEN+1)`` bytes that holds ``A``.
+Address bits ``[4:0]`` are ignored, so you select bytes with ``WSTRB`` alone,
+and a read beat always returns the whole 32 bytes. INCR bursts are not
+checked against the 4 KiB boundary, and addresses simply keep counting.
+
+The beats of a burst are split into line operations in beat order. Beats in
+a row that fall in one line form one operation, so an operation carries one
+or two beats. A WRAP burst that starts in the second half of a line sends
+that half as one operation and the first half, which comes last, as another.
+This holds for a 64-byte WRAP burst too, which therefore makes two
+operations on one line.
+
+A burst is refused when any of these holds:
+
+* ``AxBURST`` is FIXED or the reserved value 3
+* ``AxSIZE`` is not 5
+* ``AxBURST`` is WRAP and ``AxLEN`` is not 1, 3, 7 or 15
+
+A refused burst performs no write and no read and sends nothing to a slice.
+The W beats of a refused write are accepted and dropped, and ``BRESP`` is
+``SLVERR``. A refused read returns ``AxLEN`` + 1 beats, each with ``RRESP``
+``SLVERR`` and ``RDATA`` zero. Refused bursts keep their place in the order
+rules below.
+
+The unit takes ``AWLEN`` + 1 W beats for a write burst and does not use
+``WLAST``. It accepts a W beat only after it has accepted the AW transfer of
+that beat's burst. ``BRESP`` and ``RRESP`` are ``OKAY`` or ``SLVERR``, never
+``EXOKAY`` or ``DECERR``.
+
+Capacity
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Resource
+     - Number
+   * - Write bursts accepted and not yet answered on B
+     - 16
+   * - Write line operations assembled and not yet performed
+     - 32
+   * - Read bursts accepted and not yet split
+     - 4
+   * - Read line operations issued and not yet returned on R
+     - 32
+
+``AWREADY`` is low while 16 write bursts are held, ``WREADY`` while 32 write
+line operations are held, and ``ARREADY`` while four read bursts wait to be
+split. With free write line operations the port takes one W beat per cycle.
 
 Writes
 ------
 
 A write with ``AWUSER[0]`` set (the stash hint) allocates into the class held
-in ``REG_STASH_CLASS``, replacing a victim as a demand miss does. A write
-without the hint updates the line where it is resident and otherwise goes to
-memory through the eviction buffer without allocating. A write that covers a
-whole line (both beats with all strobes set) needs no memory read. A partial
-write is merged into the line under its strobes, reading the line from memory
-first when it is not resident. When that memory read fails, the device's
-bytes are written to memory with their own strobes, and ``BRESP`` reports
-that write.
+in ``REG_STASH_CLASS``, replacing a victim as a demand miss does. The class is
+read when the line operation is issued, so a register write takes effect for
+operations issued after it completes. A write without the hint updates the
+line where it is resident and otherwise goes to memory through the eviction
+buffer without allocating. A write that covers a whole line (both beats with
+all strobes set) needs no memory read. A partial write is merged into the
+line under its strobes, reading the line from memory first when it is not
+resident. When that memory read fails, the device's bytes are written to
+memory with their own strobes, and ``BRESP`` reports that write. A line
+operation whose strobes are all zero is completed by the stash unit itself
+with ``OKAY``, in its place in the order of its ID, and no slice sees it.
 
 A line operation is performed when its tracker is at the head of its chain,
 every snoop it sent has been answered (so no core holds an old copy) and the
 line is in the array or in the eviction buffer. Before a stash write is
 performed, every core copy of the line is invalidated with ``SNP_INV``, and
-dirty data from an M holder is merged under the device's bytes. Writes with
-the same ``AWID`` are performed in the order they were accepted. The next
+dirty data from an M holder is merged under the device's bytes.
+
+Writes with the same ``AWID`` are performed in the order they were accepted,
+and at most one line operation of an ID is in the slices at a time. The next
 line operation of an ID is issued only after the previous one is performed.
-``BRESP`` is sent once every line of the burst is performed, and it is
-``SLVERR`` when any of its lines had a memory error. Writes with different
-IDs have no order.
+Line operations of different IDs are issued as they become ready, one per
+cycle, and overlap in the slices. ``BRESP`` is sent once every line of the
+burst is performed, and it is ``SLVERR`` when any of its lines had a memory
+error. B responses of one ``AWID`` follow the order of acceptance. B
+responses of different IDs follow the order in which the bursts finish.
 
 Reads
 -----
 
 Reads are coherent and never allocate. A read of a line held by a core in E
 or M sends that core ``SNP_SHARED``. Dirty data that comes back is returned
-to the device and written to the array with the dirty bit set. Read data of a
-burst is returned in address order, and reads with the same ``ARID`` are
-answered in order. A read whose line has an uncorrectable error, or whose
-memory read fails, answers ``SLVERR`` for that beat.
+to the device and written to the array with the dirty bit set. A read whose
+line has an uncorrectable error, or whose memory read fails, answers
+``SLVERR`` for that beat, and ``RDATA`` of that beat has no meaning.
+
+The line operations of every read burst are issued as soon as they are
+split, without waiting for earlier reads, so reads of different bursts and
+IDs overlap in the slices. Read data is returned in the order in which the
+bursts were accepted, across IDs too, and the beats of one burst are
+returned in beat order with no beats of another burst between them. This is
+stricter than AXI requires for different IDs.
 
 Replacement
 ===========
@@ -1758,7 +1822,9 @@ every core on every up channel, as pulses in consecutive cycles starting at
 the same cycle for all cores and channels. A core may send a flit in the
 first cycle after its first credit pulse, and the block takes it and looks
 it up without any further wait. The register block, scrub and maintenance
-are also usable from that point.
+are also usable from that point. The stash port can raise ``stash_awready``,
+``stash_wready`` and ``stash_arready`` from the cycle of the first credit
+pulse, and it takes a transfer offered in that cycle.
 
 Latency targets
 ===============
@@ -1816,9 +1882,10 @@ memory and core models, not properties of the block.
        slice's data-out queue and the core port's arbiter
      - Block and assumption
    * - ``C``
-     - 2 * ``NUM_CORES`` + 2, the longest chain on one line in this
-       release (per core one outstanding request and one ``EVICT``, plus one
-       maintenance and one scrub operation)
+     - 2 * ``NUM_CORES`` + 66, the longest chain on one line (per core one
+       outstanding request and one ``EVICT``, one maintenance and one scrub
+       operation, and the 32 write and 32 read line operations that the
+       stash port can have in the slices)
      - Block
 
 One tracker's own work, from its first lookup to retirement, is bounded by:
@@ -1830,5 +1897,4 @@ retires within:
 
 ``T_retire = C * T_own``
 
-The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. Line
-operations of the stash port will add to ``C`` once the port is built.
+The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``.
