@@ -76,13 +76,8 @@ the slice ports get budgets of their own.
      - 40% (1042 ps)
      - Block boundary, as in ``syn/kl.sdc``
 
-Both files have these timing exceptions, and no others:
-
-* ``rst_n`` is a false path, because the reset is synchronized on
-  deassertion inside the block.
-* In the slice file, paths to the ``probe_*`` outputs are false paths,
-  because those ports feed only the testbench scoreboard and are left open
-  in ``kl_llc``.
+Both files have one timing exception. ``rst_n`` is a false path, because
+the reset is synchronized on deassertion inside the block.
 
 Results
 -------

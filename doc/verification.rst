@@ -9,8 +9,9 @@ The top-level testbench ``kl_tb`` places one ``kl_llc`` with its four build
 parameters and surrounds it with models written from the interface
 specification. Every model is a plain class in ``kl_tb_pkg``
 (``dv/tb``), and every test is a class in ``kl_test_pkg`` (``dv/tests``).
-The testbench reaches the block only through its ports and through the probe
-wires of each slice, which it samples as observation points.
+The testbench reaches the block only through its ports and through a
+monitor (``kl_mon_slice``) bound into every slice, whose admission, result
+and retirement signals it samples as observation points.
 
 .. list-table::
    :header-rows: 1

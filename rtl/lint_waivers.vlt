@@ -39,3 +39,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*evb_busy*"
 // The data array logs and counts its own corrected errors, so the per-line
 // corrected flag that it also returns at D4 is not needed in the slice.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*dat_rsp_ce_d4*"
+
+// Tracker retirement leaves the slice only through the bound testbench
+// monitor, so the slice itself has no reader of it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*trk_retire_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*trk_retire_idx*"

@@ -26,10 +26,6 @@ set fab_logic [expr {0.25 * $clk_period}]
 set_input_delay -max $fab_logic -clock clk [get_ports {fab_req_*}]
 set_output_delay -max $fab_logic -clock clk [get_ports {slice_dout_valid slice_dout_dest* slice_dout_flit*}]
 
-# The probe ports feed only the testbench scoreboard and are left open in
-# the block, so no path to them is timed.
-set_false_path -to [get_ports {probe_*}]
-
 # The reset is synchronized on deassertion inside the slice, so its input
 # path to the synchronizer's asynchronous pins is not timed.
 set_false_path -from [get_ports rst_n]

@@ -14,3 +14,4 @@ kl_chk_repl.sv
 kl_chk_snp.sv
 kl_chk_tag.sv
 kl_chk_trk.sv
+kl_mon_slice.sv

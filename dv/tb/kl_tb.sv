@@ -143,22 +143,22 @@ module kl_tb #(
     assign mem_bresp[s*2+:2] = u_mem_if.bresp;
 
     // Observation points inside the slice
-    assign u_probe_if.adm_valid = dut.g_slice[s].u_slice.probe_adm_valid;
-    assign u_probe_if.adm_trk = dut.g_slice[s].u_slice.probe_adm_trk;
-    assign u_probe_if.adm_op = dut.g_slice[s].u_slice.probe_adm_op;
-    assign u_probe_if.adm_line = dut.g_slice[s].u_slice.probe_adm_line;
-    assign u_probe_if.adm_cls = dut.g_slice[s].u_slice.probe_adm_cls;
-    assign u_probe_if.adm_core = dut.g_slice[s].u_slice.probe_adm_core;
-    assign u_probe_if.adm_rid = dut.g_slice[s].u_slice.probe_adm_rid;
-    assign u_probe_if.adm_reent = dut.g_slice[s].u_slice.probe_adm_reent;
-    assign u_probe_if.res_valid = dut.g_slice[s].u_slice.probe_res_valid;
-    assign u_probe_if.res_trk = dut.g_slice[s].u_slice.probe_res_trk;
-    assign u_probe_if.res_kind = dut.g_slice[s].u_slice.probe_res_kind;
-    assign u_probe_if.res_way = dut.g_slice[s].u_slice.probe_res_way;
-    assign u_probe_if.res_vic_valid = dut.g_slice[s].u_slice.probe_res_vic_valid;
-    assign u_probe_if.res_vic_line = dut.g_slice[s].u_slice.probe_res_vic_line;
-    assign u_probe_if.retire_valid = dut.g_slice[s].u_slice.probe_retire_valid;
-    assign u_probe_if.retire_trk = dut.g_slice[s].u_slice.probe_retire_trk;
+    assign u_probe_if.adm_valid = dut.g_slice[s].u_slice.u_mon_slice.adm_valid;
+    assign u_probe_if.adm_trk = dut.g_slice[s].u_slice.u_mon_slice.adm_trk;
+    assign u_probe_if.adm_op = dut.g_slice[s].u_slice.u_mon_slice.adm_op;
+    assign u_probe_if.adm_line = dut.g_slice[s].u_slice.u_mon_slice.adm_line;
+    assign u_probe_if.adm_cls = dut.g_slice[s].u_slice.u_mon_slice.adm_cls;
+    assign u_probe_if.adm_core = dut.g_slice[s].u_slice.u_mon_slice.adm_core;
+    assign u_probe_if.adm_rid = dut.g_slice[s].u_slice.u_mon_slice.adm_rid;
+    assign u_probe_if.adm_reent = dut.g_slice[s].u_slice.u_mon_slice.adm_reent;
+    assign u_probe_if.res_valid = dut.g_slice[s].u_slice.u_mon_slice.res_valid;
+    assign u_probe_if.res_trk = dut.g_slice[s].u_slice.u_mon_slice.res_trk;
+    assign u_probe_if.res_kind = dut.g_slice[s].u_slice.u_mon_slice.res_kind;
+    assign u_probe_if.res_way = dut.g_slice[s].u_slice.u_mon_slice.res_way;
+    assign u_probe_if.res_vic_valid = dut.g_slice[s].u_slice.u_mon_slice.res_vic_valid;
+    assign u_probe_if.res_vic_line = dut.g_slice[s].u_slice.u_mon_slice.res_vic_line;
+    assign u_probe_if.retire_valid = dut.g_slice[s].u_slice.u_mon_slice.retire_valid;
+    assign u_probe_if.retire_trk = dut.g_slice[s].u_slice.u_mon_slice.retire_trk;
 
     initial begin
       mem_vifs[s]   = u_mem_if;

@@ -87,25 +87,7 @@ module kl_slice #(
     input wire mem_bvalid,
     output wire mem_bready,
     input wire [5:0] mem_bid,
-    input wire [1:0] mem_bresp,
-
-    // Observation points for the testbench scoreboard
-    output wire probe_adm_valid,
-    output wire [5:0] probe_adm_trk,
-    output wire [3:0] probe_adm_op,
-    output wire [37:0] probe_adm_line,
-    output wire [3:0] probe_adm_cls,
-    output wire [3:0] probe_adm_core,
-    output wire [4:0] probe_adm_rid,
-    output wire probe_adm_reent,
-    output wire probe_res_valid,
-    output wire [5:0] probe_res_trk,
-    output wire [2:0] probe_res_kind,
-    output wire [3:0] probe_res_way,
-    output wire probe_res_vic_valid,
-    output wire [37:0] probe_res_vic_line,
-    output wire probe_retire_valid,
-    output wire [5:0] probe_retire_trk
+    input wire [1:0] mem_bresp
 );
 
   `include "kl_params.vh"
@@ -1075,23 +1057,5 @@ module kl_slice #(
   );
 
   assign slice_init_done = tag_init_done;
-
-  // Observation points
-  assign probe_adm_valid = ing_valid_p1;
-  assign probe_adm_trk = ing_trk_p1;
-  assign probe_adm_op = ing_op_p1;
-  assign probe_adm_line = ing_line_p1;
-  assign probe_adm_cls = ing_cls_p1;
-  assign probe_adm_core = {{(4 - CORE_W) {1'b0}}, ing_core_p1};
-  assign probe_adm_rid = ing_rid_p1;
-  assign probe_adm_reent = ing_reent_p1;
-  assign probe_res_valid = pipe_res_valid_p4;
-  assign probe_res_trk = pipe_res_trk_p4;
-  assign probe_res_kind = pipe_res_kind_p4;
-  assign probe_res_way = {{(4 - WAY_W) {1'b0}}, pipe_res_way_p4};
-  assign probe_res_vic_valid = pipe_res_vic_valid_p4;
-  assign probe_res_vic_line = pipe_res_vic_line_p4;
-  assign probe_retire_valid = trk_retire_valid;
-  assign probe_retire_trk = trk_retire_idx;
 
 endmodule

@@ -6,111 +6,203 @@ module kl_llc #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Core ports
-    input  wire [   NUM_CORES-1:0] core_req_valid,
-    input  wire [ NUM_CORES*50-1:0] core_req_flit,
-    output wire [   NUM_CORES-1:0] core_req_credit,
-    input  wire [   NUM_CORES-1:0] core_ursp_valid,
-    input  wire [ NUM_CORES*12-1:0] core_ursp_flit,
-    output wire [   NUM_CORES-1:0] core_ursp_credit,
-    input  wire [   NUM_CORES-1:0] core_udat_valid,
-    input  wire [NUM_CORES*266-1:0] core_udat_flit,
-    output wire [   NUM_CORES-1:0] core_udat_credit,
-    output wire [   NUM_CORES-1:0] core_snp_valid,
-    output wire [ NUM_CORES*48-1:0] core_snp_flit,
-    input  wire [   NUM_CORES-1:0] core_snp_credit,
-    output wire [   NUM_CORES-1:0] core_drsp_valid,
-    output wire [ NUM_CORES*16-1:0] core_drsp_flit,
-    input  wire [   NUM_CORES-1:0] core_drsp_credit,
-    output wire [   NUM_CORES-1:0] core_ddat_valid,
-    output wire [NUM_CORES*273-1:0] core_ddat_flit,
-    input  wire [   NUM_CORES-1:0] core_ddat_credit,
-
-    // Memory masters
-    output wire [    NUM_SLICES-1:0] mem_arvalid,
-    input  wire [    NUM_SLICES-1:0] mem_arready,
-    output wire [  NUM_SLICES*6-1:0] mem_arid,
-    output wire [ NUM_SLICES*44-1:0] mem_araddr,
-    output wire [  NUM_SLICES*8-1:0] mem_arlen,
-    output wire [  NUM_SLICES*3-1:0] mem_arsize,
-    output wire [  NUM_SLICES*2-1:0] mem_arburst,
-    input  wire [    NUM_SLICES-1:0] mem_rvalid,
-    output wire [    NUM_SLICES-1:0] mem_rready,
-    input  wire [  NUM_SLICES*6-1:0] mem_rid,
-    input  wire [NUM_SLICES*256-1:0] mem_rdata,
-    input  wire [  NUM_SLICES*2-1:0] mem_rresp,
-    input  wire [    NUM_SLICES-1:0] mem_rlast,
-    output wire [    NUM_SLICES-1:0] mem_awvalid,
-    input  wire [    NUM_SLICES-1:0] mem_awready,
-    output wire [  NUM_SLICES*6-1:0] mem_awid,
-    output wire [ NUM_SLICES*44-1:0] mem_awaddr,
-    output wire [  NUM_SLICES*8-1:0] mem_awlen,
-    output wire [  NUM_SLICES*3-1:0] mem_awsize,
-    output wire [  NUM_SLICES*2-1:0] mem_awburst,
-    output wire [    NUM_SLICES-1:0] mem_wvalid,
-    input  wire [    NUM_SLICES-1:0] mem_wready,
-    output wire [NUM_SLICES*256-1:0] mem_wdata,
-    output wire [ NUM_SLICES*32-1:0] mem_wstrb,
-    output wire [    NUM_SLICES-1:0] mem_wlast,
-    input  wire [    NUM_SLICES-1:0] mem_bvalid,
-    output wire [    NUM_SLICES-1:0] mem_bready,
-    input  wire [  NUM_SLICES*6-1:0] mem_bid,
-    input  wire [  NUM_SLICES*2-1:0] mem_bresp,
-
-    // Stash slave
-    input  wire         stash_awvalid,
-    output wire         stash_awready,
-    input  wire [  7:0] stash_awid,
-    input  wire [ 43:0] stash_awaddr,
-    input  wire [  7:0] stash_awlen,
-    input  wire [  2:0] stash_awsize,
-    input  wire [  1:0] stash_awburst,
-    input  wire         stash_awuser,
-    input  wire         stash_wvalid,
-    output wire         stash_wready,
-    input  wire [255:0] stash_wdata,
-    input  wire [ 31:0] stash_wstrb,
-    input  wire         stash_wlast,
-    output wire         stash_bvalid,
-    input  wire         stash_bready,
-    output wire [  7:0] stash_bid,
-    output wire [  1:0] stash_bresp,
-    input  wire         stash_arvalid,
-    output wire         stash_arready,
-    input  wire [  7:0] stash_arid,
-    input  wire [ 43:0] stash_araddr,
-    input  wire [  7:0] stash_arlen,
-    input  wire [  2:0] stash_arsize,
-    input  wire [  1:0] stash_arburst,
-    output wire         stash_rvalid,
-    input  wire         stash_rready,
-    output wire [  7:0] stash_rid,
-    output wire [255:0] stash_rdata,
-    output wire [  1:0] stash_rresp,
-    output wire         stash_rlast,
-
-    // Register slave
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [15:0] apb_paddr,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    input  wire [ 2:0] apb_pprot,
-    output wire        apb_pready,
-    output wire [31:0] apb_prdata,
-    output wire        apb_pslverr,
-
-    // Interrupt
-    output wire irq
+    clk,
+    rst_n,
+    core_req_valid,
+    core_req_flit,
+    core_req_credit,
+    core_ursp_valid,
+    core_ursp_flit,
+    core_ursp_credit,
+    core_udat_valid,
+    core_udat_flit,
+    core_udat_credit,
+    core_snp_valid,
+    core_snp_flit,
+    core_snp_credit,
+    core_drsp_valid,
+    core_drsp_flit,
+    core_drsp_credit,
+    core_ddat_valid,
+    core_ddat_flit,
+    core_ddat_credit,
+    mem_arvalid,
+    mem_arready,
+    mem_arid,
+    mem_araddr,
+    mem_arlen,
+    mem_arsize,
+    mem_arburst,
+    mem_rvalid,
+    mem_rready,
+    mem_rid,
+    mem_rdata,
+    mem_rresp,
+    mem_rlast,
+    mem_awvalid,
+    mem_awready,
+    mem_awid,
+    mem_awaddr,
+    mem_awlen,
+    mem_awsize,
+    mem_awburst,
+    mem_wvalid,
+    mem_wready,
+    mem_wdata,
+    mem_wstrb,
+    mem_wlast,
+    mem_bvalid,
+    mem_bready,
+    mem_bid,
+    mem_bresp,
+    stash_awvalid,
+    stash_awready,
+    stash_awid,
+    stash_awaddr,
+    stash_awlen,
+    stash_awsize,
+    stash_awburst,
+    stash_awuser,
+    stash_wvalid,
+    stash_wready,
+    stash_wdata,
+    stash_wstrb,
+    stash_wlast,
+    stash_bvalid,
+    stash_bready,
+    stash_bid,
+    stash_bresp,
+    stash_arvalid,
+    stash_arready,
+    stash_arid,
+    stash_araddr,
+    stash_arlen,
+    stash_arsize,
+    stash_arburst,
+    stash_rvalid,
+    stash_rready,
+    stash_rid,
+    stash_rdata,
+    stash_rresp,
+    stash_rlast,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_pready,
+    apb_prdata,
+    apb_pslverr,
+    irq
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Core ports
+  input wire [NUM_CORES-1:0] core_req_valid;
+  input wire [NUM_CORES*REQ_W-1:0] core_req_flit;
+  output wire [NUM_CORES-1:0] core_req_credit;
+  input wire [NUM_CORES-1:0] core_ursp_valid;
+  input wire [NUM_CORES*URSP_W-1:0] core_ursp_flit;
+  output wire [NUM_CORES-1:0] core_ursp_credit;
+  input wire [NUM_CORES-1:0] core_udat_valid;
+  input wire [NUM_CORES*UDAT_W-1:0] core_udat_flit;
+  output wire [NUM_CORES-1:0] core_udat_credit;
+  output wire [NUM_CORES-1:0] core_snp_valid;
+  output wire [NUM_CORES*SNP_W-1:0] core_snp_flit;
+  input wire [NUM_CORES-1:0] core_snp_credit;
+  output wire [NUM_CORES-1:0] core_drsp_valid;
+  output wire [NUM_CORES*DRSP_W-1:0] core_drsp_flit;
+  input wire [NUM_CORES-1:0] core_drsp_credit;
+  output wire [NUM_CORES-1:0] core_ddat_valid;
+  output wire [NUM_CORES*DDAT_W-1:0] core_ddat_flit;
+  input wire [NUM_CORES-1:0] core_ddat_credit;
+
+  // Memory masters
+  output wire [NUM_SLICES-1:0] mem_arvalid;
+  input wire [NUM_SLICES-1:0] mem_arready;
+  output wire [NUM_SLICES*6-1:0] mem_arid;
+  output wire [NUM_SLICES*44-1:0] mem_araddr;
+  output wire [NUM_SLICES*8-1:0] mem_arlen;
+  output wire [NUM_SLICES*3-1:0] mem_arsize;
+  output wire [NUM_SLICES*2-1:0] mem_arburst;
+  input wire [NUM_SLICES-1:0] mem_rvalid;
+  output wire [NUM_SLICES-1:0] mem_rready;
+  input wire [NUM_SLICES*6-1:0] mem_rid;
+  input wire [NUM_SLICES*256-1:0] mem_rdata;
+  input wire [NUM_SLICES*2-1:0] mem_rresp;
+  input wire [NUM_SLICES-1:0] mem_rlast;
+  output wire [NUM_SLICES-1:0] mem_awvalid;
+  input wire [NUM_SLICES-1:0] mem_awready;
+  output wire [NUM_SLICES*6-1:0] mem_awid;
+  output wire [NUM_SLICES*44-1:0] mem_awaddr;
+  output wire [NUM_SLICES*8-1:0] mem_awlen;
+  output wire [NUM_SLICES*3-1:0] mem_awsize;
+  output wire [NUM_SLICES*2-1:0] mem_awburst;
+  output wire [NUM_SLICES-1:0] mem_wvalid;
+  input wire [NUM_SLICES-1:0] mem_wready;
+  output wire [NUM_SLICES*256-1:0] mem_wdata;
+  output wire [NUM_SLICES*32-1:0] mem_wstrb;
+  output wire [NUM_SLICES-1:0] mem_wlast;
+  input wire [NUM_SLICES-1:0] mem_bvalid;
+  output wire [NUM_SLICES-1:0] mem_bready;
+  input wire [NUM_SLICES*6-1:0] mem_bid;
+  input wire [NUM_SLICES*2-1:0] mem_bresp;
+
+  // Stash slave
+  input wire stash_awvalid;
+  output wire stash_awready;
+  input wire [7:0] stash_awid;
+  input wire [43:0] stash_awaddr;
+  input wire [7:0] stash_awlen;
+  input wire [2:0] stash_awsize;
+  input wire [1:0] stash_awburst;
+  input wire stash_awuser;
+  input wire stash_wvalid;
+  output wire stash_wready;
+  input wire [255:0] stash_wdata;
+  input wire [31:0] stash_wstrb;
+  input wire stash_wlast;
+  output wire stash_bvalid;
+  input wire stash_bready;
+  output wire [7:0] stash_bid;
+  output wire [1:0] stash_bresp;
+  input wire stash_arvalid;
+  output wire stash_arready;
+  input wire [7:0] stash_arid;
+  input wire [43:0] stash_araddr;
+  input wire [7:0] stash_arlen;
+  input wire [2:0] stash_arsize;
+  input wire [1:0] stash_arburst;
+  output wire stash_rvalid;
+  input wire stash_rready;
+  output wire [7:0] stash_rid;
+  output wire [255:0] stash_rdata;
+  output wire [1:0] stash_rresp;
+  output wire stash_rlast;
+
+  // Register slave
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [15:0] apb_paddr;
+  input wire [31:0] apb_pwdata;
+  input wire [3:0] apb_pstrb;
+  input wire [2:0] apb_pprot;
+  output wire apb_pready;
+  output wire [31:0] apb_prdata;
+  output wire apb_pslverr;
+
+  // Interrupt
+  output wire irq;
+
 
   // Sync the reset of the fabric and registers
   wire top_rst_n;
@@ -264,23 +356,6 @@ module kl_llc #(
       localparam integer SLICE_NUM = s;
       localparam [2:0] SLICE_ID = SLICE_NUM[2:0];
 
-      wire        probe_adm_valid;
-      wire [ 5:0] probe_adm_trk;
-      wire [ 3:0] probe_adm_op;
-      wire [37:0] probe_adm_line;
-      wire [ 3:0] probe_adm_cls;
-      wire [ 3:0] probe_adm_core;
-      wire [ 4:0] probe_adm_rid;
-      wire        probe_adm_reent;
-      wire        probe_res_valid;
-      wire [ 5:0] probe_res_trk;
-      wire [ 2:0] probe_res_kind;
-      wire [ 3:0] probe_res_way;
-      wire        probe_res_vic_valid;
-      wire [37:0] probe_res_vic_line;
-      wire        probe_retire_valid;
-      wire [ 5:0] probe_retire_trk;
-      wire        unused_probes;
 
       kl_slice #(
           .NUM_SLICES(NUM_SLICES),
@@ -288,96 +363,73 @@ module kl_llc #(
           .NUM_WAYS  (NUM_WAYS),
           .NUM_CORES (NUM_CORES)
       ) u_slice (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .cfg_slice_id       (SLICE_ID),
-          .cfg_way_mask       (cfg_way_mask),
-          .cfg_quota          (cfg_quota),
-          .cfg_epoch_log2     (cfg_epoch_log2),
-          .fab_req_valid      (fab_req_valid[s*NUM_CORES+:NUM_CORES]),
-          .fab_req_flit       (fab_req_flit),
-          .slice_req_ready    (slice_req_ready[s*NUM_CORES+:NUM_CORES]),
-          .fab_ursp_valid     (fab_ursp_valid[s]),
-          .fab_ursp_flit      (fab_ursp_flit[s*URSP_W+:URSP_W]),
-          .fab_ursp_core      (fab_ursp_core[s*4+:4]),
-          .fab_udat_valid     (fab_udat_valid[s]),
-          .fab_udat_flit      (fab_udat_flit[s*UDAT_W+:UDAT_W]),
-          .fab_udat_core      (fab_udat_core[s*4+:4]),
-          .slice_snp_valid    (slice_snp_valid[s]),
-          .slice_snp_core     (slice_snp_core[s*4+:4]),
-          .slice_snp_flit     (slice_snp_flit[s*SNP_W+:SNP_W]),
-          .fab_snp_ready      (fab_snp_ready[s]),
-          .slice_drsp_valid   (slice_drsp_valid[s]),
-          .slice_drsp_core    (slice_drsp_core[s*4+:4]),
-          .slice_drsp_flit    (slice_drsp_flit[s*DRSP_W+:DRSP_W]),
-          .fab_drsp_ready     (fab_drsp_ready[s]),
-          .slice_dout_req     (slice_dout_req[s*NUM_DEST+:NUM_DEST]),
-          .fab_dout_gnt       (fab_dout_gnt[s*NUM_DEST+:NUM_DEST]),
-          .slice_dout_valid   (slice_dout_valid[s]),
-          .slice_dout_dest    (slice_dout_dest[s*DOUT_DEST_W+:DOUT_DEST_W]),
-          .slice_dout_flit    (slice_dout_flit[s*DDAT_W+:DDAT_W]),
-          .regs_req_valid     (regs_req_valid[s]),
-          .regs_req_write     (regs_req_write),
-          .regs_req_addr      (regs_req_addr),
-          .regs_req_wdata     (regs_req_wdata),
-          .slice_regs_ack     (slice_regs_ack[s]),
-          .slice_regs_rdata   (slice_regs_rdata[s*32+:32]),
-          .slice_regs_err     (slice_regs_err[s]),
-          .slice_init_done    (slice_init_done[s]),
-          .slice_err_event    (slice_err_event[s]),
-          .mem_arvalid        (mem_arvalid[s]),
-          .mem_arready        (mem_arready[s]),
-          .mem_arid           (mem_arid[s*6+:6]),
-          .mem_araddr         (mem_araddr[s*44+:44]),
-          .mem_arlen          (mem_arlen[s*8+:8]),
-          .mem_arsize         (mem_arsize[s*3+:3]),
-          .mem_arburst        (mem_arburst[s*2+:2]),
-          .mem_rvalid         (mem_rvalid[s]),
-          .mem_rready         (mem_rready[s]),
-          .mem_rid            (mem_rid[s*6+:6]),
-          .mem_rdata          (mem_rdata[s*256+:256]),
-          .mem_rresp          (mem_rresp[s*2+:2]),
-          .mem_rlast          (mem_rlast[s]),
-          .mem_awvalid        (mem_awvalid[s]),
-          .mem_awready        (mem_awready[s]),
-          .mem_awid           (mem_awid[s*6+:6]),
-          .mem_awaddr         (mem_awaddr[s*44+:44]),
-          .mem_awlen          (mem_awlen[s*8+:8]),
-          .mem_awsize         (mem_awsize[s*3+:3]),
-          .mem_awburst        (mem_awburst[s*2+:2]),
-          .mem_wvalid         (mem_wvalid[s]),
-          .mem_wready         (mem_wready[s]),
-          .mem_wdata          (mem_wdata[s*256+:256]),
-          .mem_wstrb          (mem_wstrb[s*32+:32]),
-          .mem_wlast          (mem_wlast[s]),
-          .mem_bvalid         (mem_bvalid[s]),
-          .mem_bready         (mem_bready[s]),
-          .mem_bid            (mem_bid[s*6+:6]),
-          .mem_bresp          (mem_bresp[s*2+:2]),
-          .probe_adm_valid    (probe_adm_valid),
-          .probe_adm_trk      (probe_adm_trk),
-          .probe_adm_op       (probe_adm_op),
-          .probe_adm_line     (probe_adm_line),
-          .probe_adm_cls      (probe_adm_cls),
-          .probe_adm_core     (probe_adm_core),
-          .probe_adm_rid      (probe_adm_rid),
-          .probe_adm_reent    (probe_adm_reent),
-          .probe_res_valid    (probe_res_valid),
-          .probe_res_trk      (probe_res_trk),
-          .probe_res_kind     (probe_res_kind),
-          .probe_res_way      (probe_res_way),
-          .probe_res_vic_valid(probe_res_vic_valid),
-          .probe_res_vic_line (probe_res_vic_line),
-          .probe_retire_valid (probe_retire_valid),
-          .probe_retire_trk   (probe_retire_trk)
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .cfg_slice_id    (SLICE_ID),
+          .cfg_way_mask    (cfg_way_mask),
+          .cfg_quota       (cfg_quota),
+          .cfg_epoch_log2  (cfg_epoch_log2),
+          .fab_req_valid   (fab_req_valid[s*NUM_CORES+:NUM_CORES]),
+          .fab_req_flit    (fab_req_flit),
+          .slice_req_ready (slice_req_ready[s*NUM_CORES+:NUM_CORES]),
+          .fab_ursp_valid  (fab_ursp_valid[s]),
+          .fab_ursp_flit   (fab_ursp_flit[s*URSP_W+:URSP_W]),
+          .fab_ursp_core   (fab_ursp_core[s*4+:4]),
+          .fab_udat_valid  (fab_udat_valid[s]),
+          .fab_udat_flit   (fab_udat_flit[s*UDAT_W+:UDAT_W]),
+          .fab_udat_core   (fab_udat_core[s*4+:4]),
+          .slice_snp_valid (slice_snp_valid[s]),
+          .slice_snp_core  (slice_snp_core[s*4+:4]),
+          .slice_snp_flit  (slice_snp_flit[s*SNP_W+:SNP_W]),
+          .fab_snp_ready   (fab_snp_ready[s]),
+          .slice_drsp_valid(slice_drsp_valid[s]),
+          .slice_drsp_core (slice_drsp_core[s*4+:4]),
+          .slice_drsp_flit (slice_drsp_flit[s*DRSP_W+:DRSP_W]),
+          .fab_drsp_ready  (fab_drsp_ready[s]),
+          .slice_dout_req  (slice_dout_req[s*NUM_DEST+:NUM_DEST]),
+          .fab_dout_gnt    (fab_dout_gnt[s*NUM_DEST+:NUM_DEST]),
+          .slice_dout_valid(slice_dout_valid[s]),
+          .slice_dout_dest (slice_dout_dest[s*DOUT_DEST_W+:DOUT_DEST_W]),
+          .slice_dout_flit (slice_dout_flit[s*DDAT_W+:DDAT_W]),
+          .regs_req_valid  (regs_req_valid[s]),
+          .regs_req_write  (regs_req_write),
+          .regs_req_addr   (regs_req_addr),
+          .regs_req_wdata  (regs_req_wdata),
+          .slice_regs_ack  (slice_regs_ack[s]),
+          .slice_regs_rdata(slice_regs_rdata[s*32+:32]),
+          .slice_regs_err  (slice_regs_err[s]),
+          .slice_init_done (slice_init_done[s]),
+          .slice_err_event (slice_err_event[s]),
+          .mem_arvalid     (mem_arvalid[s]),
+          .mem_arready     (mem_arready[s]),
+          .mem_arid        (mem_arid[s*6+:6]),
+          .mem_araddr      (mem_araddr[s*44+:44]),
+          .mem_arlen       (mem_arlen[s*8+:8]),
+          .mem_arsize      (mem_arsize[s*3+:3]),
+          .mem_arburst     (mem_arburst[s*2+:2]),
+          .mem_rvalid      (mem_rvalid[s]),
+          .mem_rready      (mem_rready[s]),
+          .mem_rid         (mem_rid[s*6+:6]),
+          .mem_rdata       (mem_rdata[s*256+:256]),
+          .mem_rresp       (mem_rresp[s*2+:2]),
+          .mem_rlast       (mem_rlast[s]),
+          .mem_awvalid     (mem_awvalid[s]),
+          .mem_awready     (mem_awready[s]),
+          .mem_awid        (mem_awid[s*6+:6]),
+          .mem_awaddr      (mem_awaddr[s*44+:44]),
+          .mem_awlen       (mem_awlen[s*8+:8]),
+          .mem_awsize      (mem_awsize[s*3+:3]),
+          .mem_awburst     (mem_awburst[s*2+:2]),
+          .mem_wvalid      (mem_wvalid[s]),
+          .mem_wready      (mem_wready[s]),
+          .mem_wdata       (mem_wdata[s*256+:256]),
+          .mem_wstrb       (mem_wstrb[s*32+:32]),
+          .mem_wlast       (mem_wlast[s]),
+          .mem_bvalid      (mem_bvalid[s]),
+          .mem_bready      (mem_bready[s]),
+          .mem_bid         (mem_bid[s*6+:6]),
+          .mem_bresp       (mem_bresp[s*2+:2])
       );
-
-      // Keep the probes for the testbench only
-      assign unused_probes = ^{probe_adm_valid, probe_adm_trk, probe_adm_op, probe_adm_line,
-                               probe_adm_cls, probe_adm_core, probe_adm_rid, probe_adm_reent,
-                               probe_res_valid, probe_res_trk, probe_res_kind, probe_res_way,
-                               probe_res_vic_valid, probe_res_vic_line, probe_retire_valid,
-                               probe_retire_trk};
     end
   endgenerate
 
