@@ -163,6 +163,8 @@ module kl_llc #(
   wire [     NUM_SLICES*DDAT_W-1:0] slice_dout_flit;
 
   // Stash line operations and completions
+  wire [            NUM_SLICES-1:0] stq_valid;
+  wire [                 STQ_W-1:0] stq_flit;
   wire [            NUM_SLICES-1:0] slice_stq_ready;
   wire [            NUM_SLICES-1:0] slice_stc_valid;
   wire [      NUM_SLICES*STC_W-1:0] slice_stc_flit;
@@ -170,6 +172,7 @@ module kl_llc #(
   // Data toward the stash unit
   wire                              stash_ddat_valid;
   wire [                DDAT_W-1:0] stash_ddat_flit;
+  wire                              stash_ddat_credit;
 
   kl_regs #(
       .NUM_SLICES(NUM_SLICES),
@@ -236,7 +239,7 @@ module kl_llc #(
       .core_ddat_credit (core_ddat_credit),
       .stash_ddat_valid (stash_ddat_valid),
       .stash_ddat_flit  (stash_ddat_flit),
-      .stash_ddat_credit(1'b0),
+      .stash_ddat_credit(stash_ddat_credit),
       .fab_req_valid    (fab_req_valid),
       .fab_req_flit     (fab_req_flit),
       .slice_req_ready  (slice_req_ready),
@@ -321,8 +324,8 @@ module kl_llc #(
           .slice_dout_valid   (slice_dout_valid[s]),
           .slice_dout_dest    (slice_dout_dest[s*DOUT_DEST_W+:DOUT_DEST_W]),
           .slice_dout_flit    (slice_dout_flit[s*DDAT_W+:DDAT_W]),
-          .stq_valid          (1'b0),
-          .stq_flit           ({STQ_W{1'b0}}),
+          .stq_valid          (stq_valid[s]),
+          .stq_flit           (stq_flit),
           .slice_stq_ready    (slice_stq_ready[s]),
           .slice_stc_valid    (slice_stc_valid[s]),
           .slice_stc_flit     (slice_stc_flit[s*STC_W+:STC_W]),
@@ -391,26 +394,58 @@ module kl_llc #(
     end
   endgenerate
 
-  // The stash unit is not built in this release, so its slave holds every
-  // ready and valid low and answers nothing.
-  assign stash_awready = 1'b0;
-  assign stash_wready = 1'b0;
-  assign stash_arready = 1'b0;
-  assign stash_bvalid = 1'b0;
-  assign stash_bid = 8'd0;
-  assign stash_bresp = 2'd0;
-  assign stash_rvalid = 1'b0;
-  assign stash_rid = 8'd0;
-  assign stash_rdata = 256'd0;
-  assign stash_rresp = 2'd0;
-  assign stash_rlast = 1'b0;
+  // Stash slave
+  kl_stash #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_stash (
+      .clk              (clk),
+      .rst_n            (top_rst_n),
+      .slice_init_done  (slice_init_done),
+      .cfg_stash_class  (cfg_stash_class),
+      .stash_awvalid    (stash_awvalid),
+      .stash_awready    (stash_awready),
+      .stash_awid       (stash_awid),
+      .stash_awaddr     (stash_awaddr),
+      .stash_awlen      (stash_awlen),
+      .stash_awsize     (stash_awsize),
+      .stash_awburst    (stash_awburst),
+      .stash_awuser     (stash_awuser),
+      .stash_wvalid     (stash_wvalid),
+      .stash_wready     (stash_wready),
+      .stash_wdata      (stash_wdata),
+      .stash_wstrb      (stash_wstrb),
+      .stash_wlast      (stash_wlast),
+      .stash_bvalid     (stash_bvalid),
+      .stash_bready     (stash_bready),
+      .stash_bid        (stash_bid),
+      .stash_bresp      (stash_bresp),
+      .stash_arvalid    (stash_arvalid),
+      .stash_arready    (stash_arready),
+      .stash_arid       (stash_arid),
+      .stash_araddr     (stash_araddr),
+      .stash_arlen      (stash_arlen),
+      .stash_arsize     (stash_arsize),
+      .stash_arburst    (stash_arburst),
+      .stash_rvalid     (stash_rvalid),
+      .stash_rready     (stash_rready),
+      .stash_rid        (stash_rid),
+      .stash_rdata      (stash_rdata),
+      .stash_rresp      (stash_rresp),
+      .stash_rlast      (stash_rlast),
+      .stq_valid        (stq_valid),
+      .stq_flit         (stq_flit),
+      .slice_stq_ready  (slice_stq_ready),
+      .slice_stc_valid  (slice_stc_valid),
+      .slice_stc_flit   (slice_stc_flit),
+      .stash_ddat_valid (stash_ddat_valid),
+      .stash_ddat_flit  (stash_ddat_flit),
+      .stash_ddat_credit(stash_ddat_credit)
+  );
 
-  // Ignore what only the stash unit and the scrubber would use
-  wire unused_stash = ^{stash_awvalid, stash_awid, stash_awaddr, stash_awlen, stash_awsize,
-                        stash_awburst, stash_awuser, stash_wvalid, stash_wdata, stash_wstrb,
-                        stash_wlast, stash_bready, stash_arvalid, stash_arid, stash_araddr,
-                        stash_arlen, stash_arsize, stash_arburst, stash_rready, stash_ddat_valid,
-                        stash_ddat_flit, slice_stq_ready, slice_stc_valid,
-                        slice_stc_flit, cfg_stash_class, cfg_scrub_enable, cfg_scrub_interval};
+  // Ignore what only the scrubber would use
+  wire unused_scrub = ^{cfg_scrub_enable, cfg_scrub_interval};
 
 endmodule

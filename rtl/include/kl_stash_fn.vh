@@ -1,0 +1,33 @@
+// Stash burst functions
+//
+// Included after kl_stash_defs.vh.
+
+// A burst the unit refuses with SLVERR
+function burst_refused;
+  input [1:0] burst;
+  input [2:0] size;
+  input [AXI_LEN_W-1:0] len;
+  begin
+    burst_refused = (size != AXI_SIZE_BEAT) || (burst == AXI_BURST_FIXED) || (burst == 2'd3) ||
+        ((burst == AXI_BURST_WRAP) && (len != 8'd1) && (len != 8'd3) && (len != 8'd7) &&
+         (len != 8'd15));
+  end
+endfunction
+
+// Address of one beat in 32-byte units; a WRAP burst only turns its low
+// four bits, because its length is at most 16 beats
+function [BEAT_ADDR_W-1:0] beat_address;
+  input [BEAT_ADDR_W-1:0] start;
+  input [3:0] wrap_mask;
+  input wrap;
+  input [AXI_LEN_W-1:0] beat;
+  reg [3:0] turned;
+  begin
+    turned = start[3:0] + beat[3:0];
+    if (wrap) begin
+      beat_address = {start[BEAT_ADDR_W-1:4], (start[3:0] & ~wrap_mask) | (turned & wrap_mask)};
+    end else begin
+      beat_address = start + {{(BEAT_ADDR_W - AXI_LEN_W) {1'b0}}, beat};
+    end
+  end
+endfunction

@@ -1,0 +1,318 @@
+// Stash read path
+
+module kl_stash_rd #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire stash_open,
+
+    // AXI read channels
+    input  wire         stash_arvalid,
+    output wire         stash_arready,
+    input  wire [  7:0] stash_arid,
+    input  wire [ 43:0] stash_araddr,
+    input  wire [  7:0] stash_arlen,
+    input  wire [  2:0] stash_arsize,
+    input  wire [  1:0] stash_arburst,
+    output reg          stash_rvalid,
+    input  wire         stash_rready,
+    output reg  [  7:0] stash_rid,
+    output reg  [255:0] stash_rdata,
+    output reg  [  1:0] stash_rresp,
+    output reg          stash_rlast,
+
+    // Line read offered to the issue stage
+    output reg         str_cand_valid,
+    output reg  [ 4:0] str_cand_slot,
+    output reg  [37:0] str_cand_line,
+    output reg  [ 2:0] str_cand_slice,
+    input  wire        sti_rd_take,
+
+    // Read data from the data-out switch
+    input  wire         stash_ddat_valid,
+    input  wire [272:0] stash_ddat_flit,
+    output wire         stash_ddat_credit
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_stash_defs.vh"
+  `include "kl_stash_fn.vh"
+
+  localparam RQ_W = AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 2;
+  localparam COUNT_W = STR_SLOT_W + 1;
+  localparam [COUNT_W-1:0] COUNT_FULL = STR_SLOT_NUM;
+
+  integer                    i;
+
+  // Read bursts waiting to be split
+  wire    [        RQ_W-1:0] rq_push_data;
+  wire    [        RQ_W-1:0] rq_head;
+  wire                       rq_full;
+  wire                       rq_empty;
+  wire    [             2:0] unused_rq_count;
+  wire    [    AXI_ID_W-1:0] rq_id;
+  wire    [ BEAT_ADDR_W-1:0] rq_start;
+  wire    [   AXI_LEN_W-1:0] rq_len;
+  wire                       rq_wrap;
+  wire                       rq_refused;
+  reg     [   AXI_LEN_W-1:0] split_beat_q;
+  wire    [ BEAT_ADDR_W-1:0] split_addr;
+  wire                       split_two;
+  wire                       split_final;
+  wire                       split_go;
+  wire    [      LINE_W-1:0] split_line;
+  wire    [ MSG_SLICE_W-1:0] split_slice;
+
+  // Slot ring, oldest at the head
+  reg     [  STR_SLOT_W-1:0] head_q;
+  reg     [  STR_SLOT_W-1:0] tail_q;
+  reg     [     COUNT_W-1:0] count_q;
+  reg                        cursor_q;
+  reg     [STR_SLOT_NUM-1:0] ent_two_q;
+  reg     [STR_SLOT_NUM-1:0] ent_half_q;
+  reg     [STR_SLOT_NUM-1:0] ent_last_q;
+  reg     [STR_SLOT_NUM-1:0] ent_zero_q;
+  reg     [STR_SLOT_NUM-1:0] ent_got0_q;
+  reg     [STR_SLOT_NUM-1:0] ent_got1_q;
+  reg     [STR_SLOT_NUM-1:0] ent_err0_q;
+  reg     [STR_SLOT_NUM-1:0] ent_err1_q;
+  reg     [    AXI_ID_W-1:0] ent_id_q        [0:STR_SLOT_NUM-1];
+
+  // Incoming data
+  wire    [  STR_SLOT_W-1:0] in_slot;
+  wire                       in_beat;
+  wire                       in_err;
+
+  // Return toward R
+  wire                       out_ready;
+  wire                       out_half;
+  wire                       out_seg_end;
+  wire                       out_go;
+  wire                       out_err;
+  wire    [   BEAT_BITS-1:0] ram_data;
+  reg                        rm_valid_q;
+  reg     [    AXI_ID_W-1:0] rm_id_q;
+  reg                        rm_err_q;
+  reg                        rm_last_q;
+  reg                        rm_zero_q;
+  wire                       rm_move;
+
+  // Accept a burst while the queue has room
+  assign stash_arready = stash_open && !rq_full;
+
+  assign rq_push_data = {
+    stash_arid,
+    stash_araddr[ADDR_W-1:5],
+    stash_arlen,
+    stash_arburst == AXI_BURST_WRAP,
+    burst_refused(stash_arburst, stash_arsize, stash_arlen)
+  };
+
+  kl_lib_fifo #(
+      .WIDTH(RQ_W),
+      .DEPTH(STR_BURST_NUM)
+  ) u_rq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (stash_arvalid && stash_arready),
+      .push_data(rq_push_data),
+      .pop      (split_go && split_final),
+      .pop_data (rq_head),
+      .full     (rq_full),
+      .empty    (rq_empty),
+      .count    (unused_rq_count)
+  );
+
+  assign {rq_id, rq_start, rq_len, rq_wrap, rq_refused} = rq_head;
+
+  // Split the head burst one line at a time into the ring
+  assign split_addr = beat_address(rq_start, rq_len[3:0], rq_wrap, split_beat_q);
+  assign split_two = !split_addr[0] && (split_beat_q != rq_len);
+  assign split_final = split_two ? (split_beat_q + 1'b1 == rq_len) : (split_beat_q == rq_len);
+  assign split_go = !rq_empty && (count_q != COUNT_FULL) &&
+      (rq_refused || !str_cand_valid || sti_rd_take);
+  assign split_line = split_addr[BEAT_ADDR_W-1:1];
+
+  kl_hash #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_hash (
+      .line (split_line),
+      .slice(split_slice)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_beat_q <= {AXI_LEN_W{1'b0}};
+    end else if (split_go) begin
+      if (split_final) begin
+        split_beat_q <= {AXI_LEN_W{1'b0}};
+      end else begin
+        split_beat_q <= split_beat_q + (split_two ? 8'd2 : 8'd1);
+      end
+    end
+  end
+
+  // Hold the next line read for the issue stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_cand_valid <= 1'b0;
+      str_cand_slot  <= {STR_SLOT_W{1'b0}};
+      str_cand_line  <= {LINE_W{1'b0}};
+      str_cand_slice <= {MSG_SLICE_W{1'b0}};
+    end else if (split_go && !rq_refused) begin
+      str_cand_valid <= 1'b1;
+      str_cand_slot  <= tail_q;
+      str_cand_line  <= split_line;
+      str_cand_slice <= split_slice;
+    end else if (sti_rd_take) begin
+      str_cand_valid <= 1'b0;
+    end
+  end
+
+  // Write incoming beats by slot and beat
+  assign in_slot = stash_ddat_flit[DDAT_RID_LSB+:STR_SLOT_W];
+  assign in_beat = stash_ddat_flit[DDAT_BEAT_BIT];
+  assign in_err  = stash_ddat_flit[DDAT_ERR_BIT];
+
+  kl_lib_ram_1r1w #(
+      .DEPTH(2 * STR_SLOT_NUM),
+      .WIDTH(BEAT_BITS)
+  ) u_data_ram (
+      .clk    (clk),
+      .rd_en  (out_go),
+      .rd_addr({head_q, out_half}),
+      .rd_data(ram_data),
+      .wr_en  (stash_ddat_valid),
+      .wr_addr({in_slot, in_beat}),
+      .wr_data(stash_ddat_flit[DDAT_DATA_LSB+:BEAT_BITS])
+  );
+
+  // Return one credit for every beat taken
+  kl_fab_credit #(
+      .INIT_CREDITS(STASH_CREDITS)
+  ) u_credit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fab_init_done(stash_open),
+      .buf_freed    (stash_ddat_valid),
+      .credit       (stash_ddat_credit)
+  );
+
+  // Return the head slot once both beats of its line are in, so a late beat
+  // of a one-beat slot cannot land in the slot's next use
+  assign out_ready = (count_q != {COUNT_W{1'b0}}) && ent_got0_q[head_q] && ent_got1_q[head_q];
+  assign out_half = ent_half_q[head_q] | cursor_q;
+  assign out_seg_end = !ent_two_q[head_q] || cursor_q;
+  assign out_go = out_ready && (!rm_valid_q || rm_move);
+  assign out_err = out_half ? ent_err1_q[head_q] : ent_err0_q[head_q];
+  assign rm_move = rm_valid_q && (!stash_rvalid || stash_rready);
+
+  // Update the ring
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= {STR_SLOT_W{1'b0}};
+      tail_q <= {STR_SLOT_W{1'b0}};
+      count_q <= {COUNT_W{1'b0}};
+      cursor_q <= 1'b0;
+      ent_two_q <= {STR_SLOT_NUM{1'b0}};
+      ent_half_q <= {STR_SLOT_NUM{1'b0}};
+      ent_last_q <= {STR_SLOT_NUM{1'b0}};
+      ent_zero_q <= {STR_SLOT_NUM{1'b0}};
+      ent_got0_q <= {STR_SLOT_NUM{1'b0}};
+      ent_got1_q <= {STR_SLOT_NUM{1'b0}};
+      ent_err0_q <= {STR_SLOT_NUM{1'b0}};
+      ent_err1_q <= {STR_SLOT_NUM{1'b0}};
+      for (i = 0; i < STR_SLOT_NUM; i = i + 1) begin
+        ent_id_q[i] <= {AXI_ID_W{1'b0}};
+      end
+    end else begin
+      count_q <= count_q + {{STR_SLOT_W{1'b0}}, split_go} -
+          {{STR_SLOT_W{1'b0}}, out_go && out_seg_end};
+
+      if (stash_ddat_valid) begin
+        if (in_beat) begin
+          ent_got1_q[in_slot] <= 1'b1;
+          ent_err1_q[in_slot] <= in_err;
+        end else begin
+          ent_got0_q[in_slot] <= 1'b1;
+          ent_err0_q[in_slot] <= in_err;
+        end
+      end
+
+      if (out_go) begin
+        cursor_q <= !out_seg_end;
+        if (out_seg_end) begin
+          head_q <= head_q + 1'b1;
+        end
+      end
+
+      if (split_go) begin
+        tail_q <= tail_q + 1'b1;
+        ent_two_q[tail_q] <= split_two;
+        ent_half_q[tail_q] <= split_addr[0];
+        ent_last_q[tail_q] <= split_final;
+        ent_zero_q[tail_q] <= rq_refused;
+        ent_got0_q[tail_q] <= rq_refused;
+        ent_got1_q[tail_q] <= rq_refused;
+        ent_err0_q[tail_q] <= rq_refused;
+        ent_err1_q[tail_q] <= rq_refused;
+        ent_id_q[tail_q] <= rq_id;
+      end
+    end
+  end
+
+  // Stage the beat while the RAM read completes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rm_valid_q <= 1'b0;
+      rm_id_q <= {AXI_ID_W{1'b0}};
+      rm_err_q <= 1'b0;
+      rm_last_q <= 1'b0;
+      rm_zero_q <= 1'b0;
+    end else if (out_go) begin
+      rm_valid_q <= 1'b1;
+      rm_id_q <= ent_id_q[head_q];
+      rm_err_q <= out_err;
+      rm_last_q <= ent_last_q[head_q] && out_seg_end;
+      rm_zero_q <= ent_zero_q[head_q];
+    end else if (rm_move) begin
+      rm_valid_q <= 1'b0;
+    end
+  end
+
+  // Drive R from registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_rvalid <= 1'b0;
+      stash_rid <= {AXI_ID_W{1'b0}};
+      stash_rresp <= AXI_RESP_OKAY;
+      stash_rlast <= 1'b0;
+    end else if (rm_move) begin
+      stash_rvalid <= 1'b1;
+      stash_rid <= rm_id_q;
+      stash_rresp <= rm_err_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      stash_rlast <= rm_last_q;
+    end else if (stash_rready) begin
+      stash_rvalid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rm_move) begin
+      stash_rdata <= rm_zero_q ? {BEAT_BITS{1'b0}} : ram_data;
+    end
+  end
+
+  // Ignore the data-flit fields the unit has no use for
+  wire unused_rd = ^{
+    stash_araddr[4:0],
+    stash_ddat_flit[DDAT_DATA_LSB-1:DDAT_RID_LSB+STR_SLOT_W],
+    stash_ddat_flit[DDAT_OP_LSB+:DDAT_OP_W]
+  };
+
+endmodule

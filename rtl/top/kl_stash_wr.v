@@ -1,0 +1,502 @@
+// Stash write path
+
+module kl_stash_wr #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire stash_open,
+
+    // AXI write channels
+    input  wire         stash_awvalid,
+    output wire         stash_awready,
+    input  wire [  7:0] stash_awid,
+    input  wire [ 43:0] stash_awaddr,
+    input  wire [  7:0] stash_awlen,
+    input  wire [  2:0] stash_awsize,
+    input  wire [  1:0] stash_awburst,
+    input  wire         stash_awuser,
+    input  wire         stash_wvalid,
+    output wire         stash_wready,
+    input  wire [255:0] stash_wdata,
+    input  wire [ 31:0] stash_wstrb,
+    output reg          stash_bvalid,
+    input  wire         stash_bready,
+    output reg  [  7:0] stash_bid,
+    output reg  [  1:0] stash_bresp,
+
+    // Line operation offered to the issue stage
+    output wire         stw_cand_valid,
+    output wire [  4:0] stw_cand_slot,
+    output wire [ 37:0] stw_cand_line,
+    output wire [  2:0] stw_cand_slice,
+    output wire         stw_cand_hint,
+    output wire         stw_cand_full,
+    input  wire         sti_wr_take,
+    output wire [575:0] stw_line_data,
+
+    // Completions from the slices
+    input wire [  NUM_SLICES-1:0] slice_stc_valid,
+    input wire [NUM_SLICES*8-1:0] slice_stc_flit
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_stash_defs.vh"
+  `include "kl_stash_fn.vh"
+
+  localparam WQ_W = STW_BURST_W + AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 3;
+
+  integer                     i;
+  integer                     b;
+  integer                     s;
+
+  // Burst table
+  reg     [STW_BURST_NUM-1:0] bst_valid_q;
+  reg     [STW_BURST_NUM-1:0] bst_tail_q;
+  reg     [STW_BURST_NUM-1:0] bst_wdone_q;
+  reg     [STW_BURST_NUM-1:0] bst_err_q;
+  reg     [STW_BURST_NUM-1:0] bst_pred_valid_q;
+  reg     [  STW_BURST_W-1:0] bst_pred_q               [0:STW_BURST_NUM-1];
+  reg     [     AXI_ID_W-1:0] bst_id_q                 [0:STW_BURST_NUM-1];
+
+  // Line slots
+  reg     [ STW_SLOT_NUM-1:0] slot_valid_q;
+  reg     [ STW_SLOT_NUM-1:0] slot_issued_q;
+  reg     [ STW_SLOT_NUM-1:0] slot_tail_q;
+  reg     [ STW_SLOT_NUM-1:0] slot_pred_valid_q;
+  reg     [ STW_SLOT_NUM-1:0] slot_empty_q;
+  reg     [ STW_SLOT_NUM-1:0] slot_full_q;
+  reg     [ STW_SLOT_NUM-1:0] slot_hint_q;
+  reg     [   STW_SLOT_W-1:0] slot_pred_q              [ 0:STW_SLOT_NUM-1];
+  reg     [     AXI_ID_W-1:0] slot_id_q                [ 0:STW_SLOT_NUM-1];
+  reg     [  STW_BURST_W-1:0] slot_burst_q             [ 0:STW_SLOT_NUM-1];
+  reg     [       LINE_W-1:0] slot_line_q              [ 0:STW_SLOT_NUM-1];
+  reg     [  MSG_SLICE_W-1:0] slot_slice_q             [ 0:STW_SLOT_NUM-1];
+
+  // Completions, registered at the unit's edge
+  reg     [   NUM_SLICES-1:0] cmp_valid_q;
+  reg     [ NUM_SLICES*8-1:0] cmp_flit_q;
+  reg     [ STW_SLOT_NUM-1:0] cmp_done;
+  reg     [ STW_SLOT_NUM-1:0] cmp_err;
+
+  // AW acceptance
+  wire                        aw_fire;
+  wire                        aw_refused;
+  wire                        bst_free_found;
+  wire    [  STW_BURST_W-1:0] bst_free_idx;
+  wire    [STW_BURST_NUM-1:0] unused_bst_free_onehot;
+  reg     [STW_BURST_NUM-1:0] bst_match;
+  wire                        bst_match_found;
+  wire    [  STW_BURST_W-1:0] bst_match_idx;
+  wire    [STW_BURST_NUM-1:0] unused_bst_match_onehot;
+
+  // W beats
+  wire    [         WQ_W-1:0] wq_push_data;
+  wire    [         WQ_W-1:0] wq_head;
+  wire                        wq_full;
+  wire                        wq_empty;
+  wire    [              4:0] unused_wq_count;
+  wire    [  STW_BURST_W-1:0] wq_burst;
+  wire    [     AXI_ID_W-1:0] wq_id;
+  wire    [  BEAT_ADDR_W-1:0] wq_start;
+  wire    [    AXI_LEN_W-1:0] wq_len;
+  wire                        wq_wrap;
+  wire                        wq_hint;
+  wire                        wq_refused;
+  reg     [    AXI_LEN_W-1:0] w_beat_q;
+  wire    [  BEAT_ADDR_W-1:0] w_beat_addr;
+  wire                        w_fire;
+  wire                        w_last;
+  wire                        w_seg_end;
+  wire                        w_alloc;
+  reg                         asm_valid_q;
+  reg     [    BEAT_BITS-1:0] asm_data_q;
+  reg     [  BEAT_STRB_W-1:0] asm_strb_q;
+  reg     [    LINE_BITS-1:0] line_data;
+  reg     [  LINE_STRB_W-1:0] line_strb;
+  wire    [       LINE_W-1:0] line_addr;
+  wire    [  MSG_SLICE_W-1:0] line_slice;
+
+  // Slot allocation
+  wire                        slot_free_found;
+  wire    [   STW_SLOT_W-1:0] slot_free_idx;
+  wire    [ STW_SLOT_NUM-1:0] unused_slot_free_onehot;
+  reg     [ STW_SLOT_NUM-1:0] slot_match;
+  wire                        slot_match_found;
+  wire    [   STW_SLOT_W-1:0] slot_match_idx;
+  wire    [ STW_SLOT_NUM-1:0] unused_slot_match_onehot;
+
+  // Issue and retirement
+  wire    [ STW_SLOT_NUM-1:0] slot_ready;
+  wire    [ STW_SLOT_NUM-1:0] slot_offer;
+  wire    [ STW_SLOT_NUM-1:0] slot_skip;
+  wire    [ STW_SLOT_NUM-1:0] slot_done;
+  wire    [ STW_SLOT_NUM-1:0] unused_cand_onehot;
+
+  // B responses
+  reg     [STW_BURST_NUM-1:0] bst_live;
+  reg     [STW_BURST_NUM-1:0] bst_err_set;
+  wire    [STW_BURST_NUM-1:0] bst_ready;
+  wire    [STW_BURST_NUM-1:0] b_onehot;
+  wire    [  STW_BURST_W-1:0] b_idx;
+  wire                        b_found;
+  wire                        b_load;
+  wire    [STW_BURST_NUM-1:0] b_free;
+
+  // Accept a burst while a burst entry is free
+  assign stash_awready = stash_open && !(&bst_valid_q);
+  assign aw_fire = stash_awvalid && stash_awready;
+  assign aw_refused = burst_refused(stash_awburst, stash_awsize, stash_awlen);
+
+  kl_lib_ffs #(
+      .N(STW_BURST_NUM)
+  ) u_bst_free (
+      .req   (~bst_valid_q),
+      .found (bst_free_found),
+      .idx   (bst_free_idx),
+      .onehot(unused_bst_free_onehot)
+  );
+
+  // Find the youngest burst of the same ID
+  always @(*) begin
+    for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+      bst_match[b] = bst_valid_q[b] && bst_tail_q[b] && (bst_id_q[b] == stash_awid);
+    end
+  end
+
+  kl_lib_ffs #(
+      .N(STW_BURST_NUM)
+  ) u_bst_match (
+      .req   (bst_match),
+      .found (bst_match_found),
+      .idx   (bst_match_idx),
+      .onehot(unused_bst_match_onehot)
+  );
+
+  // Queue the burst for its W beats
+  assign wq_push_data = {
+    bst_free_idx,
+    stash_awid,
+    stash_awaddr[ADDR_W-1:5],
+    stash_awlen,
+    stash_awburst == AXI_BURST_WRAP,
+    stash_awuser,
+    aw_refused
+  };
+
+  kl_lib_fifo #(
+      .WIDTH(WQ_W),
+      .DEPTH(STW_BURST_NUM)
+  ) u_wq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (aw_fire),
+      .push_data(wq_push_data),
+      .pop      (w_fire && w_last),
+      .pop_data (wq_head),
+      .full     (wq_full),
+      .empty    (wq_empty),
+      .count    (unused_wq_count)
+  );
+
+  assign {wq_burst, wq_id, wq_start, wq_len, wq_wrap, wq_hint, wq_refused} = wq_head;
+
+  // Take a beat while a line slot is free, or drop it for a refused burst
+  assign stash_wready = stash_open && !wq_empty && (wq_refused || slot_free_found);
+  assign w_fire = stash_wvalid && stash_wready;
+  assign w_beat_addr = beat_address(wq_start, wq_len[3:0], wq_wrap, w_beat_q);
+  assign w_last = (w_beat_q == wq_len);
+  assign w_seg_end = w_last || w_beat_addr[0];
+  assign w_alloc = w_fire && w_seg_end && !wq_refused;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_beat_q <= {AXI_LEN_W{1'b0}};
+    end else if (w_fire) begin
+      w_beat_q <= w_last ? {AXI_LEN_W{1'b0}} : w_beat_q + 1'b1;
+    end
+  end
+
+  // Hold the low half of a line until its high half arrives
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asm_valid_q <= 1'b0;
+    end else if (w_fire && !wq_refused) begin
+      asm_valid_q <= !w_seg_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_fire && !w_seg_end) begin
+      asm_data_q <= stash_wdata;
+      asm_strb_q <= stash_wstrb;
+    end
+  end
+
+  // Place the beat in its half of the line
+  always @(*) begin
+    if (w_beat_addr[0]) begin
+      line_data = {stash_wdata, asm_valid_q ? asm_data_q : {BEAT_BITS{1'b0}}};
+      line_strb = {stash_wstrb, asm_valid_q ? asm_strb_q : {BEAT_STRB_W{1'b0}}};
+    end else begin
+      line_data = {{BEAT_BITS{1'b0}}, stash_wdata};
+      line_strb = {{BEAT_STRB_W{1'b0}}, stash_wstrb};
+    end
+  end
+
+  assign line_addr = w_beat_addr[BEAT_ADDR_W-1:1];
+
+  kl_hash #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_hash (
+      .line (line_addr),
+      .slice(line_slice)
+  );
+
+  // Pick a free slot and the youngest slot of the same ID
+  kl_lib_ffs #(
+      .N(STW_SLOT_NUM)
+  ) u_slot_free (
+      .req   (~slot_valid_q),
+      .found (slot_free_found),
+      .idx   (slot_free_idx),
+      .onehot(unused_slot_free_onehot)
+  );
+
+  always @(*) begin
+    for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
+      slot_match[i] = slot_valid_q[i] && slot_tail_q[i] && (slot_id_q[i] == wq_id);
+    end
+  end
+
+  kl_lib_ffs #(
+      .N(STW_SLOT_NUM)
+  ) u_slot_match (
+      .req   (slot_match),
+      .found (slot_match_found),
+      .idx   (slot_match_idx),
+      .onehot(unused_slot_match_onehot)
+  );
+
+  // Store the assembled line
+  kl_lib_ram_1r1w #(
+      .DEPTH(STW_SLOT_NUM),
+      .WIDTH(STASH_WORD_W)
+  ) u_line_ram (
+      .clk    (clk),
+      .rd_en  (sti_wr_take),
+      .rd_addr(stw_cand_slot),
+      .rd_data(stw_line_data),
+      .wr_en  (w_alloc),
+      .wr_addr(slot_free_idx),
+      .wr_data({line_strb, line_data})
+  );
+
+  // Register the completions of every slice
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_valid_q <= {NUM_SLICES{1'b0}};
+    end else begin
+      cmp_valid_q <= slice_stc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cmp_flit_q <= slice_stc_flit;
+  end
+
+  // Decode completions into slots; write handles have the top bit set
+  always @(*) begin
+    cmp_done = {STW_SLOT_NUM{1'b0}};
+    cmp_err  = {STW_SLOT_NUM{1'b0}};
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      if (cmp_valid_q[s] && cmp_flit_q[s*STC_W+STC_HANDLE_LSB+STW_SLOT_W]) begin
+        cmp_done[cmp_flit_q[s*STC_W+STC_HANDLE_LSB+:STW_SLOT_W]] = 1'b1;
+        cmp_err[cmp_flit_q[s*STC_W+STC_HANDLE_LSB+:STW_SLOT_W]] =
+            (cmp_flit_q[s*STC_W+STC_RESP_LSB+:2] != STC_OKAY);
+      end
+    end
+  end
+
+  // Offer the head line of each ID; a line with no strobe retires here
+  assign slot_ready = slot_valid_q & ~slot_issued_q & ~slot_pred_valid_q;
+  assign slot_offer = slot_ready & ~slot_empty_q;
+  assign slot_skip  = slot_ready & slot_empty_q;
+  assign slot_done  = (cmp_done & slot_issued_q) | slot_skip;
+
+  kl_lib_rr_arb #(
+      .N(STW_SLOT_NUM)
+  ) u_issue_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (slot_offer),
+      .advance    (sti_wr_take),
+      .grant      (unused_cand_onehot),
+      .grant_idx  (stw_cand_slot),
+      .grant_valid(stw_cand_valid)
+  );
+
+  assign stw_cand_line  = slot_line_q[stw_cand_slot];
+  assign stw_cand_slice = slot_slice_q[stw_cand_slot];
+  assign stw_cand_hint  = slot_hint_q[stw_cand_slot];
+  assign stw_cand_full  = slot_full_q[stw_cand_slot];
+
+  // Update the slots
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= {STW_SLOT_NUM{1'b0}};
+      slot_issued_q <= {STW_SLOT_NUM{1'b0}};
+      slot_tail_q <= {STW_SLOT_NUM{1'b0}};
+      slot_pred_valid_q <= {STW_SLOT_NUM{1'b0}};
+      for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
+        slot_pred_q[i]  <= {STW_SLOT_W{1'b0}};
+        slot_burst_q[i] <= {STW_BURST_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
+        if (slot_done[i]) begin
+          slot_valid_q[i]  <= 1'b0;
+          slot_issued_q[i] <= 1'b0;
+          slot_tail_q[i]   <= 1'b0;
+        end
+        if (slot_pred_valid_q[i] && slot_done[slot_pred_q[i]]) begin
+          slot_pred_valid_q[i] <= 1'b0;
+        end
+      end
+
+      if (sti_wr_take) begin
+        slot_issued_q[stw_cand_slot] <= 1'b1;
+      end
+
+      if (w_alloc) begin
+        if (slot_match_found) begin
+          slot_tail_q[slot_match_idx] <= 1'b0;
+        end
+        slot_valid_q[slot_free_idx] <= 1'b1;
+        slot_tail_q[slot_free_idx] <= 1'b1;
+        slot_pred_valid_q[slot_free_idx] <= slot_match_found && !slot_done[slot_match_idx];
+        slot_pred_q[slot_free_idx] <= slot_match_idx;
+        slot_burst_q[slot_free_idx] <= wq_burst;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_empty_q <= {STW_SLOT_NUM{1'b0}};
+      slot_full_q  <= {STW_SLOT_NUM{1'b0}};
+      slot_hint_q  <= {STW_SLOT_NUM{1'b0}};
+    end else if (w_alloc) begin
+      slot_empty_q[slot_free_idx] <= ~|line_strb;
+      slot_full_q[slot_free_idx]  <= &line_strb;
+      slot_hint_q[slot_free_idx]  <= wq_hint;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_alloc) begin
+      slot_id_q[slot_free_idx] <= wq_id;
+      slot_line_q[slot_free_idx] <= line_addr;
+      slot_slice_q[slot_free_idx] <= line_slice;
+    end
+  end
+
+  // Collect each burst's live lines and errors
+  always @(*) begin
+    for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+      bst_live[b] = 1'b0;
+      bst_err_set[b] = 1'b0;
+      for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
+        if (slot_burst_q[i] == b[STW_BURST_W-1:0]) begin
+          bst_live[b] = bst_live[b] | slot_valid_q[i];
+          bst_err_set[b] = bst_err_set[b] | (cmp_err[i] & slot_issued_q[i] & slot_valid_q[i]);
+        end
+      end
+    end
+  end
+
+  // Answer a burst once its beats are in, its lines performed and every
+  // older burst of its ID answered
+  assign bst_ready = bst_valid_q & bst_wdone_q & ~bst_pred_valid_q & ~bst_live;
+  assign b_load = !stash_bvalid || stash_bready;
+
+  kl_lib_rr_arb #(
+      .N(STW_BURST_NUM)
+  ) u_b_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (bst_ready),
+      .advance    (b_load),
+      .grant      (b_onehot),
+      .grant_idx  (b_idx),
+      .grant_valid(b_found)
+  );
+
+  assign b_free = b_onehot & {STW_BURST_NUM{b_load}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_bvalid <= 1'b0;
+      stash_bid <= {AXI_ID_W{1'b0}};
+      stash_bresp <= AXI_RESP_OKAY;
+    end else if (b_load) begin
+      stash_bvalid <= b_found;
+      if (b_found) begin
+        stash_bid   <= bst_id_q[b_idx];
+        stash_bresp <= bst_err_q[b_idx] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
+    end
+  end
+
+  // Update the burst table
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bst_valid_q <= {STW_BURST_NUM{1'b0}};
+      bst_tail_q <= {STW_BURST_NUM{1'b0}};
+      bst_wdone_q <= {STW_BURST_NUM{1'b0}};
+      bst_err_q <= {STW_BURST_NUM{1'b0}};
+      bst_pred_valid_q <= {STW_BURST_NUM{1'b0}};
+      for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+        bst_pred_q[b] <= {STW_BURST_W{1'b0}};
+        bst_id_q[b]   <= {AXI_ID_W{1'b0}};
+      end
+    end else begin
+      bst_err_q <= bst_err_q | bst_err_set;
+      for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+        if (b_free[b]) begin
+          bst_valid_q[b] <= 1'b0;
+          bst_tail_q[b]  <= 1'b0;
+          bst_wdone_q[b] <= 1'b0;
+        end
+        if (bst_pred_valid_q[b] && b_free[bst_pred_q[b]]) begin
+          bst_pred_valid_q[b] <= 1'b0;
+        end
+      end
+
+      if (w_fire && w_last) begin
+        bst_wdone_q[wq_burst] <= 1'b1;
+      end
+
+      if (aw_fire) begin
+        if (bst_match_found) begin
+          bst_tail_q[bst_match_idx] <= 1'b0;
+        end
+        bst_valid_q[bst_free_idx] <= 1'b1;
+        bst_tail_q[bst_free_idx] <= 1'b1;
+        bst_wdone_q[bst_free_idx] <= 1'b0;
+        bst_err_q[bst_free_idx] <= aw_refused;
+        bst_pred_valid_q[bst_free_idx] <= bst_match_found && !b_free[bst_match_idx];
+        bst_pred_q[bst_free_idx] <= bst_match_idx;
+        bst_id_q[bst_free_idx] <= stash_awid;
+      end
+    end
+  end
+
+  // Keep the FIFO flags the burst table makes redundant
+  wire unused_wr = ^{wq_full, bst_free_found, stash_awaddr[4:0]};
+
+endmodule
