@@ -70,3 +70,7 @@ tb-vl: $(VL_TB_TARGETS)
 # errors with a line field of 0, and a hit with an uncorrectable word leaves
 # its requester in the core-valid vector, so it is snooped later
 KNOWN_FAIL_TARGETS += tb-ded-hit tb-ded-dirty-victim
+
+# Checks the stash port held off, which it no longer is; it is replaced by the
+# stash tests once the slices take line operations
+KNOWN_FAIL_TARGETS += tb-stash-held
