@@ -1341,12 +1341,13 @@ Address bits ``[4:0]`` are ignored, so you select bytes with ``WSTRB`` alone,
 and a read beat always returns the whole 32 bytes. INCR bursts are not
 checked against the 4 KiB boundary, and addresses simply keep counting.
 
-The beats of a burst are split into line operations in beat order. Beats in
-a row that fall in one line form one operation, so an operation carries one
-or two beats. A WRAP burst that starts in the second half of a line sends
-that half as one operation and the first half, which comes last, as another.
-This holds for a 64-byte WRAP burst too, which therefore makes two
-operations on one line.
+The beats of a burst are split into line operations in beat order. An
+operation ends after a beat in the second half of a line (address bit 5
+set) and after the last beat of the burst, so it carries one or two beats of
+one line. A WRAP burst that starts in the second half of a line therefore
+sends that half as one operation and the first half, which comes last, as
+another. This holds for a 64-byte WRAP burst too, which makes two operations
+on one line.
 
 A burst is refused when any of these holds:
 
