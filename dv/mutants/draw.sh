@@ -8,6 +8,7 @@ commit=$(git rev-parse "${1:-HEAD}")
 seed=${MUTANT_SEED:-kithara-mutants-1}
 control=${MUTANT_CONTROL:-15}
 datapath=${MUTANT_DATAPATH:-15}
+unit=${MUTANT_UNIT:-}
 table=dv/mutants/mutants.tsv
 work=build/mutants/draw
 
@@ -29,5 +30,7 @@ echo "[draw] $total candidates"
 # Shuffle and pick
 shuf --random-source=<(random_source) "$work/candidates.tsv" > "$work/shuffled.tsv"
 python3 dv/mutants/mutants.py pick --table "$table" --control "$control" --datapath "$datapath" \
-  --note "# Draw at commit $commit, seed $seed, $total candidate lines" < "$work/shuffled.tsv"
+  --unit "$unit" \
+  --note "# Draw at commit $commit, seed $seed, $total candidate lines${unit:+, group $unit only}" \
+  < "$work/shuffled.tsv"
 echo "[draw] table written to $table"

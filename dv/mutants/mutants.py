@@ -27,6 +27,7 @@ UNIT_RULES = [
     (r"kl_lib_secded_\w+$", "lib", "test-lib-secded"),
     (r"kl_lib_ram_\w+$", "lib", "test-lib-ram"),
     (r"kl_lib_reset_sync$", "lib", "test-lib-reset-sync"),
+    (r"kl_stash(_\w+)?$", "stash", "test-stash"),
     (r"kl_(slice|llc)$", "top", "tb-random"),
 ]
 
@@ -525,6 +526,8 @@ def cmd_pick(args):
         path, number, unit, kind, op, test, old, new = fields
         if (path, number) in taken:
             continue
+        if args.unit and unit != args.unit:
+            continue
         shuffled.append(dict(file=path, line=number, unit=unit, kind=kind, operator=op, test=test,
                              outcome="not run", old=old, new=new))
     picked = []
@@ -664,6 +667,7 @@ def main():
     p.add_argument("--control", type=int, default=15)
     p.add_argument("--datapath", type=int, default=15)
     p.add_argument("--note", action="append", default=[])
+    p.add_argument("--unit", default="", help="draw only from this unit group")
     p.set_defaults(func=cmd_pick)
     p = sub.add_parser("row")
     p.add_argument("--table", required=True)
