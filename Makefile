@@ -28,10 +28,10 @@ LIB_MODULES := $(sort $(basename $(notdir $(wildcard rtl/lib/kl_lib_*.v))))
 HAVE_LLC := $(wildcard rtl/top/kl_llc.v)
 HAVE_SLICE := $(wildcard rtl/slice/kl_slice.v)
 
-.PHONY: help lint test vl elab model synth synth-slice synth-units clean filelists $(TEST_TARGETS) $(VL_TEST_TARGETS) $(MODEL_TARGETS)
+.PHONY: help lint test vl elab model synth synth-slice synth-units synth-stash clean filelists $(TEST_TARGETS) $(VL_TEST_TARGETS) $(MODEL_TARGETS)
 
 help:
-	@echo "Targets: lint test vl elab model synth synth-slice synth-units clean filelists"
+	@echo "Targets: lint test vl elab model synth synth-slice synth-units synth-stash clean filelists"
 
 # Library modules on their own, at default parameters
 LIB_LINT_TARGETS := $(foreach m,$(LIB_MODULES),lint-$(m))
@@ -128,6 +128,10 @@ synth-units:
 
 synth-unit-%:
 	$(call synth_run,unit-$*,rtl/kl_slice.f,$*,$(call build_params,$(SLICE_BUILD)),$(SLICE_SDC))
+
+# The stash unit at full size, against its own port budgets
+synth-stash:
+	$(call synth_run,stash,rtl/kl_llc.f,kl_stash,$(call build_params,$(firstword $(BUILDS))),syn/kl_stash.sdc)
 
 # Regenerate the RTL file lists from the source folders
 filelists:
