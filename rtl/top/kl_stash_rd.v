@@ -26,10 +26,10 @@ module kl_stash_rd #(
     output reg          stash_rlast,
 
     // Line read offered to the issue stage
-    output reg         str_cand_valid,
-    output reg  [ 4:0] str_cand_slot,
-    output reg  [37:0] str_cand_line,
-    output reg  [ 2:0] str_cand_slice,
+    output wire        str_cand_valid,
+    output wire [ 4:0] str_cand_slot,
+    output wire [37:0] str_cand_line,
+    output wire [ 2:0] str_cand_slice,
     input  wire        sti_rd_take,
 
     // Read data from the data-out switch
@@ -44,6 +44,7 @@ module kl_stash_rd #(
   `include "kl_stash_fn.vh"
 
   localparam RQ_W = AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 2;
+  localparam CQ_W = STR_SLOT_W + LINE_W + MSG_SLICE_W;
   localparam COUNT_W = STR_SLOT_W + 1;
   localparam [COUNT_W-1:0] COUNT_FULL = STR_SLOT_NUM;
 
@@ -67,6 +68,9 @@ module kl_stash_rd #(
   wire                       split_go;
   wire    [      LINE_W-1:0] split_line;
   wire    [ MSG_SLICE_W-1:0] split_slice;
+  wire                       cq_full;
+  wire                       cq_empty;
+  wire    [             1:0] unused_cq_count;
 
   // Slot ring, oldest at the head
   reg     [  STR_SLOT_W-1:0] head_q;
@@ -134,8 +138,7 @@ module kl_stash_rd #(
   assign split_addr = beat_address(rq_start, rq_len[3:0], rq_wrap, split_beat_q);
   assign split_two = !split_addr[0] && (split_beat_q != rq_len);
   assign split_final = split_two ? (split_beat_q + 1'b1 == rq_len) : (split_beat_q == rq_len);
-  assign split_go = !rq_empty && (count_q != COUNT_FULL) &&
-      (rq_refused || !str_cand_valid || sti_rd_take);
+  assign split_go = !rq_empty && (count_q != COUNT_FULL) && (rq_refused || !cq_full);
   assign split_line = split_addr[BEAT_ADDR_W-1:1];
 
   kl_hash #(
@@ -157,27 +160,29 @@ module kl_stash_rd #(
     end
   end
 
-  // Hold the next line read for the issue stage
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      str_cand_valid <= 1'b0;
-      str_cand_slot  <= {STR_SLOT_W{1'b0}};
-      str_cand_line  <= {LINE_W{1'b0}};
-      str_cand_slice <= {MSG_SLICE_W{1'b0}};
-    end else if (split_go && !rq_refused) begin
-      str_cand_valid <= 1'b1;
-      str_cand_slot  <= tail_q;
-      str_cand_line  <= split_line;
-      str_cand_slice <= split_slice;
-    end else if (sti_rd_take) begin
-      str_cand_valid <= 1'b0;
-    end
-  end
+  // Queue line reads for the issue stage, two deep, so that splitting does
+  // not wait for the issue decision of the same cycle
+  kl_lib_fifo #(
+      .WIDTH(CQ_W),
+      .DEPTH(2)
+  ) u_cq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (split_go && !rq_refused),
+      .push_data({tail_q, split_line, split_slice}),
+      .pop      (sti_rd_take),
+      .pop_data ({str_cand_slot, str_cand_line, str_cand_slice}),
+      .full     (cq_full),
+      .empty    (cq_empty),
+      .count    (unused_cq_count)
+  );
+
+  assign str_cand_valid = !cq_empty;
 
   // Write incoming beats by slot and beat
   assign in_slot = stash_ddat_flit[DDAT_RID_LSB+:STR_SLOT_W];
   assign in_beat = stash_ddat_flit[DDAT_BEAT_BIT];
-  assign in_err  = stash_ddat_flit[DDAT_ERR_BIT];
+  assign in_err = stash_ddat_flit[DDAT_ERR_BIT];
 
   kl_lib_ram_1r1w #(
       .DEPTH(2 * STR_SLOT_NUM),

@@ -49,6 +49,7 @@ module kl_stash_wr #(
   `include "kl_stash_fn.vh"
 
   localparam WQ_W = STW_BURST_W + AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 3;
+  localparam CQ_W = STW_SLOT_W + LINE_W + MSG_SLICE_W + 2;
 
   integer                     i;
   integer                     b;
@@ -91,8 +92,7 @@ module kl_stash_wr #(
   wire    [STW_BURST_NUM-1:0] unused_bst_free_onehot;
   reg     [STW_BURST_NUM-1:0] bst_match;
   wire                        bst_match_found;
-  wire    [  STW_BURST_W-1:0] bst_match_idx;
-  wire    [STW_BURST_NUM-1:0] unused_bst_match_onehot;
+  reg     [  STW_BURST_W-1:0] bst_match_idx;
 
   // W beats
   wire    [         WQ_W-1:0] wq_push_data;
@@ -122,20 +122,33 @@ module kl_stash_wr #(
   wire    [  MSG_SLICE_W-1:0] line_slice;
 
   // Slot allocation
-  wire                        slot_free_found;
-  wire    [   STW_SLOT_W-1:0] slot_free_idx;
-  wire    [ STW_SLOT_NUM-1:0] unused_slot_free_onehot;
+  reg                         slot_free_found;
+  reg     [   STW_SLOT_W-1:0] slot_free_idx;
+  wire                        free_found_any;
+  wire    [   STW_SLOT_W-1:0] free_idx_any;
+  wire    [ STW_SLOT_NUM-1:0] unused_free_onehot_any;
+  wire                        free_found_other;
+  wire    [   STW_SLOT_W-1:0] free_idx_other;
+  wire    [ STW_SLOT_NUM-1:0] unused_free_onehot_other;
+  wire    [ STW_SLOT_NUM-1:0] alloc_onehot;
   reg     [ STW_SLOT_NUM-1:0] slot_match;
   wire                        slot_match_found;
-  wire    [   STW_SLOT_W-1:0] slot_match_idx;
-  wire    [ STW_SLOT_NUM-1:0] unused_slot_match_onehot;
+  reg     [   STW_SLOT_W-1:0] slot_match_idx;
 
   // Issue and retirement
   wire    [ STW_SLOT_NUM-1:0] slot_ready;
   wire    [ STW_SLOT_NUM-1:0] slot_offer;
   wire    [ STW_SLOT_NUM-1:0] slot_skip;
   wire    [ STW_SLOT_NUM-1:0] slot_done;
-  wire    [ STW_SLOT_NUM-1:0] unused_cand_onehot;
+  wire    [ STW_SLOT_NUM-1:0] cand_onehot;
+  wire    [   STW_SLOT_W-1:0] cand_idx;
+  wire                        cand_found;
+  wire                        cand_load;
+  wire                        cq_full;
+  wire                        cq_empty;
+  wire    [              1:0] unused_cq_count;
+  reg     [       LINE_W-1:0] cand_line;
+  reg     [  MSG_SLICE_W-1:0] cand_slice;
 
   // B responses
   reg     [STW_BURST_NUM-1:0] bst_live;
@@ -168,14 +181,15 @@ module kl_stash_wr #(
     end
   end
 
-  kl_lib_ffs #(
-      .N(STW_BURST_NUM)
-  ) u_bst_match (
-      .req   (bst_match),
-      .found (bst_match_found),
-      .idx   (bst_match_idx),
-      .onehot(unused_bst_match_onehot)
-  );
+  // At most one burst of an ID is its tail, so encode the match directly
+  always @(*) begin
+    bst_match_idx = {STW_BURST_W{1'b0}};
+    for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+      bst_match_idx = bst_match_idx | ({STW_BURST_W{bst_match[b]}} & b[STW_BURST_W-1:0]);
+    end
+  end
+
+  assign bst_match_found = |bst_match;
 
   // Queue the burst for its W beats
   assign wq_push_data = {
@@ -257,30 +271,53 @@ module kl_stash_wr #(
       .slice(line_slice)
   );
 
-  // Pick a free slot and the youngest slot of the same ID
+  // Keep the next free slot in a register. Both searches start from
+  // registers and the beat only picks one at the end, which keeps the W
+  // handshake off the search. A slot freed in this cycle is seen one cycle
+  // later.
+  assign alloc_onehot = {{(STW_SLOT_NUM - 1) {1'b0}}, 1'b1} << slot_free_idx;
+
   kl_lib_ffs #(
       .N(STW_SLOT_NUM)
   ) u_slot_free (
       .req   (~slot_valid_q),
-      .found (slot_free_found),
-      .idx   (slot_free_idx),
-      .onehot(unused_slot_free_onehot)
+      .found (free_found_any),
+      .idx   (free_idx_any),
+      .onehot(unused_free_onehot_any)
   );
-
-  always @(*) begin
-    for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
-      slot_match[i] = slot_valid_q[i] && slot_tail_q[i] && (slot_id_q[i] == wq_id);
-    end
-  end
 
   kl_lib_ffs #(
       .N(STW_SLOT_NUM)
-  ) u_slot_match (
-      .req   (slot_match),
-      .found (slot_match_found),
-      .idx   (slot_match_idx),
-      .onehot(unused_slot_match_onehot)
+  ) u_slot_free_other (
+      .req   (~slot_valid_q & ~alloc_onehot),
+      .found (free_found_other),
+      .idx   (free_idx_other),
+      .onehot(unused_free_onehot_other)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_found <= 1'b0;
+      slot_free_idx   <= {STW_SLOT_W{1'b0}};
+    end else if (w_alloc) begin
+      slot_free_found <= free_found_other;
+      slot_free_idx   <= free_idx_other;
+    end else if (!slot_free_found) begin
+      slot_free_found <= free_found_any;
+      slot_free_idx   <= free_idx_any;
+    end
+  end
+
+  // Find the youngest slot of the same ID; only one slot of an ID is its tail
+  always @(*) begin
+    slot_match_idx = {STW_SLOT_W{1'b0}};
+    for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
+      slot_match[i]  = slot_valid_q[i] && slot_tail_q[i] && (slot_id_q[i] == wq_id);
+      slot_match_idx = slot_match_idx | ({STW_SLOT_W{slot_match[i]}} & i[STW_SLOT_W-1:0]);
+    end
+  end
+
+  assign slot_match_found = |slot_match;
 
   // Store the assembled line
   kl_lib_ram_1r1w #(
@@ -334,16 +371,45 @@ module kl_stash_wr #(
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (slot_offer),
-      .advance    (sti_wr_take),
-      .grant      (unused_cand_onehot),
-      .grant_idx  (stw_cand_slot),
-      .grant_valid(stw_cand_valid)
+      .advance    (cand_load),
+      .grant      (cand_onehot),
+      .grant_idx  (cand_idx),
+      .grant_valid(cand_found)
   );
 
-  assign stw_cand_line  = slot_line_q[stw_cand_slot];
-  assign stw_cand_slice = slot_slice_q[stw_cand_slot];
-  assign stw_cand_hint  = slot_hint_q[stw_cand_slot];
-  assign stw_cand_full  = slot_full_q[stw_cand_slot];
+  // Select the granted slot's fields with an AND-OR of the one-hot grant
+  always @(*) begin
+    cand_line  = {LINE_W{1'b0}};
+    cand_slice = {MSG_SLICE_W{1'b0}};
+    for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
+      cand_line  = cand_line | ({LINE_W{cand_onehot[i]}} & slot_line_q[i]);
+      cand_slice = cand_slice | ({MSG_SLICE_W{cand_onehot[i]}} & slot_slice_q[i]);
+    end
+  end
+
+  // Queue granted lines for the issue stage, two deep, so that the grant
+  // does not wait for the issue decision of the same cycle; a slot counts as
+  // issued once it is queued
+  assign cand_load = cand_found && !cq_full;
+
+  kl_lib_fifo #(
+      .WIDTH(CQ_W),
+      .DEPTH(2)
+  ) u_cq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(cand_load),
+      .push_data({
+        cand_idx, cand_line, cand_slice, |(cand_onehot & slot_hint_q), |(cand_onehot & slot_full_q)
+      }),
+      .pop(sti_wr_take),
+      .pop_data({stw_cand_slot, stw_cand_line, stw_cand_slice, stw_cand_hint, stw_cand_full}),
+      .full(cq_full),
+      .empty(cq_empty),
+      .count(unused_cq_count)
+  );
+
+  assign stw_cand_valid = !cq_empty;
 
   // Update the slots
   always @(posedge clk or negedge rst_n) begin
@@ -368,8 +434,8 @@ module kl_stash_wr #(
         end
       end
 
-      if (sti_wr_take) begin
-        slot_issued_q[stw_cand_slot] <= 1'b1;
+      if (cand_load) begin
+        slot_issued_q[cand_idx] <= 1'b1;
       end
 
       if (w_alloc) begin
