@@ -92,8 +92,10 @@ First review
      - high
      - A slice acknowledges a stash line only once it is performed; same-ID
        issue and ``BRESP`` wait for it.
-     - not built yet: the stash port comes in a later release; the rule is
-       in the specification
+     - ``test-stash`` and ``kl_chk_stash`` for the stash unit's side (one
+       line per ID in the slices, next line only after the completion,
+       ``BRESP`` after the last). The slice's side and a top-level test
+       of A then F are not in yet
    * - 9
      - 52 general trackers over a 150-cycle miss lifetime carry about 0.35
        misses per cycle, not 0.5; a latency probe's hits also need general

@@ -80,9 +80,21 @@ Functions
        in every ``-s8`` test, ``tb-random-s1``, ``tb-backpressure`` and
        ``tb-mask-shrink``. 16 cores in ``tb-random``, ``tb-mem-error`` and
        every ``-s8`` test
-   * - Stash port held off in this release
-     - ``tb-stash-held``
-   * - Maintenance engine, patrol scrub, stash writes and reads
+   * - Stash unit: burst splitting in INCR and WRAP order, refused bursts,
+       home slice of each line, one line per ID in the slices and ID order,
+       different IDs overlapping, B after every line with ``SLVERR``
+       collected, R in acceptance and beat order with ``SLVERR`` per beat,
+       B and R backpressure, port closed in reset and until the sweep ends,
+       first-cycle acceptance, reset in mid-traffic
+     - ``test-stash`` (unit testbench with slice stand-ins, 1, 2, 4 and 8
+       slices) and ``kl_chk_stash``
+   * - A beat per cycle for whole-line hinted writes over several IDs
+     - ``test-stash`` (``stash-stream``) at the unit, with slice stand-ins
+       that complete a line in 12 to 20 cycles. No top-level figure yet
+   * - Stash writes and reads at the top level
+     - Not covered yet. The slices hold their stash ready low until they
+       take line operations, and ``tb-stash-held`` runs as a known failure
+   * - Maintenance engine and patrol scrub
      - Not covered. The specification holds them off in this release, and
        ``tb-apb`` checks that a maintenance start is refused
 
@@ -159,7 +171,8 @@ Design-review findings
    * - Racing upgrades from two or more cores
      - ``tb-upgrade-race``
    * - Stash ordering across slices
-     - Not covered. The stash port is held off in this release
+     - ``test-stash`` checks at the unit that lines of one ID go to their
+       home slices one at a time in burst order. No top-level test yet
    * - Miss throughput and latency isolation under quotas
      - ``tb-hit-isolation``
    * - Maintenance start during the initialization sweep

@@ -12,7 +12,7 @@ The tools and their versions are listed in ``tools/README.rst``.
 Running synthesis
 -----------------
 
-Three make targets synthesize and time the design. All need ``FLOW_HOME`` to
+Four make targets synthesize and time the design. All need ``FLOW_HOME`` to
 point at the OpenROAD flow scripts, whose ASAP7 platform holds the libraries.
 
 .. list-table::
@@ -36,6 +36,9 @@ point at the OpenROAD flow scripts, whose ASAP7 platform holds the libraries.
        and ``kl_dout`` on their own, at the slice size and with
        ``syn/kl_slice.sdc``
      - ``build/synth/unit-NAME``
+   * - ``make synth-stash``
+     - ``kl_stash`` at full size, with ``syn/kl_stash.sdc``
+     - ``build/synth/stash``
 
 Each run writes the netlist, the log and the reports that the tools guide
 lists. The worst paths are in ``paths.txt`` and every failing endpoint is a
@@ -205,6 +208,47 @@ endpoint of ``kl_ingress``, run from one unit port to another. Before the
 fixes, the report of
 ``kl_evb`` had 10 failing endpoints at up to -153 ps, on the path from the
 allocation request to the next offer.
+
+Stash unit
+----------
+
+``make synth-stash`` synthesizes ``kl_stash`` at full size on its own.
+``syn/kl_stash.sdc`` gives the AXI ports and the slices' ready 40% of the
+cycle on the far side, and the completions, read data, credits and
+configuration 15%, because they leave flops in the slices, the data-out
+switch and the register block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - RTL
+     - Cells
+     - Registers
+     - Estimate (ps)
+     - Report (ps)
+     - Failing endpoints
+   * - First version
+     - 24,729
+     - 5,583
+     - +4
+     - -263
+     - 1,057
+   * - Candidate queues and registered free slot
+     - 25,078
+     - 5,738
+     - +35
+     - +9
+     - 0
+
+In the first version the slice ready reached the write-slot arbiter and the
+slot state through the issue decision, and the W handshake reached the
+free-slot search. Each path also ran through a 32-bit first-set search. The
+arbiter's pick now goes into a two-deep queue whose push depends on its own
+count alone, and the next free slot is kept in a register, chosen between two
+searches that start from registers. The latest path now runs from the read
+pointer of the W burst queue through the beat address adder and the slice
+hash into a slot's slice field.
 
 Worst paths of one slice
 ------------------------

@@ -244,7 +244,9 @@ Tests
    * - ``tb-stash-held``
      - 2, 64, 8, 4
      - A stash write and read offered from reset on are never accepted or
-       answered, and core traffic runs beside them
+       answered, and core traffic runs beside them. The port is now built,
+       so this test fails and runs as a known failure until the top-level
+       stash tests replace it
    * - ``tb-mask-shrink``
      - 2, 64, 16, 4
      - Lines of a class outside its shrunk way mask keep hitting, and new
@@ -532,6 +534,83 @@ specification.
        that drops dirty data, ``WB_GO`` for a stale write-back, wrong
        write-back data and a ``WB_STALE`` that never arrives) are reported
 
+Stash unit testbench
+--------------------
+
+``tb_kl_stash`` (``dv/unit/stash``) drives ``kl_stash`` alone. A device
+model offers random AW, W and AR transfers and holds each until it is taken,
+and random ``BREADY`` and ``RREADY``. One stand-in per slice takes line
+operations with a random ready, completes each write after a random latency
+with ``OKAY``, or ``SLVERR`` on lines picked by a fixed function, and returns
+each read as two beats on the stash destination within the credits the unit
+has granted. The expected values are worked from the specification's burst
+rules in the testbench, never taken from the RTL.
+
+The testbench checks that:
+
+* every line operation goes to the home slice of its line, computed chunk by
+  chunk as the specification words the hash
+* write lines match the next expected line of exactly one ID in line, strobes,
+  data under the strobes, opcode, class and whole-line flag, so that lines
+  of an ID arrive in order and none is split wrongly or lost
+* no ID has two lines in the slices at once, and no handle is reused while
+  its operation is outstanding
+* a line with no strobe reaches no slice, and a refused burst sends nothing
+* every B response comes after all lines of its burst have completed, in
+  acceptance order per ID, with ``SLVERR`` exactly when a line failed or the
+  burst was refused
+* R beats come in acceptance order over all bursts, in beat order, with the
+  right ID, ``RLAST``, ``RRESP`` per beat and data, and zero data for a
+  refused burst
+* nothing is ready and nothing is valid while reset is asserted, the port
+  stays closed until two cycles after the last slice has finished its sweep,
+  and a write and a read waiting through the sweep are taken in the first
+  open cycle
+
+``kl_chk_stash`` is bound into ``kl_stash`` in this testbench and in
+``kl_tb``. It asserts that AXI transfers are held with stable payloads until
+taken, ``WLAST`` marks the beat that ends the burst by its ``AWLEN``, line
+operations are offered to one slice, their home, and held until taken, read
+and write handles stay in their ranges and are never issued twice, every
+completion names an outstanding write, and read beats arrive for issued
+reads, beat 0 first, within the credits granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Traffic
+   * - ``stash-split``
+     - Writes only: INCR and WRAP bursts of up to 8 beats over 6 IDs, random
+       strobes with some lines empty, 5% refused bursts
+   * - ``stash-read``
+     - Reads only, the same bursts
+   * - ``stash-mixed``
+     - Writes and reads together, also at 1 and 4 slices
+   * - ``stash-errors``
+     - Write and read errors from the stand-ins and 20% refused bursts, also
+       at 2 slices
+   * - ``stash-order``
+     - Two IDs, bursts of up to 16 beats, completions up to 120 cycles late
+   * - ``stash-backpressure``
+     - ``BREADY`` and ``RREADY`` high 10% of cycles, slice ready 25%
+   * - ``stash-stream``
+     - Whole-line hinted INCR bursts of four beats over 16 IDs taken in
+       turn, every ready high, completions after 12 to 20 cycles. Fails under
+       0.95 W beats per cycle
+   * - ``stash-reset``
+     - Reset in mid-traffic, then a new sweep and more traffic
+
+Every run ends with a line of counts and the largest number of IDs and
+slices that had work at once. A run fails when different IDs never overlap
+in the slices or, above one slice, when no two slices are ever busy
+together. ``stash-stream`` measured 1.000 W beats per cycle, 0.5 lines per
+cycle, with at most 11 IDs in the slices at once. The figure depends on the
+completion latency: lines of one ID are performed one at a time, so the port
+can take a beat per cycle only while the IDs in use cover twice the latency
+of a line in lines.
+
 Mutation testing
 ----------------
 
@@ -738,19 +817,28 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the unit tests
-     - 27
-     - M01, M03 to M05, M07 to M12, M14 to M28, M31, M32
+     - 30
+     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M34, M36
    * - Killed by a new test
      - 1
      - M30
    * - Equivalent
-     - 1
-     - M13
+     - 2
+     - M13, M35
    * - Waived
      - 1
      - M29
 
-Of the 30 rows, 15 are control and 15 datapath. Every unit group except
+A fourth draw, with the seed ``kithara-mutants-4`` at commit ``fb70c86``,
+took two control and two datapath lines from the stash unit alone
+(``MUTANT_UNIT=stash``), once ``test-stash`` passed. ``test-stash`` kills
+M33, M34 and M36. M35 changes the reset value of ``op_write_q`` in the issue
+stage, which every take writes before the operation register becomes valid.
+``dv/mutants/proofs/stash_op_write.sby`` proves with PDR that the register is
+never valid without a take since reset, and it fails when a read take is
+left out of the shadow flag. The table now has 34 rows.
+
+Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
 and the third draw took its replacement from the eviction buffer.
 
