@@ -593,6 +593,8 @@ reads, beat 0 first, within the credits granted.
        at 2 slices
    * - ``stash-order``
      - Two IDs, bursts of up to 16 beats, completions up to 120 cycles late
+   * - ``stash-long``
+     - INCR bursts of up to 256 beats and WRAP bursts over three IDs
    * - ``stash-backpressure``
      - ``BREADY`` and ``RREADY`` high 10% of cycles, slice ready 25%
    * - ``stash-stream``

@@ -794,6 +794,13 @@ module tb_kl_stash;
         max_len = 16;
         lat_max = 120;
       end
+      "long": begin
+        n_write_bursts = 60;
+        n_read_bursts = 60;
+        max_len = 256;
+        wrap_pct = 10;
+        n_ids = 3;
+      end
       "backpressure": begin
         b_pct = 10;
         r_pct = 10;
