@@ -1384,9 +1384,12 @@ Capacity
    * - Read line operations issued and not yet returned on R
      - 32
 
-``AWREADY`` is low while 16 write bursts are held, ``WREADY`` while 32 write
-line operations are held, and ``ARREADY`` while four read bursts wait to be
-split. With free write line operations the port takes one W beat per cycle.
+``AWREADY`` is low while 16 write bursts are held, and ``ARREADY`` while
+four read bursts wait to be split. ``WREADY`` is low while all 32 write line
+operations are held, and it can rise up to two cycles after one of them is
+performed. While write line operations are free, the port takes one W beat
+per cycle. A refused read burst holds read line operations for its beats as
+well, two beats to each, until they are returned on R.
 
 Writes
 ------
