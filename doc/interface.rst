@@ -1388,8 +1388,9 @@ Capacity
 four read bursts wait to be split. ``WREADY`` is low while all 32 write line
 operations are held, and it can rise up to two cycles after one of them is
 performed. While write line operations are free, the port takes one W beat
-per cycle. A refused read burst holds read line operations for its beats as
-well, two beats to each, until they are returned on R.
+per cycle. A refused read burst also holds read line operations, split as an INCR
+burst of its address and length would be, until its beats are returned on
+R.
 
 Writes
 ------
