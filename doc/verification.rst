@@ -1043,24 +1043,9 @@ it, because the model checks no data of an answer that has the error flag.
        memory, without the flag, and core 1 holds it in E. The log then
        holds ``ERR_DATA_CE`` with Z's set, way and line and a count of 1
 
-.. list-table:: Results with seed 1
-   :header-rows: 1
-   :widths: 25 15 60
-
-   * - Target
-     - Result
-     - What differs from the expected outcome
-   * - ``tb-ded-dirty-victim``
-     - fails
-     - The line field of the log reads 0. Everything else matches, and the
-       written-back line differs from the stored value at bits 327 and 374,
-       the two bits that were flipped
-   * - ``tb-ded-hit``
-     - fails
-     - The line field reads 0 in all three records. Core 2's read of Y
-       snoops core 1, because the block recorded core 1 in the core-valid
-       vector although its data had the error flag. The scoreboard reports
-       that snoop as well
-
-Both faults are listed under Known issues in the README, and the tests stay
-in the suite unchanged.
+Both tests pass with seed 1. The trackers name the line of every array
+read, so the log carries the line address, and a tracker whose core-bound
+data had an uncorrectable word rewrites the tag entry without its requester
+before it retires. ``tb-mem-error`` also reads each slice's error record and
+checks that its response code is the one the slice's memory model answered
+(``SLVERR`` on even slices, ``DECERR`` on odd ones).

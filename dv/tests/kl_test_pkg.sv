@@ -6,6 +6,7 @@ package kl_test_pkg;
 
   `include "kl_msg.vh"
   `include "kl_regmap.vh"
+  `include "kl_err_defs.vh"
 
   localparam int LINE_BITS = 512;
 

@@ -171,6 +171,27 @@ class kl_test_mem_error extends kl_test_random;
          ));
     if (read_errors == 0 || write_errors == 0) fail("no error was injected");
     if (flagged == 0) fail("no core saw an error flag");
+
+    // Each slice logs its memory's own response code
+    foreach (env.mems[s]) begin
+      bit [31:0] info;
+      int logged_type;
+      int logged_resp;
+      if (env.mems[s].read_errors == 0 && env.mems[s].write_errors == 0) continue;
+      read_slice_reg(s, SREG_ERR_INFO, info);
+      logged_type = info[SREG_ERR_TYPE_LSB+:4];
+      logged_resp = info[SREG_ERR_SYN_LSB+:2];
+      note($sformatf("slice %0d logged type %0d with response %0d", s, logged_type, logged_resp));
+      if (logged_type != ERR_MEM_RD && logged_type != ERR_MEM_WR)
+        fail($sformatf("slice %0d logged type %0d, expected a memory error", s, logged_type));
+      else if (logged_resp != env.mems[s].cfg.err_resp)
+        fail($sformatf(
+             "slice %0d logged response %0d, memory answered %0d",
+             s,
+             logged_resp,
+             env.mems[s].cfg.err_resp
+             ));
+    end
   endtask
 endclass
 

@@ -1,7 +1,5 @@
 // Data-array error tests
 
-`include "kl_err_defs.vh"
-
 // Bit flips on the next array write to one set of slice 0
 class kl_ded_injector;
   localparam int WORDS = 8;

@@ -66,7 +66,4 @@ TEST_TARGETS += $(TB_TARGETS)
 .PHONY: tb-vl $(VL_TB_TARGETS) tb-rand-init
 tb-vl: $(VL_TB_TARGETS)
 
-# Failing on known issues listed in the README: the data array logs its
-# errors with a line field of 0, and a hit with an uncorrectable word leaves
-# its requester in the core-valid vector, so it is snooped later
-KNOWN_FAIL_TARGETS += tb-ded-hit tb-ded-dirty-victim
+

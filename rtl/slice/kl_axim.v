@@ -18,6 +18,7 @@ module kl_axim #(
     axim_r_beat,
     axim_r_data,
     axim_r_err,
+    axim_r_resp,
     evb_aw_valid,
     evb_aw_idx,
     evb_aw_line,
@@ -30,6 +31,7 @@ module kl_axim #(
     axim_b_valid,
     axim_b_id,
     axim_b_err,
+    axim_b_resp,
     mem_arvalid,
     mem_arready,
     mem_arid,
@@ -90,6 +92,7 @@ module kl_axim #(
   output reg axim_r_beat;
   output reg [BEAT_BITS-1:0] axim_r_data;
   output reg axim_r_err;
+  output reg [1:0] axim_r_resp;
 
   // Writes from the eviction buffer
   input wire evb_aw_valid;
@@ -104,6 +107,7 @@ module kl_axim #(
   output reg axim_b_valid;
   output reg [EVB_W-1:0] axim_b_id;
   output reg axim_b_err;
+  output reg [1:0] axim_b_resp;
 
   // AXI4 master
   output wire mem_arvalid;
@@ -252,6 +256,7 @@ module kl_axim #(
       axim_r_id   <= mem_rid;
       axim_r_data <= mem_rdata;
       axim_r_err  <= (mem_rresp != AXI_RESP_OKAY);
+      axim_r_resp <= mem_rresp;
     end
   end
 
@@ -266,8 +271,9 @@ module kl_axim #(
 
   always @(posedge clk) begin
     if (mem_bvalid && resp_ready_q) begin
-      axim_b_id  <= mem_bid;
-      axim_b_err <= (mem_bresp != AXI_RESP_OKAY);
+      axim_b_id   <= mem_bid;
+      axim_b_err  <= (mem_bresp != AXI_RESP_OKAY);
+      axim_b_resp <= mem_bresp;
     end
   end
 

@@ -37,7 +37,6 @@ module kl_data #(
     dat_err_type,
     dat_err_set,
     dat_err_way,
-    dat_err_line,
     dat_err_syn
 );
 
@@ -99,7 +98,6 @@ module kl_data #(
   output wire [ERR_TYPE_W-1:0] dat_err_type;
   output wire [SET_W-1:0] dat_err_set;
   output wire [WAY_W-1:0] dat_err_way;
-  output wire [LINE_W-1:0] dat_err_line;
   output wire [ERR_SYN_W-1:0] dat_err_syn;
 
   // Tracker queue entries {write, set, way, tag}; write data waits in its
@@ -465,12 +463,11 @@ module kl_data #(
         syndrome_d3[single_word*WORD_CHECK_W+:WORD_CHECK_W];
   end
 
-  // Report errors. The array holds no line address, so the line is left 0.
+  // Report errors; the trackers name the line
   assign dat_err_valid = dat_rsp_ue_d4 | dat_rsp_ce_d4;
   assign dat_err_type  = dat_rsp_ue_d4 ? ERR_DATA_UE : ERR_DATA_CE;
   assign dat_err_set   = err_set_d4;
   assign dat_err_way   = err_way_d4;
-  assign dat_err_line  = {LINE_W{1'b0}};
   assign dat_err_syn   = err_syn_d4;
 
 endmodule

@@ -41,6 +41,7 @@ module kl_evb #(
     axim_b_valid,
     axim_b_id,
     axim_b_err,
+    axim_b_resp,
     evb_ev_writeback,
     evb_err_valid,
     evb_err_type,
@@ -101,6 +102,7 @@ module kl_evb #(
   input wire axim_b_valid;
   input wire [EVB_W-1:0] axim_b_id;
   input wire axim_b_err;
+  input wire [1:0] axim_b_resp;
 
   // Events
   output wire evb_ev_writeback;
@@ -109,7 +111,7 @@ module kl_evb #(
   output reg [SET_W-1:0] evb_err_set;
   output wire [WAY_W-1:0] evb_err_way;
   output reg [LINE_W-1:0] evb_err_line;
-  output wire [ERR_SYN_W-1:0] evb_err_syn;
+  output reg [ERR_SYN_W-1:0] evb_err_syn;
 
   localparam CQ_CNT_W = $clog2(EVB_NUM + 1);
 
@@ -498,11 +500,11 @@ module kl_evb #(
     if (axim_b_valid && axim_b_err) begin
       evb_err_line <= line_q[axim_b_id];
       evb_err_set  <= line_q[axim_b_id][SLICE_BITS+:SET_W];
+      evb_err_syn  <= {{(ERR_SYN_W - 2) {1'b0}}, axim_b_resp};
     end
   end
 
   assign evb_err_type = ERR_MEM_WR;
   assign evb_err_way  = {WAY_W{1'b0}};
-  assign evb_err_syn  = {ERR_SYN_W{1'b0}};
 
 endmodule

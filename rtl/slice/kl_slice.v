@@ -257,7 +257,6 @@ module kl_slice #(
   wire [ERR_TYPE_W-1:0] dat_err_type;
   wire [SET_W-1:0] dat_err_set;
   wire [WAY_W-1:0] dat_err_way;
-  wire [LINE_W-1:0] dat_err_line;
   wire [ERR_SYN_W-1:0] dat_err_syn;
 
   // Trackers
@@ -327,6 +326,7 @@ module kl_slice #(
   wire [WAY_W-1:0] trk_err_way;
   wire [LINE_W-1:0] trk_err_line;
   wire [ERR_SYN_W-1:0] trk_err_syn;
+  wire [LINE_W-1:0] trk_d4_line;
 
   // Snoop engine
   wire snp_job_ready;
@@ -374,11 +374,13 @@ module kl_slice #(
   wire axim_r_beat;
   wire [BEAT_BITS-1:0] axim_r_data;
   wire axim_r_err;
+  wire [1:0] axim_r_resp;
   wire axim_aw_ready;
   wire axim_w_ready;
   wire axim_b_valid;
   wire [EVB_W-1:0] axim_b_id;
   wire axim_b_err;
+  wire [1:0] axim_b_resp;
 
   // Data out
   wire dout_rb_avail;
@@ -678,7 +680,6 @@ module kl_slice #(
       .dat_err_type(dat_err_type),
       .dat_err_set(dat_err_set),
       .dat_err_way(dat_err_way),
-      .dat_err_line(dat_err_line),
       .dat_err_syn(dat_err_syn)
   );
 
@@ -775,6 +776,7 @@ module kl_slice #(
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
       .dat_rsp_tag_d4(dat_rsp_tag_d4),
       .dat_rsp_ue_d4(dat_rsp_ue_d4),
+      .trk_d4_line(trk_d4_line),
       .trk_dout_valid(trk_dout_valid),
       .trk_dout_tag(trk_dout_tag),
       .trk_dout_data(trk_dout_data),
@@ -801,6 +803,7 @@ module kl_slice #(
       .axim_r_beat(axim_r_beat),
       .axim_r_data(axim_r_data),
       .axim_r_err(axim_r_err),
+      .axim_r_resp(axim_r_resp),
       .trk_evb_alloc_valid(trk_evb_alloc_valid),
       .trk_evb_alloc_line(trk_evb_alloc_line),
       .evb_alloc_ready(evb_alloc_ready),
@@ -905,6 +908,7 @@ module kl_slice #(
       .axim_b_valid(axim_b_valid),
       .axim_b_id(axim_b_id),
       .axim_b_err(axim_b_err),
+      .axim_b_resp(axim_b_resp),
       .evb_ev_writeback(evb_ev_writeback),
       .evb_err_valid(evb_err_valid),
       .evb_err_type(evb_err_type),
@@ -932,6 +936,7 @@ module kl_slice #(
       .axim_r_beat(axim_r_beat),
       .axim_r_data(axim_r_data),
       .axim_r_err(axim_r_err),
+      .axim_r_resp(axim_r_resp),
       .evb_aw_valid(evb_aw_valid),
       .evb_aw_idx(evb_aw_idx),
       .evb_aw_line(evb_aw_line),
@@ -944,6 +949,7 @@ module kl_slice #(
       .axim_b_valid(axim_b_valid),
       .axim_b_id(axim_b_id),
       .axim_b_err(axim_b_err),
+      .axim_b_resp(axim_b_resp),
       .mem_arvalid(mem_arvalid),
       .mem_arready(mem_arready),
       .mem_arid(mem_arid),
@@ -1064,7 +1070,7 @@ module kl_slice #(
         evb_err_line,
         snp_err_line,
         trk_err_line,
-        dat_err_line,
+        trk_d4_line,
         repl_err_line,
         pipe_err_line
       }),

@@ -92,6 +92,7 @@ module kl_trk #(
     dat_rsp_valid_d4,
     dat_rsp_tag_d4,
     dat_rsp_ue_d4,
+    trk_d4_line,
     trk_dout_valid,
     trk_dout_tag,
     trk_dout_data,
@@ -118,6 +119,7 @@ module kl_trk #(
     axim_r_beat,
     axim_r_data,
     axim_r_err,
+    axim_r_resp,
     trk_evb_alloc_valid,
     trk_evb_alloc_line,
     evb_alloc_ready,
@@ -249,6 +251,7 @@ module kl_trk #(
   input wire dat_rsp_valid_d4;
   input wire [DTAG_W-1:0] dat_rsp_tag_d4;
   input wire dat_rsp_ue_d4;
+  output wire [LINE_W-1:0] trk_d4_line;
 
   // Data out
   output wire trk_dout_valid;
@@ -281,6 +284,7 @@ module kl_trk #(
   input wire axim_r_beat;
   input wire [BEAT_BITS-1:0] axim_r_data;
   input wire axim_r_err;
+  input wire [1:0] axim_r_resp;
 
   // Eviction buffer
   output wire trk_evb_alloc_valid;
@@ -317,10 +321,9 @@ module kl_trk #(
   localparam BUF_PW = 3 + SET_W + WAY_W + DTAG_W;
   localparam TAG_PW = SET_W + WAY_W + TE_DATA_W;
 
-  // Not used here: allocation takes the pool's one-hot offer, and
-  // uncorrectable array data is flagged by data out and logged by the array.
+  // Not used here: allocation takes the pool's one-hot offer.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{ing_alloc_trk, dat_rsp_tag_d4, pipe_res_vic_cls_p4, dat_rsp_ue_d4, ursp_flit[URSP_OP_LSB],
+  wire unused_inputs = ^{ing_alloc_trk, dat_rsp_tag_d4, pipe_res_vic_cls_p4, ursp_flit[URSP_OP_LSB],
                          ursp_flit[URSP_SLICE_LSB+:MSG_SLICE_W], ursp_flit[URSP_SHARED_BIT],
                          ursp_flit[URSP_DATA_BIT], fab_udat_flit[UDAT_SLICE_LSB+:MSG_SLICE_W]};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -388,8 +391,12 @@ module kl_trk #(
       (core_all[ack_trk*CORE_W+:CORE_W] == ursp_core);
   wire [TRK_NUM-1:0] ack_bit = ack_ok ? (ONE << ack_trk) : {TRK_NUM{1'b0}};
   wire [TRK_W-1:0] d4_trk = dat_rsp_tag_d4[DT_TRK_LSB+:TRK_W];
-  wire d4_evb = dat_rsp_valid_d4 & (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB);
+  wire d4_evb_kind = dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB;
+  wire d4_evb = dat_rsp_valid_d4 & d4_evb_kind;
   wire [TRK_NUM-1:0] d4_evb_bit = d4_evb ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
+  wire d4_core_bad = dat_rsp_valid_d4 & dat_rsp_ue_d4 &
+      (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
+  wire [TRK_NUM-1:0] d4_bad_bit = d4_core_bad ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] snp_done_bit = snp_done_valid ? (ONE << snp_done_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] wr_done_bit = dat_wr_done_valid ? (ONE << dat_wr_done_trk) : {TRK_NUM{1'b0}};
 
@@ -492,6 +499,7 @@ module kl_trk #(
           .dout_acc(dout_acc_bit[t]),
           .wr_done_en(wr_done_bit[t]),
           .d4_evb_en(d4_evb_bit[t]),
+          .d4_bad_en(d4_bad_bit[t]),
           .active(active[t]),
           .own_valid(own_valid[t]),
           .set(set_all[t*SET_W+:SET_W]),
@@ -585,9 +593,14 @@ module kl_trk #(
     end
   endgenerate
 
+  // Name the line of each array read for the error log: a victim read
+  // belongs to the tracker's victim line, any other read to its own line
+  assign trk_d4_line = d4_evb_kind ? vic_line_all[d4_trk*LINE_W+:LINE_W] :
+      line_all[d4_trk*LINE_W+:LINE_W];
+
   assign trk_own_valid = own_valid;
-  assign trk_own_set   = set_all;
-  assign trk_own_way   = own_way_all;
+  assign trk_own_set = set_all;
+  assign trk_own_way = own_way_all;
 
   // Pools, chains and re-entry
   wire evb_take = trk_evb_alloc_valid & evb_alloc_ready;
@@ -903,6 +916,7 @@ module kl_trk #(
   // Data buffer
   wire mem_err_valid;
   wire [TRK_W-1:0] mem_err_trk;
+  wire [1:0] mem_err_resp;
   wire udat_err_valid;
   wire [TRK_W-1:0] udat_err_trk;
   wire [CORE_W-1:0] udat_err_core;
@@ -920,6 +934,7 @@ module kl_trk #(
       .axim_r_beat(axim_r_beat),
       .axim_r_data(axim_r_data),
       .axim_r_err(axim_r_err),
+      .axim_r_resp(axim_r_resp),
       .fab_udat_valid(fab_udat_valid),
       .fab_udat_flit(fab_udat_flit),
       .fab_udat_core(fab_udat_core),
@@ -933,6 +948,7 @@ module kl_trk #(
       .buf_wr_err(buf_wr_err),
       .mem_err_valid(mem_err_valid),
       .mem_err_trk(mem_err_trk),
+      .mem_err_resp(mem_err_resp),
       .udat_err_valid(udat_err_valid),
       .udat_err_trk(udat_err_trk),
       .udat_err_core(udat_err_core),
@@ -981,6 +997,7 @@ module kl_trk #(
   // Error events wait one deep per source and leave one per cycle
   reg mem_pend;
   reg [TRK_W-1:0] mem_pend_trk;
+  reg [1:0] mem_pend_resp;
   reg ack_pend;
   reg [TRK_W-1:0] ack_pend_trk;
   reg [CORE_W-1:0] ack_pend_core;
@@ -995,7 +1012,6 @@ module kl_trk #(
   // SLVERR whether memory answered SLVERR or DECERR.
   localparam [3:0] PROTO_COMP_ACK = 4'd2;
   localparam [3:0] PROTO_DAT_UP = 4'd4;
-  localparam [ERR_SYN_W-1:0] SYN_MEM_RD = 8'h02;
   wire [ERR_SYN_W-1:0] ack_syn = {{(4 - CORE_W) {1'b0}}, ack_pend_core, PROTO_COMP_ACK};
   wire [ERR_SYN_W-1:0] udat_syn = {{(4 - CORE_W) {1'b0}}, udat_pend_core, PROTO_DAT_UP};
   wire send_mem = mem_pend;
@@ -1007,6 +1023,7 @@ module kl_trk #(
     if (!rst_n) begin
       mem_pend <= 1'b0;
       mem_pend_trk <= {TRK_W{1'b0}};
+      mem_pend_resp <= 2'd0;
       ack_pend <= 1'b0;
       ack_pend_trk <= {TRK_W{1'b0}};
       ack_pend_core <= {CORE_W{1'b0}};
@@ -1017,6 +1034,7 @@ module kl_trk #(
       if (mem_err_valid) begin
         mem_pend <= 1'b1;
         mem_pend_trk <= mem_err_trk;
+        mem_pend_resp <= mem_err_resp;
       end else if (send_mem) begin
         mem_pend <= 1'b0;
       end
@@ -1047,11 +1065,11 @@ module kl_trk #(
       trk_err_syn   <= {ERR_SYN_W{1'b0}};
     end else begin
       trk_err_valid <= send_mem | send_ack | send_udat;
-      trk_err_type  <= send_mem ? ERR_MEM_RD : ERR_PROTOCOL;
-      trk_err_set   <= send_mem ? set_all[err_trk*SET_W+:SET_W] : {SET_W{1'b0}};
-      trk_err_way   <= send_mem ? own_way_all[err_trk*WAY_W+:WAY_W] : {WAY_W{1'b0}};
-      trk_err_line  <= send_mem ? line_all[err_trk*LINE_W+:LINE_W] : {LINE_W{1'b0}};
-      trk_err_syn   <= send_mem ? SYN_MEM_RD : (send_ack ? ack_syn : udat_syn);
+      trk_err_type <= send_mem ? ERR_MEM_RD : ERR_PROTOCOL;
+      trk_err_set <= send_mem ? set_all[err_trk*SET_W+:SET_W] : {SET_W{1'b0}};
+      trk_err_way <= send_mem ? own_way_all[err_trk*WAY_W+:WAY_W] : {WAY_W{1'b0}};
+      trk_err_line <= send_mem ? line_all[err_trk*LINE_W+:LINE_W] : {LINE_W{1'b0}};
+      trk_err_syn   <= send_mem ? {{(ERR_SYN_W - 2) {1'b0}}, mem_pend_resp} : (send_ack ? ack_syn : udat_syn);
     end
   end
 

@@ -13,6 +13,7 @@ module kl_trk_buf #(
     axim_r_beat,
     axim_r_data,
     axim_r_err,
+    axim_r_resp,
     fab_udat_valid,
     fab_udat_flit,
     fab_udat_core,
@@ -26,6 +27,7 @@ module kl_trk_buf #(
     buf_wr_err,
     mem_err_valid,
     mem_err_trk,
+    mem_err_resp,
     udat_err_valid,
     udat_err_trk,
     udat_err_core,
@@ -73,6 +75,7 @@ module kl_trk_buf #(
   input wire axim_r_beat;
   input wire [BEAT_BITS-1:0] axim_r_data;
   input wire axim_r_err;
+  input wire [1:0] axim_r_resp;
 
   // DAT up
   input wire fab_udat_valid;
@@ -90,6 +93,7 @@ module kl_trk_buf #(
   output reg buf_wr_err;
   output reg mem_err_valid;
   output reg [TRK_W-1:0] mem_err_trk;
+  output reg [1:0] mem_err_resp;
   output reg udat_err_valid;
   output reg [TRK_W-1:0] udat_err_trk;
   output reg [CORE_W-1:0] udat_err_core;
@@ -135,6 +139,7 @@ module kl_trk_buf #(
   // Assemble memory read beats
   reg [BEAT_BITS-1:0] r_low;
   reg r_low_err;
+  reg [1:0] r_low_resp;
   reg r_line_valid;
   reg [TRK_W-1:0] r_line_trk;
   reg [LINE_BITS-1:0] r_line;
@@ -144,18 +149,21 @@ module kl_trk_buf #(
     if (!rst_n) begin
       r_low <= {BEAT_BITS{1'b0}};
       r_low_err <= 1'b0;
+      r_low_resp <= 2'd0;
       r_line_valid <= 1'b0;
       r_line_trk <= {TRK_W{1'b0}};
       r_line <= {LINE_BITS{1'b0}};
       r_line_err <= 1'b0;
       mem_err_valid <= 1'b0;
       mem_err_trk <= {TRK_W{1'b0}};
+      mem_err_resp <= 2'd0;
     end else begin
       r_line_valid  <= 1'b0;
       mem_err_valid <= 1'b0;
       if (axim_r_valid & ~axim_r_beat) begin
         r_low <= axim_r_data;
         r_low_err <= axim_r_err;
+        r_low_resp <= axim_r_resp;
       end
       if (axim_r_valid & axim_r_beat) begin
         r_line_valid <= 1'b1;
@@ -164,6 +172,7 @@ module kl_trk_buf #(
         r_line_err <= axim_r_err | r_low_err;
         mem_err_valid <= axim_r_err | r_low_err;
         mem_err_trk <= axim_r_id;
+        mem_err_resp <= r_low_err ? r_low_resp : axim_r_resp;
       end
     end
   end

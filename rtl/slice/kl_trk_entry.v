@@ -63,6 +63,7 @@ module kl_trk_entry #(
     dout_acc,
     wr_done_en,
     d4_evb_en,
+    d4_bad_en,
     active,
     own_valid,
     set,
@@ -180,6 +181,7 @@ module kl_trk_entry #(
   input wire dout_acc;
   input wire wr_done_en;
   input wire d4_evb_en;
+  input wire d4_bad_en;
 
   // State
   output wire active;
@@ -290,6 +292,7 @@ module kl_trk_entry #(
   reg f_rbrel;
   reg f_tag;
   reg tag_done;
+  reg data_bad;
   reg [HS_W-1:0] hs_step;
 
   // Field views
@@ -332,7 +335,7 @@ module kl_trk_entry #(
     endcase
   end
 
-  wire needs_fin = is_fill | is_snoop | (act == ACT_WB_GO);
+  wire needs_fin = is_fill | is_snoop | (act == ACT_WB_GO) | ((act == ACT_DATA) & data_bad);
   wire run = state == TS_RUN;
 
   // Requests
@@ -382,6 +385,9 @@ module kl_trk_entry #(
       end
       default: fin = entry;
     endcase
+
+    // Leave out a requester whose data had an uncorrectable word
+    if (data_bad) fin[TE_CV_LSB+:NUM_CORES] = fin[TE_CV_LSB+:NUM_CORES] & ~core_bit;
   end
   assign fin_entry = fin;
 
@@ -539,6 +545,7 @@ module kl_trk_entry #(
       f_rbrel <= 1'b0;
       f_tag <= 1'b0;
       tag_done <= 1'b0;
+      data_bad <= 1'b0;
       hs_step <= HS_SNOOP;
     end else if (alloc_en | retiring) begin
       f_drsp <= 1'b0;
@@ -568,6 +575,7 @@ module kl_trk_entry #(
       f_rbrel <= 1'b0;
       f_tag <= 1'b0;
       tag_done <= 1'b0;
+      data_bad <= 1'b0;
       hs_step <= HS_SNOOP;
     end else if (res_en) begin
       // Start the flow chosen at P4
@@ -668,6 +676,7 @@ module kl_trk_entry #(
       if (buf_release) buf_busy <= 1'b0;
       if (dout_acc) ack_open <= 1'b1;
       if (wr_done_en) arr_done <= 1'b1;
+      if (d4_bad_en) data_bad <= 1'b1;
       if (d4_evb_en & vrd_wait) begin
         vrd_wait <= 1'b0;
         f_commit <= 1'b1;

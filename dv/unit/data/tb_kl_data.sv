@@ -52,7 +52,6 @@ module tb_kl_data;
   logic [ERR_TYPE_W-1:0] dat_err_type;
   logic [     SET_W-1:0] dat_err_set;
   logic [     WAY_W-1:0] dat_err_way;
-  logic [    LINE_W-1:0] dat_err_line;
   logic [ ERR_SYN_W-1:0] dat_err_syn;
 
   kl_data #(
@@ -92,7 +91,6 @@ module tb_kl_data;
       .dat_err_type        (dat_err_type),
       .dat_err_set         (dat_err_set),
       .dat_err_way         (dat_err_way),
-      .dat_err_line        (dat_err_line),
       .dat_err_syn         (dat_err_syn)
   );
 

@@ -60,6 +60,7 @@ module tb_kl_evb;
   logic                  axim_r_beat;
   logic [ BEAT_BITS-1:0] axim_r_data;
   logic                  axim_r_err;
+  logic [           1:0] axim_r_resp;
 
   // Between the two units
   logic                  evb_aw_valid;
@@ -74,6 +75,7 @@ module tb_kl_evb;
   logic                  axim_b_valid;
   logic [     EVB_W-1:0] axim_b_id;
   logic                  axim_b_err;
+  logic [           1:0] axim_b_resp;
 
   // AXI4
   logic                  mem_arvalid;
@@ -147,6 +149,7 @@ module tb_kl_evb;
       .axim_b_valid        (axim_b_valid),
       .axim_b_id           (axim_b_id),
       .axim_b_err          (axim_b_err),
+      .axim_b_resp         (axim_b_resp),
       .evb_ev_writeback    (evb_ev_writeback),
       .evb_err_valid       (evb_err_valid),
       .evb_err_type        (evb_err_type),
@@ -174,6 +177,7 @@ module tb_kl_evb;
       .axim_r_beat  (axim_r_beat),
       .axim_r_data  (axim_r_data),
       .axim_r_err   (axim_r_err),
+      .axim_r_resp  (axim_r_resp),
       .evb_aw_valid (evb_aw_valid),
       .evb_aw_idx   (evb_aw_idx),
       .evb_aw_line  (evb_aw_line),
@@ -186,6 +190,7 @@ module tb_kl_evb;
       .axim_b_valid (axim_b_valid),
       .axim_b_id    (axim_b_id),
       .axim_b_err   (axim_b_err),
+      .axim_b_resp  (axim_b_resp),
       .mem_arvalid  (mem_arvalid),
       .mem_arready  (mem_arready),
       .mem_arid     (mem_arid),

@@ -131,6 +131,8 @@ interface kl_trk_tb_if #(
   logic axim_r_beat;
   logic [BEAT_BITS-1:0] axim_r_data;
   logic axim_r_err;
+  logic [1:0] axim_r_resp;
+  logic [LINE_W-1:0] trk_d4_line;
 
   // Eviction buffer
   logic trk_evb_alloc_valid;

@@ -1409,6 +1409,7 @@ package kl_trk_tb_pkg;
         vif.axim_r_beat = r_beat;
         vif.axim_r_data = d[r_beat*BEAT_BITS+:BEAT_BITS];
         vif.axim_r_err = r_err[0];
+        vif.axim_r_resp = r_err[0] ? 2'b10 : 2'b00;
         if (r_beat == 1) begin
           if (vif.fab_udat_valid && vif.fab_udat_flit[UDAT_BEAT_BIT]) cov_sink_same++;
           if (r_err[0]) begin

@@ -127,6 +127,7 @@ module tb_kl_trk;
       .dat_rsp_valid_d4     (tif.dat_rsp_valid_d4),
       .dat_rsp_tag_d4       (tif.dat_rsp_tag_d4),
       .dat_rsp_ue_d4        (tif.dat_rsp_ue_d4),
+      .trk_d4_line          (tif.trk_d4_line),
       .trk_dout_valid       (tif.trk_dout_valid),
       .trk_dout_tag         (tif.trk_dout_tag),
       .trk_dout_data        (tif.trk_dout_data),
@@ -153,6 +154,7 @@ module tb_kl_trk;
       .axim_r_beat          (tif.axim_r_beat),
       .axim_r_data          (tif.axim_r_data),
       .axim_r_err           (tif.axim_r_err),
+      .axim_r_resp          (tif.axim_r_resp),
       .trk_evb_alloc_valid  (tif.trk_evb_alloc_valid),
       .trk_evb_alloc_line   (tif.trk_evb_alloc_line),
       .evb_alloc_ready      (tif.evb_alloc_ready),
@@ -276,6 +278,7 @@ module tb_kl_trk;
     tif.axim_r_beat = 0;
     tif.axim_r_data = '0;
     tif.axim_r_err = 0;
+    tif.axim_r_resp = 0;
     tif.evb_alloc_ready = 0;
     tif.evb_alloc_idx = '0;
     tif.evb_trk_wr_ready = 0;
