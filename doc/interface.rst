@@ -1076,11 +1076,11 @@ them until they retire.
 Maintenance registers
 ---------------------
 
-The maintenance engine is not part of this release. Its registers are
-implemented so that software and tests can be written against them, and they
-hold what is written to them. Until the engine is present, a write to
-``REG_MNT_CTRL`` with bit 31 (start) set answers ``PSLVERR`` and starts
-nothing, ``REG_MNT_STATUS`` reads 0 and interrupt status bit 1 never sets.
+Software starts one maintenance operation at a time by writing
+``REG_MNT_CTRL`` with the start bit set, after it has written the set/way or
+range registers that the operation needs. The block takes the operation's
+fields when the start is accepted, so later writes to ``REG_MNT_SETWAY`` and
+the range registers do not change an operation that is running.
 
 .. list-table:: ``REG_MNT_CTRL``
    :header-rows: 1
@@ -1099,12 +1099,37 @@ nothing, ``REG_MNT_STATUS`` reads 0 and interrupt status bit 1 never sets.
      - start
      - Write 1 to start. Reads as 0
 
-Once the engine is present, a start answers ``PSLVERR`` and is ignored when
-the engine is busy, the op or scope is reserved, the initialization sweep is
-not done, or a set/way operation names a slice, set or way outside the build.
-A start sets busy in ``REG_MNT_STATUS`` bit 0 and clears done in bit 1. When
-the operation completes, busy clears and done sets. Done
-is cleared by writing 1 to it.
+A start answers ``PSLVERR`` and changes nothing, including the op and scope
+fields, in any of these cases:
+
+* an operation is running (busy is set)
+* the op or the scope is reserved
+* the initialization sweep has not finished (``REG_INIT_STATUS`` bit 31 is
+  clear)
+* a set/way operation names a slice, set or way outside the build
+* a range operation has its last line below its first line
+
+A write to ``REG_MNT_CTRL`` with the start bit clear stores op and scope and
+answers without error, whatever their values.
+
+.. list-table:: ``REG_MNT_STATUS``
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Name
+     - Meaning
+   * - ``[0]``
+     - busy
+     - RO. Set by an accepted start, cleared when the operation completes
+   * - ``[1]``
+     - done
+     - W1C. Cleared by an accepted start, set when the operation completes
+
+Busy and done change in the cycle in which the start's APB transfer
+completes, so the next transfer already reads busy. When the operation
+completes, busy clears, done sets and interrupt status bit 1 sets, all in one
+cycle. A write of 1 to done while busy is set changes nothing.
 
 ``REG_MNT_SETWAY`` holds the set in ``[15:0]``, the way in ``[19:16]`` and the
 slice in ``[26:24]``. A range covers every line from the first to the last
@@ -1264,7 +1289,8 @@ number is recorded. Between two errors of one type the choice is free.
      - Data double-bit error. Syndrome as for type 4
    * - 6
      - ``ERR_MEM_RD``
-     - Memory read answered ``SLVERR`` or ``DECERR``. ``RRESP`` in ``[1:0]``
+     - Memory read answered ``SLVERR`` or ``DECERR``. ``RRESP`` of the first
+       failing beat in ``[1:0]``
    * - 7
      - ``ERR_MEM_WR``
      - Memory write answered ``SLVERR`` or ``DECERR``, and the line written
@@ -1696,36 +1722,129 @@ vector, so an ``UPGRADE`` answered that way leaves the core out of it too.
 Maintenance
 ===========
 
-The maintenance engine comes in a later release (see `Maintenance
-registers`_). Its operations are specified here so that the registers and
-tests do not change when it arrives.
+A maintenance operation acts on each line it covers as the table gives. The
+line operations of one maintenance operation run in parallel, in any order,
+among core requests, which keep being admitted.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
    * - Operation
-     - Effect on each line covered
+     - Effect on each valid line covered
    * - Clean
-     - An E or M holder is sent ``SNP_SHARED``. A dirty line (in the array or
-       returned by the holder) is written to memory and left valid and clean
+     - A holder recorded in E or M is sent ``SNP_SHARED``. A dirty line, in
+       the array or returned by the holder, is written to memory and left
+       valid and clean. The holder stays recorded when its answer keeps the
+       line. Other holders are not snooped
    * - Invalidate
      - Every holder is sent ``SNP_INV`` and the line is invalidated. Dirty
-       data is discarded
+       data, in the array or returned by a holder, is discarded, so memory
+       keeps its older copy
    * - Clean and invalidate
-     - Every holder is sent ``SNP_INV``. Dirty data is written to memory and
-       the line is invalidated
+     - Every holder is sent ``SNP_INV``. Dirty data, in the array or returned
+       by a holder, is written to memory, and the line is invalidated
 
-A set/way operation covers the line in one way of one set of one slice. An
-all operation covers every way of every set of every slice. A range
-operation covers every resident line from the first to the last line
-address. An operation on a line that has an active tracker is chained behind
-it, so a flush covers a line filled by a miss that was already in flight.
+A way that holds no valid line is left alone. An invalidated line lowers the
+occupancy of its owning class by one. Maintenance lookups count in
+``SREG_LOOKUPS`` and their snoops in ``SREG_SNOOPS``, their writes to memory
+count in ``SREG_WRITEBACKS``, and they change no replacement state and no
+other counter.
 
-A clean or clean-and-invalidate reports done only after memory has
-acknowledged every eviction-buffer entry that was in use when its last line
-operation retired. Done then sets ``REG_MNT_STATUS`` bit 1 and interrupt
-status bit 1.
+Scopes
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Scope
+     - Lines covered
+   * - Set/way
+     - The line in way ``REG_MNT_SETWAY`` of the given set of the given slice
+   * - All
+     - The line in every way of every set of every slice
+   * - Range
+     - Every line whose address lies between the first and the last line
+       address, both included, in whichever slice it lives
+
+Each slice walks its own lines. An all operation, and a range of more than
+``NUM_SLICES * NUM_SETS * NUM_WAYS`` lines, visit every set and way of the
+slice. A smaller range visits, for each aligned group of ``NUM_SLICES`` lines
+inside it, the one line of the group that the slice holds.
+
+A line that is filled after the walk has visited its set and way, or its
+address, is not covered. A line that is being filled when the walk visits it
+is covered, as given below.
+
+Same-line rules
+---------------
+
+* A line operation by address that finds an active tracker for its line is
+  chained behind it, like a core request, and acts on the line as that
+  tracker leaves it. A range operation therefore covers a line filled by a
+  miss that was in flight when the walk reached it.
+* A line operation by set and way learns its line from the tag entry. When a
+  tracker owns the way (a fill in flight, a hit being served, a snoop
+  flow), the operation waits until a tracker of that set retires and then
+  looks the way up again. It never acts on a way while a tracker owns it, so
+  an older write can never overwrite the data of a newer owner.
+* From its lookup until it retires, a line operation that must snoop or write
+  holds the line like any tracker: requests for the line are chained behind
+  it.
+* A line that already sits in the eviction buffer is not in any way. Its
+  write is still covered by the completion rule below.
+
+Completion
+----------
+
+An operation completes when every slice that takes part has finished. A
+set/way operation involves the named slice only; all and range operations
+involve every slice. A slice has finished an invalidate once its last line
+operation has retired. A slice has finished a clean or a clean-and-invalidate
+once its last line operation has retired and memory has answered the write
+of every eviction-buffer entry that was in use in that cycle. The operation's
+completion (busy clear, done and interrupt status bit 1 set) follows the last
+slice's finish by at most 4 cycles.
+
+A start is refused during the initialization sweep, so no operation reads
+unswept tags. A reset abandons a running operation, and ``REG_MNT_STATUS``
+reads 0 after it.
+
+Patrol scrub
+------------
+
+While ``REG_SCRUB_CTRL`` bit 0 is set, each slice scrubs one way of one set
+per step. A step starts when ``REG_SCRUB_INTERVAL`` + 1 cycles have passed
+since the previous step started and the previous step has been admitted. The
+steps visit sets 0 to ``NUM_SETS`` - 1 of way 0, then of way 1, and so on,
+and start again at set 0 of way 0. Clearing the enable stops the walk after
+the step in flight, and setting it again continues where it stopped. Reset
+starts the walk again at set 0 of way 0.
+
+A step looks up its set. When the way holds a valid line that no tracker
+owns, its data is read and checked. A step whose way a tracker owns waits
+for that tracker, as a set/way maintenance operation does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Data read by scrub
+     - Outcome
+   * - No error
+     - Nothing changes
+   * - Single-bit errors only
+     - The corrected line is written back to the array, and the error is
+       logged as ``ERR_DATA_CE`` with the line's set, way and line address
+   * - A double-bit error
+     - Logged as ``ERR_DATA_UE`` with the line's set, way and line address.
+       The line is left as it is
+
+Scrub never snoops, never changes a tag entry except to correct a
+single-bit tag error, as any lookup does, and changes no replacement state.
+Its lookups count in ``SREG_LOOKUPS``. Core requests, re-entries,
+maintenance and stash operations go ahead of scrub at admission.
 
 Reset and initialization
 ========================
@@ -1830,5 +1949,7 @@ retires within:
 
 ``T_retire = C * T_own``
 
-The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. Line
+The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. A set/way
+maintenance or scrub operation that waits for the tracker owning its way
+follows the same rule as a no-candidate wait, so it adds the same term. Line
 operations of the stash port will add to ``C`` once the port is built.
