@@ -26,6 +26,9 @@ class kl_scoreboard;
   bit [511:0] copy_data[longint];
   bit unknown[longint];
 
+  // Lines whose array copy holds an uncorrectable word
+  bit poisoned[longint];
+
   // Core side: copies, requests in flight and acknowledgements owed
   int core_state[longint];
   longint evict_cyc[longint];
@@ -265,6 +268,13 @@ class kl_scoreboard;
     array_data[line] = value;
     latest[line] = value;
     unknown.delete(line);
+    poisoned[line] = 1;
+  endfunction
+
+  // A test that places an uncorrectable error in the array copy of a clean
+  // line names it here, so that a hit on it must carry the error flag
+  function void poison_array(longint line);
+    poisoned[line] = 1;
   endfunction
 
   // Retirement bound
@@ -862,6 +872,7 @@ class kl_scoreboard;
       s.where.delete(t.vic_line);
       if (t.vic_dirty) evb_data[t.vic_line] = array_of(t.vic_line);
       array_data.delete(t.vic_line);
+      poisoned.delete(t.vic_line);
       t.snp_line = t.vic_line;
       t.snp_op = int'(SNP_INV);
       t.snp_victim = 1;
@@ -1172,6 +1183,7 @@ class kl_scoreboard;
     int index;
     int others;
     int expect_op;
+    bit expect_err;
     tick(cyc);
     t = answering(core, slice, trk, "data");
     if (t == null) return;
@@ -1229,10 +1241,25 @@ class kl_scoreboard;
            t.snp_shared
            ));
 
-    // Payload and error flag
-    if (t.rd_error && !err)
+    // Error flag both ways: a failed fill or an uncorrectable hit, and nothing else
+    expect_err = (t.kind == int'(RES_MISS) && t.rd_error) ||
+        (t.kind == int'(RES_HIT) && poisoned.exists(t.line));
+    if (expect_err && !err)
       fail($sformatf(
-           "%s sent data without the error flag after a failed memory read", where_text(slice, trk)
+           "%s sent data of line %h without the error flag after %s",
+           where_text(
+               slice, trk
+           ),
+           t.line,
+           t.rd_error ? "a failed memory read" : "an uncorrectable array error"
+           ));
+    if (err && !expect_err)
+      fail($sformatf(
+           "%s sent data of line %h with the error flag, expected none",
+           where_text(
+               slice, trk
+           ),
+           t.line
            ));
     if (!err && !unknown.exists(t.line)) begin
       if (t.kind == int'(RES_MISS))
@@ -1253,7 +1280,10 @@ class kl_scoreboard;
         s.where.delete(t.line);
         s.dir_cv[index] = 0;
       end else begin
-        if (t.kind == int'(RES_MISS)) array_data[t.line] = memory_of(t.line);
+        if (t.kind == int'(RES_MISS)) begin
+          array_data[t.line] = memory_of(t.line);
+          poisoned.delete(t.line);
+        end
         s.dir_state[index] = int'(ST_VALID);
         s.dir_cv[index] = others | (err ? 0 : (1 << core));
         s.dir_excl[index] = !err && (op == int'(DDAT_DATA_E));
@@ -1371,6 +1401,7 @@ class kl_scoreboard;
         check_copy($sformatf("write-back data of core %0d", core), "core copy", data, copy_data[key(
                    core, t.line)], '1);
       array_data[t.line] = data;
+      poisoned.delete(t.line);
       copy_data.delete(key(core, t.line));
       index = t.set * num_ways + t.way;
       if (t.way >= 0) begin
@@ -1389,7 +1420,10 @@ class kl_scoreboard;
                  core, t.snp_line)], '1);
     t.snp_value = data;
     if (t.snp_victim || (t.vic_valid && t.snp_line == t.vic_line)) evb_data[t.snp_line] = data;
-    else array_data[t.snp_line] = data;
+    else begin
+      array_data[t.snp_line] = data;
+      poisoned.delete(t.snp_line);
+    end
     if (t.snp_data_due[core]) t.snp_data_due[core] = 1'b0;
     else if (t.snp_sent[core] && !t.snp_answered[core]) t.snp_data_early[core] = 1'b1;
     else

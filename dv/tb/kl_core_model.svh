@@ -2,19 +2,10 @@
 
 class kl_core_cfg;
   int cls = 0;
-  longint pool[$];
 
-  // Random schedule
+  // Random schedule from the core's sequence
   bit random_on = 0;
-  int issue_pct = 30;
   int max_outstanding = 8;
-  int w_rd_shared = 4;
-  int w_rd_unique = 2;
-  int w_upgrade = 2;
-  int w_writeback = 2;
-  int w_evict = 1;
-  int w_drop = 0;
-  int store_pct = 20;
 
   // Drop a clean line silently once its read is acknowledged
   bit drop_after_read = 0;
@@ -22,17 +13,13 @@ class kl_core_cfg;
   // Store into a line as soon as write permission arrives
   bit store_on_grant = 0;
 
-  // Stream reads over lines never used before
-  bit stream_on = 0;
-  longint stream_next = 0;
-  longint stream_stride = 1;
+  // Write a stored line back at once
+  bit writeback_on_store = 0;
 
-  // Credits this core grants the block, and their return delay
+  // Credits this core grants the block
   int credits_snp = 4;
   int credits_drsp = 4;
   int credits_ddat = 8;
-  int credit_delay_max = 0;
-  int credit_delay_pct = 0;
 endclass
 
 // One request from issue to completion
@@ -54,6 +41,8 @@ class kl_core_model;
   kl_scoreboard sb;
   kl_stats stats;
   kl_core_cfg cfg;
+  kl_core_seq seq;
+  kl_delay_seq credit_seq;
   longint cyc;
   int errors;
   bit verbose;
@@ -93,6 +82,9 @@ class kl_core_model;
   // Lines whose snoop response or snoop data has not left yet
   int snoop_pending[longint];
 
+  // Cycles left before the next random item
+  int gap_left;
+
   // Flits driven for the coming edge
   bit out_req_valid;
   kl_core_req out_req;
@@ -120,12 +112,14 @@ class kl_core_model;
   longint first_req_cyc;
   longint last_activity;
 
-  function new(int id, virtual kl_core_if vif, kl_scoreboard sb, kl_stats stats);
+  function new(int id, virtual kl_core_if vif, kl_scoreboard sb, kl_stats stats, kl_addr_map amap);
     this.id = id;
     this.vif = vif;
     this.sb = sb;
     this.stats = stats;
     cfg = new();
+    seq = new(amap);
+    credit_seq = new();
     errors = 0;
     verbose = 0;
     reset();
@@ -155,10 +149,11 @@ class kl_core_model;
     ursp_addr_q.delete();
     udat_addr_q.delete();
     snoop_pending.delete();
-    out_req_valid   = 0;
-    out_ursp_valid  = 0;
-    out_udat_valid  = 0;
-    out_snp_credit  = 0;
+    gap_left = 0;
+    out_req_valid = 0;
+    out_ursp_valid = 0;
+    out_udat_valid = 0;
+    out_snp_credit = 0;
     out_drsp_credit = 0;
     out_ddat_credit = 0;
     covered.delete();
@@ -185,6 +180,13 @@ class kl_core_model;
 
   function void set_scoreboard(kl_scoreboard sb);
     this.sb = sb;
+  endfunction
+
+  // Class of directed and random requests
+  function void set_class(int cls);
+    cfg.cls = cls;
+    seq.cls_lo = cls;
+    seq.cls_hi = cls;
   endfunction
 
   // Queue a directed request; it waits while the line is busy
@@ -245,10 +247,7 @@ class kl_core_model;
     if (vif.snp_valid === 1'b1) take_snoop(kl_unpack_snp(vif.snp_flit));
     if (vif.drsp_valid === 1'b1) take_drsp(kl_unpack_drsp(vif.drsp_flit));
     if (vif.ddat_valid === 1'b1) take_ddat(kl_unpack_ddat(vif.ddat_flit));
-    if (cfg.random_on) begin
-      random_store();
-      random_request();
-    end
+    if (cfg.random_on) random_request();
     pick_directed();
     choose_outputs();
   endfunction
@@ -308,11 +307,13 @@ class kl_core_model;
     if (vif.udat_credit === 1'b1) udat_credits++;
   endfunction
 
-  // Free a flit buffer, after a random delay when backpressure is on
+  // Free a flit buffer, after a drawn delay when backpressure is on
   function longint credit_due();
-    if (cfg.credit_delay_max > 0 && $urandom_range(99) < cfg.credit_delay_pct)
-      return cyc + $urandom_range(cfg.credit_delay_max, 1);
-    return cyc;
+    string problem;
+    int delay;
+    delay = credit_seq.next(problem);
+    if (problem != "") fail(problem);
+    return cyc + delay;
   endfunction
 
   function void release_req(kl_core_req r);
@@ -534,84 +535,57 @@ class kl_core_model;
   function void store(longint line);
     int word;
     bit [63:0] value;
-    word = $urandom_range(7);
-    value = {$urandom(), $urandom()};
+    seq.next_store(word, value);
     data[line][word*64+:64] = value;
     state[line] = LINE_M;
     stores_done++;
     count("store");
     sb.core_store(id, cyc, line, data[line]);
+    if (cfg.writeback_on_store) issue(REQ_WRITEBACK, line);
   endfunction
 
-  function void random_store();
-    longint line;
-    kl_line_state_e st;
-    if (cfg.pool.size() == 0 || $urandom_range(99) >= cfg.store_pct) return;
-    line = cfg.pool[$urandom_range(cfg.pool.size()-1)];
-    st   = get_state(line);
-    if (st == LINE_E || st == LINE_M) store(line);
-  endfunction
-
-  // Choose the next random request by the line's state
+  // Act on the next item of the sequence by the state of its line
   function void random_request();
-    longint line;
+    kl_core_item item;
     kl_line_state_e st;
-    int total;
-    int pick;
+    string problem;
     int op;
     kl_core_req r;
-    if ((cfg.pool.size() == 0 && !cfg.stream_on) || $urandom_range(99) >= cfg.issue_pct) return;
-    if (outstanding() >= cfg.max_outstanding || free_rids.size() == 0) return;
-    if (req_q.size() > 1 || directed_q.size() != 0) return;
-    if (cfg.stream_on) begin
-      r = new();
-      r.op = REQ_RD_SHARED;
-      r.line = cfg.stream_next;
-      r.cls = cfg.cls;
-      cfg.stream_next += cfg.stream_stride;
-      launch(r);
+    if (gap_left > 0) begin
+      gap_left--;
       return;
     end
-    line = cfg.pool[$urandom_range(cfg.pool.size()-1)];
-    if (line_busy.exists(line) || wb_data.exists(line) || snoop_pending.exists(line)) return;
-    st = get_state(line);
-    op = -1;
+    if (outstanding() >= cfg.max_outstanding || free_rids.size() == 0) return;
+    if (req_q.size() > 1 || directed_q.size() != 0) return;
+    item = seq.next(problem);
+    if (problem != "") fail(problem);
+    gap_left = item.gap;
+    if (line_busy.exists(item.line) || wb_data.exists(item.line) || snoop_pending.exists(item.line))
+      return;
+    st = get_state(item.line);
+
+    // Store into a line held in E or M
+    if (item.store && (st == LINE_E || st == LINE_M)) begin
+      store(item.line);
+      return;
+    end
+
     case (st)
-      LINE_I: begin
-        total = cfg.w_rd_shared + cfg.w_rd_unique;
-        if (total == 0) return;
-        pick = $urandom_range(total - 1);
-        op   = (pick < cfg.w_rd_shared) ? REQ_RD_SHARED : REQ_RD_UNIQUE;
-      end
-      LINE_S: begin
-        total = cfg.w_upgrade + cfg.w_evict + cfg.w_drop;
-        if (total == 0) return;
-        pick = $urandom_range(total - 1);
-        if (pick < cfg.w_upgrade) op = REQ_UPGRADE;
-        else if (pick < cfg.w_upgrade + cfg.w_evict) op = REQ_EVICT;
-        else begin
-          state.delete(line);
-          data.delete(line);
-          return;
-        end
-      end
-      LINE_E: begin
-        total = cfg.w_evict + cfg.w_drop;
-        if (total == 0) return;
-        if ($urandom_range(total - 1) < cfg.w_evict) op = REQ_EVICT;
-        else return;
-      end
-      LINE_M: begin
-        if (cfg.w_writeback == 0) return;
-        op = REQ_WRITEBACK;
-      end
-      default: ;
+      LINE_I:  op = item.on_i;
+      LINE_S:  op = item.on_s;
+      LINE_E:  op = item.on_e;
+      default: op = item.on_m;
     endcase
-    if (op < 0) return;
+    if (op == ACT_KEEP) return;
+    if (op == ACT_DROP) begin
+      state.delete(item.line);
+      data.delete(item.line);
+      return;
+    end
     r = new();
     r.op = op;
-    r.line = line;
-    r.cls = cfg.cls;
+    r.line = item.line;
+    r.cls = item.cls;
     launch(r);
   endfunction
 

@@ -15,6 +15,7 @@ class kl_env;
   kl_mem_model mems[];
   kl_probe_mon probes[];
   kl_apb_agent apb;
+  kl_perf_mon perf;
   virtual kl_stash_if stash;
 
   // Cycle count since reset ended
@@ -50,6 +51,7 @@ class kl_env;
     mems = new[num_slices];
     probes = new[num_slices];
     apb = new(apb_vif);
+    perf = new(num_slices, num_cores);
     errors = 0;
     retired_sb_errors = 0;
     resets = 0;
@@ -84,12 +86,15 @@ class kl_env;
   endfunction
 
   function void add_core(int core, virtual kl_core_if vif);
-    cores[core] = new(core, vif, sb, stats);
+    cores[core] = new(core, vif, sb, stats, amap);
+    perf.core_vifs[core] = vif;
   endfunction
 
   function void add_slice(int slice, virtual kl_mem_if mem_vif, virtual kl_probe_if probe_vif);
-    mems[slice]   = new(slice, mem_vif, store, sb);
+    mems[slice] = new(slice, mem_vif, store, sb);
     probes[slice] = new(slice, probe_vif, sb, stats);
+    perf.mem_vifs[slice] = mem_vif;
+    perf.probe_vifs[slice] = probe_vif;
   endfunction
 
   function void fail(string msg);
@@ -118,6 +123,7 @@ class kl_env;
         foreach (probes[s]) probes[s].sample(cyc);
         foreach (mems[s]) mems[s].sample(cyc);
         foreach (cores[c]) cores[c].sample(cyc);
+        perf.sample(cyc);
         watchdog();
       end
     end
@@ -155,6 +161,7 @@ class kl_env;
     end
     resets++;
     stats.clear();
+    perf.reset();
     foreach (cores[c]) begin
       cores[c].set_scoreboard(sb);
       cores[c].reset();
@@ -243,7 +250,7 @@ class kl_env;
 
   function int total_errors();
     int n;
-    n = errors + retired_sb_errors + sb.error_count() + apb.errors;
+    n = errors + retired_sb_errors + sb.error_count() + apb.errors + perf.errors;
     foreach (cores[c]) n += cores[c].errors;
     foreach (mems[s]) n += mems[s].errors;
     foreach (probes[s]) n += probes[s].errors;

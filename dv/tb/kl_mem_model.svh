@@ -25,27 +25,9 @@ class kl_mem_cfg;
   int rd_latency = 128;
   int wr_latency = 128;
 
-  // Chance in percent that a ready or valid is offered in a cycle
-  int arready_pct = 100;
-  int awready_pct = 100;
-  int wready_pct = 100;
-  int rvalid_pct = 100;
-  int bvalid_pct = 100;
-
-  // Error injection by rate and by line
-  int rd_err_pct = 0;
-  int wr_err_pct = 0;
-  int err_resp = AXI_SLVERR;
+  // Directed error responses by line
   int rd_err_line[longint];
   int wr_err_line[longint];
-
-  function void set_backpressure(int pct);
-    arready_pct = pct;
-    awready_pct = pct;
-    wready_pct  = pct;
-    rvalid_pct  = pct;
-    bvalid_pct  = pct;
-  endfunction
 endclass
 
 class kl_axi_burst;
@@ -65,6 +47,7 @@ class kl_mem_model;
   kl_mem_store store;
   kl_scoreboard sb;
   kl_mem_cfg cfg;
+  kl_axi_seq seq;
   longint cyc;
   int errors;
   bit verbose;
@@ -83,6 +66,9 @@ class kl_mem_model;
   bit out_rvalid;
   bit out_bvalid;
 
+  // Cycles each channel still withholds its ready or valid
+  int wait_left[5];
+
   // Counters
   longint reads;
   longint writes;
@@ -96,6 +82,7 @@ class kl_mem_model;
     this.store = store;
     this.sb = sb;
     cfg = new();
+    seq = new();
     errors = 0;
     verbose = 0;
     reset();
@@ -114,9 +101,10 @@ class kl_mem_model;
     w_last_q.delete();
     out_arready = 0;
     out_awready = 0;
-    out_wready = 0;
-    out_rvalid = 0;
-    out_bvalid = 0;
+    out_wready  = 0;
+    out_rvalid  = 0;
+    out_bvalid  = 0;
+    foreach (wait_left[c]) wait_left[c] = 0;
     reads = 0;
     writes = 0;
     read_errors = 0;
@@ -137,14 +125,20 @@ class kl_mem_model;
 
   // Pick the response of a new burst
   function int pick_resp(longint line, bit is_write);
-    if (is_write) begin
-      if (cfg.wr_err_line.exists(line)) return cfg.wr_err_line[line];
-      if (cfg.wr_err_pct > 0 && $urandom_range(99) < cfg.wr_err_pct) return cfg.err_resp;
-    end else begin
-      if (cfg.rd_err_line.exists(line)) return cfg.rd_err_line[line];
-      if (cfg.rd_err_pct > 0 && $urandom_range(99) < cfg.rd_err_pct) return cfg.err_resp;
-    end
-    return AXI_OKAY;
+    string problem;
+    int resp;
+    if (is_write && cfg.wr_err_line.exists(line)) return cfg.wr_err_line[line];
+    if (!is_write && cfg.rd_err_line.exists(line)) return cfg.rd_err_line[line];
+    resp = seq.next_resp_code(is_write, problem);
+    if (problem != "") fail(problem);
+    return resp;
+  endfunction
+
+  // Start the wait before the next handshake of a channel
+  function void next_wait(kl_axi_chan_e chan);
+    string problem;
+    wait_left[chan] = seq.next_wait(chan, problem);
+    if (problem != "") fail(problem);
   endfunction
 
   function void check_burst(string chan, longint addr, int len, int size, int burst);
@@ -182,7 +176,7 @@ class kl_mem_model;
     check_burst("read", b.addr, vif.arlen, vif.arsize, vif.arburst);
     b.resp = pick_resp(b.addr >> 6, 0);
     if (b.resp == AXI_OKAY) b.data = store.read(b.addr >> 6);
-    else for (int w = 0; w < LINE_BITS / 32; w++) b.data[w*32+:32] = $urandom();
+    else b.data = seq.junk;
     b.due = cyc + cfg.rd_latency;
     rd_q.push_back(b);
     reads++;
@@ -260,21 +254,26 @@ class kl_mem_model;
     sb.mem_write_resp(slice, cyc, b.id, b.resp != AXI_OKAY);
   endfunction
 
-  // Hold every valid until it is taken
+  // Hold every valid until it is taken, and withhold each handshake for its
+  // drawn wait
   function void choose_outputs();
     bit r_taken;
     bit b_taken;
     r_taken = out_rvalid && vif.rready === 1'b1;
     b_taken = out_bvalid && vif.bready === 1'b1;
-    out_arready = $urandom_range(99) < cfg.arready_pct;
-    out_awready = $urandom_range(99) < cfg.awready_pct;
-    out_wready = $urandom_range(99) < cfg.wready_pct;
+    foreach (wait_left[c]) if (wait_left[c] > 0) wait_left[c]--;
+    if (out_arready && vif.arvalid === 1'b1) next_wait(AXI_AR);
+    if (out_awready && vif.awvalid === 1'b1) next_wait(AXI_AW);
+    if (out_wready && vif.wvalid === 1'b1) next_wait(AXI_W);
+    if (r_taken) next_wait(AXI_R);
+    if (b_taken) next_wait(AXI_B);
+    out_arready = wait_left[AXI_AR] == 0;
+    out_awready = wait_left[AXI_AW] == 0;
+    out_wready  = wait_left[AXI_W] == 0;
     if (!out_rvalid || r_taken)
-      out_rvalid = rd_q.size() != 0 && rd_q[0].due <= cyc + 1 && $urandom_range(
-          99
-      ) < cfg.rvalid_pct;
+      out_rvalid = rd_q.size() != 0 && rd_q[0].due <= cyc + 1 && wait_left[AXI_R] == 0;
     if (!out_bvalid || b_taken)
-      out_bvalid = b_q.size() != 0 && b_q[0].due <= cyc + 1 && $urandom_range(99) < cfg.bvalid_pct;
+      out_bvalid = b_q.size() != 0 && b_q[0].due <= cyc + 1 && wait_left[AXI_B] == 0;
   endfunction
 
   function void drive();

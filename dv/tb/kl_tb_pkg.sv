@@ -188,9 +188,11 @@ package kl_tb_pkg;
 
   `include "kl_addr_map.svh"
   `include "kl_stats.svh"
+  `include "kl_stim.svh"
   `include "kl_core_model.svh"
   `include "kl_mem_model.svh"
   `include "kl_apb_agent.svh"
   `include "kl_probe_mon.svh"
+  `include "kl_perf_mon.svh"
   `include "kl_env.svh"
 endpackage

@@ -98,6 +98,14 @@ package kl_test_pkg;
         kl_test_hit_isolation t = new();
         test = t;
       end
+      "miss_throughput": begin
+        kl_test_miss_throughput t = new();
+        test = t;
+      end
+      "evict_throughput": begin
+        kl_test_evict_throughput t = new();
+        test = t;
+      end
       "loop_trace": begin
         kl_test_loop_trace t = new();
         test = t;

@@ -75,14 +75,17 @@ class kl_test_random extends kl_test_base;
   int num_classes = 4;
 
   // Shared lines crowd a few sets so that victims and back-invalidations occur
-  function void setup_pools();
-    longint shared_pool[$];
-    spread_lines(shared_lines, set_span, 'h100, shared_pool);
+  virtual function void setup_pools();
     foreach (env.cores[c]) begin
-      longint own[$];
-      spread_lines(private_lines, set_span * 2, 'h200 + 'h10 * c, own);
-      env.cores[c].cfg.pool = {shared_pool, own};
-      env.cores[c].cfg.cls = c % num_classes;
+      kl_core_seq seq;
+      seq = env.cores[c].seq;
+      seq.shared_lines = shared_lines;
+      seq.shared_span = set_span;
+      seq.shared_tag_base = 'h100;
+      seq.own_lines = private_lines;
+      seq.own_span = set_span * 2;
+      seq.own_tag_base = 'h200 + 'h10 * c;
+      env.cores[c].set_class(c % num_classes);
       env.cores[c].cfg.random_on = 1;
     end
   endfunction
@@ -115,6 +118,7 @@ class kl_test_random extends kl_test_base;
 
   virtual task run(kl_env env);
     super.run(env);
+    void'($value$plusargs("CYCLES=%d", cycles));
     setup_registers();
     setup_pools();
     configure();
@@ -128,13 +132,13 @@ class kl_test_backpressure extends kl_test_random;
   virtual function void configure();
     must_cover('{"result EVB_WAIT"});
     foreach (env.mems[s]) begin
-      env.mems[s].cfg.set_backpressure(40);
+      env.mems[s].seq.set_backpressure(40);
       env.mems[s].cfg.rd_latency = 60;
-      env.mems[s].cfg.wr_latency = 60;
+      env.mems[s].cfg.wr_latency = 150;
     end
     foreach (env.cores[c]) begin
-      env.cores[c].cfg.credit_delay_pct = 50;
-      env.cores[c].cfg.credit_delay_max = 24;
+      env.cores[c].credit_seq.delay_pct = 50;
+      env.cores[c].credit_seq.delay_max = 24;
     end
   endfunction
 endclass
@@ -143,9 +147,9 @@ endclass
 class kl_test_mem_error extends kl_test_random;
   virtual function void configure();
     foreach (env.mems[s]) begin
-      env.mems[s].cfg.rd_err_pct = 5;
-      env.mems[s].cfg.wr_err_pct = 5;
-      env.mems[s].cfg.err_resp   = (s % 2) ? AXI_DECERR : AXI_SLVERR;
+      env.mems[s].seq.rd_err_pct = 5;
+      env.mems[s].seq.wr_err_pct = 5;
+      env.mems[s].seq.err_resp   = (s % 2) ? AXI_DECERR : AXI_SLVERR;
     end
   endfunction
 
@@ -174,23 +178,55 @@ class kl_test_mem_error extends kl_test_random;
   endtask
 endclass
 
+// Reads for ownership that store on the grant and keep the line in M
+class kl_dirty_seq extends kl_core_seq;
+  constraint c_op_mix {
+    foreach (on_i[i])
+    on_i[i] dist {
+      REQ_RD_SHARED := 1,
+      REQ_RD_UNIQUE := 6
+    };
+    foreach (on_s[i]) on_s[i] == REQ_UPGRADE;
+    foreach (on_e[i]) on_e[i] == ACT_KEEP;
+    foreach (on_m[i]) on_m[i] == ACT_KEEP;
+  }
+
+  constraint c_store {
+    foreach (store[i])
+    store[i] dist {
+      1 := 60,
+      0 := 40
+    };
+  }
+
+  constraint c_spacing {
+    foreach (gap[i])
+    gap[i] inside {[0 : 1]};
+  }
+
+  function new(kl_addr_map amap, int batch = 64);
+    super.new(amap, batch);
+  endfunction
+endclass
+
 // Mostly dirty victims held in M by the cores, with memory answering at once
 class kl_test_dirty_victims extends kl_test_random;
+  virtual function void setup_pools();
+    foreach (env.cores[c]) begin
+      kl_dirty_seq seq;
+      seq = new(env.amap);
+      env.cores[c].seq = seq;
+    end
+    super.setup_pools();
+  endfunction
+
   virtual function void configure();
     must_cover('{"victim valid", "SNP_INV in M"});
     foreach (env.mems[s]) begin
       env.mems[s].cfg.rd_latency = 0;
       env.mems[s].cfg.wr_latency = 0;
     end
-    foreach (env.cores[c]) begin
-      env.cores[c].cfg.w_rd_shared = 1;
-      env.cores[c].cfg.w_rd_unique = 6;
-      env.cores[c].cfg.w_writeback = 0;
-      env.cores[c].cfg.w_evict = 0;
-      env.cores[c].cfg.store_pct = 60;
-      env.cores[c].cfg.store_on_grant = 1;
-      env.cores[c].cfg.issue_pct = 60;
-    end
+    foreach (env.cores[c]) env.cores[c].cfg.store_on_grant = 1;
   endfunction
 
   virtual task run(kl_env env);

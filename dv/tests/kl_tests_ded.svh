@@ -361,6 +361,7 @@ class kl_test_ded_hit extends kl_test_ded_base;
       fail($sformatf("the fill of line %h never reached the array in way %0d", bad, way));
       return;
     end
+    env.sb.poison_array(bad);
 
     // Core 1 hits on the line and gets it with the error flag
     note($sformatf("core 1 reads line %h, which hits on the bad word", bad));

@@ -9,6 +9,7 @@ tb_size = -GNUM_SLICES=$(1) -GNUM_SETS=$(2) -GNUM_WAYS=$(3) -GNUM_CORES=$(4)
 TB_TESTS := \
   tb-smoke:smoke:1:64:8:4:1 \
   tb-smoke-s8:smoke:8:64:16:16:2 \
+  tb-smoke-default:smoke:8:2048:16:16:4 \
   tb-hit-latency:hit_latency:2:64:8:4:1 \
   tb-hit-latency-s8:hit_latency:8:256:16:16:3 \
   tb-random:random:4:128:8:16:11 \
@@ -31,6 +32,8 @@ TB_TESTS := \
   tb-stash-held:stash_held:2:64:8:4:1 \
   tb-hit-bandwidth:hit_bandwidth:8:256:16:16:1 \
   tb-hit-isolation:hit_isolation:8:256:16:16:1 \
+  tb-miss-throughput:miss_throughput:8:256:16:16:1 \
+  tb-evict-throughput:evict_throughput:8:64:16:16:1 \
   tb-loop-trace:loop_trace:1:256:16:4:1 \
   tb-cex-chain-after-evict:chain_after_evict:1:64:8:4:1 \
   tb-cex-two-chains:two_chains:1:64:8:4:1 \
@@ -59,14 +62,28 @@ $(foreach t,$(TB_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
 tb-rand-init:
 	$(call sim_run,$@,$(TB_LIST),kl_tb,71,$(call tb_size,2,64,8,8) +TEST=random $(call sim_random_init,kl_llc,71))
 
-TB_TARGETS += tb-rand-init
+# Short random run at the default build
+DEFAULT_RANDOM_ARGS := $(call tb_size,8,2048,16,16) +TEST=random +CYCLES=4000
+
+tb-random-default:
+	$(call sim_run,$@,$(TB_LIST),kl_tb,14,$(DEFAULT_RANDOM_ARGS))
+
+vl-tb-random-default:
+	$(call vl_run,$@,$(TB_LIST),kl_tb,14,$(DEFAULT_RANDOM_ARGS))
+
+TB_TARGETS += tb-rand-init tb-random-default
+VL_TB_TARGETS += vl-tb-random-default
 TEST_TARGETS += $(TB_TARGETS)
 
 # The same tests in Verilator, for coverage
-.PHONY: tb-vl $(VL_TB_TARGETS) tb-rand-init
+.PHONY: tb-vl $(VL_TB_TARGETS) tb-rand-init tb-random-default
 tb-vl: $(VL_TB_TARGETS)
 
 # Failing on known issues listed in the README: the data array logs its
 # errors with a line field of 0, and a hit with an uncorrectable word leaves
 # its requester in the core-valid vector, so it is snooped later
 KNOWN_FAIL_TARGETS += tb-ded-hit tb-ded-dirty-victim
+
+# Below the requirements' one miss every two cycles per slice: 52 general
+# trackers over a miss lifetime of about 158 cycles carry about 0.33
+KNOWN_FAIL_TARGETS += tb-miss-throughput
