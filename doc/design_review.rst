@@ -102,15 +102,20 @@ First review
      - The requirements' 64 trackers and reserved pools are kept; miss
        throughput is measured and reported, and the specification states the
        quotas under which the latency target holds.
-     - ``tb-hit-isolation`` for the latency under the stated quotas; no run
-       measures miss throughput yet (listed in the README)
+     - ``tb-hit-isolation`` for the latency under the stated quotas;
+       ``tb-miss-throughput`` measures 0.33 misses per cycle per slice with
+       all 52 general trackers in use over a 158-cycle miss lifetime (a
+       known failure against the requirements' 0.5)
    * - 10
      - 32 eviction-buffer lines carry 0.25 dirty evictions per cycle, half
        the miss rate.
      - high
      - 64 lines, matched to the trackers.
-     - no run measures dirty-eviction throughput yet (listed in the
-       README); ``tb-dirty-victims`` exercises the buffer under load
+     - ``tb-evict-throughput`` measures 0.25 dirty evictions per cycle per
+       slice with every victim dirty and the write channel half busy, the
+       rate being set by the trackers that the misses and their
+       write-backs hold; ``tb-dirty-victims`` exercises the buffer under
+       load
    * - 11
      - Victim choice plus forwarding of the previous fill-stack update is
        about 27 gate levels in one cycle; arbitration plus a 160-way compare

@@ -33,6 +33,12 @@ Targets
      - Loaded p99 is at most twice the unloaded p99, under the quota rule of
        the specification (other classes hold 45 trackers, the measured core
        keeps 2 outstanding). Both figures are printed
+   * - One miss every two cycles per slice against a 128-cycle memory
+       round trip, the rate that the requirements size 64 trackers for
+     - ``tb-miss-throughput``
+     - Lowest slice carries 0.5 misses per cycle or more while 16 cores
+       stream misses. Every slice's rate, the trackers in use and the miss
+       lifetime by part are printed
    * - Pseudo-LIFO at most 85% of LRU's misses on the nested-loop trace, and
        the RTL's count equal to the model's
      - ``test-repl-target`` for the ratio, and ``tb-loop-trace``, which
@@ -79,7 +85,8 @@ Functions
        ``tb-random-s8``, ``tb-apb-s8`` and the performance tests. 16 ways
        in every ``-s8`` test, ``tb-random-s1``, ``tb-backpressure`` and
        ``tb-mask-shrink``. 16 cores in ``tb-random``, ``tb-mem-error`` and
-       every ``-s8`` test
+       every ``-s8`` test. The default build (8 slices, 2,048 sets, 16
+       ways, 16 cores) in ``tb-smoke-default`` and ``tb-random-default``
    * - Stash port held off in this release
      - ``tb-stash-held``
    * - Maintenance engine, patrol scrub, stash writes and reads
@@ -160,8 +167,13 @@ Design-review findings
      - ``tb-upgrade-race``
    * - Stash ordering across slices
      - Not covered. The stash port is held off in this release
-   * - Miss throughput and latency isolation under quotas
-     - ``tb-hit-isolation``
+   * - Miss throughput with 52 general trackers, and latency isolation
+       under quotas
+     - ``tb-miss-throughput`` measures misses per cycle and the miss
+       lifetime, ``tb-hit-isolation`` the latency under quotas
+   * - Dirty evictions per cycle with 64 eviction-buffer lines
+     - ``tb-evict-throughput`` measures dirty evictions and write-channel
+       busy with every victim dirty
    * - Maintenance start during the initialization sweep
      - ``tb-apb-reset`` writes the start right after reset and expects
        ``PSLVERR``

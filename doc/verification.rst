@@ -28,9 +28,18 @@ wires of each slice, which it samples as observation points.
        address. Lines never written read as ``kl_mem_init``
    * - APB master (``kl_apb_agent``)
      - Reads and writes one register at a time and reports ``PSLVERR``
+   * - Stimulus sequences (``kl_core_seq``, ``kl_delay_seq``,
+       ``kl_axi_seq``)
+     - Draw the random choices of the core and memory models with
+       ``randomize()`` under named constraints, a batch at a time (see
+       Stimulus)
    * - Probe monitor (``kl_probe_mon``)
      - One per slice. Passes admissions, results and retirements to the
        scoreboard and times each result against its admission
+   * - Throughput monitor (``kl_perf_mon``)
+     - Passive. Follows every demand miss from acceptance to retirement
+       through the probes and the ports, and counts misses, write bursts,
+       write beats and trackers in use per slice
    * - Environment (``kl_env``)
      - Owns the models, the scoreboard and the cycle count, resets
        everything together, runs the watchdog and gives the verdict
@@ -75,11 +84,14 @@ Core model
 A core sends ``RD_SHARED`` or ``RD_UNIQUE`` from I, ``UPGRADE`` from S,
 ``WRITEBACK`` from M and ``EVICT`` from E or S, and it keeps at most one
 request per line outstanding. Its schedule is either directed, through
-``issue()``, or random. The random schedule picks a line from the core's
-address pool and chooses the request by the line's state with the weights
-of ``kl_core_cfg``. Stores happen at random in lines held in E or M, or at
-once on a grant when ``store_on_grant`` is set, and each store is reported
-with ``core_store``. A request takes effect when it leaves the core, so a
+``issue()``, or random. The random schedule takes the next item of the
+core's sequence (see Stimulus), waits the item's gap, and acts on the item's
+line by the line's state: a store when the item asks for one and the line is
+in E or M, otherwise the request that the item names for that state. A line
+that is busy skips the item. Stores also happen at once on a grant when
+``store_on_grant`` is set, followed by a ``WRITEBACK`` when
+``writeback_on_store`` is set, and each store is reported with
+``core_store``. A request takes effect when it leaves the core, so a
 ``WRITEBACK`` moves its line to the write-back buffer and an ``EVICT`` drops
 its line only then. A request whose line changed state while it waited for a
 credit is adjusted as a core would do it (an ``UPGRADE`` from I becomes
@@ -88,8 +100,9 @@ left yet gets no new request.
 
 After reset the core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
-credit per flit it takes. With ``credit_delay_pct`` set, a share of the
-returns is delayed by up to ``credit_delay_max`` cycles. A line whose two
+credit per flit it takes. Each return is delayed by the next value of the
+core's credit delay sequence, which is 0 unless the test sets
+``delay_pct`` and ``delay_max``. A line whose two
 data beats disagree on the error flag is reported, and the line is treated
 as bad.
 
@@ -103,15 +116,85 @@ Memory model
 
 A read returns its two beats ``rd_latency`` cycles after its address is
 accepted (128 by default, 0 gives the next cycle), and a write is answered
-``wr_latency`` cycles after its last data beat. Ready and valid signals can
-be withheld at random on every channel. Read data is never interleaved
+``wr_latency`` cycles after its last data beat. After every handshake on a
+channel, the channel's ready (AR, AW, W) or valid (R, B) is withheld for the
+next wait drawn by the port's ``kl_axi_seq``. Read data is never interleaved
 between bursts, and a valid stays high until it is taken. A burst that is
 not one line (length 1, size 5, INCR, line-aligned) is an error.
 
-Errors are injected by line (``rd_err_line``, ``wr_err_line``) or at a rate
-in percent, as ``SLVERR`` or ``DECERR``. A read with an error returns random
-data. A write with an error leaves the backing store unchanged, because the
-specification says the line is lost.
+Errors are injected by line (``rd_err_line``, ``wr_err_line``) or drawn per
+burst by the sequence, as ``SLVERR`` or ``DECERR``. A read with an error
+returns random data. A write with an error leaves the backing store
+unchanged, because the specification says the line is lost.
+
+Stimulus
+~~~~~~~~
+
+Every random choice of the core and memory models comes from a sequence
+object with rand fields and named constraints. Because ``randomize()`` is
+slow in the Verilator build (from a tenth of a second to several seconds a call there) and its
+array size constraints are unreliable, a sequence holds one batch of items
+(64 by default) in rand arrays that are sized in ``new()``, draws the whole
+batch with one ``randomize()`` call, and hands out one item at a time. No
+call is made in a cycle loop, and a sequence whose constraints can only give
+zeros (no delays, no errors) makes no call at all. Payloads (store words and
+values, the data of a failed read) are filled in ``post_randomize``. Every
+item is checked against its ranges before use, and a failed ``randomize()``
+fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Sequence
+     - Constraint
+     - What it sets
+   * - ``kl_core_seq``
+     - ``c_op_mix``
+     - Request per line state, by the weights ``w_rd_shared``,
+       ``w_rd_unique``, ``w_upgrade``, ``w_writeback``, ``w_evict`` and
+       ``w_drop``
+   * -
+     - ``c_store``
+     - Share of items that store into a line held in E or M
+       (``store_pct``)
+   * -
+     - ``c_pool``
+     - Shared pool or the core's own, and the line within it. Line *i* of a
+       pool lies in slice *i* mod ``NUM_SLICES`` and in the sets from the
+       pool's base over its span, so a pool covers every slice and a span
+       of sets evenly and takes a further tag only when those are used
+   * -
+     - ``c_class``
+     - Class of service, from ``cls_lo`` to ``cls_hi``
+   * -
+     - ``c_spacing``
+     - Cycles after the item before the next one, from ``gap_min`` to
+       ``gap_max``
+   * - ``kl_delay_seq``
+     - ``c_credit_delay``
+     - Delay of each credit return, 0 or 1 to ``delay_max`` in
+       ``delay_pct`` percent of returns
+   * - ``kl_axi_seq``
+     - ``c_ready_delay``
+     - Wait before each AR, AW and W ready and each R and B valid, 0 or 1
+       to ``wait_max`` (4) cycles, per channel
+   * -
+     - ``c_error``
+     - ``SLVERR`` or ``DECERR`` on a share of reads and writes
+
+A test narrows the stimulus with its own constraints. It sets the knobs that
+the constraints read, installs a subclass that replaces a named constraint
+(``kl_hit_seq``, ``kl_stream_seq`` and the dirty-victim test's
+``kl_dirty_seq`` replace ``c_op_mix``, ``c_store``, ``c_pool`` or
+``c_spacing``), or overrides ``draw()`` to call ``randomize() with`` an
+inline constraint. In the Verilator build an inline constraint on a field
+that has a ``dist`` can fail, so replace that named constraint instead.
+
+Every sequence draws from its object's own random generator, which the seed
+of the run fixes. Adding or removing an object changes the seeds of the
+objects made after it, so a change to the testbench can change the stimulus
+of a test on the same seed.
 
 Scoreboard calls
 ~~~~~~~~~~~~~~~~
@@ -168,6 +251,45 @@ a hit for ``RD_SHARED`` or ``RD_UNIQUE`` count. Data-out busy is the number of
 DAT down beats carrying a slice's ID, over all core ports, divided by the
 cycles of the measuring window.
 
+The throughput runs count, per slice and over the measuring window, demand
+lookups whose result is ``MISS``, AW handshakes (write bursts) and W
+handshakes (write beats), each divided by the window's cycles. A slice
+writes at most one beat per cycle, so the write beat rate is the fraction of
+cycles in which the memory write channel is busy. Trackers in use are
+counted from admissions that are not re-entries to retirements.
+
+The lifetime of a miss is followed by slice and tracker ID, since ``ARID``
+and the slice and tracker fields of DAT down and ``COMP_ACK`` name the
+tracker. It is split at seven points, each seen at a probe or a port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Part
+     - From and to
+   * - pipeline
+     - Acceptance (the cycle before ``probe_adm_valid``) to the ``MISS``
+       result at ``probe_res_valid``
+   * - AR issue
+     - Result to the AR handshake with that tracker's ``ARID``
+   * - memory
+     - AR handshake to the R beat with ``RLAST`` and that ``RID``
+   * - data out
+     - Last R beat to the first DAT down beat of the tracker at the core
+       port
+   * - second beat
+     - First to second DAT down beat
+   * - ``COMP_ACK``
+     - Second DAT down beat to the ``COMP_ACK`` of the tracker leaving the
+       core port
+   * - retire
+     - ``COMP_ACK`` to ``probe_retire_valid``
+
+Only misses accepted inside the window count, and each is followed to its
+retirement after the window closes. A miss whose points do not come in this
+order fails the run.
+
 Tests
 ~~~~~
 
@@ -182,6 +304,9 @@ Tests
      - 1, 64, 8, 4 and 8, 64, 16, 16
      - A read misses and returns memory data in E, and the same read hits
        after an ``EVICT``
+   * - ``tb-smoke-default``
+     - 8, 2048, 16, 16
+     - The smoke test at the default build
    * - ``tb-hit-latency``, ``tb-hit-latency-s8``
      - 2, 64, 8, 4 and 8, 256, 16, 16
      - Unloaded read hits in every slice reach the core within 12 cycles of
@@ -190,6 +315,10 @@ Tests
      - 4, 128, 8, 16 and 8, 64, 16, 16 and 1, 64, 16, 8
      - Random requests and stores from every core in four classes over
        crowded sets, checked by the scoreboard
+   * - ``tb-random-default``
+     - 8, 2048, 16, 16
+     - The random test at the default build, shortened to 4,000 cycles
+       (``+CYCLES=4000``)
    * - ``tb-backpressure``
      - 2, 128, 16, 8
      - Random traffic with ready and valid withheld on every memory channel
@@ -257,6 +386,21 @@ Tests
      - 8, 256, 16, 16
      - Core 0's 99th-percentile hit latency stays within twice its unloaded
        value while 15 cores stream misses in their own classes
+   * - ``tb-miss-throughput``
+     - 8, 256, 16, 16
+     - Every core streams ``RD_SHARED`` misses over lines never used before,
+       up to 32 outstanding, each in its own class, against a 128-cycle
+       memory round trip. After 1,000 cycles, misses per cycle per slice and
+       the miss lifetime are measured over 4,000 cycles. The lowest slice
+       must carry at least 0.5 misses per cycle
+   * - ``tb-evict-throughput``
+     - 8, 64, 16, 16
+     - Every core streams ``RD_UNIQUE`` over lines never used before,
+       stores on the grant and writes the line back, so every line in the
+       array is dirty. Once every slice has filled all its ways, dirty
+       evictions and write beats per cycle are measured over 4,000 cycles.
+       Every valid victim must be written to memory exactly once, and every
+       miss of the window must find a valid victim
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -284,6 +428,71 @@ builds listed under Tests.
      - ``tb-hit-isolation``
      - 11 cycles (10 unloaded)
      - 20 cycles
+   * - Misses per cycle per slice, 16 cores streaming misses, 128-cycle
+       round trip
+     - ``tb-miss-throughput``
+     - 0.326 lowest, 0.327 mean
+     - at least 0.5
+   * - Trackers in use per slice in the same run
+     - ``tb-miss-throughput``
+     - 51.3 mean, 52 most
+     - none
+   * - Dirty evictions per cycle per slice, every victim dirty
+     - ``tb-evict-throughput``
+     - 0.249 lowest, 0.250 mean
+     - none
+   * - Memory write channel busy in the same run
+     - ``tb-evict-throughput``
+     - 49.8% lowest, 50.1% mean
+     - none
+
+The miss lifetime of ``tb-miss-throughput`` was 158.2 cycles on average
+over 10,452 misses, and no miss of the window found a valid victim, because
+the 8 slices of 4,096 lines had not filled. ``tb-evict-throughput`` measured
+0.25 misses per cycle per slice in its window, so every miss wrote one dirty
+victim, and its misses lived 180.4 cycles on average. Its slices had 58.5
+of their 64 trackers in use on average. At 0.25 misses per cycle, misses
+held about 45 of them, and the ``WRITEBACK`` that follows each miss held the
+rest, so trackers, not the eviction buffer, set the rate of that run. The
+write channel was busy in half of the cycles.
+
+.. list-table:: Miss lifetime parts, in cycles
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Part
+     - ``tb-miss-throughput``
+     - ``tb-evict-throughput``
+   * - pipeline
+     - 4.0
+     - 4.0
+   * - AR issue
+     - 3.0
+     - 3.0
+   * - memory
+     - 129.0
+     - 129.8
+   * - data out
+     - 12.2
+     - 33.6
+   * - second beat
+     - 1.0
+     - 1.0
+   * - ``COMP_ACK``
+     - 1.0
+     - 1.0
+   * - retire
+     - 8.0
+     - 8.1
+   * - total
+     - 158.2
+     - 180.4
+
+The miss rate is set by the general trackers. All 52 of them are in use,
+and 52 trackers over a 158-cycle lifetime carry 0.33 misses per cycle. The
+memory part alone (129 cycles) would limit them to 0.40, so the requirements'
+0.5 cannot be reached at a 128-cycle round trip without more trackers for
+misses. ``tb-miss-throughput`` is therefore run as a known failure.
 
 Reference model
 ---------------
@@ -396,8 +605,10 @@ Checks
        directory calls for (``DATA_E`` or ``DATA_S``, ``COMP``, ``WB_GO`` or
        ``WB_STALE``), comes after every snoop response and the fill, carries
        the array or memory copy it comes from, which must be the latest
-       value of the line, unless the error flag is set, and carries the
-       flag after a failed memory read
+       value of the line, unless the error flag is set. The flag must be set
+       after a failed memory read and on a hit of a line whose array copy a
+       test has made uncorrectable (``corrupt_array``, ``poison_array``),
+       and clear on every other answer
    * - ``core_data_up``
      - Write-back and snoop data are the latest value of the line
    * - ``core_store``
