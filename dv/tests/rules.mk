@@ -87,3 +87,7 @@ KNOWN_FAIL_TARGETS += tb-ded-hit tb-ded-dirty-victim
 # Below the requirements' one miss every two cycles per slice: 52 general
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
+
+# Checks the stash port held off, which it no longer is; it is replaced by the
+# stash tests once the slices take line operations
+KNOWN_FAIL_TARGETS += tb-stash-held
