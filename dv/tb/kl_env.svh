@@ -273,7 +273,16 @@ class kl_env;
              misses);
     $display("[ENV] scoreboard: %0d demand hits, %0d demand misses", sb.demand_hits(),
              sb.demand_misses());
+    $display("[ENV] %0d randomize() calls by the stimulus sequences", sequence_draws());
     cover_report();
+  endfunction
+
+  function longint sequence_draws();
+    longint n;
+    n = 0;
+    foreach (cores[c]) n += cores[c].seq.draws + cores[c].credit_seq.draws;
+    foreach (mems[s]) n += mems[s].seq.draws;
+    return n;
   endfunction
 
   // Cover points seen in this run
