@@ -6,6 +6,7 @@ kl_chk_ingress.sv
 kl_chk_lib_bind.sv
 kl_chk_lib_fifo.sv
 kl_chk_lib_ram_1r1w.sv
+kl_chk_lib_ram_masked.sv
 kl_chk_lib_ram_sp.sv
 kl_chk_lib_rr_arb.sv
 kl_chk_pipe.sv

@@ -104,7 +104,8 @@ module kl_lib_ram_1r1w #(
               .rd_data(row_rd_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .wr_en  (wr_en),
               .wr_addr(wr_tile_addr),
-              .wr_data(wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH])
+              .wr_data(wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wr_mask({MACRO_WIDTH{1'b1}})
           );
         end
 
@@ -132,7 +133,8 @@ module kl_lib_ram_1r1w #(
                 .rd_data(row_rd_data[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wr_en  (wr_en && (wr_row == row)),
                 .wr_addr(wr_tile_addr),
-                .wr_data(wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH])
+                .wr_data(wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wr_mask({MACRO_WIDTH{1'b1}})
             );
           end
         end

@@ -11,11 +11,9 @@ module kl_lib_ram_1r1w_macro #(
     output wire [DATA_W-1:0] rd_data,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [DATA_W-1:0] wr_data
+    input  wire [DATA_W-1:0] wr_data,
+    input  wire [DATA_W-1:0] wr_mask
 );
-
-  // Write every bit, byte merging is done in logic
-  wire [DATA_W-1:0] wr_mask = {DATA_W{1'b1}};
 
   // Kinds follow the order of kl_lib_ram_1r1w
   generate

@@ -41,6 +41,10 @@ test-lib-ram:
 	$(call sim_run,lib-ram-1r1w-128x64,$(LIB_TB_F),tb_kl_lib_ram,38,-GDUAL=1 -GDEPTH=256 -GWIDTH=100)
 	$(call sim_run,lib-ram-1r1w-32x46,$(LIB_TB_F),tb_kl_lib_ram,39,-GDUAL=1 -GDEPTH=40 -GWIDTH=200)
 	$(call sim_run_fail,lib-ram-1r1w-collide,$(LIB_TB_F),tb_kl_lib_ram,40,-GDUAL=1 +test=collide,read and write of address)
+	$(call sim_run,lib-ram-masked-32x46,$(LIB_TB_F),tb_kl_lib_ram,41,-GMASKED=1 -GDEPTH=16 -GWIDTH=408)
+	$(call sim_run,lib-ram-masked-64x64,$(LIB_TB_F),tb_kl_lib_ram,42,-GMASKED=1 -GDEPTH=64 -GWIDTH=928)
+	$(call sim_run,lib-ram-masked-128x64,$(LIB_TB_F),tb_kl_lib_ram,43,-GMASKED=1 -GDEPTH=512 -GWIDTH=880)
+	$(call sim_run_fail,lib-ram-masked-collide,$(LIB_TB_F),tb_kl_lib_ram,44,-GMASKED=1 +test=collide,read and write of address)
 
 TEST_TARGETS += test-lib-reset-sync
 
@@ -56,4 +60,5 @@ vl-lib:
 	$(call vl_run,lib-secded,$(LIB_TB_F),tb_kl_lib_secded,21,)
 	$(call vl_run,lib-ram-sp,$(LIB_TB_F),tb_kl_lib_ram,32,-GDEPTH=512 -GWIDTH=880)
 	$(call vl_run,lib-ram-1r1w,$(LIB_TB_F),tb_kl_lib_ram,37,-GDUAL=1 -GDEPTH=64 -GWIDTH=512)
+	$(call vl_run,lib-ram-masked,$(LIB_TB_F),tb_kl_lib_ram,43,-GMASKED=1 -GDEPTH=512 -GWIDTH=880)
 	$(call vl_run,lib-reset-sync,$(LIB_TB_F),tb_kl_lib_reset_sync,51,)

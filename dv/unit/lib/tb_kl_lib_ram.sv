@@ -7,6 +7,7 @@ module tb_kl_lib_ram;
   parameter DEPTH = 64;
   parameter WIDTH = 32;
   parameter DUAL = 0;
+  parameter MASKED = 0;
   parameter CYCLES = 6000;
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -23,6 +24,7 @@ module tb_kl_lib_ram;
   logic [ADDR_W-1:0] wr_addr;
   logic [ WIDTH-1:0] wr_data;
   logic [ WIDTH-1:0] rd_data;
+  logic [ WIDTH-1:0] wr_mask;
 
   // Reference memory with the pending read
   class ram_model;
@@ -44,7 +46,21 @@ module tb_kl_lib_ram;
   endclass
 
   generate
-    if (DUAL) begin : g_dual
+    if (MASKED) begin : g_masked
+      kl_lib_ram_masked #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) dut (
+          .clk    (clk),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_data),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .wr_mask(wr_mask)
+      );
+    end else if (DUAL) begin : g_dual
       kl_lib_ram_1r1w #(
           .DEPTH(DEPTH),
           .WIDTH(WIDTH)
@@ -85,6 +101,26 @@ module tb_kl_lib_ram;
     return value;
   endfunction
 
+  // Whole word, one field or random bits, as the tag array writes
+  function automatic logic [WIDTH-1:0] random_mask();
+    logic [WIDTH-1:0] value;
+    int field;
+    int lsb;
+    case ($urandom_range(
+        2
+    ))
+      0: value = '1;
+      1: begin
+        field = 1 + $urandom_range(WIDTH < 64 ? WIDTH - 1 : 63);
+        lsb   = $urandom_range(WIDTH - field);
+        value = '0;
+        for (int i = 0; i < field; i++) value[lsb+i] = 1'b1;
+      end
+      default: value = random_word();
+    endcase
+    return value;
+  endfunction
+
   function automatic logic [ADDR_W-1:0] random_addr(int cycle);
     int window = (DEPTH < 32) ? DEPTH : 32;
     int base = ((cycle / 300) * 29) % DEPTH;
@@ -95,7 +131,7 @@ module tb_kl_lib_ram;
     model = new();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     $display("tb_kl_lib_ram: test %s, %0s, depth %0d, width %0d", test_name,
-             DUAL ? "1r1w" : "single port", DEPTH, WIDTH);
+             MASKED ? "masked 1r1w" : DUAL ? "1r1w" : "single port", DEPTH, WIDTH);
     en = 1'b0;
     we = 1'b0;
     rd_en = 1'b0;
@@ -105,18 +141,36 @@ module tb_kl_lib_ram;
     wr_addr = '0;
     wdata = '0;
     wr_data = '0;
+    wr_mask = '1;
     repeat (2) @(posedge clk);
+
+    // Fill every word of a masked RAM first, because a masked write keeps
+    // bits that the model would not know
+    if (MASKED) begin
+      for (int a = 0; a < DEPTH; a++) begin
+        #1;
+        wr_en   = 1'b1;
+        wr_addr = ADDR_W'(a);
+        wr_data = random_word();
+        wr_mask = '1;
+        @(posedge clk);
+        model.words[a] = wr_data;
+      end
+      #1 wr_en = 1'b0;
+      $display("tb_kl_lib_ram: %0d words filled", DEPTH);
+    end
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       #1;
-      model.check(DUAL ? rd_data : rdata);
+      model.check((DUAL || MASKED) ? rd_data : rdata);
       model.read_pending = 0;
 
       // Drive one access per port
-      if (DUAL) begin
+      if (DUAL || MASKED) begin
         wr_en   = ($urandom_range(99) < 50);
         wr_addr = random_addr(cycle);
         wr_data = random_word();
+        wr_mask = MASKED ? random_mask() : '1;
         rd_en   = ($urandom_range(99) < 60);
         rd_addr = random_addr(cycle);
         if (rd_en && wr_en && rd_addr == wr_addr && test_name != "collide") begin
@@ -138,7 +192,10 @@ module tb_kl_lib_ram;
       end
 
       @(posedge clk);
-      if (DUAL && wr_en) model.words[wr_addr] = wr_data;
+      if (MASKED && wr_en) begin
+        model.words[wr_addr] = (model.words[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+      end
+      if (DUAL && !MASKED && wr_en) model.words[wr_addr] = wr_data;
       if (!DUAL && en && we) model.words[addr] = wdata;
       if (cycle % 2000 == 0) begin
         $display("tb_kl_lib_ram: cycle %0d, %0d reads checked, %0d errors", cycle,
@@ -146,7 +203,7 @@ module tb_kl_lib_ram;
       end
     end
 
-    #1 model.check(DUAL ? rd_data : rdata);
+    #1 model.check((DUAL || MASKED) ? rd_data : rdata);
     $display("tb_kl_lib_ram: %0d reads checked", model.reads_checked);
     if (model.reads_checked < CYCLES / 4) begin
       $error("only %0d reads checked", model.reads_checked);
