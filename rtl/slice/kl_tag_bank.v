@@ -80,6 +80,8 @@ module kl_tag_bank #(
   reg [RS_QUEUE*ROW_W-1:0] rq_row;
   reg [RS_QUEUE*RS_SET_W-1:0] rq_word;
 
+  // Drain only in a cycle without a read. A write beside a read of the same
+  // row would leave the queue before that read could take it by forwarding.
   wire tag_drain = ~rd_en & ~init_busy & (tag_count != {TQ_W{1'b0}});
   wire rs_drain = ~rd_en & ~init_busy & (rs_count != {RQ_W{1'b0}});
   wire [ROW_W-1:0] tag_head_row = tq_row[ROW_W-1:0];
@@ -101,42 +103,45 @@ module kl_tag_bank #(
   };
   wire [NUM_WAYS*TE_W-1:0] ram_entry;
   wire [RS_SET_W-1:0] ram_rs;
+  reg [NUM_WAYS*TE_W-1:0] drain_mask;
 
-  genvar w;
   genvar e;
   integer i;
 
-  // Keep one tag RAM per way
-  generate
-    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_way
-      localparam [WAY_W-1:0] WAY_IDX = w;
-      wire drain_here = tag_drain && (tag_head_way == WAY_IDX);
+  // Select the bits of the head entry's way
+  always @(*) begin
+    drain_mask = {(NUM_WAYS * TE_W) {1'b0}};
+    drain_mask[tag_head_way*TE_W+:TE_W] = {TE_W{1'b1}};
+  end
 
-      kl_lib_ram_sp #(
-          .DEPTH(ROWS),
-          .WIDTH(TE_W)
-      ) u_ram (
-          .clk(clk),
-          .en(rd_en | init_busy | drain_here),
-          .we(init_busy | drain_here),
-          .addr(init_busy ? init_row : rd_en ? rd_row : tag_head_row),
-          .wdata(init_busy ? init_tag_word : tq_word[TE_W-1:0]),
-          .rdata(ram_entry[w*TE_W+:TE_W])
-      );
-    end
-  endgenerate
+  // Keep every way of a set in one word and write one way through the mask
+  kl_lib_ram_masked #(
+      .DEPTH(ROWS),
+      .WIDTH(NUM_WAYS * TE_W)
+  ) u_tag_ram (
+      .clk(clk),
+      .rd_en(rd_en),
+      .rd_addr(rd_row),
+      .rd_data(ram_entry),
+      .wr_en(init_busy | tag_drain),
+      .wr_addr(init_busy ? init_row : tag_head_row),
+      .wr_data(init_busy ? {NUM_WAYS{init_tag_word}} : {NUM_WAYS{tq_word[TE_W-1:0]}}),
+      .wr_mask(init_busy ? {(NUM_WAYS * TE_W) {1'b1}} : drain_mask)
+  );
 
-  // Keep the replacement state in its own RAM
-  kl_lib_ram_sp #(
+  // Keep the replacement state in its own RAM, always written whole
+  kl_lib_ram_masked #(
       .DEPTH(ROWS),
       .WIDTH(RS_SET_W)
   ) u_rs_ram (
       .clk(clk),
-      .en(rd_en | init_busy | rs_drain),
-      .we(init_busy | rs_drain),
-      .addr(init_busy ? init_row : rd_en ? rd_row : rq_row[ROW_W-1:0]),
-      .wdata(init_busy ? init_rs_word : rq_word[RS_SET_W-1:0]),
-      .rdata(ram_rs)
+      .rd_en(rd_en),
+      .rd_addr(rd_row),
+      .rd_data(ram_rs),
+      .wr_en(init_busy | rs_drain),
+      .wr_addr(init_busy ? init_row : rq_row[ROW_W-1:0]),
+      .wr_data(init_busy ? init_rs_word : rq_word[RS_SET_W-1:0]),
+      .wr_mask({RS_SET_W{1'b1}})
   );
 
   // Drain the tag queue head, then append up to two writes

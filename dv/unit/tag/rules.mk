@@ -2,6 +2,10 @@
 
 TAG_TB_F := dv/unit/tag/tag.f
 
+# The layout size and the default build
+TAG_LAYOUT := -GNUM_SLICES=8 -GNUM_SETS=256 -GNUM_WAYS=16 -GNUM_CORES=16
+TAG_DEFAULT := -GNUM_SLICES=8 -GNUM_SETS=2048 -GNUM_WAYS=16 -GNUM_CORES=16
+
 TEST_TARGETS += test-tag
 
 test-tag:
@@ -13,6 +17,11 @@ test-tag:
 	$(call sim_run,tag-ecc,$(TAG_TB_F),tb_kl_tag,6,+TEST=ecc)
 	$(call sim_run,tag-random-init,$(TAG_TB_F),tb_kl_tag,7,$(call sim_random_init,kl_tag,7) +TEST=random)
 	$(call sim_run,tag-reset,$(TAG_TB_F),tb_kl_tag,8,+TEST=reset)
+	$(call sim_run,tag-random-layout,$(TAG_TB_F),tb_kl_tag,9,$(TAG_LAYOUT) +TEST=random)
+	$(call sim_run,tag-ecc-layout,$(TAG_TB_F),tb_kl_tag,10,$(TAG_LAYOUT) +TEST=ecc)
+	$(call sim_run,tag-bank-layout,$(TAG_TB_F),tb_kl_tag,11,$(TAG_LAYOUT) +TEST=bank)
+	$(call sim_run,tag-random-default,$(TAG_TB_F),tb_kl_tag,12,$(TAG_DEFAULT) +TEST=random)
+	$(call sim_run,tag-ecc-s2,$(TAG_TB_F),tb_kl_tag,13,-GNUM_SLICES=2 -GNUM_SETS=128 -GNUM_CORES=8 +TEST=ecc)
 
 VL_TEST_TARGETS += vl-tag
 

@@ -161,20 +161,50 @@ module tb_kl_tag;
   int flip_bit;
   bit flip_rs;
 
+  // Macro tiles of the bank RAMs, for the sizes whose banks fit in one
+  // row of 32-word or 64-word register-file macros
+  localparam FLIP_ROWS_MAX = 64;
+  localparam TILE_W = (ROWS <= 32) ? 46 : 64;
+  localparam TAG_COLS = (NUM_WAYS * TE_W + TILE_W - 1) / TILE_W;
+  localparam RS_COLS = (RS_SET_W + TILE_W - 1) / TILE_W;
+
+  function automatic int flip_pos();
+    return flip_rs ? flip_bit : flip_way * TE_W + flip_bit;
+  endfunction
+
   genvar gb;
-  genvar gw;
+  genvar gc;
   generate
     for (gb = 0; gb < TAG_BANKS; gb++) begin : g_flip_bank
-      for (gw = 0; gw < NUM_WAYS; gw++) begin : g_flip_way
-        always @(flip_ev) begin
-          if (!flip_rs && flip_bank == gb && flip_way == gw) begin
-            dut.g_bank[gb].u_bank.g_way[gw].u_ram.g_flop.mem[flip_row][flip_bit] ^= 1'b1;
+      if (ROWS <= 32) begin : g_tile32
+        for (gc = 0; gc < TAG_COLS; gc++) begin : g_tag_col
+          always @(flip_ev) begin
+            if (!flip_rs && flip_bank == gb && flip_pos() / TILE_W == gc) begin
+              dut.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[flip_row][flip_pos() % TILE_W] ^= 1'b1;
+            end
           end
         end
-      end
-      always @(flip_ev) begin
-        if (flip_rs && flip_bank == gb) begin
-          dut.g_bank[gb].u_bank.u_rs_ram.g_flop.mem[flip_row][flip_bit] ^= 1'b1;
+        for (gc = 0; gc < RS_COLS; gc++) begin : g_rs_col
+          always @(flip_ev) begin
+            if (flip_rs && flip_bank == gb && flip_pos() / TILE_W == gc) begin
+              dut.g_bank[gb].u_bank.u_rs_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[flip_row][flip_pos() % TILE_W] ^= 1'b1;
+            end
+          end
+        end
+      end else if (ROWS <= FLIP_ROWS_MAX) begin : g_tile64
+        for (gc = 0; gc < TAG_COLS; gc++) begin : g_tag_col
+          always @(flip_ev) begin
+            if (!flip_rs && flip_bank == gb && flip_pos() / TILE_W == gc) begin
+              dut.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[flip_row][flip_pos() % TILE_W] ^= 1'b1;
+            end
+          end
+        end
+        for (gc = 0; gc < RS_COLS; gc++) begin : g_rs_col
+          always @(flip_ev) begin
+            if (flip_rs && flip_bank == gb && flip_pos() / TILE_W == gc) begin
+              dut.g_bank[gb].u_bank.u_rs_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[flip_row][flip_pos() % TILE_W] ^= 1'b1;
+            end
+          end
         end
       end
     end
@@ -550,6 +580,8 @@ module tb_kl_tag;
         sweep_all();
       end
       "ecc": begin
+        if (ROWS > FLIP_ROWS_MAX)
+          fail($sformatf("the ecc test flips bits only in banks of up to %0d rows", FLIP_ROWS_MAX));
         for (int round = 0; round < 60; round++) begin
           run(200);
           drain();
