@@ -14,6 +14,7 @@ module kl_chk_tag #(
     ing_adm_set_p0,
     tag_bank_ok,
     pipe_tag_rd_valid_p1,
+    pipe_tag_rd_set_p1,
     pipe_tag_wr_valid_p4,
     repl_rs_wr_valid_p5,
     trk_tag_wr_valid,
@@ -38,6 +39,7 @@ module kl_chk_tag #(
   input logic [SET_W-1:0] ing_adm_set_p0;
   input logic [TAG_BANKS-1:0] tag_bank_ok;
   input logic pipe_tag_rd_valid_p1;
+  input logic [SET_W-1:0] pipe_tag_rd_set_p1;
   input logic pipe_tag_wr_valid_p4;
   input logic repl_rs_wr_valid_p5;
   input logic trk_tag_wr_valid;
@@ -54,6 +56,24 @@ module kl_chk_tag #(
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_adm_valid_p0 |-> tag_bank_ok[ing_adm_set_p0[TAG_BANK_W-1:0]])
   else $error("kl_chk_tag: lookup admitted to a bank without room in %m");
+
+  // The banks plan their drains from the admissions, so every P1 read must
+  // be the lookup admitted in the cycle before
+  logic adm_valid_p1;
+  logic [SET_W-1:0] adm_set_p1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) adm_valid_p1 <= 1'b0;
+    else adm_valid_p1 <= ing_adm_valid_p0;
+  end
+
+  always_ff @(posedge clk) adm_set_p1 <= ing_adm_set_p0;
+
+  a_read_is_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_tag_rd_valid_p1 == adm_valid_p1) &&
+      (!pipe_tag_rd_valid_p1 || pipe_tag_rd_set_p1 == adm_set_p1))
+  else $error("kl_chk_tag: P1 read is not the lookup admitted in the cycle before in %m");
 
   // No queue ever holds more than its depth
   generate
@@ -127,6 +147,7 @@ bind kl_tag kl_chk_tag #(
     .ing_adm_set_p0      (ing_adm_set_p0),
     .tag_bank_ok         (tag_bank_ok),
     .pipe_tag_rd_valid_p1(pipe_tag_rd_valid_p1),
+    .pipe_tag_rd_set_p1  (pipe_tag_rd_set_p1),
     .pipe_tag_wr_valid_p4(pipe_tag_wr_valid_p4),
     .repl_rs_wr_valid_p5 (repl_rs_wr_valid_p5),
     .trk_tag_wr_valid    (trk_tag_wr_valid),

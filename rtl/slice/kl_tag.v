@@ -77,9 +77,6 @@ module kl_tag #(
   // Initialization sweep
   reg init_busy;
   reg [ROW_W-1:0] init_row;
-  wire [TE_ECC_W-1:0] init_ecc;
-  wire [TE_W-1:0] init_tag_word = {init_ecc, {TE_DATA_W{1'b0}}};
-  wire [RS_SET_W-1:0] init_rs_word;
 
   // Staged writes
   reg pipe_stage_valid;
@@ -122,29 +119,11 @@ module kl_tag #(
   wire [TAG_BANK_W-1:0] adm_bank_p0 = ing_adm_set_p0[TAG_BANK_W-1:0];
   wire [ROW_W-1:0] unused_adm_row = ing_adm_set_p0[SET_W-1:TAG_BANK_W];
   wire init_done_next = tag_init_done | (init_busy & (init_row == ROW_LAST));
+  wire init_next = init_busy & (init_row != ROW_LAST);
+  wire [ROW_W-1:0] init_row_next = init_row + 1'b1;
 
   genvar b;
-  genvar w;
   integer s;
-
-  // Encode the all-zero, invalid entry
-  kl_lib_secded_enc #(
-      .DATA_W (TE_DATA_W),
-      .CHECK_W(TE_ECC_W)
-  ) u_init_enc (
-      .data ({TE_DATA_W{1'b0}}),
-      .check(init_ecc)
-  );
-
-  // Build the reset state of a set, fill position and recency equal to the way
-  generate
-    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_init_rs
-      localparam [POS_W-1:0] WAY_POS = w;
-      assign init_rs_word[w*RS_WAY_W+:RS_WAY_W] = {
-        1'b0, {EPOCH_W{1'b0}}, {POS_W{1'b0}}, WAY_POS, WAY_POS
-      };
-    end
-  endgenerate
 
   // Sweep every row of every bank in parallel
   always @(posedge clk or negedge rst_n) begin
@@ -292,10 +271,9 @@ module kl_tag #(
       ) u_bank (
           .clk(clk),
           .rst_n(rst_n),
-          .init_busy(init_busy),
-          .init_row(init_row),
-          .init_tag_word(init_tag_word),
-          .init_rs_word(init_rs_word),
+          .init_next(init_next),
+          .init_row_next(init_row_next),
+          .rd_next(adm_here),
           .rd_en(pipe_tag_rd_valid_p1 && rd_bank_p1 == BANK),
           .rd_row(pipe_tag_rd_set_p1[SET_W-1:TAG_BANK_W]),
           .fwd_row(rd_row_p2),

@@ -10,10 +10,9 @@ module kl_tag_bank #(
 ) (
     clk,
     rst_n,
-    init_busy,
-    init_row,
-    init_tag_word,
-    init_rs_word,
+    init_next,
+    init_row_next,
+    rd_next,
     rd_en,
     rd_row,
     fwd_row,
@@ -44,12 +43,30 @@ module kl_tag_bank #(
   localparam TQ_W = $clog2(TAG_QUEUE + 1);
   localparam RQ_W = $clog2(RS_QUEUE + 1);
 
+  // Reset state of a set, fill position and recency equal to the way
+  function [RS_SET_W-1:0] reset_rs_set;
+    input integer ways;
+    integer w;
+    reg [POS_W-1:0] way_pos;
+    begin
+      reset_rs_set = {RS_SET_W{1'b0}};
+      for (w = 0; w < ways; w = w + 1) begin
+        way_pos = w[POS_W-1:0];
+        reset_rs_set[w*RS_WAY_W+RS_FILL_LSB+:POS_W] = way_pos;
+        reset_rs_set[w*RS_WAY_W+RS_RECENCY_LSB+:POS_W] = way_pos;
+      end
+    end
+  endfunction
+
+  // The SECDED code of the all-zero, invalid entry is all zeros
+  localparam [TE_W-1:0] INIT_TAG_WORD = {TE_W{1'b0}};
+  localparam [RS_SET_W-1:0] INIT_RS_WORD = reset_rs_set(NUM_WAYS);
+
   input wire clk;
   input wire rst_n;
-  input wire init_busy;
-  input wire [ROW_W-1:0] init_row;
-  input wire [TE_W-1:0] init_tag_word;
-  input wire [RS_SET_W-1:0] init_rs_word;
+  input wire init_next;
+  input wire [ROW_W-1:0] init_row_next;
+  input wire rd_next;
   input wire rd_en;
   input wire [ROW_W-1:0] rd_row;
   input wire [ROW_W-1:0] fwd_row;
@@ -80,12 +97,18 @@ module kl_tag_bank #(
   reg [RS_QUEUE*ROW_W-1:0] rq_row;
   reg [RS_QUEUE*RS_SET_W-1:0] rq_word;
 
-  // Drain only in a cycle without a read. A write beside a read of the same
-  // row would leave the queue before that read could take it by forwarding.
-  wire tag_drain = ~rd_en & ~init_busy & (tag_count != {TQ_W{1'b0}});
-  wire rs_drain = ~rd_en & ~init_busy & (rs_count != {RQ_W{1'b0}});
-  wire [ROW_W-1:0] tag_head_row = tq_row[ROW_W-1:0];
-  wire [WAY_W-1:0] tag_head_way = tq_way[WAY_W-1:0];
+  // Write ports, loaded one cycle ahead so that the macro pins are driven
+  // from flops. The reset state is the first write of the sweep.
+  reg tag_drain;
+  reg tag_wr_en;
+  reg [ROW_W-1:0] tag_wr_row;
+  reg [NUM_WAYS-1:0] tag_wr_ways;
+  reg [TE_W-1:0] tag_wr_word;
+  reg rs_drain;
+  reg rs_wr_en;
+  reg [ROW_W-1:0] rs_wr_row;
+  reg [RS_SET_W-1:0] rs_wr_word;
+
   wire [TQ_W-1:0] tag_base = tag_count - {{(TQ_W - 1) {1'b0}}, tag_drain};
   wire [TQ_W-1:0] tag_base_b = tag_base + {{(TQ_W - 1) {1'b0}}, tag_push_a};
   wire [RQ_W-1:0] rs_base = rs_count - {{(RQ_W - 1) {1'b0}}, rs_drain};
@@ -101,17 +124,64 @@ module kl_tag_bank #(
   wire [RS_QUEUE*RS_SET_W-1:0] rq_word_up = {
     {RS_SET_W{1'b0}}, rq_word[RS_QUEUE*RS_SET_W-1:RS_SET_W]
   };
+
+  // Queue heads of the next cycle
+  wire tag_head_a = tag_push_a && tag_base == {TQ_W{1'b0}};
+  wire tag_head_b = tag_push_b && tag_base_b == {TQ_W{1'b0}};
+  wire rs_head_push = rs_push && rs_base == {RQ_W{1'b0}};
+  wire [ROW_W-1:0] tag_head_row_next = tag_head_a ? tag_push_a_row :
+      tag_head_b ? tag_push_b_row : tag_drain ? tq_row_up[ROW_W-1:0] : tq_row[ROW_W-1:0];
+  wire [WAY_W-1:0] tag_head_way_next = tag_head_a ? tag_push_a_way :
+      tag_head_b ? tag_push_b_way : tag_drain ? tq_way_up[WAY_W-1:0] : tq_way[WAY_W-1:0];
+  wire [TE_W-1:0] tag_head_word_next = tag_head_a ? tag_push_a_word :
+      tag_head_b ? tag_push_b_word : tag_drain ? tq_word_up[TE_W-1:0] : tq_word[TE_W-1:0];
+  wire [ROW_W-1:0] rs_head_row_next = rs_head_push ? rs_push_row :
+      rs_drain ? rq_row_up[ROW_W-1:0] : rq_row[ROW_W-1:0];
+  wire [RS_SET_W-1:0] rs_head_word_next = rs_head_push ? rs_push_word :
+      rs_drain ? rq_word_up[RS_SET_W-1:0] : rq_word[RS_SET_W-1:0];
+
+  // Drain only in a cycle without a read. A write beside a read of the same
+  // row would leave the queue before that read could take it by forwarding.
+  wire tag_drain_next = ~rd_next & ~init_next & (tag_count_next != {TQ_W{1'b0}});
+  wire rs_drain_next = ~rd_next & ~init_next & (rs_count_next != {RQ_W{1'b0}});
+
   wire [NUM_WAYS*TE_W-1:0] ram_entry;
   wire [RS_SET_W-1:0] ram_rs;
-  reg [NUM_WAYS*TE_W-1:0] drain_mask;
+  reg [NUM_WAYS*TE_W-1:0] tag_wr_mask;
 
   genvar e;
   integer i;
 
-  // Select the bits of the head entry's way
+  // Choose the write of the next cycle, a sweep row or a queue head
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_drain   <= 1'b0;
+      tag_wr_en   <= 1'b1;
+      tag_wr_row  <= {ROW_W{1'b0}};
+      tag_wr_ways <= {NUM_WAYS{1'b1}};
+      tag_wr_word <= INIT_TAG_WORD;
+      rs_drain    <= 1'b0;
+      rs_wr_en    <= 1'b1;
+      rs_wr_row   <= {ROW_W{1'b0}};
+      rs_wr_word  <= INIT_RS_WORD;
+    end else begin
+      tag_drain <= tag_drain_next;
+      tag_wr_en <= init_next | tag_drain_next;
+      tag_wr_row <= init_next ? init_row_next : tag_head_row_next;
+      tag_wr_ways <= init_next ? {NUM_WAYS{1'b1}} : ({{(NUM_WAYS - 1) {1'b0}}, 1'b1} << tag_head_way_next);
+      tag_wr_word <= init_next ? INIT_TAG_WORD : tag_head_word_next;
+      rs_drain <= rs_drain_next;
+      rs_wr_en <= init_next | rs_drain_next;
+      rs_wr_row <= init_next ? init_row_next : rs_head_row_next;
+      rs_wr_word <= init_next ? INIT_RS_WORD : rs_head_word_next;
+    end
+  end
+
+  // Widen the chosen ways to their entry bits
   always @(*) begin
-    drain_mask = {(NUM_WAYS * TE_W) {1'b0}};
-    drain_mask[tag_head_way*TE_W+:TE_W] = {TE_W{1'b1}};
+    for (i = 0; i < NUM_WAYS * TE_W; i = i + 1) begin
+      tag_wr_mask[i] = tag_wr_ways[i/TE_W];
+    end
   end
 
   // Keep every way of a set in one word and write one way through the mask
@@ -123,10 +193,10 @@ module kl_tag_bank #(
       .rd_en(rd_en),
       .rd_addr(rd_row),
       .rd_data(ram_entry),
-      .wr_en(init_busy | tag_drain),
-      .wr_addr(init_busy ? init_row : tag_head_row),
-      .wr_data(init_busy ? {NUM_WAYS{init_tag_word}} : {NUM_WAYS{tq_word[TE_W-1:0]}}),
-      .wr_mask(init_busy ? {(NUM_WAYS * TE_W) {1'b1}} : drain_mask)
+      .wr_en(tag_wr_en),
+      .wr_addr(tag_wr_row),
+      .wr_data({NUM_WAYS{tag_wr_word}}),
+      .wr_mask(tag_wr_mask)
   );
 
   // Keep the replacement state in its own RAM, always written whole
@@ -138,9 +208,9 @@ module kl_tag_bank #(
       .rd_en(rd_en),
       .rd_addr(rd_row),
       .rd_data(ram_rs),
-      .wr_en(init_busy | rs_drain),
-      .wr_addr(init_busy ? init_row : rq_row[ROW_W-1:0]),
-      .wr_data(init_busy ? init_rs_word : rq_word[RS_SET_W-1:0]),
+      .wr_en(rs_wr_en),
+      .wr_addr(rs_wr_row),
+      .wr_data(rs_wr_word),
       .wr_mask({RS_SET_W{1'b1}})
   );
 

@@ -22,6 +22,7 @@ test-tag:
 	$(call sim_run,tag-bank-layout,$(TAG_TB_F),tb_kl_tag,11,$(TAG_LAYOUT) +TEST=bank)
 	$(call sim_run,tag-random-default,$(TAG_TB_F),tb_kl_tag,12,$(TAG_DEFAULT) +TEST=random)
 	$(call sim_run,tag-ecc-s2,$(TAG_TB_F),tb_kl_tag,13,-GNUM_SLICES=2 -GNUM_SETS=128 -GNUM_CORES=8 +TEST=ecc)
+	$(call sim_run_fail,tag-stray-read,$(TAG_TB_F),tb_kl_tag,14,+TEST=stray_read,P1 read is not the lookup admitted)
 
 VL_TEST_TARGETS += vl-tag
 

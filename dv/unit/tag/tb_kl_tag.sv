@@ -590,6 +590,17 @@ module tb_kl_tag;
         sweep_all();
         if (singles == 0 || doubles == 0) fail("injected errors were not seen on reads");
       end
+      "stray_read": begin
+        // A P1 read with no admission behind it, which the checker refuses
+        run(20);
+        drain();
+        @(negedge clk);
+        pipe_tag_rd_valid_p1 = 1'b1;
+        pipe_tag_rd_set_p1   = '0;
+        @(negedge clk);
+        pipe_tag_rd_valid_p1 = 1'b0;
+        run(4);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -598,7 +609,7 @@ module tb_kl_tag;
     $display(
         "[tag] bank ok low on %0d tries, longest tracker wait %0d, %0d single and %0d double errors read",
         ok_low_cycles, trk_wait_max, singles, doubles);
-    if (test_name != "init" && (pipe_writes == 0 || rs_writes == 0 || trk_writes == 0))
+    if (test_name != "init" && test_name != "stray_read" && (pipe_writes == 0 || rs_writes == 0 || trk_writes == 0))
       fail("a write source never wrote");
     if (trk_wait_max > 64) fail($sformatf("tracker write waited %0d cycles", trk_wait_max));
     if (errors == 0) $display("TEST PASSED");
