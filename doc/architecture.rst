@@ -276,10 +276,11 @@ Arrays
    * - Array
      - Organization
    * - Tag and directory
-     - Four set-interleaved banks. Each bank has one single-port RAM per way,
-       so writing one way needs no read of the others, and one RAM for the
-       set's replacement state. A read takes every RAM of the bank. Writes
-       wait in per-bank queues and drain when the bank is not read.
+     - Four set-interleaved banks. Each bank keeps the entries of every way
+       of a set in one word of a RAM with a bit write mask, so writing one
+       way needs no read of the others, and the set's replacement state in a
+       second RAM of the same kind. A read takes both RAMs of the bank.
+       Writes wait in per-bank queues and drain when the bank is not read.
    * - Data
      - Four set-interleaved banks of single-port RAMs, each word a whole
        line of eight 72-bit SECDED words. One read and one write per cycle on
@@ -292,10 +293,59 @@ Arrays
    * - Return buffer
      - ``RB_NUM`` lines in front of the fabric, with per-destination queues.
 
-An array over 4,096 bits maps onto ASAP7 fakeram macros through the
-``kl_lib_ram_sp`` and ``kl_lib_ram_1r1w`` wrappers. Smaller arrays are flops.
-The macros have no write mask, which is why the tag array keeps one RAM per
-way and why byte merging is done in logic.
+An array over 4,096 bits maps onto ASAP7 macros through the
+``kl_lib_ram_sp`` wrapper (fakeram, one port) and the ``kl_lib_ram_1r1w``
+wrapper (fakeregfile, one read and one write port). Smaller arrays are
+flops. Byte merging in the data array and the buffers is done in logic.
+
+The tag banks use ``kl_lib_ram_masked``, which builds an array of any size
+from fakeregfile macros, because only those macros have a bit write mask.
+The wrapper picks the macro that needs the fewest instances, so the tag array
+sits in macros at every build.
+
+.. list-table:: Tag array macros
+   :header-rows: 1
+   :widths: 28 12 14 22 12
+
+   * - Build (slices, sets, ways, cores)
+     - Rows per bank
+     - Tag word (bits)
+     - Macros per bank, tags and state
+     - Macros per slice
+   * - 8, 2048, 16, 16 (default)
+     - 512
+     - 880
+     - 56 and 16 of 128x64
+     - 288
+   * - 1, 64, 8, 4
+     - 16
+     - 408
+     - 9 and 3 of 32x46
+     - 48
+   * - 2, 128, 16, 8
+     - 32
+     - 848
+     - 19 and 6 of 32x46
+     - 100
+   * - 4, 256, 8, 16
+     - 64
+     - 472
+     - 8 and 2 of 64x64
+     - 40
+   * - 8, 256, 16, 16 (layout size)
+     - 64
+     - 928
+     - 15 and 4 of 64x64
+     - 76
+
+A bank drains a queued write only in a cycle without a read, although the
+macros have a separate write port. A write beside a read of the same row
+would leave the queue before the read could take it by forwarding, and the
+admission room of each bank is counted for one access per cycle. The write
+of each cycle is chosen in the cycle before and held in registers that drive
+the macro pins. Because the read of P1 is known from the admission at P0,
+the choice gives the same drains, cycle for cycle, as a choice made from the
+read itself.
 
 At the default size a slice holds about 18.9 Mbit of data with its check
 bits, 1.9 Mbit of tags and 0.4 Mbit of replacement state.
