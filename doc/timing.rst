@@ -608,3 +608,111 @@ percentile is 11 cycles, and each slice's data-out channel is at least
 97% busy under saturating hits. ``make lint-llc-s1`` and
 ``make lint-llc-default`` are clean. Layout, the full-size ``make synth``
 and the other shipped builds were not run after these fixes.
+
+Tag array in macros
+-------------------
+
+At 256 sets the per-way tag RAMs (64 words of 58 bits) were under the
+4,096-bit threshold of the RAM wrappers and were built from 237,568 flops
+per slice. Each tag bank now keeps the 16 entries of a set
+in one 928-bit word and writes one way through the bit mask of the
+fakeregfile macros, and keeps the replacement state in a second RAM of the
+same macros. A slice at this size holds 76 ``fakeregfile_64x64`` macros for
+its tags. The Arrays section of the architecture guide lists the macros of
+every build.
+
+The first run after the change had its worst report paths at the write
+enables of the tag macros. Each way's mask was an AND-OR of the sweep flag
+and the way decode that drove 58 macro pins, and the drain of the queue was
+decided from the P1 read and steered the shift of every queue entry. The
+write of each cycle is now chosen a cycle ahead, from the admission at P0,
+and held in registers that drive the macro pins. The second run holds that
+change. Both columns were measured with ``make synth-slice``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - Before, tags in flops
+     - Masked RAMs
+     - Masked RAMs, write registers
+   * - Cells
+     - 1,222,932
+     - 365,996
+     - 367,969
+   * - Registers
+     - 313,109
+     - 71,830
+     - 73,150
+   * - Area (um2, macros included)
+     - not recorded
+     - 208,305
+     - 208,923
+   * - Worst slack, estimate (ps)
+     - -133
+     - +36
+     - +52
+   * - Worst slack, report (ps)
+     - -218
+     - -709
+     - -217
+   * - Total negative slack, report (ps)
+     - -55,390
+     - -517,517
+     - -30,968
+   * - Failing endpoints
+     - 853
+     - 3,307
+     - 518
+   * - Run time
+     - 161 s, 2 threads
+     - 544 s, 2 threads, beside the test suite
+     - 234 s, 2 threads
+
+The slice now meets 384 MHz on the estimate, and ``make synth-slice``
+passes. The report still misses by 217 ps, and none of its failing
+endpoints lies in ``kl_tag``. The latest path of the estimate runs from
+``ing_line_p1`` of ``kl_ingress`` to the victim compare of
+``kl_trk_chain`` (+52 ps). The failing endpoints of the report fall into
+these units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 12 58
+
+   * - Unit
+     - Ends
+     - Slack (ps)
+     - Worst path
+   * - ``kl_evb``
+     - 75
+     - -217
+     - ``free_onehot_q`` to ``free_idx_q``
+   * - ``kl_qos``
+     - 53
+     - -169
+     - ``kl_repl`` set state (P4) to the occupancy counters
+   * - ``kl_trk``
+     - 261
+     - -162
+     - ``kl_repl`` set state (P4) to the entry fields
+   * - ``kl_dout``
+     - 1
+     - -101
+     - ``kl_repl`` set state (P4) to ``rb_avail_q``
+   * - ``kl_data``
+     - 127
+     - -68
+     - ``kl_repl`` set state (P4) to the request queue
+   * - ``kl_repl``
+     - 1
+     - -2
+     - ``kl_repl`` set state (P4) to a selector counter
+
+These targets pass on the RTL of the last column: ``make lint``,
+``make elab``, ``make test`` (56 targets, with ``tb-ded-hit`` and
+``tb-ded-dirty-victim`` failing on their known issues), ``make test-tag``,
+``make test-lib-ram``, ``make vl-tag``, ``make vl-lib`` and
+``make mutant-M18``. The full-size ``make synth`` and layout were not run
+with this change.
