@@ -11,6 +11,7 @@ set dont_use {}
 set incdirs {}
 set filelists {}
 set params {}
+set units {}
 
 set index 0
 while {$index < [llength $argv]} {
@@ -27,6 +28,7 @@ while {$index < [llength $argv]} {
     -incdir { lappend incdirs $value }
     -filelist { lappend filelists $value }
     -param { lappend params $value }
+    -unit { lappend units $value }
     default { error "synth.tcl: unknown option $key" }
   }
   incr index 2
@@ -94,5 +96,25 @@ report_checks -path_count $path_count > $out_dir/paths.txt
 report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.txt
 report_tns > $out_dir/tns.txt
 report_cell_usage > $out_dir/cells.txt
+
+# Worst paths into and out of each named instance
+proc note_line {file text} {
+  set channel [open $file a]
+  puts $channel $text
+  close $channel
+}
+
+set units_file $out_dir/units.txt
+file delete $units_file
+foreach unit $units {
+  set cells [get_cells -quiet $unit.*]
+  if {[llength $cells] == 0} { error "synth.tcl: no cells under instance $unit" }
+  note_line $units_file "# $unit: worst endpoints inside"
+  report_checks -to $cells -path_count 5 -format end >> $units_file
+  note_line $units_file "# $unit: worst endpoints fed from it"
+  report_checks -from $cells -path_count 5 -format end >> $units_file
+  note_line $units_file "# $unit: worst path inside"
+  report_checks -to $cells -path_count 1 >> $units_file
+}
 write_netlist $out_dir/$top.v
 puts "synth.tcl: reports written to $out_dir"

@@ -163,8 +163,10 @@ SYNTH_THREADS ?= 2
 
 # Synthesize and time one build: $(call synth_run,NAME,FILELIST,TOP,PARAMS,SDC)
 # The macro libraries go last because the first library sets the units. The
-# script writes the netlist and the timing reports into build/synth/NAME.
+# script writes the netlist and the timing reports into build/synth/NAME, and
+# the worst paths of each instance named in SYNTH_REPORT_UNITS into units.txt.
 SYNTH_PATHS ?= 10
+SYNTH_REPORT_UNITS ?=
 
 define synth_run
 @$(call need_tool,$(SYNTH)); \
@@ -174,6 +176,7 @@ echo "[synth] $(1): $(3) $(4), log in $(BUILD)/synth/$(1)/synth.log"; \
 start=$$(date +%s); \
 $(SYNTH) tools/synth.tcl -top $(3) -out $(BUILD)/synth/$(1) -sdc $(5) \
   -threads $(SYNTH_THREADS) -paths $(SYNTH_PATHS) \
+  $(foreach u,$(SYNTH_REPORT_UNITS),-unit $(u)) \
   $(foreach l,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),-lib $(l)) \
   $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') \
   $(foreach d,$(INCDIRS),-incdir $(d)) $(foreach f,$(2),-filelist $(f)) \
