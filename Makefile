@@ -107,9 +107,11 @@ model:
 	@$(if $(strip $(MODEL_TARGETS)),,echo "[model] no model targets defined"; exit 1)
 	@$(MAKE) --no-print-directory $(MODEL_TARGETS)
 
-# Synthesize and time the full-size design
+# Synthesize and time the full-size design, with the top-level units reported
+# on their own
 SYNTH_SDC := syn/kl.sdc
 
+synth: SYNTH_REPORT_UNITS := u_fab u_regs u_stash
 synth:
 	$(call synth_run,llc-default,rtl/kl_llc.f,kl_llc,$(call build_params,$(firstword $(BUILDS))),$(SYNTH_SDC))
 
