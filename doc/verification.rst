@@ -71,6 +71,12 @@ the plusargs to print every message that crosses a port. A test prints
 check and no model, monitor or test check has failed. Otherwise it prints
 ``TEST FAILED`` with the number of errors.
 
+``make -j4 test`` (63 targets, unit and top-level) took 10 minutes 28
+seconds of wall time and 20 minutes 21 seconds of CPU time on a shared
+8-core machine whose load average stayed above 30 from other work. The four
+default-build and throughput targets add about 100 seconds of CPU time to
+it.
+
 Every top-level test also runs in Verilator, which the coverage flow needs.
 Each ``vl-`` target builds its own binary, and a build of 8 slices takes
 longer than 20 minutes on two cores. The 8-slice tests were therefore run in
@@ -78,6 +84,13 @@ Verilator at 4 slices, 64 sets, 8 ways and 16 cores, where they pass like
 the others. ``tb-rand-init`` has no Verilator target, because its random
 start state is an option of the simulator. Verilator builds start every
 flop from a random value in any case.
+
+Since the stimulus moved into sequences, ``vl-tb-smoke``,
+``vl-tb-random-s1`` and ``vl-tb-backpressure`` have been run again, and they
+pass. The other ``vl-`` targets, the default-build and throughput targets
+among them, were not run in Verilator after that change. The random run of
+``vl-tb-random-s1`` took 99 seconds of simulation on a loaded machine, most
+of it in ``randomize()``, against a few seconds in the simulator.
 
 Core model
 ~~~~~~~~~~
@@ -323,7 +336,9 @@ Tests
    * - ``tb-backpressure``
      - 2, 128, 16, 8
      - Random traffic with ready and valid withheld on every memory channel
-       and delayed credit returns from every core
+       and delayed credit returns from every core. Memory answers reads
+       after 60 cycles and writes after 150, so that reads meet lines still
+       in the eviction buffer
    * - ``tb-mem-error``
      - 4, 64, 8, 16
      - Random traffic with ``SLVERR`` and ``DECERR`` on 5% of reads and
