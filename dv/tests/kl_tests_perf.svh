@@ -316,6 +316,8 @@ class kl_test_evict_throughput extends kl_test_throughput_base;
       if (env.perf.run_misses[s] < fewest) fewest = env.perf.run_misses[s];
       if (fewest >= capacity) break;
       env.wait_cycles(100);
+      if (env.cyc % 1000 < 100)
+        note($sformatf("fewest misses in a slice %0d of %0d", fewest, capacity));
     end
     env.wait_cycles(warmup);
     note("every slice is full, measuring");
