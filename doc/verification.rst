@@ -150,8 +150,8 @@ slow in the Verilator build (from a tenth of a second to several seconds a call 
 array size constraints are unreliable, a sequence holds one batch of items
 (64 by default) in rand arrays that are sized in ``new()``, draws the whole
 batch with one ``randomize()`` call, and hands out one item at a time. No
-call is made in a cycle loop, and a sequence whose constraints can only give
-zeros (no delays, no errors) makes no call at all. Payloads (store words and
+call is made in a cycle loop, and a delay or memory sequence whose
+constraints can only give zeros (no delays, no errors) makes no call at all. Payloads (store words and
 values, the data of a failed read) are filled in ``post_randomize``. Every
 item is checked against its ranges before use, and a failed ``randomize()``
 fails the test.
