@@ -33,6 +33,12 @@ Targets
      - Loaded p99 is at most twice the unloaded p99, under the quota rule of
        the specification (other classes hold 45 trackers, the measured core
        keeps 2 outstanding). Both figures are printed
+   * - One miss every two cycles per slice against a 128-cycle memory
+       round trip, the rate that the requirements size 64 trackers for
+     - ``tb-miss-throughput``
+     - Lowest slice carries 0.5 misses per cycle or more while 16 cores
+       stream misses. Every slice's rate, the trackers in use and the miss
+       lifetime by part are printed
    * - Pseudo-LIFO at most 85% of LRU's misses on the nested-loop trace, and
        the RTL's count equal to the model's
      - ``test-repl-target`` for the ratio, and ``tb-loop-trace``, which
@@ -79,10 +85,23 @@ Functions
        ``tb-random-s8``, ``tb-apb-s8`` and the performance tests. 16 ways
        in every ``-s8`` test, ``tb-random-s1``, ``tb-backpressure`` and
        ``tb-mask-shrink``. 16 cores in ``tb-random``, ``tb-mem-error`` and
-       every ``-s8`` test
-   * - Stash port held off in this release
-     - ``tb-stash-held``
-   * - Maintenance engine, patrol scrub, stash writes and reads
+       every ``-s8`` test. The default build (8 slices, 2,048 sets, 16
+       ways, 16 cores) in ``tb-smoke-default`` and ``tb-random-default``
+   * - Stash unit: burst splitting in INCR and WRAP order, refused bursts,
+       home slice of each line, one line per ID in the slices and ID order,
+       different IDs overlapping, B after every line with ``SLVERR``
+       collected, R in acceptance and beat order with ``SLVERR`` per beat,
+       B and R backpressure, port closed in reset and until the sweep ends,
+       first-cycle acceptance, reset in mid-traffic
+     - ``test-stash`` (unit testbench with slice stand-ins, 1, 2, 4 and 8
+       slices) and ``kl_chk_stash``
+   * - A beat per cycle for whole-line hinted writes over several IDs
+     - ``test-stash`` (``stash-stream``) at the unit, with slice stand-ins
+       that complete a line in 12 to 20 cycles. No top-level figure yet
+   * - Stash writes and reads at the top level
+     - Not covered yet. The slices hold their stash ready low until they
+       take line operations, and ``tb-stash-held`` runs as a known failure
+   * - Maintenance engine and patrol scrub
      - Not covered. The specification holds them off in this release, and
        ``tb-apb`` checks that a maintenance start is refused
 
@@ -159,9 +178,15 @@ Design-review findings
    * - Racing upgrades from two or more cores
      - ``tb-upgrade-race``
    * - Stash ordering across slices
-     - Not covered. The stash port is held off in this release
-   * - Miss throughput and latency isolation under quotas
-     - ``tb-hit-isolation``
+     - ``test-stash`` checks at the unit that lines of one ID go to their
+       home slices one at a time in burst order. No top-level test yet
+   * - Miss throughput with 52 general trackers, and latency isolation
+       under quotas
+     - ``tb-miss-throughput`` measures misses per cycle and the miss
+       lifetime, ``tb-hit-isolation`` the latency under quotas
+   * - Dirty evictions per cycle with 64 eviction-buffer lines
+     - ``tb-evict-throughput`` measures dirty evictions and write-channel
+       busy with every victim dirty
    * - Maintenance start during the initialization sweep
      - ``tb-apb-reset`` writes the start right after reset and expects
        ``PSLVERR``
