@@ -753,5 +753,10 @@ These targets pass on the RTL of the last column: ``make lint``,
 ``make elab``, ``make test`` (56 targets, with ``tb-ded-hit`` and
 ``tb-ded-dirty-victim`` failing on their known issues), ``make test-tag``,
 ``make test-lib-ram``, ``make vl-tag``, ``make vl-lib`` and
-``make mutant-M18``. The full-size ``make synth`` and layout were not run
-with this change.
+``make mutant-M18``. After the changes that other units made in the same
+period were merged, ``make lint``, ``make elab`` and ``make test`` (61
+targets, with ``tb-stash-held`` and ``tb-miss-throughput`` failing on their
+known issues) pass again, and ``make synth-slice`` gives +48 ps on the
+estimate, -240 ps on the report and 1,209 failing endpoints, none of them
+in ``kl_tag``. The full-size ``make synth`` and layout were not run with
+this change.
