@@ -51,6 +51,7 @@ module kl_stash_rd #(
   integer                    i;
 
   // Read bursts waiting to be split
+  wire                       ar_refused;
   wire    [        RQ_W-1:0] rq_push_data;
   wire    [        RQ_W-1:0] rq_head;
   wire                       rq_full;
@@ -109,12 +110,15 @@ module kl_stash_rd #(
   // Accept a burst while the queue has room
   assign stash_arready = stash_open && !rq_full;
 
+  // Split a refused burst as INCR, since it only counts out its beats
+  assign ar_refused = burst_refused(stash_arburst, stash_arsize, stash_arlen);
+
   assign rq_push_data = {
     stash_arid,
     stash_araddr[ADDR_W-1:5],
     stash_arlen,
-    stash_arburst == AXI_BURST_WRAP,
-    burst_refused(stash_arburst, stash_arsize, stash_arlen)
+    (stash_arburst == AXI_BURST_WRAP) && !ar_refused,
+    ar_refused
   };
 
   kl_lib_fifo #(
