@@ -249,10 +249,12 @@ line of data and strobes in a register-file RAM. A slot becomes its ID's tail
 when it is filled and records the previous tail as its predecessor, so the
 slots of one ID form a chain that is issued one at a time: a slot is offered
 only when its predecessor has completed. Burst entries are chained by ID in
-the same way, so B responses of one ID keep their order. A round-robin
-arbiter picks among the offered slots and queues the pick two deep in front
-of the issue stage, which reads the line from the RAM and loads the bus
-register. Read bursts wait in a four-deep queue and are split into 32 read
+the same way, so B responses of one ID keep their order. Completions are
+taken as the slices send them, from the slices' registers, and a slot whose
+predecessor completed is offered in the next cycle. A round-robin arbiter
+picks among the offered slots and queues the pick two deep in front of the
+issue stage, which reads the line from the RAM, hashes the line to its home
+slice and loads the bus register. Read bursts wait in a four-deep queue and are split into 32 read
 slots kept as a ring in acceptance order. Data beats are written into a
 second RAM by handle and beat, and R is returned from the head of the ring
 once both beats of its line are in. The unit gives the data-out switch eight

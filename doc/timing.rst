@@ -240,15 +240,24 @@ switch and the register block.
      - +35
      - +9
      - 0
+   * - Completions used unregistered, hash in the issue stage
+     - 24,731
+     - 5,558
+     - +42
+     - +71
+     - 0
 
 In the first version the slice ready reached the write-slot arbiter and the
 slot state through the issue decision, and the W handshake reached the
 free-slot search. Each path also ran through a 32-bit first-set search. The
 arbiter's pick now goes into a two-deep queue whose push depends on its own
 count alone, and the next free slot is kept in a register, chosen between two
-searches that start from registers. The latest path now runs from the read
-pointer of the W burst queue through the beat address adder and the slice
-hash into a slot's slice field.
+searches that start from registers. Taking completions straight from the
+slices cut a cycle from each ID's round trip and put the W beat address
+adder and the slice hash on the latest path, so the hash moved to the issue
+stage, where it works on the queued candidates. The latest path now runs
+from the read pointer of the W burst queue through the beat address adder
+into a slot's line field.
 
 Worst paths of one slice
 ------------------------

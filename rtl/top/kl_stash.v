@@ -62,14 +62,12 @@ module kl_stash #(
   wire         stw_cand_valid;
   wire [  4:0] stw_cand_slot;
   wire [ 37:0] stw_cand_line;
-  wire [  2:0] stw_cand_slice;
   wire         stw_cand_hint;
   wire         stw_cand_full;
   wire [575:0] stw_line_data;
   wire         str_cand_valid;
   wire [  4:0] str_cand_slot;
   wire [ 37:0] str_cand_line;
-  wire [  2:0] str_cand_slice;
   wire         sti_wr_take;
   wire         sti_rd_take;
 
@@ -112,7 +110,6 @@ module kl_stash #(
       .stw_cand_valid (stw_cand_valid),
       .stw_cand_slot  (stw_cand_slot),
       .stw_cand_line  (stw_cand_line),
-      .stw_cand_slice (stw_cand_slice),
       .stw_cand_hint  (stw_cand_hint),
       .stw_cand_full  (stw_cand_full),
       .sti_wr_take    (sti_wr_take),
@@ -146,7 +143,6 @@ module kl_stash #(
       .str_cand_valid   (str_cand_valid),
       .str_cand_slot    (str_cand_slot),
       .str_cand_line    (str_cand_line),
-      .str_cand_slice   (str_cand_slice),
       .sti_rd_take      (sti_rd_take),
       .stash_ddat_valid (stash_ddat_valid),
       .stash_ddat_flit  (stash_ddat_flit),
@@ -165,7 +161,6 @@ module kl_stash #(
       .stw_cand_valid (stw_cand_valid),
       .stw_cand_slot  (stw_cand_slot),
       .stw_cand_line  (stw_cand_line),
-      .stw_cand_slice (stw_cand_slice),
       .stw_cand_hint  (stw_cand_hint),
       .stw_cand_full  (stw_cand_full),
       .sti_wr_take    (sti_wr_take),
@@ -173,7 +168,6 @@ module kl_stash #(
       .str_cand_valid (str_cand_valid),
       .str_cand_slot  (str_cand_slot),
       .str_cand_line  (str_cand_line),
-      .str_cand_slice (str_cand_slice),
       .sti_rd_take    (sti_rd_take),
       .stq_valid      (stq_valid),
       .stq_flit       (stq_flit),

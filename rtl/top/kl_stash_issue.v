@@ -14,7 +14,6 @@ module kl_stash_issue #(
     input  wire         stw_cand_valid,
     input  wire [  4:0] stw_cand_slot,
     input  wire [ 37:0] stw_cand_line,
-    input  wire [  2:0] stw_cand_slice,
     input  wire         stw_cand_hint,
     input  wire         stw_cand_full,
     output wire         sti_wr_take,
@@ -24,7 +23,6 @@ module kl_stash_issue #(
     input  wire        str_cand_valid,
     input  wire [ 4:0] str_cand_slot,
     input  wire [37:0] str_cand_line,
-    input  wire [ 2:0] str_cand_slice,
     output wire        sti_rd_take,
 
     // Shared operation bus toward the slices
@@ -51,6 +49,8 @@ module kl_stash_issue #(
   wire                    bus_free;
   wire                    op_move;
   wire                    take;
+  wire [ MSG_SLICE_W-1:0] wr_slice;
+  wire [ MSG_SLICE_W-1:0] rd_slice;
   wire [  NUM_SLICES-1:0] wr_target;
   wire [  NUM_SLICES-1:0] rd_target;
 
@@ -65,11 +65,25 @@ module kl_stash_issue #(
       (!stw_cand_valid || prefer_read_q);
   assign take = sti_wr_take || sti_rd_take;
 
-  // Decode the home slice
+  // Hash both candidates from their registers, off the ready path
+  kl_hash #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_wr_hash (
+      .line (stw_cand_line),
+      .slice(wr_slice)
+  );
+
+  kl_hash #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_rd_hash (
+      .line (str_cand_line),
+      .slice(rd_slice)
+  );
+
   generate
     if (NUM_SLICES > 1) begin : g_decode
-      assign wr_target = {{(NUM_SLICES - 1) {1'b0}}, 1'b1} << stw_cand_slice[SLICE_W-1:0];
-      assign rd_target = {{(NUM_SLICES - 1) {1'b0}}, 1'b1} << str_cand_slice[SLICE_W-1:0];
+      assign wr_target = {{(NUM_SLICES - 1) {1'b0}}, 1'b1} << wr_slice[SLICE_W-1:0];
+      assign rd_target = {{(NUM_SLICES - 1) {1'b0}}, 1'b1} << rd_slice[SLICE_W-1:0];
     end else begin : g_single
       assign wr_target = 1'b1;
       assign rd_target = 1'b1;
@@ -140,6 +154,6 @@ module kl_stash_issue #(
   end
 
   // Only a build of eight slices reads every slice bit
-  wire unused_issue = ^{stw_cand_slice, str_cand_slice};
+  wire unused_issue = ^{wr_slice, rd_slice};
 
 endmodule

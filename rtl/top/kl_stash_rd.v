@@ -29,7 +29,6 @@ module kl_stash_rd #(
     output wire        str_cand_valid,
     output wire [ 4:0] str_cand_slot,
     output wire [37:0] str_cand_line,
-    output wire [ 2:0] str_cand_slice,
     input  wire        sti_rd_take,
 
     // Read data from the data-out switch
@@ -44,7 +43,7 @@ module kl_stash_rd #(
   `include "kl_stash_fn.vh"
 
   localparam RQ_W = AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 2;
-  localparam CQ_W = STR_SLOT_W + LINE_W + MSG_SLICE_W;
+  localparam CQ_W = STR_SLOT_W + LINE_W;
   localparam COUNT_W = STR_SLOT_W + 1;
   localparam [COUNT_W-1:0] COUNT_FULL = STR_SLOT_NUM;
 
@@ -68,7 +67,6 @@ module kl_stash_rd #(
   wire                       split_final;
   wire                       split_go;
   wire    [      LINE_W-1:0] split_line;
-  wire    [ MSG_SLICE_W-1:0] split_slice;
   wire                       cq_full;
   wire                       cq_empty;
   wire    [             1:0] unused_cq_count;
@@ -145,12 +143,6 @@ module kl_stash_rd #(
   assign split_go = !rq_empty && (count_q != COUNT_FULL) && (rq_refused || !cq_full);
   assign split_line = split_addr[BEAT_ADDR_W-1:1];
 
-  kl_hash #(
-      .NUM_SLICES(NUM_SLICES)
-  ) u_hash (
-      .line (split_line),
-      .slice(split_slice)
-  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,9 +165,9 @@ module kl_stash_rd #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (split_go && !rq_refused),
-      .push_data({tail_q, split_line, split_slice}),
+      .push_data({tail_q, split_line}),
       .pop      (sti_rd_take),
-      .pop_data ({str_cand_slot, str_cand_line, str_cand_slice}),
+      .pop_data ({str_cand_slot, str_cand_line}),
       .full     (cq_full),
       .empty    (cq_empty),
       .count    (unused_cq_count)

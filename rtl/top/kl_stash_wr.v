@@ -32,7 +32,6 @@ module kl_stash_wr #(
     output wire         stw_cand_valid,
     output wire [  4:0] stw_cand_slot,
     output wire [ 37:0] stw_cand_line,
-    output wire [  2:0] stw_cand_slice,
     output wire         stw_cand_hint,
     output wire         stw_cand_full,
     input  wire         sti_wr_take,
@@ -49,7 +48,7 @@ module kl_stash_wr #(
   `include "kl_stash_fn.vh"
 
   localparam WQ_W = STW_BURST_W + AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 3;
-  localparam CQ_W = STW_SLOT_W + LINE_W + MSG_SLICE_W + 2;
+  localparam CQ_W = STW_SLOT_W + LINE_W + 2;
 
   integer                     i;
   integer                     b;
@@ -76,11 +75,8 @@ module kl_stash_wr #(
   reg     [     AXI_ID_W-1:0] slot_id_q                [ 0:STW_SLOT_NUM-1];
   reg     [  STW_BURST_W-1:0] slot_burst_q             [ 0:STW_SLOT_NUM-1];
   reg     [       LINE_W-1:0] slot_line_q              [ 0:STW_SLOT_NUM-1];
-  reg     [  MSG_SLICE_W-1:0] slot_slice_q             [ 0:STW_SLOT_NUM-1];
 
-  // Completions, registered at the unit's edge
-  reg     [   NUM_SLICES-1:0] cmp_valid_q;
-  reg     [ NUM_SLICES*8-1:0] cmp_flit_q;
+  // Completions
   reg     [ STW_SLOT_NUM-1:0] cmp_done;
   reg     [ STW_SLOT_NUM-1:0] cmp_err;
 
@@ -119,7 +115,6 @@ module kl_stash_wr #(
   reg     [    LINE_BITS-1:0] line_data;
   reg     [  LINE_STRB_W-1:0] line_strb;
   wire    [       LINE_W-1:0] line_addr;
-  wire    [  MSG_SLICE_W-1:0] line_slice;
 
   // Slot allocation
   reg                         slot_free_found;
@@ -148,7 +143,6 @@ module kl_stash_wr #(
   wire                        cq_empty;
   wire    [              1:0] unused_cq_count;
   reg     [       LINE_W-1:0] cand_line;
-  reg     [  MSG_SLICE_W-1:0] cand_slice;
 
   // B responses
   reg     [STW_BURST_NUM-1:0] bst_live;
@@ -264,12 +258,6 @@ module kl_stash_wr #(
 
   assign line_addr = w_beat_addr[BEAT_ADDR_W-1:1];
 
-  kl_hash #(
-      .NUM_SLICES(NUM_SLICES)
-  ) u_hash (
-      .line (line_addr),
-      .slice(line_slice)
-  );
 
   // Keep the next free slot in a register. Both searches start from
   // registers and the beat only picks one at the end, which keeps the W
@@ -333,28 +321,17 @@ module kl_stash_wr #(
       .wr_data({line_strb, line_data})
   );
 
-  // Register the completions of every slice
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmp_valid_q <= {NUM_SLICES{1'b0}};
-    end else begin
-      cmp_valid_q <= slice_stc_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    cmp_flit_q <= slice_stc_flit;
-  end
-
-  // Decode completions into slots; write handles have the top bit set
+  // Decode completions into slots; write handles have the top bit set. The
+  // slices send completions from registers, so they are used as they come,
+  // which saves a cycle of each ID's round trip.
   always @(*) begin
     cmp_done = {STW_SLOT_NUM{1'b0}};
     cmp_err  = {STW_SLOT_NUM{1'b0}};
     for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      if (cmp_valid_q[s] && cmp_flit_q[s*STC_W+STC_HANDLE_LSB+STW_SLOT_W]) begin
-        cmp_done[cmp_flit_q[s*STC_W+STC_HANDLE_LSB+:STW_SLOT_W]] = 1'b1;
-        cmp_err[cmp_flit_q[s*STC_W+STC_HANDLE_LSB+:STW_SLOT_W]] =
-            (cmp_flit_q[s*STC_W+STC_RESP_LSB+:2] != STC_OKAY);
+      if (slice_stc_valid[s] && slice_stc_flit[s*STC_W+STC_HANDLE_LSB+STW_SLOT_W]) begin
+        cmp_done[slice_stc_flit[s*STC_W+STC_HANDLE_LSB+:STW_SLOT_W]] = 1'b1;
+        cmp_err[slice_stc_flit[s*STC_W+STC_HANDLE_LSB+:STW_SLOT_W]] =
+            (slice_stc_flit[s*STC_W+STC_RESP_LSB+:2] != STC_OKAY);
       end
     end
   end
@@ -379,11 +356,9 @@ module kl_stash_wr #(
 
   // Select the granted slot's fields with an AND-OR of the one-hot grant
   always @(*) begin
-    cand_line  = {LINE_W{1'b0}};
-    cand_slice = {MSG_SLICE_W{1'b0}};
+    cand_line = {LINE_W{1'b0}};
     for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
-      cand_line  = cand_line | ({LINE_W{cand_onehot[i]}} & slot_line_q[i]);
-      cand_slice = cand_slice | ({MSG_SLICE_W{cand_onehot[i]}} & slot_slice_q[i]);
+      cand_line = cand_line | ({LINE_W{cand_onehot[i]}} & slot_line_q[i]);
     end
   end
 
@@ -399,11 +374,9 @@ module kl_stash_wr #(
       .clk(clk),
       .rst_n(rst_n),
       .push(cand_load),
-      .push_data({
-        cand_idx, cand_line, cand_slice, |(cand_onehot & slot_hint_q), |(cand_onehot & slot_full_q)
-      }),
+      .push_data({cand_idx, cand_line, |(cand_onehot & slot_hint_q), |(cand_onehot & slot_full_q)}),
       .pop(sti_wr_take),
-      .pop_data({stw_cand_slot, stw_cand_line, stw_cand_slice, stw_cand_hint, stw_cand_full}),
+      .pop_data({stw_cand_slot, stw_cand_line, stw_cand_hint, stw_cand_full}),
       .full(cq_full),
       .empty(cq_empty),
       .count(unused_cq_count)
@@ -444,7 +417,7 @@ module kl_stash_wr #(
         end
         slot_valid_q[slot_free_idx] <= 1'b1;
         slot_tail_q[slot_free_idx] <= 1'b1;
-        slot_pred_valid_q[slot_free_idx] <= slot_match_found && !slot_done[slot_match_idx];
+        slot_pred_valid_q[slot_free_idx] <= slot_match_found && !(|(slot_match & slot_done));
         slot_pred_q[slot_free_idx] <= slot_match_idx;
         slot_burst_q[slot_free_idx] <= wq_burst;
       end
@@ -465,9 +438,8 @@ module kl_stash_wr #(
 
   always @(posedge clk) begin
     if (w_alloc) begin
-      slot_id_q[slot_free_idx] <= wq_id;
+      slot_id_q[slot_free_idx]   <= wq_id;
       slot_line_q[slot_free_idx] <= line_addr;
-      slot_slice_q[slot_free_idx] <= line_slice;
     end
   end
 
@@ -555,7 +527,7 @@ module kl_stash_wr #(
         bst_tail_q[bst_free_idx] <= 1'b1;
         bst_wdone_q[bst_free_idx] <= 1'b0;
         bst_err_q[bst_free_idx] <= aw_refused;
-        bst_pred_valid_q[bst_free_idx] <= bst_match_found && !b_free[bst_match_idx];
+        bst_pred_valid_q[bst_free_idx] <= bst_match_found && !(|(bst_match & b_free));
         bst_pred_q[bst_free_idx] <= bst_match_idx;
         bst_id_q[bst_free_idx] <= stash_awid;
       end
