@@ -140,8 +140,7 @@ module kl_stash_wr #(
   wire                        cand_found;
   wire                        cand_load;
   wire                        cq_full;
-  wire                        cq_empty;
-  wire    [              1:0] unused_cq_count;
+  wire    [ STASH_WORD_W-1:0] ram_rd_data;
   reg     [       LINE_W-1:0] cand_line;
 
   // B responses
@@ -313,9 +312,9 @@ module kl_stash_wr #(
       .WIDTH(STASH_WORD_W)
   ) u_line_ram (
       .clk    (clk),
-      .rd_en  (sti_wr_take),
-      .rd_addr(stw_cand_slot),
-      .rd_data(stw_line_data),
+      .rd_en  (cand_load),
+      .rd_addr(cand_idx),
+      .rd_data(ram_rd_data),
       .wr_en  (w_alloc),
       .wr_addr(slot_free_idx),
       .wr_data({line_strb, line_data})
@@ -363,26 +362,26 @@ module kl_stash_wr #(
   end
 
   // Queue granted lines for the issue stage, two deep, so that the grant
-  // does not wait for the issue decision of the same cycle; a slot counts as
-  // issued once it is queued
+  // does not wait for the issue decision of the same cycle. The line RAM is
+  // read as a line is queued, so the issue stage can send it at once. A slot
+  // counts as issued once it is queued.
   assign cand_load = cand_found && !cq_full;
 
-  kl_lib_fifo #(
-      .WIDTH(CQ_W),
-      .DEPTH(2)
+  kl_stash_cq #(
+      .META_W(CQ_W),
+      .DATA_W(STASH_WORD_W)
   ) u_cq (
       .clk(clk),
       .rst_n(rst_n),
       .push(cand_load),
-      .push_data({cand_idx, cand_line, |(cand_onehot & slot_hint_q), |(cand_onehot & slot_full_q)}),
+      .push_meta({cand_idx, cand_line, |(cand_onehot & slot_hint_q), |(cand_onehot & slot_full_q)}),
+      .ram_data(ram_rd_data),
       .pop(sti_wr_take),
-      .pop_data({stw_cand_slot, stw_cand_line, stw_cand_hint, stw_cand_full}),
       .full(cq_full),
-      .empty(cq_empty),
-      .count(unused_cq_count)
+      .head_valid(stw_cand_valid),
+      .head_meta({stw_cand_slot, stw_cand_line, stw_cand_hint, stw_cand_full}),
+      .head_data(stw_line_data)
   );
-
-  assign stw_cand_valid = !cq_empty;
 
   // Update the slots
   always @(posedge clk or negedge rst_n) begin

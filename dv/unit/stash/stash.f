@@ -2,6 +2,7 @@
 ../../../rtl/top/kl_hash.v
 ../../../rtl/top/kl_fab_credit.v
 ../../../rtl/top/kl_stash.v
+../../../rtl/top/kl_stash_cq.v
 ../../../rtl/top/kl_stash_issue.v
 ../../../rtl/top/kl_stash_rd.v
 ../../../rtl/top/kl_stash_wr.v
