@@ -243,22 +243,25 @@ two beats of ``DATA_*`` toward the stash destination of the data-out switch.
 The flit's RID field carries the handle and the error flag of each beat tells
 the unit to answer that beat with ``SLVERR``. A read gets no completion flit.
 
-Inside the unit, accepted write bursts take one of 16 burst entries, and
-their W beats are assembled line by line into 32 write slots, each with a
-line of data and strobes in a register-file RAM. A slot becomes its ID's tail
-when it is filled and records the previous tail as its predecessor, so the
-slots of one ID form a chain that is issued one at a time: a slot is offered
-only when its predecessor has completed. Burst entries are chained by ID in
-the same way, so B responses of one ID keep their order. Completions are
-taken as the slices send them, from the slices' registers, and a slot whose
-predecessor completed is offered in the next cycle. A round-robin arbiter
-picks among the offered slots and queues the pick two deep in front of the
-issue stage, which reads the line from the RAM, hashes the line to its home
-slice and loads the bus register. Read bursts wait in a four-deep queue and are split into 32 read
-slots kept as a ring in acceptance order. Data beats are written into a
-second RAM by handle and beat, and R is returned from the head of the ring
-once both beats of its line are in. The unit gives the data-out switch eight
-beat credits after the sweep and returns one for every beat it takes.
+Inside the unit, accepted write bursts take one of 16 burst entries, and their
+W beats are assembled line by line into 32 write slots, each with a line of
+data and strobes in a register-file RAM. A slot becomes its ID's tail when it
+is filled and records the previous tail as its predecessor, so the slots of
+one ID form a chain that is issued one at a time: a slot is offered only when
+its predecessor has completed. Burst entries are chained by ID in the same
+way, so B responses of one ID keep their order. Completions are taken as the
+slices send them, from the slices' registers, and a slot whose predecessor
+completed is offered in the next cycle. A round-robin arbiter picks among the
+offered slots and queues the pick two deep in front of the issue stage. The
+line is read from the RAM as it is queued, and each queue entry keeps its
+data, so the issue stage only hashes the line to its home slice and loads the
+bus register. The unit thus puts the next line of an ID on the bus three
+cycles after the cycle in which the completion of the previous one arrives.
+Read bursts wait in a four-deep queue and are split into 32 read slots kept as
+a ring in acceptance order. Data beats are written into a second RAM by handle
+and beat, and R is returned from the head of the ring once both beats of its
+line are in. The unit gives the data-out switch eight beat credits after the
+sweep and returns one for every beat it takes.
 
 .. list-table:: Slice ports of the stash path
    :header-rows: 1
@@ -278,7 +281,9 @@ beat credits after the sweep and returns one for every beat it takes.
      - The slice takes the operation in this cycle
    * - ``slice_stc_valid``
      - out
-     - A write completion is on ``slice_stc_flit``, always accepted
+     - A write completion is on ``slice_stc_flit``, always accepted. Both
+       come from registers of the slice, because the stash unit uses them
+       in the cycle they arrive
    * - ``slice_stc_flit[STC_W-1:0]``
      - out
      - Handle and response of the completed write

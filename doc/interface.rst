@@ -1393,9 +1393,9 @@ burst of its address and length would be, until its beats are returned on
 R.
 
 Because the lines of one ID are performed one at a time, the write
-throughput of the port depends on the IDs in use. The stash unit puts the
-next line of an ID on its way to the slice four cycles after the completion
-of the previous one. With a round trip of *R* cycles from one line of an ID
+throughput of the port depends on the IDs in use. The stash unit offers
+the next line of an ID to its slice three cycles after the cycle in which
+the completion of the previous one arrives. With a round trip of *R* cycles from one line of an ID
 to the next, the port takes a W beat per cycle only while the held write
 line operations belong to at least *R*/2 IDs. Long bursts of few IDs fill
 the 32 write line operations with lines that wait for their predecessors,

@@ -246,6 +246,12 @@ switch and the register block.
      - +42
      - +71
      - 0
+   * - Line read as it is queued, no operation register
+     - 27,763
+     - 6,652
+     - +17
+     - +81
+     - 0
 
 In the first version the slice ready reached the write-slot arbiter and the
 slot state through the issue decision, and the W handshake reached the
@@ -255,9 +261,14 @@ count alone, and the next free slot is kept in a register, chosen between two
 searches that start from registers. Taking completions straight from the
 slices cut a cycle from each ID's round trip and put the W beat address
 adder and the slice hash on the latest path, so the hash moved to the issue
-stage, where it works on the queued candidates. The latest path now runs
-from the read pointer of the W burst queue through the beat address adder
-into a slot's line field.
+stage, where it works on the queued candidates. Reading the line as it is
+queued took the issue stage's operation register away, and with it another
+cycle, for about 1,100 flops of line data in the queue. The latest path
+still runs from the read pointer of the W burst queue through the beat
+address adder into a slot's line field. Offering a line in the cycle its
+predecessor's completion arrives would save one more cycle, but it put the
+completion ports in front of the 32-slot arbiter and missed by 277 ps in the
+netlist report, so it was left out.
 
 Worst paths of one slice
 ------------------------

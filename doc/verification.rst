@@ -820,25 +820,30 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Mutants
    * - Killed by the unit tests
      - 30
-     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M34, M36
+     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M33, M36, M37
    * - Killed by a new test
      - 1
      - M30
    * - Equivalent
      - 2
-     - M13, M35
+     - M13, M38
    * - Waived
      - 1
      - M29
 
 A fourth draw, with the seed ``kithara-mutants-4`` at commit ``fb70c86``,
 took two control and two datapath lines from the stash unit alone
-(``MUTANT_UNIT=stash``), once ``test-stash`` passed. ``test-stash`` kills
-M33, M34 and M36. M35 changes the reset value of ``op_write_q`` in the issue
-stage, which every take writes before the operation register becomes valid.
-``dv/mutants/proofs/stash_op_write.sby`` proves with PDR that the register is
-never valid without a take since reset, and it fails when a read take is
-left out of the shadow flag. The table now has 34 rows.
+(``MUTANT_UNIT=stash``), once ``test-stash`` passed. Two of its lines, M34
+and M35, were in the issue stage's operation register, which a later change
+removed, so they were taken out and a fifth draw with the seed
+``kithara-mutants-5`` at commit ``26e6693`` added M37 and M38, one datapath
+and one control line, again from the stash unit alone. ``test-stash`` kills
+M33, M36 and M37. M38 changes the reset value of ``rm_last_q`` in the read
+path's R stage, which every RAM read of a beat writes before the stage
+becomes valid. ``dv/mutants/proofs/stash_r_stage.sby`` proves with PDR that
+the stage is never valid without such a read since reset, and it fails when
+the shadow flag counts only reads made while the stage is valid. The table
+now has 34 rows.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
