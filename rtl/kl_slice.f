@@ -17,6 +17,7 @@ slice/kl_repl_victim.v
 slice/kl_slice.v
 slice/kl_snp.v
 slice/kl_sregs.v
+slice/kl_stq.v
 slice/kl_tag.v
 slice/kl_tag_bank.v
 slice/kl_trk.v
@@ -24,3 +25,4 @@ slice/kl_trk_buf.v
 slice/kl_trk_chain.v
 slice/kl_trk_entry.v
 slice/kl_trk_port.v
+slice/kl_trk_stash.v

@@ -12,5 +12,7 @@ kl_chk_pipe.sv
 kl_chk_qos.sv
 kl_chk_repl.sv
 kl_chk_snp.sv
+kl_chk_stq.sv
 kl_chk_tag.sv
 kl_chk_trk.sv
+kl_chk_trk_stash.sv

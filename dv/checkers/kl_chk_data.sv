@@ -30,7 +30,15 @@ module kl_chk_data #(
     rd_bank_d1,
     wr_valid_d1,
     wr_bank_d1,
-    queue_count
+    queue_count,
+    trk_mrg_valid,
+    trk_mrg_trk,
+    dat_mrg_ready,
+    dat_mrg_done_valid,
+    dat_mrg_done_trk,
+    mrg_hold,
+    mrg_bank,
+    wr_mrg_d1
 );
 
   `include "kl_params.vh"
@@ -63,6 +71,14 @@ module kl_chk_data #(
   input logic wr_valid_d1;
   input logic [DATA_BANK_W-1:0] wr_bank_d1;
   input logic [Q_W-1:0] queue_count;
+  input logic trk_mrg_valid;
+  input logic [TRK_W-1:0] trk_mrg_trk;
+  input logic dat_mrg_ready;
+  input logic dat_mrg_done_valid;
+  input logic [TRK_W-1:0] dat_mrg_done_trk;
+  input logic mrg_hold;
+  input logic [DATA_BANK_W-1:0] mrg_bank;
+  input logic wr_mrg_d1;
 
   // One read and one write per cycle, never on one bank
   a_banks_differ :
@@ -124,6 +140,47 @@ module kl_chk_data #(
   )))
   else $error("kl_chk_data: tracker write dropped or changed before it was taken in %m");
 
+  // Merges: held until taken, one at a time, done once for the tracker taken
+  a_mrg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_mrg_valid && !dat_mrg_ready) |=> (trk_mrg_valid && $stable(
+      trk_mrg_trk
+  )))
+  else $error("kl_chk_data: merge dropped or changed before it was taken in %m");
+
+  logic mrg_open;
+  logic [TRK_W-1:0] mrg_open_trk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrg_open <= 1'b0;
+      mrg_open_trk <= '0;
+    end else if (trk_mrg_valid && dat_mrg_ready) begin
+      mrg_open <= 1'b1;
+      mrg_open_trk <= trk_mrg_trk;
+    end else if (dat_mrg_done_valid) begin
+      mrg_open <= 1'b0;
+    end
+  end
+
+  a_mrg_one :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_mrg_ready |-> !mrg_open || dat_mrg_done_valid)
+  else $error("kl_chk_data: second merge taken before the first was done in %m");
+
+  a_mrg_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_mrg_done_valid |-> (mrg_open && dat_mrg_done_trk == mrg_open_trk))
+  else $error("kl_chk_data: merge done for tracker %0d that had none in %m", dat_mrg_done_trk);
+
+  // No other write reaches the merge bank between the merge read and write
+  a_mrg_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_valid_d1 && !wr_mrg_d1 && $past(
+      mrg_hold
+  )) |-> (wr_bank_d1 != $past(
+      mrg_bank
+  )))
+  else $error("kl_chk_data: write to bank %0d while a merge held it in %m", wr_bank_d1);
+
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
@@ -170,5 +227,13 @@ bind kl_data kl_chk_data #(
     .rd_bank_d1          (rd_bank_d1),
     .wr_valid_d1         (wr_valid_d1),
     .wr_bank_d1          (wr_bank_d1),
-    .queue_count         (queue_count)
+    .queue_count         (queue_count),
+    .trk_mrg_valid       (trk_mrg_valid),
+    .trk_mrg_trk         (trk_mrg_trk),
+    .dat_mrg_ready       (dat_mrg_ready),
+    .dat_mrg_done_valid  (dat_mrg_done_valid),
+    .dat_mrg_done_trk    (dat_mrg_done_trk),
+    .mrg_hold            (mrg_hold),
+    .mrg_bank            (mrg_bank),
+    .wr_mrg_d1           (wr_mrg_d1)
 );

@@ -9,7 +9,9 @@ kl_core_if.sv
 kl_mem_if.sv
 kl_apb_if.sv
 kl_stash_if.sv
+kl_stq_if.sv
 kl_probe_if.sv
 kl_tb_pkg.sv
 ../tests/kl_test_pkg.sv
 kl_tb.sv
+kl_tb_stq.sv

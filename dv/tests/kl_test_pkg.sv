@@ -17,6 +17,7 @@ package kl_test_pkg;
   `include "kl_tests_loop.svh"
   `include "kl_tests_cex.svh"
   `include "kl_tests_ded.svh"
+  `include "kl_tests_stash_slice.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -80,6 +81,10 @@ package kl_test_pkg;
       end
       "apb_reset": begin
         kl_test_apb_reset t = new();
+        test = t;
+      end
+      "stash_slice": begin
+        kl_test_stash_slice t = new();
         test = t;
       end
       "stash_held": begin

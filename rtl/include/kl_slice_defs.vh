@@ -25,6 +25,13 @@ localparam [ACT_W-1:0] ACT_WB_STALE = 4'd7;
 localparam [ACT_W-1:0] ACT_EVICT = 4'd8;
 localparam [ACT_W-1:0] ACT_WAIT = 4'd9;
 
+// Stash line operations: device read, device write to memory without
+// allocating, write into a resident line, write into an allocated way
+localparam [ACT_W-1:0] ACT_DEV_RD = 4'd12;
+localparam [ACT_W-1:0] ACT_DEV_MEM = 4'd13;
+localparam [ACT_W-1:0] ACT_STASH_HIT = 4'd14;
+localparam [ACT_W-1:0] ACT_STASH_FILL = 4'd15;
+
 // Data-array request tag, carried from the read request to D4
 localparam DK_W = 2;
 localparam [DK_W-1:0] DK_CORE = 2'd0;

@@ -25,6 +25,15 @@ module kl_data #(
     dat_trk_wr_ready,
     dat_wr_done_valid,
     dat_wr_done_trk,
+    trk_mrg_valid,
+    trk_mrg_set,
+    trk_mrg_way,
+    trk_mrg_trk,
+    trk_mrg_strb,
+    trk_mrg_data,
+    dat_mrg_ready,
+    dat_mrg_done_valid,
+    dat_mrg_done_trk,
     dat_pre_valid_d3,
     dat_pre_tag_d3,
     dat_rsp_valid_d4,
@@ -87,6 +96,15 @@ module kl_data #(
   output wire dat_trk_wr_ready;
   output wire dat_wr_done_valid;
   output wire [TRK_W-1:0] dat_wr_done_trk;
+  input wire trk_mrg_valid;
+  input wire [SET_W-1:0] trk_mrg_set;
+  input wire [WAY_W-1:0] trk_mrg_way;
+  input wire [TRK_W-1:0] trk_mrg_trk;
+  input wire [LINE_BYTES-1:0] trk_mrg_strb;
+  input wire [LINE_BITS-1:0] trk_mrg_data;
+  output wire dat_mrg_ready;
+  output reg dat_mrg_done_valid;
+  output reg [TRK_W-1:0] dat_mrg_done_trk;
   output wire dat_pre_valid_d3;
   output wire [DTAG_W-1:0] dat_pre_tag_d3;
   output reg dat_rsp_valid_d4;
@@ -123,10 +141,47 @@ module kl_data #(
   wire [DATA_BANK_W-1:0] head_bank = head_set[DATA_BANK_W-1:0];
   wire [DATA_BANK_W-1:0] second_bank = second_set[DATA_BANK_W-1:0];
 
+  // Merge slot: one device line at a time, read, merged and written back
+  localparam MS_W = 2;
+  localparam [MS_W-1:0] MS_IDLE = 2'd0;
+  localparam [MS_W-1:0] MS_READ = 2'd1;
+  localparam [MS_W-1:0] MS_WAIT = 2'd2;
+  localparam [MS_W-1:0] MS_WRITE = 2'd3;
+
+  // Inverting the two lowest check bits gives a Hamming syndrome of 3 with
+  // even overall parity, which the decoder always reports as a double error
+  localparam [WORD_CHECK_W-1:0] POISON = 8'h03;
+
+  reg [MS_W-1:0] mrg_state;
+  reg [SET_W-1:0] mrg_set;
+  reg [WAY_W-1:0] mrg_way;
+  reg [TRK_W-1:0] mrg_trk;
+  reg [LINE_BYTES-1:0] mrg_strb;
+  reg [LINE_BITS-1:0] mrg_data;
+  reg [CODE_W-1:0] mrg_code;
+  reg [WAIT_W-1:0] mrg_wait;
+  reg rd_mrg_d1;
+  reg rd_mrg_d2;
+  reg rd_mrg_d3;
+  reg rd_mrg_d4;
+  reg [WORDS-1:0] double_d4;
+  reg wr_mrg_d1;
+  wire [DATA_BANK_W-1:0] mrg_bank = mrg_set[DATA_BANK_W-1:0];
+  wire mrg_load = trk_mrg_valid & dat_mrg_ready;
+  wire mrg_full_in = &trk_mrg_strb;
+  wire mrg_hold = (mrg_state == MS_WAIT) | ((mrg_state == MS_WRITE) & ~(&mrg_strb));
+  wire mrg_read;
+  wire mrg_write;
+  wire [LINE_BITS-1:0] mrg_line_in;
+  wire [WORDS*WORD_CHECK_W-1:0] mrg_check_in;
+  wire [LINE_BITS-1:0] mrg_line_d4;
+  wire [WORDS*WORD_CHECK_W-1:0] mrg_check_d4;
+  wire [WORDS-1:0] mrg_poison_d4;
+
   // Starvation guard
   reg [WAIT_W-1:0] head_wait;
   reg [2:0] bubble_gap;
-  wire starving = head_wait >= STARVE_LIMIT;
+  wire starving = (head_wait >= STARVE_LIMIT) | (mrg_wait >= STARVE_LIMIT);
   wire bypass_ok = ~starving;
 
   // Slot choice
@@ -189,6 +244,7 @@ module kl_data #(
   reg [WAY_W-1:0] err_way_d4;
   reg [ERR_SYN_W-1:0] err_syn_d4;
 
+
   genvar b;
   genvar k;
 
@@ -196,19 +252,24 @@ module kl_data #(
   // merge reads, when they arrive, sit between it and the tracker queue,
   // which offers its head, or its second entry when the head is a write of
   // another set.
-  assign read_head = head_valid & ~head_write & ~pipe_dat_rd_valid_p4;
+  assign mrg_read = (mrg_state == MS_READ) & ~pipe_dat_rd_valid_p4;
+  assign read_head = head_valid & ~head_write & ~pipe_dat_rd_valid_p4 & ~mrg_read;
   assign read_second = second_valid & ~second_write & head_write & bypass_ok &
-      (second_set != head_set) & ~pipe_dat_rd_valid_p4;
-  assign read_any = pipe_dat_rd_valid_p4 | read_head | read_second;
+      (second_set != head_set) & ~pipe_dat_rd_valid_p4 & ~mrg_read;
+  assign read_any = pipe_dat_rd_valid_p4 | mrg_read | read_head | read_second;
   assign read_bank = pipe_dat_rd_valid_p4 ? pipe_dat_rd_set_p4[DATA_BANK_W-1:0] :
-      read_head ? head_bank : second_bank;
+      mrg_read ? mrg_bank : read_head ? head_bank : second_bank;
   assign read_entry = read_head ? head : second;
 
   // Give the write slot to the oldest write whose bank the read leaves
   // free. Merge writes, when they arrive, go ahead of the tracker queue.
-  assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank));
+  // The merge bank takes no other write from its read to its write.
+  assign mrg_write = (mrg_state == MS_WRITE) & ~(read_any & (read_bank == mrg_bank));
+  assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank)) &
+      ~mrg_write & ~(mrg_hold & (head_bank == mrg_bank));
   assign write_second = second_valid & second_write & ~head_write & bypass_ok &
-      (second_set != head_set) & ~(read_any & (read_bank == second_bank));
+      (second_set != head_set) & ~(read_any & (read_bank == second_bank)) & ~mrg_write &
+      ~(mrg_hold & (second_bank == mrg_bank));
   assign write_entry = write_head ? head : second;
 
   assign take_head = read_head | write_head;
@@ -314,14 +375,100 @@ module kl_data #(
     end
   endgenerate
 
+  // Merge the device bytes over the old line at D4
+  generate
+    for (k = 0; k < LINE_BYTES; k = k + 1) begin : g_merge
+      assign mrg_line_d4[k*8+:8] = mrg_strb[k] ? mrg_data[k*8+:8] : dat_rsp_data_d4[k*8+:8];
+    end
+    for (k = 0; k < WORDS; k = k + 1) begin : g_mrg_enc
+      kl_lib_secded_enc #(
+          .DATA_W (WORD_DATA_W),
+          .CHECK_W(WORD_CHECK_W)
+      ) u_enc_in (
+          .data (trk_mrg_data[k*WORD_DATA_W+:WORD_DATA_W]),
+          .check(mrg_check_in[k*WORD_CHECK_W+:WORD_CHECK_W])
+      );
+
+      kl_lib_secded_enc #(
+          .DATA_W (WORD_DATA_W),
+          .CHECK_W(WORD_CHECK_W)
+      ) u_enc_d4 (
+          .data (mrg_line_d4[k*WORD_DATA_W+:WORD_DATA_W]),
+          .check(mrg_check_d4[k*WORD_CHECK_W+:WORD_CHECK_W])
+      );
+
+      // Poison a word whose old value was lost and that the device leaves
+      // partly uncovered
+      assign mrg_poison_d4[k] = double_d4[k] & ~(&mrg_strb[k*8+:8]);
+    end
+  endgenerate
+
+  assign mrg_line_in   = trk_mrg_data;
+  assign dat_mrg_ready = (mrg_state == MS_IDLE);
+
+  // Step the merge slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrg_state <= MS_IDLE;
+      mrg_wait  <= {WAIT_W{1'b0}};
+    end else begin
+      case (mrg_state)
+        MS_IDLE: if (mrg_load) mrg_state <= mrg_full_in ? MS_WRITE : MS_READ;
+        MS_READ: if (mrg_read) mrg_state <= MS_WAIT;
+        MS_WAIT: if (rd_mrg_d4) mrg_state <= MS_WRITE;
+        default: if (mrg_write) mrg_state <= MS_IDLE;
+      endcase
+      if ((mrg_state == MS_IDLE) || mrg_read || mrg_write || (mrg_state == MS_WAIT)) begin
+        mrg_wait <= {WAIT_W{1'b0}};
+      end else if (mrg_wait < STARVE_LIMIT) begin
+        mrg_wait <= mrg_wait + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mrg_load) begin
+      mrg_set  <= trk_mrg_set;
+      mrg_way  <= trk_mrg_way;
+      mrg_trk  <= trk_mrg_trk;
+      mrg_strb <= trk_mrg_strb;
+      mrg_data <= trk_mrg_data;
+    end
+  end
+
+  generate
+    for (k = 0; k < WORDS; k = k + 1) begin : g_mrg_code
+      always @(posedge clk) begin
+        if (mrg_load) begin
+          mrg_code[k*WORD_W+:WORD_W] <= {
+            mrg_check_in[k*WORD_CHECK_W+:WORD_CHECK_W], mrg_line_in[k*WORD_DATA_W+:WORD_DATA_W]
+          };
+        end else if (rd_mrg_d4) begin
+          mrg_code[k*WORD_W+:WORD_W] <= {
+            mrg_check_d4[k*WORD_CHECK_W+:WORD_CHECK_W] ^ (mrg_poison_d4[k] ? POISON : 8'h00),
+            mrg_line_d4[k*WORD_DATA_W+:WORD_DATA_W]
+          };
+        end
+      end
+    end
+  endgenerate
+
   // Register D1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_d1 <= 1'b0;
       wr_valid_d1 <= 1'b0;
+      rd_mrg_d1 <= 1'b0;
+      wr_mrg_d1 <= 1'b0;
+      dat_mrg_done_valid <= 1'b0;
+      dat_mrg_done_trk <= {TRK_W{1'b0}};
     end else begin
       rd_valid_d1 <= read_any;
-      wr_valid_d1 <= write_head | write_second;
+      wr_valid_d1 <= write_head | write_second | mrg_write;
+      rd_mrg_d1 <= mrg_read;
+      wr_mrg_d1 <= mrg_write;
+      dat_mrg_done_valid <= mrg_write;
+      if (mrg_write) dat_mrg_done_trk <= mrg_trk;
     end
   end
 
@@ -332,6 +479,11 @@ module kl_data #(
       rd_tag_d1  <= pipe_dat_rd_tag_p4;
       rd_set_d1  <= pipe_dat_rd_set_p4;
       rd_way_d1  <= pipe_dat_rd_way_p4;
+    end else if (mrg_read) begin
+      rd_addr_d1 <= {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
+      rd_tag_d1  <= {DTAG_W{1'b0}};
+      rd_set_d1  <= mrg_set;
+      rd_way_d1  <= mrg_way;
     end else begin
       rd_addr_d1 <= {
         read_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], read_entry[DTAG_W+:WAY_W]
@@ -340,8 +492,8 @@ module kl_data #(
       rd_set_d1 <= read_entry[DTAG_W+WAY_W+:SET_W];
       rd_way_d1 <= read_entry[DTAG_W+:WAY_W];
     end
-    wr_bank_d1 <= write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
-    wr_addr_d1 <= {
+    wr_bank_d1 <= mrg_write ? mrg_bank : write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
+    wr_addr_d1 <= mrg_write ? {mrg_set[SET_W-1:DATA_BANK_W], mrg_way} : {
       write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
     };
     wr_trk_d1 <= write_entry[TRK_W-1:0];
@@ -350,14 +502,14 @@ module kl_data #(
   generate
     for (k = 0; k < WORDS; k = k + 1) begin : g_code
       always @(posedge clk) begin
-        wr_code_d1[k*WORD_W+:WORD_W] <= {
+        wr_code_d1[k*WORD_W+:WORD_W] <= mrg_write ? mrg_code[k*WORD_W+:WORD_W] : {
           wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]
         };
       end
     end
   endgenerate
 
-  assign dat_wr_done_valid = wr_valid_d1;
+  assign dat_wr_done_valid = wr_valid_d1 & ~wr_mrg_d1;
   assign dat_wr_done_trk   = wr_trk_d1;
 
   // Drive the banks, one read and one write per cycle on different banks
@@ -386,9 +538,15 @@ module kl_data #(
     if (!rst_n) begin
       rd_valid_d2 <= 1'b0;
       rd_valid_d3 <= 1'b0;
+      rd_mrg_d2   <= 1'b0;
+      rd_mrg_d3   <= 1'b0;
+      rd_mrg_d4   <= 1'b0;
     end else begin
       rd_valid_d2 <= rd_valid_d1;
       rd_valid_d3 <= rd_valid_d2;
+      rd_mrg_d2   <= rd_mrg_d1;
+      rd_mrg_d3   <= rd_mrg_d2;
+      rd_mrg_d4   <= rd_mrg_d3;
     end
   end
 
@@ -403,7 +561,8 @@ module kl_data #(
     rd_code_d3 <= bank_rdata[rd_bank_d2*CODE_W+:CODE_W];
   end
 
-  assign dat_pre_valid_d3 = rd_valid_d3;
+  // Merge reads stay inside the array, apart from their error events
+  assign dat_pre_valid_d3 = rd_valid_d3 & ~rd_mrg_d3;
   assign dat_pre_tag_d3   = rd_tag_d3;
 
   // Check and correct each word
@@ -450,7 +609,7 @@ module kl_data #(
       dat_rsp_ue_d4 <= 1'b0;
       dat_rsp_ce_d4 <= 1'b0;
     end else begin
-      dat_rsp_valid_d4 <= rd_valid_d3;
+      dat_rsp_valid_d4 <= rd_valid_d3 & ~rd_mrg_d3;
       dat_rsp_ue_d4 <= rd_valid_d3 & |double_d3;
       dat_rsp_ce_d4 <= rd_valid_d3 & |single_d3;
     end
@@ -459,6 +618,7 @@ module kl_data #(
   always @(posedge clk) begin
     dat_rsp_tag_d4 <= rd_tag_d3;
     dat_rsp_data_d4 <= fixed_d3;
+    double_d4 <= double_d3;
     err_set_d4 <= rd_set_d3;
     err_way_d4 <= rd_way_d3;
     err_syn_d4 <= (|double_d3) ? syndrome_d3[double_word*WORD_CHECK_W+:WORD_CHECK_W] :

@@ -15,6 +15,7 @@ module kl_evb #(
     trk_evb_wr_valid,
     trk_evb_wr_idx,
     trk_evb_wr_data,
+    trk_evb_wr_strb,
     evb_trk_wr_ready,
     dat_rsp_valid_d4,
     dat_rsp_tag_d4,
@@ -24,6 +25,7 @@ module kl_evb #(
     trk_evb_commit_drop,
     evb_free_valid,
     evb_free_idx,
+    evb_free_err,
     pipe_cmp_valid_p1,
     pipe_cmp_line_p1,
     evb_cmp_hit_p2,
@@ -69,6 +71,7 @@ module kl_evb #(
   input wire trk_evb_wr_valid;
   input wire [EVB_W-1:0] trk_evb_wr_idx;
   input wire [LINE_BITS-1:0] trk_evb_wr_data;
+  input wire [LINE_BYTES-1:0] trk_evb_wr_strb;
   output wire evb_trk_wr_ready;
   input wire dat_rsp_valid_d4;
   input wire [DTAG_W-1:0] dat_rsp_tag_d4;
@@ -80,6 +83,7 @@ module kl_evb #(
   input wire trk_evb_commit_drop;
   output wire evb_free_valid;
   output wire [EVB_W-1:0] evb_free_idx;
+  output wire evb_free_err;
 
   // Lookup compare
   input wire pipe_cmp_valid_p1;
@@ -124,6 +128,7 @@ module kl_evb #(
   reg                      skid_valid_q;
   reg     [     EVB_W-1:0] skid_idx_q;
   reg     [ LINE_BITS-1:0] skid_data_q;
+  reg     [LINE_BYTES-1:0] skid_strb_q;
 
   // Address and data toward memory
   reg                      aw_valid_q;
@@ -287,6 +292,7 @@ module kl_evb #(
     if (trk_take && !trk_write) begin
       skid_idx_q  <= trk_evb_wr_idx;
       skid_data_q <= trk_evb_wr_data;
+      skid_strb_q <= trk_evb_wr_strb;
     end
   end
 
@@ -352,12 +358,15 @@ module kl_evb #(
     end
   end
 
-  // Set every strobe, as victims write whole lines
+  // Set every strobe, as victims write whole lines. A device line that
+  // goes to memory without allocating brings its own strobes with its data.
   always @(posedge clk) begin
     for (i = 0; i < EVB_NUM; i = i + 1) begin
       if (alloc_onehot[i]) begin
         line_q[i] <= trk_evb_alloc_line;
         strb_q[i] <= {LINE_BYTES{1'b1}};
+      end else if (trk_write && (ram_addr == i[EVB_W-1:0])) begin
+        strb_q[i] <= trk_write_from_skid ? skid_strb_q : trk_evb_wr_strb;
       end
     end
   end
@@ -405,8 +414,20 @@ module kl_evb #(
     end
   end
 
+  // Keep each entry's write response for the tracker that waits on it
+  reg [EVB_NUM-1:0] berr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      berr_q <= {EVB_NUM{1'b0}};
+    end else if (axim_b_valid) begin
+      berr_q[axim_b_id] <= axim_b_err;
+    end
+  end
+
   assign evb_free_valid = free_valid_q;
   assign evb_free_idx = free_idx_q;
+  assign evb_free_err = berr_q[free_idx_q];
   assign free_onehot = free_onehot_q;
 
   assign evb_busy = busy_q;

@@ -305,7 +305,9 @@ module kl_ingress #(
 
   // Re-entries skip the set block, which only holds back new trackers
   wire [SET_W-1:0] reent_set = trk_reent_line[SLICE_BITS+:SET_W];
-  wire reent_read = (trk_reent_src == SRC_CORE) & op_is_read(trk_reent_op);
+  wire reent_read = ((trk_reent_src == SRC_CORE) & op_is_read(
+      trk_reent_op
+  )) | ((trk_reent_src == SRC_STASH) & (trk_reent_op == OP_DEV_RD));
   wire reent_ok = trk_reent_valid & ~set_in_flight(
       reent_set, pipe_stage_valid, pipe_stage_set
   ) & tag_bank_ok[reent_set[TAG_BANK_W-1:0]] & (~reent_read | dout_rb_avail);
@@ -314,7 +316,10 @@ module kl_ingress #(
   wire [SET_W-1:0] aux_set = aux_req_line[SLICE_BITS+:SET_W];
   wire aux_stash = (aux_req_src == SRC_STASH);
   wire aux_trk_ok = aux_stash ? (free_gen & ~trk_cls_full[aux_req_cls]) : free_snp;
-  wire aux_ok = aux_req_valid & aux_trk_ok & ~set_in_flight(
+
+  // A device read reserves a return-buffer entry as a core read does
+  wire aux_read = aux_stash & (aux_req_op == OP_DEV_RD);
+  wire aux_ok = aux_req_valid & aux_trk_ok & (~aux_read | dout_rb_avail) & ~set_in_flight(
       aux_set, pipe_stage_valid, pipe_stage_set
   ) & tag_bank_ok[aux_set[TAG_BANK_W-1:0]] & ~(trk_set_block_valid & (trk_set_block_set == aux_set))
       ;
@@ -372,7 +377,8 @@ module kl_ingress #(
   assign ing_aux_ready = sel_aux;
   assign ing_adm_valid_p0 = adm_any;
   assign ing_adm_set_p0 = sel_reent ? reent_set : (sel_aux ? aux_set : win_set);
-  assign ing_rb_reserve = (sel_reent & reent_read) | (sel_core & (|(core_win_onehot & head_read)));
+  assign ing_rb_reserve = (sel_reent & reent_read) | (sel_aux & aux_read) |
+      (sel_core & (|(core_win_onehot & head_read)));
 
   // Log a dropped reserved opcode with its core and line
   assign ing_err_type = ERR_PROTOCOL;

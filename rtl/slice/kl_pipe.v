@@ -462,6 +462,8 @@ module kl_pipe #(
 
   wire op_read_p3 = (p3_op == OP_RD_SHARED) || (p3_op == OP_RD_UNIQUE) || (p3_op == OP_UPGRADE);
   wire demand_p3 = (p3_src == SRC_CORE) & op_read_p3;
+  wire stash_p3 = (p3_src == SRC_STASH);
+  wire dev_rd_p3 = stash_p3 & (p3_op == OP_DEV_RD);
 
   // Present the lookup to victim choice
   assign pipe_rp_valid_p3 = p3_valid;
@@ -534,6 +536,20 @@ module kl_pipe #(
       hp_wr_p3 = hit_p3;
       hp_wr_cv_p3 = others_p3;
       hp_wr_excl_p3 = hit_excl_p3 & ~req_in_cv_p3;
+    end else if (dev_rd_p3) begin
+      // Device read: snoop an E or M holder, never allocate
+      hp_act_p3 = ACT_DEV_RD;
+      hp_snp_p3 = (hit_p3 && hit_excl_p3) ? hit_cv_p3 : {NUM_CORES{1'b0}};
+    end else if (stash_p3 && hit_p3) begin
+      // Device write into a resident line: invalidate every core copy
+      hp_act_p3 = ACT_STASH_HIT;
+      hp_snp_p3 = hit_cv_p3;
+    end else if (stash_p3 && (p3_op == OP_STASH_WR)) begin
+      hp_kind_p3  = RES_MISS;
+      hp_act_p3   = ACT_STASH_FILL;
+      hp_alloc_p3 = 1'b1;
+    end else if (stash_p3) begin
+      hp_act_p3 = ACT_DEV_MEM;
     end
   end
 
@@ -546,6 +562,7 @@ module kl_pipe #(
   reg [MSG_RID_W-1:0] p4_rid;
   reg p4_replay;
   reg p4_demand;
+  reg p4_rb;
   reg p4_hit;
   reg [WAY_W-1:0] p4_hit_way;
   reg [TE_DATA_W-1:0] p4_hit_entry;
@@ -587,6 +604,7 @@ module kl_pipe #(
     p4_rid <= p3_rid;
     p4_replay <= p3_replay;
     p4_demand <= demand_p3;
+    p4_rb <= demand_p3 | dev_rd_p3;
     p4_hit <= hit_p3;
     p4_hit_way <= hit_way_p3;
     p4_hit_entry <= hit_p3 ? hit_entry_p3 : {TE_DATA_W{1'b0}};
@@ -726,6 +744,7 @@ module kl_pipe #(
 
   wire act_keeps_rb_p4 = (pipe_res_act_p4 == ACT_DATA) || (pipe_res_act_p4 == ACT_SNP_SHARED) ||
       (pipe_res_act_p4 == ACT_SNP_INV);
+  wire dev_rd_keeps_rb_p4 = (pipe_res_act_p4 == ACT_DEV_RD) && p4_hit;
   wire double_used_p4 = (p4_double_raw[TE_STATE_LSB+:ST_W] != ST_INVALID);
 
   assign pipe_res_valid_p4 = p4_valid;
@@ -744,7 +763,7 @@ module kl_pipe #(
   assign pipe_res_vic_cls_p4 = vic_entry_p4[TE_CLS_LSB+:CLS_W];
   assign pipe_res_pred_p4 = p4_pred;
   assign pipe_res_evb_p4 = p4_evb_idx;
-  assign pipe_rb_release_p4 = p4_valid & p4_demand & ~act_keeps_rb_p4;
+  assign pipe_rb_release_p4 = p4_valid & p4_rb & ~act_keeps_rb_p4 & ~dev_rd_keeps_rb_p4;
 
   assign pipe_rp_commit_p4 = p4_valid & commit_p4;
 

@@ -28,6 +28,13 @@ module kl_slice #(
     input wire [265:0] fab_udat_flit,
     input wire [3:0] fab_udat_core,
 
+    // Stash line operations (STQ_W and STC_W wide) and completions
+    input wire stq_valid,
+    input wire [628:0] stq_flit,
+    output wire slice_stq_ready,
+    output wire slice_stc_valid,
+    output wire [7:0] slice_stc_flit,
+
     // SNP down
     output wire slice_snp_valid,
     output wire [3:0] slice_snp_core,
@@ -157,6 +164,16 @@ module kl_slice #(
   wire [ERR_SYN_W-1:0] ing_err_syn;
   wire ing_aux_ready;
 
+  // Stash queue
+  wire stq_req_valid;
+  wire [OP_W-1:0] stq_req_op;
+  wire [LINE_W-1:0] stq_req_line;
+  wire [CLS_W-1:0] stq_req_cls;
+  wire [STQ_HANDLE_W-1:0] stq_adm_handle;
+  wire stq_adm_full;
+  wire [LINE_BYTES-1:0] stq_adm_strb;
+  wire [LINE_BITS-1:0] stq_adm_data;
+
   // Pipeline
   wire pipe_tag_rd_valid_p1;
   wire [SET_W-1:0] pipe_tag_rd_set_p1;
@@ -245,6 +262,9 @@ module kl_slice #(
   wire dat_trk_wr_ready;
   wire dat_wr_done_valid;
   wire [TRK_W-1:0] dat_wr_done_trk;
+  wire dat_mrg_ready;
+  wire dat_mrg_done_valid;
+  wire [TRK_W-1:0] dat_mrg_done_trk;
   wire dat_pre_valid_d3;
   wire [DTAG_W-1:0] dat_pre_tag_d3;
   wire dat_rsp_valid_d4;
@@ -314,6 +334,13 @@ module kl_slice #(
   wire trk_evb_wr_valid;
   wire [EVB_W-1:0] trk_evb_wr_idx;
   wire [LINE_BITS-1:0] trk_evb_wr_data;
+  wire [LINE_BYTES-1:0] trk_evb_wr_strb;
+  wire trk_mrg_valid;
+  wire [SET_W-1:0] trk_mrg_set;
+  wire [WAY_W-1:0] trk_mrg_way;
+  wire [TRK_W-1:0] trk_mrg_trk;
+  wire [LINE_BYTES-1:0] trk_mrg_strb;
+  wire [LINE_BITS-1:0] trk_mrg_data;
   wire trk_evb_commit_valid;
   wire [EVB_W-1:0] trk_evb_commit_idx;
   wire trk_evb_commit_drop;
@@ -349,6 +376,7 @@ module kl_slice #(
   wire evb_trk_wr_ready;
   wire evb_free_valid;
   wire [EVB_W-1:0] evb_free_idx;
+  wire evb_free_err;
   wire evb_cmp_hit_p2;
   wire [EVB_W-1:0] evb_cmp_idx_p2;
   wire [EVB_NUM-1:0] evb_busy;
@@ -392,6 +420,30 @@ module kl_slice #(
   wire ursp_ack_valid = fab_ursp_valid & ursp_is_ack;
   wire ursp_snp_valid = fab_ursp_valid & ~ursp_is_ack;
 
+  // Stash queue, the only aux source so far
+  kl_stq #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_stq (
+      .clk(clk),
+      .rst_n(slice_rst_n),
+      .tag_init_done(tag_init_done),
+      .stq_valid(stq_valid),
+      .stq_flit(stq_flit),
+      .slice_stq_ready(slice_stq_ready),
+      .stq_req_valid(stq_req_valid),
+      .stq_req_op(stq_req_op),
+      .stq_req_line(stq_req_line),
+      .stq_req_cls(stq_req_cls),
+      .ing_stq_take(ing_aux_ready),
+      .stq_adm_handle(stq_adm_handle),
+      .stq_adm_full(stq_adm_full),
+      .stq_adm_strb(stq_adm_strb),
+      .stq_adm_data(stq_adm_data)
+  );
+
   // Ingress and lookup pipeline
   kl_ingress #(
       .NUM_SLICES(NUM_SLICES),
@@ -404,11 +456,11 @@ module kl_slice #(
       .fab_req_valid(fab_req_valid),
       .fab_req_flit(fab_req_flit),
       .ing_req_ready(slice_req_ready),
-      .aux_req_valid(1'b0),
-      .aux_req_src(SRC_MNT),
-      .aux_req_op(OP_SCRUB),
-      .aux_req_line({LINE_W{1'b0}}),
-      .aux_req_cls({CLS_W{1'b0}}),
+      .aux_req_valid(stq_req_valid),
+      .aux_req_src(SRC_STASH),
+      .aux_req_op(stq_req_op),
+      .aux_req_line(stq_req_line),
+      .aux_req_cls(stq_req_cls),
       .aux_req_way({WAY_W{1'b0}}),
       .ing_aux_ready(ing_aux_ready),
       .tag_init_done(tag_init_done),
@@ -666,6 +718,15 @@ module kl_slice #(
       .dat_trk_wr_ready(dat_trk_wr_ready),
       .dat_wr_done_valid(dat_wr_done_valid),
       .dat_wr_done_trk(dat_wr_done_trk),
+      .trk_mrg_valid(trk_mrg_valid),
+      .trk_mrg_set(trk_mrg_set),
+      .trk_mrg_way(trk_mrg_way),
+      .trk_mrg_trk(trk_mrg_trk),
+      .trk_mrg_strb(trk_mrg_strb),
+      .trk_mrg_data(trk_mrg_data),
+      .dat_mrg_ready(dat_mrg_ready),
+      .dat_mrg_done_valid(dat_mrg_done_valid),
+      .dat_mrg_done_trk(dat_mrg_done_trk),
       .dat_pre_valid_d3(dat_pre_valid_d3),
       .dat_pre_tag_d3(dat_pre_tag_d3),
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
@@ -772,6 +833,15 @@ module kl_slice #(
       .dat_trk_wr_ready(dat_trk_wr_ready),
       .dat_wr_done_valid(dat_wr_done_valid),
       .dat_wr_done_trk(dat_wr_done_trk),
+      .trk_mrg_valid(trk_mrg_valid),
+      .trk_mrg_set(trk_mrg_set),
+      .trk_mrg_way(trk_mrg_way),
+      .trk_mrg_trk(trk_mrg_trk),
+      .trk_mrg_strb(trk_mrg_strb),
+      .trk_mrg_data(trk_mrg_data),
+      .dat_mrg_ready(dat_mrg_ready),
+      .dat_mrg_done_valid(dat_mrg_done_valid),
+      .dat_mrg_done_trk(dat_mrg_done_trk),
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
       .dat_rsp_tag_d4(dat_rsp_tag_d4),
       .dat_rsp_ue_d4(dat_rsp_ue_d4),
@@ -808,12 +878,20 @@ module kl_slice #(
       .trk_evb_wr_valid(trk_evb_wr_valid),
       .trk_evb_wr_idx(trk_evb_wr_idx),
       .trk_evb_wr_data(trk_evb_wr_data),
+      .trk_evb_wr_strb(trk_evb_wr_strb),
       .evb_trk_wr_ready(evb_trk_wr_ready),
       .trk_evb_commit_valid(trk_evb_commit_valid),
       .trk_evb_commit_idx(trk_evb_commit_idx),
       .trk_evb_commit_drop(trk_evb_commit_drop),
       .evb_free_valid(evb_free_valid),
       .evb_free_idx(evb_free_idx),
+      .evb_free_err(evb_free_err),
+      .stq_adm_handle(stq_adm_handle),
+      .stq_adm_full(stq_adm_full),
+      .stq_adm_strb(stq_adm_strb),
+      .stq_adm_data(stq_adm_data),
+      .slice_stc_valid(slice_stc_valid),
+      .slice_stc_flit(slice_stc_flit),
       .trk_occ_dec_valid(trk_occ_dec_valid),
       .trk_occ_dec_cls(trk_occ_dec_cls),
       .trk_retire_valid(trk_retire_valid),
@@ -879,6 +957,7 @@ module kl_slice #(
       .trk_evb_wr_valid(trk_evb_wr_valid),
       .trk_evb_wr_idx(trk_evb_wr_idx),
       .trk_evb_wr_data(trk_evb_wr_data),
+      .trk_evb_wr_strb(trk_evb_wr_strb),
       .evb_trk_wr_ready(evb_trk_wr_ready),
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
       .dat_rsp_tag_d4(dat_rsp_tag_d4),
@@ -888,6 +967,7 @@ module kl_slice #(
       .trk_evb_commit_drop(trk_evb_commit_drop),
       .evb_free_valid(evb_free_valid),
       .evb_free_idx(evb_free_idx),
+      .evb_free_err(evb_free_err),
       .pipe_cmp_valid_p1(pipe_cmp_valid_p1),
       .pipe_cmp_line_p1(pipe_cmp_line_p1),
       .evb_cmp_hit_p2(evb_cmp_hit_p2),

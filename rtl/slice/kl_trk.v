@@ -89,6 +89,15 @@ module kl_trk #(
     dat_trk_wr_ready,
     dat_wr_done_valid,
     dat_wr_done_trk,
+    trk_mrg_valid,
+    trk_mrg_set,
+    trk_mrg_way,
+    trk_mrg_trk,
+    trk_mrg_strb,
+    trk_mrg_data,
+    dat_mrg_ready,
+    dat_mrg_done_valid,
+    dat_mrg_done_trk,
     dat_rsp_valid_d4,
     dat_rsp_tag_d4,
     dat_rsp_ue_d4,
@@ -125,12 +134,20 @@ module kl_trk #(
     trk_evb_wr_valid,
     trk_evb_wr_idx,
     trk_evb_wr_data,
+    trk_evb_wr_strb,
     evb_trk_wr_ready,
     trk_evb_commit_valid,
     trk_evb_commit_idx,
     trk_evb_commit_drop,
     evb_free_valid,
     evb_free_idx,
+    evb_free_err,
+    stq_adm_handle,
+    stq_adm_full,
+    stq_adm_strb,
+    stq_adm_data,
+    slice_stc_valid,
+    slice_stc_flit,
     trk_occ_dec_valid,
     trk_occ_dec_cls,
     trk_retire_valid,
@@ -249,6 +266,15 @@ module kl_trk #(
   input wire dat_rsp_valid_d4;
   input wire [DTAG_W-1:0] dat_rsp_tag_d4;
   input wire dat_rsp_ue_d4;
+  output wire trk_mrg_valid;
+  output wire [SET_W-1:0] trk_mrg_set;
+  output wire [WAY_W-1:0] trk_mrg_way;
+  output wire [TRK_W-1:0] trk_mrg_trk;
+  output wire [LINE_BYTES-1:0] trk_mrg_strb;
+  output wire [LINE_BITS-1:0] trk_mrg_data;
+  input wire dat_mrg_ready;
+  input wire dat_mrg_done_valid;
+  input wire [TRK_W-1:0] dat_mrg_done_trk;
 
   // Data out
   output wire trk_dout_valid;
@@ -290,12 +316,22 @@ module kl_trk #(
   output wire trk_evb_wr_valid;
   output wire [EVB_W-1:0] trk_evb_wr_idx;
   output wire [LINE_BITS-1:0] trk_evb_wr_data;
+  output wire [LINE_BYTES-1:0] trk_evb_wr_strb;
   input wire evb_trk_wr_ready;
   output wire trk_evb_commit_valid;
   output wire [EVB_W-1:0] trk_evb_commit_idx;
   output wire trk_evb_commit_drop;
   input wire evb_free_valid;
   input wire [EVB_W-1:0] evb_free_idx;
+  input wire evb_free_err;
+
+  // Stash operations admitted by ingress, and their completions
+  input wire [STQ_HANDLE_W-1:0] stq_adm_handle;
+  input wire stq_adm_full;
+  input wire [LINE_BYTES-1:0] stq_adm_strb;
+  input wire [LINE_BITS-1:0] stq_adm_data;
+  output wire slice_stc_valid;
+  output wire [STC_W-1:0] slice_stc_flit;
 
   // Occupancy, retirement and errors
   output reg trk_occ_dec_valid;
@@ -320,7 +356,7 @@ module kl_trk #(
   // Not used here: allocation takes the pool's one-hot offer, and
   // uncorrectable array data is flagged by data out and logged by the array.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{ing_alloc_trk, dat_rsp_tag_d4, pipe_res_vic_cls_p4, dat_rsp_ue_d4, ursp_flit[URSP_OP_LSB],
+  wire unused_inputs = ^{dat_rsp_tag_d4, pipe_res_vic_cls_p4, dat_rsp_ue_d4, ursp_flit[URSP_OP_LSB],
                          ursp_flit[URSP_SLICE_LSB+:MSG_SLICE_W], ursp_flit[URSP_SHARED_BIT],
                          ursp_flit[URSP_DATA_BIT], fab_udat_flit[UDAT_SLICE_LSB+:MSG_SLICE_W]};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -347,6 +383,14 @@ module kl_trk #(
   wire [TRK_NUM-1:0] udat_evb;
   wire [TRK_NUM*EVB_W-1:0] evb_idx_all;
   wire [TRK_NUM-1:0] ack_expect;
+  wire [TRK_NUM*LINE_W-1:0] evb_line_all;
+  wire [TRK_NUM*STQ_HANDLE_W-1:0] handle_all;
+  wire [TRK_NUM-1:0] rq_sdat;
+  wire [TRK_NUM-1:0] sdat_to_evb;
+  wire [TRK_NUM-1:0] rq_stc;
+  wire [TRK_NUM*2-1:0] stc_resp_all;
+  wire [TRK_NUM-1:0] gnt_sdat;
+  wire [TRK_NUM-1:0] gnt_stc;
 
   wire [TRK_NUM-1:0] rq_drsp;
   wire [TRK_NUM-1:0] rq_snp;
@@ -392,6 +436,13 @@ module kl_trk #(
   wire [TRK_NUM-1:0] d4_evb_bit = d4_evb ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] snp_done_bit = snp_done_valid ? (ONE << snp_done_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] wr_done_bit = dat_wr_done_valid ? (ONE << dat_wr_done_trk) : {TRK_NUM{1'b0}};
+  wire d4_core = dat_rsp_valid_d4 & (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
+  wire [TRK_NUM-1:0] d4_core_bit = d4_core ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] mrg_done_bit = dat_mrg_done_valid ? (ONE << dat_mrg_done_trk) :
+      {TRK_NUM{1'b0}};
+  wire sdat_evb_fire;
+  wire [TRK_W-1:0] sdat_evb_trk;
+  wire [TRK_NUM-1:0] sdat_evb_bit = sdat_evb_fire ? (ONE << sdat_evb_trk) : {TRK_NUM{1'b0}};
 
   wire buf_wr_valid;
   wire [TRK_W-1:0] buf_wr_trk;
@@ -445,6 +496,7 @@ module kl_trk #(
           .alloc_core(ing_alloc_core),
           .alloc_rid(ing_alloc_rid),
           .alloc_way(ing_alloc_way),
+          .alloc_full(stq_adm_full),
           .reent_take(reent_take[t]),
           .res_en(res_bit[t]),
           .res_now(res_now),
@@ -492,6 +544,12 @@ module kl_trk #(
           .dout_acc(dout_acc_bit[t]),
           .wr_done_en(wr_done_bit[t]),
           .d4_evb_en(d4_evb_bit[t]),
+          .d4_core_en(d4_core_bit[t]),
+          .mrg_done_en(mrg_done_bit[t]),
+          .sdat_evb_en(sdat_evb_bit[t]),
+          .gnt_sdat(gnt_sdat[t]),
+          .gnt_stc(gnt_stc[t]),
+          .evb_free_err(evb_free_err),
           .active(active[t]),
           .own_valid(own_valid[t]),
           .set(set_all[t*SET_W+:SET_W]),
@@ -534,8 +592,20 @@ module kl_trk #(
           .udat_expect(udat_expect[t]),
           .udat_mask(udat_mask_all[t*NUM_CORES+:NUM_CORES]),
           .udat_evb(udat_evb[t]),
-          .ack_expect(ack_expect[t])
+          .ack_expect(ack_expect[t]),
+          .evb_line(evb_line_all[t*LINE_W+:LINE_W]),
+          .rq_sdat(rq_sdat[t]),
+          .sdat_to_evb(sdat_to_evb[t]),
+          .rq_stc(rq_stc[t]),
+          .stc_resp(stc_resp_all[t*2+:2])
       );
+
+      // Device reads go to the stash destination with the handle as RID
+      wire e_stash = src_all[t*SRC_W+:SRC_W] == SRC_STASH;
+      wire [DOUT_DEST_W-1:0] e_dest = e_stash ? DEST_STASH[DOUT_DEST_W-1:0] :
+          {{(DOUT_DEST_W - CORE_W) {1'b0}}, core_all[t*CORE_W+:CORE_W]};
+      wire [MSG_RID_W-1:0] e_rid = e_stash ? handle_all[t*STQ_HANDLE_W+:MSG_RID_W] :
+          rid_all[t*MSG_RID_W+:MSG_RID_W];
 
       // Data-array request tags
       always @* begin
@@ -546,21 +616,17 @@ module kl_trk #(
           e_drd_tag[DT_EVB_LSB+:EVB_W] = evb_idx_all[t*EVB_W+:EVB_W];
         end else begin
           e_drd_tag[DT_KIND_LSB+:DK_W] = DK_CORE;
-          e_drd_tag[DT_DEST_LSB+:DOUT_DEST_W] = {
-            {(DOUT_DEST_W - CORE_W) {1'b0}}, core_all[t*CORE_W+:CORE_W]
-          };
+          e_drd_tag[DT_DEST_LSB+:DOUT_DEST_W] = e_dest;
           e_drd_tag[DT_OP_BIT] = e_data_op;
-          e_drd_tag[DT_RID_LSB+:MSG_RID_W] = rid_all[t*MSG_RID_W+:MSG_RID_W];
+          e_drd_tag[DT_RID_LSB+:MSG_RID_W] = e_rid;
           e_drd_tag[DT_HIT_BIT] = 1'b1;
         end
         e_dout_tag = {DTAG_W{1'b0}};
         e_dout_tag[DT_KIND_LSB+:DK_W] = DK_TRK;
         e_dout_tag[DT_TRK_LSB+:TRK_W] = t;
-        e_dout_tag[DT_DEST_LSB+:DOUT_DEST_W] = {
-          {(DOUT_DEST_W - CORE_W) {1'b0}}, core_all[t*CORE_W+:CORE_W]
-        };
+        e_dout_tag[DT_DEST_LSB+:DOUT_DEST_W] = e_dest;
         e_dout_tag[DT_OP_BIT] = e_data_op;
-        e_dout_tag[DT_RID_LSB+:MSG_RID_W] = rid_all[t*MSG_RID_W+:MSG_RID_W];
+        e_dout_tag[DT_RID_LSB+:MSG_RID_W] = e_rid;
       end
 
       assign drsp_pay[t*DRSP_PW+:DRSP_PW] = {
@@ -747,7 +813,7 @@ module kl_trk #(
       .clk(clk),
       .rst_n(rst_n),
       .req(rq_ealloc),
-      .req_data(vic_line_all),
+      .req_data(evb_line_all),
       .ready(evb_alloc_ready),
       .valid(trk_evb_alloc_valid),
       .trk(ealloc_trk),
@@ -900,6 +966,63 @@ module kl_trk #(
       .grant(gnt_rbrel)
   );
 
+  // Stash store, device line reads and completions
+  wire vq_evb_valid;
+  wire [EVB_W-1:0] vq_evb_idx;
+  wire [LINE_BITS-1:0] vq_evb_data;
+  wire sdat_evb_valid;
+  wire [EVB_W-1:0] sdat_evb_idx;
+  wire [LINE_BYTES-1:0] sdat_evb_strb;
+  wire [LINE_BITS-1:0] sdat_evb_data;
+  wire sdat_evb_ready = evb_trk_wr_ready & ~vq_evb_valid;
+
+  kl_trk_stash #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_stash (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adm_valid(ing_alloc_valid & (ing_alloc_src == SRC_STASH)),
+      .adm_trk(ing_alloc_trk),
+      .adm_handle(stq_adm_handle),
+      .adm_strb(stq_adm_strb),
+      .adm_data(stq_adm_data),
+      .handle_all(handle_all),
+      .rq_sdat(rq_sdat),
+      .sdat_to_evb(sdat_to_evb),
+      .sdat_evb_idx(evb_idx_all),
+      .sdat_set(set_all),
+      .sdat_way(own_way_all),
+      .gnt_sdat(gnt_sdat),
+      .trk_mrg_valid(trk_mrg_valid),
+      .trk_mrg_set(trk_mrg_set),
+      .trk_mrg_way(trk_mrg_way),
+      .trk_mrg_trk(trk_mrg_trk),
+      .trk_mrg_strb(trk_mrg_strb),
+      .trk_mrg_data(trk_mrg_data),
+      .dat_mrg_ready(dat_mrg_ready),
+      .sdat_evb_valid(sdat_evb_valid),
+      .sdat_evb_idx_out(sdat_evb_idx),
+      .sdat_evb_trk(sdat_evb_trk),
+      .sdat_evb_strb(sdat_evb_strb),
+      .sdat_evb_data(sdat_evb_data),
+      .sdat_evb_ready(sdat_evb_ready),
+      .rq_stc(rq_stc),
+      .stc_resp_all(stc_resp_all),
+      .gnt_stc(gnt_stc),
+      .slice_stc_valid(slice_stc_valid),
+      .slice_stc_flit(slice_stc_flit)
+  );
+
+  // Victim lines first, then device lines, into the eviction buffer
+  assign sdat_evb_fire = sdat_evb_valid & sdat_evb_ready;
+  assign trk_evb_wr_valid = vq_evb_valid | sdat_evb_valid;
+  assign trk_evb_wr_idx = vq_evb_valid ? vq_evb_idx : sdat_evb_idx;
+  assign trk_evb_wr_data = vq_evb_valid ? vq_evb_data : sdat_evb_data;
+  assign trk_evb_wr_strb = vq_evb_valid ? {LINE_BYTES{1'b1}} : sdat_evb_strb;
+
   // Data buffer
   wire mem_err_valid;
   wire [TRK_W-1:0] mem_err_trk;
@@ -936,9 +1059,9 @@ module kl_trk #(
       .udat_err_valid(udat_err_valid),
       .udat_err_trk(udat_err_trk),
       .udat_err_core(udat_err_core),
-      .trk_evb_wr_valid(trk_evb_wr_valid),
-      .trk_evb_wr_idx(trk_evb_wr_idx),
-      .trk_evb_wr_data(trk_evb_wr_data),
+      .trk_evb_wr_valid(vq_evb_valid),
+      .trk_evb_wr_idx(vq_evb_idx),
+      .trk_evb_wr_data(vq_evb_data),
       .evb_trk_wr_ready(evb_trk_wr_ready),
       .evb_wr_done_valid(evb_wr_done_valid),
       .evb_wr_done_trk(evb_wr_done_trk),
@@ -973,7 +1096,7 @@ module kl_trk #(
       trk_occ_dec_valid <= 1'b0;
       trk_occ_dec_cls   <= {CLS_W{1'b0}};
     end else begin
-      trk_occ_dec_valid <= mem_err_valid;
+      trk_occ_dec_valid <= mem_err_valid & own_valid[mem_err_trk];
       trk_occ_dec_cls   <= cls_all[mem_err_trk*CLS_W+:CLS_W];
     end
   end
@@ -1056,7 +1179,7 @@ module kl_trk #(
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_outputs = ^{unused_inputs, ealloc_trk, commit_trk, drd_trk, tag_trk, retire_out,
+  wire unused_outputs = ^{unused_inputs, ealloc_trk, commit_trk, drd_trk, tag_trk, retire_out, handle_all,
                           rbrel_out, rbrel_trk};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -16,6 +16,7 @@ module kl_trk_entry #(
     alloc_core,
     alloc_rid,
     alloc_way,
+    alloc_full,
     reent_take,
     res_en,
     res_now,
@@ -63,6 +64,12 @@ module kl_trk_entry #(
     dout_acc,
     wr_done_en,
     d4_evb_en,
+    d4_core_en,
+    mrg_done_en,
+    sdat_evb_en,
+    gnt_sdat,
+    gnt_stc,
+    evb_free_err,
     active,
     own_valid,
     set,
@@ -105,7 +112,12 @@ module kl_trk_entry #(
     udat_expect,
     udat_mask,
     udat_evb,
-    ack_expect
+    ack_expect,
+    evb_line,
+    rq_sdat,
+    sdat_to_evb,
+    rq_stc,
+    stc_resp
 );
 
   `include "kl_params.vh"
@@ -125,6 +137,7 @@ module kl_trk_entry #(
   input wire [CORE_W-1:0] alloc_core;
   input wire [MSG_RID_W-1:0] alloc_rid;
   input wire [WAY_W-1:0] alloc_way;
+  input wire alloc_full;
   input wire reent_take;
 
   // Lookup result
@@ -181,6 +194,14 @@ module kl_trk_entry #(
   input wire wr_done_en;
   input wire d4_evb_en;
 
+  // Stash line operations
+  input wire d4_core_en;
+  input wire mrg_done_en;
+  input wire sdat_evb_en;
+  input wire gnt_sdat;
+  input wire gnt_stc;
+  input wire evb_free_err;
+
   // State
   output wire active;
   output wire own_valid;
@@ -230,6 +251,13 @@ module kl_trk_entry #(
   output reg udat_evb;
   output wire ack_expect;
 
+  // Stash requests
+  output wire [LINE_W-1:0] evb_line;
+  output wire rq_sdat;
+  output reg sdat_to_evb;
+  output wire rq_stc;
+  output reg [1:0] stc_resp;
+
   localparam TS_W = 3;
   localparam [TS_W-1:0] TS_IDLE = 3'd0;
   localparam [TS_W-1:0] TS_LOOKUP = 3'd1;
@@ -248,6 +276,18 @@ module kl_trk_entry #(
   localparam [HS_W-1:0] HS_WRITE = 2'd1;
   localparam [HS_W-1:0] HS_ANSWER = 2'd2;
   localparam [HS_W-1:0] HS_ACK = 2'd3;
+
+  // Steps of a stash line operation
+  localparam SS_W = 4;
+  localparam [SS_W-1:0] SS_WAIT = 4'd0;
+  localparam [SS_W-1:0] SS_CORE = 4'd1;
+  localparam [SS_W-1:0] SS_MERGE = 4'd2;
+  localparam [SS_W-1:0] SS_EVB = 4'd3;
+  localparam [SS_W-1:0] SS_ANSWER = 4'd4;
+  localparam [SS_W-1:0] SS_END = 4'd5;
+  localparam [SS_W-1:0] SS_FAIL = 4'd6;
+  localparam [SS_W-1:0] SS_EALLOC = 4'd7;
+  localparam [SS_W-1:0] SS_BRESP = 4'd8;
 
   localparam NW_W = 3;
   localparam [NW_W-1:0] NW_BLOCK = 3'd4;
@@ -291,6 +331,12 @@ module kl_trk_entry #(
   reg f_tag;
   reg tag_done;
   reg [HS_W-1:0] hs_step;
+  reg full;
+  reg f_sdat;
+  reg f_stc;
+  reg crd_wait;
+  reg st_fail;
+  reg [SS_W-1:0] ss_step;
 
   // Field views
   wire [NUM_CORES-1:0] core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core;
@@ -312,6 +358,10 @@ module kl_trk_entry #(
   wire is_fill = act == ACT_FILL;
   wire is_snoop = (act == ACT_SNP_SHARED) | (act == ACT_SNP_INV);
   wire upgrade_comp = (act == ACT_SNP_INV) & (op == OP_UPGRADE) & entry_cv[core];
+  wire stash = src == SRC_STASH;
+  wire dev_rd_hit = (act == ACT_DEV_RD) & own;
+  wire stash_wr = (act == ACT_STASH_HIT) | (act == ACT_STASH_FILL);
+  wire vic_done = ~vic_pend & ~f_vrd & ~vrd_wait;
 
   // A shared read whose holder kept nothing gets the line exclusive
   wire kept_other = |(snp_keep & ~core_bit);
@@ -328,17 +378,23 @@ module kl_trk_entry #(
       flow_done = buf_issued & buf_quiet & (r_err | arr_done) & ack_got & vic_quiet & snp_quiet;
       ACT_WB_GO: flow_done = buf_issued & buf_quiet & arr_done;
       ACT_WB_STALE: flow_done = ~f_drsp;
+      ACT_DEV_RD:
+      flow_done = own ? ((hs_step == HS_ACK) & ~f_crd & ack_got) :
+          (buf_issued & buf_quiet & ack_got);
+      ACT_DEV_MEM: flow_done = (ss_step == SS_END) & ~f_stc & ~f_commit;
+      ACT_STASH_HIT, ACT_STASH_FILL:
+      flow_done = (ss_step == SS_END) & ~f_stc & buf_quiet & vic_quiet & snp_quiet;
       default: flow_done = 1'b1;
     endcase
   end
 
-  wire needs_fin = is_fill | is_snoop | (act == ACT_WB_GO);
+  wire needs_fin = is_fill | is_snoop | (act == ACT_WB_GO) | stash_wr | dev_rd_hit;
   wire run = state == TS_RUN;
 
   // Requests
   assign rq_drsp = run & f_drsp;
   assign rq_snp = run & f_snp & (~snp_backinv | ~vic_evb | evb_have);
-  assign snp_op = (snp_backinv | (act == ACT_SNP_INV)) ? SNP_INV : SNP_SHARED;
+  assign snp_op = (snp_backinv | (act == ACT_SNP_INV) | (act == ACT_STASH_HIT)) ? SNP_INV : SNP_SHARED;
   assign snp_line = snp_backinv ? vic_line : line;
   assign rq_ar = run & f_ar;
   assign rq_ealloc = run & f_ealloc;
@@ -351,6 +407,9 @@ module kl_trk_entry #(
   assign rq_rbrel = run & f_rbrel;
   assign udat_expect = active & udat_open & ~udat_got;
   assign ack_expect = active & ack_open & ~ack_got;
+  assign evb_line = ((act == ACT_DEV_MEM) | st_fail) ? line : vic_line;
+  assign rq_sdat = run & f_sdat;
+  assign rq_stc = run & f_stc;
 
   // Finish write
   reg [TE_DATA_W-1:0] fin;
@@ -380,6 +439,25 @@ module kl_trk_entry #(
         fin[TE_EXCL_BIT] = 1'b0;
         fin[TE_CV_LSB+:NUM_CORES] = entry_cv & ~core_bit;
       end
+      ACT_DEV_RD: begin
+        fin[TE_DIRTY_BIT] = entry[TE_DIRTY_BIT] | snp_data;
+        if (|snp_mask) begin
+          fin[TE_EXCL_BIT] = 1'b0;
+          fin[TE_CV_LSB+:NUM_CORES] = snp_keep;
+        end
+      end
+      ACT_STASH_HIT: begin
+        fin[TE_DIRTY_BIT] = 1'b1;
+        fin[TE_EXCL_BIT] = 1'b0;
+        fin[TE_CV_LSB+:NUM_CORES] = {NUM_CORES{1'b0}};
+      end
+      ACT_STASH_FILL: begin
+        fin = {TE_DATA_W{1'b0}};
+        fin[TE_TAG_LSB+:TAG_W] = line_tag;
+        fin[TE_STATE_LSB+:ST_W] = st_fail ? ST_INVALID : ST_VALID;
+        fin[TE_DIRTY_BIT] = ~st_fail;
+        fin[TE_CLS_LSB+:CLS_W] = cls;
+      end
       default: fin = entry;
     endcase
   end
@@ -405,7 +483,9 @@ module kl_trk_entry #(
       core <= {CORE_W{1'b0}};
       rid <= {MSG_RID_W{1'b0}};
       req_way <= {WAY_W{1'b0}};
+      full <= 1'b0;
     end else if (alloc_en) begin
+      full <= alloc_full;
       op <= alloc_op;
       src <= alloc_src;
       line <= alloc_line;
@@ -540,6 +620,13 @@ module kl_trk_entry #(
       f_tag <= 1'b0;
       tag_done <= 1'b0;
       hs_step <= HS_SNOOP;
+      f_sdat <= 1'b0;
+      sdat_to_evb <= 1'b0;
+      f_stc <= 1'b0;
+      stc_resp <= STC_OKAY;
+      crd_wait <= 1'b0;
+      st_fail <= 1'b0;
+      ss_step <= SS_WAIT;
     end else if (alloc_en | retiring) begin
       f_drsp <= 1'b0;
       f_snp <= 1'b0;
@@ -569,9 +656,16 @@ module kl_trk_entry #(
       f_tag <= 1'b0;
       tag_done <= 1'b0;
       hs_step <= HS_SNOOP;
+      f_sdat <= 1'b0;
+      f_stc <= 1'b0;
+      stc_resp <= STC_OKAY;
+      crd_wait <= 1'b0;
+      st_fail <= 1'b0;
+      ss_step <= SS_WAIT;
     end else if (res_en) begin
       // Start the flow chosen at P4
       hs_step <= HS_SNOOP;
+      ss_step <= SS_WAIT;
       case (res_act)
         ACT_DATA: ack_open <= 1'b1;
         ACT_COMP: begin
@@ -605,7 +699,38 @@ module kl_trk_entry #(
           f_drsp  <= 1'b1;
           drsp_op <= DRSP_WB_STALE;
         end
-        default:  f_drsp <= 1'b0;
+
+        // Stash line operations
+        ACT_DEV_RD: begin
+          f_ar <= res_kind != RES_HIT;
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= 1'b0;
+        end
+        ACT_DEV_MEM: f_ealloc <= 1'b1;
+        ACT_STASH_HIT: begin
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= 1'b0;
+        end
+        ACT_STASH_FILL: begin
+          f_ar <= ~full;
+          f_ealloc <= res_vic_valid & res_vic_evb;
+          vic_pend <= res_vic_valid & res_vic_evb;
+          f_snp <= res_vic_valid & (|res_vic_mask);
+          snp_mask <= res_vic_mask;
+          snp_backinv <= 1'b1;
+          udat_open <= res_vic_valid & res_vic_evb & (|res_vic_mask);
+          udat_mask <= res_vic_mask;
+          udat_evb <= 1'b1;
+        end
+        default: f_drsp <= 1'b0;
       endcase
     end else begin
       // Outgoing messages
@@ -635,7 +760,8 @@ module kl_trk_entry #(
           vrd_wait <= 1'b1;
         end else begin
           f_crd <= 1'b0;
-          ack_open <= 1'b1;
+          ack_open <= ~stash;
+          crd_wait <= stash;
         end
       end
       if (gnt_buf) begin
@@ -666,7 +792,12 @@ module kl_trk_entry #(
         udat_open <= 1'b0;
       end
       if (buf_release) buf_busy <= 1'b0;
-      if (dout_acc) ack_open <= 1'b1;
+      if (dout_acc & ~stash) ack_open <= 1'b1;
+      if (dout_acc & stash) ack_got <= 1'b1;
+      if (d4_core_en & crd_wait) begin
+        crd_wait <= 1'b0;
+        ack_got  <= 1'b1;
+      end
       if (wr_done_en) arr_done <= 1'b1;
       if (d4_evb_en & vrd_wait) begin
         vrd_wait <= 1'b0;
@@ -704,8 +835,104 @@ module kl_trk_entry #(
         buf_to_dout <= 1'b0;
       end
 
+      // Device read miss: memory line straight to the device
+      if (run & (act == ACT_DEV_RD) & ~own & r_got & ~buf_issued) begin
+        f_buf <= 1'b1;
+        buf_issued <= 1'b1;
+        buf_to_arr <= 1'b0;
+        buf_to_dout <= 1'b1;
+      end
+
+      // Stash line operations
+      if (gnt_sdat) f_sdat <= 1'b0;
+      if (gnt_stc) f_stc <= 1'b0;
+      if (run & (act == ACT_DEV_MEM)) begin
+        case (ss_step)
+          SS_WAIT:
+          if (evb_have) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b1;
+            ss_step <= SS_EVB;
+          end
+          SS_EVB:
+          if (sdat_evb_en) begin
+            f_commit <= 1'b1;
+            commit_drop <= 1'b0;
+            ss_step <= SS_ANSWER;
+          end
+          SS_ANSWER:
+          if (~f_commit) begin
+            f_stc <= 1'b1;
+            stc_resp <= STC_OKAY;
+            ss_step <= SS_END;
+          end
+          default: ss_step <= SS_END;
+        endcase
+      end
+      if (run & stash_wr) begin
+        case (ss_step)
+          // Wait for the snoops, the victim and, for a partial miss, memory
+          SS_WAIT:
+          if (snp_complete & vic_done & ((act == ACT_STASH_HIT) | full | r_got)) begin
+            if ((act == ACT_STASH_FILL) & ~full & r_err) begin
+              st_fail <= 1'b1;
+              ss_step <= SS_FAIL;
+            end else if ((act == ACT_STASH_FILL) ? ~full : (snp_data & ~full)) begin
+              f_buf <= 1'b1;
+              buf_issued <= 1'b1;
+              buf_to_arr <= 1'b1;
+              buf_to_dout <= 1'b0;
+              ss_step <= SS_CORE;
+            end else begin
+              f_sdat <= 1'b1;
+              sdat_to_evb <= 1'b0;
+              ss_step <= SS_MERGE;
+            end
+          end
+          SS_CORE:
+          if (buf_quiet & arr_done) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b0;
+            ss_step <= SS_MERGE;
+          end
+          SS_MERGE: if (mrg_done_en) ss_step <= SS_ANSWER;
+          SS_ANSWER:
+          if (snp_quiet & vic_quiet) begin
+            f_stc   <= 1'b1;
+            ss_step <= SS_END;
+          end
+
+          // The merge read failed: send the device bytes to memory alone
+          SS_FAIL:
+          if (vic_quiet) begin
+            f_ealloc <= 1'b1;
+            evb_have <= 1'b0;
+            ss_step  <= SS_EALLOC;
+          end
+          SS_EALLOC:
+          if (evb_have) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b1;
+            ss_step <= SS_EVB;
+          end
+          SS_EVB:
+          if (sdat_evb_en) begin
+            f_commit <= 1'b1;
+            commit_drop <= 1'b0;
+            ss_step <= SS_BRESP;
+          end
+          SS_BRESP:
+          if (~f_commit & evb_free_valid & (evb_free_idx == evb_idx)) begin
+            f_stc <= 1'b1;
+            stc_resp <= evb_free_err ? STC_SLVERR : STC_OKAY;
+            ss_step <= SS_END;
+          end
+          default: ss_step <= SS_END;
+        endcase
+      end
+
       // Snooped hit: store dirty data, then answer
-      if (run & is_snoop) begin
+      if (run & (is_snoop | dev_rd_hit)) begin
         case (hs_step)
           HS_SNOOP:
           if (snp_complete) begin

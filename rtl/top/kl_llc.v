@@ -264,23 +264,31 @@ module kl_llc #(
       localparam integer SLICE_NUM = s;
       localparam [2:0] SLICE_ID = SLICE_NUM[2:0];
 
-      wire        probe_adm_valid;
-      wire [ 5:0] probe_adm_trk;
-      wire [ 3:0] probe_adm_op;
-      wire [37:0] probe_adm_line;
-      wire [ 3:0] probe_adm_cls;
-      wire [ 3:0] probe_adm_core;
-      wire [ 4:0] probe_adm_rid;
-      wire        probe_adm_reent;
-      wire        probe_res_valid;
-      wire [ 5:0] probe_res_trk;
-      wire [ 2:0] probe_res_kind;
-      wire [ 3:0] probe_res_way;
-      wire        probe_res_vic_valid;
-      wire [37:0] probe_res_vic_line;
-      wire        probe_retire_valid;
-      wire [ 5:0] probe_retire_trk;
-      wire        unused_probes;
+      wire             probe_adm_valid;
+      wire [      5:0] probe_adm_trk;
+      wire [      3:0] probe_adm_op;
+      wire [     37:0] probe_adm_line;
+      wire [      3:0] probe_adm_cls;
+      wire [      3:0] probe_adm_core;
+      wire [      4:0] probe_adm_rid;
+      wire             probe_adm_reent;
+      wire             probe_res_valid;
+      wire [      5:0] probe_res_trk;
+      wire [      2:0] probe_res_kind;
+      wire [      3:0] probe_res_way;
+      wire             probe_res_vic_valid;
+      wire [     37:0] probe_res_vic_line;
+      wire             probe_retire_valid;
+      wire [      5:0] probe_retire_trk;
+      wire             unused_probes;
+
+      // The stash unit drives these once it is built
+      wire             stq_valid = 1'b0;
+      wire [STQ_W-1:0] stq_flit = {STQ_W{1'b0}};
+      wire             slice_stq_ready;
+      wire             slice_stc_valid;
+      wire [STC_W-1:0] slice_stc_flit;
+      wire             unused_stash_slice;
 
       kl_slice #(
           .NUM_SLICES(NUM_SLICES),
@@ -303,6 +311,11 @@ module kl_llc #(
           .fab_udat_valid     (fab_udat_valid[s]),
           .fab_udat_flit      (fab_udat_flit[s*UDAT_W+:UDAT_W]),
           .fab_udat_core      (fab_udat_core[s*4+:4]),
+          .stq_valid          (stq_valid),
+          .stq_flit           (stq_flit),
+          .slice_stq_ready    (slice_stq_ready),
+          .slice_stc_valid    (slice_stc_valid),
+          .slice_stc_flit     (slice_stc_flit),
           .slice_snp_valid    (slice_snp_valid[s]),
           .slice_snp_core     (slice_snp_core[s*4+:4]),
           .slice_snp_flit     (slice_snp_flit[s*SNP_W+:SNP_W]),
@@ -378,6 +391,7 @@ module kl_llc #(
                                probe_res_valid, probe_res_trk, probe_res_kind, probe_res_way,
                                probe_res_vic_valid, probe_res_vic_line, probe_retire_valid,
                                probe_retire_trk};
+      assign unused_stash_slice = ^{slice_stq_ready, slice_stc_valid, slice_stc_flit};
     end
   endgenerate
 

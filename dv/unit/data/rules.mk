@@ -11,6 +11,8 @@ test-data:
 	$(call sim_run,data-ecc,$(DATA_TB_F),tb_kl_data,4,+TEST=ecc)
 	$(call sim_run,data-random-init,$(DATA_TB_F),tb_kl_data,5,$(call sim_random_init,kl_data,5) +TEST=random)
 	$(call sim_run,data-reset,$(DATA_TB_F),tb_kl_data,6,+TEST=reset)
+	$(call sim_run,data-merge,$(DATA_TB_F),tb_kl_data,7,+TEST=merge)
+	$(call sim_run,data-poison,$(DATA_TB_F),tb_kl_data,8,+TEST=poison)
 
 VL_TEST_TARGETS += vl-data
 
@@ -26,3 +28,4 @@ TEST_TARGETS += test-data-events
 test-data-events:
 	$(call sim_run,data-events-random,$(DATA_EVENTS_F),tb_kl_data,41,+TEST=random)
 	$(call sim_run,data-events-ecc,$(DATA_EVENTS_F),tb_kl_data,44,+TEST=ecc)
+	$(call sim_run,data-events-poison,$(DATA_EVENTS_F),tb_kl_data,48,+TEST=poison)

@@ -40,6 +40,15 @@ module tb_kl_data;
   logic                  dat_trk_wr_ready;
   logic                  dat_wr_done_valid;
   logic [     TRK_W-1:0] dat_wr_done_trk;
+  logic                  trk_mrg_valid;
+  logic [     SET_W-1:0] trk_mrg_set;
+  logic [     WAY_W-1:0] trk_mrg_way;
+  logic [     TRK_W-1:0] trk_mrg_trk;
+  logic [LINE_BYTES-1:0] trk_mrg_strb;
+  logic [ LINE_BITS-1:0] trk_mrg_data;
+  logic                  dat_mrg_ready;
+  logic                  dat_mrg_done_valid;
+  logic [     TRK_W-1:0] dat_mrg_done_trk;
   logic                  dat_pre_valid_d3;
   logic [    DTAG_W-1:0] dat_pre_tag_d3;
   logic                  dat_rsp_valid_d4;
@@ -80,6 +89,15 @@ module tb_kl_data;
       .dat_trk_wr_ready    (dat_trk_wr_ready),
       .dat_wr_done_valid   (dat_wr_done_valid),
       .dat_wr_done_trk     (dat_wr_done_trk),
+      .trk_mrg_valid       (trk_mrg_valid),
+      .trk_mrg_set         (trk_mrg_set),
+      .trk_mrg_way         (trk_mrg_way),
+      .trk_mrg_trk         (trk_mrg_trk),
+      .trk_mrg_strb        (trk_mrg_strb),
+      .trk_mrg_data        (trk_mrg_data),
+      .dat_mrg_ready       (dat_mrg_ready),
+      .dat_mrg_done_valid  (dat_mrg_done_valid),
+      .dat_mrg_done_trk    (dat_mrg_done_trk),
       .dat_pre_valid_d3    (dat_pre_valid_d3),
       .dat_pre_tag_d3      (dat_pre_tag_d3),
       .dat_rsp_valid_d4    (dat_rsp_valid_d4),
@@ -180,6 +198,21 @@ module tb_kl_data;
   bit filling = 1'b0;
   int fill_next = 0;
   int resets = 0;
+
+  // Merge writes: one in flight, on a way nothing else touches meanwhile
+  int mrg_pct = 0;
+  bit mrg_pending = 1'b0;
+  int mrg_set;
+  int mrg_way;
+  int mrg_trk = 0;
+  int mrg_wait = 0;
+  int merges = 0;
+  int merges_partial = 0;
+  int poisoned = 0;
+  int cleaned = 0;
+  int mrg_err_events = 0;
+  logic [LINE_BYTES-1:0] mrg_strb;
+  logic [LINE_BITS-1:0] mrg_data;
 
   // Bit flips in the macro model, one tile at a time
   event flip_ev;
@@ -317,6 +350,60 @@ module tb_kl_data;
     end
   endtask
 
+  // A merge may start on a way with no write queued, no read in flight and
+  // no hit read planned
+  function automatic bit way_quiet(int s, int w);
+    if (writes_queued[s][w] != 0) return 1'b0;
+    if (trk_dat_rd_valid && trk_dat_rd_set == s && trk_dat_rd_way == w) return 1'b0;
+    foreach (reads[n]) if (reads[n].set == s && reads[n].way == w) return 1'b0;
+    foreach (pipe_at[c]) if (pipe_set[c] == s && pipe_way[c] == w) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit mrg_blocks(int s, int w);
+    return (mrg_pending || trk_mrg_valid) && mrg_set == s && mrg_way == w;
+  endfunction
+
+  function automatic logic [LINE_BYTES-1:0] random_strb();
+    logic [LINE_BYTES-1:0] strb;
+    case ($urandom_range(
+        3
+    ))
+      0: strb = '1;
+      1: strb = {$urandom(), $urandom()};
+      2: for (int k = 0; k < WORDS; k++) strb[k*8+:8] = $urandom_range(1) ? 8'hff : 8'h00;
+      default: strb = 64'h1 << $urandom_range(63);
+    endcase
+    return strb;
+  endfunction
+
+  // The merged line as the array must hold it, with poisoned words marked
+  // as two flipped check bits
+  task automatic merge_done();
+    for (int k = 0; k < WORDS; k++) begin
+      logic [71:0] stored = encode(
+          line_done[mrg_set][mrg_way][k*64+:64]
+      ) ^ flip_mask[mrg_set][mrg_way][k];
+      int flips = $countones(flip_mask[mrg_set][mrg_way][k]);
+      logic [63:0] old = (flips == 2) ? stored[63:0] : line_done[mrg_set][mrg_way][k*64+:64];
+      logic [63:0] word;
+      bit covered = &mrg_strb[k*8+:8];
+      for (int b = 0; b < 8; b++)
+      word[b*8+:8] = mrg_strb[k*8+b] ? mrg_data[k*64+b*8+:8] : old[b*8+:8];
+      line_done[mrg_set][mrg_way][k*64+:64] = word;
+      if (flips == 2 && !covered) begin
+        flip_mask[mrg_set][mrg_way][k] = 72'h3 << 64;
+        poisoned++;
+      end else begin
+        if (flips != 0) cleaned++;
+        flip_mask[mrg_set][mrg_way][k] = '0;
+      end
+    end
+    line_taken[mrg_set][mrg_way] = line_done[mrg_set][mrg_way];
+    mrg_pending = 1'b0;
+    merges++;
+  endtask
+
   // One cycle of stimulus and checking
   task automatic step();
     bit rd_take;
@@ -352,6 +439,19 @@ module tb_kl_data;
       reads[number] = item;
     end
 
+    // A merge is done once its write reaches the array
+    if (dat_mrg_done_valid) begin
+      if (!mrg_pending || trk_mrg_valid || dat_mrg_done_trk != TRK_W'(mrg_trk))
+        fail($sformatf("merge of tracker %0d done unexpectedly", dat_mrg_done_trk));
+      else merge_done();
+    end
+    if (dat_err_valid && !dat_rsp_valid_d4) mrg_err_events++;
+    if (mrg_pending) mrg_wait++;
+    if (mrg_wait > WAIT_LIMIT) begin
+      fail("merge starved");
+      mrg_wait = 0;
+    end
+
     check_response();
     if (dat_pre_valid_d3 && !reads.exists(dat_pre_tag_d3[DT_TRK_LSB+:SERIAL_W]))
       fail("announcement with unknown tag");
@@ -381,6 +481,11 @@ module tb_kl_data;
       pipe_at[cycle+4]  = 1;
       pipe_set[cycle+4] = pick_set();
       pipe_way[cycle+4] = $urandom_range(NUM_WAYS - 1);
+      if (mrg_blocks(pipe_set[cycle+4], pipe_way[cycle+4])) begin
+        pipe_at.delete(cycle + 4);
+        pipe_set.delete(cycle + 4);
+        pipe_way.delete(cycle + 4);
+      end
     end
 
     // Tracker read and write, each held until taken
@@ -391,6 +496,7 @@ module tb_kl_data;
       trk_dat_rd_tag   = make_tag(serial, 1'b0);
       serial++;
       rd_wait = 0;
+      if (mrg_blocks(trk_dat_rd_set, trk_dat_rd_way)) trk_dat_rd_valid = 1'b0;
     end
     if (!trk_dat_wr_valid && (filling ? fill_next < NUM_SETS * NUM_WAYS :
                                         traffic_on && $urandom_range(
@@ -411,6 +517,38 @@ module tb_kl_data;
       trk_dat_wr_data = random_line();
       next_trk = (next_trk + 1) % TRK_NUM;
       wr_wait = 0;
+      if (mrg_blocks(s, w)) begin
+        trk_dat_wr_valid = 1'b0;
+        if (filling) fill_next--;
+      end
+    end
+
+    // Merge of a random line under random strobes
+    if (!trk_mrg_valid && !mrg_pending && traffic_on && !filling && $urandom_range(
+            99
+        ) < mrg_pct) begin
+      s = pick_set();
+      w = $urandom_range(NUM_WAYS - 1);
+      if (way_quiet(
+              s, w
+          ) && !(trk_dat_wr_valid && trk_dat_wr_set == s && trk_dat_wr_way == w)) begin
+        mrg_set = s;
+        mrg_way = w;
+        mrg_trk = (mrg_trk + 1) % TRK_NUM;
+        mrg_strb = random_strb();
+        mrg_data = random_line();
+        trk_mrg_valid = 1'b1;
+        trk_mrg_set = SET_W'(s);
+        trk_mrg_way = WAY_W'(w);
+        trk_mrg_trk = TRK_W'(mrg_trk);
+        trk_mrg_strb = mrg_strb;
+        trk_mrg_data = mrg_data;
+        if (mrg_strb != '1) merges_partial++;
+      end
+    end
+    if (trk_mrg_valid && dat_mrg_ready) begin
+      mrg_pending = 1'b1;
+      mrg_wait = 0;
     end
     rd_take = trk_dat_rd_valid && dat_trk_rd_ready;
     wr_take = trk_dat_wr_valid && dat_trk_wr_ready;
@@ -450,6 +588,7 @@ module tb_kl_data;
     #0.1;
     if (rd_take) trk_dat_rd_valid = 1'b0;
     if (wr_take) trk_dat_wr_valid = 1'b0;
+    if (mrg_pending) trk_mrg_valid = 1'b0;
   endtask
 
   task automatic run(int cycles);
@@ -464,6 +603,8 @@ module tb_kl_data;
     pipe_dat_rd_valid_p4 = 1'b0;
     trk_dat_rd_valid = 1'b0;
     trk_dat_wr_valid = 1'b0;
+    trk_mrg_valid = 1'b0;
+    mrg_pending = 1'b0;
     reads.delete();
     pending_d1.delete();
     pipe_at.delete();
@@ -504,7 +645,8 @@ module tb_kl_data;
   task automatic drain();
     bit was_on = traffic_on;
     traffic_on = 1'b0;
-    while (trk_dat_rd_valid || trk_dat_wr_valid || writes.size() > 0 || reads.size() > 0) begin
+    while (trk_dat_rd_valid || trk_dat_wr_valid || trk_mrg_valid || mrg_pending ||
+           writes.size() > 0 || reads.size() > 0) begin
       step();
       if (cycle > 10 * CYCLES) begin
         fail("array did not drain");
@@ -561,6 +703,12 @@ module tb_kl_data;
     trk_dat_wr_way = '0;
     trk_dat_wr_trk = '0;
     trk_dat_wr_data = '0;
+    trk_mrg_valid = 1'b0;
+    trk_mrg_set = '0;
+    trk_mrg_way = '0;
+    trk_mrg_trk = '0;
+    trk_mrg_strb = '0;
+    trk_mrg_data = '0;
     repeat (3) @(negedge clk);
     rst_n   = 1'b1;
 
@@ -605,9 +753,33 @@ module tb_kl_data;
         run(2000);
         if (ce_seen == 0 || ue_seen == 0) fail("injected errors were not reported");
       end
+      "merge": begin
+        // Merges among hit reads and tracker traffic, with read-back
+        mrg_pct  = 20;
+        set_pool = 4;
+        run(CYCLES);
+        if (merges_partial == 0 || merges == merges_partial) fail("merge kinds not both seen");
+      end
+      "poison": begin
+        // Merges over lines with injected single and double errors
+        mrg_pct  = 30;
+        set_pool = 4;
+        for (int round = 0; round < 100; round++) begin
+          run(150);
+          drain();
+          inject(24);
+        end
+        run(2000);
+        if (poisoned == 0 || cleaned == 0) fail("no word was poisoned or cleaned by a merge");
+        if (mrg_err_events == 0) fail("no merge read reported its error");
+        if (ue_seen == 0) fail("no read saw a poisoned word");
+      end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
+    $display(
+        "[data] %0d merges, %0d partial, %0d words poisoned, %0d cleaned, %0d merge error events",
+        merges, merges_partial, poisoned, cleaned, mrg_err_events);
 
     $display("[data] %0d hit reads, %0d tracker reads, %0d tracker writes, %0d responses",
              pipe_reads, trk_reads, trk_writes, responses);

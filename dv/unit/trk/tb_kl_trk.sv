@@ -124,6 +124,15 @@ module tb_kl_trk;
       .dat_trk_wr_ready     (tif.dat_trk_wr_ready),
       .dat_wr_done_valid    (tif.dat_wr_done_valid),
       .dat_wr_done_trk      (tif.dat_wr_done_trk),
+      .trk_mrg_valid        (),
+      .trk_mrg_set          (),
+      .trk_mrg_way          (),
+      .trk_mrg_trk          (),
+      .trk_mrg_strb         (),
+      .trk_mrg_data         (),
+      .dat_mrg_ready        (1'b1),
+      .dat_mrg_done_valid   (1'b0),
+      .dat_mrg_done_trk     ('0),
       .dat_rsp_valid_d4     (tif.dat_rsp_valid_d4),
       .dat_rsp_tag_d4       (tif.dat_rsp_tag_d4),
       .dat_rsp_ue_d4        (tif.dat_rsp_ue_d4),
@@ -160,12 +169,20 @@ module tb_kl_trk;
       .trk_evb_wr_valid     (tif.trk_evb_wr_valid),
       .trk_evb_wr_idx       (tif.trk_evb_wr_idx),
       .trk_evb_wr_data      (tif.trk_evb_wr_data),
+      .trk_evb_wr_strb      (),
       .evb_trk_wr_ready     (tif.evb_trk_wr_ready),
       .trk_evb_commit_valid (tif.trk_evb_commit_valid),
       .trk_evb_commit_idx   (tif.trk_evb_commit_idx),
       .trk_evb_commit_drop  (tif.trk_evb_commit_drop),
       .evb_free_valid       (tif.evb_free_valid),
       .evb_free_idx         (tif.evb_free_idx),
+      .evb_free_err         (1'b0),
+      .stq_adm_handle       ('0),
+      .stq_adm_full         (1'b0),
+      .stq_adm_strb         ('0),
+      .stq_adm_data         ('0),
+      .slice_stc_valid      (),
+      .slice_stc_flit       (),
       .trk_occ_dec_valid    (tif.trk_occ_dec_valid),
       .trk_occ_dec_cls      (tif.trk_occ_dec_cls),
       .trk_retire_valid     (tif.trk_retire_valid),
@@ -216,7 +233,7 @@ module tb_kl_trk;
   );
 
   trk_env env;
-  string test;
+  string  test;
 
   // Quiet inputs before and during reset
   task automatic reset_inputs();
@@ -285,7 +302,7 @@ module tb_kl_trk;
 
   // Random traffic over a few sets with every flow enabled
   task automatic test_random();
-    env.replay_pct = 3;
+    env.replay_pct  = 3;
     env.mem_err_pct = 3;
     env.way_mask[1] = 8'h0f;
     env.random_traffic(8000, 3, 14, 6, 40);
@@ -333,12 +350,14 @@ module tb_kl_trk;
       env.preload(make_line(2 + (i % 4), 20 + i), i / 4, 1, 4'b0010, 1, 0, CS_M);
     end
     env.udat_hold[1] = 1;
-    for (int i = 0; i < 9; i++) void'(env.core_issue(1, OP_WRITEBACK, make_line(2 + (i % 4), 20 + i), 1));
+    for (int i = 0; i < 9; i++)
+      void'(env.core_issue(1, OP_WRITEBACK, make_line(2 + (i % 4), 20 + i), 1));
     env.run_cycles(200);
     busy = 0;
     foreach (env.tm[t]) if (env.tm[t].ms != MS_IDLE) busy++;
     $display("[tb] write-back pool holds %0d trackers", busy);
-    if (busy != TRK_WB_NUM || tif.trk_free_valid[POOL_WB]) env.fail("write-back pool not exhausted");
+    if (busy != TRK_WB_NUM || tif.trk_free_valid[POOL_WB])
+      env.fail("write-back pool not exhausted");
     env.release_data(1);
     env.drain(4000);
     env.report();
@@ -347,7 +366,7 @@ module tb_kl_trk;
   // Third miss in a two-way class waits for a way; the owners retire at
   // offsets around the miss's P4, one of them in the P4 cycle itself
   task automatic test_noway();
-    env.way_mask[1] = 8'h03;
+    env.way_mask[1]   = 8'h03;
     env.ack_delay_max = 0;
     for (int k = 0; k < 10; k++) begin
       int s = 4 + k;
@@ -362,7 +381,7 @@ module tb_kl_trk;
       void'(env.core_issue(1, OP_RD_SHARED, a, 1));
       void'(env.core_issue(1, OP_RD_SHARED, b, 1));
       env.run_cycles(40);
-      issue_at = env.cycle + 10;
+      issue_at   = env.cycle + 10;
       release_at = issue_at + k - 3;
       while (env.cycle <= issue_at + 12) begin
         if (env.cycle == release_at) begin
@@ -463,14 +482,14 @@ module tb_kl_trk;
     $display("[tb] running test %s", test);
     case (test)
       "random": test_random();
-      "chain": test_chain();
-      "pools": test_pools();
-      "noway": test_noway();
-      "sink": test_sink();
-      "bound": test_bound();
-      "proto": test_proto();
-      "reset": test_reset();
-      default: env.fail($sformatf("unknown test %s", test));
+      "chain":  test_chain();
+      "pools":  test_pools();
+      "noway":  test_noway();
+      "sink":   test_sink();
+      "bound":  test_bound();
+      "proto":  test_proto();
+      "reset":  test_reset();
+      default:  env.fail($sformatf("unknown test %s", test));
     endcase
     if (env.errors == 0 && env.completed > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors, %0d transactions", env.errors, env.completed);

@@ -3,6 +3,7 @@
 ../../../rtl/slice/kl_trk_entry.v
 ../../../rtl/slice/kl_trk_chain.v
 ../../../rtl/slice/kl_trk_buf.v
+../../../rtl/slice/kl_trk_stash.v
 ../../../rtl/slice/kl_trk.v
 ../../../rtl/slice/kl_snp.v
 ../../checkers/kl_chk_lib_fifo.sv
@@ -11,6 +12,7 @@
 ../../checkers/kl_chk_lib_ram_1r1w.sv
 ../../checkers/kl_chk_lib_bind.sv
 ../../checkers/kl_chk_trk.sv
+../../checkers/kl_chk_trk_stash.sv
 ../../checkers/kl_chk_snp.sv
 kl_trk_tb_if.sv
 kl_trk_tb_pkg.sv

@@ -1,0 +1,253 @@
+// Tracker stash store
+
+module kl_trk_stash #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    clk,
+    rst_n,
+    adm_valid,
+    adm_trk,
+    adm_handle,
+    adm_strb,
+    adm_data,
+    handle_all,
+    rq_sdat,
+    sdat_to_evb,
+    sdat_evb_idx,
+    sdat_set,
+    sdat_way,
+    gnt_sdat,
+    trk_mrg_valid,
+    trk_mrg_set,
+    trk_mrg_way,
+    trk_mrg_trk,
+    trk_mrg_strb,
+    trk_mrg_data,
+    dat_mrg_ready,
+    sdat_evb_valid,
+    sdat_evb_idx_out,
+    sdat_evb_trk,
+    sdat_evb_strb,
+    sdat_evb_data,
+    sdat_evb_ready,
+    rq_stc,
+    stc_resp_all,
+    gnt_stc,
+    slice_stc_valid,
+    slice_stc_flit
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+
+  localparam STORE_W = LINE_BYTES + LINE_BITS;
+  localparam SDAT_PW = 1 + EVB_W + WAY_W + SET_W;
+  localparam STC_PW = 2 + STQ_HANDLE_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Admission of a stash operation
+  input wire adm_valid;
+  input wire [TRK_W-1:0] adm_trk;
+  input wire [STQ_HANDLE_W-1:0] adm_handle;
+  input wire [LINE_BYTES-1:0] adm_strb;
+  input wire [LINE_BITS-1:0] adm_data;
+  output wire [TRK_NUM*STQ_HANDLE_W-1:0] handle_all;
+
+  // Device line reads by trackers
+  input wire [TRK_NUM-1:0] rq_sdat;
+  input wire [TRK_NUM-1:0] sdat_to_evb;
+  input wire [TRK_NUM*EVB_W-1:0] sdat_evb_idx;
+  input wire [TRK_NUM*SET_W-1:0] sdat_set;
+  input wire [TRK_NUM*WAY_W-1:0] sdat_way;
+  output wire [TRK_NUM-1:0] gnt_sdat;
+
+  // Merge write into the data array
+  output wire trk_mrg_valid;
+  output reg [SET_W-1:0] trk_mrg_set;
+  output reg [WAY_W-1:0] trk_mrg_way;
+  output reg [TRK_W-1:0] trk_mrg_trk;
+  output wire [LINE_BYTES-1:0] trk_mrg_strb;
+  output wire [LINE_BITS-1:0] trk_mrg_data;
+  input wire dat_mrg_ready;
+
+  // Device line into the eviction buffer
+  output wire sdat_evb_valid;
+  output reg [EVB_W-1:0] sdat_evb_idx_out;
+  output wire [TRK_W-1:0] sdat_evb_trk;
+  output wire [LINE_BYTES-1:0] sdat_evb_strb;
+  output wire [LINE_BITS-1:0] sdat_evb_data;
+  input wire sdat_evb_ready;
+
+  // Write completions
+  input wire [TRK_NUM-1:0] rq_stc;
+  input wire [TRK_NUM*2-1:0] stc_resp_all;
+  output wire [TRK_NUM-1:0] gnt_stc;
+  output wire slice_stc_valid;
+  output wire [STC_W-1:0] slice_stc_flit;
+
+  // Handles in flops, strobes and data in a RAM
+  reg [STQ_HANDLE_W-1:0] handle_q[0:TRK_NUM-1];
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < TRK_NUM; i = i + 1) handle_q[i] <= {STQ_HANDLE_W{1'b0}};
+    end else if (adm_valid) begin
+      handle_q[adm_trk] <= adm_handle;
+    end
+  end
+
+  genvar t;
+  generate
+    for (t = 0; t < TRK_NUM; t = t + 1) begin : g_pay
+      assign handle_all[t*STQ_HANDLE_W+:STQ_HANDLE_W] = handle_q[t];
+    end
+  endgenerate
+
+  // Pick one device line read per cycle
+  wire [TRK_NUM*SDAT_PW-1:0] sdat_pay;
+  wire [ TRK_NUM*STC_PW-1:0] stc_pay;
+
+  generate
+    for (t = 0; t < TRK_NUM; t = t + 1) begin : g_req
+      assign sdat_pay[t*SDAT_PW+:SDAT_PW] = {
+        sdat_to_evb[t],
+        sdat_evb_idx[t*EVB_W+:EVB_W],
+        sdat_way[t*WAY_W+:WAY_W],
+        sdat_set[t*SET_W+:SET_W]
+      };
+      assign stc_pay[t*STC_PW+:STC_PW] = {stc_resp_all[t*2+:2], handle_q[t]};
+    end
+  endgenerate
+
+  wire rd_valid;
+  wire rd_ready;
+  wire [TRK_W-1:0] rd_trk;
+  wire [SDAT_PW-1:0] rd_pay;
+
+  kl_trk_port #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_CORES(NUM_CORES),
+      .WIDTH(SDAT_PW)
+  ) u_sdat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rq_sdat),
+      .req_data(sdat_pay),
+      .ready(rd_ready),
+      .valid(rd_valid),
+      .trk(rd_trk),
+      .data(rd_pay),
+      .grant(gnt_sdat)
+  );
+
+  wire rd_fire = rd_valid & rd_ready;
+  wire [STORE_W-1:0] ram_rd_data;
+
+  kl_lib_ram_1r1w #(
+      .DEPTH(TRK_NUM),
+      .WIDTH(STORE_W)
+  ) u_ram (
+      .clk(clk),
+      .rd_en(rd_fire),
+      .rd_addr(rd_trk),
+      .rd_data(ram_rd_data),
+      .wr_en(adm_valid),
+      .wr_addr(adm_trk),
+      .wr_data({adm_strb, adm_data})
+  );
+
+  // Hold the line read until its destination takes it
+  reg rd_pend;
+  reg rd_pend_evb;
+  reg [EVB_W-1:0] rd_pend_idx;
+  reg [SET_W-1:0] rd_pend_set;
+  reg [WAY_W-1:0] rd_pend_way;
+  reg [TRK_W-1:0] rd_pend_trk;
+  reg out_valid;
+  reg out_evb;
+  reg [STORE_W-1:0] out_line;
+
+  wire out_fire = out_valid & (out_evb ? sdat_evb_ready : dat_mrg_ready);
+  assign rd_ready = ~rd_pend & (~out_valid | out_fire);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend <= 1'b0;
+      rd_pend_evb <= 1'b0;
+      rd_pend_idx <= {EVB_W{1'b0}};
+      rd_pend_set <= {SET_W{1'b0}};
+      rd_pend_way <= {WAY_W{1'b0}};
+      rd_pend_trk <= {TRK_W{1'b0}};
+    end else begin
+      rd_pend <= rd_fire;
+      if (rd_fire) begin
+        {rd_pend_evb, rd_pend_idx, rd_pend_way, rd_pend_set} <= rd_pay;
+        rd_pend_trk <= rd_trk;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_evb <= 1'b0;
+      out_line <= {STORE_W{1'b0}};
+      trk_mrg_set <= {SET_W{1'b0}};
+      trk_mrg_way <= {WAY_W{1'b0}};
+      trk_mrg_trk <= {TRK_W{1'b0}};
+      sdat_evb_idx_out <= {EVB_W{1'b0}};
+    end else if (rd_pend) begin
+      out_valid <= 1'b1;
+      out_evb <= rd_pend_evb;
+      out_line <= ram_rd_data;
+      trk_mrg_set <= rd_pend_set;
+      trk_mrg_way <= rd_pend_way;
+      trk_mrg_trk <= rd_pend_trk;
+      sdat_evb_idx_out <= rd_pend_idx;
+    end else if (out_fire) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  assign trk_mrg_valid  = out_valid & ~out_evb;
+  assign trk_mrg_strb   = out_line[LINE_BITS+:LINE_BYTES];
+  assign trk_mrg_data   = out_line[LINE_BITS-1:0];
+  assign sdat_evb_valid = out_valid & out_evb;
+  assign sdat_evb_trk   = trk_mrg_trk;
+  assign sdat_evb_strb  = out_line[LINE_BITS+:LINE_BYTES];
+  assign sdat_evb_data  = out_line[LINE_BITS-1:0];
+
+  // Send one completion per cycle; the stash unit always takes it
+  wire [STC_PW-1:0] stc_out;
+  wire [ TRK_W-1:0] unused_stc_trk;
+
+  kl_trk_port #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_CORES(NUM_CORES),
+      .WIDTH(STC_PW)
+  ) u_stc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rq_stc),
+      .req_data(stc_pay),
+      .ready(1'b1),
+      .valid(slice_stc_valid),
+      .trk(unused_stc_trk),
+      .data(stc_out),
+      .grant(gnt_stc)
+  );
+
+  assign slice_stc_flit[STC_HANDLE_LSB+:STQ_HANDLE_W] = stc_out[0+:STQ_HANDLE_W];
+  assign slice_stc_flit[STC_RESP_LSB+:2] = stc_out[STQ_HANDLE_W+:2];
+
+endmodule
