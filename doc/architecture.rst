@@ -59,7 +59,12 @@ A slice contains these units.
        per-class set dueling
    * - ``kl_data``
      - Data array with SECDED per 64 bits, hit reads, tracker reads and
-       writes
+       writes, and the merge slot for device lines
+   * - ``kl_stq``
+     - Stash queue in front of ingress
+   * - ``kl_trk_stash``
+     - Device lines and handles of stash operations, their reads toward the
+       array and the eviction buffer, and the completion flits
    * - ``kl_trk``
      - 64 trackers with their line buffers, chains, waits and every
        transaction flow
@@ -266,6 +271,50 @@ the unit to answer that beat with ``SLVERR``. A read gets no completion flit.
      - out
      - Handle and response of the completed write
 
+Inside the slice, ``kl_stq`` holds two operations and offers its head to
+ingress as the stash source. It is ready only after the tag sweep. When
+ingress admits the head, the tracker it allocates takes the handle and
+whole-line flag, and ``kl_trk_stash`` writes the strobes and data into a RAM
+of one line per tracker at the tracker's index. The tracker then runs one of
+four flows that the pipeline chooses at P4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Action
+     - Flow
+   * - ``ACT_STASH_HIT``
+     - Write to a resident line. ``SNP_INV`` goes to every holder. Dirty data
+       from an M holder is written to the array first when the write is
+       partial. The device line then goes to the merge slot of the data array
+   * - ``ACT_STASH_FILL``
+     - Hinted write that misses. The victim is handled as for a demand miss.
+       Once the victim read has left the array (and, for a partial write,
+       the memory line is in and written to the way), the device line goes
+       to the merge slot
+   * - ``ACT_DEV_MEM``
+     - Write without the hint that misses. The device line goes with its
+       strobes into an eviction-buffer entry reserved for its own line
+   * - ``ACT_DEV_RD``
+     - Device read. A hit snoops an E or M holder with ``SNP_SHARED``, writes
+       returned dirty data to the array and reads the line toward the stash
+       destination. A miss reads memory and sends the line from the tracker
+       buffer without writing the array
+
+The merge slot of ``kl_data`` takes one device line at a time. A whole line
+is encoded on entry and waits only for a write slot, in which it goes ahead
+of the tracker queue. A partial line first reads its way in the read slot,
+after the P4 hit read and ahead of the tracker queue. At D4 the corrected
+old line and the device bytes are merged under the strobes and every word is
+encoded again, and a word whose old value was uncorrectable and whose bytes
+are not all covered is given the poison code. The bank of the merge takes no
+other write from the merge read until the merge write. A merge read answers
+nothing at D4, apart from its error event. Because the merge can pass the
+tracker queue, a tracker sends its line to the merge slot only when no other
+request of its own to that way is still queued (its victim read has reached
+D4 and its earlier array write is done).
+
 Arrays
 ------
 
@@ -284,6 +333,9 @@ Arrays
      - Four set-interleaved banks of single-port RAMs, each word a whole
        line of eight 72-bit SECDED words. One read and one write per cycle on
        different banks. The hit read at P4 always gets its bank.
+   * - Stash lines
+     - One 1R1W RAM of 64 words of 64 strobes and a line, written at
+       admission
    * - Tracker buffers
      - One 1R1W RAM of 64 line-wide words. AXI read beats and core data beats
        are assembled into line registers that share its write port.
@@ -345,11 +397,14 @@ The interface specification gives the bound as a formula of the memory and
 core response limits. With the limits of the testbench models (a memory that
 answers within 256 cycles, cores that answer within 64 and return a credit
 within 16) and the default build, one tracker's own work takes at most
-``T_own`` = 6 + 384 + 256 + 160 + 64 = 870 cycles. A chain on one line holds
-at most 34 trackers, so every tracker retires within 34 x 870 = 29,580
-cycles, and a miss that waits for a candidate way adds at most
-68 x 870 = 59,160 cycles. The bound checker ``kl_chk_trk`` fails a tracker
-that stays active for more than 4,000 cycles, and no test has tripped it.
+``T_own`` = 6 + 384 + 256 + 160 + 64 = 870 cycles. A stash write whose memory
+read fails waits for a second eviction-buffer entry and its own memory write,
+which raises ``T_own`` to 870 + 384 + 256 = 1,510 cycles. A chain on one line
+holds at most 64 trackers once stash line operations join it, so every
+tracker retires within 64 x 1,510 = 96,640 cycles, and a miss that waits for
+a candidate way adds at most 68 x 1,510 = 102,680 cycles. The bound checker
+``kl_chk_trk`` fails a tracker that stays active for more than 4,000 cycles,
+and no test has tripped it.
 
 Budgets
 -------

@@ -66,8 +66,11 @@ First review
      - Error-flagged data leaves the requester in I. A failed merge read
        sends the device bytes to memory with strobes.
      - ``tb-fill-error`` (fill ``SLVERR`` then another core's
-       ``RD_UNIQUE``), ``tb-mem-error`` and the message protocol model; the
-       stash part comes with the stash port
+       ``RD_UNIQUE``), ``tb-mem-error`` and the message protocol model. The
+       failed merge read is run by ``tb-stash-slice`` with the slice ports
+       driven from the test (the device bytes reach memory under their
+       strobes, and a refused write completes with ``SLVERR``); no test runs
+       it through the stash unit yet
    * - 6
      - A miss whose victim is held M needs one tracker buffer for both the
        victim's snoop data and the fill, or memory data and core data arrive
@@ -135,8 +138,9 @@ First review
      - medium
      - Such a word is written back with a fixed poison code that decodes as
        uncorrectable.
-     - not built yet: read-modify-write comes with the stash port; the poison
-       code exists in the SECDED library
+     - ``data-poison`` (merges over words with injected single and double
+       errors, read back), ``data-events-poison`` and ``tb-stash-slice`` (a
+       core reads the poisoned line with the error flag and stays in I)
    * - 14
      - Maintenance or scrub started during the initialization sweep reads
        unswept tags and writes garbage to memory.

@@ -1360,6 +1360,20 @@ line operation of an ID is issued only after the previous one is performed.
 ``SLVERR`` when any of its lines had a memory error. Writes with different
 IDs have no order.
 
+A write that finds its line resident updates it in place, with or without
+the hint. The line keeps its class, its way and its replacement state. After
+any write that lands in the array the line is valid and dirty and no core
+holds it. A write without the hint whose line is not resident leaves the
+array unchanged, and its line is performed once it is in the eviction
+buffer.
+
+When the memory read of a partial write with the hint fails, the failure is
+logged as ``ERR_MEM_RD`` and the way allocated for the line returns to
+invalid. The device's bytes are then written to memory with their own
+strobes through the eviction buffer, and the line is performed only when
+memory has answered that write. Its ``BRESP`` contribution is ``OKAY`` when
+memory answered ``OKAY`` and ``SLVERR`` otherwise.
+
 Reads
 -----
 
@@ -1369,6 +1383,12 @@ to the device and written to the array with the dirty bit set. Read data of a
 burst is returned in address order, and reads with the same ``ARID`` are
 answered in order. A read whose line has an uncorrectable error, or whose
 memory read fails, answers ``SLVERR`` for that beat.
+
+The error is found per line, so both beats of such a line answer ``SLVERR``,
+whichever 64-bit word failed. A device read of a line that cores hold only
+in S sends no snoop. A holder in E or M keeps the line in S or I as it
+answers ``SNP_SHARED``, and the line keeps its state in the array, with the
+dirty bit set when the holder returned data.
 
 Replacement
 ===========
@@ -1677,7 +1697,10 @@ Errors
      - Logged and written back to memory unchanged
    * - Partial write into a line with an uncorrectable word
      - A word that had an uncorrectable error and is not fully overwritten is
-       written back with a poison code that still reads as uncorrectable
+       written back with the poison code: the merged data with its SECDED
+       check byte XOR ``0x03``, which reads as uncorrectable. A fully
+       overwritten word, and a word that had a corrected error, are written
+       clean. The merge read logs its error as a read does
    * - Memory read error
      - ``DATA_E`` with the error flag, the way returns to invalid, logged
        (``ERR_MEM_RD``). The requester is not recorded
@@ -1816,19 +1839,25 @@ memory and core models, not properties of the block.
        slice's data-out queue and the core port's arbiter
      - Block and assumption
    * - ``C``
-     - 2 * ``NUM_CORES`` + 2, the longest chain on one line in this
-       release (per core one outstanding request and one ``EVICT``, plus one
-       maintenance and one scrub operation)
+     - min(2 * ``NUM_CORES`` + 2 + 64, ``TRK_NUM``), the longest chain on one
+       line (per core one outstanding request and one ``EVICT``, one
+       maintenance and one scrub operation, and at most 64 stash line
+       operations, one per handle). Every chained request holds a tracker, so
+       a chain is never longer than ``TRK_NUM``
      - Block
 
 One tracker's own work, from its first lookup to retirement, is bounded by:
 
 ``T_own = T_pipe + T_evb + max(L_mem, T_snp) + T_out + L_core``
 
+A stash write whose memory read fails also waits for a second eviction-buffer
+entry and for memory to answer its write, so for it ``T_own`` grows by
+``T_evb + L_mem``. Use that larger value for ``T_own`` wherever stash writes
+can meet memory read errors.
+
 A chained tracker waits for at most ``C - 1`` predecessors, so each tracker
 retires within:
 
 ``T_retire = C * T_own``
 
-The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. Line
-operations of the stash port will add to ``C`` once the port is built.
+The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``.
