@@ -248,6 +248,21 @@ two beats of ``DATA_*`` toward the stash destination of the data-out switch.
 The flit's RID field carries the handle and the error flag of each beat tells
 the unit to answer that beat with ``SLVERR``. A read gets no completion flit.
 
+Inside the unit, accepted write bursts take one of 16 burst entries, and
+their W beats are assembled line by line into 32 write slots, each with a
+line of data and strobes in a register-file RAM. A slot becomes its ID's tail
+when it is filled and records the previous tail as its predecessor, so the
+slots of one ID form a chain that is issued one at a time: a slot is offered
+only when its predecessor has completed. Burst entries are chained by ID in
+the same way, so B responses of one ID keep their order. A round-robin
+arbiter picks among the offered slots and queues the pick two deep in front
+of the issue stage, which reads the line from the RAM and loads the bus
+register. Read bursts wait in a four-deep queue and are split into 32 read
+slots kept as a ring in acceptance order. Data beats are written into a
+second RAM by handle and beat, and R is returned from the head of the ring
+once both beats of its line are in. The unit gives the data-out switch eight
+beat credits after the sweep and returns one for every beat it takes.
+
 .. list-table:: Slice ports of the stash path
    :header-rows: 1
    :widths: 25 15 60
@@ -399,12 +414,13 @@ answers within 256 cycles, cores that answer within 64 and return a credit
 within 16) and the default build, one tracker's own work takes at most
 ``T_own`` = 6 + 384 + 256 + 160 + 64 = 870 cycles. A stash write whose memory
 read fails waits for a second eviction-buffer entry and its own memory write,
-which raises ``T_own`` to 870 + 384 + 256 = 1,510 cycles. A chain on one line
-holds at most 64 trackers once stash line operations join it, so every
-tracker retires within 64 x 1,510 = 96,640 cycles, and a miss that waits for
-a candidate way adds at most 68 x 1,510 = 102,680 cycles. The bound checker
-``kl_chk_trk`` fails a tracker that stays active for more than 4,000 cycles,
-and no test has tripped it.
+which raises ``T_own`` to 870 + 384 + 256 = 1,510 cycles. The cores,
+maintenance, scrub and 64 stash line operations could put 98 requests on one
+line, but every chained request holds a tracker, so a chain holds at most 64.
+Every tracker therefore retires within 64 x 1,510 = 96,640 cycles, and a miss
+that waits for a candidate way adds at most 68 x 1,510 = 102,680 cycles. The
+bound checker ``kl_chk_trk`` fails a tracker that stays active for more than
+4,000 cycles, and no test has tripped it.
 
 Budgets
 -------
