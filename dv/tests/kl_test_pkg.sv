@@ -83,6 +83,10 @@ package kl_test_pkg;
         kl_test_apb_reset t = new();
         test = t;
       end
+      "stash_stream": begin
+        kl_test_stash_stream t = new();
+        test = t;
+      end
       "stash_slice": begin
         kl_test_stash_slice t = new();
         test = t;

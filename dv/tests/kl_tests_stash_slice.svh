@@ -10,6 +10,8 @@ class kl_test_stash_slice extends kl_test_base;
   bit [1:0] rresp[int][2];
   int beat_count[int];
   int b_seen;
+  int b_errors;
+  bit repeat_ids = 0;
 
   // Record B responses and R beats by ID
   task monitor();
@@ -19,7 +21,8 @@ class kl_test_stash_slice extends kl_test_base;
       if (env.stash.bvalid && env.stash.bready) begin
         int id;
         id = int'(env.stash.bid);
-        if (bresp.exists(id)) fail($sformatf("second B response for ID %0d", id));
+        if (bresp.exists(id) && !repeat_ids) fail($sformatf("second B response for ID %0d", id));
+        if (env.stash.bresp != 2'd0) b_errors++;
         bresp[id] = env.stash.bresp;
         b_seen++;
       end
@@ -324,6 +327,93 @@ class kl_test_stash_slice extends kl_test_base;
 
     // Drop the silent scoreboard's findings and retire it with a reset, so
     // that the closing checks start from a clean model
+    env.sb.errors = 0;
+    env.reset();
+    env.wait_ready();
+  endtask
+endclass
+
+// Stream of whole-line hinted writes over several IDs, for throughput
+class kl_test_stash_stream extends kl_test_stash_slice;
+  int bursts = 64;
+  int lines_per_burst = 4;
+  int ids = 16;
+  longint first_w;
+  longint last_w;
+  int w_beats;
+  int aw_done;
+
+  task drive_aw();
+    for (int i = 0; i < bursts; i++) begin
+      longint line;
+      line = longint'('h4000 + i * lines_per_burst);
+      @(posedge env.sys.clk);
+      #(DRIVE_DELAY);
+      env.stash.awid = 8'(i % ids);
+      env.stash.awaddr = 44'(line << 6);
+      env.stash.awlen = 8'(2 * lines_per_burst - 1);
+      env.stash.awsize = 3'd5;
+      env.stash.awburst = 2'd1;
+      env.stash.awuser = 1'b1;
+      env.stash.awvalid = 1'b1;
+      wait_taken("aw");
+      aw_done++;
+    end
+  endtask
+
+  // Offer a beat in every cycle and count the cycles in which one is taken
+  task drive_w();
+    int beat;
+    int total;
+    bit taken;
+    total = bursts * lines_per_burst * 2;
+    beat  = 0;
+    @(posedge env.sys.clk);
+    #(DRIVE_DELAY);
+    while (beat < total) begin
+      env.stash.wdata  = {8{32'(beat)}};
+      env.stash.wstrb  = '1;
+      env.stash.wlast  = (beat % (2 * lines_per_burst)) == (2 * lines_per_burst - 1);
+      env.stash.wvalid = 1'b1;
+      #(SAMPLE_DELAY - DRIVE_DELAY);
+      taken = env.stash.wready;
+      @(posedge env.sys.clk);
+      #(DRIVE_DELAY);
+      if (taken) begin
+        if (beat == 0) first_w = env.cyc;
+        last_w = env.cyc;
+        beat++;
+        w_beats++;
+      end
+    end
+    env.stash.wvalid = 1'b0;
+  endtask
+
+  virtual task run(kl_env env);
+    real per_cycle;
+    longint span;
+    this.env   = env;
+    repeat_ids = 1;
+    start();
+    env.sb.set_silent(1);
+    fork
+      monitor();
+    join_none
+    note($sformatf("%0d bursts of %0d lines over %0d IDs", bursts, lines_per_burst, ids));
+    fork
+      drive_aw();
+      drive_w();
+    join
+    for (int i = 0; i < 20000 && b_seen < bursts; i++) env.wait_cycles(1);
+    span = last_w - first_w + 1;
+    per_cycle = real'(w_beats) / real'(span);
+    $display("[TEST] stash stream: %0d W beats in %0d cycles, %.3f beats and %.3f lines per cycle",
+             w_beats, span, per_cycle, per_cycle / 2.0);
+    if (b_seen != bursts) fail($sformatf("%0d B responses, expected %0d", b_seen, bursts));
+    if (b_errors != 0) fail($sformatf("%0d B responses with an error", b_errors));
+    if (w_beats != span)
+      fail($sformatf("W took %0d beats in %0d cycles, not one a cycle", w_beats, span));
+    env.drain();
     env.sb.errors = 0;
     env.reset();
     env.wait_ready();

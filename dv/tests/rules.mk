@@ -43,7 +43,8 @@ TB_TESTS := \
   tb-ded-dirty-victim:ded_dirty_victim:1:64:8:4:1 \
   tb-ded-hit:ded_hit:1:64:8:4:1 \
   tb-stash-slice:stash_slice:1:64:8:4:1 \
-  tb-stash-slice-s2:stash_slice:2:64:8:4:2
+  tb-stash-slice-s2:stash_slice:2:64:8:4:2 \
+  tb-stash-stream:stash_stream:8:256:16:16:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)
