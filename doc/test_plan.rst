@@ -90,10 +90,30 @@ Functions
        slices) and ``kl_chk_stash``
    * - A beat per cycle for whole-line hinted writes over several IDs
      - ``test-stash`` (``stash-stream``) at the unit, with slice stand-ins
-       that complete a line in 12 to 20 cycles. No top-level figure yet
+       that complete a line in 12 to 20 cycles, and ``tb-stash-stream`` at
+       the top level (64 bursts of four lines over 16 IDs, 8 slices). The
+       top-level test fails unless W takes a beat in every cycle from its
+       first beat to its last
    * - Stash writes and reads at the top level
-     - Not covered yet. The slices hold their stash ready low until they
-       take line operations, and ``tb-stash-held`` runs as a known failure
+     - ``tb-stash-slice`` (1 slice) and ``tb-stash-slice-s2`` (2 slices)
+       send one-line bursts through the stash port, with distinct IDs:
+       hinted and plain writes, whole and partial, on resident lines, on
+       lines a core holds in E or M and on lines not resident, device reads
+       that hit, miss or meet an M holder, a failed merge read with and
+       without a refused memory write, a failed device read, and (1 slice)
+       a partial write over a word with a double-bit error. They check core
+       data, memory, ``BRESP`` and ``RRESP`` themselves, because the
+       reference model does not hold stash operations yet, so the
+       scoreboard runs silent in them. ``tb-stash-held`` runs as a known
+       failure until the verifier's top-level tests replace it
+   * - Read-modify-write in the data array, poison code
+     - ``data-merge`` (merges among hit reads and tracker traffic, whole and
+       partial strobes, read back), ``data-poison`` (merges over words with
+       injected single and double errors: covered words written clean,
+       partly covered bad words poisoned, later reads flagged),
+       ``data-events-poison``, and ``kl_chk_data``, which checks the merge
+       handshake, one merge at a time and the bank held from the merge read
+       to its write
    * - Maintenance engine and patrol scrub
      - Not covered. The specification holds them off in this release, and
        ``tb-apb`` checks that a maintenance start is refused
@@ -173,6 +193,10 @@ Design-review findings
    * - Stash ordering across slices
      - ``test-stash`` checks at the unit that lines of one ID go to their
        home slices one at a time in burst order. No top-level test yet
+   * - Stash write completion before every snoop is answered, or before an
+       M holder's dirty data has arrived
+     - ``kl_chk_trk_stash`` in every simulation, exercised by
+       ``tb-stash-slice``
    * - Miss throughput and latency isolation under quotas
      - ``tb-hit-isolation``
    * - Maintenance start during the initialization sweep

@@ -248,6 +248,24 @@ Tests
        answered, and core traffic runs beside them. The port is now built,
        so this test fails and runs as a known failure until the top-level
        stash tests replace it
+   * - ``tb-stash-slice``, ``tb-stash-slice-s2``
+     - 1, 64, 8, 4 and 2, 64, 8, 4
+     - One-line bursts with distinct IDs through the stash port, one per
+       slice flow: hinted and plain writes, whole and partial, on resident
+       lines, on lines held in E or M and on lines not resident, device
+       reads that hit, miss or meet an M holder, failed merge reads with an
+       accepted and a refused memory write, a failed device read and, with
+       one slice, a partial write over a word given two flipped bits on its
+       way into the array. The test checks core data, the memory image,
+       ``BRESP`` and ``RRESP`` itself. The reference model holds no stash
+       operations yet, so the scoreboard runs silent, and the test resets
+       the block at its end so that the closing checks start clean
+   * - ``tb-stash-stream``
+     - 8, 256, 16, 16
+     - 64 hinted whole-line bursts of four lines over 16 IDs, with W
+       offered in every cycle. It prints W beats and lines per cycle and
+       fails unless W takes a beat in every cycle from its first beat to its
+       last
    * - ``tb-mask-shrink``
      - 2, 64, 16, 4
      - Lines of a class outside its shrunk way mask keep hitting, and new
@@ -820,8 +838,8 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the unit tests
-     - 30
-     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M34, M36
+     - 31
+     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M34, M36, M37
    * - Killed by a new test
      - 1
      - M30
@@ -839,7 +857,15 @@ M33, M34 and M36. M35 changes the reset value of ``op_write_q`` in the issue
 stage, which every take writes before the operation register becomes valid.
 ``dv/mutants/proofs/stash_op_write.sby`` proves with PDR that the register is
 never valid without a take since reset, and it fails when a read take is
-left out of the shadow flag. The table now has 34 rows.
+left out of the shadow flag.
+
+A fifth draw, with the seed ``kithara-mutants-5`` at commit ``7619ded``, took
+lines from the data array alone (``MUTANT_UNIT=data``) once the merge tests
+passed. The data group already held three rows, so the cap of four per group
+left room for one, M37, which inverts the set of the merge slot and is killed
+by ``data-merge``. The tracker group is full, so no row covers
+``kl_trk_stash`` or the stash flows of ``kl_trk_entry``, and ``kl_stq``
+belongs to no unit group of the draw script. The table now has 35 rows.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
