@@ -318,8 +318,9 @@ four flows that the pipeline chooses at P4.
        buffer without writing the array
 
 The merge slot of ``kl_data`` takes one device line at a time. A whole line
-is encoded on entry and waits only for a write slot, in which it goes ahead
-of the tracker queue. A partial line first reads its way in the read slot,
+is encoded and written in the cycle it arrives when the read slot leaves its
+bank free, and otherwise waits in the slot for the next write slot. Either
+way it goes ahead of the tracker queue. A partial line first reads its way in the read slot,
 after the P4 hit read and ahead of the tracker queue. At D4 the corrected
 old line and the device bytes are merged under the strobes and every word is
 encoded again, and a word whose old value was uncorrectable and whose bytes

@@ -29,6 +29,7 @@ module kl_data #(
     trk_mrg_set,
     trk_mrg_way,
     trk_mrg_trk,
+    trk_mrg_full,
     trk_mrg_strb,
     trk_mrg_data,
     dat_mrg_ready,
@@ -100,6 +101,7 @@ module kl_data #(
   input wire [SET_W-1:0] trk_mrg_set;
   input wire [WAY_W-1:0] trk_mrg_way;
   input wire [TRK_W-1:0] trk_mrg_trk;
+  input wire trk_mrg_full;
   input wire [LINE_BYTES-1:0] trk_mrg_strb;
   input wire [LINE_BITS-1:0] trk_mrg_data;
   output wire dat_mrg_ready;
@@ -168,7 +170,7 @@ module kl_data #(
   reg wr_mrg_d1;
   wire [DATA_BANK_W-1:0] mrg_bank = mrg_set[DATA_BANK_W-1:0];
   wire mrg_load = trk_mrg_valid & dat_mrg_ready;
-  wire mrg_full_in = &trk_mrg_strb;
+  wire mrg_direct;
   wire mrg_hold = (mrg_state == MS_WAIT) | ((mrg_state == MS_WRITE) & ~(&mrg_strb));
   wire mrg_read;
   wire mrg_write;
@@ -263,13 +265,16 @@ module kl_data #(
 
   // Give the write slot to the oldest write whose bank the read leaves
   // free. Merge writes, when they arrive, go ahead of the tracker queue.
-  // The merge bank takes no other write from its read to its write.
+  // A whole line that finds its bank free is written as it arrives. The merge
+  // bank takes no other write from its read to its write.
+  assign mrg_direct = trk_mrg_valid & trk_mrg_full & (mrg_state == MS_IDLE) &
+      ~(read_any & (read_bank == trk_mrg_set[DATA_BANK_W-1:0]));
   assign mrg_write = (mrg_state == MS_WRITE) & ~(read_any & (read_bank == mrg_bank));
   assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank)) &
-      ~mrg_write & ~(mrg_hold & (head_bank == mrg_bank));
+      ~mrg_write & ~mrg_direct & ~(mrg_hold & (head_bank == mrg_bank));
   assign write_second = second_valid & second_write & ~head_write & bypass_ok &
       (second_set != head_set) & ~(read_any & (read_bank == second_bank)) & ~mrg_write &
-      ~(mrg_hold & (second_bank == mrg_bank));
+      ~mrg_direct & ~(mrg_hold & (second_bank == mrg_bank));
   assign write_entry = write_head ? head : second;
 
   assign take_head = read_head | write_head;
@@ -413,7 +418,7 @@ module kl_data #(
       mrg_wait  <= {WAIT_W{1'b0}};
     end else begin
       case (mrg_state)
-        MS_IDLE: if (mrg_load) mrg_state <= mrg_full_in ? MS_WRITE : MS_READ;
+        MS_IDLE: if (mrg_load & ~mrg_direct) mrg_state <= trk_mrg_full ? MS_WRITE : MS_READ;
         MS_READ: if (mrg_read) mrg_state <= MS_WAIT;
         MS_WAIT: if (rd_mrg_d4) mrg_state <= MS_WRITE;
         default: if (mrg_write) mrg_state <= MS_IDLE;
@@ -464,11 +469,12 @@ module kl_data #(
       dat_mrg_done_trk <= {TRK_W{1'b0}};
     end else begin
       rd_valid_d1 <= read_any;
-      wr_valid_d1 <= write_head | write_second | mrg_write;
+      wr_valid_d1 <= write_head | write_second | mrg_write | mrg_direct;
       rd_mrg_d1 <= mrg_read;
-      wr_mrg_d1 <= mrg_write;
-      dat_mrg_done_valid <= mrg_write;
+      wr_mrg_d1 <= mrg_write | mrg_direct;
+      dat_mrg_done_valid <= mrg_write | mrg_direct;
       if (mrg_write) dat_mrg_done_trk <= mrg_trk;
+      else if (mrg_direct) dat_mrg_done_trk <= trk_mrg_trk;
     end
   end
 
@@ -492,19 +498,35 @@ module kl_data #(
       rd_set_d1 <= read_entry[DTAG_W+WAY_W+:SET_W];
       rd_way_d1 <= read_entry[DTAG_W+:WAY_W];
     end
-    wr_bank_d1 <= mrg_write ? mrg_bank : write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
-    wr_addr_d1 <= mrg_write ? {mrg_set[SET_W-1:DATA_BANK_W], mrg_way} : {
-      write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
-    };
+    if (mrg_write) begin
+      wr_bank_d1 <= mrg_bank;
+      wr_addr_d1 <= {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
+    end else if (mrg_direct) begin
+      wr_bank_d1 <= trk_mrg_set[DATA_BANK_W-1:0];
+      wr_addr_d1 <= {trk_mrg_set[SET_W-1:DATA_BANK_W], trk_mrg_way};
+    end else begin
+      wr_bank_d1 <= write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
+      wr_addr_d1 <= {
+        write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
+      };
+    end
     wr_trk_d1 <= write_entry[TRK_W-1:0];
   end
 
   generate
     for (k = 0; k < WORDS; k = k + 1) begin : g_code
       always @(posedge clk) begin
-        wr_code_d1[k*WORD_W+:WORD_W] <= mrg_write ? mrg_code[k*WORD_W+:WORD_W] : {
-          wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]
-        };
+        if (mrg_write) begin
+          wr_code_d1[k*WORD_W+:WORD_W] <= mrg_code[k*WORD_W+:WORD_W];
+        end else if (mrg_direct) begin
+          wr_code_d1[k*WORD_W+:WORD_W] <= {
+            mrg_check_in[k*WORD_CHECK_W+:WORD_CHECK_W], mrg_line_in[k*WORD_DATA_W+:WORD_DATA_W]
+          };
+        end else begin
+          wr_code_d1[k*WORD_W+:WORD_W] <= {
+            wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]
+          };
+        end
       end
     end
   endgenerate

@@ -321,6 +321,7 @@ module kl_slice #(
   wire [SET_W-1:0] trk_mrg_set;
   wire [WAY_W-1:0] trk_mrg_way;
   wire [TRK_W-1:0] trk_mrg_trk;
+  wire trk_mrg_full;
   wire [LINE_BYTES-1:0] trk_mrg_strb;
   wire [LINE_BITS-1:0] trk_mrg_data;
   wire trk_evb_commit_valid;
@@ -704,6 +705,7 @@ module kl_slice #(
       .trk_mrg_set(trk_mrg_set),
       .trk_mrg_way(trk_mrg_way),
       .trk_mrg_trk(trk_mrg_trk),
+      .trk_mrg_full(trk_mrg_full),
       .trk_mrg_strb(trk_mrg_strb),
       .trk_mrg_data(trk_mrg_data),
       .dat_mrg_ready(dat_mrg_ready),
@@ -819,6 +821,7 @@ module kl_slice #(
       .trk_mrg_set(trk_mrg_set),
       .trk_mrg_way(trk_mrg_way),
       .trk_mrg_trk(trk_mrg_trk),
+      .trk_mrg_full(trk_mrg_full),
       .trk_mrg_strb(trk_mrg_strb),
       .trk_mrg_data(trk_mrg_data),
       .dat_mrg_ready(dat_mrg_ready),

@@ -93,6 +93,7 @@ module kl_trk #(
     trk_mrg_set,
     trk_mrg_way,
     trk_mrg_trk,
+    trk_mrg_full,
     trk_mrg_strb,
     trk_mrg_data,
     dat_mrg_ready,
@@ -270,6 +271,7 @@ module kl_trk #(
   output wire [SET_W-1:0] trk_mrg_set;
   output wire [WAY_W-1:0] trk_mrg_way;
   output wire [TRK_W-1:0] trk_mrg_trk;
+  output wire trk_mrg_full;
   output wire [LINE_BYTES-1:0] trk_mrg_strb;
   output wire [LINE_BITS-1:0] trk_mrg_data;
   input wire dat_mrg_ready;
@@ -1000,6 +1002,7 @@ module kl_trk #(
       .trk_mrg_set(trk_mrg_set),
       .trk_mrg_way(trk_mrg_way),
       .trk_mrg_trk(trk_mrg_trk),
+      .trk_mrg_full(trk_mrg_full),
       .trk_mrg_strb(trk_mrg_strb),
       .trk_mrg_data(trk_mrg_data),
       .dat_mrg_ready(dat_mrg_ready),

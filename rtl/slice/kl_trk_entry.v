@@ -718,8 +718,19 @@ module kl_trk_entry #(
           udat_open <= |res_snp_mask;
           udat_mask <= res_snp_mask;
           udat_evb <= 1'b0;
+          if (full & ~(|res_snp_mask)) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b0;
+            ss_step <= SS_MERGE;
+          end
         end
         ACT_STASH_FILL: begin
+          // A whole line with no victim read to wait for goes straight to the array
+          if (full & ~(res_vic_valid & res_vic_evb)) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b0;
+            ss_step <= SS_MERGE;
+          end
           f_ar <= ~full;
           f_ealloc <= res_vic_valid & res_vic_evb;
           vic_pend <= res_vic_valid & res_vic_evb;
@@ -895,7 +906,13 @@ module kl_trk_entry #(
             sdat_to_evb <= 1'b0;
             ss_step <= SS_MERGE;
           end
-          SS_MERGE: if (mrg_done_en) ss_step <= SS_ANSWER;
+          SS_MERGE:
+          if (mrg_done_en & snp_quiet & vic_quiet) begin
+            f_stc   <= 1'b1;
+            ss_step <= SS_END;
+          end else if (mrg_done_en) begin
+            ss_step <= SS_ANSWER;
+          end
           SS_ANSWER:
           if (snp_quiet & vic_quiet) begin
             f_stc   <= 1'b1;

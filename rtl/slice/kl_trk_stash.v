@@ -24,6 +24,7 @@ module kl_trk_stash #(
     trk_mrg_set,
     trk_mrg_way,
     trk_mrg_trk,
+    trk_mrg_full,
     trk_mrg_strb,
     trk_mrg_data,
     dat_mrg_ready,
@@ -71,6 +72,7 @@ module kl_trk_stash #(
   output reg [SET_W-1:0] trk_mrg_set;
   output reg [WAY_W-1:0] trk_mrg_way;
   output reg [TRK_W-1:0] trk_mrg_trk;
+  output reg trk_mrg_full;
   output wire [LINE_BYTES-1:0] trk_mrg_strb;
   output wire [LINE_BITS-1:0] trk_mrg_data;
   input wire dat_mrg_ready;
@@ -203,8 +205,10 @@ module kl_trk_stash #(
       trk_mrg_set <= {SET_W{1'b0}};
       trk_mrg_way <= {WAY_W{1'b0}};
       trk_mrg_trk <= {TRK_W{1'b0}};
+      trk_mrg_full <= 1'b0;
       sdat_evb_idx_out <= {EVB_W{1'b0}};
     end else if (rd_pend) begin
+      trk_mrg_full <= &ram_rd_data[LINE_BITS+:LINE_BYTES];
       out_valid <= 1'b1;
       out_evb <= rd_pend_evb;
       out_line <= ram_rd_data;

@@ -44,6 +44,7 @@ module tb_kl_data;
   logic [     SET_W-1:0] trk_mrg_set;
   logic [     WAY_W-1:0] trk_mrg_way;
   logic [     TRK_W-1:0] trk_mrg_trk;
+  logic                  trk_mrg_full;
   logic [LINE_BYTES-1:0] trk_mrg_strb;
   logic [ LINE_BITS-1:0] trk_mrg_data;
   logic                  dat_mrg_ready;
@@ -93,6 +94,7 @@ module tb_kl_data;
       .trk_mrg_set         (trk_mrg_set),
       .trk_mrg_way         (trk_mrg_way),
       .trk_mrg_trk         (trk_mrg_trk),
+      .trk_mrg_full        (trk_mrg_full),
       .trk_mrg_strb        (trk_mrg_strb),
       .trk_mrg_data        (trk_mrg_data),
       .dat_mrg_ready       (dat_mrg_ready),
@@ -542,6 +544,7 @@ module tb_kl_data;
         trk_mrg_way = WAY_W'(w);
         trk_mrg_trk = TRK_W'(mrg_trk);
         trk_mrg_strb = mrg_strb;
+        trk_mrg_full = &mrg_strb;
         trk_mrg_data = mrg_data;
         if (mrg_strb != '1) merges_partial++;
       end
@@ -707,6 +710,7 @@ module tb_kl_data;
     trk_mrg_set = '0;
     trk_mrg_way = '0;
     trk_mrg_trk = '0;
+    trk_mrg_full = 1'b0;
     trk_mrg_strb = '0;
     trk_mrg_data = '0;
     repeat (3) @(negedge clk);

@@ -128,6 +128,7 @@ module tb_kl_trk;
       .trk_mrg_set          (),
       .trk_mrg_way          (),
       .trk_mrg_trk          (),
+      .trk_mrg_full         (),
       .trk_mrg_strb         (),
       .trk_mrg_data         (),
       .dat_mrg_ready        (1'b1),
