@@ -47,7 +47,6 @@ module kl_data #(
     dat_err_type,
     dat_err_set,
     dat_err_way,
-    dat_err_line,
     dat_err_syn
 );
 
@@ -119,7 +118,6 @@ module kl_data #(
   output wire [ERR_TYPE_W-1:0] dat_err_type;
   output wire [SET_W-1:0] dat_err_set;
   output wire [WAY_W-1:0] dat_err_way;
-  output wire [LINE_W-1:0] dat_err_line;
   output wire [ERR_SYN_W-1:0] dat_err_syn;
 
   // Tracker queue entries {write, set, way, tag}; write data waits in its
@@ -171,6 +169,9 @@ module kl_data #(
   wire [DATA_BANK_W-1:0] mrg_bank = mrg_set[DATA_BANK_W-1:0];
   wire mrg_load = trk_mrg_valid & dat_mrg_ready;
   wire mrg_direct;
+
+  // The merge read answers nobody, but its tag names the tracker for the error log
+  wire [DTAG_W-1:0] mrg_tag = {{(DTAG_W - DT_TRK_LSB - TRK_W) {1'b0}}, mrg_trk, DK_TRK};
   wire mrg_hold = (mrg_state == MS_WAIT) | ((mrg_state == MS_WRITE) & ~(&mrg_strb));
   wire mrg_read;
   wire mrg_write;
@@ -487,7 +488,7 @@ module kl_data #(
       rd_way_d1  <= pipe_dat_rd_way_p4;
     end else if (mrg_read) begin
       rd_addr_d1 <= {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
-      rd_tag_d1  <= {DTAG_W{1'b0}};
+      rd_tag_d1  <= mrg_tag;
       rd_set_d1  <= mrg_set;
       rd_way_d1  <= mrg_way;
     end else begin
@@ -647,12 +648,11 @@ module kl_data #(
         syndrome_d3[single_word*WORD_CHECK_W+:WORD_CHECK_W];
   end
 
-  // Report errors. The array holds no line address, so the line is left 0.
+  // Report errors; the trackers name the line
   assign dat_err_valid = dat_rsp_ue_d4 | dat_rsp_ce_d4;
   assign dat_err_type  = dat_rsp_ue_d4 ? ERR_DATA_UE : ERR_DATA_CE;
   assign dat_err_set   = err_set_d4;
   assign dat_err_way   = err_way_d4;
-  assign dat_err_line  = {LINE_W{1'b0}};
   assign dat_err_syn   = err_syn_d4;
 
 endmodule

@@ -64,6 +64,7 @@ module kl_trk_entry #(
     dout_acc,
     wr_done_en,
     d4_evb_en,
+    d4_bad_en,
     d4_core_en,
     mrg_done_en,
     sdat_evb_en,
@@ -193,6 +194,7 @@ module kl_trk_entry #(
   input wire dout_acc;
   input wire wr_done_en;
   input wire d4_evb_en;
+  input wire d4_bad_en;
 
   // Stash line operations
   input wire d4_core_en;
@@ -330,6 +332,7 @@ module kl_trk_entry #(
   reg f_rbrel;
   reg f_tag;
   reg tag_done;
+  reg data_bad;
   reg [HS_W-1:0] hs_step;
   reg full;
   reg f_sdat;
@@ -388,7 +391,8 @@ module kl_trk_entry #(
     endcase
   end
 
-  wire needs_fin = is_fill | is_snoop | (act == ACT_WB_GO) | stash_wr | dev_rd_hit;
+  wire needs_fin = is_fill | is_snoop | (act == ACT_WB_GO) | ((act == ACT_DATA) & data_bad) |
+      stash_wr | dev_rd_hit;
   wire run = state == TS_RUN;
 
   // Requests
@@ -460,6 +464,10 @@ module kl_trk_entry #(
       end
       default: fin = entry;
     endcase
+
+    // Leave out a requester whose data had an uncorrectable word. A device
+    // read has no requester in the vector.
+    if (data_bad & ~stash) fin[TE_CV_LSB+:NUM_CORES] = fin[TE_CV_LSB+:NUM_CORES] & ~core_bit;
   end
   assign fin_entry = fin;
 
@@ -619,6 +627,7 @@ module kl_trk_entry #(
       f_rbrel <= 1'b0;
       f_tag <= 1'b0;
       tag_done <= 1'b0;
+      data_bad <= 1'b0;
       hs_step <= HS_SNOOP;
       f_sdat <= 1'b0;
       sdat_to_evb <= 1'b0;
@@ -655,6 +664,7 @@ module kl_trk_entry #(
       f_rbrel <= 1'b0;
       f_tag <= 1'b0;
       tag_done <= 1'b0;
+      data_bad <= 1'b0;
       hs_step <= HS_SNOOP;
       f_sdat <= 1'b0;
       f_stc <= 1'b0;
@@ -810,6 +820,7 @@ module kl_trk_entry #(
         ack_got  <= 1'b1;
       end
       if (wr_done_en) arr_done <= 1'b1;
+      if (d4_bad_en) data_bad <= 1'b1;
       if (d4_evb_en & vrd_wait) begin
         vrd_wait <= 1'b0;
         f_commit <= 1'b1;
