@@ -1418,6 +1418,15 @@ per cycle. A refused read burst also holds read line operations, split as an INC
 burst of its address and length would be, until its beats are returned on
 R.
 
+Because the lines of one ID are performed one at a time, the write
+throughput of the port depends on the IDs in use. The stash unit offers
+the next line of an ID to its slice three cycles after the cycle in which
+the completion of the previous one arrives. With a round trip of *R* cycles from one line of an ID
+to the next, the port takes a W beat per cycle only while the held write
+line operations belong to at least *R*/2 IDs. Long bursts of few IDs fill
+the 32 write line operations with lines that wait for their predecessors,
+and ``WREADY`` then falls.
+
 Writes
 ------
 
@@ -1449,6 +1458,20 @@ burst is performed, and it is ``SLVERR`` when any of its lines had a memory
 error. B responses of one ``AWID`` follow the order of acceptance. B
 responses of different IDs follow the order in which the bursts finish.
 
+A write that finds its line resident updates it in place, with or without
+the hint. The line keeps its class, its way and its replacement state. After
+any write that lands in the array the line is valid and dirty and no core
+holds it. A write without the hint whose line is not resident leaves the
+array unchanged, and its line is performed once it is in the eviction
+buffer.
+
+When the memory read of a partial write with the hint fails, the failure is
+logged as ``ERR_MEM_RD`` and the way allocated for the line returns to
+invalid. The device's bytes are then written to memory with their own
+strobes through the eviction buffer, and the line is performed only when
+memory has answered that write. Its ``BRESP`` contribution is ``OKAY`` when
+memory answered ``OKAY`` and ``SLVERR`` otherwise.
+
 Reads
 -----
 
@@ -1464,6 +1487,12 @@ IDs overlap in the slices. Read data is returned in the order in which the
 bursts were accepted, across IDs too, and the beats of one burst are
 returned in beat order with no beats of another burst between them. This is
 stricter than AXI requires for different IDs.
+
+The error is found per line, so both beats of such a line answer ``SLVERR``,
+whichever 64-bit word failed. A device read of a line that cores hold only
+in S sends no snoop. A holder in E or M keeps the line in S or I as it
+answers ``SNP_SHARED``, and the line keeps its state in the array, with the
+dirty bit set when the holder returned data.
 
 Replacement
 ===========
@@ -1772,7 +1801,10 @@ Errors
      - Logged and written back to memory unchanged
    * - Partial write into a line with an uncorrectable word
      - A word that had an uncorrectable error and is not fully overwritten is
-       written back with a poison code that still reads as uncorrectable
+       written back with the poison code: the merged data with its SECDED
+       check byte XOR ``0x03``, which reads as uncorrectable. A fully
+       overwritten word, and a word that had a corrected error, are written
+       clean. The merge read logs its error as a read does
    * - Memory read error
      - ``DATA_E`` with the error flag, the way returns to invalid, logged
        (``ERR_MEM_RD``). The requester is not recorded
@@ -2006,15 +2038,21 @@ memory and core models, not properties of the block.
        slice's data-out queue and the core port's arbiter
      - Block and assumption
    * - ``C``
-     - 2 * ``NUM_CORES`` + 66, the longest chain on one line (per core one
-       outstanding request and one ``EVICT``, one maintenance and one scrub
-       operation, and the 32 write and 32 read line operations that the
-       stash port can have in the slices)
+     - min(2 * ``NUM_CORES`` + 66, ``TRK_NUM``), the longest chain on one
+       line (per core one outstanding request and one ``EVICT``, one
+       maintenance and one scrub operation, and the 32 write and 32 read line
+       operations that the stash port can have in the slices). Every chained
+       request holds a tracker, so a chain is never longer than ``TRK_NUM``
      - Block
 
 One tracker's own work, from its first lookup to retirement, is bounded by:
 
 ``T_own = T_pipe + T_evb + max(L_mem, T_snp) + T_out + L_core``
+
+A stash write whose memory read fails also waits for a second eviction-buffer
+entry and for memory to answer its write, so for it ``T_own`` grows by
+``T_evb + L_mem``. Use that larger value for ``T_own`` wherever stash writes
+can meet memory read errors.
 
 A chained tracker waits for at most ``C - 1`` predecessors, so each tracker
 retires within:
