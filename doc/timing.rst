@@ -138,7 +138,8 @@ fixed. For the same reason the worst path moves by about 100 ps from one
 run to the next, as other units change. The unit runs below avoid this.
 
 The ``make synth`` row was taken before the RTL fixes below, with the block
-constraints as they are now. It has not been repeated since.
+constraints as they are now. The full-size runs after the fixes are in
+`Full size`_.
 
 Slice units on their own
 ------------------------
@@ -318,7 +319,8 @@ Worst paths at full size
 ------------------------
 
 The full-size run shows the same leading path and two more groups that the
-slice at 256 sets does not have. Its figures predate the RTL fixes.
+slice at 256 sets does not have. Its figures predate the RTL fixes, and
+`Full size`_ has the runs after them.
 
 .. list-table::
    :header-rows: 1
@@ -467,8 +469,8 @@ What was not run
 * Layout (``make pnr``) and therefore the clock tree, real wires, hold
   timing and the fast corner. Synthesis does not time hold.
 * Equivalence of the netlists against the RTL and a gate-level simulation.
-* ``make synth`` after the RTL fixes, so the full-size figures describe the
-  RTL before them.
+* ``make synth`` after these fixes. It was run later, with the tag array in
+  macros (see `Full size`_).
 * Timing of the other shipped builds (1, 2 and 4 slices).
 
 Fixes in the tracker and array units
@@ -780,3 +782,142 @@ known issues) pass again, and ``make synth-slice`` gives +48 ps on the
 estimate, -240 ps on the report and 1,209 failing endpoints, none of them
 in ``kl_tag``. The full-size ``make synth`` and layout were not run with
 this change.
+
+Full size
+---------
+
+``make synth`` synthesizes the whole block at the default build (8 slices of
+2,048 sets and 16 ways, 16 cores) with ``syn/kl.sdc``. Both runs below have
+the tag and replacement-state arrays in register-file macros and the slice
+fixes described above. The second run also holds the slice side of the stash
+path, merged in between. Both ran with 2 threads on a machine shared with
+other simulation and synthesis jobs, so their run times are only a guide.
+
+``make synth`` also writes ``units.txt`` beside the other reports. It holds
+the worst paths into and out of the fabric (``u_fab``), the register block
+(``u_regs``) and the stash unit (``u_stash``), so that you can read the
+margin of the top level while paths inside the slices fail. The slice hash
+sits inside the fabric's request channel and inside the stash unit, and is
+reported with them. The first run was taken before this report was added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - First run
+     - Second run
+   * - Cells
+     - 3,331,484
+     - 3,729,444
+   * - Registers
+     - 637,046
+     - 711,696
+   * - Area (um2, macros included)
+     - 7,600,215
+     - 7,673,136
+   * - Worst slack, estimate (ps)
+     - +88
+     - +82
+   * - Worst slack, report (ps)
+     - -148
+     - -126
+   * - Total negative slack, report (ps)
+     - -2,501,761
+     - -2,492,659
+   * - Failing endpoints
+     - 21,466
+     - 21,165
+   * - Run time
+     - 724 s
+     - 1,284 s
+   * - Peak memory
+     - 8.3 GB
+     - 9.3 GB
+
+The estimate meets 384 MHz in both runs, so ``make synth`` passes. Its
+latest path runs inside a slice, from the epoch mask of ``kl_repl`` to an
+occupancy counter of ``kl_qos``. The netlist report still misses the clock,
+and every one of its failing endpoints lies inside a slice. The fabric, the
+register block, the hash and the stash unit have no failing endpoint in
+either run, so no top-level RTL was changed. The fabric path that failed
+by 334 ps in the run before the fixes, from ``kl_dout`` into the grant and
+credit registers of ``kl_fab_ddat``, now passes with the ``kl_dout``
+changes described above.
+
+The failing endpoints of the report fall into these slice units. They are
+left to the slice work and are listed here with their worst figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 14 60
+
+   * - Unit
+     - First run, ends (slack, ps)
+     - Second run, ends (slack, ps)
+     - Worst path
+   * - ``kl_data``
+     - 21,120 (-129)
+     - 21,146 (-126)
+     - ``wr_valid_d1`` to the address pins of every 2048x39 data macro of
+       the slice. One gate drives 60 macro pins, and the report leaves
+       their buffers to layout, which the estimate counts as built. In the
+       second run 26 more run from the ``kl_repl`` valid ways (P4) into the
+       request queue, at up to -21 ps.
+   * - ``kl_trk``
+     - 214 (-148)
+     - 19 (-107)
+     - ``kl_trk_entry`` state through the request decode and the 64-way
+       selection into the data register of a tracker port (the
+       eviction-allocation port ``u_ealloc`` in the first run, the
+       memory-read port ``u_ar`` in the second). In the first run 25 more
+       run from the ``kl_repl`` set state (P4) into the entry fields, at up
+       to -57 ps.
+   * - ``kl_dout``
+     - 132 (-67)
+     - none
+     - ``kl_repl`` set state (P4) to ``rb_avail_q`` (one endpoint), and
+       ``fill_skip_q`` to the beat-1 read register at up to -29 ps.
+
+The top-level units keep these margins in the second run (report, from
+``units.txt``). The stash unit has the thinnest margin, on the address of
+a line operation that is formed from a burst queue's read pointer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 34 10 34
+
+   * - Unit
+     - Inside (ps)
+     - Worst path ending inside
+     - Fed (ps)
+     - Worst path leaving it
+   * - ``u_fab``
+     - +120
+     - ``valid_q`` of ``kl_dout`` in a slice to a grant register of
+       ``kl_fab_ddat``
+     - +186
+     - ``fab_ursp_flit`` register to the snoop job flags of a slice
+   * - ``u_regs``
+     - +611
+     - ``apb_paddr`` to ``prdata_q``
+     - +1,355
+     - ``pready_q`` to ``apb_pready``
+   * - ``u_stash``
+     - +1
+     - Read pointer of the read request queue (``u_rd.u_rq``) to the line
+       field of the completion queue (``u_rd.u_cq``). The write side's
+       ``u_wq`` read pointer reaches a slot's line field at +10 ps.
+     - +1
+     - The same path, since the worst paths that start in the unit also
+       end in it
+
+Paths that cross between the fabric and a slice keep at least 120 ps in
+both directions, so the port budgets of ``syn/kl_slice.sdc`` do not limit
+the block at full size.
+
+After the second run's merge, ``make lint``, ``make elab``,
+``make tb-smoke`` and ``make tb-hit-latency-s8`` pass (the unloaded read-hit
+latency is 10 cycles against the limit of 12). No RTL of the top level
+changed, so the fabric, register and stash unit tests and the mutants were
+not rerun. Layout has not been run at full size.
