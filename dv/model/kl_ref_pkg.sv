@@ -58,7 +58,10 @@ package kl_ref_pkg;
 
   `include "kl_repl_model.svh"
   `include "kl_loop_trace.svh"
+  `include "kl_stash_types.svh"
   `include "kl_sb_types.svh"
+  typedef class kl_stash_sb;
   `include "kl_scoreboard.svh"
+  `include "kl_stash_sb.svh"
 
 endpackage

@@ -107,6 +107,9 @@ class kl_sb_trk;
   bit wb_data_due;
   bit ack_after_error;
 
+  // Line operation of the stash port
+  kl_dev_op dev;
+
   // Memory read of a fill
   bit rd_expected;
   bit rd_issued;
@@ -156,6 +159,7 @@ class kl_sb_trk;
     rd_issued = 0;
     rd_done = 0;
     rd_error = 0;
+    dev = null;
   endfunction
 
   function bit snoops_done();

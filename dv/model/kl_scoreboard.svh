@@ -7,6 +7,7 @@ class kl_scoreboard;
   int num_cores;
 
   kl_sb_slice slices[];
+  kl_stash_sb stash;
 
   // Registers mirrored from APB
   int way_mask[KL_NUM_CLASSES];
@@ -64,6 +65,7 @@ class kl_scoreboard;
     this.num_cores = num_cores;
     slices = new[num_slices];
     foreach (slices[s]) slices[s] = new(s, num_sets, num_ways);
+    stash = new(this);
     for (int cls = 0; cls < KL_NUM_CLASSES; cls++) begin
       way_mask[cls] = (1 << num_ways) - 1;
       old_way_mask[cls] = way_mask[cls];
@@ -354,6 +356,7 @@ class kl_scoreboard;
       t.alloc_cyc = cyc;
       t.reentry = 0;
       if (op <= int'(OP_EVICT)) match_request(slice, t);
+      else if (op <= int'(OP_STASH_WR)) stash.admit(s, t, cyc);
       check_quota(s, t, cyc);
       if (!is_set_way(op) && kl_line_slice(line, num_slices) != slice)
         fail($sformatf(
@@ -837,8 +840,9 @@ class kl_scoreboard;
         if (s.dir_cv[index] == 0) s.dir_excl[index] = 0;
       end
       default: begin
-        // Device and maintenance lookups are not in this release
-        unknown[t.line] = 1;
+        // Maintenance lookups are not modelled yet
+        if (t.dev != null) stash.on_hit(s, t, index, cyc);
+        else unknown[t.line] = 1;
       end
     endcase
   endfunction
@@ -860,6 +864,7 @@ class kl_scoreboard;
       t.vic_dirty = s.dir_dirty[index];
       t.vic_exclusive = s.dir_excl[index];
       s.where.delete(t.vic_line);
+      stash.on_victim(t.vic_line, t.vic_dirty);
       if (t.vic_dirty) evb_data[t.vic_line] = array_of(t.vic_line);
       array_data.delete(t.vic_line);
       t.snp_line = t.vic_line;
@@ -886,7 +891,8 @@ class kl_scoreboard;
       misses++;
       t.rd_expected = 1;
       t.answer = KL_ANS_DATAE;
-    end else unknown[t.line] = 1;
+    end else if (t.dev != null) stash.on_alloc(s, t, index, cyc);
+    else unknown[t.line] = 1;
   endfunction
 
   function void apply_noalloc(kl_sb_slice s, kl_sb_trk t);
@@ -894,6 +900,7 @@ class kl_scoreboard;
     t.state = KL_TS_WORK;
     if (t.op == int'(OP_WRITEBACK)) t.answer = KL_ANS_STALE;
     else if (t.op != int'(OP_EVICT)) t.answer = KL_ANS_NONE;
+    if (t.dev != null) stash.on_noalloc(s, t, now);
   endfunction
 
   function void probe_retire(int slice, longint cyc, int trk);
@@ -955,6 +962,8 @@ class kl_scoreboard;
     resolve_victim(s, t, cyc);
     if (t.vic_valid && !t.vic_dirty && t.vic_exclusive && !t.snp_dirty)
       s.evb_freed_cyc[t.vic_line] = cyc;
+
+    if (t.dev != null) stash.on_retire(s, t, cyc);
 
     // Keep the retirement for lookups that met it at P1
     record.index = trk;
@@ -1245,6 +1254,9 @@ class kl_scoreboard;
     if (!err)
       check_data($sformatf("data to core %0d from %s", core, where_text(slice, trk)), t.line, data,
                  '1);
+    if (!err && t.kind == int'(RES_HIT) && stash.poisoned(t.line))
+      fail($sformatf("%s sent line %h without the error flag, though it holds a poisoned word",
+                     where_text(slice, trk), t.line));
 
     // Directory and core copy after the grant
     if (t.way >= 0) begin
@@ -1352,6 +1364,7 @@ class kl_scoreboard;
       else t.snp_data_due[core] = 1'b1;
     end
     if (t.snp_victim) resolve_victim(slices[slice], t, cyc);
+    if (t.dev != null) stash.try_perform(slices[slice], t, cyc);
   endfunction
 
   function void core_data_up(int core, longint cyc, int slice, int trk, bit [511:0] data);
@@ -1371,6 +1384,7 @@ class kl_scoreboard;
         check_copy($sformatf("write-back data of core %0d", core), "core copy", data, copy_data[key(
                    core, t.line)], '1);
       array_data[t.line] = data;
+      stash.clear_poison(t.line);
       copy_data.delete(key(core, t.line));
       index = t.set * num_ways + t.way;
       if (t.way >= 0) begin
@@ -1389,12 +1403,16 @@ class kl_scoreboard;
                  core, t.snp_line)], '1);
     t.snp_value = data;
     if (t.snp_victim || (t.vic_valid && t.snp_line == t.vic_line)) evb_data[t.snp_line] = data;
-    else array_data[t.snp_line] = data;
+    else begin
+      array_data[t.snp_line] = data;
+      stash.clear_poison(t.snp_line);
+    end
     if (t.snp_data_due[core]) t.snp_data_due[core] = 1'b0;
     else if (t.snp_sent[core] && !t.snp_answered[core]) t.snp_data_early[core] = 1'b1;
     else
       fail($sformatf("core %0d sends data that %s did not ask for", core, where_text(slice, trk)));
     if (t.snp_victim) resolve_victim(s, t, cyc);
+    if (t.dev != null) stash.try_perform(s, t, cyc);
   endfunction
 
   function void core_comp_ack(int core, longint cyc, int slice, int trk);
@@ -1515,12 +1533,14 @@ class kl_scoreboard;
     end
     t.rd_done  = 1;
     t.rd_error = err;
+    if (t.dev != null) stash.on_read_done(slices[slice], t, err, cyc);
   endfunction
 
   function void mem_write(int slice, longint cyc, int id, longint addr, bit [511:0] data,
                           bit [63:0] strb);
     kl_sb_slice s;
     longint line;
+    bit [63:0] checked;
     tick(cyc);
     line = (addr >> 6) & ((longint'(1) << MSG_LINE_W) - 1);
     if (slice >= num_slices) begin
@@ -1536,10 +1556,11 @@ class kl_scoreboard;
     else if (!unknown.exists(line))
       fail($sformatf("slice %0d writes line %h to memory, which owes no dirty data", slice, line));
 
-    check_data($sformatf("memory write of slice %0d", slice), line, data, strb);
+    checked = stash.on_mem_write(slice, id, line, strb, data);
+    check_data($sformatf("memory write of slice %0d", slice), line, data, checked);
     if (evb_data.exists(line))
       check_copy($sformatf("memory write of slice %0d line %h", slice, line),
-                 "eviction buffer copy", data, evb_data[line], strb);
+                 "eviction buffer copy", data, evb_data[line], checked);
     for (int core = 0; core < num_cores; core++) begin
       kl_core_state_e state;
       state = copy_of(core, line);
@@ -1576,6 +1597,7 @@ class kl_scoreboard;
       latest[line] = memory_of(line);
       lost_lines++;
     end
+    stash.on_mem_write_resp(slice, id, err, cyc);
     if (!evb_busy(s, line, cyc, 0)) evb_data.delete(line);
     s.wr_line.delete(id);
     s.wr_data.delete(id);
@@ -1595,6 +1617,7 @@ class kl_scoreboard;
   function void final_check();
     int busy;
     busy = 0;
+    stash.final_check();
     foreach (slices[s]) begin
       foreach (slices[s].trk[t]) begin
         if (slices[s].trk[t].state != KL_TS_IDLE) begin

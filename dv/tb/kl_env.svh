@@ -16,6 +16,7 @@ class kl_env;
   kl_probe_mon probes[];
   kl_apb_agent apb;
   virtual kl_stash_if stash;
+  kl_dev_agent dev;
 
   // Cycle count since reset ended
   longint cyc;
@@ -81,6 +82,7 @@ class kl_env;
     stash.arsize = '0;
     stash.arburst = '0;
     stash.rready = 1;
+    dev = new(vif, sb);
   endfunction
 
   function void add_core(int core, virtual kl_core_if vif);
@@ -102,6 +104,7 @@ class kl_env;
     foreach (cores[c]) cores[c].verbose = on;
     foreach (mems[s]) mems[s].verbose = on;
     foreach (probes[s]) probes[s].verbose = on;
+    if (dev != null) dev.verbose = on;
     apb.verbose = on;
   endfunction
 
@@ -112,14 +115,16 @@ class kl_env;
       #(DRIVE_DELAY);
       foreach (cores[c]) cores[c].drive();
       foreach (mems[s]) mems[s].drive();
+      if (dev != null) dev.drive();
       #(SAMPLE_DELAY - DRIVE_DELAY);
       if (!in_reset) begin
         cyc++;
         foreach (probes[s]) probes[s].sample(cyc);
         foreach (mems[s]) mems[s].sample(cyc);
         foreach (cores[c]) cores[c].sample(cyc);
+        if (dev != null) dev.sample(cyc);
         watchdog();
-      end
+      end else if (dev != null) dev.check_held("while rst_n is low");
     end
   endtask
 
@@ -130,6 +135,7 @@ class kl_env;
     foreach (cores[c]) if (cores[c].last_activity > latest) latest = cores[c].last_activity;
     foreach (mems[s]) if (mems[s].last_activity > latest) latest = mems[s].last_activity;
     foreach (probes[s]) if (probes[s].last_activity > latest) latest = probes[s].last_activity;
+    if (dev != null && dev.last_activity > latest) latest = dev.last_activity;
     last_progress = latest;
     if (quiet()) last_progress = cyc;
     if (!hung && cyc - last_progress > watchdog_limit) begin
@@ -166,6 +172,10 @@ class kl_env;
     foreach (probes[s]) begin
       probes[s].set_scoreboard(sb);
       probes[s].reset();
+    end
+    if (dev != null) begin
+      dev.set_scoreboard(sb);
+      dev.reset();
     end
     apb.idle();
     repeat (cycles) @(posedge sys.clk);
@@ -215,6 +225,7 @@ class kl_env;
   function bit quiet();
     foreach (cores[c]) if (!cores[c].idle()) return 0;
     foreach (mems[s]) if (!mems[s].idle()) return 0;
+    if (dev != null && !dev.idle()) return 0;
     return active_trackers() == 0;
   endfunction
 
@@ -247,6 +258,7 @@ class kl_env;
     foreach (cores[c]) n += cores[c].errors;
     foreach (mems[s]) n += mems[s].errors;
     foreach (probes[s]) n += probes[s].errors;
+    if (dev != null) n += dev.errors;
     return n;
   endfunction
 

@@ -192,5 +192,6 @@ package kl_tb_pkg;
   `include "kl_mem_model.svh"
   `include "kl_apb_agent.svh"
   `include "kl_probe_mon.svh"
+  `include "kl_dev_agent.svh"
   `include "kl_env.svh"
 endpackage

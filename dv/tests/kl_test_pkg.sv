@@ -17,6 +17,7 @@ package kl_test_pkg;
   `include "kl_tests_loop.svh"
   `include "kl_tests_cex.svh"
   `include "kl_tests_ded.svh"
+  `include "kl_tests_stash.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -140,6 +141,54 @@ package kl_test_pkg;
       end
       "ded_hit": begin
         kl_test_ded_hit t = new();
+        test = t;
+      end
+      "stash_flag": begin
+        kl_test_stash_flag t = new();
+        test = t;
+      end
+      "stash_partial": begin
+        kl_test_stash_partial t = new();
+        test = t;
+      end
+      "stash_poison": begin
+        kl_test_stash_poison t = new();
+        test = t;
+      end
+      "stash_merge_fail": begin
+        kl_test_stash_merge_fail t = new();
+        test = t;
+      end
+      "stash_bad_burst": begin
+        kl_test_stash_bad_burst t = new();
+        test = t;
+      end
+      "stash_noalloc": begin
+        kl_test_stash_noalloc t = new();
+        test = t;
+      end
+      "stash_one_way": begin
+        kl_test_stash_one_way t = new();
+        test = t;
+      end
+      "stash_race": begin
+        kl_test_stash_race t = new();
+        test = t;
+      end
+      "stash_random": begin
+        kl_test_stash_random t = new();
+        test = t;
+      end
+      "stash_backpressure": begin
+        kl_test_stash_backpressure t = new();
+        test = t;
+      end
+      "stash_reset": begin
+        kl_test_stash_reset t = new();
+        test = t;
+      end
+      "stash_throughput": begin
+        kl_test_stash_throughput t = new();
         test = t;
       end
       default: test = null;

@@ -70,3 +70,34 @@ tb-vl: $(VL_TB_TARGETS)
 # errors with a line field of 0, and a hit with an uncorrectable word leaves
 # its requester in the core-valid vector, so it is snooped later
 KNOWN_FAIL_TARGETS += tb-ded-hit tb-ded-dirty-victim
+
+# Stash port tests, as target:test:slices:sets:ways:cores:seed. They need the
+# stash unit, so make test runs them only once STASH_TESTS_ON is set.
+STASH_TB_TESTS := \
+  tb-stash-flag:stash_flag:2:64:8:4:101 \
+  tb-stash-partial:stash_partial:2:64:8:4:102 \
+  tb-stash-poison:stash_poison:1:64:8:4:103 \
+  tb-stash-merge-fail:stash_merge_fail:2:64:8:4:104 \
+  tb-stash-bad-burst:stash_bad_burst:2:64:8:4:105 \
+  tb-stash-noalloc:stash_noalloc:2:64:8:4:106 \
+  tb-stash-one-way:stash_one_way:1:64:16:4:107 \
+  tb-stash-race:stash_race:2:64:8:4:108 \
+  tb-stash-backpressure:stash_backpressure:2:64:8:8:109 \
+  tb-stash-reset:stash_reset:2:64:8:4:110 \
+  tb-stash-random-s1:stash_random:1:64:8:4:111 \
+  tb-stash-random-s2:stash_random:2:128:16:8:112 \
+  tb-stash-random-s4:stash_random:4:64:8:16:113 \
+  tb-stash-random-s8:stash_random:8:64:16:16:114 \
+  tb-stash-throughput:stash_throughput:8:256:16:16:115
+
+STASH_TB_TARGETS := $(foreach t,$(STASH_TB_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(STASH_TB_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: tb-stash $(STASH_TB_TARGETS)
+tb-stash: $(STASH_TB_TARGETS)
+
+ifneq ($(STASH_TESTS_ON),)
+TEST_TARGETS += $(STASH_TB_TARGETS)
+endif

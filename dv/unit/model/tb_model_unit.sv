@@ -518,6 +518,8 @@ module tb_model_unit;
     return sb.error_count();
   endfunction
 
+  `include "tb_model_stash.svh"
+
   // Clean flow passes, and every planted fault is caught
   task automatic test_scoreboard();
     int count;
@@ -567,6 +569,7 @@ module tb_model_unit;
     if (selected == "all" || selected == "dueling") test_dueling();
     if (selected == "all" || selected == "victims") test_victims();
     if (selected == "all" || selected == "scoreboard") test_scoreboard();
+    if (selected == "all" || selected == "stash") test_stash();
 
     $display("[MODEL] %0d checks, %0d failed", checks, failures);
     if (checks == 0) $display("TEST FAILED (no test named %s)", selected);
