@@ -31,6 +31,10 @@ wires of each slice, which it samples as observation points.
    * - Probe monitor (``kl_probe_mon``)
      - One per slice. Passes admissions, results and retirements to the
        scoreboard and times each result against its admission
+   * - Device agent (``kl_dev_agent``)
+     - AXI4 master on the stash port. Sends queued bursts (``kl_dev_burst``)
+       with their W beats after the AW transfer, takes B and R with ready
+       delays from ``kl_dev_cfg``, and is enabled only by the stash tests
    * - Environment (``kl_env``)
      - Owns the models, the scoreboard and the cycle count, resets
        everything together, runs the watchdog and gives the verdict
@@ -142,6 +146,11 @@ Scoreboard calls
      - ``mem_write``, ``mem_write_resp``
    * - Successful APB write of a way mask or quota
      - ``set_way_mask``, ``set_quota``
+   * - Stash AW or AR transfer, B response, R beat
+     - ``stash.dev_write_accepted``, ``stash.dev_read_accepted``,
+       ``stash.dev_bresp``, ``stash.dev_rbeat``
+   * - Successful APB write of ``REG_STASH_CLASS``
+     - ``stash.set_stash_class``
 
 Within one cycle the probes are reported first, then the memory ports, then
 the cores in core order. A reset in mid-test starts a new scoreboard and
@@ -436,12 +445,68 @@ reporting them, for tests that plant faults). The plusarg ``+SB_VERBOSE``
 prints every event, and ``+SB_MAX_REPORTS=n`` changes how many errors are
 printed (50 by default). Every error is counted either way.
 
-The model does not yet cover the stash port and the maintenance engine,
-which are not part of this release. A line touched by a device write or a
-stash allocation is marked unknown, and the first data seen for it becomes
-its value. Set/way operations and scrub follow the design's result and own
-their way on a hit. A tag double-bit error drops a line without a message,
-so a test that injects one will see the model disagree.
+The model does not yet cover the maintenance engine. Set/way operations
+and scrub follow the design's result and own their way on a hit. A tag
+double-bit error drops a line without a message, so a test that injects one
+will see the model disagree.
+
+Stash port
+~~~~~~~~~~
+
+The stash part of the model, ``kl_stash_sb``, belongs to the scoreboard and
+is replaced with it on reset. It splits every accepted burst into line
+operations exactly as the specification's Bursts section does, and refused
+bursts keep their place in the order with no operation. A device line
+operation admitted at a slice (``OP_DEV_RD``, ``OP_DEV_WR``,
+``OP_STASH_WR``) is matched by opcode and line. A write must be the first
+unperformed operation of some ``AWID``, and one that belongs to a later
+operation of its ID is reported as issued too early. A read may be any
+unadmitted operation of an accepted read burst. The core and request ID
+fields of these admissions are not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lookup result
+     - What the model expects
+   * - Write, hit
+     - ``SNP_INV`` to every core in the vector. Once every answer and its
+       data are in, the device's bytes are merged over the latest value, the
+       line is dirty with an empty vector, and the operation is performed
+   * - Hinted write, miss
+     - Victim choice in the class of ``REG_STASH_CLASS`` under its way mask,
+       with back-invalidation as for a demand miss. A whole line is placed
+       at once; a partial one after its memory read, merged over memory
+   * - Hinted write, failed merge read
+     - The way returns to invalid, the device's bytes go to memory with
+       their own strobes, and the operation is performed when that write is
+       answered. ``BRESP`` is ``SLVERR`` only when that write fails
+   * - Write without hint, miss
+     - ``NOALLOC_MISS`` and one memory write with the device's strobes
+   * - Read, hit
+     - ``SNP_SHARED`` to an E or M holder, dirty data into the array, and
+       the latest value returned
+   * - Read, miss
+     - ``NOALLOC_MISS`` and a memory read. A failed read answers both beats
+       with ``SLVERR``
+
+An operation is performed when its value is in place, every snoop of its
+tracker (the victim's included) is answered and any memory read is back.
+A write operation with no strobe set is performed by the stash unit itself,
+when it reaches the head of its ID. ``BRESP`` must follow every operation of
+its burst, in acceptance order per ``AWID``, and is ``SLVERR`` for a refused
+burst or a failed memory write of the merge path. R beats must come in the
+order of acceptance over every ID, with the value of their operation when it
+was performed, ``SLVERR`` for a beat that holds a poisoned word or a failed
+memory read, and zero data with ``SLVERR`` for a refused burst.
+
+A test that corrupts a word of the array tells the model with
+``stash.mark_ue(line, word)``. A stash write that leaves any byte of such a
+word keeps it poisoned, and one that covers all eight bytes clears it. A
+core read that hits a line with a poisoned word must carry the error flag.
+A poisoned word of a dirty victim is not compared when it is written to
+memory, and its value is taken from that write.
 
 Nested-loop trace
 ~~~~~~~~~~~~~~~~~
@@ -1064,3 +1129,112 @@ it, because the model checks no data of an answer that has the error flag.
 
 Both faults are listed under Known issues in the README, and the tests stay
 in the suite unchanged.
+
+Stash port tests
+----------------
+
+The stash tests enable the device agent and check every burst against the
+stash part of the model, beside the checks of every other test. Random
+bursts are instances of ``kl_dev_burst``, drawn with ``randomize()`` before
+the traffic starts, because the simulator draws about 100 objects a second.
+Their named constraints keep the burst legal (``c_legal``), pick the ID,
+line, length, start beat, hint, whole-line strobes and the gap before the
+address (``c_id``, ``c_line``, ``c_len``, ``c_start``, ``c_hint``,
+``c_full``, ``c_gap``). A partial burst draws its strobes per beat, with
+some beats all ones and some all zero. ``kl_dev_cfg`` holds the ready rates
+of B and R (``c_ready``) and the longest stretch either is held low
+(``c_hold``). The sequence ``kl_dev_seq`` feeds the agent and holds back a
+burst that would write a line that another ID is writing, or read a line
+that another read holds, because the model tells such operations apart only
+by their line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Target
+     - Build
+     - Stimulus and expected outcome
+   * - ``tb-stash-flag``
+     - 2, 64, 8, 4
+     - Six trials. Cores hold A (one in M, one in E, or two in S). The
+       device writes A whole and then one byte of F, with one ``AWID``,
+       hinted in every other trial. Core 3 reads F until it sees the new
+       byte, then reads A and must get the device's A. The cores that held A
+       end in I
+   * - ``tb-stash-partial``
+     - 2, 64, 8, 4
+     - Eight partial writes with random strobes to a line held in M, E or S,
+       with and without the hint. The holders end in I, and the next reader
+       gets the device's bytes over the holder's line
+   * - ``tb-stash-poison``
+     - 1, 64, 8, 4
+     - A line is filled with two bits of one word flipped. A hinted write
+       leaves one byte of that word: the device read answers ``SLVERR`` on
+       that word's beat, and a core read gets the error flag and stays in I.
+       A second line gets a write that covers exactly the bad word: both
+       beats read ``OKAY`` and the core gets the merged line in E
+   * - ``tb-stash-merge-fail``
+     - 2, 64, 8, 4
+     - Hinted partial writes to lines that memory reads with ``SLVERR``.
+       Memory then holds the device's bytes over its old line and ``BRESP``
+       is ``OKAY``. In two trials the memory write fails as well, memory is
+       unchanged and ``BRESP`` is ``SLVERR``. A core read afterwards gets
+       what memory holds
+   * - ``tb-stash-bad-burst``
+     - 2, 64, 8, 4
+     - Writes that are FIXED, of size 4, of size 6 and a three-beat WRAP,
+       and reads that are FIXED and of size 3. Each write gets ``SLVERR``,
+       each read ``AxLEN`` + 1 beats of ``SLVERR`` with zero data, no slice
+       looks anything up and memory is unchanged. A legal write afterwards
+       completes
+   * - ``tb-stash-noalloc``
+     - 2, 64, 8, 4
+     - Writes without the hint, whole and partial, to lines that are not
+       resident: ``NOALLOC_MISS``, memory holds the device's bytes and the
+       next core read misses. A second write without the hint to the now
+       resident line hits, invalidates the holder and is seen by the next
+       read
+   * - ``tb-stash-one-way``
+     - 1, 64, 16, 4
+     - ``REG_STASH_CLASS`` is 5, its way mask holds way 14 and its quota is
+       one tracker. Five hinted writes to one set each miss into way 14 and
+       write the previous line back. Six more, one per ID, run under the
+       quota of one. The first line comes back from memory
+   * - ``tb-stash-race``
+     - 2, 64, 8, 4
+     - A partial write and a core ``RD_UNIQUE`` of one line, the write 3
+       cycles before to 3 cycles after the read. Either order is legal: the
+       core holds the merged line in E or nothing, and the next reader gets
+       the merged line
+   * - ``tb-stash-random-s1`` to ``-s8``
+     - 1, 64, 8, 4 and 2, 128, 16, 8 and 4, 64, 8, 16 and 8, 64, 16, 16
+     - 300 random bursts over four IDs on the cores' shared lines, beside
+       random core traffic for 8,000 cycles. Line operations of two IDs,
+       and of two slices where there are two, must be in flight at once
+   * - ``tb-stash-backpressure``
+     - 2, 64, 8, 8
+     - The random test with B and R ready in a quarter of cycles and held
+       low for up to 30 cycles, and memory withholding every ready and
+       valid
+   * - ``tb-stash-reset``
+     - 2, 64, 8, 4
+     - The random test, a reset with bursts outstanding, and a hinted write
+       offered from inside the reset. The port must not be ready while
+       ``rst_n`` is low or before the first credit pulse, must take the
+       write in its first ready cycle, and the line must read back
+   * - ``tb-stash-throughput``
+     - 8, 256, 16, 16
+     - 256 INCR bursts of 2, 4 or 8 whole lines with the hint, over 16 IDs,
+       with no core traffic. Lines per cycle is counted from the first W
+       beat to the last and must be at least 0.5, one beat per cycle
+
+The model's own stash cases run in ``test-model`` as the case ``stash``. A
+clean flow of a hinted write over a line held in M, a partial miss, two
+reads and a core read passes, and nine planted faults are each reported: a
+next operation issued before the previous one was performed, an early or
+wrong ``BRESP``, a missing snoop, stale or misflagged read data, stale data
+to a core, a wrong class and reads answered out of order. A second flow
+(a write without the hint, a failed merge read, a FIXED burst and an
+operation with no strobes) passes, and four faults planted there are
+reported.

@@ -759,9 +759,12 @@ class kl_test_stash_reset extends kl_test_stash_random;
   endtask
 endclass
 
-// Whole-line hinted writes over eight IDs, lines per cycle
+// Whole-line hinted writes over 16 IDs, lines per cycle
 class kl_test_stash_throughput extends kl_test_stash_base;
   int bursts = 256;
+  int num_ids = 16;
+
+  // One W beat per cycle is half a line per cycle
   real target_lines = 0.5;
 
   virtual task run(kl_env env);
@@ -784,14 +787,14 @@ class kl_test_stash_throughput extends kl_test_stash_base;
       kl_dev_burst b;
       int len;
       len = 2 * (1 << (i % 3)) * 2 - 1;
-      b = make_burst(1, i % 8, ('h10_0000 + longint'(i) * 8) << 6, len, AXI_INCR, 1);
+      b = make_burst(1, i % num_ids, ('h10_0000 + longint'(i) * 8) << 6, len, AXI_INCR, 1);
       b.full_strobes = 1;
       b.fill_payload();
       lines_sent += (len + 1) / 2;
       list.push_back(b);
     end
     foreach (list[i]) env.dev.send(list[i]);
-    note($sformatf("%0d bursts, %0d whole lines over 8 IDs", bursts, lines_sent));
+    note($sformatf("%0d bursts, %0d whole lines over %0d IDs", bursts, lines_sent, num_ids));
 
     // Time from the first W beat to the last
     beats_before = env.dev.w_beats;
