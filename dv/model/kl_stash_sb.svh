@@ -281,6 +281,9 @@ class kl_stash_sb;
     if (t.op == int'(OP_STASH_WR) && t.cls != stash_class)
       fail($sformatf("stash write of line %h admitted in class %0d, REG_STASH_CLASS is %0d", t.line,
                      t.cls, stash_class));
+    if (t.op != int'(OP_STASH_WR) && t.cls != 0)
+      fail($sformatf("device op %0d of line %h admitted in class %0d, expected 0", t.op, t.line,
+                     t.cls));
     found.admitted = 1;
     found.slice = s.id;
     found.trk = t.index;
