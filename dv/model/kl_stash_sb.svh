@@ -67,7 +67,8 @@ class kl_stash_sb;
 
   // Port side
 
-  // Split a burst into one operation per run of beats in one line
+  // Split a burst into line operations; one ends after a beat in the second
+  // half of a line
   function kl_dev_txn make_txn(bit write, longint cyc, int id, longint addr, int len, int kind,
                                int size, bit hint);
     kl_dev_txn t;
@@ -96,7 +97,7 @@ class kl_stash_sb;
       if (kind == 1) beat_addr = t.addr + 32 * beat;
       else beat_addr = base + ((t.addr - base + 32 * beat) % window);
       line = (beat_addr >> 6) & ((longint'(1) << MSG_LINE_W) - 1);
-      if (t.ops.size() == 0 || t.ops[$].line != line) begin
+      if (t.ops.size() == 0 || t.ops[$].line != line || t.beat_half[$] == 1) begin
         kl_dev_op op;
         op = new();
         op.txn = t;
