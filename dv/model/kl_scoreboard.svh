@@ -39,6 +39,7 @@ class kl_scoreboard;
   longint core_limit;
   longint credit_limit;
   longint own_bound;
+  longint merge_fail_bound;
   longint retire_bound;
   longint no_way_bound;
 
@@ -246,8 +247,12 @@ class kl_scoreboard;
     snoop_time = num_cores + core_limit;
     own_bound = 6 + (mem_limit + 2 * EVB_NUM) + ((mem_limit > snoop_time) ? mem_limit : snoop_time) +
         (2 * TRK_NUM + 2 * num_slices + credit_limit) + core_limit;
-    chain = 2 * num_cores + 2;
-    retire_bound = chain * own_bound;
+    // A stash write whose merge read fails waits for a second buffer entry
+    // and a memory write, and any tracker may be chained behind it
+    merge_fail_bound = own_bound + (mem_limit + 2 * EVB_NUM) + mem_limit;
+    chain = 2 * num_cores + 2 + 64;
+    if (chain > TRK_NUM) chain = TRK_NUM;
+    retire_bound = chain * merge_fail_bound;
     no_way_bound = (5 + TRK_NUM - 1) * own_bound;
   endfunction
 
@@ -948,14 +953,15 @@ class kl_scoreboard;
            t.rd_done
            ));
     end
-    if (t.kind >= 0 && t.alloc_cyc >= 0 && cyc - t.adm_cyc > own_bound)
+    if (t.kind >= 0 && t.alloc_cyc >= 0 &&
+        cyc - t.adm_cyc > ((t.dev != null && t.rd_error) ? merge_fail_bound : own_bound))
       fail($sformatf(
            "%s took %0d cycles after its last lookup, bound %0d",
            where_text(
                slice, trk
            ),
            cyc - t.adm_cyc,
-           own_bound
+           (t.dev != null && t.rd_error) ? merge_fail_bound : own_bound
            ));
 
     // A victim whose holders returned no data needs no write

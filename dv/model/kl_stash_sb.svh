@@ -429,11 +429,7 @@ class kl_stash_sb;
       else begin
         op.known = !sb.unknown.exists(t.line);
         op.value = sb.value_of(t.line);
-        op.beat_err = 0;
-        if (poison.exists(t.line)) begin
-          if (poison[t.line][3:0] != 0) op.beat_err[0] = 1;
-          if (poison[t.line][7:4] != 0) op.beat_err[1] = 1;
-        end
+        op.beat_err = poisoned(t.line) ? 2'b11 : 2'b00;
         if (t.snp_todo != 0) begin
           if (t.snp_dirty) s.dir_dirty[index] = 1;
           s.dir_excl[index] = 0;

@@ -385,11 +385,11 @@ class kl_test_stash_poison extends kl_test_stash_base;
     note($sformatf("line %h: word %0d uncorrectable, device strobes %h", line, word, strb));
     write_and_wait(4, line, dev_data, strb, 1);
 
-    // Device read: the beat with the poisoned word answers SLVERR
+    // Device read: the error is found per line, so both beats answer SLVERR
     read_line(5, line, value, resp);
     note($sformatf("device read of line %h: RRESP %0d %0d", line, resp[0], resp[1]));
-    if (leave_partial && resp[word/4] != AXI_SLVERR)
-      fail($sformatf("beat %0d of the poisoned line answered %0d", word / 4, resp[word/4]));
+    if (leave_partial && (resp[0] != AXI_SLVERR || resp[1] != AXI_SLVERR))
+      fail($sformatf("the poisoned line answered RRESP %0d %0d", resp[0], resp[1]));
     if (!leave_partial && (resp[0] != AXI_OKAY || resp[1] != AXI_OKAY))
       fail("a fully overwritten word still reads as an error");
 
