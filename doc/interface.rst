@@ -1341,12 +1341,13 @@ Address bits ``[4:0]`` are ignored, so you select bytes with ``WSTRB`` alone,
 and a read beat always returns the whole 32 bytes. INCR bursts are not
 checked against the 4 KiB boundary, and addresses simply keep counting.
 
-The beats of a burst are split into line operations in beat order. Beats in
-a row that fall in one line form one operation, so an operation carries one
-or two beats. A WRAP burst that starts in the second half of a line sends
-that half as one operation and the first half, which comes last, as another.
-This holds for a 64-byte WRAP burst too, which therefore makes two
-operations on one line.
+The beats of a burst are split into line operations in beat order. An
+operation ends after a beat in the second half of a line (address bit 5
+set) and after the last beat of the burst, so it carries one or two beats of
+one line. A WRAP burst that starts in the second half of a line therefore
+sends that half as one operation and the first half, which comes last, as
+another. This holds for a 64-byte WRAP burst too, which makes two operations
+on one line.
 
 A burst is refused when any of these holds:
 
@@ -1383,9 +1384,13 @@ Capacity
    * - Read line operations issued and not yet returned on R
      - 32
 
-``AWREADY`` is low while 16 write bursts are held, ``WREADY`` while 32 write
-line operations are held, and ``ARREADY`` while four read bursts wait to be
-split. With free write line operations the port takes one W beat per cycle.
+``AWREADY`` is low while 16 write bursts are held, and ``ARREADY`` while
+four read bursts wait to be split. ``WREADY`` is low while all 32 write line
+operations are held, and it can rise up to two cycles after one of them is
+performed. While write line operations are free, the port takes one W beat
+per cycle. A refused read burst also holds read line operations, split as an INCR
+burst of its address and length would be, until its beats are returned on
+R.
 
 Writes
 ------

@@ -71,6 +71,10 @@ tb-vl: $(VL_TB_TARGETS)
 # its requester in the core-valid vector, so it is snooped later
 KNOWN_FAIL_TARGETS += tb-ded-hit tb-ded-dirty-victim
 
+# Checks the stash port held off, which it no longer is; it is replaced by the
+# stash tests once the slices take line operations
+KNOWN_FAIL_TARGETS += tb-stash-held
+
 # Stash port tests, as target:test:slices:sets:ways:cores:seed. They need the
 # stash unit, so make test runs them only once STASH_TESTS_ON is set.
 STASH_TB_TESTS := \
