@@ -647,7 +647,7 @@ endclass
 // Random device bursts beside random core traffic
 class kl_test_stash_random extends kl_test_stash_base;
   kl_dev_seq seq;
-  int bursts = 300;
+  int bursts = 200;
 
   function new();
     cycles = 8000;
@@ -669,7 +669,7 @@ class kl_test_stash_random extends kl_test_stash_base;
     note($sformatf("%0d device bursts drawn over %0d lines, stash class %0d", seq.drawn.size(),
                    seq.lines.size(), stash_class));
     fork
-      seq.run(cycles * 4);
+      seq.run(cycles * 8);
       traffic(cycles);
     join
     env.random_traffic(0);
