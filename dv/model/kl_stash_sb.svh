@@ -29,6 +29,7 @@ class kl_stash_sb;
   longint poisoned_words;
   int in_flight;
   int max_in_flight;
+  longint perform_latency;
   int max_ids_in_flight;
   int max_slices_in_flight;
 
@@ -44,6 +45,7 @@ class kl_stash_sb;
     poisoned_words = 0;
     in_flight = 0;
     max_in_flight = 0;
+    perform_latency = 0;
     max_ids_in_flight = 0;
     max_slices_in_flight = 0;
   endfunction
@@ -443,6 +445,7 @@ class kl_stash_sb;
     op.perform_cyc = cyc;
     ops_performed++;
     in_flight--;
+    perform_latency += cyc - op.adm_cyc;
     sb.note($sformatf("%0d: %s performed", cyc, op.describe()));
   endfunction
 
@@ -518,6 +521,7 @@ class kl_stash_sb;
       op.perform_cyc = cyc;
       ops_performed++;
       in_flight--;
+      perform_latency += cyc - op.adm_cyc;
     end
   endfunction
 

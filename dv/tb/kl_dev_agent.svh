@@ -178,6 +178,8 @@ class kl_dev_agent;
   longint writes_accepted;
   longint reads_accepted;
   longint w_beats;
+  longint w_stalls;
+  longint aw_stalls;
   longint r_beats;
   longint b_seen;
   longint b_errors;
@@ -224,6 +226,8 @@ class kl_dev_agent;
     writes_accepted = 0;
     reads_accepted = 0;
     w_beats = 0;
+    w_stalls = 0;
+    aw_stalls = 0;
     r_beats = 0;
     b_seen = 0;
     b_errors = 0;
@@ -329,6 +333,8 @@ class kl_dev_agent;
       first_ready_cyc = cyc;
     aw_taken = out_awvalid && vif.awready === 1'b1;
     w_taken = out_wvalid && vif.wready === 1'b1;
+    if (out_awvalid && !aw_taken) aw_stalls++;
+    if (out_wvalid && !w_taken) w_stalls++;
     ar_taken = out_arvalid && vif.arready === 1'b1;
 
     // Address handshakes

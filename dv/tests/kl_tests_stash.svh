@@ -603,9 +603,11 @@ class kl_test_stash_race extends kl_test_stash_base;
     super.run(env);
     core_first   = 0;
     device_first = 0;
-    for (int skew = -3; skew <= 3 && !env.hung; skew++) begin
+    // The device path to the slice is a few cycles longer than the core's, so
+    // the sweep runs past zero until the read wins
+    for (int skew = -2; skew <= 10 && !env.hung; skew++) begin
       kl_dev_burst b;
-      line = env.amap.make_line((skew + 3) % env.num_slices, 40 + skew, 'hC00);
+      line = env.amap.make_line((skew + 4) % env.num_slices, 30 + skew, 'hC00);
       request(1, REQ_RD_SHARED, line);
       old_value = env.cores[1].get_data(line);
       request(1, REQ_EVICT, line);
@@ -640,6 +642,7 @@ class kl_test_stash_race extends kl_test_stash_base;
     end
     note($sformatf("%0d trials with the core first, %0d with the device first", core_first,
                    device_first));
+    if (core_first == 0 || device_first == 0) fail("the sweep did not reach both orders");
     stash_summary();
   endtask
 endclass
@@ -768,48 +771,68 @@ class kl_test_stash_throughput extends kl_test_stash_base;
   real target_lines = 0.5;
 
   virtual task run(kl_env env);
-    kl_dev_burst list[$];
-    longint start_cyc;
-    longint end_cyc;
-    longint beats_before;
-    real lines_per_cycle;
-    longint lines_sent;
+    real short_rate;
+    real mixed_rate;
     super.run(env);
     set_stash_class(3);
     foreach (env.mems[s]) begin
       env.mems[s].cfg.rd_latency = 8;
       env.mems[s].cfg.wr_latency = 8;
     end
+    measure("bursts of 2 lines", 2, 'h10_0000, short_rate);
+    measure("bursts of 2, 4 and 8 lines", 0, 'h20_0000, mixed_rate);
+    stash_summary();
+    if (env.sb.stash.max_ids_in_flight < 2) fail("IDs did not overlap");
+  endtask
 
-    // Bursts of 2 to 8 whole lines, every line distinct
+  // Stream whole lines, each once, and time the first W beat to the last
+  task measure(string label, int lines_per_burst, longint base, output real lines_per_cycle);
+    kl_dev_burst list[$];
+    longint start_cyc;
+    longint end_cyc;
+    longint beats_before;
+    longint stalls_before;
+    longint lines_sent;
+    longint in_flight_sum;
+    longint latency_before;
+    longint performed_before;
     lines_sent = 0;
     for (int i = 0; i < bursts; i++) begin
       kl_dev_burst b;
-      int len;
-      len = 2 * (1 << (i % 3)) * 2 - 1;
-      b = make_burst(1, i % num_ids, ('h10_0000 + longint'(i) * 8) << 6, len, AXI_INCR, 1);
+      int lines;
+      lines = (lines_per_burst != 0) ? lines_per_burst : 2 << (i % 3);
+      b = make_burst(1, i % num_ids, (base + longint'(i) * 8) << 6, 2 * lines - 1, AXI_INCR, 1);
       b.full_strobes = 1;
       b.fill_payload();
-      lines_sent += (len + 1) / 2;
+      lines_sent += lines;
       list.push_back(b);
     end
-    foreach (list[i]) env.dev.send(list[i]);
-    note($sformatf("%0d bursts, %0d whole lines over %0d IDs", bursts, lines_sent, num_ids));
-
-    // Time from the first W beat to the last
+    note($sformatf("%s: %0d bursts, %0d whole lines over %0d IDs", label, bursts, lines_sent,
+                   num_ids));
     beats_before = env.dev.w_beats;
+    stalls_before = env.dev.w_stalls;
+    latency_before = env.sb.stash.perform_latency;
+    performed_before = env.sb.stash.ops_performed;
+    foreach (list[i]) env.dev.send(list[i]);
     while (env.dev.w_beats == beats_before && !env.hung) env.wait_cycles(1);
     start_cyc = env.cyc;
-    while (env.dev.aw_q.size() + env.dev.w_q.size() != 0 && !env.hung) env.wait_cycles(1);
+    in_flight_sum = 0;
+    while (env.dev.aw_q.size() + env.dev.w_q.size() != 0 && !env.hung) begin
+      env.wait_cycles(1);
+      in_flight_sum += env.sb.stash.in_flight;
+    end
     end_cyc = env.cyc;
     wait_device_idle();
     lines_per_cycle = real'(env.dev.w_beats - beats_before) / 2.0 / real'(end_cyc - start_cyc + 1);
-    $display("[TEST] stash throughput: %0d lines in %0d cycles, %.3f lines per cycle (target %.2f)",
-             (env.dev.w_beats - beats_before) / 2, end_cyc - start_cyc + 1, lines_per_cycle,
+    $display("[TEST] stash throughput, %s: %0d lines in %0d cycles, %.3f lines per cycle (target %.2f)",
+             label, (env.dev.w_beats - beats_before) / 2, end_cyc - start_cyc + 1, lines_per_cycle,
              target_lines);
-    stash_summary();
+    note($sformatf("%s: W offered and not taken in %0d cycles, %.1f line operations in the slices on average, %.1f cycles from admission to performed",
+                   label, env.dev.w_stalls - stalls_before,
+                   real'(in_flight_sum) / real'(end_cyc - start_cyc + 1),
+                   real'(env.sb.stash.perform_latency - latency_before) /
+                   real'(env.sb.stash.ops_performed - performed_before)));
     if (lines_per_cycle < target_lines)
-      fail($sformatf("%.3f lines per cycle is below %.2f", lines_per_cycle, target_lines));
-    if (env.sb.stash.max_ids_in_flight < 2) fail("IDs did not overlap");
+      fail($sformatf("%s: %.3f lines per cycle is below %.2f", label, lines_per_cycle, target_lines));
   endtask
 endclass
