@@ -688,6 +688,11 @@ endclass
 
 // B and R held back by the device, memory backpressure beside it
 class kl_test_stash_backpressure extends kl_test_stash_random;
+  function new();
+    bursts = 100;
+    cycles = 6000;
+  endfunction
+
   virtual function void configure_device();
     env.dev.cfg.bready_pct = 25;
     env.dev.cfg.rready_pct = 25;
