@@ -1,3 +1,4 @@
 +incdir+../../model
++incdir+.
 ../../model/kl_ref_pkg.sv
 tb_model_unit.sv
