@@ -11,7 +11,9 @@ class kl_stash_sb;
   int stash_class;
 
   // Words of the array copy that decode as uncorrectable, per line, and
-  // those of dirty victims on their way to memory
+  // those of dirty victims on their way to memory. The scoreboard's own
+  // poisoned set names the lines; a line it names without words counts as
+  // poisoned in every word.
   bit [7:0] poison[longint];
   bit [7:0] evb_poison[longint];
 
@@ -397,6 +399,7 @@ class kl_stash_sb;
     bit [511:0] value;
     value = merge(old, t.dev.data, t.dev.strb);
     poison.delete(t.line);
+    sb.poisoned.delete(t.line);
     sb.latest[t.line] = value;
     sb.array_data[t.line] = value;
     sb.unknown.delete(t.line);
@@ -431,7 +434,7 @@ class kl_stash_sb;
       else begin
         op.known = !sb.unknown.exists(t.line);
         op.value = sb.value_of(t.line);
-        op.beat_err = poisoned(t.line) ? 2'b11 : 2'b00;
+        op.beat_err = sb.poisoned.exists(t.line) ? 2'b11 : 2'b00;
         if (t.snp_todo != 0) begin
           if (t.snp_dirty) s.dir_dirty[index] = 1;
           s.dir_excl[index] = 0;
@@ -455,12 +458,16 @@ class kl_stash_sb;
     kl_dev_op op;
     op = t.dev;
     value = merge(sb.value_of(t.line), op.data, op.strb);
-    if (poison.exists(t.line)) begin
+    if (sb.poisoned.exists(t.line)) begin
+      if (!poison.exists(t.line)) poison[t.line] = 8'hFF;
       for (int w = 0; w < 8; w++) begin
         if (poison[t.line][w] && op.strb[w*8+:8] == 8'hFF) poison[t.line][w] = 1'b0;
         else if (poison[t.line][w]) poisoned_words++;
       end
-      if (poison[t.line] == 0) poison.delete(t.line);
+      if (poison[t.line] == 0) begin
+        poison.delete(t.line);
+        sb.poisoned.delete(t.line);
+      end
     end
     sb.latest[t.line] = value;
     sb.array_data[t.line] = value;
@@ -530,10 +537,7 @@ class kl_stash_sb;
   function void mark_ue(longint line, int word);
     if (!poison.exists(line)) poison[line] = 0;
     poison[line][word] = 1'b1;
-  endfunction
-
-  function bit poisoned(longint line);
-    return poison.exists(line) && poison[line] != 0;
+    sb.poisoned[line] = 1;
   endfunction
 
   function void on_victim(longint line, bit dirty);

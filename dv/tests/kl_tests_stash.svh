@@ -195,6 +195,17 @@ class kl_test_stash_base extends kl_test_random;
                      env.cores[core].get_data(line), want));
   endfunction
 
+  // Lines the cores share, and core 0's own, for device bursts
+  function void device_pool(ref longint lines[$]);
+    kl_core_seq core_seq;
+    core_seq = env.cores[0].seq;
+    lines.delete();
+    for (int i = 0; i < core_seq.shared_lines; i++)
+      lines.push_back(core_seq.pool_line(i, core_seq.shared_span, core_seq.shared_set_base,
+                                         core_seq.shared_tag_base));
+    core_seq.own_pool(lines);
+  endfunction
+
   function void stash_summary();
     kl_stash_sb st;
     st = env.sb.stash;
@@ -666,7 +677,7 @@ class kl_test_stash_random extends kl_test_stash_base;
     configure();
     set_stash_class($urandom_range(3));
     seq = new(env);
-    seq.lines = env.cores[0].cfg.pool;
+    device_pool(seq.lines);
     configure_device();
     seq.draw(bursts);
     note($sformatf("%0d device bursts drawn over %0d lines, stash class %0d", seq.drawn.size(),
@@ -699,7 +710,7 @@ class kl_test_stash_backpressure extends kl_test_stash_random;
     env.dev.cfg.hold_max = 30;
     seq.write_pct = 50;
     foreach (env.mems[s]) begin
-      env.mems[s].cfg.set_backpressure(60);
+      env.mems[s].seq.set_backpressure(60);
       env.mems[s].cfg.rd_latency = 40;
       env.mems[s].cfg.wr_latency = 40;
     end
@@ -755,7 +766,7 @@ class kl_test_stash_reset extends kl_test_stash_random;
     // Traffic again after the reset
     setup_pools();
     seq = new(env);
-    seq.lines = env.cores[0].cfg.pool;
+    device_pool(seq.lines);
     seq.draw(100);
     fork
       seq.run(cycles * 2);
