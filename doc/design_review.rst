@@ -66,8 +66,9 @@ First review
      - Error-flagged data leaves the requester in I. A failed merge read
        sends the device bytes to memory with strobes.
      - ``tb-fill-error`` (fill ``SLVERR`` then another core's
-       ``RD_UNIQUE``), ``tb-mem-error`` and the message protocol model; the
-       stash part comes with the stash port
+       ``RD_UNIQUE``), ``tb-mem-error`` and the message protocol model.
+       ``tb-stash-merge-fail`` for the failed merge read: memory holds the
+       device's bytes over its line, and ``BRESP`` follows that write
    * - 6
      - A miss whose victim is held M needs one tracker buffer for both the
        victim's snoop data and the fill, or memory data and core data arrive
@@ -94,8 +95,11 @@ First review
        issue and ``BRESP`` wait for it.
      - ``test-stash`` and ``kl_chk_stash`` for the stash unit's side (one
        line per ID in the slices, next line only after the completion,
-       ``BRESP`` after the last). The slice's side and a top-level test
-       of A then F are not in yet
+       ``BRESP`` after the last). ``tb-stash-flag`` at the top level: cores
+       hold A in M, E or S, A and F of one ``AWID`` sit in two slices, and
+       a core that reads the new F must read the new A. The model also
+       fails any line issued before the previous one of its ID was
+       performed, in every stash test
    * - 9
      - 52 general trackers over a 150-cycle miss lifetime carry about 0.35
        misses per cycle, not 0.5; a latency probe's hits also need general
@@ -142,8 +146,10 @@ First review
      - medium
      - Such a word is written back with a fixed poison code that decodes as
        uncorrectable.
-     - not built yet: read-modify-write comes with the stash port; the poison
-       code exists in the SECDED library
+     - ``tb-stash-poison``: a write that leaves one byte of a word with a
+       double-bit error keeps it poisoned, so the device read answers
+       ``SLVERR`` and a core read gets the error flag and stays in I. A
+       write that covers the word makes it clean
    * - 14
      - Maintenance or scrub started during the initialization sweep reads
        unswept tags and writes garbage to memory.

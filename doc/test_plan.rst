@@ -97,10 +97,40 @@ Functions
        slices) and ``kl_chk_stash``
    * - A beat per cycle for whole-line hinted writes over several IDs
      - ``test-stash`` (``stash-stream``) at the unit, with slice stand-ins
-       that complete a line in 12 to 20 cycles. No top-level figure yet
-   * - Stash writes and reads at the top level
-     - Not covered yet. The slices hold their stash ready low until they
-       take line operations, and ``tb-stash-held`` runs as a known failure
+       that complete a line in 12 to 20 cycles, and ``tb-stash-throughput``
+       at the top level with bursts of 2 lines and with bursts of 2, 4 and
+       8 lines, over 16 IDs
+   * - Stash writes with and without the hint: allocation into
+       ``REG_STASH_CLASS`` under its way mask and quota, victims written
+       back, resident lines updated in place, misses without the hint sent
+       to memory with the device's strobes, partial lines merged
+     - ``tb-stash-partial``, ``tb-stash-noalloc``, ``tb-stash-one-way``
+       and the random stash tests, against the model
+   * - Every core copy invalidated before a stash write is performed, and
+       dirty data of an M holder merged under the device's bytes
+     - ``tb-stash-partial`` (holders in M, E and S), ``tb-stash-flag`` and
+       the random stash tests
+   * - Writes of one ``AWID`` performed in order, the next line issued only
+       after the previous one is performed, ``BRESP`` after every line
+     - ``tb-stash-flag`` (a core that sees the new flag must see the new
+       line) and the model's order checks in every stash test
+   * - Coherent device reads that never allocate, R in acceptance and beat
+       order, ``SLVERR`` for a failed memory read or a poisoned line
+     - The random stash tests, ``tb-stash-poison`` and
+       ``tb-stash-backpressure``
+   * - Refused bursts (FIXED, wrong size, WRAP of a wrong length)
+     - ``tb-stash-bad-burst``
+   * - A device write and a core ``RD_UNIQUE`` of one line in the same
+       cycles
+     - ``tb-stash-race``, which sweeps the write from 2 cycles before to 10
+       cycles after the read and fails unless both orders occur
+   * - B and R backpressure on the stash port
+     - ``tb-stash-backpressure``
+   * - Stash port closed in reset and during the sweep, reset in
+       mid-traffic, a write taken in the first ready cycle
+     - ``tb-stash-reset``
+   * - Random core and device traffic at 1, 2, 4 and 8 slices
+     - ``tb-stash-random-s1``, ``-s2``, ``-s4`` and ``-s8``
    * - Maintenance engine and patrol scrub
      - Not covered. The specification holds them off in this release, and
        ``tb-apb`` checks that a maintenance start is refused
@@ -179,7 +209,14 @@ Design-review findings
      - ``tb-upgrade-race``
    * - Stash ordering across slices
      - ``test-stash`` checks at the unit that lines of one ID go to their
-       home slices one at a time in burst order. No top-level test yet
+       home slices one at a time in burst order. ``tb-stash-flag`` writes
+       A and F of one ID in two slices while cores hold A, and the model
+       checks the order of every ID in every stash test
+   * - Failed merge read of a partial stash write
+     - ``tb-stash-merge-fail``, with the memory write of the device's bytes
+       answered ``OKAY`` and ``SLVERR``
+   * - Partial write over an uncorrectable word (poison code)
+     - ``tb-stash-poison``
    * - Miss throughput with 52 general trackers, and latency isolation
        under quotas
      - ``tb-miss-throughput`` measures misses per cycle and the miss
