@@ -192,6 +192,10 @@ package kl_test_pkg;
         kl_test_stash_backpressure t = new();
         test = t;
       end
+      "stash_mem_error": begin
+        kl_test_stash_mem_error t = new();
+        test = t;
+      end
       "stash_reset": begin
         kl_test_stash_reset t = new();
         test = t;

@@ -717,6 +717,30 @@ class kl_test_stash_backpressure extends kl_test_stash_random;
   endfunction
 endclass
 
+// Memory read and write errors under device and core traffic
+class kl_test_stash_mem_error extends kl_test_stash_random;
+  function new();
+    cycles = 6000;
+  endfunction
+
+  virtual function void configure_device();
+    seq.full_pct = 30;
+    foreach (env.mems[s]) begin
+      env.mems[s].seq.rd_err_pct = 4;
+      env.mems[s].seq.wr_err_pct = 4;
+      env.mems[s].seq.err_resp   = (s % 2) ? AXI_DECERR : AXI_SLVERR;
+    end
+  endfunction
+
+  virtual task run(kl_env env);
+    super.run(env);
+    note($sformatf("%0d failed merge reads, %0d BRESP and %0d RRESP errors at the device",
+                   env.sb.stash.merge_failures, env.dev.b_errors, env.dev.r_errors));
+    if (env.sb.stash.merge_failures == 0) fail("no merge read failed");
+    if (env.dev.r_errors == 0) fail("no device read saw a memory error");
+  endtask
+endclass
+
 // Reset in mid-traffic, with bursts offered through the reset
 class kl_test_stash_reset extends kl_test_stash_random;
   virtual task run(kl_env env);

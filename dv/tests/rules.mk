@@ -101,6 +101,7 @@ STASH_TB_TESTS := \
   tb-stash-race:stash_race:2:64:8:4:108 \
   tb-stash-backpressure:stash_backpressure:2:64:8:8:109 \
   tb-stash-reset:stash_reset:2:64:8:4:110 \
+  tb-stash-mem-error:stash_mem_error:4:64:8:16:116 \
   tb-stash-random-s1:stash_random:1:64:8:4:111 \
   tb-stash-random-s2:stash_random:2:128:16:8:112 \
   tb-stash-random-s4:stash_random:4:64:8:16:113 \
