@@ -1490,20 +1490,28 @@ by their line.
        quota of one. The first line comes back from memory
    * - ``tb-stash-race``
      - 2, 64, 8, 4
-     - A partial write and a core ``RD_UNIQUE`` of one line, the write 3
-       cycles before to 3 cycles after the read. Either order is legal: the
-       core holds the merged line in E or nothing, and the next reader gets
-       the merged line
+     - A partial write and a core ``RD_UNIQUE`` of one line, the write
+       offered from 2 cycles before to 10 cycles after the read. Either
+       order is legal: the core holds the merged line in E or nothing, and
+       the next reader gets the merged line. The test fails unless both
+       orders occur, because the device path to the slice is a few cycles
+       longer than the core's
    * - ``tb-stash-random-s1`` to ``-s8``
      - 1, 64, 8, 4 and 2, 128, 16, 8 and 4, 64, 8, 16 and 8, 64, 16, 16
-     - 300 random bursts over four IDs on the cores' shared lines, beside
-       random core traffic for 8,000 cycles. Line operations of two IDs,
-       and of two slices where there are two, must be in flight at once
+     - 200 random bursts over four IDs on the cores' shared lines and core
+       0's own, beside random core traffic for 8,000 cycles. Line
+       operations of two IDs, and of two slices where there are two, must
+       be in flight at once
    * - ``tb-stash-backpressure``
      - 2, 64, 8, 8
-     - The random test with B and R ready in a quarter of cycles and held
-       low for up to 30 cycles, and memory withholding every ready and
-       valid
+     - The random test with 100 bursts, B and R ready in a quarter of
+       cycles and held low for up to 30 cycles, and memory withholding
+       every ready and valid
+   * - ``tb-stash-mem-error``
+     - 4, 64, 8, 16
+     - The random test with 4% of memory reads and writes answered
+       ``SLVERR`` or ``DECERR`` and most bursts partial. At least one merge
+       read must fail and one device read must see ``SLVERR``
    * - ``tb-stash-reset``
      - 2, 64, 8, 4
      - The random test, a reset with bursts outstanding, and a hinted write
@@ -1512,9 +1520,11 @@ by their line.
        write in its first ready cycle, and the line must read back
    * - ``tb-stash-throughput``
      - 8, 256, 16, 16
-     - 256 INCR bursts of 2, 4 or 8 whole lines with the hint, over 16 IDs,
-       with no core traffic. Lines per cycle is counted from the first W
-       beat to the last and must be at least 0.5, one beat per cycle
+     - Two streams of 256 INCR bursts of whole lines with the hint over 16
+       IDs, with no core traffic: bursts of 2 lines, then bursts of 2, 4
+       and 8 lines in turn. Lines per cycle is counted from the first W
+       beat to the last and must be at least 0.5, one beat per cycle, in
+       both
 
 The model's own stash cases run in ``test-model`` as the case ``stash``. A
 clean flow of a hinted write over a line held in M, a partial miss, two
@@ -1525,3 +1535,74 @@ to a core, a wrong class and reads answered out of order. A second flow
 (a write without the hint, a failed merge read, a FIXED burst and an
 operation with no strobes) passes, and four faults planted there are
 reported.
+
+.. list-table:: Stash test results
+   :header-rows: 1
+   :widths: 28 10 12 50
+
+   * - Target
+     - Seed
+     - Run time
+     - Result
+   * - ``tb-stash-flag``
+     - 101
+     - 10 s
+     - passes, the flag seen after 3 polls in every trial
+   * - ``tb-stash-partial``
+     - 102
+     - 7 s
+     - passes
+   * - ``tb-stash-poison``
+     - 103
+     - 8 s
+     - passes, both beats of the poisoned line ``SLVERR``
+   * - ``tb-stash-merge-fail``
+     - 104
+     - 8 s
+     - passes, two ``BRESP`` of ``SLVERR`` where the write failed too
+   * - ``tb-stash-bad-burst``
+     - 105
+     - 4 s
+     - passes
+   * - ``tb-stash-noalloc``
+     - 106
+     - 6 s
+     - passes
+   * - ``tb-stash-one-way``
+     - 107
+     - 9 s
+     - passes
+   * - ``tb-stash-race``
+     - 108
+     - 7 s
+     - passes, the write first up to 5 cycles after the read and the read
+       first from 6 cycles on
+   * - ``tb-stash-backpressure``
+     - 109
+     - 65 s
+     - passes, 494 line operations and 597 R beats checked
+   * - ``tb-stash-reset``
+     - 110
+     - 58 s
+     - passes
+   * - ``tb-stash-random-s1``, ``-s2``, ``-s4``, ``-s8``
+     - 111 to 114
+     - 26 s, 68 s, 134 s, 159 s
+     - pass, 914 to 1,008 line operations each
+   * - ``tb-stash-mem-error``
+     - 116
+     - 71 s
+     - passes, one failed merge read and eight R beats with ``SLVERR``
+   * - ``tb-stash-throughput``
+     - 115
+     - 79 s
+     - passes, 0.500 lines per cycle in both streams, ``WREADY`` never low
+       while ``WVALID`` was high
+
+The run times were taken with three simulations at a time. These runs used
+the stash unit and the slice side as they stood on their own branches,
+merged for the purpose. An earlier stash unit took the mixed stream at
+0.458 lines per cycle, with ``WREADY`` low in 220 cycles, because only a few
+IDs had lines in its buffer and each waited five cycles for the next line
+after a completion. The shorter round trip of the present unit brought it
+to 0.500.
