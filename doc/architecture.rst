@@ -59,7 +59,12 @@ A slice contains these units.
        per-class set dueling
    * - ``kl_data``
      - Data array with SECDED per 64 bits, hit reads, tracker reads and
-       writes
+       writes, and the merge slot for device lines
+   * - ``kl_stq``
+     - Stash queue in front of ingress
+   * - ``kl_trk_stash``
+     - Device lines and handles of stash operations, their reads toward the
+       array and the eviction buffer, and the completion flits
    * - ``kl_trk``
      - 64 trackers with their line buffers, chains, waits and every
        transaction flow
@@ -243,20 +248,25 @@ two beats of ``DATA_*`` toward the stash destination of the data-out switch.
 The flit's RID field carries the handle and the error flag of each beat tells
 the unit to answer that beat with ``SLVERR``. A read gets no completion flit.
 
-Inside the unit, accepted write bursts take one of 16 burst entries, and
-their W beats are assembled line by line into 32 write slots, each with a
-line of data and strobes in a register-file RAM. A slot becomes its ID's tail
-when it is filled and records the previous tail as its predecessor, so the
-slots of one ID form a chain that is issued one at a time: a slot is offered
-only when its predecessor has completed. Burst entries are chained by ID in
-the same way, so B responses of one ID keep their order. A round-robin
-arbiter picks among the offered slots and queues the pick two deep in front
-of the issue stage, which reads the line from the RAM and loads the bus
-register. Read bursts wait in a four-deep queue and are split into 32 read
-slots kept as a ring in acceptance order. Data beats are written into a
-second RAM by handle and beat, and R is returned from the head of the ring
-once both beats of its line are in. The unit gives the data-out switch eight
-beat credits after the sweep and returns one for every beat it takes.
+Inside the unit, accepted write bursts take one of 16 burst entries, and their
+W beats are assembled line by line into 32 write slots, each with a line of
+data and strobes in a register-file RAM. A slot becomes its ID's tail when it
+is filled and records the previous tail as its predecessor, so the slots of
+one ID form a chain that is issued one at a time: a slot is offered only when
+its predecessor has completed. Burst entries are chained by ID in the same
+way, so B responses of one ID keep their order. Completions are taken as the
+slices send them, from the slices' registers, and a slot whose predecessor
+completed is offered in the next cycle. A round-robin arbiter picks among the
+offered slots and queues the pick two deep in front of the issue stage. The
+line is read from the RAM as it is queued, and each queue entry keeps its
+data, so the issue stage only hashes the line to its home slice and loads the
+bus register. The unit thus puts the next line of an ID on the bus three
+cycles after the cycle in which the completion of the previous one arrives.
+Read bursts wait in a four-deep queue and are split into 32 read slots kept as
+a ring in acceptance order. Data beats are written into a second RAM by handle
+and beat, and R is returned from the head of the ring once both beats of its
+line are in. The unit gives the data-out switch eight beat credits after the
+sweep and returns one for every beat it takes.
 
 .. list-table:: Slice ports of the stash path
    :header-rows: 1
@@ -276,10 +286,57 @@ beat credits after the sweep and returns one for every beat it takes.
      - The slice takes the operation in this cycle
    * - ``slice_stc_valid``
      - out
-     - A write completion is on ``slice_stc_flit``, always accepted
+     - A write completion is on ``slice_stc_flit``, always accepted. Both
+       come from registers of the slice, because the stash unit uses them
+       in the cycle they arrive
    * - ``slice_stc_flit[STC_W-1:0]``
      - out
      - Handle and response of the completed write
+
+Inside the slice, ``kl_stq`` holds two operations and offers its head to
+ingress as the stash source. It is ready only after the tag sweep. When
+ingress admits the head, the tracker it allocates takes the handle and
+whole-line flag, and ``kl_trk_stash`` writes the strobes and data into a RAM
+of one line per tracker at the tracker's index. The tracker then runs one of
+four flows that the pipeline chooses at P4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Action
+     - Flow
+   * - ``ACT_STASH_HIT``
+     - Write to a resident line. ``SNP_INV`` goes to every holder. Dirty data
+       from an M holder is written to the array first when the write is
+       partial. The device line then goes to the merge slot of the data array
+   * - ``ACT_STASH_FILL``
+     - Hinted write that misses. The victim is handled as for a demand miss.
+       Once the victim read has left the array (and, for a partial write,
+       the memory line is in and written to the way), the device line goes
+       to the merge slot
+   * - ``ACT_DEV_MEM``
+     - Write without the hint that misses. The device line goes with its
+       strobes into an eviction-buffer entry reserved for its own line
+   * - ``ACT_DEV_RD``
+     - Device read. A hit snoops an E or M holder with ``SNP_SHARED``, writes
+       returned dirty data to the array and reads the line toward the stash
+       destination. A miss reads memory and sends the line from the tracker
+       buffer without writing the array
+
+The merge slot of ``kl_data`` takes one device line at a time. A whole line
+is encoded and written in the cycle it arrives when the read slot leaves its
+bank free, and otherwise waits in the slot for the next write slot. Either
+way it goes ahead of the tracker queue. A partial line first reads its way in the read slot,
+after the P4 hit read and ahead of the tracker queue. At D4 the corrected
+old line and the device bytes are merged under the strobes and every word is
+encoded again, and a word whose old value was uncorrectable and whose bytes
+are not all covered is given the poison code. The bank of the merge takes no
+other write from the merge read until the merge write. A merge read answers
+nothing at D4, apart from its error event. Because the merge can pass the
+tracker queue, a tracker sends its line to the merge slot only when no other
+request of its own to that way is still queued (its victim read has reached
+D4 and its earlier array write is done).
 
 Arrays
 ------
@@ -300,6 +357,9 @@ Arrays
      - Four set-interleaved banks of single-port RAMs, each word a whole
        line of eight 72-bit SECDED words. One read and one write per cycle on
        different banks. The hit read at P4 always gets its bank.
+   * - Stash lines
+     - One 1R1W RAM of 64 words of 64 strobes and a line, written at
+       admission
    * - Tracker buffers
      - One 1R1W RAM of 64 line-wide words. AXI read beats and core data beats
        are assembled into line registers that share its write port.
@@ -410,12 +470,15 @@ The interface specification gives the bound as a formula of the memory and
 core response limits. With the limits of the testbench models (a memory that
 answers within 256 cycles, cores that answer within 64 and return a credit
 within 16) and the default build, one tracker's own work takes at most
-``T_own`` = 6 + 384 + 256 + 160 + 64 = 870 cycles. A chain on one line holds
-at most 98 trackers (34 from the cores, maintenance and scrub, and 64 stash
-line operations), so every tracker retires within 98 x 870 = 85,260 cycles,
-and a miss that waits for a candidate way adds at most
-68 x 870 = 59,160 cycles. The bound checker ``kl_chk_trk`` fails a tracker
-that stays active for more than 4,000 cycles, and no test has tripped it.
+``T_own`` = 6 + 384 + 256 + 160 + 64 = 870 cycles. A stash write whose memory
+read fails waits for a second eviction-buffer entry and its own memory write,
+which raises ``T_own`` to 870 + 384 + 256 = 1,510 cycles. The cores,
+maintenance, scrub and 64 stash line operations could put 98 requests on one
+line, but every chained request holds a tracker, so a chain holds at most 64.
+Every tracker therefore retires within 64 x 1,510 = 96,640 cycles, and a miss
+that waits for a candidate way adds at most 68 x 1,510 = 102,680 cycles. The
+bound checker ``kl_chk_trk`` fails a tracker that stays active for more than
+4,000 cycles, and no test has tripped it.
 
 Budgets
 -------

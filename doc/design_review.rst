@@ -66,8 +66,11 @@ First review
      - Error-flagged data leaves the requester in I. A failed merge read
        sends the device bytes to memory with strobes.
      - ``tb-fill-error`` (fill ``SLVERR`` then another core's
-       ``RD_UNIQUE``), ``tb-mem-error`` and the message protocol model.
-       ``tb-stash-merge-fail`` for the failed merge read: memory holds the
+       ``RD_UNIQUE``), ``tb-mem-error`` and the message protocol model. The
+       failed merge read is run by ``tb-stash-slice`` with the slice ports
+       driven from the test (the device bytes reach memory under their
+       strobes, and a refused write completes with ``SLVERR``), and by
+       ``tb-stash-merge-fail`` through the stash port: memory holds the
        device's bytes over its line, and ``BRESP`` follows that write
    * - 6
      - A miss whose victim is held M needs one tracker buffer for both the
@@ -146,9 +149,12 @@ First review
      - medium
      - Such a word is written back with a fixed poison code that decodes as
        uncorrectable.
-     - ``tb-stash-poison``: a write that leaves one byte of a word with a
+     - ``data-poison`` (merges over words with injected single and double
+       errors, read back), ``data-events-poison``, ``tb-stash-slice`` (a
+       core reads the poisoned line with the error flag and stays in I) and
+       ``tb-stash-poison``: a write that leaves one byte of a word with a
        double-bit error keeps it poisoned, so the device read answers
-       ``SLVERR`` and a core read gets the error flag and stays in I. A
+       ``SLVERR`` and a core read gets the error flag and stays in I, and a
        write that covers the word makes it clean
    * - 14
      - Maintenance or scrub started during the initialization sweep reads

@@ -29,7 +29,6 @@ TB_TESTS := \
   tb-apb:apb:4:256:8:8:1 \
   tb-apb-s8:apb:8:256:16:16:1 \
   tb-apb-reset:apb_reset:2:256:8:4:1 \
-  tb-stash-held:stash_held:2:64:8:4:1 \
   tb-hit-bandwidth:hit_bandwidth:8:256:16:16:1 \
   tb-hit-isolation:hit_isolation:8:256:16:16:1 \
   tb-miss-throughput:miss_throughput:8:256:16:16:1 \
@@ -44,7 +43,10 @@ TB_TESTS := \
   tb-cex-noway-window:noway_window:1:64:8:4:1 \
   tb-cex-finish-window:finish_window:1:64:8:4:1 \
   tb-ded-dirty-victim:ded_dirty_victim:1:64:8:4:1 \
-  tb-ded-hit:ded_hit:1:64:8:4:1
+  tb-ded-hit:ded_hit:1:64:8:4:1 \
+  tb-stash-slice:stash_slice:1:64:8:4:1 \
+  tb-stash-slice-s2:stash_slice:2:64:8:4:2 \
+  tb-stash-stream:stash_stream:8:256:16:16:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)
@@ -84,12 +86,8 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Checks the stash port held off, which it no longer is; it is replaced by the
-# stash tests once the slices take line operations
-KNOWN_FAIL_TARGETS += tb-stash-held
-
-# Stash port tests, as target:test:slices:sets:ways:cores:seed. They need the
-# stash unit, so make test runs them only once STASH_TESTS_ON is set.
+# Stash port tests through the device agent, as
+# target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \
   tb-stash-flag:stash_flag:2:64:8:4:101 \
   tb-stash-partial:stash_partial:2:64:8:4:102 \
@@ -113,9 +111,13 @@ STASH_TB_TARGETS := $(foreach t,$(STASH_TB_TESTS),$(call tb_field,$(t),1))
 $(foreach t,$(STASH_TB_TESTS),$(eval $(call tb_field,$(t),1): ; \
   $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
 
-.PHONY: tb-stash $(STASH_TB_TARGETS)
+$(foreach t,$(STASH_TB_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+VL_TB_TARGETS += $(addprefix vl-,$(STASH_TB_TARGETS))
+tb-vl: $(addprefix vl-,$(STASH_TB_TARGETS))
+
+.PHONY: tb-stash $(STASH_TB_TARGETS) $(addprefix vl-,$(STASH_TB_TARGETS))
 tb-stash: $(STASH_TB_TARGETS)
 
-ifneq ($(STASH_TESTS_ON),)
 TEST_TARGETS += $(STASH_TB_TARGETS)
-endif
