@@ -1567,6 +1567,9 @@ by their line.
        beat to the last and must be at least 0.5, one beat per cycle, in
        both
 
+Every stash test has a Verilator target (``vl-tb-stash-flag`` and so on)
+in ``make tb-vl``. They were built and run only in the simulator so far.
+
 The model's own stash cases run in ``test-model`` as the case ``stash``. A
 clean flow of a hinted write over a line held in M, a partial miss, two
 reads and a core read passes, and nine planted faults are each reported: a
