@@ -15,3 +15,4 @@ kl_chk_snp.sv
 kl_chk_stash.sv
 kl_chk_tag.sv
 kl_chk_trk.sv
+kl_mon_slice.sv

@@ -94,25 +94,7 @@ module kl_slice #(
     input wire mem_bvalid,
     output wire mem_bready,
     input wire [5:0] mem_bid,
-    input wire [1:0] mem_bresp,
-
-    // Observation points for the testbench scoreboard
-    output wire probe_adm_valid,
-    output wire [5:0] probe_adm_trk,
-    output wire [3:0] probe_adm_op,
-    output wire [37:0] probe_adm_line,
-    output wire [3:0] probe_adm_cls,
-    output wire [3:0] probe_adm_core,
-    output wire [4:0] probe_adm_rid,
-    output wire probe_adm_reent,
-    output wire probe_res_valid,
-    output wire [5:0] probe_res_trk,
-    output wire [2:0] probe_res_kind,
-    output wire [3:0] probe_res_way,
-    output wire probe_res_vic_valid,
-    output wire [37:0] probe_res_vic_line,
-    output wire probe_retire_valid,
-    output wire [5:0] probe_retire_trk
+    input wire [1:0] mem_bresp
 );
 
   `include "kl_params.vh"
@@ -264,7 +246,6 @@ module kl_slice #(
   wire [ERR_TYPE_W-1:0] dat_err_type;
   wire [SET_W-1:0] dat_err_set;
   wire [WAY_W-1:0] dat_err_way;
-  wire [LINE_W-1:0] dat_err_line;
   wire [ERR_SYN_W-1:0] dat_err_syn;
 
   // Trackers
@@ -334,6 +315,7 @@ module kl_slice #(
   wire [WAY_W-1:0] trk_err_way;
   wire [LINE_W-1:0] trk_err_line;
   wire [ERR_SYN_W-1:0] trk_err_syn;
+  wire [LINE_W-1:0] trk_d4_line;
 
   // Snoop engine
   wire snp_job_ready;
@@ -381,11 +363,13 @@ module kl_slice #(
   wire axim_r_beat;
   wire [BEAT_BITS-1:0] axim_r_data;
   wire axim_r_err;
+  wire [1:0] axim_r_resp;
   wire axim_aw_ready;
   wire axim_w_ready;
   wire axim_b_valid;
   wire [EVB_W-1:0] axim_b_id;
   wire axim_b_err;
+  wire [1:0] axim_b_resp;
 
   // Data out
   wire dout_rb_avail;
@@ -685,7 +669,6 @@ module kl_slice #(
       .dat_err_type(dat_err_type),
       .dat_err_set(dat_err_set),
       .dat_err_way(dat_err_way),
-      .dat_err_line(dat_err_line),
       .dat_err_syn(dat_err_syn)
   );
 
@@ -782,6 +765,7 @@ module kl_slice #(
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
       .dat_rsp_tag_d4(dat_rsp_tag_d4),
       .dat_rsp_ue_d4(dat_rsp_ue_d4),
+      .trk_d4_line(trk_d4_line),
       .trk_dout_valid(trk_dout_valid),
       .trk_dout_tag(trk_dout_tag),
       .trk_dout_data(trk_dout_data),
@@ -808,6 +792,7 @@ module kl_slice #(
       .axim_r_beat(axim_r_beat),
       .axim_r_data(axim_r_data),
       .axim_r_err(axim_r_err),
+      .axim_r_resp(axim_r_resp),
       .trk_evb_alloc_valid(trk_evb_alloc_valid),
       .trk_evb_alloc_line(trk_evb_alloc_line),
       .evb_alloc_ready(evb_alloc_ready),
@@ -912,6 +897,7 @@ module kl_slice #(
       .axim_b_valid(axim_b_valid),
       .axim_b_id(axim_b_id),
       .axim_b_err(axim_b_err),
+      .axim_b_resp(axim_b_resp),
       .evb_ev_writeback(evb_ev_writeback),
       .evb_err_valid(evb_err_valid),
       .evb_err_type(evb_err_type),
@@ -939,6 +925,7 @@ module kl_slice #(
       .axim_r_beat(axim_r_beat),
       .axim_r_data(axim_r_data),
       .axim_r_err(axim_r_err),
+      .axim_r_resp(axim_r_resp),
       .evb_aw_valid(evb_aw_valid),
       .evb_aw_idx(evb_aw_idx),
       .evb_aw_line(evb_aw_line),
@@ -951,6 +938,7 @@ module kl_slice #(
       .axim_b_valid(axim_b_valid),
       .axim_b_id(axim_b_id),
       .axim_b_err(axim_b_err),
+      .axim_b_resp(axim_b_resp),
       .mem_arvalid(mem_arvalid),
       .mem_arready(mem_arready),
       .mem_arid(mem_arid),
@@ -1071,7 +1059,7 @@ module kl_slice #(
         evb_err_line,
         snp_err_line,
         trk_err_line,
-        dat_err_line,
+        trk_d4_line,
         repl_err_line,
         pipe_err_line
       }),
@@ -1089,23 +1077,5 @@ module kl_slice #(
   assign slice_stc_flit  = {STC_W{1'b0}};
 
   wire unused_stq = ^{stq_valid, stq_flit};
-
-  // Observation points
-  assign probe_adm_valid = ing_valid_p1;
-  assign probe_adm_trk = ing_trk_p1;
-  assign probe_adm_op = ing_op_p1;
-  assign probe_adm_line = ing_line_p1;
-  assign probe_adm_cls = ing_cls_p1;
-  assign probe_adm_core = {{(4 - CORE_W) {1'b0}}, ing_core_p1};
-  assign probe_adm_rid = ing_rid_p1;
-  assign probe_adm_reent = ing_reent_p1;
-  assign probe_res_valid = pipe_res_valid_p4;
-  assign probe_res_trk = pipe_res_trk_p4;
-  assign probe_res_kind = pipe_res_kind_p4;
-  assign probe_res_way = {{(4 - WAY_W) {1'b0}}, pipe_res_way_p4};
-  assign probe_res_vic_valid = pipe_res_vic_valid_p4;
-  assign probe_res_vic_line = pipe_res_vic_line_p4;
-  assign probe_retire_valid = trk_retire_valid;
-  assign probe_retire_trk = trk_retire_idx;
 
 endmodule
