@@ -12,4 +12,5 @@
 ../../checkers/kl_chk_lib_ram_1r1w.sv
 ../../checkers/kl_chk_lib_bind.sv
 ../../checkers/kl_chk_stash.sv
+../../checkers/kl_chk_stash_cq.sv
 tb_kl_stash.sv
