@@ -785,7 +785,10 @@ taken, ``WLAST`` marks the beat that ends the burst by its ``AWLEN``, line
 operations are offered to one slice, their home, and held until taken, read
 and write handles stay in their ranges and are never issued twice, every
 completion names an outstanding write, and read beats arrive for issued
-reads, beat 0 first, within the credits granted.
+reads, beat 0 first, within the credits granted. ``kl_chk_stash_cq`` checks
+the two-deep candidate queue of the write path: no push while both entries
+are held, no pop of an empty queue, and RAM data awaited by the entry pushed
+in the cycle before only.
 
 .. list-table::
    :header-rows: 1
@@ -820,8 +823,9 @@ Every run ends with a line of counts and the largest number of IDs and
 slices that had work at once. A run fails when different IDs never overlap
 in the slices or, above one slice, when no two slices are ever busy
 together. ``stash-stream`` measured 1.000 W beats per cycle, 0.5 lines per
-cycle, with at most 11 IDs in the slices at once. The figure depends on the
-completion latency: lines of one ID are performed one at a time, so the port
+cycle, with at most 11 IDs in the slices at once. You can change the burst
+length and the stand-ins' latency of that run with ``+STREAM_LEN``,
+``+LAT_MIN`` and ``+LAT_MAX``. The figure depends on the completion latency: lines of one ID are performed one at a time, so the port
 can take a beat per cycle only while the IDs in use cover twice the latency
 of a line in lines.
 
