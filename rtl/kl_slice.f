@@ -11,7 +11,6 @@ slice/kl_repl.v
 slice/kl_repl_duel.v
 slice/kl_repl_epoch.v
 slice/kl_repl_qual.v
-slice/kl_repl_tree.v
 slice/kl_repl_update.v
 slice/kl_repl_victim.v
 slice/kl_slice.v

@@ -88,8 +88,11 @@ module kl_chk_pipe #(
 
   a_data_read_act :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_dat_rd_valid_p4 |-> (pipe_res_act_p4 == ACT_DATA))
-  else $error("kl_chk_pipe: data read for action %0d in %m", pipe_res_act_p4);
+      pipe_dat_rd_valid_p4 == (pipe_res_valid_p4 && (pipe_res_act_p4 == ACT_DATA)))
+  else
+    $error(
+        "kl_chk_pipe: data read %0d for action %0d in %m", pipe_dat_rd_valid_p4, pipe_res_act_p4
+    );
 
   a_commit_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -569,6 +569,7 @@ module kl_pipe #(
   reg p4_hp_wr;
   reg [TE_DATA_W-1:0] p4_hp_wr_entry;
   reg p4_alloc;
+  reg p4_data_rd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -617,6 +618,7 @@ module kl_pipe #(
         hp_wr_cv_p3
     );
     p4_alloc <= hp_alloc_p3;
+    p4_data_rd <= (hp_act_p3 == ACT_DATA);
   end
 
   // P4: read out the victim
@@ -765,7 +767,12 @@ module kl_pipe #(
     dat_tag_p4[DT_HIT_BIT] = 1'b1;
   end
 
-  assign pipe_dat_rd_valid_p4 = p4_valid & (pipe_res_act_p4 == ACT_DATA);
+  // Form the hit read from registered P4 state alone. A data read is never an
+  // allocation, so only the chain, wait and replay cases can cancel it, and
+  // the victim choice stays off the path into the data queue.
+  assign pipe_dat_rd_valid_p4 = p4_valid & p4_data_rd & ~p4_chain & ~p4_evb &
+      ~(p4_single & ~p4_replay) &
+      ~(p4_double & p4_hp_wr & (p4_hit_way != p4_double_way) & ~p4_replay);
   assign pipe_dat_rd_set_p4 = set_p4;
   assign pipe_dat_rd_way_p4 = p4_hit_way;
   assign pipe_dat_rd_tag_p4 = dat_tag_p4;

@@ -76,6 +76,8 @@ module kl_repl #(
   wire parity_bad_p3;
   wire [WAY_W-1:0] bad_way_p3;
   wire [NUM_WAYS*NUM_WAYS-1:0] fill_onehot_p3;
+  wire [NUM_WAYS*NUM_WAYS-1:0] fill_before_p3;
+  wire [NUM_WAYS*NUM_WAYS-1:0] rank_after_p3;
   wire [NUM_WAYS-1:0] lasthit_differs_p3;
   wire [NUM_WAYS-1:0] fill_nonzero_p3;
   wire [NUM_WAYS-1:0] epoch_is_cur_p3;
@@ -98,6 +100,8 @@ module kl_repl #(
   reg [CLS_W-1:0] cls_p4;
   reg demand_p4;
   reg [NUM_WAYS*NUM_WAYS-1:0] fill_onehot_p4;
+  reg [NUM_WAYS*NUM_WAYS-1:0] fill_before_p4;
+  reg [NUM_WAYS*NUM_WAYS-1:0] rank_after_p4;
   reg [NUM_WAYS-1:0] lasthit_differs_p4;
   reg [NUM_WAYS-1:0] fill_nonzero_p4;
   reg [NUM_WAYS-1:0] epoch_is_cur_p4;
@@ -113,8 +117,6 @@ module kl_repl #(
   wire [NUM_WAYS-1:0] escape_ok_p4;
   wire [3*NUM_WAYS-1:0] qualify_p4;
   wire [POLICY_W-1:0] policy_p4;
-  wire [NUM_WAYS*POS_W-1:0] fill_p4;
-  wire [NUM_WAYS*POS_W-1:0] rank_p4;
   wire victim_valid_p4;
   wire [WAY_W-1:0] victim_way_p4;
   wire alloc_p4 = valid_p4 & pipe_rp_commit_p4 & ~hit_p4;
@@ -165,6 +167,8 @@ module kl_repl #(
       .parity_bad(parity_bad_p3),
       .bad_way(bad_way_p3),
       .fill_onehot(fill_onehot_p3),
+      .fill_before(fill_before_p3),
+      .rank_after(rank_after_p3),
       .lasthit_differs(lasthit_differs_p3),
       .fill_nonzero(fill_nonzero_p3),
       .epoch_is_cur(epoch_is_cur_p3),
@@ -192,6 +196,8 @@ module kl_repl #(
     cls_p4 <= pipe_rp_cls_p3;
     demand_p4 <= pipe_rp_demand_p3;
     fill_onehot_p4 <= fill_onehot_p3;
+    fill_before_p4 <= fill_before_p3;
+    rank_after_p4 <= rank_after_p3;
     lasthit_differs_p4 <= lasthit_differs_p3;
     fill_nonzero_p4 <= fill_nonzero_p3;
     epoch_is_cur_p4 <= epoch_is_cur_p3;
@@ -207,8 +213,6 @@ module kl_repl #(
     for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_qualify
       wire epoch_match = epoch_bumped ? epoch_is_next_p4[w] : epoch_is_cur_p4[w];
       wire [NUM_WAYS-1:0] fill_at = fill_onehot_p4[w*NUM_WAYS+:NUM_WAYS];
-      assign fill_p4[w*POS_W+:POS_W] = rs_p4[w*RS_WAY_W+RS_FILL_LSB+:POS_W];
-      assign rank_p4[w*POS_W+:POS_W] = rs_p4[w*RS_WAY_W+RS_RECENCY_LSB+:POS_W];
       assign escape_ok_p4[w] = epoch_match ? lasthit_differs_p4[w] : fill_nonzero_p4[w];
       assign qualify_p4[w] = escape_ok_p4[w] & |(fill_at & escape_mask[0+:NUM_WAYS]);
       assign qualify_p4[NUM_WAYS+w] = escape_ok_p4[w] &
@@ -227,8 +231,8 @@ module kl_repl #(
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) u_victim (
-      .fill(fill_p4),
-      .rank(rank_p4),
+      .fill_before(fill_before_p4),
+      .rank_after(rank_after_p4),
       .cand(cand_p4),
       .valid_ways(valid_ways_p4),
       .qualify(qualify_p4),

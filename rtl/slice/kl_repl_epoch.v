@@ -48,6 +48,8 @@ module kl_repl_epoch #(
   reg [NUM_WAYS-1:0] hist_pow2;
   reg [NUM_WAYS-1:0] hist_sat;
   reg [3*NUM_WAYS-1:0] mask_q;
+  reg [NUM_WAYS*LOG_W-1:0] escape_q;
+  reg [NUM_WAYS*LOG_W-1:0] escape_up_q;
 
   wire [COUNT_W-1:0] epoch_last = ({{(COUNT_W - 1) {1'b0}}, 1'b1} << epoch_log2) - 1'b1;
   wire at_last = fill_count >= epoch_last;
@@ -58,6 +60,8 @@ module kl_repl_epoch #(
   wire [NUM_WAYS*LOG_W-1:0] escape_bump;
   wire [NUM_WAYS-1:0] rise;
   wire [3*NUM_WAYS-1:0] mask_found;
+  wire [LOG_W-1:0] log2_next = (cfg_epoch_log2 < LOG_MIN) ? LOG_MIN :
+      (cfg_epoch_log2 > LOG_MAX) ? LOG_MAX : cfg_epoch_log2;
   wire [3*NUM_WAYS-1:0] mask_new;
 
   genvar k;
@@ -116,6 +120,21 @@ module kl_repl_epoch #(
       assign hist_next[k*HIST_W+:HIST_W] = epoch_end_p5 ? {HIST_W{1'b0}} :
           grows ? value + 1'b1 : value;
 
+      // Form the escape values of the next log and size one cycle ahead, so
+      // that the rise search at the epoch end starts from flops
+      wire [LOG_W-1:0] log_next = epoch_end_p5 ? {LOG_W{1'b0}} :
+          (grows && !hist_zero[k] && hist_pow2[k]) ? log_h + 1'b1 : log_h;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          escape_q[k*LOG_W+:LOG_W] <= escape_value(LOG_MIN, {LOG_W{1'b0}});
+          escape_up_q[k*LOG_W+:LOG_W] <= escape_value(LOG_MIN, 5'd1);
+        end else begin
+          escape_q[k*LOG_W+:LOG_W] <= escape_value(log2_next, log_next);
+          escape_up_q[k*LOG_W+:LOG_W] <= escape_value(log2_next, log_next + 1'b1);
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           hist[k*HIST_W+:HIST_W] <= {HIST_W{1'b0}};
@@ -141,15 +160,10 @@ module kl_repl_epoch #(
       end
 
       // Form the escape value with and without this cycle's increment
-      assign escape_stay[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 + 1'b1 : escape_value(
-          epoch_log2, log_h
-      );
+      assign escape_stay[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 + 1'b1 :
+          escape_q[k*LOG_W+:LOG_W];
       assign escape_bump[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 :
-          (hist_pow2[k] && !hist_sat[k]) ? escape_value(
-          epoch_log2, log_h + 1'b1
-      ) : escape_value(
-          epoch_log2, log_h
-      );
+          (hist_pow2[k] && !hist_sat[k]) ? escape_up_q[k*LOG_W+:LOG_W] : escape_q[k*LOG_W+:LOG_W];
     end
   endgenerate
 
@@ -173,19 +187,39 @@ module kl_repl_epoch #(
     end
   endgenerate
 
-  // Mark the positions at or above the first, second and third rise
+  // Count the rises at or below each position, saturating at three, as a
+  // thermometer. The counts come from a prefix tree, each level of which
+  // merges a run with the run below it.
+  localparam LEVEL_W = 3 * NUM_WAYS;
+
+  wire [(WAY_W+1)*LEVEL_W-1:0] count_tree;
+
   generate
-    for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_mask
-      if (k == 0) begin : g_first
-        assign mask_found[k] = rise[k];
-        assign mask_found[NUM_WAYS+k] = 1'b0;
-        assign mask_found[2*NUM_WAYS+k] = 1'b0;
-      end else begin : g_next
-        assign mask_found[k] = mask_found[k-1] | rise[k];
-        assign mask_found[NUM_WAYS+k] = mask_found[NUM_WAYS+k-1] | (rise[k] & mask_found[k-1]);
-        assign mask_found[2*NUM_WAYS+k] = mask_found[2*NUM_WAYS+k-1] |
-            (rise[k] & mask_found[NUM_WAYS+k-1]);
+    for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_count_leaf
+      assign count_tree[3*k+:3] = {2'b00, rise[k]};
+    end
+
+    for (i = 0; i < WAY_W; i = i + 1) begin : g_count_step
+      for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_count_node
+        wire [2:0] upper = count_tree[i*LEVEL_W+3*k+:3];
+        if (k >= (1 << i)) begin : g_merge
+          wire [2:0] lower = count_tree[i*LEVEL_W+3*(k-(1<<i))+:3];
+          assign count_tree[(i+1)*LEVEL_W+3*k+:3] = {
+            upper[2] | lower[2] | (upper[1] & lower[0]) | (upper[0] & lower[1]),
+            upper[1] | lower[1] | (upper[0] & lower[0]),
+            upper[0] | lower[0]
+          };
+        end else begin : g_pass
+          assign count_tree[(i+1)*LEVEL_W+3*k+:3] = upper;
+        end
       end
+    end
+
+    // Mark the positions at or above the first, second and third rise
+    for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_mask
+      assign mask_found[k] = count_tree[WAY_W*LEVEL_W+3*k];
+      assign mask_found[NUM_WAYS+k] = count_tree[WAY_W*LEVEL_W+3*k+1];
+      assign mask_found[2*NUM_WAYS+k] = count_tree[WAY_W*LEVEL_W+3*k+2];
     end
   endgenerate
 

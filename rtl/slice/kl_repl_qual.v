@@ -12,6 +12,8 @@ module kl_repl_qual #(
     parity_bad,
     bad_way,
     fill_onehot,
+    fill_before,
+    rank_after,
     lasthit_differs,
     fill_nonzero,
     epoch_is_cur,
@@ -27,6 +29,8 @@ module kl_repl_qual #(
   output wire parity_bad;
   output wire [WAY_W-1:0] bad_way;
   output wire [NUM_WAYS*NUM_WAYS-1:0] fill_onehot;
+  output wire [NUM_WAYS*NUM_WAYS-1:0] fill_before;
+  output wire [NUM_WAYS*NUM_WAYS-1:0] rank_after;
   output wire [NUM_WAYS-1:0] lasthit_differs;
   output wire [NUM_WAYS-1:0] fill_nonzero;
   output wire [NUM_WAYS-1:0] epoch_is_cur;
@@ -78,6 +82,28 @@ module kl_repl_qual #(
       assign fill_nonzero[w]    = |fill;
       assign epoch_is_cur[w]    = hit_epoch == epoch;
       assign epoch_is_next[w]   = hit_epoch == epoch_next;
+    end
+  endgenerate
+
+  // Order the ways pairwise for victim choice: way v is listed in row w when
+  // it has a smaller fill position, or a larger recency rank, than way w. A
+  // tie goes to the lower way, as a search from way 0 would give.
+  generate
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_row
+      wire [POS_W-1:0] fill_w = rs_fixed[w*RS_WAY_W+RS_FILL_LSB+:POS_W];
+      wire [POS_W-1:0] rank_w = rs_fixed[w*RS_WAY_W+RS_RECENCY_LSB+:POS_W];
+      genvar v;
+      for (v = 0; v < NUM_WAYS; v = v + 1) begin : g_col
+        wire [POS_W-1:0] fill_v = rs_fixed[v*RS_WAY_W+RS_FILL_LSB+:POS_W];
+        wire [POS_W-1:0] rank_v = rs_fixed[v*RS_WAY_W+RS_RECENCY_LSB+:POS_W];
+        if (v < w) begin : g_lower
+          assign fill_before[w*NUM_WAYS+v] = fill_v <= fill_w;
+          assign rank_after[w*NUM_WAYS+v]  = rank_v >= rank_w;
+        end else begin : g_upper
+          assign fill_before[w*NUM_WAYS+v] = fill_v < fill_w;
+          assign rank_after[w*NUM_WAYS+v]  = rank_v > rank_w;
+        end
+      end
     end
   endgenerate
 

@@ -6,8 +6,8 @@ module kl_repl_victim #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    fill,
-    rank,
+    fill_before,
+    rank_after,
     cand,
     valid_ways,
     qualify,
@@ -19,8 +19,8 @@ module kl_repl_victim #(
   `include "kl_params.vh"
   `include "kl_tag_defs.vh"
 
-  input wire [NUM_WAYS*POS_W-1:0] fill;
-  input wire [NUM_WAYS*POS_W-1:0] rank;
+  input wire [NUM_WAYS*NUM_WAYS-1:0] fill_before;
+  input wire [NUM_WAYS*NUM_WAYS-1:0] rank_after;
   input wire [NUM_WAYS-1:0] cand;
   input wire [NUM_WAYS-1:0] valid_ways;
   input wire [3*NUM_WAYS-1:0] qualify;
@@ -32,14 +32,18 @@ module kl_repl_victim #(
   wire [NUM_WAYS-1:0] cand_valid = cand & valid_ways;
   wire invalid_found;
   wire [WAY_W-1:0] invalid_way;
-  wire [2:0] escape_found;
-  wire [3*WAY_W-1:0] escape_way;
-  wire oldest_found;
-  wire [WAY_W-1:0] oldest_way;
-  reg [WAY_W-1:0] policy_way;
   wire [NUM_WAYS-1:0] unused_onehot;
+  wire [2:0] escape_found;
+  wire [3*NUM_WAYS-1:0] escape_pick;
+  wire [NUM_WAYS-1:0] oldest_pick;
+  reg [WAY_W-1:0] escape_way[0:2];
+  reg [WAY_W-1:0] oldest_way;
+  reg [WAY_W-1:0] policy_way;
 
   genvar g;
+  genvar w;
+  integer i;
+  integer k;
 
   // Take an invalid candidate first
   kl_lib_ffs #(
@@ -51,47 +55,45 @@ module kl_repl_victim #(
       .onehot(unused_onehot)
   );
 
-  // Find the lowest qualifying fill position per escape policy
+  // Keep the qualifying candidate that no other one precedes in fill order
   generate
     for (g = 0; g < 3; g = g + 1) begin : g_escape
-      kl_repl_tree #(
-          .N(NUM_WAYS),
-          .KEY_W(POS_W),
-          .IDX_W(WAY_W),
-          .FIND_MAX(0)
-      ) u_tree (
-          .valid(cand_valid & qualify[g*NUM_WAYS+:NUM_WAYS]),
-          .key  (fill),
-          .found(escape_found[g]),
-          .idx  (escape_way[g*WAY_W+:WAY_W])
-      );
+      wire [NUM_WAYS-1:0] pool = cand_valid & qualify[g*NUM_WAYS+:NUM_WAYS];
+      assign escape_found[g] = |pool;
+      for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_way
+        assign escape_pick[g*NUM_WAYS+w] = pool[w] & ~|(pool & fill_before[w*NUM_WAYS+:NUM_WAYS]);
+      end
+    end
+
+    // Keep the candidate that no other one outranks in age
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_oldest
+      assign oldest_pick[w] = cand_valid[w] & ~|(cand_valid & rank_after[w*NUM_WAYS+:NUM_WAYS]);
     end
   endgenerate
 
-  // Find the oldest candidate
-  kl_repl_tree #(
-      .N(NUM_WAYS),
-      .KEY_W(POS_W),
-      .IDX_W(WAY_W),
-      .FIND_MAX(1)
-  ) u_oldest (
-      .valid(cand_valid),
-      .key  (rank),
-      .found(oldest_found),
-      .idx  (oldest_way)
-  );
+  // Encode the one-hot picks
+  always @(*) begin
+    oldest_way = {WAY_W{1'b0}};
+    for (k = 0; k < 3; k = k + 1) escape_way[k] = {WAY_W{1'b0}};
+    for (i = 0; i < NUM_WAYS; i = i + 1) begin
+      if (oldest_pick[i]) oldest_way = oldest_way | i[WAY_W-1:0];
+      for (k = 0; k < 3; k = k + 1) begin
+        if (escape_pick[k*NUM_WAYS+i]) escape_way[k] = escape_way[k] | i[WAY_W-1:0];
+      end
+    end
+  end
 
   // Apply the policy in force
   always @(*) begin
     case (policy)
-      POLICY_P0: policy_way = escape_found[0] ? escape_way[0+:WAY_W] : oldest_way;
-      POLICY_P1: policy_way = escape_found[1] ? escape_way[WAY_W+:WAY_W] : oldest_way;
-      POLICY_P2: policy_way = escape_found[2] ? escape_way[2*WAY_W+:WAY_W] : oldest_way;
+      POLICY_P0: policy_way = escape_found[0] ? escape_way[0] : oldest_way;
+      POLICY_P1: policy_way = escape_found[1] ? escape_way[1] : oldest_way;
+      POLICY_P2: policy_way = escape_found[2] ? escape_way[2] : oldest_way;
       default:   policy_way = oldest_way;
     endcase
   end
 
-  assign victim_valid = invalid_found | oldest_found;
+  assign victim_valid = |cand;
   assign victim_way   = invalid_found ? invalid_way : policy_way;
 
 endmodule

@@ -670,7 +670,8 @@ module kl_trk #(
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
       .NUM_CORES(NUM_CORES),
-      .WIDTH(DRSP_PW)
+      .WIDTH(DRSP_PW),
+      .SKID(1)
   ) u_drsp (
       .clk(clk),
       .rst_n(rst_n),

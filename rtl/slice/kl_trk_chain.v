@@ -529,6 +529,16 @@ module kl_trk_chain #(
       .onehot(block_ffs_onehot)
   );
 
+  // Pick the blocking set through the one-hot search result, which keeps the
+  // index encode off the set path
+  reg [SET_W-1:0] block_set;
+  always @* begin
+    block_set = {SET_W{1'b0}};
+    for (i = 0; i < TRK_NUM; i = i + 1) begin
+      block_set = block_set | ({SET_W{block_ffs_onehot[i]}} & set_all[i*SET_W+:SET_W]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_set_block_valid <= 1'b0;
@@ -538,7 +548,7 @@ module kl_trk_chain #(
       if (~block_want[trk_set_block_trk]) trk_set_block_valid <= 1'b0;
     end else if (block_found) begin
       trk_set_block_valid <= 1'b1;
-      trk_set_block_set   <= set_all[block_idx*SET_W+:SET_W];
+      trk_set_block_set   <= block_set;
       trk_set_block_trk   <= block_idx;
     end
   end

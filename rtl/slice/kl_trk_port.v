@@ -5,7 +5,8 @@ module kl_trk_port #(
     parameter NUM_SETS = 2048,
     parameter NUM_WAYS = 16,
     parameter NUM_CORES = 16,
-    parameter WIDTH = 8
+    parameter WIDTH = 8,
+    parameter SKID = 0
 ) (
     clk,
     rst_n,
@@ -31,11 +32,15 @@ module kl_trk_port #(
   output wire [TRK_NUM-1:0] grant;
 
   wire accept = valid & ready;
-  wire load = ~valid | ready;
+  wire out_free = ~valid | ready;
 
-  // Keep the held tracker out of the next choice
+  // Keep the held trackers out of the next choice
   reg [TRK_NUM-1:0] held;
-  wire [TRK_NUM-1:0] arb_req = req & ~held;
+  wire skid_valid;
+  wire [TRK_NUM-1:0] skid_held;
+  wire [TRK_W-1:0] skid_trk;
+  wire [WIDTH-1:0] skid_data;
+  wire [TRK_NUM-1:0] arb_req = req & ~held & ~skid_held;
 
   // Search from the pointer first, then from zero
   reg [TRK_NUM-1:0] prio_mask;
@@ -66,7 +71,12 @@ module kl_trk_port #(
   );
 
   wire [TRK_NUM-1:0] arb_grant = masked_found ? masked_onehot : plain_onehot;
-  wire [  TRK_W-1:0] arb_idx = masked_found ? masked_idx : plain_idx;
+  wire [TRK_W-1:0] arb_idx = masked_found ? masked_idx : plain_idx;
+
+  // Without a skid register the choice waits for the output to be free. With
+  // one, it is taken whenever the skid register is empty, so the ready of the
+  // port only steers the output registers and never reaches the search.
+  wire take = (SKID != 0) ? ~skid_valid : out_free;
 
   // Mark the requests above the first one of a vector
   function [TRK_NUM-1:0] above_first;
@@ -88,7 +98,7 @@ module kl_trk_port #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prio_mask <= {TRK_NUM{1'b1}};
-    end else if (load && arb_valid) begin
+    end else if (take && arb_valid) begin
       prio_mask <= mask_next;
     end
   end
@@ -107,19 +117,63 @@ module kl_trk_port #(
     end
   end
 
-  // Hold the chosen request until it is taken
+  // Hold the chosen request until it is taken, the skid entry first
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid <= 1'b0;
       held  <= {TRK_NUM{1'b0}};
       trk   <= {TRK_W{1'b0}};
       data  <= {WIDTH{1'b0}};
-    end else if (load) begin
-      valid <= arb_valid;
-      held  <= arb_grant;
-      trk   <= arb_idx;
-      data  <= arb_data;
+    end else if (out_free) begin
+      if (skid_valid) begin
+        valid <= 1'b1;
+        held  <= skid_held;
+        trk   <= skid_trk;
+        data  <= skid_data;
+      end else begin
+        valid <= take & arb_valid;
+        held  <= take ? arb_grant : {TRK_NUM{1'b0}};
+        trk   <= arb_idx;
+        data  <= arb_data;
+      end
     end
   end
+
+  // Park a choice made while the output waits
+  generate
+    if (SKID != 0) begin : g_skid
+      reg skid_valid_q;
+      reg [TRK_NUM-1:0] skid_held_q;
+      reg [TRK_W-1:0] skid_trk_q;
+      reg [WIDTH-1:0] skid_data_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          skid_valid_q <= 1'b0;
+          skid_held_q  <= {TRK_NUM{1'b0}};
+          skid_trk_q   <= {TRK_W{1'b0}};
+          skid_data_q  <= {WIDTH{1'b0}};
+        end else if (out_free) begin
+          skid_valid_q <= 1'b0;
+          skid_held_q  <= {TRK_NUM{1'b0}};
+        end else if (take && arb_valid) begin
+          skid_valid_q <= 1'b1;
+          skid_held_q  <= arb_grant;
+          skid_trk_q   <= arb_idx;
+          skid_data_q  <= arb_data;
+        end
+      end
+
+      assign skid_valid = skid_valid_q;
+      assign skid_held  = skid_held_q;
+      assign skid_trk   = skid_trk_q;
+      assign skid_data  = skid_data_q;
+    end else begin : g_no_skid
+      assign skid_valid = 1'b0;
+      assign skid_held  = {TRK_NUM{1'b0}};
+      assign skid_trk   = {TRK_W{1'b0}};
+      assign skid_data  = {WIDTH{1'b0}};
+    end
+  endgenerate
 
 endmodule

@@ -3,7 +3,6 @@
 ../../../rtl/slice/kl_repl_duel.v
 ../../../rtl/slice/kl_repl_epoch.v
 ../../../rtl/slice/kl_repl_qual.v
-../../../rtl/slice/kl_repl_tree.v
 ../../../rtl/slice/kl_repl_update.v
 ../../../rtl/slice/kl_repl_victim.v
 ../../checkers/kl_chk_repl.sv
