@@ -44,3 +44,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*dat_rsp_ce_d4
 // monitor, so the slice itself has no reader of it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*trk_retire_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*trk_retire_idx*"
+
+// The data-out unit grants from destination flags chosen a cycle ahead. The
+// flags of the current entries are kept for the bound checker, which
+// compares the two.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_dout.v" -match "*has_line'*"

@@ -18,6 +18,8 @@ module kl_chk_dout #(
     input logic [        4:0] used_q,
     input logic [       15:0] valid_q,
     input logic [NUM_CORES:0] has_line,
+    input logic [NUM_CORES:0] has_line_q,
+    input logic               beat1_q,
     input logic [NUM_CORES:0] slice_dout_req,
     input logic [NUM_CORES:0] fab_dout_gnt,
     input logic               slice_dout_valid,
@@ -72,6 +74,11 @@ module kl_chk_dout #(
   assert property (@(posedge clk) disable iff (!rst_n) (has_line & ~slice_dout_req) == '0)
   else $error("kl_chk_dout: line waiting without a request in %m");
 
+  // Find the choice made a cycle ahead current whenever a grant can be taken
+  a_choice_current :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat1_q |-> (has_line_q == has_line))
+  else $error("kl_chk_dout: destinations chosen ahead %h, waiting %h in %m", has_line_q, has_line);
+
   // Send beat 0 only on a grant, then beat 1 to the same destination
   a_beat0_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,6 +114,8 @@ bind kl_dout kl_chk_dout #(
     .used_q            (used_q),
     .valid_q           (valid_q),
     .has_line          (has_line),
+    .has_line_q        (has_line_q),
+    .beat1_q           (beat1_q),
     .slice_dout_req    (slice_dout_req),
     .fab_dout_gnt      (fab_dout_gnt),
     .slice_dout_valid  (slice_dout_valid),

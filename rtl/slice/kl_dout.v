@@ -117,20 +117,16 @@ module kl_dout #(
   wire    [       RB_W-1:0] wr_idx;
   wire                      unused_wr_found;
   wire                      fill_mode;
-  wire    [     RB_NUM-1:0] pref;
   wire    [   NUM_DEST-1:0] has_line;
-  wire    [   NUM_DEST-1:0] has_pref;
   wire    [   NUM_DEST-1:0] gnt_line;
   wire    [   NUM_DEST-1:0] gnt_pref;
   wire    [   NUM_DEST-1:0] arb_grant;
   wire    [      ARB_W-1:0] arb_idx;
   wire                      arb_valid;
   wire                      accept;
-  wire                      chosen_pref;
-  wire    [     RB_NUM-1:0] cand;
-  wire    [     RB_NUM-1:0] sel_onehot;
   wire    [       RB_W-1:0] sel_idx;
   wire                      unused_sel_found;
+  wire    [     RB_NUM-1:0] unused_sel_first;
   wire    [     RB_NUM-1:0] free_onehot;
   wire    [     RB_NUM-1:0] valid_next;
   wire    [  BEAT_BITS-1:0] beat1_data;
@@ -140,8 +136,18 @@ module kl_dout #(
   wire    [     RB_NUM-1:0] next_match       [0:NUM_DEST-1];
   wire                      unused_tags;
   wire    [   NUM_DEST-1:0] req_next;
-  wire    [     RB_NUM-1:0] sel_first;
-  reg     [     RB_NUM-1:0] grant_match;
+  reg     [     RB_NUM-1:0] sel_first;
+  wire    [     RB_NUM-1:0] wr_here;
+  wire    [     RB_NUM-1:0] valid_stay;
+  wire    [     RB_NUM-1:0] pref_stay;
+  wire    [     RB_NUM-1:0] older_stay       [  0:RB_NUM-1];
+  wire    [DOUT_DEST_W-1:0] dest_stay        [  0:RB_NUM-1];
+  wire    [   NUM_DEST-1:0] has_line_next;
+  wire    [   NUM_DEST-1:0] has_pref_next;
+  wire    [     RB_NUM-1:0] head_next        [0:NUM_DEST-1];
+  reg     [   NUM_DEST-1:0] has_line_q;
+  reg     [   NUM_DEST-1:0] has_pref_q;
+  reg     [     RB_NUM-1:0] head_q           [0:NUM_DEST-1];
   reg     [DOUT_DEST_W-1:0] arb_dest;
   reg     [  DDAT_OP_W-1:0] sel_op;
   reg     [  MSG_RID_W-1:0] sel_rid;
@@ -151,6 +157,7 @@ module kl_dout #(
   integer                   i;
   integer                   j;
   integer                   k;
+  integer                   n;
 
   // Count entries neither reserved nor holding a line
   assign free_cnt = RB_SIZE - reserved_q - used_q;
@@ -210,7 +217,6 @@ module kl_dout #(
 
   // Prefer hit lines, or fill lines once they have waited long enough
   assign fill_mode = (fill_skip_q == FILL_LIMIT);
-  assign pref = fill_mode ? ~hit_q : hit_q;
 
   genvar d;
   genvar e;
@@ -227,13 +233,40 @@ module kl_dout #(
 
       // Post a request a cycle ahead of a D4 line, so the grant meets it
       assign req_next[d] = (|next_match[d]) || (pre_core && (pre_dest == d));
-      assign has_pref[d] = |(dest_match[d] & pref);
+    end
+  endgenerate
+
+  // Choose each destination's next line a cycle ahead, from the entries as
+  // they will stand when no line leaves this cycle. A line leaving now puts
+  // beat 1 on the port next cycle, when no grant is taken, so the choice is
+  // never used stale, and the grant only picks among registered choices.
+  generate
+    for (e = 0; e < RB_NUM; e = e + 1) begin : g_stay
+      assign wr_here[e] = write && wr_onehot[e];
+      assign valid_stay[e] = valid_q[e] || wr_here[e];
+      assign dest_stay[e] = wr_here[e] ? wr_tag[DT_DEST_LSB+:DOUT_DEST_W] : dest_q[e];
+      assign pref_stay[e] = fill_mode ^ (wr_here[e] ? wr_tag[DT_HIT_BIT] : hit_q[e]);
+      assign older_stay[e] = wr_here[e] ? valid_q : (older_q[e] & ~(write ? wr_onehot : {RB_NUM{1'b0}}));
+    end
+
+    for (d = 0; d < NUM_DEST; d = d + 1) begin : g_head
+      wire [RB_NUM-1:0] stay_match;
+      wire [RB_NUM-1:0] head_cand;
+
+      for (e = 0; e < RB_NUM; e = e + 1) begin : g_entry
+        assign stay_match[e]   = valid_stay[e] && (dest_stay[e] == d);
+        assign head_next[d][e] = head_cand[e] && !(|(head_cand & older_stay[e]));
+      end
+
+      assign has_line_next[d] = |stay_match;
+      assign has_pref_next[d] = |(stay_match & pref_stay);
+      assign head_cand = stay_match & (has_pref_next[d] ? pref_stay : {RB_NUM{1'b1}});
     end
   endgenerate
 
   // Take one grant per cycle, round robin among destinations
-  assign gnt_line = beat1_q ? {NUM_DEST{1'b0}} : (fab_dout_gnt & has_line);
-  assign gnt_pref = gnt_line & has_pref;
+  assign gnt_line = beat1_q ? {NUM_DEST{1'b0}} : (fab_dout_gnt & has_line_q);
+  assign gnt_pref = gnt_line & has_pref_q;
 
   kl_lib_rr_arb #(
       .N(NUM_DEST)
@@ -254,33 +287,22 @@ module kl_dout #(
     arb_dest = {DOUT_DEST_W{1'b0}};
     arb_dest[ARB_W-1:0] = arb_idx;
   end
-  assign chosen_pref = |(arb_grant & has_pref);
 
-  // Pick the lines of the granted destination by the one-hot grant, which
-  // keeps the grant-to-flit path free of an index encode and decode.
+  // Send the registered choice of the granted destination
   always @(*) begin
-    grant_match = {RB_NUM{1'b0}};
+    sel_first = {RB_NUM{1'b0}};
     for (j = 0; j < NUM_DEST; j = j + 1) begin
-      grant_match = grant_match | ({RB_NUM{arb_grant[j]}} & dest_match[j]);
+      sel_first = sel_first | ({RB_NUM{arb_grant[j]}} & head_q[j]);
     end
   end
-
-  // Send the oldest line of the chosen class for that destination
-  assign cand = grant_match & (chosen_pref ? pref : {RB_NUM{1'b1}});
-
-  generate
-    for (e = 0; e < RB_NUM; e = e + 1) begin : g_sel
-      assign sel_onehot[e] = cand[e] && !(|(cand & older_q[e]));
-    end
-  endgenerate
 
   kl_lib_ffs #(
       .N(RB_NUM)
   ) u_sel_ffs (
-      .req   (sel_onehot),
+      .req   (sel_first),
       .found (unused_sel_found),
       .idx   (sel_idx),
-      .onehot(sel_first)
+      .onehot(unused_sel_first)
   );
 
   // Read the chosen entry through its one-hot select
@@ -297,7 +319,7 @@ module kl_dout #(
     end
   end
 
-  assign free_onehot = accept ? sel_onehot : {RB_NUM{1'b0}};
+  assign free_onehot = accept ? sel_first : {RB_NUM{1'b0}};
   assign valid_next  = (valid_q & ~free_onehot) | (write ? wr_onehot : {RB_NUM{1'b0}});
 
   // Drive beat 0 from the entry, or beat 1 of the line in flight
@@ -336,6 +358,9 @@ module kl_dout #(
       beat1_q <= 1'b0;
       fill_skip_q <= {FILL_SKIP_W{1'b0}};
       slice_dout_req <= {NUM_DEST{1'b0}};
+      has_line_q <= {NUM_DEST{1'b0}};
+      has_pref_q <= {NUM_DEST{1'b0}};
+      for (n = 0; n < NUM_DEST; n = n + 1) head_q[n] <= {RB_NUM{1'b0}};
     end else begin
       reserved_q <= reserved_next;
       used_q <= used_next;
@@ -352,6 +377,9 @@ module kl_dout #(
         end
       end
       slice_dout_req <= req_next;
+      has_line_q <= has_line_next;
+      has_pref_q <= has_pref_next;
+      for (n = 0; n < NUM_DEST; n = n + 1) head_q[n] <= head_next[n];
     end
   end
 

@@ -192,8 +192,13 @@ module kl_evb #(
   reg                      free_valid_q;
   reg     [     EVB_W-1:0] free_idx_q;
   reg     [   EVB_NUM-1:0] free_onehot_q;
+  reg     [   EVB_NUM-1:0] busy_left_q;
+  reg     [   EVB_NUM-1:0] pend_left_q;
+  reg     [   EVB_NUM-1:0] bresp_at_or_below;
+  reg     [   EVB_NUM-1:0] drop_at_or_below;
 
   integer                  i;
+  integer                  n;
 
   // Pick out victim lines at D4, which never wait
   assign d4_write = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB);
@@ -301,7 +306,7 @@ module kl_evb #(
   kl_lib_ffs #(
       .N(EVB_NUM)
   ) u_offer_stay_ffs (
-      .req   (~(busy_q & ~free_onehot)),
+      .req   (~busy_left_q),
       .found (offer_stay_found),
       .idx   (offer_stay_idx),
       .onehot(offer_stay_onehot)
@@ -310,7 +315,7 @@ module kl_evb #(
   kl_lib_ffs #(
       .N(EVB_NUM)
   ) u_offer_taken_ffs (
-      .req   (~((busy_q | offer_onehot_q) & ~free_onehot)),
+      .req   (~(busy_left_q | (offer_onehot_q & ~free_onehot))),
       .found (offer_taken_found),
       .idx   (offer_taken_idx),
       .onehot(offer_taken_onehot)
@@ -370,11 +375,12 @@ module kl_evb #(
   // Search the entries that stay pending, then place the write response and
   // the dropped commit of this cycle by comparing their indexes, which
   // arrive late. A new free of the entry that pulses now is masked, as in
-  // the pending set.
+  // the pending set. The busy and pending sets are also kept without the
+  // entry that pulses, so both searches start from flops.
   kl_lib_ffs #(
       .N(EVB_NUM)
   ) u_free_ffs (
-      .req   (free_pend_q & ~free_onehot),
+      .req   (pend_left_q),
       .found (free_keep_found),
       .idx   (free_keep_idx),
       .onehot(free_keep_onehot)
@@ -383,9 +389,18 @@ module kl_evb #(
   assign bresp_new = axim_b_valid && !(free_valid_q && (free_idx_q == axim_b_id));
   assign drop_new = trk_evb_commit_valid && trk_evb_commit_drop &&
       !(free_valid_q && (free_idx_q == trk_evb_commit_idx));
-  assign bresp_first = bresp_new && (!free_keep_found || (axim_b_id < free_keep_idx)) &&
+  // A new index goes first when no pending entry sits at or below it, which
+  // is decided beside the search instead of after it
+  always @(*) begin
+    for (n = 0; n < EVB_NUM; n = n + 1) begin
+      bresp_at_or_below[n] = (n <= axim_b_id);
+      drop_at_or_below[n]  = (n <= trk_evb_commit_idx);
+    end
+  end
+
+  assign bresp_first = bresp_new && !(|(pend_left_q & bresp_at_or_below)) &&
       (!drop_new || (axim_b_id <= trk_evb_commit_idx));
-  assign drop_first = drop_new && (!free_keep_found || (trk_evb_commit_idx < free_keep_idx)) &&
+  assign drop_first = drop_new && !(|(pend_left_q & drop_at_or_below)) &&
       (!bresp_new || (trk_evb_commit_idx < axim_b_id));
 
   assign free_found_next = free_keep_found | bresp_new | drop_new;
@@ -398,10 +413,14 @@ module kl_evb #(
       free_valid_q  <= 1'b0;
       free_idx_q    <= {EVB_W{1'b0}};
       free_onehot_q <= {EVB_NUM{1'b0}};
+      busy_left_q   <= {EVB_NUM{1'b0}};
+      pend_left_q   <= {EVB_NUM{1'b0}};
     end else begin
       free_valid_q  <= free_found_next;
       free_idx_q    <= free_idx_next;
       free_onehot_q <= free_onehot_next;
+      busy_left_q   <= busy_next & ~free_onehot_next;
+      pend_left_q   <= free_pend_next & ~free_onehot_next;
     end
   end
 

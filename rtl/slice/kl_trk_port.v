@@ -42,36 +42,103 @@ module kl_trk_port #(
   wire [WIDTH-1:0] skid_data;
   wire [TRK_NUM-1:0] arb_req = req & ~held & ~skid_held;
 
-  // Search from the pointer first, then from zero
+  // Search from the pointer first, then from zero. Each group of 16
+  // trackers finds its first masked and first plain request and selects
+  // their payloads, and the first group that has one picks among them, so
+  // that no 64-bit search feeds the payload select.
+  localparam GROUP = 16;
+  localparam GROUP_W = 4;
+  localparam GROUPS = TRK_NUM / GROUP;
+
   reg [TRK_NUM-1:0] prio_mask;
   wire [TRK_NUM-1:0] masked_req = arb_req & prio_mask;
-  wire masked_found;
-  wire [TRK_W-1:0] masked_idx;
+  wire masked_found = |masked_req;
+  wire arb_valid = |arb_req;
+  wire [GROUPS-1:0] group_masked;
+  wire [GROUPS-1:0] group_plain;
+  wire [GROUPS-1:0] pick_masked;
+  wire [GROUPS-1:0] pick_plain;
   wire [TRK_NUM-1:0] masked_onehot;
-  wire arb_valid;
-  wire [TRK_W-1:0] plain_idx;
   wire [TRK_NUM-1:0] plain_onehot;
+  wire [GROUPS*GROUP_W-1:0] masked_local;
+  wire [GROUPS*GROUP_W-1:0] plain_local;
+  wire [GROUPS*WIDTH-1:0] masked_data;
+  wire [GROUPS*WIDTH-1:0] plain_data;
+  reg [TRK_NUM-1:0] arb_grant;
+  reg [TRK_W-1:0] arb_idx;
+  reg [WIDTH-1:0] arb_data;
 
-  kl_lib_ffs #(
-      .N(TRK_NUM)
-  ) u_masked_ffs (
-      .req(masked_req),
-      .found(masked_found),
-      .idx(masked_idx),
-      .onehot(masked_onehot)
-  );
+  genvar g;
+  integer t;
 
-  kl_lib_ffs #(
-      .N(TRK_NUM)
-  ) u_plain_ffs (
-      .req(arb_req),
-      .found(arb_valid),
-      .idx(plain_idx),
-      .onehot(plain_onehot)
-  );
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      wire [GROUP-1:0] group_masked_req = masked_req[g*GROUP+:GROUP];
+      wire [GROUP-1:0] group_plain_req = arb_req[g*GROUP+:GROUP];
+      wire [GROUP-1:0] masked_first;
+      wire [GROUP-1:0] plain_first;
+      reg [WIDTH-1:0] masked_pick;
+      reg [WIDTH-1:0] plain_pick;
+      integer m;
 
-  wire [TRK_NUM-1:0] arb_grant = masked_found ? masked_onehot : plain_onehot;
-  wire [TRK_W-1:0] arb_idx = masked_found ? masked_idx : plain_idx;
+      kl_lib_ffs #(
+          .N(GROUP)
+      ) u_masked_ffs (
+          .req(group_masked_req),
+          .found(group_masked[g]),
+          .idx(masked_local[g*GROUP_W+:GROUP_W]),
+          .onehot(masked_first)
+      );
+
+      kl_lib_ffs #(
+          .N(GROUP)
+      ) u_plain_ffs (
+          .req(group_plain_req),
+          .found(group_plain[g]),
+          .idx(plain_local[g*GROUP_W+:GROUP_W]),
+          .onehot(plain_first)
+      );
+
+      // Select both payloads through their one-hot results
+      always @* begin
+        masked_pick = {WIDTH{1'b0}};
+        plain_pick  = {WIDTH{1'b0}};
+        for (m = 0; m < GROUP; m = m + 1) begin
+          masked_pick = masked_pick | ({WIDTH{masked_first[m]}} & req_data[(g*GROUP+m)*WIDTH+:WIDTH]);
+          plain_pick = plain_pick | ({WIDTH{plain_first[m]}} & req_data[(g*GROUP+m)*WIDTH+:WIDTH]);
+        end
+      end
+
+      assign masked_onehot[g*GROUP+:GROUP] = masked_first;
+      assign plain_onehot[g*GROUP+:GROUP] = plain_first;
+      assign masked_data[g*WIDTH+:WIDTH] = masked_pick;
+      assign plain_data[g*WIDTH+:WIDTH] = plain_pick;
+
+      // Pick the first group with a masked request, else with a plain one
+      if (g == 0) begin : g_first
+        assign pick_masked[g] = group_masked[g];
+        assign pick_plain[g]  = ~masked_found & group_plain[g];
+      end else begin : g_later
+        assign pick_masked[g] = group_masked[g] & ~|group_masked[g-1:0];
+        assign pick_plain[g]  = ~masked_found & group_plain[g] & ~|group_plain[g-1:0];
+      end
+    end
+  endgenerate
+
+  // Combine the chosen group's grant, index and payload
+  always @* begin
+    arb_grant = {TRK_NUM{1'b0}};
+    arb_idx   = {TRK_W{1'b0}};
+    arb_data  = {WIDTH{1'b0}};
+    for (t = 0; t < GROUPS; t = t + 1) begin
+      arb_grant[t*GROUP+:GROUP] = ({GROUP{pick_masked[t]}} & masked_onehot[t*GROUP+:GROUP]) |
+          ({GROUP{pick_plain[t]}} & plain_onehot[t*GROUP+:GROUP]);
+      arb_idx = arb_idx | ({TRK_W{pick_masked[t]}} & {t[TRK_W-GROUP_W-1:0], masked_local[t*GROUP_W+:GROUP_W]}) |
+          ({TRK_W{pick_plain[t]}} & {t[TRK_W-GROUP_W-1:0], plain_local[t*GROUP_W+:GROUP_W]});
+      arb_data = arb_data | ({WIDTH{pick_masked[t]}} & masked_data[t*WIDTH+:WIDTH]) |
+          ({WIDTH{pick_plain[t]}} & plain_data[t*WIDTH+:WIDTH]);
+    end
+  end
 
   // Without a skid register the choice waits for the output to be free. With
   // one, it is taken whenever the skid register is empty, so the ready of the
@@ -104,18 +171,6 @@ module kl_trk_port #(
   end
 
   assign grant = accept ? held : {TRK_NUM{1'b0}};
-
-  // Select the payload through the one-hot grant, so that the index bits
-  // do not each steer a 64-to-1 mux of the whole payload
-  reg [WIDTH-1:0] arb_data;
-  integer t;
-
-  always @* begin
-    arb_data = {WIDTH{1'b0}};
-    for (t = 0; t < TRK_NUM; t = t + 1) begin
-      arb_data = arb_data | ({WIDTH{arb_grant[t]}} & req_data[t*WIDTH+:WIDTH]);
-    end
-  end
 
   // Hold the chosen request until it is taken, the skid entry first
   always @(posedge clk or negedge rst_n) begin
