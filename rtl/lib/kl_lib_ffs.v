@@ -12,9 +12,18 @@ module kl_lib_ffs #(
   localparam IDX_W = (N > 1) ? $clog2(N) : 1;
 
   integer i;
+  integer step;
+  reg [N-1:0] seen;
 
-  // Isolate the lowest set bit
-  assign onehot = req & (~req + 1'b1);
+  // Isolate the lowest set bit. The bits at and below each position are
+  // ORed by a prefix tree, because synthesis builds the usual two's
+  // complement form as a ripple chain on wide requests.
+  always @(*) begin
+    seen = req;
+    for (step = 1; step < N; step = step * 2) seen = seen | (seen << step);
+  end
+
+  assign onehot = req & ~(seen << 1);
   assign found  = |req;
 
   // Encode its position
