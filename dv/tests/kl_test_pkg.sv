@@ -6,6 +6,7 @@ package kl_test_pkg;
 
   `include "kl_msg.vh"
   `include "kl_regmap.vh"
+  `include "kl_err_defs.vh"
 
   localparam int LINE_BITS = 512;
 
@@ -96,6 +97,14 @@ package kl_test_pkg;
       end
       "hit_isolation": begin
         kl_test_hit_isolation t = new();
+        test = t;
+      end
+      "miss_throughput": begin
+        kl_test_miss_throughput t = new();
+        test = t;
+      end
+      "evict_throughput": begin
+        kl_test_evict_throughput t = new();
         test = t;
       end
       "loop_trace": begin
