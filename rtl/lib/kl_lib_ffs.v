@@ -23,8 +23,14 @@ module kl_lib_ffs #(
     for (step = 1; step < N; step = step * 2) seen = seen | (seen << step);
   end
 
-  assign onehot = req & ~(seen << 1);
-  assign found  = |req;
+  generate
+    if (N > 1) begin : g_wide
+      assign onehot = req & ~{seen[N-2:0], 1'b0};
+    end else begin : g_single
+      assign onehot = req;
+    end
+  endgenerate
+  assign found = |req;
 
   // Encode its position
   always @(*) begin
