@@ -117,6 +117,20 @@ Results
      - -447
      - 257
      - 158 s, 2 threads
+   * - ``make synth-slice``, after `Closing the slice at 384 MHz`_
+     - 1,239,666
+     - 314,104
+     - +59
+     - +88
+     - 0
+     - 422 s, 2 threads
+   * - ``make synth``, full size, after `Closing the slice at 384 MHz`_
+     - 3,367,787
+     - 633,886
+     - +13
+     - -130
+     - 18,498
+     - 1,424 s, 2 threads
 
 The estimate column is the slack that synthesis reports at the end of its
 log, with its estimate of the layout. The report column and the failing
@@ -137,8 +151,11 @@ unit whose paths fail only by a little may pass once the worst paths are
 fixed. For the same reason the worst path moves by about 100 ps from one
 run to the next, as other units change. The unit runs below avoid this.
 
-The ``make synth`` row was taken before the RTL fixes below, with the block
-constraints as they are now. It has not been repeated since.
+The first ``make synth`` row was taken before the RTL fixes below, with the
+block constraints as they are now. The last two rows include the stash unit
+and its slice ports. ``make synth`` passes on the last row, because its
+estimate meets the clock, but the netlist report still has failing
+endpoints at full size (see `Open paths`_).
 
 Slice units on their own
 ------------------------
@@ -297,8 +314,10 @@ slack.
 Worst paths at full size
 ------------------------
 
-The full-size run shows the same leading path and two more groups that the
-slice at 256 sets does not have. Its figures predate the RTL fixes.
+The first full-size run showed the same leading path and two more groups
+that the slice at 256 sets does not have. The table keeps its figures,
+which predate the RTL fixes. What fails at full size now is listed under
+`Open paths`_.
 
 .. list-table::
    :header-rows: 1
@@ -389,45 +408,40 @@ After these changes the slice has no failing path from a port to a port,
 none inside ``kl_dout``, ``kl_pipe`` or ``kl_ingress``, and none from the
 trackers into ``kl_evb``.
 
-Open paths and proposed fixes
------------------------------
+Open paths
+----------
+
+The slice at 256 sets has no failing path. The full-size ``make synth``
+meets the clock on its estimate (+13 ps, from the write-data queue of
+``kl_data`` through the SECDED encoder into ``wr_code_d1``), and its netlist
+report has two groups of failing endpoints left.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 72
+   :widths: 18 18 8 8 48
 
-   * - Unit
+   * - Start
+     - End
      - Slack (ps)
-     - Proposal
-   * - ``kl_snp``
-     - -447
-     - Register the decoded response (job index and response bits) before
-       the job update and the job-empty search. Responses always sink, so
-       a cycle of delay there holds nothing back.
-   * - ``kl_trk_chain``
-     - -338
-     - Register the victim line and the victim-valid flag at P5 and set
-       the victim tails from them, as the re-entry hold already does.
-   * - ``kl_evb``
-     - -136
-     - Take the next offer as the smaller of the lowest idle entry of the
-       busy flags and the entry that is freed now (``free_idx_q``), so its
-       search starts from flops alone, and search the pending frees in two
-       levels of eight groups of eight entries.
-   * - ``kl_data``
-     - -127 (full size)
-     - Give each macro column its own registered copy of the address and
-       enables in the distribution stage, so that one flop drives a few
-       macros instead of all of them.
-   * - ``kl_repl``, ``kl_pipe``, ``kl_qos``
-     - -88
-     - Register the occupancy events in ``kl_qos`` and count them one cycle
-       later. The occupancy only feeds the register block, so the delay is
-       not visible to software, but the bound checker of ``kl_qos`` must
-       compare the delayed events.
-   * - ``kl_trk``
-     - -40
-     - Register each entry's request bits to the 64-way port selections.
+     - Ends
+     - Note and proposed fix
+   * - ``kl_data`` D1 write valid and bank
+     - Address, enable and write pins of the 2048x39 data macros
+     - -130
+     - 18,480
+     - One AND-OR gate per bank drives the pins of the bank's 60 macros
+       (326 fF), and the report leaves that net unbuffered. The estimate,
+       which buffers it, meets. Registered copies of the address and
+       enables per macro column inside the RAM wrapper would keep every
+       net to a few macros.
+   * - ``kl_trk_chain`` set-block set
+     - ``kl_trk_chain`` re-entry offer registers
+     - -38
+     - 18
+     - At 2,048 sets the 64 compares of the 11-bit blocked set feed the
+       oldest-first choice. Registering the compares delays the block of
+       re-entries by one cycle, which the tracker testbench refuses
+       (``trk-bound``), so the change was taken back.
 
 Tests after the fixes
 ---------------------
@@ -447,8 +461,6 @@ What was not run
 * Layout (``make pnr``) and therefore the clock tree, real wires, hold
   timing and the fast corner. Synthesis does not time hold.
 * Equivalence of the netlists against the RTL and a gate-level simulation.
-* ``make synth`` after the RTL fixes, so the full-size figures describe the
-  RTL before them.
 * Timing of the other shipped builds (1, 2 and 4 slices).
 
 Fixes in the tracker and array units
@@ -569,67 +581,8 @@ run before. The worst path of the report now misses by 218 ps. The run
 before showed that the endpoints and totals of the report move by several
 hundred endpoints between runs, so compare the worst slack rather than the
 counts. Neither final figure has a failing path in ``kl_snp`` or
-``kl_tag``. The groups that remain in the tracker and array units are
-listed below, from the report unless marked as from the estimate.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 22 8 6 44
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Ends
-     - Note
-   * - ``fab_drsp_ready`` (input port)
-     - ``kl_trk`` response arbiter pointer
-     - -218
-     - 13
-     - The ready of the port loads the pointer, payload and held request of
-       the arbiter. A skid register in ``kl_trk_port`` would take it off
-       this path.
-   * - ``kl_repl`` set state (P4)
-     - ``kl_data`` request queue
-     - -205
-     - 134
-     - Victim choice and the victim-read request
-   * - ``kl_trk_entry`` state
-     - ``kl_trk_chain`` set block
-     - -177
-     - 8
-     - Set-block request of each entry and its 64-way selection
-   * - ``kl_repl`` epoch size
-     - ``kl_repl_epoch`` mask
-     - -149
-     - 39
-     - Epoch mask from the size
-   * - ``kl_trk_entry`` state
-     - ``kl_trk`` tag-write, eviction, retire, commit and memory-read
-       arbiters
-     - -130
-     - 95
-     - Request decode and the 64-way search, pointer and payload
-   * - ``kl_repl`` set state (P4)
-     - ``kl_repl_duel`` counters and ``kl_trk_entry`` state
-     - -116
-     - 130
-     - Victim choice into the selector counters and into the tracker that
-       takes the miss
-   * - ``kl_pipe`` error line, ``kl_repl`` set state
-     - ``kl_trk_entry`` fields
-     - -70
-     - 220
-     - Lookup result into the tracker that takes it
-   * - ``kl_ingress`` P1 line
-     - ``kl_trk_chain`` re-entry offer
-     - -37 (estimate)
-     - 2
-     - Re-entry take, the oldest-first choice and the offer registers
-   * - ``kl_trk_buf`` victim-read pause
-     - ``kl_trk`` data-read arbiter payload
-     - -32 (estimate)
-     - 1
-     - The registered pause, the request mask and the 64-way search
+``kl_tag``. The paths that remained are fixed in the RTL as described in
+`Closing the slice at 384 MHz`_.
 
 Tests after the fixes
 ---------------------
@@ -647,3 +600,142 @@ percentile is 11 cycles, and each slice's data-out channel is at least
 97% busy under saturating hits. ``make lint-llc-s1`` and
 ``make lint-llc-default`` are clean. Layout, the full-size ``make synth``
 and the other shipped builds were not run after these fixes.
+
+Closing the slice at 384 MHz
+----------------------------
+
+The paths that the last slice run above left open were fixed in the RTL in
+three rounds, each checked by ``make synth-slice``. No clock, port budget
+or timing exception was changed. The false path to the former ``probe_*``
+outputs is gone with the ports, because the testbench now reads those
+signals through a bound monitor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Change
+   * - ``kl_trk_port``
+     - The RSP down port has a skid register. A request is chosen whenever
+       the skid register is empty, and ``fab_drsp_ready`` only steers the
+       output and skid registers, so it no longer reaches the round-robin
+       pointer, the search or the payload. The port still sends one
+       response per cycle while the fabric takes them.
+   * - ``kl_trk_port``
+     - Every port searches its 64 requests in four groups of 16. Each group
+       finds its first request above the pointer and its first request
+       overall and selects both payloads, and the first group with a
+       request picks among them, so no 64-bit search feeds a payload
+       select.
+   * - ``kl_pipe``
+     - The hit read of the data array is decided from registered P4 state.
+       A data read is never an allocation, so only a chain, an
+       eviction-buffer wait or a replay can cancel it, and the victim
+       choice no longer reaches the request queue of ``kl_data``. The bound
+       checker asserts that the read is issued exactly when the action is
+       ``ACT_DATA``.
+   * - ``kl_repl_qual``, ``kl_repl_victim``
+     - Victim choice uses two pairwise orders of the ways, formed at P3 from
+       the checked set state and registered: which ways have a smaller fill
+       position and which have a larger recency rank, with ties going to
+       the lower way. At P4 each policy keeps the candidate that no other
+       qualifying candidate precedes, which replaces the four search trees.
+       The victim-valid flag is the OR of the candidates. The choice is the
+       same as before for every set state.
+   * - ``kl_repl_epoch``
+     - The escape values of every position are registered one cycle ahead
+       from the next histogram log and the next epoch size, with and
+       without one more step of the log. The rises are counted by a prefix
+       tree of saturating thermometer counts instead of three chained
+       scans. The new points still apply to the lookup after the
+       allocation that ends the epoch.
+   * - ``kl_trk_chain``
+     - The blocking set is taken through the one-hot search result.
+   * - ``kl_dout``
+     - Each destination's next line is chosen a cycle ahead and registered,
+       from the entries as they stand when no line leaves in the cycle. A
+       line that leaves puts beat 1 on the port in the next cycle, when no
+       grant is taken, so the registered choice is always current when it
+       is used. The grant then only selects among registered choices. The
+       bound checker asserts that the registered destination flags equal
+       the current ones whenever a grant can be taken.
+   * - ``kl_evb``
+     - The busy and pending-free sets are also kept without the entry that
+       pulses, so the offer and free searches start from flops. Whether the
+       write response or the dropped commit of the cycle goes first is
+       decided by masking the pending set at and below its index, beside
+       the search instead of after it.
+   * - ``kl_lib_ffs``
+     - The lowest set bit is isolated through a prefix OR. Synthesis built
+       the former two's-complement form as a ripple chain of 64 gates in
+       the eviction-buffer offer search.
+
+Every change keeps the cycle of every signal at the slice ports, with one
+exception: while the fabric holds ``fab_drsp_ready`` low, the RSP down port
+chooses its next response one cycle earlier than before, so responses of
+different trackers can leave in another order. The read-hit latency stays
+at 10 cycles (``make tb-hit-latency-s8``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - ``make synth-slice``
+     - Cells
+     - Registers
+     - Worst slack, estimate (ps)
+     - Worst slack, report (ps)
+     - Failing endpoints
+     - Run time
+   * - Before these fixes
+     - 1,222,932
+     - 313,109
+     - -133
+     - -218
+     - 853
+     - 172 s
+   * - Response port, hit read, victim choice, epoch, set block
+     - 1,224,820
+     - 313,581
+     - -54
+     - -133
+     - 107
+     - 237 s
+   * - Data out, eviction buffer, grouped port search
+     - 1,234,793
+     - 313,985
+     - +73
+     - -48
+     - 6
+     - 454 s
+   * - First-set search, with the stash ports merged
+     - 1,239,666
+     - 314,104
+     - +59
+     - +88
+     - 0
+     - 422 s
+
+All runs used two threads. The run times are wall-clock times on a shared
+machine whose load varied, and the synthesis CPU time of the last three runs
+was 195 s, 246 s and 246 s. The final slice area is 328,569 um2. The
+second round left six endpoints at up to -48 ps in the eviction-buffer
+offer index, where the offer search had become a ripple chain. The latest
+path of the final estimate runs from ``beat1_q`` of ``kl_dout`` to
+``slice_dout_flit``.
+
+The full-size ``make synth`` after these fixes (results table above)
+meets the clock on its estimate with 13 ps to spare. Its netlist report
+fails by up to 130 ps at the data macro pins and by 38 ps in the re-entry
+offer, as listed under `Open paths`_. No failing path of that run is in the
+fabric, the register block or the slice hash. The run took 8.6 GB of memory
+and 686 s of CPU time.
+
+These targets pass after the last change: ``make lint``, ``make elab``
+(``llc-s1``), every unit test of the changed units (``make test-trk``,
+``make test-repl``, ``make test-pipe``, ``make test-data``,
+``make test-evb``, ``make test-fab``, ``make test-fab-dout`` and
+``make test-lib-arb``) and every top-level test. The unloaded read-hit
+latency stays at 10 cycles, the loaded 99th percentile at 11 cycles and
+the lowest data-out busy at 97.2%.

@@ -1031,14 +1031,14 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the unit tests
-     - 30
-     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M34, M36
+     - 31
+     - M01, M03 to M05, M07 to M28, M31 to M34, M36
    * - Killed by a new test
      - 1
      - M30
    * - Equivalent
-     - 2
-     - M13, M35
+     - 1
+     - M35
    * - Waived
      - 1
      - M29
@@ -1071,7 +1071,10 @@ response in the same cycle.
 
 M13 changes the value that ``kl_repl_epoch`` clamps an epoch size above 16
 to. The register block refuses such a write with ``PSLVERR``, so the branch
-can never be taken in the block. ``dv/mutants/proofs/epoch_range.sby``
+can never be taken in the block. The row was first accepted as equivalent.
+Since the escape values are registered from the clamp of the incoming size,
+which the mutant leaves alone, ``repl-w16-epoch-high`` (size 20) kills it,
+and the proof below is kept for the block. ``dv/mutants/proofs/epoch_range.sby``
 proves with PDR, without a depth bound, that ``cfg_epoch_log2`` of
 ``kl_regs`` stays within 10 to 16 for every APB sequence that keeps to the
 protocol. You can check that the proof can fail by narrowing the bound to
