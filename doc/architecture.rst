@@ -243,20 +243,25 @@ two beats of ``DATA_*`` toward the stash destination of the data-out switch.
 The flit's RID field carries the handle and the error flag of each beat tells
 the unit to answer that beat with ``SLVERR``. A read gets no completion flit.
 
-Inside the unit, accepted write bursts take one of 16 burst entries, and
-their W beats are assembled line by line into 32 write slots, each with a
-line of data and strobes in a register-file RAM. A slot becomes its ID's tail
-when it is filled and records the previous tail as its predecessor, so the
-slots of one ID form a chain that is issued one at a time: a slot is offered
-only when its predecessor has completed. Burst entries are chained by ID in
-the same way, so B responses of one ID keep their order. A round-robin
-arbiter picks among the offered slots and queues the pick two deep in front
-of the issue stage, which reads the line from the RAM and loads the bus
-register. Read bursts wait in a four-deep queue and are split into 32 read
-slots kept as a ring in acceptance order. Data beats are written into a
-second RAM by handle and beat, and R is returned from the head of the ring
-once both beats of its line are in. The unit gives the data-out switch eight
-beat credits after the sweep and returns one for every beat it takes.
+Inside the unit, accepted write bursts take one of 16 burst entries, and their
+W beats are assembled line by line into 32 write slots, each with a line of
+data and strobes in a register-file RAM. A slot becomes its ID's tail when it
+is filled and records the previous tail as its predecessor, so the slots of
+one ID form a chain that is issued one at a time: a slot is offered only when
+its predecessor has completed. Burst entries are chained by ID in the same
+way, so B responses of one ID keep their order. Completions are taken as the
+slices send them, from the slices' registers, and a slot whose predecessor
+completed is offered in the next cycle. A round-robin arbiter picks among the
+offered slots and queues the pick two deep in front of the issue stage. The
+line is read from the RAM as it is queued, and each queue entry keeps its
+data, so the issue stage only hashes the line to its home slice and loads the
+bus register. The unit thus puts the next line of an ID on the bus three
+cycles after the cycle in which the completion of the previous one arrives.
+Read bursts wait in a four-deep queue and are split into 32 read slots kept as
+a ring in acceptance order. Data beats are written into a second RAM by handle
+and beat, and R is returned from the head of the ring once both beats of its
+line are in. The unit gives the data-out switch eight beat credits after the
+sweep and returns one for every beat it takes.
 
 .. list-table:: Slice ports of the stash path
    :header-rows: 1
@@ -276,7 +281,9 @@ beat credits after the sweep and returns one for every beat it takes.
      - The slice takes the operation in this cycle
    * - ``slice_stc_valid``
      - out
-     - A write completion is on ``slice_stc_flit``, always accepted
+     - A write completion is on ``slice_stc_flit``, always accepted. Both
+       come from registers of the slice, because the stash unit uses them
+       in the cycle they arrive
    * - ``slice_stc_flit[STC_W-1:0]``
      - out
      - Handle and response of the completed write
@@ -291,10 +298,11 @@ Arrays
    * - Array
      - Organization
    * - Tag and directory
-     - Four set-interleaved banks. Each bank has one single-port RAM per way,
-       so writing one way needs no read of the others, and one RAM for the
-       set's replacement state. A read takes every RAM of the bank. Writes
-       wait in per-bank queues and drain when the bank is not read.
+     - Four set-interleaved banks. Each bank keeps the entries of every way
+       of a set in one word of a RAM with a bit write mask, so writing one
+       way needs no read of the others, and the set's replacement state in a
+       second RAM of the same kind. A read takes both RAMs of the bank.
+       Writes wait in per-bank queues and drain when the bank is not read.
    * - Data
      - Four set-interleaved banks of single-port RAMs, each word a whole
        line of eight 72-bit SECDED words. One read and one write per cycle on
@@ -307,10 +315,59 @@ Arrays
    * - Return buffer
      - ``RB_NUM`` lines in front of the fabric, with per-destination queues.
 
-An array over 4,096 bits maps onto ASAP7 fakeram macros through the
-``kl_lib_ram_sp`` and ``kl_lib_ram_1r1w`` wrappers. Smaller arrays are flops.
-The macros have no write mask, which is why the tag array keeps one RAM per
-way and why byte merging is done in logic.
+An array over 4,096 bits maps onto ASAP7 macros through the
+``kl_lib_ram_sp`` wrapper (fakeram, one port) and the ``kl_lib_ram_1r1w``
+wrapper (fakeregfile, one read and one write port). Smaller arrays are
+flops. Byte merging in the data array and the buffers is done in logic.
+
+The tag banks use ``kl_lib_ram_masked``, which builds an array of any size
+from fakeregfile macros, because only those macros have a bit write mask.
+The wrapper picks the macro that needs the fewest instances, so the tag array
+sits in macros at every build.
+
+.. list-table:: Tag array macros
+   :header-rows: 1
+   :widths: 28 12 14 22 12
+
+   * - Build (slices, sets, ways, cores)
+     - Rows per bank
+     - Tag word (bits)
+     - Macros per bank, tags and state
+     - Macros per slice
+   * - 8, 2048, 16, 16 (default)
+     - 512
+     - 880
+     - 56 and 16 of 128x64
+     - 288
+   * - 1, 64, 8, 4
+     - 16
+     - 408
+     - 9 and 3 of 32x46
+     - 48
+   * - 2, 128, 16, 8
+     - 32
+     - 848
+     - 19 and 6 of 32x46
+     - 100
+   * - 4, 256, 8, 16
+     - 64
+     - 472
+     - 8 and 2 of 64x64
+     - 40
+   * - 8, 256, 16, 16 (layout size)
+     - 64
+     - 928
+     - 15 and 4 of 64x64
+     - 76
+
+A bank drains a queued write only in a cycle without a read, although the
+macros have a separate write port. A write beside a read of the same row
+would leave the queue before the read could take it by forwarding, and the
+admission room of each bank is counted for one access per cycle. The write
+of each cycle is chosen in the cycle before and held in registers that drive
+the macro pins. Because the read of P1 is known from the admission at P0,
+the choice gives the same drains, cycle for cycle, as a choice made from the
+read itself.
 
 At the default size a slice holds about 18.9 Mbit of data with its check
 bits, 1.9 Mbit of tags and 0.4 Mbit of replacement state.

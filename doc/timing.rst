@@ -252,15 +252,35 @@ switch and the register block.
      - +35
      - +9
      - 0
+   * - Completions used unregistered, hash in the issue stage
+     - 24,731
+     - 5,558
+     - +42
+     - +71
+     - 0
+   * - Line read as it is queued, no operation register
+     - 27,763
+     - 6,652
+     - +17
+     - +81
+     - 0
 
 In the first version the slice ready reached the write-slot arbiter and the
 slot state through the issue decision, and the W handshake reached the
 free-slot search. Each path also ran through a 32-bit first-set search. The
 arbiter's pick now goes into a two-deep queue whose push depends on its own
 count alone, and the next free slot is kept in a register, chosen between two
-searches that start from registers. The latest path now runs from the read
-pointer of the W burst queue through the beat address adder and the slice
-hash into a slot's slice field.
+searches that start from registers. Taking completions straight from the
+slices cut a cycle from each ID's round trip and put the W beat address
+adder and the slice hash on the latest path, so the hash moved to the issue
+stage, where it works on the queued candidates. Reading the line as it is
+queued took the issue stage's operation register away, and with it another
+cycle, for about 1,100 flops of line data in the queue. The latest path
+still runs from the read pointer of the W burst queue through the beat
+address adder into a slot's line field. Offering a line in the cycle its
+predecessor's completion arrives would save one more cycle, but it put the
+completion ports in front of the 32-slot arbiter and missed by 277 ps in the
+netlist report, so it was left out.
 
 Worst paths of one slice
 ------------------------
@@ -600,6 +620,119 @@ percentile is 11 cycles, and each slice's data-out channel is at least
 97% busy under saturating hits. ``make lint-llc-s1`` and
 ``make lint-llc-default`` are clean. Layout, the full-size ``make synth``
 and the other shipped builds were not run after these fixes.
+
+Tag array in macros
+-------------------
+
+At 256 sets the per-way tag RAMs (64 words of 58 bits) were under the
+4,096-bit threshold of the RAM wrappers and were built from 237,568 flops
+per slice. Each tag bank now keeps the 16 entries of a set
+in one 928-bit word and writes one way through the bit mask of the
+fakeregfile macros, and keeps the replacement state in a second RAM of the
+same macros. A slice at this size holds 76 ``fakeregfile_64x64`` macros for
+its tags. The Arrays section of the architecture guide lists the macros of
+every build.
+
+The first run after the change had its worst report paths at the write
+enables of the tag macros. Each way's mask was an AND-OR of the sweep flag
+and the way decode that drove 58 macro pins, and the drain of the queue was
+decided from the P1 read and steered the shift of every queue entry. The
+write of each cycle is now chosen a cycle ahead, from the admission at P0,
+and held in registers that drive the macro pins. The second run holds that
+change. Both columns were measured with ``make synth-slice``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - Before, tags in flops
+     - Masked RAMs
+     - Masked RAMs, write registers
+   * - Cells
+     - 1,222,932
+     - 365,996
+     - 367,969
+   * - Registers
+     - 313,109
+     - 71,830
+     - 73,150
+   * - Area (um2, macros included)
+     - not recorded
+     - 208,305
+     - 208,923
+   * - Worst slack, estimate (ps)
+     - -133
+     - +36
+     - +52
+   * - Worst slack, report (ps)
+     - -218
+     - -709
+     - -217
+   * - Total negative slack, report (ps)
+     - -55,390
+     - -517,517
+     - -30,968
+   * - Failing endpoints
+     - 853
+     - 3,307
+     - 518
+   * - Run time
+     - 161 s, 2 threads
+     - 544 s, 2 threads, beside the test suite
+     - 234 s, 2 threads
+
+The slice now meets 384 MHz on the estimate, and ``make synth-slice``
+passes. The report still misses by 217 ps, and none of its failing
+endpoints lies in ``kl_tag``. The latest path of the estimate runs from
+``ing_line_p1`` of ``kl_ingress`` to the victim compare of
+``kl_trk_chain`` (+52 ps). The failing endpoints of the report fall into
+these units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 12 58
+
+   * - Unit
+     - Ends
+     - Slack (ps)
+     - Worst path
+   * - ``kl_evb``
+     - 75
+     - -217
+     - ``free_onehot_q`` to ``free_idx_q``
+   * - ``kl_qos``
+     - 53
+     - -169
+     - ``kl_repl`` set state (P4) to the occupancy counters
+   * - ``kl_trk``
+     - 261
+     - -162
+     - ``kl_repl`` set state (P4) to the entry fields
+   * - ``kl_dout``
+     - 1
+     - -101
+     - ``kl_repl`` set state (P4) to ``rb_avail_q``
+   * - ``kl_data``
+     - 127
+     - -68
+     - ``kl_repl`` set state (P4) to the request queue
+   * - ``kl_repl``
+     - 1
+     - -2
+     - ``kl_repl`` set state (P4) to a selector counter
+
+These targets pass on the RTL of the last column: ``make lint``,
+``make elab``, ``make test`` (56 targets, with ``tb-ded-hit`` and
+``tb-ded-dirty-victim`` failing on their known issues), ``make test-tag``,
+``make test-lib-ram``, ``make vl-tag``, ``make vl-lib`` and
+``make mutant-M18``. After the changes that other units made in the same
+period were merged, ``make lint``, ``make elab`` and ``make test`` (61
+targets, with ``tb-stash-held`` and ``tb-miss-throughput`` failing on their
+known issues) pass again, and ``make synth-slice`` gives +48 ps on the
+estimate, -240 ps on the report and 1,209 failing endpoints, none of them
+in ``kl_tag``. The full-size ``make synth`` and layout were not run with
+this change.
 
 Closing the slice at 384 MHz
 ----------------------------
