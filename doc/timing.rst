@@ -117,13 +117,21 @@ Results
      - -447
      - 257
      - 158 s, 2 threads
-   * - ``make synth-slice``, after `Closing the slice at 384 MHz`_
+   * - ``make synth-slice``, after `Closing the slice at 384 MHz`_,
+       tags in flops
      - 1,239,666
      - 314,104
      - +59
      - +88
      - 0
      - 422 s, 2 threads
+   * - ``make synth-slice``, the same with the tag array in macros
+     - 386,538
+     - 74,141
+     - +13
+     - -209
+     - 191
+     - 1,252 s, 2 threads
    * - ``make synth``, full size, after `Closing the slice at 384 MHz`_
      - 3,367,787
      - 633,886
@@ -431,8 +439,49 @@ trackers into ``kl_evb``.
 Open paths
 ----------
 
-The slice at 256 sets has no failing path. The full-size ``make synth``
-meets the clock on its estimate (+13 ps, from the write-data queue of
+With the tag array in flops the slice at 256 sets has no failing path.
+With the tag array in macros, as on the final RTL, ``make synth-slice``
+meets the clock on its estimate (+13 ps, from ``p2_set`` of ``kl_pipe`` to
+the P3 tag compare), and its netlist report fails on these groups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 8 8 48
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Ends
+     - Note and proposed fix
+   * - ``kl_repl_epoch`` escape masks (P4 qualify)
+     - ``kl_qos`` occupancy counters
+     - -209
+     - 157
+     - Victim choice, the victim entry select of ``kl_pipe`` and the class
+       decode of ``kl_qos``. The same path was at -124 ps before these
+       fixes and passed with the tags in flops. Register the occupancy
+       events in ``kl_qos`` and count them one cycle later, since the
+       counts only feed the register block, and let the bound checker of
+       ``kl_qos`` compare the delayed events.
+   * - ``kl_repl_epoch`` escape masks (P4 qualify)
+     - ``kl_dout`` room flag, ``kl_trk_entry`` fields
+     - -31
+     - 16
+     - Victim choice into the room count and into the tracker that takes
+       the miss
+   * - ``kl_pipe`` error line
+     - ``kl_trk_entry`` fields
+     - -14
+     - 11
+     - Lookup result into the tracker that takes it
+   * - ``kl_pipe`` P2 set
+     - ``kl_pipe`` P3 compare
+     - -7
+     - 7
+     - Tag compare at P3
+
+The full-size ``make synth``, run before the tag array in macros was
+merged, meets the clock on its estimate (+13 ps, from the write-data queue of
 ``kl_data`` through the SECDED encoder into ``wr_code_d1``), and its netlist
 report has two groups of failing endpoints left.
 
@@ -858,17 +907,27 @@ offer index, where the offer search had become a ripple chain. The latest
 path of the final estimate runs from ``beat1_q`` of ``kl_dout`` to
 ``slice_dout_flit``.
 
-The full-size ``make synth`` after these fixes (results table above)
-meets the clock on its estimate with 13 ps to spare. Its netlist report
+After the tag array in macros was merged, the slice run gives 386,538
+cells, 74,141 registers and an area of 211,458 um2. Its estimate meets the
+clock with 13 ps to spare, and its report fails by up to 209 ps on 191
+endpoints, most of them from victim choice into the occupancy counters of
+``kl_qos`` (see `Open paths`_). The wall-clock time of that run, 1,252 s,
+reflects a heavily loaded machine, and its CPU time was 195 s.
+
+The full-size ``make synth`` after these fixes (results table above), run
+before the tag array in macros was merged, meets the clock on its estimate
+with 13 ps to spare. Its netlist report
 fails by up to 130 ps at the data macro pins and by 38 ps in the re-entry
 offer, as listed under `Open paths`_. No failing path of that run is in the
 fabric, the register block or the slice hash. The run took 8.6 GB of memory
 and 686 s of CPU time.
 
-These targets pass after the last change: ``make lint``, ``make elab``
-(``llc-s1``), every unit test of the changed units (``make test-trk``,
-``make test-repl``, ``make test-pipe``, ``make test-data``,
-``make test-evb``, ``make test-fab``, ``make test-fab-dout`` and
-``make test-lib-arb``) and every top-level test. The unloaded read-hit
-latency stays at 10 cycles, the loaded 99th percentile at 11 cycles and
-the lowest data-out busy at 97.2%.
+These targets pass on the final RTL, after the tag array in macros was
+merged: ``make lint``, ``make elab`` and ``make test`` (61 targets, with
+``tb-stash-held`` and ``tb-miss-throughput`` failing on their known
+issues). ``make mutant-M07``, ``M08``, ``M13``, ``M17``, ``M19``, ``M22``,
+``M26``, ``M27``, ``M28``, ``M31`` and ``M32``, whose lines lie in the
+changed files, were run before that merge and are killed. The unloaded
+read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``), the loaded
+99th percentile at 11 cycles (``make tb-hit-isolation``), and the lowest
+data-out busy of a slice is 96.5% (``make tb-hit-bandwidth``).
