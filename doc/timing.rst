@@ -922,10 +922,14 @@ offer, as listed under `Open paths`_. No failing path of that run is in the
 fabric, the register block or the slice hash. The run took 8.6 GB of memory
 and 686 s of CPU time.
 
-These targets pass on the final RTL, after the tag array in macros was
-merged: ``make lint``, ``make elab`` and ``make test`` (61 targets, with
-``tb-stash-held`` and ``tb-miss-throughput`` failing on their known
-issues). ``make mutant-M07``, ``M08``, ``M13``, ``M17``, ``M19``, ``M22``,
+These targets pass after the tag array in macros was merged: ``make lint``,
+``make elab`` and ``make test`` (61 targets, with ``tb-stash-held`` and
+``tb-miss-throughput`` failing on their known issues). After the stash path
+of the trackers was merged as well, ``make lint``,
+``make elab-llc-default``, ``make test-trk``, ``make test-data``,
+``make test-pipe``, ``make test-repl``, ``make tb-smoke``,
+``make tb-random``, ``make tb-random-s8``, ``make tb-backpressure`` and
+``make tb-hit-latency-s8`` pass, and the whole suite was not rerun. ``make mutant-M07``, ``M08``, ``M13``, ``M17``, ``M19``, ``M22``,
 ``M26``, ``M27``, ``M28``, ``M31`` and ``M32``, whose lines lie in the
 changed files, were run before that merge and are killed. The unloaded
 read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``), the loaded
