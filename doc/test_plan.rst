@@ -100,7 +100,9 @@ Functions
        that complete a line in 12 to 20 cycles, and ``tb-stash-stream`` at
        the top level (64 bursts of four lines over 16 IDs, 8 slices). The
        top-level test fails unless W takes a beat in every cycle from its
-       first beat to its last
+       first beat to its last. ``tb-stash-throughput`` measures lines per
+       cycle at the top level with bursts of 2 lines and with bursts of 2, 4
+       and 8 lines, over 16 IDs
    * - Stash writes and reads at the top level
      - ``tb-stash-slice`` (1 slice) and ``tb-stash-slice-s2`` (2 slices)
        send one-line bursts through the stash port, with distinct IDs:
@@ -109,10 +111,9 @@ Functions
        that hit, miss or meet an M holder, a failed merge read with and
        without a refused memory write, a failed device read, and (1 slice)
        a partial write over a word with a double-bit error. They check core
-       data, memory, ``BRESP`` and ``RRESP`` themselves, because the
-       reference model does not hold stash operations yet, so the
-       scoreboard runs silent in them. ``tb-stash-held`` runs as a known
-       failure until the verifier's top-level tests replace it
+       data, memory, ``BRESP`` and ``RRESP`` themselves and run the
+       scoreboard silent, because they were written before the reference
+       model held stash operations
    * - Read-modify-write in the data array, poison code
      - ``data-merge`` (merges among hit reads and tracker traffic, whole and
        partial strobes, read back), ``data-poison`` (merges over words with
@@ -121,6 +122,37 @@ Functions
        ``data-events-poison``, and ``kl_chk_data``, which checks the merge
        handshake, one merge at a time and the bank held from the merge read
        to its write
+   * - Stash writes with and without the hint: allocation into
+       ``REG_STASH_CLASS`` under its way mask and quota, victims written
+       back, resident lines updated in place, misses without the hint sent
+       to memory with the device's strobes, partial lines merged
+     - ``tb-stash-partial``, ``tb-stash-noalloc``, ``tb-stash-one-way``
+       and the random stash tests, against the model
+   * - Every core copy invalidated before a stash write is performed, and
+       dirty data of an M holder merged under the device's bytes
+     - ``tb-stash-partial`` (holders in M, E and S), ``tb-stash-flag`` and
+       the random stash tests
+   * - Writes of one ``AWID`` performed in order, the next line issued only
+       after the previous one is performed, ``BRESP`` after every line
+     - ``tb-stash-flag`` (a core that sees the new flag must see the new
+       line) and the model's order checks in every stash test
+   * - Coherent device reads that never allocate, R in acceptance and beat
+       order, ``SLVERR`` for a failed memory read or a poisoned line
+     - The random stash tests, ``tb-stash-poison`` and
+       ``tb-stash-backpressure``
+   * - Refused bursts (FIXED, wrong size, WRAP of a wrong length)
+     - ``tb-stash-bad-burst``
+   * - A device write and a core ``RD_UNIQUE`` of one line in the same
+       cycles
+     - ``tb-stash-race``, which sweeps the write from 2 cycles before to 10
+       cycles after the read and fails unless both orders occur
+   * - B and R backpressure on the stash port
+     - ``tb-stash-backpressure``
+   * - Stash port closed in reset and during the sweep, reset in
+       mid-traffic, a write taken in the first ready cycle
+     - ``tb-stash-reset``
+   * - Random core and device traffic at 1, 2, 4 and 8 slices
+     - ``tb-stash-random-s1``, ``-s2``, ``-s4`` and ``-s8``
    * - Maintenance engine and patrol scrub
      - Not covered. The specification holds them off in this release, and
        ``tb-apb`` checks that a maintenance start is refused
@@ -199,11 +231,18 @@ Design-review findings
      - ``tb-upgrade-race``
    * - Stash ordering across slices
      - ``test-stash`` checks at the unit that lines of one ID go to their
-       home slices one at a time in burst order. No top-level test yet
+       home slices one at a time in burst order. ``tb-stash-flag`` writes
+       A and F of one ID in two slices while cores hold A, and the model
+       checks the order of every ID in every stash test
+   * - Failed merge read of a partial stash write
+     - ``tb-stash-merge-fail``, with the memory write of the device's bytes
+       answered ``OKAY`` and ``SLVERR``
+   * - Partial write over an uncorrectable word (poison code)
+     - ``tb-stash-poison``
    * - Stash write completion before every snoop is answered, or before an
        M holder's dirty data has arrived
      - ``kl_chk_trk_stash`` in every simulation, exercised by
-       ``tb-stash-slice``
+       ``tb-stash-slice`` and every stash test of the device agent
    * - Miss throughput with 52 general trackers, and latency isolation
        under quotas
      - ``tb-miss-throughput`` measures misses per cycle and the miss

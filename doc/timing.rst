@@ -117,6 +117,28 @@ Results
      - -447
      - 257
      - 158 s, 2 threads
+   * - ``make synth-slice``, after `Closing the slice at 384 MHz`_,
+       tags in flops
+     - 1,239,666
+     - 314,104
+     - +59
+     - +88
+     - 0
+     - 422 s, 2 threads
+   * - ``make synth-slice``, the same with the tag array in macros
+     - 386,538
+     - 74,141
+     - +13
+     - -209
+     - 191
+     - 1,252 s, 2 threads
+   * - ``make synth``, full size, after `Closing the slice at 384 MHz`_
+     - 3,367,787
+     - 633,886
+     - +13
+     - -130
+     - 18,498
+     - 1,424 s, 2 threads
 
 The estimate column is the slack that synthesis reports at the end of its
 log, with its estimate of the layout. The report column and the failing
@@ -137,9 +159,12 @@ unit whose paths fail only by a little may pass once the worst paths are
 fixed. For the same reason the worst path moves by about 100 ps from one
 run to the next, as other units change. The unit runs below avoid this.
 
-The ``make synth`` row was taken before the RTL fixes below, with the block
-constraints as they are now. The full-size runs after the fixes are in
-`Full size`_.
+The first ``make synth`` row was taken before the RTL fixes below, with the
+block constraints as they are now. The last two rows include the stash unit
+and its slice ports. ``make synth`` passes on the last row, because its
+estimate meets the clock, but the netlist report still has failing
+endpoints at full size (see `Open paths`_). The full-size runs with the tag
+array in macros are in `Full size`_.
 
 Slice units on their own
 ------------------------
@@ -318,9 +343,11 @@ slack.
 Worst paths at full size
 ------------------------
 
-The full-size run shows the same leading path and two more groups that the
-slice at 256 sets does not have. Its figures predate the RTL fixes, and
-`Full size`_ has the runs after them.
+The first full-size run showed the same leading path and two more groups
+that the slice at 256 sets does not have. The table keeps its figures,
+which predate the RTL fixes. What fails at full size now is listed under
+`Open paths`_, and `Full size`_ has the runs with the tag array in
+macros.
 
 .. list-table::
    :header-rows: 1
@@ -411,45 +438,81 @@ After these changes the slice has no failing path from a port to a port,
 none inside ``kl_dout``, ``kl_pipe`` or ``kl_ingress``, and none from the
 trackers into ``kl_evb``.
 
-Open paths and proposed fixes
------------------------------
+Open paths
+----------
+
+With the tag array in flops the slice at 256 sets has no failing path.
+With the tag array in macros, as on the final RTL, ``make synth-slice``
+meets the clock on its estimate (+13 ps, from ``p2_set`` of ``kl_pipe`` to
+the P3 tag compare), and its netlist report fails on these groups.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 72
+   :widths: 18 18 8 8 48
 
-   * - Unit
+   * - Start
+     - End
      - Slack (ps)
-     - Proposal
-   * - ``kl_snp``
-     - -447
-     - Register the decoded response (job index and response bits) before
-       the job update and the job-empty search. Responses always sink, so
-       a cycle of delay there holds nothing back.
-   * - ``kl_trk_chain``
-     - -338
-     - Register the victim line and the victim-valid flag at P5 and set
-       the victim tails from them, as the re-entry hold already does.
-   * - ``kl_evb``
-     - -136
-     - Take the next offer as the smaller of the lowest idle entry of the
-       busy flags and the entry that is freed now (``free_idx_q``), so its
-       search starts from flops alone, and search the pending frees in two
-       levels of eight groups of eight entries.
-   * - ``kl_data``
-     - -127 (full size)
-     - Give each macro column its own registered copy of the address and
-       enables in the distribution stage, so that one flop drives a few
-       macros instead of all of them.
-   * - ``kl_repl``, ``kl_pipe``, ``kl_qos``
-     - -88
-     - Register the occupancy events in ``kl_qos`` and count them one cycle
-       later. The occupancy only feeds the register block, so the delay is
-       not visible to software, but the bound checker of ``kl_qos`` must
-       compare the delayed events.
-   * - ``kl_trk``
-     - -40
-     - Register each entry's request bits to the 64-way port selections.
+     - Ends
+     - Note and proposed fix
+   * - ``kl_repl_epoch`` escape masks (P4 qualify)
+     - ``kl_qos`` occupancy counters
+     - -209
+     - 157
+     - Victim choice, the victim entry select of ``kl_pipe`` and the class
+       decode of ``kl_qos``. The same path was at -124 ps before these
+       fixes and passed with the tags in flops. Register the occupancy
+       events in ``kl_qos`` and count them one cycle later, since the
+       counts only feed the register block, and let the bound checker of
+       ``kl_qos`` compare the delayed events.
+   * - ``kl_repl_epoch`` escape masks (P4 qualify)
+     - ``kl_dout`` room flag, ``kl_trk_entry`` fields
+     - -31
+     - 16
+     - Victim choice into the room count and into the tracker that takes
+       the miss
+   * - ``kl_pipe`` error line
+     - ``kl_trk_entry`` fields
+     - -14
+     - 11
+     - Lookup result into the tracker that takes it
+   * - ``kl_pipe`` P2 set
+     - ``kl_pipe`` P3 compare
+     - -7
+     - 7
+     - Tag compare at P3
+
+The full-size ``make synth``, run before the tag array in macros was
+merged, meets the clock on its estimate (+13 ps, from the write-data queue of
+``kl_data`` through the SECDED encoder into ``wr_code_d1``), and its netlist
+report has two groups of failing endpoints left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 8 8 48
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Ends
+     - Note and proposed fix
+   * - ``kl_data`` D1 write valid and bank
+     - Address, enable and write pins of the 2048x39 data macros
+     - -130
+     - 18,480
+     - One AND-OR gate per bank drives the pins of the bank's 60 macros
+       (326 fF), and the report leaves that net unbuffered. The estimate,
+       which buffers it, meets. Registered copies of the address and
+       enables per macro column inside the RAM wrapper would keep every
+       net to a few macros.
+   * - ``kl_trk_chain`` set-block set
+     - ``kl_trk_chain`` re-entry offer registers
+     - -38
+     - 18
+     - At 2,048 sets the 64 compares of the 11-bit blocked set feed the
+       oldest-first choice. Registering the compares delays the block of
+       re-entries by one cycle, which the tracker testbench refuses
+       (``trk-bound``), so the change was taken back.
 
 Tests after the fixes
 ---------------------
@@ -469,8 +532,6 @@ What was not run
 * Layout (``make pnr``) and therefore the clock tree, real wires, hold
   timing and the fast corner. Synthesis does not time hold.
 * Equivalence of the netlists against the RTL and a gate-level simulation.
-* ``make synth`` after these fixes. It was run later, with the tag array in
-  macros (see `Full size`_).
 * Timing of the other shipped builds (1, 2 and 4 slices).
 
 Fixes in the tracker and array units
@@ -591,67 +652,8 @@ run before. The worst path of the report now misses by 218 ps. The run
 before showed that the endpoints and totals of the report move by several
 hundred endpoints between runs, so compare the worst slack rather than the
 counts. Neither final figure has a failing path in ``kl_snp`` or
-``kl_tag``. The groups that remain in the tracker and array units are
-listed below, from the report unless marked as from the estimate.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 22 8 6 44
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Ends
-     - Note
-   * - ``fab_drsp_ready`` (input port)
-     - ``kl_trk`` response arbiter pointer
-     - -218
-     - 13
-     - The ready of the port loads the pointer, payload and held request of
-       the arbiter. A skid register in ``kl_trk_port`` would take it off
-       this path.
-   * - ``kl_repl`` set state (P4)
-     - ``kl_data`` request queue
-     - -205
-     - 134
-     - Victim choice and the victim-read request
-   * - ``kl_trk_entry`` state
-     - ``kl_trk_chain`` set block
-     - -177
-     - 8
-     - Set-block request of each entry and its 64-way selection
-   * - ``kl_repl`` epoch size
-     - ``kl_repl_epoch`` mask
-     - -149
-     - 39
-     - Epoch mask from the size
-   * - ``kl_trk_entry`` state
-     - ``kl_trk`` tag-write, eviction, retire, commit and memory-read
-       arbiters
-     - -130
-     - 95
-     - Request decode and the 64-way search, pointer and payload
-   * - ``kl_repl`` set state (P4)
-     - ``kl_repl_duel`` counters and ``kl_trk_entry`` state
-     - -116
-     - 130
-     - Victim choice into the selector counters and into the tracker that
-       takes the miss
-   * - ``kl_pipe`` error line, ``kl_repl`` set state
-     - ``kl_trk_entry`` fields
-     - -70
-     - 220
-     - Lookup result into the tracker that takes it
-   * - ``kl_ingress`` P1 line
-     - ``kl_trk_chain`` re-entry offer
-     - -37 (estimate)
-     - 2
-     - Re-entry take, the oldest-first choice and the offer registers
-   * - ``kl_trk_buf`` victim-read pause
-     - ``kl_trk`` data-read arbiter payload
-     - -32 (estimate)
-     - 1
-     - The registered pause, the request mask and the 64-way search
+``kl_tag``. The paths that remained are fixed in the RTL as described in
+`Closing the slice at 384 MHz`_.
 
 Tests after the fixes
 ---------------------
@@ -783,14 +785,169 @@ estimate, -240 ps on the report and 1,209 failing endpoints, none of them
 in ``kl_tag``. The full-size ``make synth`` and layout were not run with
 this change.
 
+Closing the slice at 384 MHz
+----------------------------
+
+The paths that the last slice run above left open were fixed in the RTL in
+three rounds, each checked by ``make synth-slice``. No clock, port budget
+or timing exception was changed. The false path to the former ``probe_*``
+outputs is gone with the ports, because the testbench now reads those
+signals through a bound monitor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Change
+   * - ``kl_trk_port``
+     - The RSP down port has a skid register. A request is chosen whenever
+       the skid register is empty, and ``fab_drsp_ready`` only steers the
+       output and skid registers, so it no longer reaches the round-robin
+       pointer, the search or the payload. The port still sends one
+       response per cycle while the fabric takes them.
+   * - ``kl_trk_port``
+     - Every port searches its 64 requests in four groups of 16. Each group
+       finds its first request above the pointer and its first request
+       overall and selects both payloads, and the first group with a
+       request picks among them, so no 64-bit search feeds a payload
+       select.
+   * - ``kl_pipe``
+     - The hit read of the data array is decided from registered P4 state.
+       A data read is never an allocation, so only a chain, an
+       eviction-buffer wait or a replay can cancel it, and the victim
+       choice no longer reaches the request queue of ``kl_data``. The bound
+       checker asserts that the read is issued exactly when the action is
+       ``ACT_DATA``.
+   * - ``kl_repl_qual``, ``kl_repl_victim``
+     - Victim choice uses two pairwise orders of the ways, formed at P3 from
+       the checked set state and registered: which ways have a smaller fill
+       position and which have a larger recency rank, with ties going to
+       the lower way. At P4 each policy keeps the candidate that no other
+       qualifying candidate precedes, which replaces the four search trees.
+       The victim-valid flag is the OR of the candidates. The choice is the
+       same as before for every set state.
+   * - ``kl_repl_epoch``
+     - The escape values of every position are registered one cycle ahead
+       from the next histogram log and the next epoch size, with and
+       without one more step of the log. The rises are counted by a prefix
+       tree of saturating thermometer counts instead of three chained
+       scans. The new points still apply to the lookup after the
+       allocation that ends the epoch.
+   * - ``kl_trk_chain``
+     - The blocking set is taken through the one-hot search result.
+   * - ``kl_dout``
+     - Each destination's next line is chosen a cycle ahead and registered,
+       from the entries as they stand when no line leaves in the cycle. A
+       line that leaves puts beat 1 on the port in the next cycle, when no
+       grant is taken, so the registered choice is always current when it
+       is used. The grant then only selects among registered choices. The
+       bound checker asserts that the registered destination flags equal
+       the current ones whenever a grant can be taken.
+   * - ``kl_evb``
+     - The busy and pending-free sets are also kept without the entry that
+       pulses, so the offer and free searches start from flops. Whether the
+       write response or the dropped commit of the cycle goes first is
+       decided by masking the pending set at and below its index, beside
+       the search instead of after it.
+   * - ``kl_lib_ffs``
+     - The lowest set bit is isolated through a prefix OR. Synthesis built
+       the former two's-complement form as a ripple chain of 64 gates in
+       the eviction-buffer offer search.
+
+Every change keeps the cycle of every signal at the slice ports, with one
+exception: while the fabric holds ``fab_drsp_ready`` low, the RSP down port
+chooses its next response one cycle earlier than before, so responses of
+different trackers can leave in another order. The read-hit latency stays
+at 10 cycles (``make tb-hit-latency-s8``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - ``make synth-slice``
+     - Cells
+     - Registers
+     - Worst slack, estimate (ps)
+     - Worst slack, report (ps)
+     - Failing endpoints
+     - Run time
+   * - Before these fixes
+     - 1,222,932
+     - 313,109
+     - -133
+     - -218
+     - 853
+     - 172 s
+   * - Response port, hit read, victim choice, epoch, set block
+     - 1,224,820
+     - 313,581
+     - -54
+     - -133
+     - 107
+     - 237 s
+   * - Data out, eviction buffer, grouped port search
+     - 1,234,793
+     - 313,985
+     - +73
+     - -48
+     - 6
+     - 454 s
+   * - First-set search, with the stash ports merged
+     - 1,239,666
+     - 314,104
+     - +59
+     - +88
+     - 0
+     - 422 s
+
+All runs used two threads. The run times are wall-clock times on a shared
+machine whose load varied, and the synthesis CPU time of the last three runs
+was 195 s, 246 s and 246 s. The final slice area is 328,569 um2. The
+second round left six endpoints at up to -48 ps in the eviction-buffer
+offer index, where the offer search had become a ripple chain. The latest
+path of the final estimate runs from ``beat1_q`` of ``kl_dout`` to
+``slice_dout_flit``.
+
+After the tag array in macros was merged, the slice run gives 386,538
+cells, 74,141 registers and an area of 211,458 um2. Its estimate meets the
+clock with 13 ps to spare, and its report fails by up to 209 ps on 191
+endpoints, most of them from victim choice into the occupancy counters of
+``kl_qos`` (see `Open paths`_). The wall-clock time of that run, 1,252 s,
+reflects a heavily loaded machine, and its CPU time was 195 s.
+
+The full-size ``make synth`` after these fixes (results table above), run
+before the tag array in macros was merged, meets the clock on its estimate
+with 13 ps to spare. Its netlist report
+fails by up to 130 ps at the data macro pins and by 38 ps in the re-entry
+offer, as listed under `Open paths`_. No failing path of that run is in the
+fabric, the register block or the slice hash. The run took 8.6 GB of memory
+and 686 s of CPU time.
+
+These targets pass after the tag array in macros was merged: ``make lint``,
+``make elab`` and ``make test`` (61 targets, with ``tb-stash-held`` and
+``tb-miss-throughput`` failing on their known issues). After the stash path
+of the trackers was merged as well, ``make lint``,
+``make elab-llc-default``, ``make test-trk``, ``make test-data``,
+``make test-pipe``, ``make test-repl``, ``make tb-smoke``,
+``make tb-random``, ``make tb-random-s8``, ``make tb-backpressure`` and
+``make tb-hit-latency-s8`` pass, and the whole suite was not rerun. ``make mutant-M07``, ``M08``, ``M13``, ``M17``, ``M19``, ``M22``,
+``M26``, ``M27``, ``M28``, ``M31`` and ``M32``, whose lines lie in the
+changed files, were run before that merge and are killed. The unloaded
+read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``), the loaded
+99th percentile at 11 cycles (``make tb-hit-isolation``), and the lowest
+data-out busy of a slice is 96.5% (``make tb-hit-bandwidth``).
+
 Full size
 ---------
 
 ``make synth`` synthesizes the whole block at the default build (8 slices of
 2,048 sets and 16 ways, 16 cores) with ``syn/kl.sdc``. Both runs below have
-the tag and replacement-state arrays in register-file macros and the slice
-fixes described above. The second run also holds the slice side of the stash
-path, merged in between. Both ran with 2 threads on a machine shared with
+the tag and replacement-state arrays in register-file macros, but not the
+fixes of `Closing the slice at 384 MHz`_, which were merged after them. The
+full-size run of the results table has those fixes with the tags still in
+flops, so no full-size run holds both yet. The second run below also holds
+the slice side of the stash path, merged in between. Both ran with 2 threads on a machine shared with
 other simulation and synthesis jobs, so their run times are only a guide.
 
 ``make synth`` also writes ``units.txt`` beside the other reports. It holds

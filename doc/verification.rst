@@ -37,6 +37,10 @@ and retirement signals it samples as observation points.
    * - Probe monitor (``kl_probe_mon``)
      - One per slice. Passes admissions, results and retirements to the
        scoreboard and times each result against its admission
+   * - Device agent (``kl_dev_agent``)
+     - AXI4 master on the stash port. Sends queued bursts (``kl_dev_burst``)
+       with their W beats after the AW transfer, takes B and R with ready
+       delays from ``kl_dev_cfg``, and is enabled only by the stash tests
    * - Throughput monitor (``kl_perf_mon``)
      - Passive. Follows every demand miss from acceptance to retirement
        through the probes and the ports, and counts misses, write bursts,
@@ -239,6 +243,11 @@ Scoreboard calls
      - ``mem_write``, ``mem_write_resp``
    * - Successful APB write of a way mask or quota
      - ``set_way_mask``, ``set_quota``
+   * - Stash AW or AR transfer, B response, R beat
+     - ``stash.dev_write_accepted``, ``stash.dev_read_accepted``,
+       ``stash.dev_bresp``, ``stash.dev_rbeat``
+   * - Successful APB write of ``REG_STASH_CLASS``
+     - ``stash.set_stash_class``
 
 Within one cycle the probes are reported first, then the memory ports, then
 the cores in core order. A reset in mid-test starts a new scoreboard and
@@ -386,12 +395,6 @@ Tests
      - 2, 256, 8, 4
      - A maintenance start and a status read in the first cycle after reset,
        answered during the initialization sweep
-   * - ``tb-stash-held``
-     - 2, 64, 8, 4
-     - A stash write and read offered from reset on are never accepted or
-       answered, and core traffic runs beside them. The port is now built,
-       so this test fails and runs as a known failure until the top-level
-       stash tests replace it
    * - ``tb-stash-slice``, ``tb-stash-slice-s2``
      - 1, 64, 8, 4 and 2, 64, 8, 4
      - One-line bursts with distinct IDs through the stash port, one per
@@ -683,12 +686,68 @@ reporting them, for tests that plant faults). The plusarg ``+SB_VERBOSE``
 prints every event, and ``+SB_MAX_REPORTS=n`` changes how many errors are
 printed (50 by default). Every error is counted either way.
 
-The model does not yet cover the stash port and the maintenance engine,
-which are not part of this release. A line touched by a device write or a
-stash allocation is marked unknown, and the first data seen for it becomes
-its value. Set/way operations and scrub follow the design's result and own
-their way on a hit. A tag double-bit error drops a line without a message,
-so a test that injects one will see the model disagree.
+The model does not yet cover the maintenance engine. Set/way operations
+and scrub follow the design's result and own their way on a hit. A tag
+double-bit error drops a line without a message, so a test that injects one
+will see the model disagree.
+
+Stash port
+~~~~~~~~~~
+
+The stash part of the model, ``kl_stash_sb``, belongs to the scoreboard and
+is replaced with it on reset. It splits every accepted burst into line
+operations exactly as the specification's Bursts section does, and refused
+bursts keep their place in the order with no operation. A device line
+operation admitted at a slice (``OP_DEV_RD``, ``OP_DEV_WR``,
+``OP_STASH_WR``) is matched by opcode and line. A write must be the first
+unperformed operation of some ``AWID``, and one that belongs to a later
+operation of its ID is reported as issued too early. A read may be any
+unadmitted operation of an accepted read burst. The core and request ID
+fields of these admissions are not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lookup result
+     - What the model expects
+   * - Write, hit
+     - ``SNP_INV`` to every core in the vector. Once every answer and its
+       data are in, the device's bytes are merged over the latest value, the
+       line is dirty with an empty vector, and the operation is performed
+   * - Hinted write, miss
+     - Victim choice in the class of ``REG_STASH_CLASS`` under its way mask,
+       with back-invalidation as for a demand miss. A whole line is placed
+       at once; a partial one after its memory read, merged over memory
+   * - Hinted write, failed merge read
+     - The way returns to invalid, the device's bytes go to memory with
+       their own strobes, and the operation is performed when that write is
+       answered. ``BRESP`` is ``SLVERR`` only when that write fails
+   * - Write without hint, miss
+     - ``NOALLOC_MISS`` and one memory write with the device's strobes
+   * - Read, hit
+     - ``SNP_SHARED`` to an E or M holder, dirty data into the array, and
+       the latest value returned
+   * - Read, miss
+     - ``NOALLOC_MISS`` and a memory read. A failed read answers both beats
+       with ``SLVERR``
+
+An operation is performed when its value is in place, every snoop of its
+tracker (the victim's included) is answered and any memory read is back.
+A write operation with no strobe set is performed by the stash unit itself,
+when it reaches the head of its ID. ``BRESP`` must follow every operation of
+its burst, in acceptance order per ``AWID``, and is ``SLVERR`` for a refused
+burst or a failed memory write of the merge path. R beats must come in the
+order of acceptance over every ID, with the value of their operation when it
+was performed, ``SLVERR`` for a beat that holds a poisoned word or a failed
+memory read, and zero data with ``SLVERR`` for a refused burst.
+
+A test that corrupts a word of the array tells the model with
+``stash.mark_ue(line, word)``. A stash write that leaves any byte of such a
+word keeps it poisoned, and one that covers all eight bytes clears it. A
+core read that hits a line with a poisoned word must carry the error flag.
+A poisoned word of a dirty victim is not compared when it is written to
+memory, and its value is taken from that write.
 
 Nested-loop trace
 ~~~~~~~~~~~~~~~~~
@@ -818,7 +877,10 @@ taken, ``WLAST`` marks the beat that ends the burst by its ``AWLEN``, line
 operations are offered to one slice, their home, and held until taken, read
 and write handles stay in their ranges and are never issued twice, every
 completion names an outstanding write, and read beats arrive for issued
-reads, beat 0 first, within the credits granted.
+reads, beat 0 first, within the credits granted. ``kl_chk_stash_cq`` checks
+the two-deep candidate queue of the write path: no push while both entries
+are held, no pop of an empty queue, and RAM data awaited by the entry pushed
+in the cycle before only.
 
 .. list-table::
    :header-rows: 1
@@ -853,8 +915,9 @@ Every run ends with a line of counts and the largest number of IDs and
 slices that had work at once. A run fails when different IDs never overlap
 in the slices or, above one slice, when no two slices are ever busy
 together. ``stash-stream`` measured 1.000 W beats per cycle, 0.5 lines per
-cycle, with at most 11 IDs in the slices at once. The figure depends on the
-completion latency: lines of one ID are performed one at a time, so the port
+cycle, with at most 11 IDs in the slices at once. You can change the burst
+length and the stand-ins' latency of that run with ``+STREAM_LEN``,
+``+LAT_MIN`` and ``+LAT_MAX``. The figure depends on the completion latency: lines of one ID are performed one at a time, so the port
 can take a beat per cycle only while the IDs in use cover twice the latency
 of a line in lines.
 
@@ -1064,14 +1127,14 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the unit tests
-     - 31
-     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M33, M36, M37, M39
+     - 32
+     - M01, M03 to M05, M07 to M28, M31 to M33, M36, M37, M39
    * - Killed by a new test
      - 1
      - M30
    * - Equivalent
-     - 2
-     - M13, M38
+     - 1
+     - M38
    * - Waived
      - 1
      - M29
@@ -1118,7 +1181,10 @@ response in the same cycle.
 
 M13 changes the value that ``kl_repl_epoch`` clamps an epoch size above 16
 to. The register block refuses such a write with ``PSLVERR``, so the branch
-can never be taken in the block. ``dv/mutants/proofs/epoch_range.sby``
+can never be taken in the block. The row was first accepted as equivalent.
+Since the escape values are registered from the clamp of the incoming size,
+which the mutant leaves alone, ``repl-w16-epoch-high`` (size 20) kills it,
+and the proof below is kept for the block. ``dv/mutants/proofs/epoch_range.sby``
 proves with PDR, without a depth bound, that ``cfg_epoch_log2`` of
 ``kl_regs`` stays within 10 to 16 for every APB sequence that keeps to the
 protocol. You can check that the proof can fail by narrowing the bound to
@@ -1398,3 +1464,194 @@ data had an uncorrectable word rewrites the tag entry without its requester
 before it retires. ``tb-mem-error`` also reads each slice's error record and
 checks that its response code is the one the slice's memory model answered
 (``SLVERR`` on even slices, ``DECERR`` on odd ones).
+
+Stash port tests
+----------------
+
+The stash tests enable the device agent and check every burst against the
+stash part of the model, beside the checks of every other test. Random
+bursts are instances of ``kl_dev_burst``, drawn with ``randomize()`` before
+the traffic starts, because the simulator draws about 100 objects a second.
+Their named constraints keep the burst legal (``c_legal``), pick the ID,
+line, length, start beat, hint, whole-line strobes and the gap before the
+address (``c_id``, ``c_line``, ``c_len``, ``c_start``, ``c_hint``,
+``c_full``, ``c_gap``). A partial burst draws its strobes per beat, with
+some beats all ones and some all zero. ``kl_dev_cfg`` holds the ready rates
+of B and R (``c_ready``) and the longest stretch either is held low
+(``c_hold``). The sequence ``kl_dev_seq`` feeds the agent and holds back a
+burst that would write a line that another ID is writing, or read a line
+that another read holds, because the model tells such operations apart only
+by their line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Target
+     - Build
+     - Stimulus and expected outcome
+   * - ``tb-stash-flag``
+     - 2, 64, 8, 4
+     - Six trials. Cores hold A (one in M, one in E, or two in S). The
+       device writes A whole and then one byte of F, with one ``AWID``,
+       hinted in every other trial. Core 3 reads F until it sees the new
+       byte, then reads A and must get the device's A. The cores that held A
+       end in I
+   * - ``tb-stash-partial``
+     - 2, 64, 8, 4
+     - Eight partial writes with random strobes to a line held in M, E or S,
+       with and without the hint. The holders end in I, and the next reader
+       gets the device's bytes over the holder's line
+   * - ``tb-stash-poison``
+     - 1, 64, 8, 4
+     - A line is filled with two bits of one word flipped. A hinted write
+       leaves one byte of that word: the device read answers ``SLVERR`` on
+       that word's beat, and a core read gets the error flag and stays in I.
+       A second line gets a write that covers exactly the bad word: both
+       beats read ``OKAY`` and the core gets the merged line in E
+   * - ``tb-stash-merge-fail``
+     - 2, 64, 8, 4
+     - Hinted partial writes to lines that memory reads with ``SLVERR``.
+       Memory then holds the device's bytes over its old line and ``BRESP``
+       is ``OKAY``. In two trials the memory write fails as well, memory is
+       unchanged and ``BRESP`` is ``SLVERR``. A core read afterwards gets
+       what memory holds
+   * - ``tb-stash-bad-burst``
+     - 2, 64, 8, 4
+     - Writes that are FIXED, of size 4, of size 6 and a three-beat WRAP,
+       and reads that are FIXED and of size 3. Each write gets ``SLVERR``,
+       each read ``AxLEN`` + 1 beats of ``SLVERR`` with zero data, no slice
+       looks anything up and memory is unchanged. A legal write afterwards
+       completes
+   * - ``tb-stash-noalloc``
+     - 2, 64, 8, 4
+     - Writes without the hint, whole and partial, to lines that are not
+       resident: ``NOALLOC_MISS``, memory holds the device's bytes and the
+       next core read misses. A second write without the hint to the now
+       resident line hits, invalidates the holder and is seen by the next
+       read
+   * - ``tb-stash-one-way``
+     - 1, 64, 16, 4
+     - ``REG_STASH_CLASS`` is 5, its way mask holds way 14 and its quota is
+       one tracker. Five hinted writes to one set each miss into way 14 and
+       write the previous line back. Six more, one per ID, run under the
+       quota of one. The first line comes back from memory
+   * - ``tb-stash-race``
+     - 2, 64, 8, 4
+     - A partial write and a core ``RD_UNIQUE`` of one line, the write
+       offered from 2 cycles before to 10 cycles after the read. Either
+       order is legal: the core holds the merged line in E or nothing, and
+       the next reader gets the merged line. The test fails unless both
+       orders occur, because the device path to the slice is a few cycles
+       longer than the core's
+   * - ``tb-stash-random-s1`` to ``-s8``
+     - 1, 64, 8, 4 and 2, 128, 16, 8 and 4, 64, 8, 16 and 8, 64, 16, 16
+     - 200 random bursts over four IDs on the cores' shared lines and core
+       0's own, beside random core traffic for 8,000 cycles. Line
+       operations of two IDs, and of two slices where there are two, must
+       be in flight at once
+   * - ``tb-stash-backpressure``
+     - 2, 64, 8, 8
+     - The random test with 100 bursts, B and R ready in a quarter of
+       cycles and held low for up to 30 cycles, and memory withholding
+       every ready and valid
+   * - ``tb-stash-mem-error``
+     - 4, 64, 8, 16
+     - The random test with 4% of memory reads and writes answered
+       ``SLVERR`` or ``DECERR`` and most bursts partial. At least one merge
+       read must fail and one device read must see ``SLVERR``
+   * - ``tb-stash-reset``
+     - 2, 64, 8, 4
+     - The random test, a reset with bursts outstanding, and a hinted write
+       offered from inside the reset. The port must not be ready while
+       ``rst_n`` is low or before the first credit pulse, must take the
+       write in its first ready cycle, and the line must read back
+   * - ``tb-stash-throughput``
+     - 8, 256, 16, 16
+     - Two streams of 256 INCR bursts of whole lines with the hint over 16
+       IDs, with no core traffic: bursts of 2 lines, then bursts of 2, 4
+       and 8 lines in turn. Lines per cycle is counted from the first W
+       beat to the last and must be at least 0.5, one beat per cycle, in
+       both
+
+Every stash test has a Verilator target (``vl-tb-stash-flag`` and so on)
+in ``make tb-vl``. They were built and run only in the simulator so far.
+
+The model's own stash cases run in ``test-model`` as the case ``stash``. A
+clean flow of a hinted write over a line held in M, a partial miss, two
+reads and a core read passes, and nine planted faults are each reported: a
+next operation issued before the previous one was performed, an early or
+wrong ``BRESP``, a missing snoop, stale or misflagged read data, stale data
+to a core, a wrong class and reads answered out of order. A second flow
+(a write without the hint, a failed merge read, a FIXED burst and an
+operation with no strobes) passes, and four faults planted there are
+reported.
+
+.. list-table:: Stash test results
+   :header-rows: 1
+   :widths: 28 10 12 50
+
+   * - Target
+     - Seed
+     - Run time
+     - Result
+   * - ``tb-stash-flag``
+     - 101
+     - 10 s
+     - passes, the flag seen after 3 polls in every trial
+   * - ``tb-stash-partial``
+     - 102
+     - 7 s
+     - passes
+   * - ``tb-stash-poison``
+     - 103
+     - 8 s
+     - passes, both beats of the poisoned line ``SLVERR``
+   * - ``tb-stash-merge-fail``
+     - 104
+     - 8 s
+     - passes, two ``BRESP`` of ``SLVERR`` where the write failed too
+   * - ``tb-stash-bad-burst``
+     - 105
+     - 4 s
+     - passes
+   * - ``tb-stash-noalloc``
+     - 106
+     - 6 s
+     - passes
+   * - ``tb-stash-one-way``
+     - 107
+     - 9 s
+     - passes
+   * - ``tb-stash-race``
+     - 108
+     - 7 s
+     - passes, the write first up to 5 cycles after the read and the read
+       first from 6 cycles on
+   * - ``tb-stash-backpressure``
+     - 109
+     - 65 s
+     - passes, 494 line operations and 597 R beats checked
+   * - ``tb-stash-reset``
+     - 110
+     - 58 s
+     - passes
+   * - ``tb-stash-random-s1``, ``-s2``, ``-s4``, ``-s8``
+     - 111 to 114
+     - 26 s, 68 s, 134 s, 159 s
+     - pass, 914 to 1,008 line operations each
+   * - ``tb-stash-mem-error``
+     - 116
+     - 71 s
+     - passes, one failed merge read and eight R beats with ``SLVERR``
+   * - ``tb-stash-throughput``
+     - 115
+     - 79 s
+     - passes, 0.500 lines per cycle in both streams, ``WREADY`` never low
+       while ``WVALID`` was high
+
+The run times were taken with three simulations at a time. An earlier stash unit took the mixed stream at
+0.458 lines per cycle, with ``WREADY`` low in 220 cycles, because only a few
+IDs had lines in its buffer and each waited five cycles for the next line
+after a completion. The shorter round trip of the present unit brought it
+to 0.500.

@@ -7,6 +7,7 @@ class kl_scoreboard;
   int num_cores;
 
   kl_sb_slice slices[];
+  kl_stash_sb stash;
 
   // Registers mirrored from APB
   int way_mask[KL_NUM_CLASSES];
@@ -41,6 +42,7 @@ class kl_scoreboard;
   longint core_limit;
   longint credit_limit;
   longint own_bound;
+  longint merge_fail_bound;
   longint retire_bound;
   longint no_way_bound;
 
@@ -67,6 +69,7 @@ class kl_scoreboard;
     this.num_cores = num_cores;
     slices = new[num_slices];
     foreach (slices[s]) slices[s] = new(s, num_sets, num_ways);
+    stash = new(this);
     for (int cls = 0; cls < KL_NUM_CLASSES; cls++) begin
       way_mask[cls] = (1 << num_ways) - 1;
       old_way_mask[cls] = way_mask[cls];
@@ -247,8 +250,12 @@ class kl_scoreboard;
     snoop_time = num_cores + core_limit;
     own_bound = 6 + (mem_limit + 2 * EVB_NUM) + ((mem_limit > snoop_time) ? mem_limit : snoop_time) +
         (2 * TRK_NUM + 2 * num_slices + credit_limit) + core_limit;
-    chain = 2 * num_cores + 2;
-    retire_bound = chain * own_bound;
+    // A stash write whose merge read fails waits for a second buffer entry
+    // and a memory write, and any tracker may be chained behind it
+    merge_fail_bound = own_bound + (mem_limit + 2 * EVB_NUM) + mem_limit;
+    chain = 2 * num_cores + 2 + 64;
+    if (chain > TRK_NUM) chain = TRK_NUM;
+    retire_bound = chain * merge_fail_bound;
     no_way_bound = (5 + TRK_NUM - 1) * own_bound;
   endfunction
 
@@ -364,6 +371,7 @@ class kl_scoreboard;
       t.alloc_cyc = cyc;
       t.reentry = 0;
       if (op <= int'(OP_EVICT)) match_request(slice, t);
+      else if (op <= int'(OP_STASH_WR)) stash.admit(s, t, cyc);
       check_quota(s, t, cyc);
       if (!is_set_way(op) && kl_line_slice(line, num_slices) != slice)
         fail($sformatf(
@@ -847,8 +855,9 @@ class kl_scoreboard;
         if (s.dir_cv[index] == 0) s.dir_excl[index] = 0;
       end
       default: begin
-        // Device and maintenance lookups are not in this release
-        unknown[t.line] = 1;
+        // Maintenance lookups are not modelled yet
+        if (t.dev != null) stash.on_hit(s, t, index, cyc);
+        else unknown[t.line] = 1;
       end
     endcase
   endfunction
@@ -870,6 +879,7 @@ class kl_scoreboard;
       t.vic_dirty = s.dir_dirty[index];
       t.vic_exclusive = s.dir_excl[index];
       s.where.delete(t.vic_line);
+      stash.on_victim(t.vic_line, t.vic_dirty);
       if (t.vic_dirty) evb_data[t.vic_line] = array_of(t.vic_line);
       array_data.delete(t.vic_line);
       poisoned.delete(t.vic_line);
@@ -897,7 +907,8 @@ class kl_scoreboard;
       misses++;
       t.rd_expected = 1;
       t.answer = KL_ANS_DATAE;
-    end else unknown[t.line] = 1;
+    end else if (t.dev != null) stash.on_alloc(s, t, index, cyc);
+    else unknown[t.line] = 1;
   endfunction
 
   function void apply_noalloc(kl_sb_slice s, kl_sb_trk t);
@@ -905,6 +916,7 @@ class kl_scoreboard;
     t.state = KL_TS_WORK;
     if (t.op == int'(OP_WRITEBACK)) t.answer = KL_ANS_STALE;
     else if (t.op != int'(OP_EVICT)) t.answer = KL_ANS_NONE;
+    if (t.dev != null) stash.on_noalloc(s, t, now);
   endfunction
 
   function void probe_retire(int slice, longint cyc, int trk);
@@ -952,20 +964,23 @@ class kl_scoreboard;
            t.rd_done
            ));
     end
-    if (t.kind >= 0 && t.alloc_cyc >= 0 && cyc - t.adm_cyc > own_bound)
+    if (t.kind >= 0 && t.alloc_cyc >= 0 &&
+        cyc - t.adm_cyc > ((t.dev != null && t.rd_error) ? merge_fail_bound : own_bound))
       fail($sformatf(
            "%s took %0d cycles after its last lookup, bound %0d",
            where_text(
                slice, trk
            ),
            cyc - t.adm_cyc,
-           own_bound
+           (t.dev != null && t.rd_error) ? merge_fail_bound : own_bound
            ));
 
     // A victim whose holders returned no data needs no write
     resolve_victim(s, t, cyc);
     if (t.vic_valid && !t.vic_dirty && t.vic_exclusive && !t.snp_dirty)
       s.evb_freed_cyc[t.vic_line] = cyc;
+
+    if (t.dev != null) stash.on_retire(s, t, cyc);
 
     // Keep the retirement for lookups that met it at P1
     record.index = trk;
@@ -1382,6 +1397,7 @@ class kl_scoreboard;
       else t.snp_data_due[core] = 1'b1;
     end
     if (t.snp_victim) resolve_victim(slices[slice], t, cyc);
+    if (t.dev != null) stash.try_perform(slices[slice], t, cyc);
   endfunction
 
   function void core_data_up(int core, longint cyc, int slice, int trk, bit [511:0] data);
@@ -1402,6 +1418,7 @@ class kl_scoreboard;
                    core, t.line)], '1);
       array_data[t.line] = data;
       poisoned.delete(t.line);
+      stash.clear_poison(t.line);
       copy_data.delete(key(core, t.line));
       index = t.set * num_ways + t.way;
       if (t.way >= 0) begin
@@ -1423,12 +1440,14 @@ class kl_scoreboard;
     else begin
       array_data[t.snp_line] = data;
       poisoned.delete(t.snp_line);
+      stash.clear_poison(t.snp_line);
     end
     if (t.snp_data_due[core]) t.snp_data_due[core] = 1'b0;
     else if (t.snp_sent[core] && !t.snp_answered[core]) t.snp_data_early[core] = 1'b1;
     else
       fail($sformatf("core %0d sends data that %s did not ask for", core, where_text(slice, trk)));
     if (t.snp_victim) resolve_victim(s, t, cyc);
+    if (t.dev != null) stash.try_perform(s, t, cyc);
   endfunction
 
   function void core_comp_ack(int core, longint cyc, int slice, int trk);
@@ -1549,12 +1568,14 @@ class kl_scoreboard;
     end
     t.rd_done  = 1;
     t.rd_error = err;
+    if (t.dev != null) stash.on_read_done(slices[slice], t, err, cyc);
   endfunction
 
   function void mem_write(int slice, longint cyc, int id, longint addr, bit [511:0] data,
                           bit [63:0] strb);
     kl_sb_slice s;
     longint line;
+    bit [63:0] checked;
     tick(cyc);
     line = (addr >> 6) & ((longint'(1) << MSG_LINE_W) - 1);
     if (slice >= num_slices) begin
@@ -1570,10 +1591,11 @@ class kl_scoreboard;
     else if (!unknown.exists(line))
       fail($sformatf("slice %0d writes line %h to memory, which owes no dirty data", slice, line));
 
-    check_data($sformatf("memory write of slice %0d", slice), line, data, strb);
+    checked = stash.on_mem_write(slice, id, line, strb, data);
+    check_data($sformatf("memory write of slice %0d", slice), line, data, checked);
     if (evb_data.exists(line))
       check_copy($sformatf("memory write of slice %0d line %h", slice, line),
-                 "eviction buffer copy", data, evb_data[line], strb);
+                 "eviction buffer copy", data, evb_data[line], checked);
     for (int core = 0; core < num_cores; core++) begin
       kl_core_state_e state;
       state = copy_of(core, line);
@@ -1610,6 +1632,7 @@ class kl_scoreboard;
       latest[line] = memory_of(line);
       lost_lines++;
     end
+    stash.on_mem_write_resp(slice, id, err, cyc);
     if (!evb_busy(s, line, cyc, 0)) evb_data.delete(line);
     s.wr_line.delete(id);
     s.wr_data.delete(id);
@@ -1629,6 +1652,7 @@ class kl_scoreboard;
   function void final_check();
     int busy;
     busy = 0;
+    stash.final_check();
     foreach (slices[s]) begin
       foreach (slices[s].trk[t]) begin
         if (slices[s].trk[t].state != KL_TS_IDLE) begin

@@ -29,7 +29,6 @@ TB_TESTS := \
   tb-apb:apb:4:256:8:8:1 \
   tb-apb-s8:apb:8:256:16:16:1 \
   tb-apb-reset:apb_reset:2:256:8:4:1 \
-  tb-stash-held:stash_held:2:64:8:4:1 \
   tb-hit-bandwidth:hit_bandwidth:8:256:16:16:1 \
   tb-hit-isolation:hit_isolation:8:256:16:16:1 \
   tb-miss-throughput:miss_throughput:8:256:16:16:1 \
@@ -87,6 +86,38 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Checks the stash port held off, which it no longer is; it is replaced by the
-# stash tests once the slices take line operations
-KNOWN_FAIL_TARGETS += tb-stash-held
+# Stash port tests through the device agent, as
+# target:test:slices:sets:ways:cores:seed
+STASH_TB_TESTS := \
+  tb-stash-flag:stash_flag:2:64:8:4:101 \
+  tb-stash-partial:stash_partial:2:64:8:4:102 \
+  tb-stash-poison:stash_poison:1:64:8:4:103 \
+  tb-stash-merge-fail:stash_merge_fail:2:64:8:4:104 \
+  tb-stash-bad-burst:stash_bad_burst:2:64:8:4:105 \
+  tb-stash-noalloc:stash_noalloc:2:64:8:4:106 \
+  tb-stash-one-way:stash_one_way:1:64:16:4:107 \
+  tb-stash-race:stash_race:2:64:8:4:108 \
+  tb-stash-backpressure:stash_backpressure:2:64:8:8:109 \
+  tb-stash-reset:stash_reset:2:64:8:4:110 \
+  tb-stash-mem-error:stash_mem_error:4:64:8:16:116 \
+  tb-stash-random-s1:stash_random:1:64:8:4:111 \
+  tb-stash-random-s2:stash_random:2:128:16:8:112 \
+  tb-stash-random-s4:stash_random:4:64:8:16:113 \
+  tb-stash-random-s8:stash_random:8:64:16:16:114 \
+  tb-stash-throughput:stash_throughput:8:256:16:16:115
+
+STASH_TB_TARGETS := $(foreach t,$(STASH_TB_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(STASH_TB_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(STASH_TB_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+VL_TB_TARGETS += $(addprefix vl-,$(STASH_TB_TARGETS))
+tb-vl: $(addprefix vl-,$(STASH_TB_TARGETS))
+
+.PHONY: tb-stash $(STASH_TB_TARGETS) $(addprefix vl-,$(STASH_TB_TARGETS))
+tb-stash: $(STASH_TB_TARGETS)
+
+TEST_TARGETS += $(STASH_TB_TARGETS)
