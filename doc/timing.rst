@@ -1077,4 +1077,9 @@ After the second run's merge, ``make lint``, ``make elab``,
 ``make tb-smoke`` and ``make tb-hit-latency-s8`` pass (the unloaded read-hit
 latency is 10 cycles against the limit of 12). No RTL of the top level
 changed, so the fabric, register and stash unit tests and the mutants were
-not rerun. Layout has not been run at full size.
+not rerun. After the fixes of `Closing the slice at 384 MHz`_ were merged
+too, ``make lint-llc-default``, ``make lint-llc-s1``, ``make lint-llc-s2``,
+``make lint-llc-s4``, ``make lint-kl_lib_ffs``, ``make elab-llc-default``,
+``make elab-kl_lib_ffs``, ``make tb-smoke`` and ``make tb-hit-latency-s8``
+pass, and ``make synth`` was not rerun. Layout has not been run at full
+size.
