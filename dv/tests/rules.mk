@@ -66,4 +66,6 @@ TEST_TARGETS += $(TB_TARGETS)
 .PHONY: tb-vl $(VL_TB_TARGETS) tb-rand-init
 tb-vl: $(VL_TB_TARGETS)
 
-
+# Checks the stash port held off, which it no longer is; it is replaced by the
+# stash tests once the slices take line operations
+KNOWN_FAIL_TARGETS += tb-stash-held
