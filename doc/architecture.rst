@@ -203,8 +203,11 @@ Ingress admits a lookup only when all of these hold.
 
 Priority goes to tracker re-entries, then maintenance, stash and core
 requests, then patrol scrub, with an age count so a core's request is not
-held back indefinitely. Among cores the choice is round robin, skipping a core
-whose head request cannot be admitted.
+held back indefinitely. The aux slot (maintenance or stash, chosen in turn by
+``kl_aux_arb``) and the core heads take turns when both can be admitted, so
+core requests keep flowing during a flush. Scrub goes after the cores unless
+it has waited 128 cycles. Among cores the choice is round robin, skipping a
+core whose head request cannot be admitted.
 
 Stash path
 ----------
@@ -280,6 +283,76 @@ beat credits after the sweep and returns one for every beat it takes.
    * - ``slice_stc_flit[STC_W-1:0]``
      - out
      - Handle and response of the completed write
+
+Maintenance
+-----------
+
+The engine is split between the top level and the slices. ``kl_mnt``, in the
+register block's reset domain, checks a start, holds busy and done, sends the
+operation to every slice that takes part and waits for each one's finish.
+Each slice runs a ``kl_mnt_walk`` that turns the operation into line
+operations for the aux slot of ingress.
+
+A walker offers its lines as probes. A probe is a lookup without a tracker:
+it reads the tags, decides at P4 what the line needs, and acts at once when
+the answer is nothing or a plain tag write (an invalidate of a line with no
+holder and no dirty data). Its result goes back to the walker. A probe that
+finds work for a tracker (a snoop, a write to memory), a way that a tracker
+owns, or an active tracker for its line changes nothing and is queued in
+the walker's retry queue. Retries go out as normal line operations in the
+snoop-driven pool, which run their flows in parallel, up to four at a time.
+One probe can be admitted per cycle, and the walk steps through sets before
+ways, so neighbouring lookups never meet the set interlock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Walk
+     - Lines offered
+   * - Set/way
+     - The one way, by set and way (``OP_SW_*``)
+   * - All, or a range larger than the slice
+     - Every set of way 0, then of way 1 and so on, by set and way. For a
+       range the pipeline acts only on lines inside it
+   * - Range no larger than the slice
+     - The slice's one line of each aligned group of ``NUM_SLICES`` lines
+       in the range, by address (``OP_MNT_*``)
+
+A line operation by set and way skips the tracker compare at P1, because it
+has no line yet. At P3 it takes the entry of its way. When a tracker owns the
+way, the result is a wait for a retirement in the set, as for a miss without
+a candidate, so a late write of old data can never follow a newer owner's
+data. Otherwise the line found there is handed to the tracker as its victim
+line (result ``RES_MNT``), which makes every later request for the line, and
+every request waiting to re-enter for it, chain behind the tracker. A line
+operation by address chains at P1 like a core request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Action
+     - Tracker flow
+   * - ``ACT_MNT_CLEAN``
+     - ``SNP_SHARED`` to an E or M holder. Returned data is written to the
+       array, then a dirty line is read from the array into an
+       eviction-buffer entry, which is committed. The tag is rewritten clean
+   * - ``ACT_MNT_INV``
+     - ``SNP_INV`` to every holder, returned data is dropped in the tracker
+       buffer, and the tag is rewritten invalid
+   * - ``ACT_MNT_FLUSH``
+     - The victim flow of a fill without the fill: an entry is reserved
+       before ``SNP_INV`` when the line is dirty or held exclusive, the data
+       goes to it from the holder or the array, and the tag is rewritten
+       invalid
+
+A walker is finished when its walk is over, no probe is in flight, its
+retry queue is empty and no maintenance tracker is active. For an
+invalidate it reports at once. For a clean it takes a snapshot of the
+eviction buffer's busy flags and reports when every entry of the snapshot
+has been freed by its write response. A dirty victim that a set/way walk
+never finds because it already sits in the buffer is therefore covered too.
 
 Arrays
 ------

@@ -8,6 +8,7 @@ top/kl_fab_udat.v
 top/kl_fab_ursp.v
 top/kl_hash.v
 top/kl_llc.v
+top/kl_mnt.v
 top/kl_regs.v
 top/kl_stash.v
 top/kl_stash_issue.v

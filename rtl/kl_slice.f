@@ -1,9 +1,11 @@
 -F kl_lib.f
+slice/kl_aux_arb.v
 slice/kl_axim.v
 slice/kl_data.v
 slice/kl_dout.v
 slice/kl_evb.v
 slice/kl_ingress.v
+slice/kl_mnt_walk.v
 slice/kl_pipe.v
 slice/kl_pipe_way.v
 slice/kl_qos.v

@@ -26,6 +26,8 @@ module kl_chk_ingress #(
     input logic ing_alloc_valid,
     input logic [1:0] ing_alloc_pool,
     input logic ing_reent_take,
+    input logic ing_aux_ready,
+    input logic aux_req_probe,
     input logic ing_valid_p1,
     input logic ing_replay_p1
 );
@@ -43,6 +45,12 @@ module kl_chk_ingress #(
       pipe_stage_set[1*SET_W+:SET_W] == ing_adm_set_p0,
       pipe_stage_set[0*SET_W+:SET_W] == ing_adm_set_p0
   });
+
+  // A probe is admitted without a tracker
+  a_probe_no_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ing_aux_ready && aux_req_probe) |-> !ing_alloc_valid)
+  else $error("kl_chk_ingress: probe took a tracker in %m");
 
   // Admit nothing before the sweep or in a data-array bubble
   a_init_done :
@@ -87,7 +95,7 @@ module kl_chk_ingress #(
 
   a_adm_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_adm_valid_p0 == (ing_alloc_valid || ing_reent_take))
+      ing_adm_valid_p0 == (ing_alloc_valid || ing_reent_take || (ing_aux_ready && aux_req_probe)))
   else $error("kl_chk_ingress: admission without a source in %m");
 
   a_rb_avail :
@@ -155,6 +163,8 @@ bind kl_ingress kl_chk_ingress #(
     .ing_alloc_valid    (ing_alloc_valid),
     .ing_alloc_pool     (ing_alloc_pool),
     .ing_reent_take     (ing_reent_take),
+    .ing_aux_ready      (ing_aux_ready),
+    .aux_req_probe      (aux_req_probe),
     .ing_valid_p1       (ing_valid_p1),
     .ing_replay_p1      (ing_replay_p1)
 );

@@ -9,6 +9,8 @@ module kl_chk_pipe #(
     input logic clk,
     input logic rst_n,
     input logic ing_valid_p1,
+    input logic ing_probe_p1,
+    input logic pipe_mnt_valid_p4,
     input logic [5:0] ing_trk_p1,
     input logic [4:0] pipe_stage_valid,
     input logic [5*$clog2(NUM_SETS)-1:0] pipe_stage_set,
@@ -54,7 +56,7 @@ module kl_chk_pipe #(
   // One result per lookup, exactly three cycles after P1
   a_res_after_adm :
   assert property (@(posedge clk) disable iff (!rst_n) ##3 (pipe_res_valid_p4 == $past(
-      ing_valid_p1, 3
+      ing_valid_p1 && !ing_probe_p1, 3
   )))
   else
     $error(
@@ -79,10 +81,17 @@ module kl_chk_pipe #(
         )
     );
 
-  // Side effects only come with a result
+  // A probe gives its result to its walker, three cycles after P1
+  a_probe_after_adm :
+  assert property (@(posedge clk) disable iff (!rst_n) ##3 (pipe_mnt_valid_p4 == $past(
+      ing_valid_p1 && ing_probe_p1, 3
+  )))
+  else $error("kl_chk_pipe: probe result does not follow its lookup in %m");
+
+  // Side effects only come with a result; a probe may only write its tag
   a_side_effects :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !pipe_res_valid_p4 |-> !(pipe_rp_commit_p4 || pipe_tag_wr_valid_p4 ||
+      !pipe_res_valid_p4 |-> !(pipe_rp_commit_p4 || (pipe_tag_wr_valid_p4 && !pipe_mnt_valid_p4) ||
                               pipe_dat_rd_valid_p4 || pipe_rb_release_p4))
   else $error("kl_chk_pipe: write, read, commit or release without a result in %m");
 
@@ -129,6 +138,8 @@ bind kl_pipe kl_chk_pipe #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .ing_valid_p1        (ing_valid_p1),
+    .ing_probe_p1        (ing_probe_p1),
+    .pipe_mnt_valid_p4   (pipe_mnt_valid_p4),
     .ing_trk_p1          (ing_trk_p1),
     .pipe_stage_valid    (pipe_stage_valid),
     .pipe_stage_set      (pipe_stage_set),

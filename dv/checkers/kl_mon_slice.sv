@@ -15,6 +15,7 @@ module kl_mon_slice #(
     input logic [$clog2(NUM_CORES)-1:0] ing_core_p1,
     input logic [                  4:0] ing_rid_p1,
     input logic                         ing_reent_p1,
+    input logic                         ing_probe_p1,
     input logic                         pipe_res_valid_p4,
     input logic [                  5:0] pipe_res_trk_p4,
     input logic [                  2:0] pipe_res_kind_p4,
@@ -43,7 +44,7 @@ module kl_mon_slice #(
   logic        retire_valid;
   logic [ 5:0] retire_trk;
 
-  assign adm_valid = ing_valid_p1;
+  assign adm_valid = ing_valid_p1 & ~ing_probe_p1;
   assign adm_trk = ing_trk_p1;
   assign adm_op = ing_op_p1;
   assign adm_line = ing_line_p1;
@@ -77,6 +78,7 @@ bind kl_slice kl_mon_slice #(
     .ing_core_p1          (ing_core_p1),
     .ing_rid_p1           (ing_rid_p1),
     .ing_reent_p1         (ing_reent_p1),
+    .ing_probe_p1         (ing_probe_p1),
     .pipe_res_valid_p4    (pipe_res_valid_p4),
     .pipe_res_trk_p4      (pipe_res_trk_p4),
     .pipe_res_kind_p4     (pipe_res_kind_p4),

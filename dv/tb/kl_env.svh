@@ -24,6 +24,9 @@ class kl_env;
 
   // Watchdog and the longest run a test may take
   int watchdog_limit = 20000;
+
+  // Tests whose traffic the scoreboard does not model leave its count out
+  bit sb_counted = 1;
   longint max_cycles = 2000000;
   longint last_progress;
   bit hung;
@@ -243,7 +246,8 @@ class kl_env;
 
   function int total_errors();
     int n;
-    n = errors + retired_sb_errors + sb.error_count() + apb.errors;
+    n = errors + apb.errors;
+    if (sb_counted) n += retired_sb_errors + sb.error_count();
     foreach (cores[c]) n += cores[c].errors;
     foreach (mems[s]) n += mems[s].errors;
     foreach (probes[s]) n += probes[s].errors;

@@ -18,6 +18,7 @@ package kl_test_pkg;
   `include "kl_tests_loop.svh"
   `include "kl_tests_cex.svh"
   `include "kl_tests_ded.svh"
+  `include "kl_tests_mnt.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -141,6 +142,14 @@ package kl_test_pkg;
       end
       "ded_hit": begin
         kl_test_ded_hit t = new();
+        test = t;
+      end
+      "mnt_smoke": begin
+        kl_test_mnt_smoke t = new();
+        test = t;
+      end
+      "mnt_flush_cycles": begin
+        kl_test_mnt_flush_cycles t = new();
         test = t;
       end
       default: test = null;

@@ -72,8 +72,9 @@ class kl_test_apb extends kl_test_base;
     expect_refused(REG_EPOCH_LOG2, EPOCH_LOG2_MAX + 1, "epoch size 17");
     expect_read(REG_EPOCH_LOG2, EPOCH_LOG2_RESET, "REG_EPOCH_LOG2 after refusals");
 
-    // Maintenance is held off in this release
-    expect_refused(REG_MNT_CTRL, 32'h8000_0001, "maintenance start");
+    // Maintenance starts with reserved fields are refused
+    expect_refused(REG_MNT_CTRL, 32'h8000_0000, "maintenance start with op 0");
+    expect_refused(REG_MNT_CTRL, 32'h8000_000D, "maintenance start with scope 3");
     expect_read(REG_MNT_STATUS, 0, "REG_MNT_STATUS");
 
     // Unmapped words, global and in slice windows

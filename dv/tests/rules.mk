@@ -41,7 +41,10 @@ TB_TESTS := \
   tb-cex-noway-window:noway_window:1:64:8:4:1 \
   tb-cex-finish-window:finish_window:1:64:8:4:1 \
   tb-ded-dirty-victim:ded_dirty_victim:1:64:8:4:1 \
-  tb-ded-hit:ded_hit:1:64:8:4:1
+  tb-ded-hit:ded_hit:1:64:8:4:1 \
+  tb-mnt-smoke:mnt_smoke:1:64:8:4:1 \
+  tb-mnt-smoke-s4:mnt_smoke:4:64:8:8:2 \
+  tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)

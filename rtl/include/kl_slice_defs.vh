@@ -11,6 +11,7 @@ localparam [RES_W-1:0] RES_EVB_WAIT = 3'd3;
 localparam [RES_W-1:0] RES_NO_WAY = 3'd4;
 localparam [RES_W-1:0] RES_REPLAY = 3'd5;
 localparam [RES_W-1:0] RES_NOALLOC_MISS = 3'd6;
+localparam [RES_W-1:0] RES_MNT = 3'd7;
 
 // Tracker actions decided at P4
 localparam ACT_W = 4;
@@ -24,6 +25,9 @@ localparam [ACT_W-1:0] ACT_WB_GO = 4'd6;
 localparam [ACT_W-1:0] ACT_WB_STALE = 4'd7;
 localparam [ACT_W-1:0] ACT_EVICT = 4'd8;
 localparam [ACT_W-1:0] ACT_WAIT = 4'd9;
+localparam [ACT_W-1:0] ACT_MNT_CLEAN = 4'd10;
+localparam [ACT_W-1:0] ACT_MNT_INV = 4'd11;
+localparam [ACT_W-1:0] ACT_MNT_FLUSH = 4'd12;
 
 // Data-array request tag, carried from the read request to D4
 localparam DK_W = 2;

@@ -17,6 +17,8 @@ module kl_ingress #(
     aux_req_line,
     aux_req_cls,
     aux_req_way,
+    aux_req_probe,
+    aux_req_urgent,
     ing_aux_ready,
     tag_init_done,
     tag_bank_ok,
@@ -65,6 +67,7 @@ module kl_ingress #(
     ing_way_p1,
     ing_reent_p1,
     ing_replay_p1,
+    ing_probe_p1,
     ing_err_valid,
     ing_err_type,
     ing_err_set,
@@ -98,6 +101,8 @@ module kl_ingress #(
   input wire [LINE_W-1:0] aux_req_line;
   input wire [CLS_W-1:0] aux_req_cls;
   input wire [WAY_W-1:0] aux_req_way;
+  input wire aux_req_probe;
+  input wire aux_req_urgent;
   output wire ing_aux_ready;
 
   // Admission conditions
@@ -159,6 +164,7 @@ module kl_ingress #(
   output reg [WAY_W-1:0] ing_way_p1;
   output reg ing_reent_p1;
   output reg ing_replay_p1;
+  output reg ing_probe_p1;
   output reg ing_err_valid;
   output wire [ERR_TYPE_W-1:0] ing_err_type;
   output wire [SET_W-1:0] ing_err_set;
@@ -212,6 +218,7 @@ module kl_ingress #(
   wire free_snp = trk_free_valid[POOL_SNP];
 
   reg ing_bubble_q;
+  reg ing_aux_turn_q;
   reg [AGE_W-1:0] ing_age_q;
   reg [CORE_W-1:0] ing_rr_ptr_q;
 
@@ -310,19 +317,23 @@ module kl_ingress #(
       reent_set, pipe_stage_valid, pipe_stage_set
   ) & tag_bank_ok[reent_set[TAG_BANK_W-1:0]] & (~reent_read | dout_rb_avail);
 
-  // Stash takes a general tracker, maintenance and scrub the snoop pool
+  // Stash takes a general tracker, maintenance and scrub the snoop pool, and
+  // a probe takes none
   wire [SET_W-1:0] aux_set = aux_req_line[SLICE_BITS+:SET_W];
   wire aux_stash = (aux_req_src == SRC_STASH);
-  wire aux_trk_ok = aux_stash ? (free_gen & ~trk_cls_full[aux_req_cls]) : free_snp;
+  wire aux_trk_ok = aux_req_probe | (aux_stash ? (free_gen & ~trk_cls_full[aux_req_cls]) : free_snp);
   wire aux_ok = aux_req_valid & aux_trk_ok & ~set_in_flight(
       aux_set, pipe_stage_valid, pipe_stage_set
   ) & tag_bank_ok[aux_set[TAG_BANK_W-1:0]] & ~(trk_set_block_valid & (trk_set_block_set == aux_set))
       ;
 
-  // Pick the source: re-entry, then aux, then cores unless a core aged out
+  // Pick the source: re-entry, then aux and cores in turn unless a core aged
+  // out. Scrub goes after cores unless it has waited too long.
   wire core_first = (ing_age_q >= AGE_LIMIT) & core_any;
+  wire aux_low = (aux_req_src == SRC_SCRUB) & ~aux_req_urgent;
+  wire aux_yield = core_any & (aux_low | ~ing_aux_turn_q);
   wire sel_reent = adm_open & reent_ok & ~core_first;
-  wire sel_aux = adm_open & aux_ok & ~sel_reent & ~core_first;
+  wire sel_aux = adm_open & aux_ok & ~sel_reent & ~core_first & ~aux_yield;
   wire sel_core = adm_open & core_any & ~sel_reent & ~sel_aux;
   wire adm_any = sel_reent | sel_aux | sel_core;
 
@@ -357,7 +368,7 @@ module kl_ingress #(
   endgenerate
 
   // Allocate a tracker for core and aux requests
-  assign ing_alloc_valid = sel_core | sel_aux;
+  assign ing_alloc_valid = sel_core | (sel_aux & ~aux_req_probe);
   assign ing_alloc_trk = sel_aux ? aux_trk : win_trk;
   assign ing_alloc_pool = sel_aux ? aux_pool : win_pool;
   assign ing_alloc_op = sel_aux ? aux_req_op : win_op;
@@ -400,11 +411,13 @@ module kl_ingress #(
       ing_valid_p1  <= 1'b0;
       ing_reent_p1  <= 1'b0;
       ing_replay_p1 <= 1'b0;
+      ing_probe_p1  <= 1'b0;
       ing_bubble_q  <= 1'b0;
     end else begin
       ing_valid_p1  <= adm_any;
       ing_reent_p1  <= sel_reent;
       ing_replay_p1 <= sel_reent & trk_reent_replay;
+      ing_probe_p1  <= sel_aux & aux_req_probe;
       ing_bubble_q  <= sel_reent & trk_reent_replay;
     end
   end
@@ -427,7 +440,13 @@ module kl_ingress #(
     if (!rst_n) begin
       ing_age_q <= {AGE_W{1'b0}};
       ing_rr_ptr_q <= {CORE_W{1'b0}};
+      ing_aux_turn_q <= 1'b1;
     end else begin
+      if (sel_aux) begin
+        ing_aux_turn_q <= 1'b0;
+      end else if (sel_core) begin
+        ing_aux_turn_q <= 1'b1;
+      end
       if (sel_core) begin
         ing_age_q <= {AGE_W{1'b0}};
         ing_rr_ptr_q <= core_win + 1'b1;

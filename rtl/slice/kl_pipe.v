@@ -21,6 +21,10 @@ module kl_pipe #(
     ing_way_p1,
     ing_reent_p1,
     ing_replay_p1,
+    ing_probe_p1,
+    mnt_range_valid,
+    mnt_range_first,
+    mnt_range_last,
     pipe_stage_valid,
     pipe_stage_set,
     pipe_tag_rd_valid_p1,
@@ -90,7 +94,12 @@ module kl_pipe #(
     pipe_err_set,
     pipe_err_way,
     pipe_err_line,
-    pipe_err_syn
+    pipe_err_syn,
+    pipe_mnt_valid_p4,
+    pipe_mnt_retry_p4,
+    pipe_mnt_src_p4,
+    pipe_mnt_line_p4,
+    pipe_mnt_way_p4
 );
 
   `include "kl_params.vh"
@@ -118,12 +127,15 @@ module kl_pipe #(
   input wire [CLS_W-1:0] ing_cls_p1;
   input wire [CORE_W-1:0] ing_core_p1;
   input wire [MSG_RID_W-1:0] ing_rid_p1;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only set and way operations carry a way, and no source issues them yet
   input wire [WAY_W-1:0] ing_way_p1;
-  // verilator lint_on UNUSEDSIGNAL
   input wire ing_reent_p1;
   input wire ing_replay_p1;
+  input wire ing_probe_p1;
+
+  // Line range of a maintenance walk over every set and way
+  input wire mnt_range_valid;
+  input wire [LINE_W-1:0] mnt_range_first;
+  input wire [LINE_W-1:0] mnt_range_last;
 
   // Sets held in P1 to P5
   output wire [STAGES-1:0] pipe_stage_valid;
@@ -211,6 +223,13 @@ module kl_pipe #(
   output reg [LINE_W-1:0] pipe_err_line;
   output reg [ERR_SYN_W-1:0] pipe_err_syn;
 
+  // Probe results back to the maintenance and scrub walkers
+  output wire pipe_mnt_valid_p4;
+  output wire pipe_mnt_retry_p4;
+  output wire [SRC_W-1:0] pipe_mnt_src_p4;
+  output wire [LINE_W-1:0] pipe_mnt_line_p4;
+  output wire [WAY_W-1:0] pipe_mnt_way_p4;
+
   // Rebuild a full line address from its tag, set and slice number
   function [LINE_W-1:0] rebuild_line;
     input [TAG_W-1:0] tag;
@@ -272,10 +291,14 @@ module kl_pipe #(
   wire [SET_W-1:0] set_p1 = ing_line_p1[SLICE_BITS+:SET_W];
 
   assign pipe_tag_rd_valid_p1 = ing_valid_p1;
-  assign pipe_tag_rd_set_p1 = set_p1;
-  assign pipe_cmp_valid_p1 = ing_valid_p1;
-  assign pipe_cmp_line_p1 = ing_line_p1;
-  assign pipe_cmp_trk_p1 = ing_trk_p1;
+  assign pipe_tag_rd_set_p1   = set_p1;
+  // Set and way operations have no line to compare until P3
+  wire sw_p1 = (ing_op_p1 == OP_SW_CLEAN) || (ing_op_p1 == OP_SW_INV) ||
+      (ing_op_p1 == OP_SW_CLEAN_INV) || (ing_op_p1 == OP_SCRUB);
+
+  assign pipe_cmp_valid_p1 = ing_valid_p1 & ~sw_p1;
+  assign pipe_cmp_line_p1  = ing_line_p1;
+  assign pipe_cmp_trk_p1   = ing_trk_p1;
 
   // Take as busy every way of the set that a tracker owns now
   reg [NUM_WAYS-1:0] busy_p1;
@@ -301,6 +324,10 @@ module kl_pipe #(
   reg p2_reent;
   reg p2_replay;
   reg [NUM_WAYS-1:0] p2_busy;
+  reg p2_sw;
+  reg p2_probe;
+  reg [WAY_W-1:0] p2_way;
+  reg [LINE_W-1:0] p2_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,6 +349,10 @@ module kl_pipe #(
     p2_reent <= ing_reent_p1;
     p2_replay <= ing_replay_p1;
     p2_busy <= busy_p1;
+    p2_sw <= sw_p1;
+    p2_probe <= ing_probe_p1;
+    p2_way <= ing_way_p1;
+    p2_line <= ing_line_p1;
   end
 
   // P2: register the tag read and the compare results
@@ -377,6 +408,11 @@ module kl_pipe #(
   reg [TRK_W-1:0] p3_pred;
   reg p3_evb;
   reg [EVB_W-1:0] p3_evb_idx;
+  reg [NUM_WAYS-1:0] p3_busy;
+  reg p3_sw;
+  reg p3_probe;
+  reg [WAY_W-1:0] p3_way;
+  reg [LINE_W-1:0] p3_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,10 +436,15 @@ module kl_pipe #(
     p3_code <= tag_rd_entry_p2;
     p3_cmp <= p2_replay ? fixed_p2 : raw_p2;
     p3_rs <= tag_rd_rs_p2;
-    p3_chain <= trk_cmp_hit_p2 & ~p2_reent;
+    p3_chain <= trk_cmp_hit_p2 & ~p2_reent & ~p2_sw;
     p3_pred <= trk_cmp_pred_p2;
-    p3_evb <= evb_cmp_hit_p2;
+    p3_evb <= evb_cmp_hit_p2 & ~p2_sw;
     p3_evb_idx <= evb_cmp_idx_p2;
+    p3_busy <= p2_busy;
+    p3_sw <= p2_sw;
+    p3_probe <= p2_probe;
+    p3_way <= p2_way;
+    p3_line <= p2_line;
   end
 
   // P3: compare tags and check syndromes per way
@@ -537,6 +578,40 @@ module kl_pipe #(
     end
   end
 
+  // Decide a maintenance line operation on the hit way, or on the named way
+  // of a set and way operation
+  wire mnt_p3 = (p3_src == SRC_MNT);
+  wire [TE_DATA_W-1:0] sw_entry_p3 = p3_cmp[p3_way*TE_DATA_W+:TE_DATA_W];
+  wire sw_used_p3 = (sw_entry_p3[TE_STATE_LSB+:ST_W] == ST_VALID) & ~double_p3[p3_way];
+  wire [TE_DATA_W-1:0] m_entry_p3 = p3_sw ? sw_entry_p3 : hit_entry_p3;
+  wire [WAY_W-1:0] m_way_p3 = p3_sw ? p3_way : hit_way_p3;
+  wire m_found_p3 = p3_sw ? sw_used_p3 : hit_p3;
+  wire m_busy_p3 = p3_sw & p3_busy[p3_way];
+  wire [NUM_CORES-1:0] m_cv_p3 = m_entry_p3[TE_CV_LSB+:NUM_CORES];
+  wire m_dirty_p3 = m_entry_p3[TE_DIRTY_BIT];
+  wire m_holder_excl_p3 = m_entry_p3[TE_EXCL_BIT] & (|m_cv_p3);
+  wire m_clean_p3 = (p3_op == OP_MNT_CLEAN) || (p3_op == OP_SW_CLEAN);
+  wire m_inv_p3 = (p3_op == OP_MNT_INV) || (p3_op == OP_SW_INV);
+
+  reg [ACT_W-1:0] m_act_p3;
+  reg [NUM_CORES-1:0] m_mask_p3;
+  reg m_evb_p3;
+  always @* begin
+    if (m_clean_p3) begin
+      m_act_p3  = (m_holder_excl_p3 | m_dirty_p3) ? ACT_MNT_CLEAN : ACT_NONE;
+      m_mask_p3 = m_holder_excl_p3 ? m_cv_p3 : {NUM_CORES{1'b0}};
+      m_evb_p3  = 1'b0;
+    end else if (m_inv_p3) begin
+      m_act_p3  = (|m_cv_p3) ? ACT_MNT_INV : ACT_NONE;
+      m_mask_p3 = m_cv_p3;
+      m_evb_p3  = 1'b0;
+    end else begin
+      m_act_p3  = ((|m_cv_p3) | m_dirty_p3) ? ACT_MNT_FLUSH : ACT_NONE;
+      m_mask_p3 = m_cv_p3;
+      m_evb_p3  = m_dirty_p3 | m_holder_excl_p3;
+    end
+  end
+
   reg p4_valid;
   reg [TRK_W-1:0] p4_trk;
   reg [SET_W-1:0] p4_set;
@@ -569,6 +644,21 @@ module kl_pipe #(
   reg p4_hp_wr;
   reg [TE_DATA_W-1:0] p4_hp_wr_entry;
   reg p4_alloc;
+  reg p4_mnt;
+  reg p4_probe;
+  reg [SRC_W-1:0] p4_src;
+  reg p4_range_check;
+  reg [LINE_W-1:0] p4_req_line;
+  reg [WAY_W-1:0] p4_req_way;
+  reg p4_m_found;
+  reg p4_m_busy;
+  reg [ACT_W-1:0] p4_m_act;
+  reg p4_m_drop;
+  reg [WAY_W-1:0] p4_m_way;
+  reg [TE_DATA_W-1:0] p4_m_entry;
+  reg [NUM_CORES-1:0] p4_m_mask;
+  reg p4_m_evb;
+  reg [LINE_W-1:0] p4_m_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -617,6 +707,21 @@ module kl_pipe #(
         hp_wr_cv_p3
     );
     p4_alloc <= hp_alloc_p3;
+    p4_mnt <= mnt_p3;
+    p4_probe <= p3_probe;
+    p4_src <= p3_src;
+    p4_range_check <= mnt_p3 & p3_sw & mnt_range_valid;
+    p4_req_line <= p3_line;
+    p4_req_way <= p3_way;
+    p4_m_found <= m_found_p3;
+    p4_m_busy <= m_busy_p3;
+    p4_m_act <= m_act_p3;
+    p4_m_drop <= ~m_clean_p3;
+    p4_m_way <= m_way_p3;
+    p4_m_entry <= m_entry_p3;
+    p4_m_mask <= m_mask_p3;
+    p4_m_evb <= m_evb_p3;
+    p4_m_line <= rebuild_line(m_entry_p3[TE_TAG_LSB+:TAG_W], set_p3, cfg_slice_id[SLICE_W-1:0]);
   end
 
   // P4: read out the victim
@@ -643,6 +748,15 @@ module kl_pipe #(
   reg err_p4;
   reg [ERR_TYPE_W-1:0] err_type_p4;
   reg double_drop_p4;
+  reg mnt_work_p4;
+
+  // A walk over every set and way acts only on lines inside its range
+  wire m_in_range_p4 = ~p4_range_check |
+      ((p4_m_line >= mnt_range_first) & (p4_m_line <= mnt_range_last));
+
+  // A maintenance operation that takes a line invalidates it
+  wire m_dec_p4 = p4_mnt & p4_m_found & ~p4_m_busy & m_in_range_p4 & p4_m_drop &
+      ((p4_m_act == ACT_NONE) | ~p4_probe);
 
   always @* begin
     pipe_res_kind_p4 = p4_hp_kind;
@@ -679,6 +793,32 @@ module kl_pipe #(
     wr_way_p4 = own_way_p4;
     wr_entry_p4 = fill_p4 ? fill_entry_p4 : p4_hp_wr_entry;
 
+    // Maintenance: wait for the way's owner, hand the line to the tracker,
+    // or invalidate a line that needs no snoop and no write right here
+    mnt_work_p4 = 1'b0;
+    if (p4_mnt) begin
+      pipe_res_kind_p4 = RES_NOALLOC_MISS;
+      pipe_res_act_p4  = ACT_NONE;
+      pipe_res_way_p4  = p4_m_way;
+      if (!p4_m_found || !m_in_range_p4) begin
+        pipe_res_kind_p4 = RES_NOALLOC_MISS;
+      end else if (p4_m_busy) begin
+        pipe_res_kind_p4 = RES_NO_WAY;
+        pipe_res_act_p4  = ACT_WAIT;
+      end else if (p4_m_act != ACT_NONE) begin
+        pipe_res_kind_p4 = RES_MNT;
+        pipe_res_act_p4 = p4_m_act;
+        mnt_work_p4 = 1'b1;
+      end else if (p4_m_drop) begin
+        pipe_res_kind_p4 = RES_MNT;
+        own_wr_p4 = 1'b1;
+        own_way_p4 = p4_m_way;
+        wr_p4 = 1'b1;
+        wr_way_p4 = p4_m_way;
+        wr_entry_p4 = {TE_DATA_W{1'b0}};
+      end
+    end
+
     if (p4_chain || p4_evb) begin
       pipe_res_kind_p4 = p4_chain ? RES_CHAIN : RES_EVB_WAIT;
       pipe_res_act_p4 = ACT_NONE;
@@ -700,7 +840,7 @@ module kl_pipe #(
     end else if (p4_double) begin
       err_p4 = 1'b1;
       err_type_p4 = ERR_TAG_UE;
-      if (!own_wr_p4) begin
+      if (!own_wr_p4 && !m_dec_p4) begin
         wr_p4 = 1'b1;
         wr_way_p4 = p4_double_way;
         wr_entry_p4 = {TE_DATA_W{1'b0}};
@@ -728,20 +868,35 @@ module kl_pipe #(
       (pipe_res_act_p4 == ACT_SNP_INV);
   wire double_used_p4 = (p4_double_raw[TE_STATE_LSB+:ST_W] != ST_INVALID);
 
-  assign pipe_res_valid_p4 = p4_valid;
+  // A probe has no tracker; its result goes back to its walker
+  wire mnt_stand_p4 = pipe_res_kind_p4 == RES_MNT;
+  wire mnt_vic_p4 = p4_mnt & mnt_work_p4 & mnt_stand_p4;
+
+  assign pipe_res_valid_p4 = p4_valid & ~p4_probe;
+  assign pipe_mnt_valid_p4 = p4_valid & p4_probe;
+  assign pipe_mnt_retry_p4 = (pipe_res_kind_p4 != RES_NOALLOC_MISS) &
+      ~(mnt_stand_p4 & (pipe_res_act_p4 == ACT_NONE));
+  assign pipe_mnt_src_p4 = p4_src;
+  assign pipe_mnt_line_p4 = p4_req_line;
+  assign pipe_mnt_way_p4 = p4_req_way;
   assign pipe_res_trk_p4 = p4_trk;
-  assign pipe_res_entry_p4 = p4_hit_entry;
+  assign pipe_res_entry_p4 = p4_mnt ? p4_m_entry : p4_hit_entry;
   assign pipe_res_data_op_p4 = res_data_op_p4;
-  assign pipe_res_snp_mask_p4 = res_snp_p4;
-  assign pipe_res_vic_valid_p4 = fill_p4 & vic_ok_p4;
-  assign pipe_res_vic_line_p4 = rebuild_line(
+  assign pipe_res_snp_mask_p4 = p4_mnt ? p4_m_mask : res_snp_p4;
+
+  // A maintenance line is handed over as the tracker's victim line, so the
+  // chains treat it like a line being evicted
+  assign pipe_res_vic_valid_p4 = (fill_p4 & vic_ok_p4) | mnt_vic_p4;
+  assign pipe_res_vic_line_p4 = p4_mnt ? p4_m_line : rebuild_line(
       vic_entry_p4[TE_TAG_LSB+:TAG_W], set_p4, cfg_slice_id[SLICE_W-1:0]
   );
-  assign pipe_res_vic_dirty_p4 = vic_ok_p4 & vic_entry_p4[TE_DIRTY_BIT];
-  assign pipe_res_vic_evb_p4 = vic_ok_p4 & (vic_entry_p4[TE_DIRTY_BIT] |
-      (vic_entry_p4[TE_EXCL_BIT] & (|vic_cv_p4)));
-  assign pipe_res_vic_mask_p4 = vic_ok_p4 ? vic_cv_p4 : {NUM_CORES{1'b0}};
-  assign pipe_res_vic_cls_p4 = vic_entry_p4[TE_CLS_LSB+:CLS_W];
+  assign pipe_res_vic_dirty_p4 = p4_mnt ? p4_m_entry[TE_DIRTY_BIT] :
+      (vic_ok_p4 & vic_entry_p4[TE_DIRTY_BIT]);
+  assign pipe_res_vic_evb_p4 = p4_mnt ? p4_m_evb : (vic_ok_p4 & (vic_entry_p4[TE_DIRTY_BIT] |
+      (vic_entry_p4[TE_EXCL_BIT] & (|vic_cv_p4))));
+  assign pipe_res_vic_mask_p4 = p4_mnt ? p4_m_mask : (vic_ok_p4 ? vic_cv_p4 : {NUM_CORES{1'b0}});
+  assign pipe_res_vic_cls_p4 = p4_mnt ? p4_m_entry[TE_CLS_LSB+:CLS_W] :
+      vic_entry_p4[TE_CLS_LSB+:CLS_W];
   assign pipe_res_pred_p4 = p4_pred;
   assign pipe_res_evb_p4 = p4_evb_idx;
   assign pipe_rb_release_p4 = p4_valid & p4_demand & ~act_keeps_rb_p4;
@@ -773,9 +928,12 @@ module kl_pipe #(
   // Count allocations, replaced lines and dropped entries
   assign pipe_occ_inc_valid_p4 = p4_valid & fill_p4;
   assign pipe_occ_inc_cls_p4 = p4_cls;
-  assign pipe_occ_dec_valid_p4 = p4_valid & ((fill_p4 & vic_ok_p4) | (double_drop_p4 & double_used_p4));
+  wire m_dec_stand_p4 = m_dec_p4 & mnt_stand_p4;
+
+  assign pipe_occ_dec_valid_p4 = p4_valid & ((fill_p4 & vic_ok_p4) | (double_drop_p4 & double_used_p4) |
+      m_dec_stand_p4);
   assign pipe_occ_dec_cls_p4 = (fill_p4 & vic_ok_p4) ? vic_entry_p4[TE_CLS_LSB+:CLS_W] :
-      p4_double_raw[TE_CLS_LSB+:CLS_W];
+      (m_dec_stand_p4 ? p4_m_entry[TE_CLS_LSB+:CLS_W] : p4_double_raw[TE_CLS_LSB+:CLS_W]);
 
   // Record the bad way for the error log
   wire err_double_p4 = (err_type_p4 == ERR_TAG_UE);

@@ -15,6 +15,16 @@ module kl_slice #(
     input wire [16*7-1:0] cfg_quota,
     input wire [4:0] cfg_epoch_log2,
 
+    // Maintenance operation from the top-level engine
+    input wire mnt_req_valid,
+    input wire [1:0] mnt_req_op,
+    input wire [1:0] mnt_req_scope,
+    input wire [$clog2(NUM_SETS)-1:0] mnt_req_set,
+    input wire [$clog2(NUM_WAYS)-1:0] mnt_req_way,
+    input wire [37:0] mnt_req_first,
+    input wire [37:0] mnt_req_last,
+    output wire slice_mnt_done,
+
     // Requests from the fabric, one buffer per core
     input wire [NUM_CORES-1:0] fab_req_valid,
     input wire [NUM_CORES*50-1:0] fab_req_flit,
@@ -145,6 +155,31 @@ module kl_slice #(
   wire [LINE_W-1:0] ing_err_line;
   wire [ERR_SYN_W-1:0] ing_err_syn;
   wire ing_aux_ready;
+  wire ing_probe_p1;
+
+  // Aux sources
+  wire aux_req_valid;
+  wire [SRC_W-1:0] aux_req_src;
+  wire [OP_W-1:0] aux_req_op;
+  wire [LINE_W-1:0] aux_req_line;
+  wire [CLS_W-1:0] aux_req_cls;
+  wire [WAY_W-1:0] aux_req_way;
+  wire aux_req_probe;
+  wire aux_req_urgent;
+  wire walk_req_valid;
+  wire [OP_W-1:0] walk_req_op;
+  wire [LINE_W-1:0] walk_req_line;
+  wire [WAY_W-1:0] walk_req_way;
+  wire walk_req_probe;
+  wire arb_mnt_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // No stash queue or scrub walker takes these grants yet
+  wire arb_stash_ready;
+  wire arb_scrub_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire mnt_range_valid;
+  wire [LINE_W-1:0] mnt_range_first;
+  wire [LINE_W-1:0] mnt_range_last;
 
   // Pipeline
   wire pipe_tag_rd_valid_p1;
@@ -206,6 +241,11 @@ module kl_slice #(
   wire [WAY_W-1:0] pipe_err_way;
   wire [LINE_W-1:0] pipe_err_line;
   wire [ERR_SYN_W-1:0] pipe_err_syn;
+  wire pipe_mnt_valid_p4;
+  wire pipe_mnt_retry_p4;
+  wire [SRC_W-1:0] pipe_mnt_src_p4;
+  wire [LINE_W-1:0] pipe_mnt_line_p4;
+  wire [WAY_W-1:0] pipe_mnt_way_p4;
 
   // Tag and directory array
   wire [NUM_WAYS*TE_W-1:0] tag_rd_entry_p2;
@@ -316,6 +356,7 @@ module kl_slice #(
   wire [LINE_W-1:0] trk_err_line;
   wire [ERR_SYN_W-1:0] trk_err_syn;
   wire [LINE_W-1:0] trk_d4_line;
+  wire trk_mnt_active;
 
   // Snoop engine
   wire snp_job_ready;
@@ -383,6 +424,80 @@ module kl_slice #(
   wire ursp_ack_valid = fab_ursp_valid & ursp_is_ack;
   wire ursp_snp_valid = fab_ursp_valid & ~ursp_is_ack;
 
+  // Maintenance walker and the aux sources of ingress
+  kl_mnt_walk #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_mnt_walk (
+      .clk(clk),
+      .rst_n(slice_rst_n),
+      .cfg_slice_id(cfg_slice_id),
+      .mnt_req_valid(mnt_req_valid),
+      .mnt_req_op(mnt_req_op),
+      .mnt_req_scope(mnt_req_scope),
+      .mnt_req_set(mnt_req_set),
+      .mnt_req_way(mnt_req_way),
+      .mnt_req_first(mnt_req_first),
+      .mnt_req_last(mnt_req_last),
+      .walk_req_valid(walk_req_valid),
+      .walk_req_op(walk_req_op),
+      .walk_req_line(walk_req_line),
+      .walk_req_way(walk_req_way),
+      .walk_req_probe(walk_req_probe),
+      .walk_req_ready(arb_mnt_ready),
+      .snp_free(trk_free_valid[POOL_SNP]),
+      .pipe_mnt_valid_p4(pipe_mnt_valid_p4),
+      .pipe_mnt_retry_p4(pipe_mnt_retry_p4),
+      .pipe_mnt_src_p4(pipe_mnt_src_p4),
+      .pipe_mnt_line_p4(pipe_mnt_line_p4),
+      .pipe_mnt_way_p4(pipe_mnt_way_p4),
+      .trk_mnt_active(trk_mnt_active),
+      .evb_busy(evb_busy),
+      .mnt_range_valid(mnt_range_valid),
+      .mnt_range_first(mnt_range_first),
+      .mnt_range_last(mnt_range_last),
+      .slice_mnt_done(slice_mnt_done)
+  );
+
+  // The stash queue and patrol scrub are not connected yet
+  kl_aux_arb #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_aux_arb (
+      .clk(clk),
+      .rst_n(slice_rst_n),
+      .mnt_req_valid(walk_req_valid),
+      .mnt_req_op(walk_req_op),
+      .mnt_req_line(walk_req_line),
+      .mnt_req_way(walk_req_way),
+      .mnt_req_probe(walk_req_probe),
+      .arb_mnt_ready(arb_mnt_ready),
+      .stash_req_valid(1'b0),
+      .stash_req_op(OP_STASH_WR),
+      .stash_req_line({LINE_W{1'b0}}),
+      .stash_req_cls({CLS_W{1'b0}}),
+      .arb_stash_ready(arb_stash_ready),
+      .scrub_req_valid(1'b0),
+      .scrub_req_op(OP_SCRUB),
+      .scrub_req_line({LINE_W{1'b0}}),
+      .scrub_req_way({WAY_W{1'b0}}),
+      .scrub_req_probe(1'b0),
+      .arb_scrub_ready(arb_scrub_ready),
+      .aux_req_valid(aux_req_valid),
+      .aux_req_src(aux_req_src),
+      .aux_req_op(aux_req_op),
+      .aux_req_line(aux_req_line),
+      .aux_req_cls(aux_req_cls),
+      .aux_req_way(aux_req_way),
+      .aux_req_probe(aux_req_probe),
+      .aux_req_urgent(aux_req_urgent),
+      .ing_aux_ready(ing_aux_ready)
+  );
+
   // Ingress and lookup pipeline
   kl_ingress #(
       .NUM_SLICES(NUM_SLICES),
@@ -395,12 +510,14 @@ module kl_slice #(
       .fab_req_valid(fab_req_valid),
       .fab_req_flit(fab_req_flit),
       .ing_req_ready(slice_req_ready),
-      .aux_req_valid(1'b0),
-      .aux_req_src(SRC_MNT),
-      .aux_req_op(OP_SCRUB),
-      .aux_req_line({LINE_W{1'b0}}),
-      .aux_req_cls({CLS_W{1'b0}}),
-      .aux_req_way({WAY_W{1'b0}}),
+      .aux_req_valid(aux_req_valid),
+      .aux_req_src(aux_req_src),
+      .aux_req_op(aux_req_op),
+      .aux_req_line(aux_req_line),
+      .aux_req_cls(aux_req_cls),
+      .aux_req_way(aux_req_way),
+      .aux_req_probe(aux_req_probe),
+      .aux_req_urgent(aux_req_urgent),
       .ing_aux_ready(ing_aux_ready),
       .tag_init_done(tag_init_done),
       .tag_bank_ok(tag_bank_ok),
@@ -449,6 +566,7 @@ module kl_slice #(
       .ing_way_p1(ing_way_p1),
       .ing_reent_p1(ing_reent_p1),
       .ing_replay_p1(ing_replay_p1),
+      .ing_probe_p1(ing_probe_p1),
       .ing_err_valid(ing_err_valid),
       .ing_err_type(ing_err_type),
       .ing_err_set(ing_err_set),
@@ -478,6 +596,10 @@ module kl_slice #(
       .ing_way_p1(ing_way_p1),
       .ing_reent_p1(ing_reent_p1),
       .ing_replay_p1(ing_replay_p1),
+      .ing_probe_p1(ing_probe_p1),
+      .mnt_range_valid(mnt_range_valid),
+      .mnt_range_first(mnt_range_first),
+      .mnt_range_last(mnt_range_last),
       .pipe_stage_valid(pipe_stage_valid),
       .pipe_stage_set(pipe_stage_set),
       .pipe_tag_rd_valid_p1(pipe_tag_rd_valid_p1),
@@ -547,7 +669,12 @@ module kl_slice #(
       .pipe_err_set(pipe_err_set),
       .pipe_err_way(pipe_err_way),
       .pipe_err_line(pipe_err_line),
-      .pipe_err_syn(pipe_err_syn)
+      .pipe_err_syn(pipe_err_syn),
+      .pipe_mnt_valid_p4(pipe_mnt_valid_p4),
+      .pipe_mnt_retry_p4(pipe_mnt_retry_p4),
+      .pipe_mnt_src_p4(pipe_mnt_src_p4),
+      .pipe_mnt_line_p4(pipe_mnt_line_p4),
+      .pipe_mnt_way_p4(pipe_mnt_way_p4)
   );
 
   kl_qos #(
@@ -766,6 +893,7 @@ module kl_slice #(
       .dat_rsp_tag_d4(dat_rsp_tag_d4),
       .dat_rsp_ue_d4(dat_rsp_ue_d4),
       .trk_d4_line(trk_d4_line),
+      .trk_mnt_active(trk_mnt_active),
       .trk_dout_valid(trk_dout_valid),
       .trk_dout_tag(trk_dout_tag),
       .trk_dout_data(trk_dout_data),

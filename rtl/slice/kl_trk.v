@@ -93,6 +93,7 @@ module kl_trk #(
     dat_rsp_tag_d4,
     dat_rsp_ue_d4,
     trk_d4_line,
+    trk_mnt_active,
     trk_dout_valid,
     trk_dout_tag,
     trk_dout_data,
@@ -252,6 +253,7 @@ module kl_trk #(
   input wire [DTAG_W-1:0] dat_rsp_tag_d4;
   input wire dat_rsp_ue_d4;
   output wire [LINE_W-1:0] trk_d4_line;
+  output wire trk_mnt_active;
 
   // Data out
   output wire trk_dout_valid;
@@ -597,6 +599,16 @@ module kl_trk #(
   // belongs to the tracker's victim line, any other read to its own line
   assign trk_d4_line = d4_evb_kind ? vic_line_all[d4_trk*LINE_W+:LINE_W] :
       line_all[d4_trk*LINE_W+:LINE_W];
+
+  // Flag maintenance line operations still running in the snoop pool
+  reg [TRK_SNP_NUM-1:0] mnt_running;
+  integer m;
+  always @* begin
+    for (m = 0; m < TRK_SNP_NUM; m = m + 1) begin
+      mnt_running[m] = active[TRK_SNP_BASE+m] & (src_all[(TRK_SNP_BASE+m)*SRC_W+:SRC_W] == SRC_MNT);
+    end
+  end
+  assign trk_mnt_active = |mnt_running;
 
   assign trk_own_valid = own_valid;
   assign trk_own_set = set_all;

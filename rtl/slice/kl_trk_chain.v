@@ -431,7 +431,8 @@ module kl_trk_chain #(
   wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit);
   wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
       {TRK_NUM{1'b0}};
-  wire vic_new = pipe_res_valid_p4 & (pipe_res_kind_p4 == RES_MISS) & pipe_res_vic_valid_p4;
+  wire vic_new = pipe_res_valid_p4 & ((pipe_res_kind_p4 == RES_MISS) | (pipe_res_kind_p4 == RES_MNT)) &
+      pipe_res_vic_valid_p4;
 
   // Register the victim for the tail and the re-entry hold
   reg vic_new_p5;

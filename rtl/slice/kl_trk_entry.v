@@ -251,6 +251,12 @@ module kl_trk_entry #(
   localparam [HS_W-1:0] HS_ANSWER = 2'd2;
   localparam [HS_W-1:0] HS_ACK = 2'd3;
 
+  localparam MS_W = 2;
+  localparam [MS_W-1:0] MS_SNOOP = 2'd0;
+  localparam [MS_W-1:0] MS_WRITE = 2'd1;
+  localparam [MS_W-1:0] MS_EVICT = 2'd2;
+  localparam [MS_W-1:0] MS_READ = 2'd3;
+
   localparam NW_W = 3;
   localparam [NW_W-1:0] NW_BLOCK = 3'd4;
 
@@ -294,6 +300,8 @@ module kl_trk_entry #(
   reg tag_done;
   reg data_bad;
   reg [HS_W-1:0] hs_step;
+  reg [MS_W-1:0] ms_step;
+  reg ms_done;
 
   // Field views
   wire [NUM_CORES-1:0] core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core;
@@ -315,6 +323,8 @@ module kl_trk_entry #(
   wire is_fill = act == ACT_FILL;
   wire is_snoop = (act == ACT_SNP_SHARED) | (act == ACT_SNP_INV);
   wire upgrade_comp = (act == ACT_SNP_INV) & (op == OP_UPGRADE) & entry_cv[core];
+  wire is_mnt = (act == ACT_MNT_CLEAN) | (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH);
+  wire snp_evict = snp_backinv | (act == ACT_MNT_FLUSH);
 
   // A shared read whose holder kept nothing gets the line exclusive
   wire kept_other = |(snp_keep & ~core_bit);
@@ -331,17 +341,21 @@ module kl_trk_entry #(
       flow_done = buf_issued & buf_quiet & (r_err | arr_done) & ack_got & vic_quiet & snp_quiet;
       ACT_WB_GO: flow_done = buf_issued & buf_quiet & arr_done;
       ACT_WB_STALE: flow_done = ~f_drsp;
+      ACT_MNT_CLEAN: flow_done = ms_done & vic_quiet & buf_quiet;
+      ACT_MNT_INV: flow_done = snp_complete;
+      ACT_MNT_FLUSH: flow_done = vic_quiet & snp_complete;
       default: flow_done = 1'b1;
     endcase
   end
 
-  wire needs_fin = is_fill | is_snoop | (act == ACT_WB_GO) | ((act == ACT_DATA) & data_bad);
+  wire needs_fin = is_fill | is_snoop | is_mnt | (act == ACT_WB_GO) | ((act == ACT_DATA) & data_bad);
   wire run = state == TS_RUN;
 
   // Requests
   assign rq_drsp = run & f_drsp;
-  assign rq_snp = run & f_snp & (~snp_backinv | ~vic_evb | evb_have);
-  assign snp_op = (snp_backinv | (act == ACT_SNP_INV)) ? SNP_INV : SNP_SHARED;
+  assign rq_snp = run & f_snp & (~snp_evict | ~vic_evb | evb_have);
+  assign snp_op = (snp_backinv | (act == ACT_SNP_INV) | (act == ACT_MNT_INV) |
+      (act == ACT_MNT_FLUSH)) ? SNP_INV : SNP_SHARED;
   assign snp_line = snp_backinv ? vic_line : line;
   assign rq_ar = run & f_ar;
   assign rq_ealloc = run & f_ealloc;
@@ -378,6 +392,14 @@ module kl_trk_entry #(
         fin[TE_EXCL_BIT] = 1'b1;
         fin[TE_CV_LSB+:NUM_CORES] = core_bit;
       end
+      ACT_MNT_CLEAN: begin
+        fin[TE_DIRTY_BIT] = 1'b0;
+        if (|snp_mask) begin
+          fin[TE_EXCL_BIT] = 1'b0;
+          fin[TE_CV_LSB+:NUM_CORES] = snp_keep;
+        end
+      end
+      ACT_MNT_INV, ACT_MNT_FLUSH: fin = {TE_DATA_W{1'b0}};
       ACT_WB_GO: begin
         fin[TE_DIRTY_BIT] = 1'b1;
         fin[TE_EXCL_BIT] = 1'b0;
@@ -419,6 +441,9 @@ module kl_trk_entry #(
       core <= alloc_core;
       rid <= alloc_rid;
       req_way <= alloc_way;
+    end else if (res_en && (res_kind == RES_MNT)) begin
+      // A set and way operation learns its line here
+      line <= res_vic_line;
     end
   end
 
@@ -494,7 +519,7 @@ module kl_trk_entry #(
         default: begin
           state <= TS_RUN;
           nw_count <= {NW_W{1'b0}};
-          own <= (res_kind == RES_HIT) | (res_kind == RES_MISS);
+          own <= (res_kind == RES_HIT) | (res_kind == RES_MISS) | (res_kind == RES_MNT);
         end
       endcase
     end else if (rechain) begin
@@ -547,6 +572,8 @@ module kl_trk_entry #(
       tag_done <= 1'b0;
       data_bad <= 1'b0;
       hs_step <= HS_SNOOP;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
     end else if (alloc_en | retiring) begin
       f_drsp <= 1'b0;
       f_snp <= 1'b0;
@@ -577,9 +604,13 @@ module kl_trk_entry #(
       tag_done <= 1'b0;
       data_bad <= 1'b0;
       hs_step <= HS_SNOOP;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
     end else if (res_en) begin
       // Start the flow chosen at P4
       hs_step <= HS_SNOOP;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
       case (res_act)
         ACT_DATA: ack_open <= 1'b1;
         ACT_COMP: begin
@@ -604,6 +635,24 @@ module kl_trk_entry #(
           udat_open <= res_vic_valid & res_vic_evb & (|res_vic_mask);
           udat_mask <= res_vic_mask;
           udat_evb <= 1'b1;
+        end
+        ACT_MNT_CLEAN, ACT_MNT_INV: begin
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= 1'b0;
+        end
+        ACT_MNT_FLUSH: begin
+          f_ealloc <= res_vic_evb;
+          vic_pend <= res_vic_evb;
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= res_vic_evb;
         end
         ACT_WB_GO: begin
           f_drsp  <= 1'b1;
@@ -740,6 +789,39 @@ module kl_trk_entry #(
             hs_step <= HS_ACK;
           end
           default:  hs_step <= HS_ACK;
+        endcase
+      end
+
+      // Clean: store returned data in the array, then copy the line to the
+      // eviction buffer when it was dirty
+      if (run & (act == ACT_MNT_CLEAN) & ~ms_done) begin
+        case (ms_step)
+          MS_SNOOP:
+          if (snp_complete) begin
+            if (snp_data) begin
+              f_buf <= 1'b1;
+              buf_issued <= 1'b1;
+              buf_to_arr <= 1'b1;
+              buf_to_dout <= 1'b0;
+              ms_step <= MS_WRITE;
+            end else begin
+              ms_step <= MS_EVICT;
+            end
+          end
+          MS_WRITE: if (buf_quiet & arr_done) ms_step <= MS_EVICT;
+          MS_EVICT: begin
+            if (vic_dirty | snp_data) begin
+              f_ealloc <= 1'b1;
+              ms_step  <= MS_READ;
+            end else begin
+              ms_done <= 1'b1;
+            end
+          end
+          default:
+          if (evb_have & ~f_ealloc) begin
+            f_vrd   <= 1'b1;
+            ms_done <= 1'b1;
+          end
         endcase
       end
 

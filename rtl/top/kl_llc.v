@@ -230,6 +230,30 @@ module kl_llc #(
   wire [            NUM_SLICES-1:0] slice_init_done;
   wire [            NUM_SLICES-1:0] slice_err_event;
 
+  // Maintenance
+  wire [                       1:0] regs_mnt_op;
+  wire [                       1:0] regs_mnt_scope;
+  wire [                      15:0] regs_mnt_set;
+  wire [                       3:0] regs_mnt_way;
+  wire [                       2:0] regs_mnt_slice;
+  wire [                      37:0] regs_mnt_first;
+  wire [                      37:0] regs_mnt_last;
+  wire                              regs_mnt_start;
+  wire                              regs_mnt_done_clear;
+  wire                              regs_init_done;
+  wire                              mnt_refuse;
+  wire                              mnt_busy;
+  wire                              mnt_done;
+  wire                              mnt_done_event;
+  wire [            NUM_SLICES-1:0] mnt_req_valid;
+  wire [                       1:0] mnt_req_op;
+  wire [                       1:0] mnt_req_scope;
+  wire [                 SET_W-1:0] mnt_req_set;
+  wire [                 WAY_W-1:0] mnt_req_way;
+  wire [                      37:0] mnt_req_first;
+  wire [                      37:0] mnt_req_last;
+  wire [            NUM_SLICES-1:0] slice_mnt_done;
+
   // Fabric to slices
   wire [  NUM_SLICES*NUM_CORES-1:0] fab_req_valid;
   wire [       NUM_CORES*REQ_W-1:0] fab_req_flit;
@@ -272,34 +296,80 @@ module kl_llc #(
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) u_regs (
-      .clk               (clk),
-      .rst_n             (top_rst_n),
-      .apb_psel          (apb_psel),
-      .apb_penable       (apb_penable),
-      .apb_pwrite        (apb_pwrite),
-      .apb_paddr         (apb_paddr),
-      .apb_pwdata        (apb_pwdata),
-      .apb_pstrb         (apb_pstrb),
-      .apb_pprot         (apb_pprot),
-      .apb_pready        (apb_pready),
-      .apb_prdata        (apb_prdata),
-      .apb_pslverr       (apb_pslverr),
-      .irq               (irq),
-      .cfg_way_mask      (cfg_way_mask),
-      .cfg_quota         (cfg_quota),
-      .cfg_stash_class   (cfg_stash_class),
-      .cfg_epoch_log2    (cfg_epoch_log2),
-      .cfg_scrub_enable  (cfg_scrub_enable),
-      .cfg_scrub_interval(cfg_scrub_interval),
-      .regs_req_valid    (regs_req_valid),
-      .regs_req_write    (regs_req_write),
-      .regs_req_addr     (regs_req_addr),
-      .regs_req_wdata    (regs_req_wdata),
-      .slice_regs_ack    (slice_regs_ack),
-      .slice_regs_rdata  (slice_regs_rdata),
-      .slice_regs_err    (slice_regs_err),
-      .slice_init_done   (slice_init_done),
-      .slice_err_event   (slice_err_event)
+      .clk                (clk),
+      .rst_n              (top_rst_n),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pprot          (apb_pprot),
+      .apb_pready         (apb_pready),
+      .apb_prdata         (apb_prdata),
+      .apb_pslverr        (apb_pslverr),
+      .irq                (irq),
+      .cfg_way_mask       (cfg_way_mask),
+      .cfg_quota          (cfg_quota),
+      .cfg_stash_class    (cfg_stash_class),
+      .cfg_epoch_log2     (cfg_epoch_log2),
+      .cfg_scrub_enable   (cfg_scrub_enable),
+      .cfg_scrub_interval (cfg_scrub_interval),
+      .regs_req_valid     (regs_req_valid),
+      .regs_req_write     (regs_req_write),
+      .regs_req_addr      (regs_req_addr),
+      .regs_req_wdata     (regs_req_wdata),
+      .slice_regs_ack     (slice_regs_ack),
+      .slice_regs_rdata   (slice_regs_rdata),
+      .slice_regs_err     (slice_regs_err),
+      .slice_init_done    (slice_init_done),
+      .slice_err_event    (slice_err_event),
+      .regs_mnt_op        (regs_mnt_op),
+      .regs_mnt_scope     (regs_mnt_scope),
+      .regs_mnt_set       (regs_mnt_set),
+      .regs_mnt_way       (regs_mnt_way),
+      .regs_mnt_slice     (regs_mnt_slice),
+      .regs_mnt_first     (regs_mnt_first),
+      .regs_mnt_last      (regs_mnt_last),
+      .regs_mnt_start     (regs_mnt_start),
+      .regs_mnt_done_clear(regs_mnt_done_clear),
+      .regs_init_done     (regs_init_done),
+      .mnt_refuse         (mnt_refuse),
+      .mnt_busy           (mnt_busy),
+      .mnt_done           (mnt_done),
+      .mnt_done_event     (mnt_done_event)
+  );
+
+  kl_mnt #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_mnt (
+      .clk                (clk),
+      .rst_n              (top_rst_n),
+      .init_done          (regs_init_done),
+      .regs_mnt_op        (regs_mnt_op),
+      .regs_mnt_scope     (regs_mnt_scope),
+      .regs_mnt_set       (regs_mnt_set),
+      .regs_mnt_way       (regs_mnt_way),
+      .regs_mnt_slice     (regs_mnt_slice),
+      .regs_mnt_first     (regs_mnt_first),
+      .regs_mnt_last      (regs_mnt_last),
+      .regs_mnt_start     (regs_mnt_start),
+      .regs_mnt_done_clear(regs_mnt_done_clear),
+      .mnt_refuse         (mnt_refuse),
+      .mnt_busy           (mnt_busy),
+      .mnt_done           (mnt_done),
+      .mnt_done_event     (mnt_done_event),
+      .mnt_req_valid      (mnt_req_valid),
+      .mnt_req_op         (mnt_req_op),
+      .mnt_req_scope      (mnt_req_scope),
+      .mnt_req_set        (mnt_req_set),
+      .mnt_req_way        (mnt_req_way),
+      .mnt_req_first      (mnt_req_first),
+      .mnt_req_last       (mnt_req_last),
+      .slice_mnt_done     (slice_mnt_done)
   );
 
   kl_fab #(
@@ -377,6 +447,14 @@ module kl_llc #(
           .cfg_way_mask    (cfg_way_mask),
           .cfg_quota       (cfg_quota),
           .cfg_epoch_log2  (cfg_epoch_log2),
+          .mnt_req_valid   (mnt_req_valid[s]),
+          .mnt_req_op      (mnt_req_op),
+          .mnt_req_scope   (mnt_req_scope),
+          .mnt_req_set     (mnt_req_set),
+          .mnt_req_way     (mnt_req_way),
+          .mnt_req_first   (mnt_req_first),
+          .mnt_req_last    (mnt_req_last),
+          .slice_mnt_done  (slice_mnt_done[s]),
           .fab_req_valid   (fab_req_valid[s*NUM_CORES+:NUM_CORES]),
           .fab_req_flit    (fab_req_flit),
           .slice_req_ready (slice_req_ready[s*NUM_CORES+:NUM_CORES]),

@@ -33,7 +33,21 @@ module kl_regs #(
     input  wire [NUM_SLICES*32-1:0] slice_regs_rdata,
     input  wire [   NUM_SLICES-1:0] slice_regs_err,
     input  wire [   NUM_SLICES-1:0] slice_init_done,
-    input  wire [   NUM_SLICES-1:0] slice_err_event
+    input  wire [   NUM_SLICES-1:0] slice_err_event,
+    output wire [              1:0] regs_mnt_op,
+    output wire [              1:0] regs_mnt_scope,
+    output wire [             15:0] regs_mnt_set,
+    output wire [              3:0] regs_mnt_way,
+    output wire [              2:0] regs_mnt_slice,
+    output wire [             37:0] regs_mnt_first,
+    output wire [             37:0] regs_mnt_last,
+    output wire                     regs_mnt_start,
+    output wire                     regs_mnt_done_clear,
+    output wire                     regs_init_done,
+    input  wire                     mnt_refuse,
+    input  wire                     mnt_busy,
+    input  wire                     mnt_done,
+    input  wire                     mnt_done_event
 );
 
   `include "kl_params.vh"
@@ -182,9 +196,12 @@ module kl_regs #(
         REG_MNT_CTRL: begin
           global_rdata[MNT_OP_LSB+:MNT_OP_W] = mnt_op_q;
           global_rdata[MNT_SCOPE_LSB+:MNT_SCOPE_W] = mnt_scope_q;
-          global_bad = apb_pwdata[MNT_START_BIT];
+          global_bad = apb_pwdata[MNT_START_BIT] & mnt_refuse;
         end
-        REG_MNT_STATUS: global_rdata = 32'd0;
+        REG_MNT_STATUS: begin
+          global_rdata[MNT_BUSY_BIT] = mnt_busy;
+          global_rdata[MNT_DONE_BIT] = mnt_done;
+        end
         REG_MNT_SETWAY: begin
           global_rdata[MNT_SET_LSB+:MNT_SET_W] = mnt_set_q;
           global_rdata[MNT_WAY_LSB+:MNT_WAY_W] = mnt_way_q;
@@ -324,7 +341,7 @@ module kl_regs #(
   // Collect interrupt sources
   assign init_all = &init_done_q;
   assign irq_set[IRQ_INIT_DONE_BIT] = init_all & ~init_all_q;
-  assign irq_set[IRQ_MNT_DONE_BIT] = 1'b0;
+  assign irq_set[IRQ_MNT_DONE_BIT] = mnt_done_event;
   assign irq_set[IRQ_ERR_BIT] = |slice_err_event;
 
   // Clear status by writing ones; a new event in that cycle wins
@@ -345,6 +362,18 @@ module kl_regs #(
   end
 
   assign irq = |(irq_status_q & irq_enable_q);
+
+  // Maintenance start and its fields; op and scope come with the start
+  assign regs_mnt_op = apb_pwdata[MNT_OP_LSB+:MNT_OP_W];
+  assign regs_mnt_scope = apb_pwdata[MNT_SCOPE_LSB+:MNT_SCOPE_W];
+  assign regs_mnt_set = mnt_set_q;
+  assign regs_mnt_way = mnt_way_q;
+  assign regs_mnt_slice = mnt_slice_q;
+  assign regs_mnt_first = {mnt_start_hi_q, mnt_start_lo_q};
+  assign regs_mnt_last = {mnt_end_hi_q, mnt_end_lo_q};
+  assign regs_mnt_start = global_write & (addr == REG_MNT_CTRL) & apb_pwdata[MNT_START_BIT];
+  assign regs_mnt_done_clear = global_write & (addr == REG_MNT_STATUS) & apb_pwdata[MNT_DONE_BIT];
+  assign regs_init_done = init_all_q;
 
   assign cfg_way_mask = way_mask_q;
   assign cfg_quota = quota_q;

@@ -38,6 +38,12 @@ module tb_kl_pipe;
   logic [NUM_CORES*REQ_W-1:0] fab_req_flit;
   logic [NUM_CORES-1:0] ing_req_ready;
   logic ing_aux_ready;
+  logic ing_probe_p1;
+  logic pipe_mnt_valid_p4;
+  logic pipe_mnt_retry_p4;
+  logic [SRC_W-1:0] pipe_mnt_src_p4;
+  logic [LINE_W-1:0] pipe_mnt_line_p4;
+  logic [WAY_W-1:0] pipe_mnt_way_p4;
   logic tag_init_done;
   logic [TAG_BANKS-1:0] tag_bank_ok;
   logic [STAGES-1:0] pipe_stage_valid;
@@ -205,6 +211,8 @@ module tb_kl_pipe;
       .aux_req_line({LINE_W{1'b0}}),
       .aux_req_cls({CLS_W{1'b0}}),
       .aux_req_way({WAY_W{1'b0}}),
+      .aux_req_probe(1'b0),
+      .aux_req_urgent(1'b0),
       .ing_aux_ready(ing_aux_ready),
       .tag_init_done(tag_init_done),
       .tag_bank_ok(tag_bank_ok),
@@ -253,6 +261,7 @@ module tb_kl_pipe;
       .ing_way_p1(ing_way_p1),
       .ing_reent_p1(ing_reent_p1),
       .ing_replay_p1(ing_replay_p1),
+      .ing_probe_p1(ing_probe_p1),
       .ing_err_valid(ing_err_valid),
       .ing_err_type(ing_err_type),
       .ing_err_set(ing_err_set),
@@ -282,6 +291,10 @@ module tb_kl_pipe;
       .ing_way_p1(ing_way_p1),
       .ing_reent_p1(ing_reent_p1),
       .ing_replay_p1(ing_replay_p1),
+      .ing_probe_p1(ing_probe_p1),
+      .mnt_range_valid(1'b0),
+      .mnt_range_first({LINE_W{1'b0}}),
+      .mnt_range_last({LINE_W{1'b0}}),
       .pipe_stage_valid(pipe_stage_valid),
       .pipe_stage_set(pipe_stage_set),
       .pipe_tag_rd_valid_p1(pipe_tag_rd_valid_p1),
@@ -351,7 +364,12 @@ module tb_kl_pipe;
       .pipe_err_set(pipe_err_set),
       .pipe_err_way(pipe_err_way),
       .pipe_err_line(pipe_err_line),
-      .pipe_err_syn(pipe_err_syn)
+      .pipe_err_syn(pipe_err_syn),
+      .pipe_mnt_valid_p4(pipe_mnt_valid_p4),
+      .pipe_mnt_retry_p4(pipe_mnt_retry_p4),
+      .pipe_mnt_src_p4(pipe_mnt_src_p4),
+      .pipe_mnt_line_p4(pipe_mnt_line_p4),
+      .pipe_mnt_way_p4(pipe_mnt_way_p4)
   );
 
   kl_qos #(
