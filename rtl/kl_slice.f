@@ -16,6 +16,7 @@ slice/kl_repl_qual.v
 slice/kl_repl_tree.v
 slice/kl_repl_update.v
 slice/kl_repl_victim.v
+slice/kl_scrub.v
 slice/kl_slice.v
 slice/kl_snp.v
 slice/kl_sregs.v

@@ -148,6 +148,10 @@ package kl_test_pkg;
         kl_test_mnt_smoke t = new();
         test = t;
       end
+      "scrub": begin
+        kl_test_scrub t = new();
+        test = t;
+      end
       "mnt_flush_cycles": begin
         kl_test_mnt_flush_cycles t = new();
         test = t;

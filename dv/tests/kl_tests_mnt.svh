@@ -235,3 +235,74 @@ class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
     env.drain();
   endtask
 endclass
+
+// Patrol scrub corrects a single-bit error and logs a double-bit one
+class kl_test_scrub extends kl_test_mnt_base;
+  int fixed_set = 9;
+  int bad_set = 12;
+
+  virtual task run(kl_env env);
+    kl_ded_injector injector;
+    longint fixed;
+    longint bad;
+    int fixed_way;
+    int bad_way;
+    int ce_count;
+    int ue_count;
+    bit [31:0] value;
+    super.run(env);
+    env.sb.set_silent(1);
+    env.sb_counted = 0;
+    injector = new(env);
+    fixed = env.amap.make_line(0, fixed_set, 'h300);
+    bad = env.amap.make_line(0, bad_set, 'h301);
+
+    // Fill one line with one bit flipped and one with two
+    note($sformatf("line %h gets one flipped bit, line %h two", fixed, bad));
+    injector.arm(fixed_set, -1, 2, '{5});
+    request(0, REQ_RD_SHARED, fixed);
+    fixed_way = env.probes[0].last_way;
+    request(0, REQ_EVICT, fixed);
+    injector.arm(bad_set, -1, 6, '{11, 40});
+    request(1, REQ_RD_SHARED, bad);
+    bad_way = env.probes[0].last_way;
+    request(1, REQ_EVICT, bad);
+    env.drain();
+
+    // One full pass at the fastest rate
+    env.apb.write_ok(REG_SCRUB_INTERVAL, 0);
+    env.apb.write_ok(REG_SCRUB_CTRL, 1);
+    note("scrub enabled");
+    env.wait_cycles(env.num_sets * env.num_ways * 12);
+    env.apb.write_ok(REG_SCRUB_CTRL, 0);
+    env.wait_cycles(50);
+
+    env.apb.read_ok(slice_reg(0, SREG_ERR_CNT_BASE + ERR_DATA_CE - 1), value);
+    ce_count = value;
+    env.apb.read_ok(slice_reg(0, SREG_ERR_CNT_BASE + ERR_DATA_UE - 1), value);
+    ue_count = value;
+    note($sformatf("scrub logged %0d corrected and %0d uncorrectable errors", ce_count, ue_count));
+    if (ce_count != 1) fail($sformatf("%0d corrected errors counted, expected 1", ce_count));
+    if (ue_count < 1) fail("the double-bit error was not logged");
+
+    // The first record is the error met first in the walk
+    env.apb.read_ok(slice_reg(0, SREG_ERR_INFO), value);
+    if (value[3:0] == ERR_DATA_CE) begin
+      env.apb.read_ok(slice_reg(0, SREG_ERR_LINE_LO), value);
+      if (value != fixed[31:0]) fail($sformatf("corrected error logged line %h", value));
+    end else if (value[3:0] == ERR_DATA_UE) begin
+      env.apb.read_ok(slice_reg(0, SREG_ERR_LINE_LO), value);
+      if (value != bad[31:0]) fail($sformatf("uncorrectable error logged line %h", value));
+    end else fail($sformatf("first error logged with type %0d", value[3:0]));
+
+    // The corrected line now reads without error, the bad one still flagged
+    env.apb.write_ok(slice_reg(0, SREG_ERR_CLEAR), 1);
+    request(2, REQ_RD_SHARED, fixed);
+    if (env.cores[2].get_data(fixed) != kl_mem_init(fixed)) fail("corrected line reads other data");
+    env.apb.read_ok(slice_reg(0, SREG_ERR_CNT_BASE + ERR_DATA_CE - 1), value);
+    if (value != 0) fail("the line scrub corrected still has a single-bit error");
+    request(3, REQ_RD_SHARED, bad);
+    if (env.cores[3].data_errors != 1) fail("the line with a double-bit error read without the flag");
+    env.drain();
+  endtask
+endclass

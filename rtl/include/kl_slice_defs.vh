@@ -28,6 +28,7 @@ localparam [ACT_W-1:0] ACT_WAIT = 4'd9;
 localparam [ACT_W-1:0] ACT_MNT_CLEAN = 4'd10;
 localparam [ACT_W-1:0] ACT_MNT_INV = 4'd11;
 localparam [ACT_W-1:0] ACT_MNT_FLUSH = 4'd12;
+localparam [ACT_W-1:0] ACT_SCRUB = 4'd13;
 
 // Data-array request tag, carried from the read request to D4
 localparam DK_W = 2;

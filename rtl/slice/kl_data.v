@@ -187,6 +187,18 @@ module kl_data #(
   reg [WAY_W-1:0] err_way_d4;
   reg [ERR_SYN_W-1:0] err_syn_d4;
 
+  // Corrected line of a scrub read, written back ahead of the tracker queue.
+  // The scrub tracker owns the way until this write is done, and it runs
+  // alone, so one register holds every correction in flight.
+  reg fix_valid;
+  reg [SET_W-1:0] fix_set;
+  reg [WAY_W-1:0] fix_way;
+  reg [TRK_W-1:0] fix_trk;
+  reg [LINE_BITS-1:0] fix_data;
+  wire [DATA_BANK_W-1:0] fix_bank = fix_set[DATA_BANK_W-1:0];
+  wire write_fix;
+  wire [LINE_BITS-1:0] wr_line;
+
   genvar b;
   genvar k;
 
@@ -203,10 +215,11 @@ module kl_data #(
   assign read_entry = read_head ? head : second;
 
   // Give the write slot to the oldest write whose bank the read leaves
-  // free. Merge writes, when they arrive, go ahead of the tracker queue.
-  assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank));
+  // free. Scrub corrections go ahead of the tracker queue.
+  assign write_fix = fix_valid & ~(read_any & (read_bank == fix_bank));
+  assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank)) & ~fix_valid;
   assign write_second = second_valid & second_write & ~head_write & bypass_ok &
-      (second_set != head_set) & ~(read_any & (read_bank == second_bank));
+      (second_set != head_set) & ~(read_any & (read_bank == second_bank)) & ~fix_valid;
   assign write_entry = write_head ? head : second;
 
   assign take_head = read_head | write_head;
@@ -299,6 +312,8 @@ module kl_data #(
     end
   end
 
+  assign wr_line = fix_valid ? fix_data : wr_data_head;
+
   // Encode the write line
   generate
     for (k = 0; k < WORDS; k = k + 1) begin : g_enc
@@ -306,7 +321,7 @@ module kl_data #(
           .DATA_W (WORD_DATA_W),
           .CHECK_W(WORD_CHECK_W)
       ) u_enc (
-          .data (wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]),
+          .data (wr_line[k*WORD_DATA_W+:WORD_DATA_W]),
           .check(wr_check[k*WORD_CHECK_W+:WORD_CHECK_W])
       );
     end
@@ -319,7 +334,7 @@ module kl_data #(
       wr_valid_d1 <= 1'b0;
     end else begin
       rd_valid_d1 <= read_any;
-      wr_valid_d1 <= write_head | write_second;
+      wr_valid_d1 <= write_fix | write_head | write_second;
     end
   end
 
@@ -338,18 +353,24 @@ module kl_data #(
       rd_set_d1 <= read_entry[DTAG_W+WAY_W+:SET_W];
       rd_way_d1 <= read_entry[DTAG_W+:WAY_W];
     end
-    wr_bank_d1 <= write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
-    wr_addr_d1 <= {
-      write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
-    };
-    wr_trk_d1 <= write_entry[TRK_W-1:0];
+    if (fix_valid) begin
+      wr_bank_d1 <= fix_bank;
+      wr_addr_d1 <= {fix_set[SET_W-1:DATA_BANK_W], fix_way};
+      wr_trk_d1  <= fix_trk;
+    end else begin
+      wr_bank_d1 <= write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
+      wr_addr_d1 <= {
+        write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
+      };
+      wr_trk_d1 <= write_entry[TRK_W-1:0];
+    end
   end
 
   generate
     for (k = 0; k < WORDS; k = k + 1) begin : g_code
       always @(posedge clk) begin
         wr_code_d1[k*WORD_W+:WORD_W] <= {
-          wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]
+          wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_line[k*WORD_DATA_W+:WORD_DATA_W]
         };
       end
     end
@@ -461,6 +482,29 @@ module kl_data #(
     err_way_d4 <= rd_way_d3;
     err_syn_d4 <= (|double_d3) ? syndrome_d3[double_word*WORD_CHECK_W+:WORD_CHECK_W] :
         syndrome_d3[single_word*WORD_CHECK_W+:WORD_CHECK_W];
+  end
+
+  // Hold a scrub read's correction until the write slot takes it
+  wire fix_take = rd_valid_d3 & (rd_tag_d3[DT_KIND_LSB+:DK_W] == DK_SCRUB) & (|single_d3) &
+      ~(|double_d3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_valid <= 1'b0;
+    end else if (fix_take) begin
+      fix_valid <= 1'b1;
+    end else if (write_fix) begin
+      fix_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fix_take) begin
+      fix_set  <= rd_set_d3;
+      fix_way  <= rd_way_d3;
+      fix_trk  <= rd_tag_d3[DT_TRK_LSB+:TRK_W];
+      fix_data <= fixed_d3;
+    end
   end
 
   // Report errors; the trackers name the line

@@ -581,6 +581,7 @@ module kl_pipe #(
   // Decide a maintenance line operation on the hit way, or on the named way
   // of a set and way operation
   wire mnt_p3 = (p3_src == SRC_MNT);
+  wire scrub_p3 = (p3_src == SRC_SCRUB);
   wire [TE_DATA_W-1:0] sw_entry_p3 = p3_cmp[p3_way*TE_DATA_W+:TE_DATA_W];
   wire sw_used_p3 = (sw_entry_p3[TE_STATE_LSB+:ST_W] == ST_VALID) & ~double_p3[p3_way];
   wire [TE_DATA_W-1:0] m_entry_p3 = p3_sw ? sw_entry_p3 : hit_entry_p3;
@@ -597,7 +598,11 @@ module kl_pipe #(
   reg [NUM_CORES-1:0] m_mask_p3;
   reg m_evb_p3;
   always @* begin
-    if (m_clean_p3) begin
+    if (scrub_p3) begin
+      m_act_p3  = ACT_SCRUB;
+      m_mask_p3 = {NUM_CORES{1'b0}};
+      m_evb_p3  = 1'b0;
+    end else if (m_clean_p3) begin
       m_act_p3  = (m_holder_excl_p3 | m_dirty_p3) ? ACT_MNT_CLEAN : ACT_NONE;
       m_mask_p3 = m_holder_excl_p3 ? m_cv_p3 : {NUM_CORES{1'b0}};
       m_evb_p3  = 1'b0;
@@ -707,7 +712,7 @@ module kl_pipe #(
         hp_wr_cv_p3
     );
     p4_alloc <= hp_alloc_p3;
-    p4_mnt <= mnt_p3;
+    p4_mnt <= mnt_p3 | scrub_p3;
     p4_probe <= p3_probe;
     p4_src <= p3_src;
     p4_range_check <= mnt_p3 & p3_sw & mnt_range_valid;
@@ -716,7 +721,7 @@ module kl_pipe #(
     p4_m_found <= m_found_p3;
     p4_m_busy <= m_busy_p3;
     p4_m_act <= m_act_p3;
-    p4_m_drop <= ~m_clean_p3;
+    p4_m_drop <= ~m_clean_p3 & ~scrub_p3;
     p4_m_way <= m_way_p3;
     p4_m_entry <= m_entry_p3;
     p4_m_mask <= m_mask_p3;

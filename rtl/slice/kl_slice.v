@@ -14,6 +14,8 @@ module kl_slice #(
     input wire [16*NUM_WAYS-1:0] cfg_way_mask,
     input wire [16*7-1:0] cfg_quota,
     input wire [4:0] cfg_epoch_log2,
+    input wire cfg_scrub_enable,
+    input wire [15:0] cfg_scrub_interval,
 
     // Maintenance operation from the top-level engine
     input wire mnt_req_valid,
@@ -173,10 +175,15 @@ module kl_slice #(
   wire walk_req_probe;
   wire arb_mnt_ready;
   // verilator lint_off UNUSEDSIGNAL
-  // No stash queue or scrub walker takes these grants yet
+  // No stash queue takes this grant yet
   wire arb_stash_ready;
-  wire arb_scrub_ready;
   // verilator lint_on UNUSEDSIGNAL
+  wire arb_scrub_ready;
+  wire scrub_req_valid;
+  wire [OP_W-1:0] scrub_req_op;
+  wire [LINE_W-1:0] scrub_req_line;
+  wire [WAY_W-1:0] scrub_req_way;
+  wire scrub_req_probe;
   wire mnt_range_valid;
   wire [LINE_W-1:0] mnt_range_first;
   wire [LINE_W-1:0] mnt_range_last;
@@ -357,6 +364,7 @@ module kl_slice #(
   wire [ERR_SYN_W-1:0] trk_err_syn;
   wire [LINE_W-1:0] trk_d4_line;
   wire trk_mnt_active;
+  wire trk_scrub_active;
 
   // Snoop engine
   wire snp_job_ready;
@@ -461,7 +469,30 @@ module kl_slice #(
       .slice_mnt_done(slice_mnt_done)
   );
 
-  // The stash queue and patrol scrub are not connected yet
+  kl_scrub #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(slice_rst_n),
+      .cfg_scrub_enable(cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .scrub_req_valid(scrub_req_valid),
+      .scrub_req_op(scrub_req_op),
+      .scrub_req_line(scrub_req_line),
+      .scrub_req_way(scrub_req_way),
+      .scrub_req_probe(scrub_req_probe),
+      .scrub_req_ready(arb_scrub_ready),
+      .snp_free(trk_free_valid[POOL_SNP]),
+      .trk_scrub_active(trk_scrub_active),
+      .pipe_mnt_valid_p4(pipe_mnt_valid_p4),
+      .pipe_mnt_retry_p4(pipe_mnt_retry_p4),
+      .pipe_mnt_src_p4(pipe_mnt_src_p4)
+  );
+
+  // The stash queue is not connected yet
   kl_aux_arb #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -481,11 +512,11 @@ module kl_slice #(
       .stash_req_line({LINE_W{1'b0}}),
       .stash_req_cls({CLS_W{1'b0}}),
       .arb_stash_ready(arb_stash_ready),
-      .scrub_req_valid(1'b0),
-      .scrub_req_op(OP_SCRUB),
-      .scrub_req_line({LINE_W{1'b0}}),
-      .scrub_req_way({WAY_W{1'b0}}),
-      .scrub_req_probe(1'b0),
+      .scrub_req_valid(scrub_req_valid),
+      .scrub_req_op(scrub_req_op),
+      .scrub_req_line(scrub_req_line),
+      .scrub_req_way(scrub_req_way),
+      .scrub_req_probe(scrub_req_probe),
       .arb_scrub_ready(arb_scrub_ready),
       .aux_req_valid(aux_req_valid),
       .aux_req_src(aux_req_src),
@@ -892,8 +923,10 @@ module kl_slice #(
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
       .dat_rsp_tag_d4(dat_rsp_tag_d4),
       .dat_rsp_ue_d4(dat_rsp_ue_d4),
+      .dat_rsp_ce_d4(dat_rsp_ce_d4),
       .trk_d4_line(trk_d4_line),
       .trk_mnt_active(trk_mnt_active),
+      .trk_scrub_active(trk_scrub_active),
       .trk_dout_valid(trk_dout_valid),
       .trk_dout_tag(trk_dout_tag),
       .trk_dout_data(trk_dout_data),

@@ -92,8 +92,10 @@ module kl_trk #(
     dat_rsp_valid_d4,
     dat_rsp_tag_d4,
     dat_rsp_ue_d4,
+    dat_rsp_ce_d4,
     trk_d4_line,
     trk_mnt_active,
+    trk_scrub_active,
     trk_dout_valid,
     trk_dout_tag,
     trk_dout_data,
@@ -252,8 +254,10 @@ module kl_trk #(
   input wire dat_rsp_valid_d4;
   input wire [DTAG_W-1:0] dat_rsp_tag_d4;
   input wire dat_rsp_ue_d4;
+  input wire dat_rsp_ce_d4;
   output wire [LINE_W-1:0] trk_d4_line;
   output wire trk_mnt_active;
+  output wire trk_scrub_active;
 
   // Data out
   output wire trk_dout_valid;
@@ -360,6 +364,7 @@ module kl_trk #(
   wire [TRK_NUM-1:0] rq_commit;
   wire [TRK_NUM-1:0] rq_dat_rd;
   wire [TRK_NUM-1:0] dat_rd_evb;
+  wire [TRK_NUM-1:0] dat_rd_scrub;
   wire [TRK_NUM-1:0] rq_buf;
   wire [TRK_NUM-1:0] rq_tag;
   wire [TRK_NUM-1:0] rq_retire;
@@ -399,6 +404,9 @@ module kl_trk #(
   wire d4_core_bad = dat_rsp_valid_d4 & dat_rsp_ue_d4 &
       (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
   wire [TRK_NUM-1:0] d4_bad_bit = d4_core_bad ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
+  wire d4_scrub = dat_rsp_valid_d4 & (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_SCRUB);
+  wire [TRK_NUM-1:0] d4_scrub_bit = d4_scrub ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
+  wire d4_scrub_fix = dat_rsp_ce_d4 & ~dat_rsp_ue_d4;
   wire [TRK_NUM-1:0] snp_done_bit = snp_done_valid ? (ONE << snp_done_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] wr_done_bit = dat_wr_done_valid ? (ONE << dat_wr_done_trk) : {TRK_NUM{1'b0}};
 
@@ -502,6 +510,9 @@ module kl_trk #(
           .wr_done_en(wr_done_bit[t]),
           .d4_evb_en(d4_evb_bit[t]),
           .d4_bad_en(d4_bad_bit[t]),
+          .d4_scrub_en(d4_scrub_bit[t]),
+          .d4_scrub_fix(d4_scrub_fix),
+          .dat_rd_scrub(dat_rd_scrub[t]),
           .active(active[t]),
           .own_valid(own_valid[t]),
           .set(set_all[t*SET_W+:SET_W]),
@@ -554,6 +565,8 @@ module kl_trk #(
         if (dat_rd_evb[t]) begin
           e_drd_tag[DT_KIND_LSB+:DK_W] = DK_EVB;
           e_drd_tag[DT_EVB_LSB+:EVB_W] = evb_idx_all[t*EVB_W+:EVB_W];
+        end else if (dat_rd_scrub[t]) begin
+          e_drd_tag[DT_KIND_LSB+:DK_W] = DK_SCRUB;
         end else begin
           e_drd_tag[DT_KIND_LSB+:DK_W] = DK_CORE;
           e_drd_tag[DT_DEST_LSB+:DOUT_DEST_W] = {
@@ -600,15 +613,19 @@ module kl_trk #(
   assign trk_d4_line = d4_evb_kind ? vic_line_all[d4_trk*LINE_W+:LINE_W] :
       line_all[d4_trk*LINE_W+:LINE_W];
 
-  // Flag maintenance line operations still running in the snoop pool
+  // Flag maintenance and scrub line operations still running in the snoop pool
   reg [TRK_SNP_NUM-1:0] mnt_running;
+  reg [TRK_SNP_NUM-1:0] scrub_running;
   integer m;
   always @* begin
     for (m = 0; m < TRK_SNP_NUM; m = m + 1) begin
       mnt_running[m] = active[TRK_SNP_BASE+m] & (src_all[(TRK_SNP_BASE+m)*SRC_W+:SRC_W] == SRC_MNT);
+      scrub_running[m] = active[TRK_SNP_BASE+m] &
+          (src_all[(TRK_SNP_BASE+m)*SRC_W+:SRC_W] == SRC_SCRUB);
     end
   end
   assign trk_mnt_active = |mnt_running;
+  assign trk_scrub_active = |scrub_running;
 
   assign trk_own_valid = own_valid;
   assign trk_own_set = set_all;

@@ -64,6 +64,9 @@ module kl_trk_entry #(
     wr_done_en,
     d4_evb_en,
     d4_bad_en,
+    d4_scrub_en,
+    d4_scrub_fix,
+    dat_rd_scrub,
     active,
     own_valid,
     set,
@@ -182,6 +185,8 @@ module kl_trk_entry #(
   input wire wr_done_en;
   input wire d4_evb_en;
   input wire d4_bad_en;
+  input wire d4_scrub_en;
+  input wire d4_scrub_fix;
 
   // State
   output wire active;
@@ -216,6 +221,7 @@ module kl_trk_entry #(
   output reg [EVB_W-1:0] evb_idx;
   output wire rq_dat_rd;
   output wire dat_rd_evb;
+  output wire dat_rd_scrub;
   output wire [DDAT_OP_W-1:0] data_op;
   output wire rq_buf;
   output reg buf_to_arr;
@@ -299,6 +305,9 @@ module kl_trk_entry #(
   reg f_tag;
   reg tag_done;
   reg data_bad;
+  reg f_srd;
+  reg srd_wait;
+  reg scrub_fix;
   reg [HS_W-1:0] hs_step;
   reg [MS_W-1:0] ms_step;
   reg ms_done;
@@ -344,6 +353,7 @@ module kl_trk_entry #(
       ACT_MNT_CLEAN: flow_done = ms_done & vic_quiet & buf_quiet;
       ACT_MNT_INV: flow_done = snp_complete;
       ACT_MNT_FLUSH: flow_done = vic_quiet & snp_complete;
+      ACT_SCRUB: flow_done = ~f_srd & ~srd_wait & (~scrub_fix | arr_done);
       default: flow_done = 1'b1;
     endcase
   end
@@ -360,8 +370,9 @@ module kl_trk_entry #(
   assign rq_ar = run & f_ar;
   assign rq_ealloc = run & f_ealloc;
   assign rq_commit = run & f_commit;
-  assign rq_dat_rd = run & (f_vrd | f_crd);
+  assign rq_dat_rd = run & (f_vrd | f_crd | f_srd);
   assign dat_rd_evb = f_vrd;
+  assign dat_rd_scrub = f_srd & ~f_vrd;
   assign rq_buf = run & f_buf;
   assign rq_tag = run & f_tag;
   assign rq_retire = state == TS_DONE;
@@ -571,6 +582,9 @@ module kl_trk_entry #(
       f_tag <= 1'b0;
       tag_done <= 1'b0;
       data_bad <= 1'b0;
+      f_srd <= 1'b0;
+      srd_wait <= 1'b0;
+      scrub_fix <= 1'b0;
       hs_step <= HS_SNOOP;
       ms_step <= MS_SNOOP;
       ms_done <= 1'b0;
@@ -603,6 +617,9 @@ module kl_trk_entry #(
       f_tag <= 1'b0;
       tag_done <= 1'b0;
       data_bad <= 1'b0;
+      f_srd <= 1'b0;
+      srd_wait <= 1'b0;
+      scrub_fix <= 1'b0;
       hs_step <= HS_SNOOP;
       ms_step <= MS_SNOOP;
       ms_done <= 1'b0;
@@ -612,7 +629,7 @@ module kl_trk_entry #(
       ms_step <= MS_SNOOP;
       ms_done <= 1'b0;
       case (res_act)
-        ACT_DATA: ack_open <= 1'b1;
+        ACT_DATA:  ack_open <= 1'b1;
         ACT_COMP: begin
           f_drsp  <= 1'b1;
           drsp_op <= DRSP_COMP;
@@ -636,6 +653,7 @@ module kl_trk_entry #(
           udat_mask <= res_vic_mask;
           udat_evb <= 1'b1;
         end
+        ACT_SCRUB: f_srd <= 1'b1;
         ACT_MNT_CLEAN, ACT_MNT_INV: begin
           f_snp <= |res_snp_mask;
           snp_mask <= res_snp_mask;
@@ -662,7 +680,7 @@ module kl_trk_entry #(
           f_drsp  <= 1'b1;
           drsp_op <= DRSP_WB_STALE;
         end
-        default:  f_drsp <= 1'b0;
+        default:   f_drsp <= 1'b0;
       endcase
     end else begin
       // Outgoing messages
@@ -690,6 +708,9 @@ module kl_trk_entry #(
         if (f_vrd) begin
           f_vrd <= 1'b0;
           vrd_wait <= 1'b1;
+        end else if (f_srd) begin
+          f_srd <= 1'b0;
+          srd_wait <= 1'b1;
         end else begin
           f_crd <= 1'b0;
           ack_open <= 1'b1;
@@ -726,6 +747,10 @@ module kl_trk_entry #(
       if (dout_acc) ack_open <= 1'b1;
       if (wr_done_en) arr_done <= 1'b1;
       if (d4_bad_en) data_bad <= 1'b1;
+      if (d4_scrub_en & srd_wait) begin
+        srd_wait  <= 1'b0;
+        scrub_fix <= d4_scrub_fix;
+      end
       if (d4_evb_en & vrd_wait) begin
         vrd_wait <= 1'b0;
         f_commit <= 1'b1;

@@ -127,6 +127,7 @@ module tb_kl_trk;
       .dat_rsp_valid_d4     (tif.dat_rsp_valid_d4),
       .dat_rsp_tag_d4       (tif.dat_rsp_tag_d4),
       .dat_rsp_ue_d4        (tif.dat_rsp_ue_d4),
+      .dat_rsp_ce_d4        (1'b0),
       .trk_d4_line          (tif.trk_d4_line),
       .trk_dout_valid       (tif.trk_dout_valid),
       .trk_dout_tag         (tif.trk_dout_tag),
