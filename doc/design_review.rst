@@ -47,8 +47,9 @@ First review
      - high
      - Set and way operations learn the line at P3 and wait for the owning
        tracker; otherwise they own the line from P4.
-     - not built yet: maintenance and scrub come in a later release; the
-       rule is in the specification
+     - ``tb-mnt-smoke`` and ``tb-scrub-smoke`` run set/way walks with the rule in
+       place, and ``kl_chk_pipe`` checks every probe. No directed test yet
+       holds a way owned by a tracker while a set/way operation looks it up
    * - 4
      - A stuck tag bit gives a correctable error on every read; each lookup
        corrects, writes back and replays forever.
@@ -143,9 +144,12 @@ First review
      - Maintenance or scrub started during the initialization sweep reads
        unswept tags and writes garbage to memory.
      - medium
-     - Ingress admits nothing from any source until the sweep is done.
+     - Ingress admits nothing from any source until the sweep is done, and
+       a maintenance start during the sweep is refused.
      - ``kl_chk_ingress`` (no admission before the sweep, in every
-       simulation), ``pipe-reset-mid`` and ``tb-reset-mid``
+       simulation), ``kl_chk_mnt`` (never busy before the sweep ends),
+       ``test-mnt`` and ``tb-apb-reset`` (start during the sweep refused),
+       ``pipe-reset-mid`` and ``tb-reset-mid``
 
 Second review
 -------------
@@ -191,8 +195,10 @@ Second review
      - high
      - Completion waits until memory has acknowledged every eviction-buffer
        entry in use when the last operation retired.
-     - not built yet: maintenance comes in a later release; the rule is in
-       the specification
+     - ``tb-mnt-smoke`` and ``tb-mnt-flush-slice`` (memory holds every
+       dirty line when done is read), ``kl_chk_mnt`` (done only after every
+       slice finished). No test yet holds write responses back to widen the
+       window
 
 Protocol-model findings
 -----------------------

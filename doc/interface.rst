@@ -1884,8 +1884,12 @@ Patrol scrub
 ------------
 
 While ``REG_SCRUB_CTRL`` bit 0 is set, each slice scrubs one way of one set
-per step. A step starts when ``REG_SCRUB_INTERVAL`` + 1 cycles have passed
-since the previous step started and the previous step has been admitted. The
+per step. A step's lookup is admitted at least ``REG_SCRUB_INTERVAL`` + 1
+cycles after the previous step's lookup, and never before that lookup's
+result is back, which is 6 cycles after it was admitted. With nothing else to
+admit and no tracker needed, steps are exactly max(``REG_SCRUB_INTERVAL`` + 1,
+6) cycles apart. A step that needs a tracker ends when its tracker is
+admitted. The
 steps visit sets 0 to ``NUM_SETS`` - 1 of way 0, then of way 1, and so on,
 and start again at set 0 of way 0. Clearing the enable stops the walk after
 the step in flight, and setting it again continues where it stopped. Reset

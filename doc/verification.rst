@@ -439,12 +439,48 @@ reporting them, for tests that plant faults). The plusarg ``+SB_VERBOSE``
 prints every event, and ``+SB_MAX_REPORTS=n`` changes how many errors are
 printed (50 by default). Every error is counted either way.
 
-The model does not yet cover the stash port and the maintenance engine,
-which are not part of this release. A line touched by a device write or a
+The model does not yet cover the stash port, the maintenance engine and
+patrol scrub. A line touched by a device write or a
 stash allocation is marked unknown, and the first data seen for it becomes
 its value. Set/way operations and scrub follow the design's result and own
 their way on a hit. A tag double-bit error drops a line without a message,
 so a test that injects one will see the model disagree.
+
+Maintenance and scrub at the observation points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A maintenance or scrub walker first offers each line as a probe, a lookup
+that takes no tracker. The slice monitor leaves probes out of
+``probe_adm_*`` and ``probe_res_*``, because they have no tracker index.
+A probe that needs no tracker acts in its own lookup: an invalidate or a
+clean-and-invalidate of a valid line with no holder and no dirty data
+rewrites the tag entry invalid at P4. Every other probe changes nothing and
+comes back as a tracked line operation, which the monitor shows like a core
+request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Tracked maintenance and scrub operations
+   * - ``probe_adm_op``
+     - ``OP_SW_CLEAN``, ``OP_SW_INV`` or ``OP_SW_CLEAN_INV`` for set/way and
+       all operations and for a range larger than the slice,
+       ``OP_MNT_CLEAN``, ``OP_MNT_INV`` or ``OP_MNT_CLEAN_INV`` for a range
+       no larger than the slice, ``OP_SCRUB`` for scrub
+   * - ``probe_adm_line``
+     - For set/way and scrub operations the set in the set field and zero
+       elsewhere, for the others the line address
+   * - ``probe_adm_trk``
+     - A snoop-driven tracker, 60 to 63
+   * - ``probe_res_kind``
+     - ``RES_NOALLOC_MISS`` for an invalid way, a line outside the range or
+       nothing to do; ``RES_NO_WAY`` for a way that a tracker owns, after
+       which the tracker re-enters with ``probe_adm_reent`` high;
+       ``RES_CHAIN`` or ``RES_EVB_WAIT`` for an operation by address, as for
+       a core request; ``RES_MNT`` (7) when the tracker takes the line, with
+       ``probe_res_vic_valid`` high and the line in ``probe_res_vic_line``
 
 Nested-loop trace
 ~~~~~~~~~~~~~~~~~
@@ -1140,3 +1176,63 @@ data had an uncorrectable word rewrites the tag entry without its requester
 before it retires. ``tb-mem-error`` also reads each slice's error record and
 checks that its response code is the one the slice's memory model answered
 (``SLVERR`` on even slices, ``DECERR`` on odd ones).
+
+Maintenance and scrub tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check memory, the core models, the registers and the error log
+themselves, because the scoreboard does not model maintenance. They set the
+scoreboard silent and leave its count out of the verdict
+(``env.sb_counted``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Stimulus
+     - Expected
+   * - ``tb-mnt-smoke``, ``tb-mnt-smoke-s4``
+     - Starts with op 0, scope 3, a way outside the build and a range ending
+       below its start. Then a clean of all lines with one line held M, one
+       dirty line and one line held E; a clean-and-invalidate of a range
+       over them; a read of the flushed line; an invalidate by set/way of a
+       dirty line; a clean by range of a line held M
+     - Every bad start answers ``PSLVERR`` and leaves the status at 0.
+       After the clean, memory holds the M and dirty data, and the holders
+       are in S. Done sets interrupt status bit 1 and ``irq``, and both
+       clear by W1C. After the flush the holders are in I and a read gets
+       the flushed data from memory. After the invalidate memory keeps its
+       older copy and a read returns it. The clean by range writes the M
+       data and leaves the holder in S
+   * - ``tb-scrub-smoke``
+     - One line filled with one flipped data bit, one with two, then scrub
+       at interval 0 over one full pass
+     - One ``ERR_DATA_CE`` and at least one ``ERR_DATA_UE``, the first
+       record naming the line met first. A later read of the corrected line
+       logs nothing and returns memory's data; the other is still flagged
+   * - ``tb-mnt-flush-slice``
+     - 256 sets of 16 ways filled, every other line dirty and one in eight
+       dirty lines kept M by its core, then a clean-and-invalidate of all
+       lines
+     - Memory holds every dirty value and every core holds its lines in I
+       when done is read. The start-to-done cycle count is printed
+
+``make test-mnt`` runs ``tb_kl_mnt``, the register block and ``kl_mnt``
+with stand-ins for the slices that finish after 2 to 40 cycles, at three
+build sizes. It checks the refusal of a start during the sweep, with a
+reserved op or scope, a set, way or slice outside the build and a range
+ending below its start; that refused starts store nothing and a write
+without start stores op and scope; that busy reads 1 in the next transfer;
+that a second start while busy is refused; that done comes only after the
+slowest slice involved has finished and only those slices were started;
+interrupt status bit 1; W1C of done; and a reset in mid-operation.
+
+The bound checkers ``kl_chk_mnt``, ``kl_chk_mnt_walk``, ``kl_chk_aux_arb``
+and ``kl_chk_scrub`` (``dv/checkers/kl_chk_mnt.sv``) run in every top-level
+simulation. They check that a start is accepted only when it is not
+refused, that busy never rises before the sweep ends, that done follows
+every slice's finish, that the walker's retry queue cannot overflow and
+that it finishes with nothing in flight, that the arbiter grants one source
+that requests, with scrub last unless urgent, and that scrub runs one
+tracker at a time.

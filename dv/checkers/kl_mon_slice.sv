@@ -16,6 +16,9 @@ module kl_mon_slice #(
     input logic [                  4:0] ing_rid_p1,
     input logic                         ing_reent_p1,
     input logic                         ing_probe_p1,
+    input logic                         pipe_mnt_valid_p4,
+    input logic [                  1:0] pipe_mnt_act_p4,
+    input logic [ $clog2(NUM_WAYS)-1:0] pipe_mnt_res_way_p4,
     input logic                         pipe_res_valid_p4,
     input logic [                  5:0] pipe_res_trk_p4,
     input logic [                  2:0] pipe_res_kind_p4,
@@ -44,6 +47,14 @@ module kl_mon_slice #(
   logic        retire_valid;
   logic [ 5:0] retire_trk;
 
+  // Probes of the maintenance and scrub walkers, which have no tracker
+  logic        walk_adm_valid;
+  logic [ 3:0] walk_adm_op;
+  logic [37:0] walk_adm_line;
+  logic        walk_res_valid;
+  logic [ 3:0] walk_res_way;
+  logic [ 1:0] walk_res_act;
+
   assign adm_valid = ing_valid_p1 & ~ing_probe_p1;
   assign adm_trk = ing_trk_p1;
   assign adm_op = ing_op_p1;
@@ -60,6 +71,12 @@ module kl_mon_slice #(
   assign res_vic_line = pipe_res_vic_line_p4;
   assign retire_valid = trk_retire_valid;
   assign retire_trk = trk_retire_idx;
+  assign walk_adm_valid = ing_valid_p1 & ing_probe_p1;
+  assign walk_adm_op = ing_op_p1;
+  assign walk_adm_line = ing_line_p1;
+  assign walk_res_valid = pipe_mnt_valid_p4;
+  assign walk_res_way = 4'(pipe_mnt_res_way_p4);
+  assign walk_res_act = pipe_mnt_act_p4;
 
 endmodule
 
@@ -79,6 +96,9 @@ bind kl_slice kl_mon_slice #(
     .ing_rid_p1           (ing_rid_p1),
     .ing_reent_p1         (ing_reent_p1),
     .ing_probe_p1         (ing_probe_p1),
+    .pipe_mnt_valid_p4    (pipe_mnt_valid_p4),
+    .pipe_mnt_act_p4      (pipe_mnt_act_p4),
+    .pipe_mnt_res_way_p4  (pipe_mnt_res_way_p4),
     .pipe_res_valid_p4    (pipe_res_valid_p4),
     .pipe_res_trk_p4      (pipe_res_trk_p4),
     .pipe_res_kind_p4     (pipe_res_kind_p4),

@@ -28,6 +28,9 @@ UNIT_RULES = [
     (r"kl_lib_ram_\w+$", "lib", "test-lib-ram"),
     (r"kl_lib_reset_sync$", "lib", "test-lib-reset-sync"),
     (r"kl_stash(_\w+)?$", "stash", "test-stash"),
+    (r"kl_mnt$", "mnt", "test-mnt"),
+    (r"kl_(mnt_walk|aux_arb)$", "mnt", "tb-mnt-smoke"),
+    (r"kl_scrub$", "mnt", "tb-scrub-smoke"),
     (r"kl_(slice|llc)$", "top", "tb-random"),
 ]
 

@@ -18,7 +18,7 @@ package kl_test_pkg;
   `include "kl_tests_loop.svh"
   `include "kl_tests_cex.svh"
   `include "kl_tests_ded.svh"
-  `include "kl_tests_mnt.svh"
+  `include "kl_tests_mnt_smoke.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -148,12 +148,12 @@ package kl_test_pkg;
         kl_test_mnt_smoke t = new();
         test = t;
       end
-      "scrub": begin
-        kl_test_scrub t = new();
+      "scrub_smoke": begin
+        kl_test_scrub_smoke t = new();
         test = t;
       end
-      "mnt_flush_cycles": begin
-        kl_test_mnt_flush_cycles t = new();
+      "mnt_flush_slice": begin
+        kl_test_mnt_flush_slice t = new();
         test = t;
       end
       default: test = null;

@@ -44,8 +44,8 @@ TB_TESTS := \
   tb-ded-hit:ded_hit:1:64:8:4:1 \
   tb-mnt-smoke:mnt_smoke:1:64:8:4:1 \
   tb-mnt-smoke-s4:mnt_smoke:4:64:8:8:2 \
-  tb-scrub:scrub:1:64:8:4:1 \
-  tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
+  tb-scrub-smoke:scrub_smoke:1:64:8:4:1 \
+  tb-mnt-flush-slice:mnt_flush_slice:1:256:16:16:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)

@@ -99,7 +99,9 @@ module kl_pipe #(
     pipe_mnt_retry_p4,
     pipe_mnt_src_p4,
     pipe_mnt_line_p4,
-    pipe_mnt_way_p4
+    pipe_mnt_way_p4,
+    pipe_mnt_act_p4,
+    pipe_mnt_res_way_p4
 );
 
   `include "kl_params.vh"
@@ -229,6 +231,8 @@ module kl_pipe #(
   output wire [SRC_W-1:0] pipe_mnt_src_p4;
   output wire [LINE_W-1:0] pipe_mnt_line_p4;
   output wire [WAY_W-1:0] pipe_mnt_way_p4;
+  output wire [1:0] pipe_mnt_act_p4;
+  output wire [WAY_W-1:0] pipe_mnt_res_way_p4;
 
   // Rebuild a full line address from its tag, set and slice number
   function [LINE_W-1:0] rebuild_line;
@@ -587,7 +591,7 @@ module kl_pipe #(
   wire [TE_DATA_W-1:0] m_entry_p3 = p3_sw ? sw_entry_p3 : hit_entry_p3;
   wire [WAY_W-1:0] m_way_p3 = p3_sw ? p3_way : hit_way_p3;
   wire m_found_p3 = p3_sw ? sw_used_p3 : hit_p3;
-  wire m_busy_p3 = p3_sw & p3_busy[p3_way];
+  wire m_busy_p3 = p3_sw ? p3_busy[p3_way] : (hit_p3 & p3_busy[hit_way_p3]);
   wire [NUM_CORES-1:0] m_cv_p3 = m_entry_p3[TE_CV_LSB+:NUM_CORES];
   wire m_dirty_p3 = m_entry_p3[TE_DIRTY_BIT];
   wire m_holder_excl_p3 = m_entry_p3[TE_EXCL_BIT] & (|m_cv_p3);
@@ -805,11 +809,13 @@ module kl_pipe #(
       pipe_res_kind_p4 = RES_NOALLOC_MISS;
       pipe_res_act_p4  = ACT_NONE;
       pipe_res_way_p4  = p4_m_way;
-      if (!p4_m_found || !m_in_range_p4) begin
-        pipe_res_kind_p4 = RES_NOALLOC_MISS;
-      end else if (p4_m_busy) begin
+      // An owned way is waited for whatever it holds, because a pending fill
+      // or a line in flight there must be covered once its tracker is done
+      if (p4_m_busy) begin
         pipe_res_kind_p4 = RES_NO_WAY;
         pipe_res_act_p4  = ACT_WAIT;
+      end else if (!p4_m_found || !m_in_range_p4) begin
+        pipe_res_kind_p4 = RES_NOALLOC_MISS;
       end else if (p4_m_act != ACT_NONE) begin
         pipe_res_kind_p4 = RES_MNT;
         pipe_res_act_p4 = p4_m_act;
@@ -877,6 +883,8 @@ module kl_pipe #(
   wire mnt_stand_p4 = pipe_res_kind_p4 == RES_MNT;
   wire mnt_vic_p4 = p4_mnt & mnt_work_p4 & mnt_stand_p4;
 
+  wire m_dec_stand_p4 = m_dec_p4 & mnt_stand_p4;
+
   assign pipe_res_valid_p4 = p4_valid & ~p4_probe;
   assign pipe_mnt_valid_p4 = p4_valid & p4_probe;
   assign pipe_mnt_retry_p4 = (pipe_res_kind_p4 != RES_NOALLOC_MISS) &
@@ -884,6 +892,11 @@ module kl_pipe #(
   assign pipe_mnt_src_p4 = p4_src;
   assign pipe_mnt_line_p4 = p4_req_line;
   assign pipe_mnt_way_p4 = p4_req_way;
+
+  // Tell the observation points what a probe did: 0 nothing, 1 tag written
+  // invalid, 2 left for a tracker
+  assign pipe_mnt_act_p4 = pipe_mnt_retry_p4 ? 2'd2 : (m_dec_stand_p4 ? 2'd1 : 2'd0);
+  assign pipe_mnt_res_way_p4 = p4_m_way;
   assign pipe_res_trk_p4 = p4_trk;
   assign pipe_res_entry_p4 = p4_mnt ? p4_m_entry : p4_hit_entry;
   assign pipe_res_data_op_p4 = res_data_op_p4;
@@ -933,7 +946,6 @@ module kl_pipe #(
   // Count allocations, replaced lines and dropped entries
   assign pipe_occ_inc_valid_p4 = p4_valid & fill_p4;
   assign pipe_occ_inc_cls_p4 = p4_cls;
-  wire m_dec_stand_p4 = m_dec_p4 & mnt_stand_p4;
 
   assign pipe_occ_dec_valid_p4 = p4_valid & ((fill_p4 & vic_ok_p4) | (double_drop_p4 & double_used_p4) |
       m_dec_stand_p4);

@@ -253,6 +253,11 @@ module kl_slice #(
   wire [SRC_W-1:0] pipe_mnt_src_p4;
   wire [LINE_W-1:0] pipe_mnt_line_p4;
   wire [WAY_W-1:0] pipe_mnt_way_p4;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bound observation monitor reads what a probe did
+  wire [1:0] pipe_mnt_act_p4;
+  wire [WAY_W-1:0] pipe_mnt_res_way_p4;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Tag and directory array
   wire [NUM_WAYS*TE_W-1:0] tag_rd_entry_p2;
@@ -705,7 +710,9 @@ module kl_slice #(
       .pipe_mnt_retry_p4(pipe_mnt_retry_p4),
       .pipe_mnt_src_p4(pipe_mnt_src_p4),
       .pipe_mnt_line_p4(pipe_mnt_line_p4),
-      .pipe_mnt_way_p4(pipe_mnt_way_p4)
+      .pipe_mnt_way_p4(pipe_mnt_way_p4),
+      .pipe_mnt_act_p4(pipe_mnt_act_p4),
+      .pipe_mnt_res_way_p4(pipe_mnt_res_way_p4)
   );
 
   kl_qos #(

@@ -36,6 +36,8 @@ module tb_kl_regs;
 
   tb_regs_apb_if apb (.clk(clk));
 
+  // The maintenance engine is tested on its own; here it refuses every start
+
   kl_regs #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -69,7 +71,21 @@ module tb_kl_regs;
       .slice_regs_rdata  (slice_regs_rdata),
       .slice_regs_err    (slice_regs_err),
       .slice_init_done   (slice_init_done),
-      .slice_err_event   (slice_err_event)
+      .slice_err_event   (slice_err_event),
+      .regs_mnt_op       (),
+      .regs_mnt_scope    (),
+      .regs_mnt_set      (),
+      .regs_mnt_way      (),
+      .regs_mnt_slice    (),
+      .regs_mnt_first    (),
+      .regs_mnt_last     (),
+      .regs_mnt_start    (),
+      .regs_mnt_done_clear(),
+      .regs_init_done    (),
+      .mnt_refuse        (1'b1),
+      .mnt_busy          (1'b0),
+      .mnt_done          (1'b0),
+      .mnt_done_event    (1'b0)
   );
 
   initial clk = 1'b0;

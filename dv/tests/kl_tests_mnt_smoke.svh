@@ -1,7 +1,7 @@
 // Maintenance tests
 
 // Steps shared by the maintenance tests
-class kl_test_mnt_base extends kl_test_base;
+class kl_test_mnt_smoke_base extends kl_test_base;
   localparam int OP_CLEAN = 1;
   localparam int OP_INV = 2;
   localparam int OP_FLUSH = 3;
@@ -87,7 +87,7 @@ class kl_test_mnt_base extends kl_test_base;
 endclass
 
 // Every operation and scope on a few lines, checked in memory and cores
-class kl_test_mnt_smoke extends kl_test_mnt_base;
+class kl_test_mnt_smoke extends kl_test_mnt_smoke_base;
   virtual task run(kl_env env);
     longint held_m;
     longint dirty;
@@ -181,7 +181,7 @@ class kl_test_mnt_smoke extends kl_test_mnt_base;
 endclass
 
 // Clean and invalidate of one full slice, half dirty and some held M
-class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
+class kl_test_mnt_flush_slice extends kl_test_mnt_smoke_base;
   virtual task run(kl_env env);
     longint lines[$];
     bit [LINE_BITS-1:0] values[longint];
@@ -237,7 +237,7 @@ class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
 endclass
 
 // Patrol scrub corrects a single-bit error and logs a double-bit one
-class kl_test_scrub extends kl_test_mnt_base;
+class kl_test_scrub_smoke extends kl_test_mnt_smoke_base;
   int fixed_set = 9;
   int bad_set = 12;
 
