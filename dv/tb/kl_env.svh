@@ -15,6 +15,7 @@ class kl_env;
   kl_mem_model mems[];
   kl_probe_mon probes[];
   kl_apb_agent apb;
+  kl_perf_mon perf;
   virtual kl_stash_if stash;
 
   // Cycle count since reset ended
@@ -53,6 +54,7 @@ class kl_env;
     mems = new[num_slices];
     probes = new[num_slices];
     apb = new(apb_vif);
+    perf = new(num_slices, num_cores);
     errors = 0;
     retired_sb_errors = 0;
     resets = 0;
@@ -87,12 +89,15 @@ class kl_env;
   endfunction
 
   function void add_core(int core, virtual kl_core_if vif);
-    cores[core] = new(core, vif, sb, stats);
+    cores[core] = new(core, vif, sb, stats, amap);
+    perf.core_vifs[core] = vif;
   endfunction
 
   function void add_slice(int slice, virtual kl_mem_if mem_vif, virtual kl_probe_if probe_vif);
-    mems[slice]   = new(slice, mem_vif, store, sb);
+    mems[slice] = new(slice, mem_vif, store, sb);
     probes[slice] = new(slice, probe_vif, sb, stats);
+    perf.mem_vifs[slice] = mem_vif;
+    perf.probe_vifs[slice] = probe_vif;
   endfunction
 
   function void fail(string msg);
@@ -121,6 +126,7 @@ class kl_env;
         foreach (probes[s]) probes[s].sample(cyc);
         foreach (mems[s]) mems[s].sample(cyc);
         foreach (cores[c]) cores[c].sample(cyc);
+        perf.sample(cyc);
         watchdog();
       end
     end
@@ -158,6 +164,7 @@ class kl_env;
     end
     resets++;
     stats.clear();
+    perf.reset();
     foreach (cores[c]) begin
       cores[c].set_scoreboard(sb);
       cores[c].reset();
@@ -246,7 +253,7 @@ class kl_env;
 
   function int total_errors();
     int n;
-    n = errors + apb.errors;
+    n = errors + apb.errors + perf.errors;
     if (sb_counted) n += retired_sb_errors + sb.error_count();
     foreach (cores[c]) n += cores[c].errors;
     foreach (mems[s]) n += mems[s].errors;
@@ -270,7 +277,16 @@ class kl_env;
              misses);
     $display("[ENV] scoreboard: %0d demand hits, %0d demand misses", sb.demand_hits(),
              sb.demand_misses());
+    $display("[ENV] %0d randomize() calls by the stimulus sequences", sequence_draws());
     cover_report();
+  endfunction
+
+  function longint sequence_draws();
+    longint n;
+    n = 0;
+    foreach (cores[c]) n += cores[c].seq.draws + cores[c].credit_seq.draws;
+    foreach (mems[s]) n += mems[s].seq.draws;
+    return n;
   endfunction
 
   // Cover points seen in this run
