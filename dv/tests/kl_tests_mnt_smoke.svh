@@ -241,6 +241,17 @@ class kl_test_scrub_smoke extends kl_test_mnt_smoke_base;
   int fixed_set = 9;
   int bad_set = 12;
 
+  // Check that the slice looks nothing up for a while
+  task expect_idle_lookups(string what);
+    bit [31:0] first_count;
+    bit [31:0] last_count;
+    read_slice_reg(0, SREG_LOOKUPS, first_count);
+    env.wait_cycles(300);
+    read_slice_reg(0, SREG_LOOKUPS, last_count);
+    if (last_count != first_count)
+      fail($sformatf("%s: %0d lookups with no traffic", what, last_count - first_count));
+  endtask
+
   virtual task run(kl_env env);
     kl_ded_injector injector;
     longint fixed;
@@ -269,6 +280,9 @@ class kl_test_scrub_smoke extends kl_test_mnt_smoke_base;
     request(1, REQ_EVICT, bad);
     env.drain();
 
+    // Nothing is looked up while scrub is off
+    expect_idle_lookups("before scrub is enabled");
+
     // One full pass at the fastest rate
     env.apb.write_ok(REG_SCRUB_INTERVAL, 0);
     env.apb.write_ok(REG_SCRUB_CTRL, 1);
@@ -276,6 +290,7 @@ class kl_test_scrub_smoke extends kl_test_mnt_smoke_base;
     env.wait_cycles(env.num_sets * env.num_ways * 12);
     env.apb.write_ok(REG_SCRUB_CTRL, 0);
     env.wait_cycles(50);
+    expect_idle_lookups("after scrub is disabled");
 
     env.apb.read_ok(slice_reg(0, SREG_ERR_CNT_BASE + ERR_DATA_CE - 1), value);
     ce_count = value;
