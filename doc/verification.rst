@@ -1108,6 +1108,23 @@ the stage is never valid without such a read since reset, and it fails when
 the shadow flag counts only reads made while the stage is valid. The table
 now has 34 rows.
 
+A fifth draw, with the seed ``kithara-mutants-5`` at commit ``7d1ad00``,
+took two control and two datapath lines from the maintenance and scrub units
+alone (``MUTANT_UNIT=mnt``, group mnt: ``kl_mnt`` against ``test-mnt``,
+``kl_mnt_walk`` and ``kl_aux_arb`` against ``tb-mnt-smoke``, ``kl_scrub``
+against ``tb-scrub-smoke``), once those tests passed. ``tb-mnt-smoke`` kills
+M39. M40 lets the walker's eviction-buffer snapshot grow with every entry
+that becomes busy, so done waits for a moment with none of them busy. The
+smoke test, which is quiet when done is read, did not see it.
+``tb-mnt-traffic`` runs a clean of all lines while the cores keep evicting
+dirty lines and kills it by timing out on done. M41 let scrub start while
+disabled, which ``tb-scrub-smoke`` missed until it checked that
+``SREG_LOOKUPS`` stands still with scrub off. M42 changes the reset value of
+the walker's accept flag, which is read only in the drain phase.
+``dv/mutants/proofs/mnt_accept.sby`` proves with PDR that the walker is
+never in that phase in the first cycle after reset, and it fails when the
+assertion names the idle phase instead. The table now has 42 rows.
+
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
 and the third draw took its replacement from the eviction buffer.
@@ -1442,6 +1459,11 @@ scoreboard silent and leave its count out of the verdict
      - One ``ERR_DATA_CE`` and at least one ``ERR_DATA_UE``, the first
        record naming the line met first. A later read of the corrected line
        logs nothing and returns memory's data; the other is still flagged
+   * - ``tb-mnt-traffic``
+     - Dirty-victim traffic from 8 cores over 2 slices, memory latency 40
+       cycles; after 3,000 cycles a clean of all lines while traffic goes on
+     - Done within 40,000 cycles of the start, no checker or watchdog
+       firing
    * - ``tb-mnt-flush-slice``
      - 256 sets of 16 ways filled, every other line dirty and one in eight
        dirty lines kept M by its core, then a clean-and-invalidate of all

@@ -160,6 +160,10 @@ package kl_test_pkg;
         kl_test_scrub_smoke t = new();
         test = t;
       end
+      "mnt_traffic": begin
+        kl_test_mnt_traffic t = new();
+        test = t;
+      end
       "mnt_flush_slice": begin
         kl_test_mnt_flush_slice t = new();
         test = t;

@@ -321,3 +321,41 @@ class kl_test_scrub_smoke extends kl_test_mnt_smoke_base;
     env.drain();
   endtask
 endclass
+
+// A clean of every line while cores keep evicting dirty lines
+class kl_test_mnt_traffic extends kl_test_dirty_victims;
+  virtual function void configure();
+    foreach (env.mems[s]) begin
+      env.mems[s].cfg.rd_latency = 40;
+      env.mems[s].cfg.wr_latency = 40;
+    end
+    foreach (env.cores[c]) env.cores[c].cfg.store_on_grant = 1;
+  endfunction
+
+  virtual task run(kl_env env);
+    bit refused;
+    bit [31:0] status;
+    longint start_cyc;
+    this.env = env;
+    start();
+    env.sb.set_silent(1);
+    env.sb_counted = 0;
+    setup_registers();
+    setup_pools();
+    configure();
+    traffic(3000);
+
+    // Done must come while the eviction buffer keeps filling
+    note("clean of every line under traffic");
+    env.apb.write(REG_MNT_CTRL, (1 << 31) | (1 << 2) | 1, refused);
+    if (refused) fail("clean start refused");
+    start_cyc = env.cyc;
+    do begin
+      env.wait_cycles(16);
+      env.apb.read_ok(REG_MNT_STATUS, status);
+    end while (!status[1] && env.cyc - start_cyc < 40000 && !env.hung);
+    if (!status[1]) fail($sformatf("clean not done %0d cycles into traffic", env.cyc - start_cyc));
+    else note($sformatf("clean done after about %0d cycles of traffic", env.cyc - start_cyc));
+    env.drain();
+  endtask
+endclass

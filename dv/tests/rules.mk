@@ -48,6 +48,7 @@ TB_TESTS := \
   tb-mnt-smoke:mnt_smoke:1:64:8:4:1 \
   tb-mnt-smoke-s4:mnt_smoke:4:64:8:8:2 \
   tb-scrub-smoke:scrub_smoke:1:64:8:4:1 \
+  tb-mnt-traffic:mnt_traffic:2:64:8:8:5 \
   tb-mnt-flush-slice:mnt_flush_slice:1:256:16:16:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
