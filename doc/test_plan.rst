@@ -102,8 +102,12 @@ Functions
      - Not covered yet. The slices hold their stash ready low until they
        take line operations, and ``tb-stash-held`` runs as a known failure
    * - Maintenance engine and patrol scrub
-     - Not covered. The specification holds them off in this release, and
-       ``tb-apb`` checks that a maintenance start is refused
+     - ``test-mnt`` (start rules, busy, done and the interrupt),
+       ``tb-mnt-smoke`` and ``tb-mnt-smoke-s4`` (every operation and scope
+       against memory and core states), ``tb-mnt-traffic`` (clean under
+       dirty-victim traffic), ``tb-scrub-smoke`` (correction and logging)
+       and ``tb-mnt-flush-slice`` (the flush figure). The scoreboard does not
+       model maintenance yet
 
 Invariants
 ----------
@@ -151,7 +155,8 @@ Corner cases
    * - A double-bit error appears in a dirty victim
      - Not covered. It needs an error-injection hook in the data RAM wrapper
    * - A range flush meets an in-flight miss to the same set
-     - Not covered. The maintenance engine is not in this release
+     - Not covered by a test on this branch. The rule (a line operation
+       chains behind the miss, or waits for the way it owns) is built
 
 Design-review findings
 ----------------------
@@ -168,7 +173,8 @@ Design-review findings
    * - Narrow class mask with no candidate way, zero mask
      - ``tb-narrow-mask``, ``tb-narrow-random``, ``tb-apb``
    * - Scrub or set/way maintenance racing a tracker
-     - Not covered. Scrub and maintenance are held off in this release
+     - Not covered by a directed test on this branch. ``tb-mnt-traffic``
+       runs a set/way walk among core traffic with the checkers on
    * - Stuck tag bit and endless replay
      - Not covered. It needs a fault-injection hook in the tag RAM wrapper
    * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``
