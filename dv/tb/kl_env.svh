@@ -25,6 +25,9 @@ class kl_env;
 
   // Watchdog and the longest run a test may take
   int watchdog_limit = 20000;
+
+  // Tests whose traffic the scoreboard does not model leave its count out
+  bit sb_counted = 1;
   longint max_cycles = 2000000;
   longint last_progress;
   bit hung;
@@ -250,7 +253,8 @@ class kl_env;
 
   function int total_errors();
     int n;
-    n = errors + retired_sb_errors + sb.error_count() + apb.errors + perf.errors;
+    n = errors + apb.errors + perf.errors;
+    if (sb_counted) n += retired_sb_errors + sb.error_count();
     foreach (cores[c]) n += cores[c].errors;
     foreach (mems[s]) n += mems[s].errors;
     foreach (probes[s]) n += probes[s].errors;

@@ -19,6 +19,7 @@ package kl_test_pkg;
   `include "kl_tests_cex.svh"
   `include "kl_tests_ded.svh"
   `include "kl_tests_stash_slice.svh"
+  `include "kl_tests_mnt_smoke.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -158,6 +159,22 @@ package kl_test_pkg;
       end
       "ded_hit": begin
         kl_test_ded_hit t = new();
+        test = t;
+      end
+      "mnt_smoke": begin
+        kl_test_mnt_smoke t = new();
+        test = t;
+      end
+      "scrub_smoke": begin
+        kl_test_scrub_smoke t = new();
+        test = t;
+      end
+      "mnt_traffic": begin
+        kl_test_mnt_traffic t = new();
+        test = t;
+      end
+      "mnt_flush_slice": begin
+        kl_test_mnt_flush_slice t = new();
         test = t;
       end
       default: test = null;
