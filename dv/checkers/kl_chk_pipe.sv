@@ -17,7 +17,7 @@ module kl_chk_pipe #(
     input logic pipe_res_valid_p4,
     input logic [5:0] pipe_res_trk_p4,
     input logic [2:0] pipe_res_kind_p4,
-    input logic [3:0] pipe_res_act_p4,
+    input logic [4:0] pipe_res_act_p4,
     input logic pipe_rp_commit_p4,
     input logic pipe_tag_wr_valid_p4,
     input logic pipe_dat_rd_valid_p4,

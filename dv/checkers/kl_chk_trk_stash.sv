@@ -5,7 +5,7 @@ module kl_chk_trk_stash (
     input logic rst_n,
     input logic active,
     input logic run,
-    input logic [3:0] act,
+    input logic [4:0] act,
     input logic rq_stc,
     input logic gnt_stc,
     input logic f_snp,

@@ -14,28 +14,28 @@ localparam [RES_W-1:0] RES_NOALLOC_MISS = 3'd6;
 localparam [RES_W-1:0] RES_MNT = 3'd7;
 
 // Tracker actions decided at P4
-localparam ACT_W = 4;
-localparam [ACT_W-1:0] ACT_NONE = 4'd0;
-localparam [ACT_W-1:0] ACT_DATA = 4'd1;
-localparam [ACT_W-1:0] ACT_COMP = 4'd2;
-localparam [ACT_W-1:0] ACT_SNP_SHARED = 4'd3;
-localparam [ACT_W-1:0] ACT_SNP_INV = 4'd4;
-localparam [ACT_W-1:0] ACT_FILL = 4'd5;
-localparam [ACT_W-1:0] ACT_WB_GO = 4'd6;
-localparam [ACT_W-1:0] ACT_WB_STALE = 4'd7;
-localparam [ACT_W-1:0] ACT_EVICT = 4'd8;
-localparam [ACT_W-1:0] ACT_WAIT = 4'd9;
-localparam [ACT_W-1:0] ACT_MNT_CLEAN = 4'd10;
-localparam [ACT_W-1:0] ACT_MNT_INV = 4'd11;
-localparam [ACT_W-1:0] ACT_MNT_FLUSH = 4'd12;
-localparam [ACT_W-1:0] ACT_SCRUB = 4'd13;
+localparam ACT_W = 5;
+localparam [ACT_W-1:0] ACT_NONE = 5'd0;
+localparam [ACT_W-1:0] ACT_DATA = 5'd1;
+localparam [ACT_W-1:0] ACT_COMP = 5'd2;
+localparam [ACT_W-1:0] ACT_SNP_SHARED = 5'd3;
+localparam [ACT_W-1:0] ACT_SNP_INV = 5'd4;
+localparam [ACT_W-1:0] ACT_FILL = 5'd5;
+localparam [ACT_W-1:0] ACT_WB_GO = 5'd6;
+localparam [ACT_W-1:0] ACT_WB_STALE = 5'd7;
+localparam [ACT_W-1:0] ACT_EVICT = 5'd8;
+localparam [ACT_W-1:0] ACT_WAIT = 5'd9;
+localparam [ACT_W-1:0] ACT_MNT_CLEAN = 5'd10;
+localparam [ACT_W-1:0] ACT_MNT_INV = 5'd11;
+localparam [ACT_W-1:0] ACT_MNT_FLUSH = 5'd12;
+localparam [ACT_W-1:0] ACT_SCRUB = 5'd13;
 
 // Stash line operations: device read, device write to memory without
 // allocating, write into a resident line, write into an allocated way
-localparam [ACT_W-1:0] ACT_DEV_RD = 4'd12;
-localparam [ACT_W-1:0] ACT_DEV_MEM = 4'd13;
-localparam [ACT_W-1:0] ACT_STASH_HIT = 4'd14;
-localparam [ACT_W-1:0] ACT_STASH_FILL = 4'd15;
+localparam [ACT_W-1:0] ACT_DEV_RD = 5'd14;
+localparam [ACT_W-1:0] ACT_DEV_MEM = 5'd15;
+localparam [ACT_W-1:0] ACT_STASH_HIT = 5'd16;
+localparam [ACT_W-1:0] ACT_STASH_FILL = 5'd17;
 
 // Data-array request tag, carried from the read request to D4
 localparam DK_W = 2;

@@ -75,7 +75,7 @@ class pipe_env;
 
   // What was seen
   int seen_kind[8];
-  int seen_act[16];
+  int seen_act[32];
   int seen_err[16];
   int admits_core[NUM_CORES];
 
@@ -100,10 +100,8 @@ class pipe_env;
       admits_core[c] = 0;
     end
     for (int k = 0; k < 8; k++) seen_kind[k] = 0;
-    for (int k = 0; k < 16; k++) begin
-      seen_act[k] = 0;
-      seen_err[k] = 0;
-    end
+    for (int k = 0; k < 32; k++) seen_act[k] = 0;
+    for (int k = 0; k < 16; k++) seen_err[k] = 0;
     nx_bubble = 0;
     nx_init = 0;
     nx_occ_dec = 0;

@@ -254,7 +254,7 @@ package kl_trk_tb_pkg;
     int dout_pending;
 
     // Coverage
-    int cov_act[16];
+    int cov_act[32];
     int cov_kind[8];
     int cov_snp_data;
     int cov_vic_snoop_data;
