@@ -21,10 +21,10 @@ module kl_chk_trk_stash (
     input logic alloc_en
 );
 
-  localparam [3:0] ACT_DEV_RD = 4'd12;
-  localparam [3:0] ACT_DEV_MEM = 4'd13;
-  localparam [3:0] ACT_STASH_HIT = 4'd14;
-  localparam [3:0] ACT_STASH_FILL = 4'd15;
+  localparam [4:0] ACT_DEV_RD = 5'd14;
+  localparam [4:0] ACT_DEV_MEM = 5'd15;
+  localparam [4:0] ACT_STASH_HIT = 5'd16;
+  localparam [4:0] ACT_STASH_FILL = 5'd17;
 
   wire stash_write = (act == ACT_DEV_MEM) || (act == ACT_STASH_HIT) || (act == ACT_STASH_FILL);
 
