@@ -59,9 +59,15 @@ A slice contains these units.
        per-class set dueling
    * - ``kl_data``
      - Data array with SECDED per 64 bits, hit reads, tracker reads and
-       writes, and the merge slot for device lines
+       writes, the merge slot for device lines and the write slot for scrub
+       corrections
    * - ``kl_stq``
-     - Stash queue in front of ingress
+     - Stash queue in front of the aux arbiter
+   * - ``kl_aux_arb``
+     - Choice among maintenance, stash and scrub for the aux slot of ingress
+   * - ``kl_mnt_walk``, ``kl_scrub``
+     - Maintenance walker and patrol scrub, which offer line operations and
+       probes to the aux arbiter
    * - ``kl_trk_stash``
      - Device lines and handles of stash operations, their reads toward the
        array and the eviction buffer, and the completion flits
@@ -331,8 +337,8 @@ four flows that the pipeline chooses at P4.
 The merge slot of ``kl_data`` takes one device line at a time. A whole line
 is encoded and written in the cycle it arrives when the read slot leaves its
 bank free, and otherwise waits in the slot for the next write slot. Either
-way it goes ahead of the tracker queue. A partial line first reads its way in the read slot,
-after the P4 hit read and ahead of the tracker queue. At D4 the corrected
+way it goes ahead of the tracker queue. A partial line first reads its way
+in the read slot, after the P4 hit read and ahead of the tracker queue. At D4 the corrected
 old line and the device bytes are merged under the strobes and every word is
 encoded again, and a word whose old value was uncorrectable and whose bytes
 are not all covered is given the poison code. The bank of the merge takes no
@@ -341,6 +347,11 @@ nothing at D4, apart from its error event. Because the merge can pass the
 tracker queue, a tracker sends its line to the merge slot only when no other
 request of its own to that way is still queued (its victim read has reached
 D4 and its earlier array write is done).
+
+Scrub corrections have a write slot of their own in ``kl_data``. A
+corrected line waits there for a write slot after the merge writes and
+ahead of the tracker queue.
+
 Maintenance
 -----------
 
