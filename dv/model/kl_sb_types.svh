@@ -87,6 +87,9 @@ class kl_sb_trk;
   bit vic_dirty;
   bit vic_exclusive;
 
+  // Maintenance type acted on at the lookup, 0 for none
+  int mnt_op;
+
   // Snoops of the request line or of the victim line
   longint snp_line;
   int snp_op;
@@ -137,6 +140,7 @@ class kl_sb_trk;
     vic_cv = 0;
     vic_dirty = 0;
     vic_exclusive = 0;
+    mnt_op = 0;
     snp_line = 0;
     snp_op = 0;
     snp_victim = 0;

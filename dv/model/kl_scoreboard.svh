@@ -57,6 +57,8 @@ class kl_scoreboard;
   bit silent;
   bit verbose;
 
+  `include "kl_sb_mnt.svh"
+
   function new(int num_slices, int num_sets, int num_ways, int num_cores);
     this.num_slices = num_slices;
     this.num_sets = num_sets;
@@ -355,6 +357,7 @@ class kl_scoreboard;
       t.reentry = 0;
       if (op <= int'(OP_EVICT)) match_request(slice, t);
       check_quota(s, t, cyc);
+      mnt_admit(op);
       if (!is_set_way(op) && kl_line_slice(line, num_slices) != slice)
         fail($sformatf(
              "%s admitted line %h of slice %0d",
@@ -593,6 +596,8 @@ class kl_scoreboard;
 
     if (chain_strict) expect_kind = int'(RES_CHAIN);
     else if (kind == int'(RES_CHAIN) && chain_loose) expect_kind = int'(RES_CHAIN);
+    else if (kind == int'(RES_NOALLOC_MISS) && evb_strict && hit_way < 0 && is_mnt_line(t.op))
+      expect_kind = int'(RES_NOALLOC_MISS);
     else if (evb_strict) expect_kind = int'(RES_EVB_WAIT);
     else if (kind == int'(RES_EVB_WAIT) && evb_loose) expect_kind = int'(RES_EVB_WAIT);
     else if (hit_way >= 0) expect_kind = int'(RES_HIT);
@@ -778,6 +783,8 @@ class kl_scoreboard;
       if (s.dir_state[index] != int'(ST_INVALID)) t.line = s.dir_line[index];
       t.kind  = kind;
       t.state = KL_TS_WORK;
+      check_owned_way(s, t, way);
+      mnt_hit(s, t, way, now);
     end else if (kind == int'(RES_HIT) || kind == int'(RES_MISS) || kind == int'(RES_NOALLOC_MISS)) begin
       t.kind  = kind;
       t.state = KL_TS_WORK;
@@ -837,8 +844,9 @@ class kl_scoreboard;
         if (s.dir_cv[index] == 0) s.dir_excl[index] = 0;
       end
       default: begin
-        // Device and maintenance lookups are not in this release
-        unknown[t.line] = 1;
+        // Device lookups are not modelled yet
+        if (is_mnt_line(t.op)) mnt_hit(s, t, way, cyc);
+        else unknown[t.line] = 1;
       end
     endcase
   endfunction
@@ -856,6 +864,7 @@ class kl_scoreboard;
     t.vic_valid = (s.dir_state[index] != int'(ST_INVALID));
     if (t.vic_valid) begin
       t.vic_line = s.dir_line[index];
+      mnt_line_gone(s.id, t.vic_line);
       t.vic_cv = s.dir_cv[index];
       t.vic_dirty = s.dir_dirty[index];
       t.vic_exclusive = s.dir_excl[index];
@@ -955,6 +964,7 @@ class kl_scoreboard;
     resolve_victim(s, t, cyc);
     if (t.vic_valid && !t.vic_dirty && t.vic_exclusive && !t.snp_dirty)
       s.evb_freed_cyc[t.vic_line] = cyc;
+    mnt_retire(s, t, cyc);
 
     // Keep the retirement for lookups that met it at P1
     record.index = trk;
@@ -1252,6 +1262,7 @@ class kl_scoreboard;
         s.dir_state[index] = int'(ST_INVALID);
         s.where.delete(t.line);
         s.dir_cv[index] = 0;
+        mnt_line_gone(slice, t.line);
       end else begin
         if (t.kind == int'(RES_MISS)) array_data[t.line] = memory_of(t.line);
         s.dir_state[index] = int'(ST_VALID);
@@ -1576,6 +1587,7 @@ class kl_scoreboard;
       latest[line] = memory_of(line);
       lost_lines++;
     end
+    mnt_write_resp(slice, line, cyc);
     if (!evb_busy(s, line, cyc, 0)) evb_data.delete(line);
     s.wr_line.delete(id);
     s.wr_data.delete(id);

@@ -17,6 +17,8 @@ package kl_test_pkg;
   `include "kl_tests_loop.svh"
   `include "kl_tests_cex.svh"
   `include "kl_tests_ded.svh"
+  `include "kl_mnt_seq.svh"
+  `include "kl_tests_mnt.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -140,6 +142,62 @@ package kl_test_pkg;
       end
       "ded_hit": begin
         kl_test_ded_hit t = new();
+        test = t;
+      end
+      "errlog_resp": begin
+        kl_test_errlog_resp t = new();
+        test = t;
+      end
+      "mnt_regs": begin
+        kl_test_mnt_regs t = new();
+        test = t;
+      end
+      "mnt_sw_owned": begin
+        kl_test_mnt_sw_owned t = new();
+        test = t;
+      end
+      "mnt_range_inflight": begin
+        kl_test_mnt_range_inflight t = new();
+        test = t;
+      end
+      "mnt_clean_m": begin
+        kl_test_mnt_clean_m t = new();
+        test = t;
+      end
+      "mnt_inv_dirty": begin
+        kl_test_mnt_inv_dirty t = new();
+        test = t;
+      end
+      "mnt_all_random": begin
+        kl_test_mnt_all_random t = new();
+        test = t;
+      end
+      "mnt_done_wait": begin
+        kl_test_mnt_done_wait t = new();
+        test = t;
+      end
+      "mnt_evb_victim": begin
+        kl_test_mnt_evb_victim t = new();
+        test = t;
+      end
+      "mnt_reset": begin
+        kl_test_mnt_reset t = new();
+        test = t;
+      end
+      "mnt_ded_flush": begin
+        kl_test_mnt_ded_flush t = new();
+        test = t;
+      end
+      "scrub_ecc": begin
+        kl_test_scrub_ecc t = new();
+        test = t;
+      end
+      "scrub_owned": begin
+        kl_test_scrub_owned t = new();
+        test = t;
+      end
+      "mnt_flush_cycles": begin
+        kl_test_mnt_flush_cycles t = new();
         test = t;
       end
       default: test = null;

@@ -70,3 +70,39 @@ tb-vl: $(VL_TB_TARGETS)
 # errors with a line field of 0, and a hit with an uncorrectable word leaves
 # its requester in the core-valid vector, so it is snooped later
 KNOWN_FAIL_TARGETS += tb-ded-hit tb-ded-dirty-victim
+
+# Maintenance, scrub and error-log tests, as target:test:slices:sets:ways:cores:seed
+MNT_TESTS := \
+  tb-errlog-resp:errlog_resp:1:64:8:4:1 \
+  tb-mnt-regs:mnt_regs:2:64:8:4:1 \
+  tb-mnt-sw-owned:mnt_sw_owned:1:64:8:4:1 \
+  tb-mnt-range-inflight:mnt_range_inflight:1:64:8:4:1 \
+  tb-mnt-clean-m:mnt_clean_m:1:64:8:4:1 \
+  tb-mnt-inv-dirty:mnt_inv_dirty:1:64:8:4:1 \
+  tb-mnt-all-random:mnt_all_random:2:64:8:8:5 \
+  tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
+  tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
+  tb-mnt-reset:mnt_reset:2:64:8:4:1 \
+  tb-mnt-ded-flush:mnt_ded_flush:1:64:8:4:1 \
+  tb-scrub-ecc:scrub_ecc:1:64:8:4:1 \
+  tb-scrub-owned:scrub_owned:1:64:8:4:1 \
+  tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
+
+MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(MNT_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(MNT_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: tb-mnt $(MNT_TARGETS) $(addprefix vl-,$(MNT_TARGETS))
+tb-mnt: $(MNT_TARGETS)
+
+# The error-log test runs in the suite. The maintenance engine and scrub are
+# not in the RTL yet, so the other tests run only through tb-mnt for now.
+TEST_TARGETS += tb-errlog-resp
+
+# Failing on known issues listed in the README: a failed memory read is
+# logged with SLVERR whatever RRESP was, and a failed write with no BRESP
+KNOWN_FAIL_TARGETS += tb-errlog-resp

@@ -23,3 +23,12 @@ test-repl-target:
 # The same trace built by Verilator
 test-repl-target-vl:
 	$(call vl_run,repl-target,$(REPL_TARGET_F),tb_repl_target,1,+RECIPE=$(REPL_RECIPE))
+
+# Maintenance flows through the scoreboard, with planted faults
+MODEL_MNT_F := dv/unit/model/model_mnt.f
+TEST_TARGETS += test-model-mnt
+
+.PHONY: test-model-mnt
+
+test-model-mnt:
+	$(call sim_run,model-mnt,$(MODEL_MNT_F),tb_model_mnt,1,)

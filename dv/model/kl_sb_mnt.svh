@@ -1,0 +1,347 @@
+// Scoreboard part for maintenance and scrub, included inside kl_scoreboard
+
+  // Operation in REG_MNT_CTRL terms
+  localparam int MNT_CLEAN = 1;
+  localparam int MNT_INV = 2;
+  localparam int MNT_CLEAN_INV = 3;
+  localparam int MNT_SCOPE_SETWAY = 0;
+  localparam int MNT_SCOPE_ALL = 1;
+  localparam int MNT_SCOPE_RANGE = 2;
+
+  // Running operation, as the test started it
+  bit mnt_active;
+  int mnt_op;
+  int mnt_scope;
+  int mnt_slice;
+  int mnt_set;
+  int mnt_way;
+  longint mnt_first;
+  longint mnt_last;
+  longint mnt_start_cyc;
+
+  // Lines the running operation must reach, keyed by slice and line
+  bit mnt_pending[longint];
+
+  // Write responses per slice and line, with their cycles, and the writes
+  // owed when the last line operation retired
+  longint mnt_ack_cyc[longint][$];
+  int mnt_need[longint];
+  longint mnt_last_retire;
+
+  // Statistics of the running operation
+  longint mnt_lines_cleaned;
+  longint mnt_lines_invalidated;
+  longint mnt_lookups;
+  int mnt_in_flight;
+  int mnt_peak;
+  longint mnt_ops_done;
+  longint scrub_lookups;
+  longint scrub_waits;
+
+  function longint slice_key(int slice, longint line);
+    return (longint'(slice) << 40) | line;
+  endfunction
+
+  // Range line operations carry their own opcode; every opcode that is no
+  // core, set/way, scrub or stash operation is taken as one while an
+  // operation runs
+  function bit is_mnt_line(int op);
+    if (op <= int'(OP_EVICT) || is_set_way(op) || op == int'(OP_STASH_WR)) return 0;
+    return mnt_active;
+  endfunction
+
+  function bit is_mnt(int op);
+    return op == int'(OP_SW_CLEAN) || op == int'(OP_SW_INV) || op == int'(OP_SW_CLEAN_INV) ||
+        is_mnt_line(op);
+  endfunction
+
+  function int sw_kind(int op);
+    if (op == int'(OP_SW_CLEAN)) return MNT_CLEAN;
+    if (op == int'(OP_SW_INV)) return MNT_INV;
+    if (op == int'(OP_SW_CLEAN_INV)) return MNT_CLEAN_INV;
+    return 0;
+  endfunction
+
+  function bit in_range(longint line);
+    return line >= mnt_first && line <= mnt_last;
+  endfunction
+
+  // Start of an operation that the block accepted
+  function void mnt_begin(int op, int scope, int slice, int set, int way, longint first,
+                          longint last, longint cyc);
+    if (mnt_active) fail("maintenance start accepted while an operation runs");
+    mnt_active = 1;
+    mnt_op = op;
+    mnt_scope = scope;
+    mnt_slice = slice;
+    mnt_set = set;
+    mnt_way = way;
+    mnt_first = first;
+    mnt_last = last;
+    mnt_start_cyc = cyc;
+    mnt_pending.delete();
+    mnt_need.delete();
+    mnt_last_retire = -1;
+    mnt_lines_cleaned = 0;
+    mnt_lines_invalidated = 0;
+    mnt_lookups = 0;
+    mnt_peak = 0;
+    mnt_in_flight = 0;
+
+    // Every line resident or on its way in, inside the scope
+    foreach (slices[s]) begin
+      for (int index = 0; index < num_sets * num_ways; index++) begin
+        longint line;
+        if (slices[s].dir_state[index] == int'(ST_INVALID)) continue;
+        line = slices[s].dir_line[index];
+        case (scope)
+          MNT_SCOPE_SETWAY:
+          if (s != slice || index != set * num_ways + way) continue;
+          MNT_SCOPE_RANGE: if (!in_range(line)) continue;
+          default: ;
+        endcase
+        mnt_pending[slice_key(s, line)] = 1;
+      end
+    end
+    note($sformatf(
+         "%0d: maintenance op %0d scope %0d starts, %0d lines in scope",
+         cyc,
+         op,
+         scope,
+         mnt_pending.size()
+         ));
+  endfunction
+
+  // A line left the cache by another way than the operation
+  function void mnt_line_gone(int slice, longint line);
+    if (mnt_active) mnt_pending.delete(slice_key(slice, line));
+  endfunction
+
+  // Set/way and scrub lookups must not act on a way that a tracker owns
+  function void check_owned_way(kl_sb_slice s, kl_sb_trk t, int way);
+    int owned;
+    owned = t.busy_ways & ~busy_maybe(s, t) & s.owned_ways(t.set);
+    if (owned[way])
+      fail($sformatf(
+           "%s op %0d acts on set %0d way %0d, which a tracker owns",
+           where_text(
+               s.id, t.index
+           ),
+           t.op,
+           t.set,
+           way
+           ));
+  endfunction
+
+  // Result of a set/way, scrub or range line lookup that found its line
+  function void mnt_hit(kl_sb_slice s, kl_sb_trk t, int way, longint cyc);
+    int index;
+    int kind;
+    index = t.set * num_ways + way;
+    mnt_lookups++;
+    if (t.op == int'(OP_SCRUB)) begin
+      scrub_lookups++;
+      return;
+    end
+    kind = is_set_way(t.op) ? sw_kind(t.op) : mnt_op;
+    if (!mnt_active) begin
+      fail($sformatf(
+           "%s maintenance op %0d looked up with no operation running", where_text(s.id, t.index),
+           t.op));
+      return;
+    end
+    if (kind != mnt_op)
+      fail($sformatf(
+           "%s set/way op %0d during an operation of type %0d",
+           where_text(
+               s.id, t.index
+           ),
+           t.op,
+           mnt_op
+           ));
+    if (s.dir_state[index] == int'(ST_INVALID)) return;
+
+    // A set walk of a range acts only on lines inside it
+    if (mnt_scope == MNT_SCOPE_RANGE && !in_range(s.dir_line[index])) return;
+    if (mnt_scope == MNT_SCOPE_SETWAY && (s.id != mnt_slice || index != mnt_set * num_ways + mnt_way))
+      fail($sformatf(
+           "%s set/way op reaches set %0d way %0d, started for slice %0d set %0d way %0d",
+           where_text(
+               s.id, t.index
+           ),
+           t.set,
+           way,
+           mnt_slice,
+           mnt_set,
+           mnt_way
+           ));
+
+    t.mnt_op = kind;
+    t.line = s.dir_line[index];
+    t.snp_line = t.line;
+    mnt_pending.delete(slice_key(s.id, t.line));
+
+    // Holders to snoop: E or M holders for a clean, every holder otherwise
+    if (kind == MNT_CLEAN) begin
+      if (s.dir_excl[index] && s.dir_cv[index] != 0) begin
+        t.snp_op   = int'(SNP_SHARED);
+        t.snp_todo = s.dir_cv[index];
+      end
+    end else begin
+      t.snp_op   = int'(SNP_INV);
+      t.snp_todo = s.dir_cv[index];
+    end
+
+    // Dirty data goes through the eviction buffer, like a victim
+    if (kind != MNT_INV) begin
+      t.vic_valid = 1;
+      t.vic_line = t.line;
+      t.vic_cv = s.dir_cv[index];
+      t.vic_dirty = s.dir_dirty[index];
+      t.vic_exclusive = s.dir_excl[index];
+      t.snp_victim = 1;
+      if (t.vic_dirty) begin
+        evb_data[t.line] = array_of(t.line);
+        s.evb_owed[t.line] = s.evb_owed.exists(t.line) ? s.evb_owed[t.line] + 1 : 1;
+      end else if (t.vic_exclusive && t.vic_cv != 0)
+        s.evb_maybe[t.line] = s.evb_maybe.exists(t.line) ? s.evb_maybe[t.line] + 1 : 1;
+    end
+    note($sformatf(
+         "%0d: %s maintenance %0d of line %h, vector %h dirty %0d exclusive %0d",
+         cyc,
+         where_text(
+             s.id, t.index
+         ),
+         kind,
+         t.line,
+         s.dir_cv[index],
+         s.dir_dirty[index],
+         s.dir_excl[index]
+         ));
+  endfunction
+
+  // Value memory will hold once every write of the line has landed
+  function bit [511:0] settled_memory(kl_sb_slice s, longint line);
+    if (evb_busy(s, line, now, 0) && evb_data.exists(line)) return evb_data[line];
+    return memory_of(line);
+  endfunction
+
+  // Directory after the line operation, once every holder has answered
+  function void mnt_retire(kl_sb_slice s, kl_sb_trk t, longint cyc);
+    int index;
+    if (!is_mnt(t.op)) return;
+    mnt_in_flight--;
+    if (mnt_in_flight < 0) mnt_in_flight = 0;
+
+    if (t.mnt_op != 0 && t.way >= 0) begin
+      index = t.set * num_ways + t.way;
+      if (t.mnt_op == MNT_CLEAN) begin
+        s.dir_dirty[index] = 0;
+        s.dir_excl[index] = 0;
+        s.dir_cv[index] &= ~(t.snp_todo & ~t.snp_shared);
+        if (t.snp_dirty) array_data[t.line] = t.snp_value;
+        mnt_lines_cleaned++;
+      end else begin
+        // Invalidate drops dirty data, so the line reads as memory will hold it
+        if (t.mnt_op == MNT_INV && !unknown.exists(t.line)) begin
+          latest[t.line] = settled_memory(s, t.line);
+          if (s.dir_dirty[index] || t.snp_dirty) note($sformatf("dirty line %h discarded", t.line));
+        end
+        s.dir_state[index] = int'(ST_INVALID);
+        s.dir_dirty[index] = 0;
+        s.dir_excl[index] = 0;
+        s.dir_cv[index] = 0;
+        s.where.delete(t.line);
+        array_data.delete(t.line);
+        mnt_lines_invalidated++;
+      end
+    end
+
+    // Writes owed or in flight now must be answered before done
+    mnt_last_retire = cyc;
+    mnt_need.delete();
+    foreach (slices[o]) begin
+      foreach (slices[o].evb_owed[line])
+      if (slices[o].evb_owed[line] > 0)
+        mnt_need[slice_key(o, line)] = mnt_acks(o, line, cyc + 1) + slices[o].evb_owed[line];
+      foreach (slices[o].wr_line[id]) begin
+        longint k;
+        k = slice_key(o, slices[o].wr_line[id]);
+        if (!mnt_need.exists(k)) mnt_need[k] = mnt_acks(o, slices[o].wr_line[id], cyc + 1);
+        mnt_need[k]++;
+      end
+    end
+  endfunction
+
+  // Write responses of a line taken before a cycle
+  function int mnt_acks(int slice, longint line, longint cutoff);
+    int count;
+    longint k;
+    count = 0;
+    k = slice_key(slice, line);
+    if (!mnt_ack_cyc.exists(k)) return 0;
+    for (int i = 0; i < mnt_ack_cyc[k].size(); i++) if (mnt_ack_cyc[k][i] < cutoff) count++;
+    return count;
+  endfunction
+
+  function void mnt_write_resp(int slice, longint line, longint cyc);
+    mnt_ack_cyc[slice_key(slice, line)].push_back(cyc);
+  endfunction
+
+  function void mnt_admit(int op);
+    if (!is_mnt(op)) return;
+    mnt_in_flight++;
+    if (mnt_in_flight > mnt_peak) mnt_peak = mnt_in_flight;
+  endfunction
+
+  // Done seen at the port in this cycle
+  function void mnt_done(longint cyc);
+    int active;
+    if (!mnt_active) begin
+      fail($sformatf("maintenance done at cycle %0d with no operation running", cyc));
+      return;
+    end
+
+    // Every line operation has retired
+    active = 0;
+    foreach (slices[s])
+    foreach (slices[s].trk[t])
+    if (slices[s].trk[t].state != KL_TS_IDLE && is_mnt(slices[s].trk[t].op)) active++;
+    if (active != 0)
+      fail($sformatf("maintenance done at cycle %0d with %0d line operations active", cyc, active));
+
+    // Every line in scope was reached
+    foreach (mnt_pending[k])
+    fail($sformatf(
+         "maintenance done at cycle %0d, slice %0d line %h in scope was never reached",
+         cyc,
+         int'(k >> 40),
+         k & ((longint'(1) << 40) - 1)
+         ));
+
+    // Memory has answered every write in use at the last retirement
+    if (mnt_op != MNT_INV) begin
+      foreach (mnt_need[k]) begin
+        int got;
+        got = mnt_acks(int'(k >> 40), k & ((longint'(1) << 40) - 1), cyc);
+        if (got < mnt_need[k])
+          fail($sformatf(
+               "maintenance done at cycle %0d before memory answered the write of slice %0d line %h (%0d of %0d responses)",
+               cyc,
+               int'(k >> 40),
+               k & ((longint'(1) << 40) - 1),
+               got,
+               mnt_need[k]
+               ));
+      end
+    end
+    note($sformatf(
+         "%0d: maintenance done, %0d cleaned, %0d invalidated, peak %0d line operations",
+         cyc,
+         mnt_lines_cleaned,
+         mnt_lines_invalidated,
+         mnt_peak
+         ));
+    mnt_ops_done++;
+    mnt_active = 0;
+  endfunction

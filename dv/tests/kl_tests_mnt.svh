@@ -1,0 +1,1102 @@
+// Maintenance, scrub and error-log tests
+
+// Steps shared by the maintenance tests
+class kl_test_mnt_base extends kl_test_ded_base;
+  kl_mnt_seq seq;
+  kl_cex_log log;
+
+  virtual task run(kl_env env);
+    super.run(env);
+    seq = new(env, name);
+    log = new(env, 0);
+    fork
+      seq.monitor();
+      log.run();
+    join_none
+    seq.setup();
+  endtask
+
+  // A dirty line in the array: take it unique, store, write it back
+  task make_dirty(int core, longint line, int cls, output bit [LINE_BITS-1:0] value);
+    request(core, REQ_RD_UNIQUE, line, cls);
+    env.cores[core].store(line);
+    value = env.cores[core].get_data(line);
+    request(core, REQ_WRITEBACK, line, cls);
+  endtask
+
+  // A line held M by a core
+  task make_modified(int core, longint line, int cls, output bit [LINE_BITS-1:0] value);
+    request(core, REQ_RD_UNIQUE, line, cls);
+    env.cores[core].store(line);
+    value = env.cores[core].get_data(line);
+  endtask
+
+  function longint lowest(longint lines[$]);
+    longint found;
+    found = lines[0];
+    foreach (lines[i]) if (lines[i] < found) found = lines[i];
+    return found;
+  endfunction
+
+  function longint highest(longint lines[$]);
+    longint found;
+    found = lines[0];
+    foreach (lines[i]) if (lines[i] > found) found = lines[i];
+    return found;
+  endfunction
+
+  function void expect_memory(longint line, bit [LINE_BITS-1:0] value, string what);
+    if (env.store.read(line) != value)
+      fail($sformatf(
+           "%s: memory holds line %h with bits%s differing",
+           what,
+           line,
+           diff_text(
+               env.store.read(line) ^ value
+           )
+           ));
+  endfunction
+
+  // Result of the first lookup of a tracker at or after a cycle
+  function kl_cex_event first_result(int trk, longint after);
+    return log.next_of(CEX_RESULT, trk, after - 1);
+  endfunction
+
+  // Maintenance lookups (snoop-driven trackers) seen in the log from a cycle on
+  function int mnt_lookups_since(longint after, int set = -1);
+    int count;
+    count = 0;
+    foreach (log.events[i]) begin
+      kl_cex_event e;
+      e = log.events[i];
+      if ((e.kind == CEX_ADMIT || e.kind == CEX_REENTRY) && e.cyc >= after &&
+          e.trk >= TRK_GEN_NUM + 8 && e.op > int'(OP_EVICT))
+        if (set < 0 || env.amap.set_of(e.line) == set) count++;
+    end
+    return count;
+  endfunction
+
+  // Memory error record of slice 0
+  task check_mem_log(string what, int err_type, int resp, int set, int way, longint line);
+    bit [31:0] info;
+    bit [31:0] location;
+    bit [31:0] line_lo;
+    bit [31:0] line_hi;
+    longint logged_line;
+    int count;
+    read_slice_reg(0, SREG_ERR_INFO, info);
+    read_slice_reg(0, SREG_ERR_LOC, location);
+    read_slice_reg(0, SREG_ERR_LINE_LO, line_lo);
+    read_slice_reg(0, SREG_ERR_LINE_HI, line_hi);
+    read_error_count(err_type, count);
+    logged_line = {line_hi[5:0], line_lo};
+    note($sformatf(
+         "%s: log type %0d syndrome %h overflow %0d set %0d way %0d line %h, count %0d",
+         what,
+         info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W],
+         info[SREG_ERR_SYN_LSB+:ERR_SYN_W],
+         info[SREG_ERR_OVERFLOW_BIT],
+         location[SREG_ERR_SET_LSB+:16],
+         location[SREG_ERR_WAY_LSB+:4],
+         logged_line,
+         count
+         ));
+    if (info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W] != err_type)
+      fail($sformatf(
+           "%s: logged type %0d, expected %0d", what, info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W], err_type
+           ));
+    if (info[SREG_ERR_SYN_LSB+:2] != resp)
+      fail($sformatf(
+           "%s: logged response code %0d, memory answered %0d", what, info[SREG_ERR_SYN_LSB+:2],
+           resp));
+    if (info[SREG_ERR_OVERFLOW_BIT]) fail($sformatf("%s: overflow set after one error", what));
+    if (location[SREG_ERR_SET_LSB+:16] != set || location[SREG_ERR_WAY_LSB+:4] != way)
+      fail($sformatf(
+           "%s: logged set %0d way %0d, expected set %0d way %0d",
+           what,
+           location[SREG_ERR_SET_LSB+:16],
+           location[SREG_ERR_WAY_LSB+:4],
+           set,
+           way
+           ));
+    if (logged_line != line)
+      fail($sformatf("%s: logged line %h, expected %h", what, logged_line, line));
+    if (count != 1) fail($sformatf("%s: counter of type %0d reads %0d, expected 1", what,
+                                   err_type, count));
+  endtask
+
+  task clear_error_log();
+    env.apb.write_ok(slice_reg(0, SREG_ERR_CLEAR), 1);
+    env.apb.write_ok(REG_IRQ_STATUS, 1 << IRQ_ERR_BIT);
+  endtask
+endclass
+
+// Memory read and write errors logged with the memory's own response code
+class kl_test_errlog_resp extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    int codes[2] = '{AXI_DECERR, AXI_SLVERR};
+    super.run(env);
+    set_way_mask(3, 'b1);
+    foreach (codes[i]) begin
+      longint line;
+      longint dirty;
+      longint evictor;
+      int way;
+      int set;
+      bit [LINE_BITS-1:0] value;
+      longint snoops_before;
+      string code_name;
+      code_name = (codes[i] == AXI_DECERR) ? "DECERR" : "SLVERR";
+
+      // Failed fill
+      set = 20 + i;
+      line = env.amap.make_line(0, set, 'h510 + i);
+      clear_error_log();
+      env.mems[0].cfg.rd_err_line[line] = codes[i];
+      note($sformatf("core 0 reads line %h and memory answers %s", line, code_name));
+      request(0, REQ_RD_SHARED, line);
+      way = fill_way(line);
+      env.mems[0].cfg.rd_err_line.delete(line);
+      expect_state(0, line, LINE_I);
+      wait_trackers_idle();
+      check_mem_log($sformatf("read %s", code_name), ERR_MEM_RD, codes[i], set, way, line);
+
+      // The requester was not recorded
+      snoops_before = env.cores[0].snoops_seen;
+      request(1, REQ_RD_UNIQUE, line);
+      if (env.cores[0].snoops_seen != snoops_before)
+        fail($sformatf("core 0 was snooped after its fill answered %s", code_name));
+      request(1, REQ_EVICT, line);
+
+      // Failed write of a dirty victim in class 3's only way
+      set = 30 + i;
+      dirty = env.amap.make_line(0, set, 'h520 + i);
+      evictor = env.amap.make_line(0, set, 'h530 + i);
+      make_dirty(2, dirty, 3, value);
+      wait_trackers_idle();
+      clear_error_log();
+      env.mems[0].cfg.wr_err_line[dirty] = codes[i];
+      note($sformatf("core 3 evicts dirty line %h and memory answers its write %s", dirty,
+                     code_name));
+      request(3, REQ_RD_SHARED, evictor, 3);
+      env.drain();
+      env.mems[0].cfg.wr_err_line.delete(dirty);
+      check_mem_log($sformatf("write %s", code_name), ERR_MEM_WR, codes[i], set, 0, dirty);
+      request(3, REQ_EVICT, evictor, 3);
+      wait_trackers_idle();
+    end
+  endtask
+endclass
+
+// Start refusals, register contents, status bits and the done interrupt
+class kl_test_mnt_regs extends kl_test_mnt_base;
+  task expect_read(bit [15:0] addr, bit [31:0] want, string what);
+    bit [31:0] value;
+    env.apb.read_ok(addr, value);
+    if (value != want) fail($sformatf("%s reads %h, expected %h", what, value, want));
+  endtask
+
+  virtual task run(kl_env env);
+    bit ok;
+    bit [31:0] status;
+    longint lines[$];
+    bit [LINE_BITS-1:0] value;
+    longint writes_before;
+    super.run(env);
+
+    // Registers hold what is written, reserved bits read 0
+    note("register contents");
+    env.apb.write_ok(kl_mnt_seq::SETWAY_ADDR, 32'hFFFF_FFFF);
+    expect_read(kl_mnt_seq::SETWAY_ADDR, 32'h070F_FFFF, "REG_MNT_SETWAY");
+    env.apb.write_ok(kl_mnt_seq::START_LO_ADDR, 32'hFFFF_FFFF);
+    expect_read(kl_mnt_seq::START_LO_ADDR, 32'hFFFF_FFC0, "REG_MNT_START_LO");
+    env.apb.write_ok(kl_mnt_seq::START_HI_ADDR, 32'hFFFF_FFFF);
+    expect_read(kl_mnt_seq::START_HI_ADDR, 32'h0000_0FFF, "REG_MNT_START_HI");
+    env.apb.write_ok(kl_mnt_seq::END_LO_ADDR, 32'h1234_5678);
+    expect_read(kl_mnt_seq::END_LO_ADDR, 32'h1234_5640, "REG_MNT_END_LO");
+    env.apb.write_ok(kl_mnt_seq::END_HI_ADDR, 32'h0000_0ABC);
+    expect_read(kl_mnt_seq::END_HI_ADDR, 32'h0000_0ABC, "REG_MNT_END_HI");
+    expect_read(kl_mnt_seq::STATUS_ADDR, 0, "REG_MNT_STATUS");
+
+    // Refused starts change nothing
+    note("refused starts");
+    seq.start(0, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
+    seq.start(kl_mnt_seq::OP_CLEAN, 3, 0, 0, 0, 0, 0, ok);
+    seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_SETWAY, env.num_slices, 0, 0, 0, 0, ok);
+    seq.start(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_SETWAY, 0, env.num_sets, 0, 0, 0, ok);
+    seq.start(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 0, env.num_ways, 0, 0, ok);
+    expect_read(kl_mnt_seq::STATUS_ADDR, 0, "REG_MNT_STATUS after refusals");
+    expect_read(kl_mnt_seq::IRQ_STATUS_ADDR, 1 << IRQ_INIT_DONE_BIT,
+                "REG_IRQ_STATUS after refusals");
+    env.apb.write_ok(kl_mnt_seq::IRQ_STATUS_ADDR, 1 << IRQ_INIT_DONE_BIT);
+
+    // An accepted start on an empty way, and the control word read back
+    note("set/way clean of an empty way");
+    seq.run_op(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_SETWAY, env.num_slices - 1, env.num_sets - 1,
+               env.num_ways - 1);
+    expect_read(kl_mnt_seq::CTRL_ADDR, kl_mnt_seq::OP_CLEAN, "REG_MNT_CTRL after a start");
+
+    // A start while busy is refused; memory holds write responses to keep it busy
+    note("start while busy");
+    same_set_lines(0, 9, 4, 'h300, lines);
+    foreach (lines[i]) make_dirty(i % env.num_cores, lines[i], 0, value);
+    wait_trackers_idle();
+    writes_before = env.mems[0].writes;
+    env.mems[0].cfg.bvalid_pct = 0;
+    seq.start(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
+    seq.read_status(status);
+    if (!status[kl_mnt_seq::BUSY_BIT] || status[kl_mnt_seq::DONE_BIT])
+      fail($sformatf("status reads %h while an operation runs", status));
+    seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
+    seq.start(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 0, 0, 0, 0, ok);
+    while (env.mems[0].writes < writes_before + lines.size() && !env.hung) env.wait_cycles(1);
+    env.wait_cycles(100);
+    seq.read_status(status);
+    if (!status[kl_mnt_seq::BUSY_BIT] || status[kl_mnt_seq::DONE_BIT] || !seq.running)
+      fail($sformatf("status reads %h with write responses held back", status));
+    env.mems[0].cfg.bvalid_pct = 100;
+    seq.wait_done();
+
+    // A new start clears a done bit left set
+    note("start with done left set");
+    seq.start(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 1, 1, 0, 0, ok);
+    while (seq.running && !env.hung) env.wait_cycles(1);
+    seq.read_status(status);
+    if (status != (1 << kl_mnt_seq::DONE_BIT)) fail($sformatf("status reads %h after done", status));
+    env.apb.write_ok(kl_mnt_seq::IRQ_STATUS_ADDR, 1 << kl_mnt_seq::IRQ_DONE_BIT);
+    env.mems[0].cfg.bvalid_pct = 0;
+    make_dirty(0, lines[0], 0, value);
+    wait_trackers_idle();
+    seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lines[0], lines[0], ok);
+    seq.read_status(status);
+    if (status != (1 << kl_mnt_seq::BUSY_BIT))
+      fail($sformatf("status reads %h after a start with done left set", status));
+    env.mems[0].cfg.bvalid_pct = 100;
+    seq.wait_done();
+    if (seq.accepted != 4 || seq.refused != 7)
+      fail($sformatf("%0d starts accepted and %0d refused, expected 4 and 7", seq.accepted,
+                     seq.refused));
+  endtask
+endclass
+
+// Set/way flush of a way that a miss owns
+class kl_test_mnt_sw_owned extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    int set;
+    longint old_line;
+    longint line;
+    kl_cex_event admit;
+    kl_cex_event result;
+    longint fill_retired;
+    longint started;
+    bit ok;
+    super.run(env);
+    must_cover('{"SNP_INV in M"});
+    env.mems[0].cfg.rd_latency = 300;
+    set_way_mask(1, 'b1);
+    env.cores[0].cfg.store_on_grant = 1;
+
+    for (int trial = 0; trial < 2; trial++) begin
+      int op;
+      op = trial ? kl_mnt_seq::OP_CLEAN : kl_mnt_seq::OP_CLEAN_INV;
+      set = 5 + trial;
+      old_line = env.amap.make_line(0, set, 'h100 + trial);
+      line = env.amap.make_line(0, set, 'h110 + trial);
+
+      // Way 0 holds a clean line, which core 0's miss then replaces
+      request(1, REQ_RD_SHARED, old_line, 1);
+      request(1, REQ_EVICT, old_line, 1);
+      wait_trackers_idle();
+      started = env.cyc;
+      env.cores[0].issue(REQ_RD_UNIQUE, line, 1);
+      admit = null;
+      while (admit == null && !env.hung) begin
+        env.wait_cycles(1);
+        admit = log.admit_of(0, line, OP_RD_UNIQUE, started);
+      end
+      while (first_result(admit.trk, admit.cyc) == null && !env.hung) env.wait_cycles(1);
+      result = first_result(admit.trk, admit.cyc);
+      if (result.res != KIND_MISS || result.way != 0)
+        fail($sformatf("core 0's read of %h gave kind %0d way %0d, expected a miss in way 0",
+                       line, result.res, result.way));
+
+      // Flush the owned way while the fill is in flight
+      note($sformatf("set/way op %0d of set %0d way 0 while the fill of %h owns it", op, set, line));
+      started = env.cyc;
+      seq.start(op, kl_mnt_seq::SCOPE_SETWAY, 0, set, 0, 0, 0, ok);
+      seq.wait_done();
+      wait_core_idle(0);
+      fill_retired = log.retire_cyc(admit);
+      if (fill_retired < 0 || fill_retired > seq.done_cyc)
+        fail("done came before the fill that owned the way retired");
+      if (mnt_lookups_since(started, set) < 1) fail("no set/way lookup was seen");
+      if (mnt_lookups_since(started, set) < 2)
+        fail("the set/way operation never met the owned way and re-entered");
+
+      // The operation acted on the line as the fill left it
+      if (op == kl_mnt_seq::OP_CLEAN_INV) expect_state(0, line, LINE_I);
+      else expect_state(0, line, LINE_S);
+      expect_memory(line, env.sb.value_of(line), "flushed line");
+      if (op == kl_mnt_seq::OP_CLEAN) request(0, REQ_EVICT, line, 1);
+      wait_trackers_idle();
+    end
+  endtask
+endclass
+
+// Range flush meeting an in-flight miss to the same set
+class kl_test_mnt_range_inflight extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    int set;
+    longint line;
+    longint resident[$];
+    longint range[$];
+    bit [LINE_BITS-1:0] value;
+    kl_cex_event admit;
+    longint started;
+    bit chained;
+    bit ok;
+    super.run(env);
+    env.mems[0].cfg.rd_latency = 300;
+    env.cores[0].cfg.store_on_grant = 1;
+
+    for (int trial = 0; trial < 2; trial++) begin
+      int op;
+      op = trial ? kl_mnt_seq::OP_CLEAN : kl_mnt_seq::OP_CLEAN_INV;
+      set = 12 + trial;
+      resident.delete();
+      same_set_lines(0, set, 3, 'h200 + 'h10 * trial, resident);
+      line = env.amap.make_line(0, set, 'h208 + 'h10 * trial);
+
+      // Three lines of the set resident: dirty, held M and shared
+      make_dirty(1, resident[0], 0, value);
+      make_modified(2, resident[1], 0, value);
+      request(3, REQ_RD_SHARED, resident[2]);
+      request(1, REQ_RD_SHARED, resident[2]);
+      wait_trackers_idle();
+
+      // Core 0's miss to the set is in flight when the range starts
+      started = env.cyc;
+      env.cores[0].issue(REQ_RD_UNIQUE, line);
+      admit = null;
+      while (admit == null && !env.hung) begin
+        env.wait_cycles(1);
+        admit = log.admit_of(0, line, OP_RD_UNIQUE, started);
+      end
+      env.wait_cycles(10);
+      range = resident;
+      range.push_back(line);
+      note($sformatf("range op %0d from %h to %h with the miss of %h in flight", op, lowest(range),
+                     highest(range), line));
+      started = env.cyc;
+      seq.start(op, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lowest(range), highest(range), ok);
+      seq.wait_done();
+      wait_core_idle(0);
+
+      // The line operation of the missed line chained behind the fill
+      chained = 0;
+      foreach (log.events[i])
+      if (log.events[i].kind == CEX_RESULT && log.events[i].cyc > started &&
+          log.events[i].res == KIND_CHAIN && log.events[i].trk >= TRK_GEN_NUM + 8)
+        chained = 1;
+      if (!chained) fail("no line operation chained behind the in-flight miss");
+      if (log.retire_cyc(admit) < 0 || log.retire_cyc(admit) > seq.done_cyc)
+        fail("done came before the in-flight miss retired");
+
+      // Every line of the set was flushed as the operation says
+      foreach (range[i]) begin
+        expect_memory(range[i], env.sb.value_of(range[i]), "line in range");
+        if (op == kl_mnt_seq::OP_CLEAN_INV)
+          for (int c = 0; c < env.num_cores; c++) expect_state(c, range[i], LINE_I);
+      end
+      if (op == kl_mnt_seq::OP_CLEAN) begin
+        expect_state(0, line, LINE_S);
+        expect_state(2, resident[1], LINE_S);
+        foreach (env.cores[c]) foreach (range[i]) env.cores[c].drop(range[i]);
+      end
+      wait_trackers_idle();
+    end
+  endtask
+endclass
+
+// Clean of lines held M by cores, dirty in the array and shared
+class kl_test_mnt_clean_m extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    longint held;
+    longint dirty;
+    longint shared_line;
+    longint range[$];
+    bit [LINE_BITS-1:0] held_value;
+    bit [LINE_BITS-1:0] dirty_value;
+    bit [LINE_BITS-1:0] value;
+    longint writes_before;
+    longint snoops_before;
+    int way;
+    super.run(env);
+    must_cover('{"SNP_SHARED in M"});
+    held = env.amap.make_line(0, 3, 'h40);
+    dirty = env.amap.make_line(0, 4, 'h40);
+    shared_line = env.amap.make_line(0, 5, 'h40);
+    make_modified(0, held, 0, held_value);
+    make_dirty(1, dirty, 0, dirty_value);
+    request(1, REQ_RD_SHARED, shared_line);
+    request(2, REQ_RD_SHARED, shared_line);
+    wait_trackers_idle();
+
+    // Range clean: one snoop, two writes, no change for the shared line
+    range = '{held, dirty, shared_line};
+    writes_before = env.mems[0].writes;
+    snoops_before = env.cores[1].snoops_seen + env.cores[2].snoops_seen;
+    note($sformatf("range clean from %h to %h", lowest(range), highest(range)));
+    seq.run_op(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lowest(range),
+               highest(range));
+    expect_state(0, held, LINE_S);
+    expect_state(1, shared_line, LINE_S);
+    expect_state(2, shared_line, LINE_S);
+    expect_memory(held, held_value, "line held M");
+    expect_memory(dirty, dirty_value, "dirty line");
+    if (env.mems[0].writes - writes_before != 2)
+      fail($sformatf("%0d memory writes, expected 2", env.mems[0].writes - writes_before));
+    if (env.cores[1].snoops_seen + env.cores[2].snoops_seen != snoops_before)
+      fail("a sharer of a clean line was snooped by the clean");
+
+    // The lines stay valid: hits, with the old holder sharing
+    request(3, REQ_RD_SHARED, held);
+    if (env.probes[0].last_kind != KIND_HIT) fail("cleaned line no longer hits");
+    request(3, REQ_RD_SHARED, dirty);
+    if (env.probes[0].last_kind != KIND_HIT) fail("cleaned dirty line no longer hits");
+
+    // A second clean finds nothing dirty
+    writes_before = env.mems[0].writes;
+    seq.run_op(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lowest(range),
+               highest(range));
+    if (env.mems[0].writes != writes_before) fail("a second clean wrote memory");
+
+    // Set/way clean of a line held M
+    held = env.amap.make_line(0, 6, 'h41);
+    make_modified(3, held, 0, held_value);
+    way = env.probes[0].last_way;
+    note($sformatf("set/way clean of set 6 way %0d, held M by core 3", way));
+    seq.run_op(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_SETWAY, 0, 6, way);
+    expect_state(3, held, LINE_S);
+    expect_memory(held, held_value, "line held M, set/way clean");
+    request(3, REQ_UPGRADE, held);
+    expect_state(3, held, LINE_E);
+  endtask
+endclass
+
+// Invalidate discards dirty data in the array and in cores
+class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    longint held;
+    longint dirty;
+    longint shared_line;
+    longint range[$];
+    bit [LINE_BITS-1:0] value;
+    longint writes_before;
+    int way;
+    super.run(env);
+    must_cover('{"SNP_INV in M", "SNP_INV in S"});
+    held = env.amap.make_line(0, 3, 'h60);
+    dirty = env.amap.make_line(0, 4, 'h60);
+    shared_line = env.amap.make_line(0, 5, 'h60);
+    make_modified(0, held, 0, value);
+    make_dirty(1, dirty, 0, value);
+    request(1, REQ_RD_SHARED, shared_line);
+    request(2, REQ_RD_SHARED, shared_line);
+    wait_trackers_idle();
+
+    // Range invalidate writes nothing
+    range = '{held, dirty, shared_line};
+    writes_before = env.mems[0].writes;
+    note($sformatf("range invalidate from %h to %h", lowest(range), highest(range)));
+    seq.run_op(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lowest(range),
+               highest(range));
+    if (env.mems[0].writes != writes_before)
+      fail($sformatf("%0d memory writes by an invalidate", env.mems[0].writes - writes_before));
+    foreach (range[i]) for (int c = 0; c < env.num_cores; c++) expect_state(c, range[i], LINE_I);
+
+    // Reads miss and get what memory held before
+    foreach (range[i]) begin
+      request(3, REQ_RD_SHARED, range[i]);
+      if (env.probes[0].last_kind != KIND_MISS) fail($sformatf("line %h still hits", range[i]));
+      if (env.cores[3].get_data(range[i]) != kl_mem_init(range[i]))
+        fail($sformatf("line %h does not read as memory held it", range[i]));
+      request(3, REQ_EVICT, range[i]);
+    end
+
+    // Set/way invalidate of a dirty line
+    dirty = env.amap.make_line(0, 7, 'h61);
+    make_dirty(2, dirty, 0, value);
+    way = env.probes[0].last_way;
+    writes_before = env.mems[0].writes;
+    seq.run_op(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 7, way);
+    if (env.mems[0].writes != writes_before) fail("set/way invalidate wrote memory");
+    request(3, REQ_RD_SHARED, dirty);
+    if (env.cores[3].get_data(dirty) != kl_mem_init(dirty))
+      fail("dirty line read back after a set/way invalidate differs from memory");
+  endtask
+endclass
+
+// All-lines operations under random core traffic
+class kl_test_mnt_all_random extends kl_test_mnt_base;
+  int cycles = 4000;
+
+  function void setup_pools();
+    longint shared_pool[$];
+    spread_lines(32, 4, 'h100, shared_pool);
+    foreach (env.cores[c]) begin
+      longint own[$];
+      spread_lines(24, 8, 'h200 + 'h10 * c, own);
+      env.cores[c].cfg.pool = {shared_pool, own};
+      env.cores[c].cfg.cls = c % 4;
+      env.cores[c].cfg.random_on = 1;
+    end
+  endfunction
+
+  function int core_admits(longint from, longint to);
+    int count;
+    count = 0;
+    foreach (log.events[i])
+    if (log.events[i].kind == CEX_ADMIT && log.events[i].cyc >= from && log.events[i].cyc <= to &&
+        log.events[i].op <= int'(OP_EVICT))
+      count++;
+    return count;
+  endfunction
+
+  virtual task run(kl_env env);
+    int ops[3] = '{kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::OP_CLEAN, kl_mnt_seq::OP_INV};
+    int admitted;
+    super.run(env);
+    must_cover('{"SNP_INV in M", "SNP_SHARED in M", "result HIT", "result MISS"});
+    setup_pools();
+    foreach (ops[i]) begin
+      env.wait_cycles(cycles / 2);
+      note($sformatf("all-lines op %0d under random traffic", ops[i]));
+      seq.run_op(ops[i], kl_mnt_seq::SCOPE_ALL);
+      admitted = core_admits(seq.start_cyc, seq.done_cyc);
+      note($sformatf("%0d core requests admitted in slice 0 during the %0d-cycle operation",
+                     admitted, seq.done_cyc - seq.start_cyc));
+      if (admitted == 0) fail("no core request was admitted during the operation");
+    end
+    env.wait_cycles(cycles / 2);
+  endtask
+endclass
+
+// Done waits for memory to answer every write
+class kl_test_mnt_done_wait extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    longint lines[$];
+    bit [LINE_BITS-1:0] value;
+    bit [31:0] status;
+    longint writes_before;
+    bit ok;
+    super.run(env);
+    for (int trial = 0; trial < 2; trial++) begin
+      int op;
+      op = trial ? kl_mnt_seq::OP_CLEAN : kl_mnt_seq::OP_CLEAN_INV;
+      lines.delete();
+      spread_lines(6, 6, 'h300 + 'h10 * trial, lines);
+      foreach (lines[i]) make_dirty(i % env.num_cores, lines[i], 0, value);
+      wait_trackers_idle();
+
+      // Every write reaches memory but no response comes back
+      env.mems[0].cfg.bvalid_pct = 0;
+      writes_before = env.mems[0].writes;
+      seq.start(op, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lowest(lines), highest(lines), ok);
+      while (env.mems[0].writes < writes_before + lines.size() && !env.hung) env.wait_cycles(1);
+      note($sformatf("%0d writes taken by memory, responses held back", lines.size()));
+      env.wait_cycles(300);
+      seq.read_status(status);
+      if (!seq.running || status[kl_mnt_seq::DONE_BIT])
+        fail($sformatf("done with every write response held back (status %h)", status));
+
+      // Release the responses one burst at a time
+      env.mems[0].cfg.bvalid_pct = 30;
+      seq.wait_done();
+      env.mems[0].cfg.bvalid_pct = 100;
+      foreach (lines[i]) expect_memory(lines[i], env.sb.value_of(lines[i]), "flushed line");
+    end
+  endtask
+endclass
+
+// A dirty victim already in the eviction buffer when a set/way flush runs
+class kl_test_mnt_evb_victim extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    int set;
+    longint dirty;
+    longint fill;
+    bit [LINE_BITS-1:0] value;
+    bit [31:0] status;
+    longint writes_before;
+    bit ok;
+    super.run(env);
+    set_way_mask(1, 'b1);
+    for (int trial = 0; trial < 2; trial++) begin
+      int op;
+      op = trial ? kl_mnt_seq::OP_CLEAN_INV : kl_mnt_seq::OP_CLEAN;
+      set = 8 + trial;
+      dirty = env.amap.make_line(0, set, 'h400 + trial);
+      fill = env.amap.make_line(0, set, 'h410 + trial);
+      make_dirty(0, dirty, 1, value);
+      wait_trackers_idle();
+
+      // The fill evicts the dirty line, whose write waits for its response
+      env.mems[0].cfg.bvalid_pct = 0;
+      writes_before = env.mems[0].writes;
+      request(1, REQ_RD_SHARED, fill, 1);
+      request(1, REQ_EVICT, fill, 1);
+      while (env.mems[0].writes == writes_before && !env.hung) env.wait_cycles(1);
+      env.wait_cycles(20);
+
+      // The flush finds only the clean fill in the way
+      note($sformatf("set/way op %0d of set %0d way 0 with line %h still owed to memory", op, set,
+                     dirty));
+      seq.start(op, kl_mnt_seq::SCOPE_SETWAY, 0, set, 0, 0, 0, ok);
+      env.wait_cycles(300);
+      seq.read_status(status);
+      if (!seq.running || status[kl_mnt_seq::DONE_BIT])
+        fail($sformatf("done before memory answered the victim's write (status %h)", status));
+      env.mems[0].cfg.bvalid_pct = 100;
+      seq.wait_done();
+      expect_memory(dirty, value, "victim line");
+    end
+  endtask
+endclass
+
+// Starts during the sweep, reset in mid-flush and access right after reset
+class kl_test_mnt_reset extends kl_test_mnt_base;
+  task fill_dirty(int count, longint tag);
+    longint lines[$];
+    bit [LINE_BITS-1:0] value;
+    spread_lines(count, env.num_sets, tag, lines);
+    foreach (lines[i]) begin
+      if (i % 4 == 3) make_modified(i % env.num_cores, lines[i], 0, value);
+      else make_dirty(i % env.num_cores, lines[i], 0, value);
+    end
+    wait_trackers_idle();
+  endtask
+
+  // Starts refused during the sweep, then one taken at the first chance
+  task after_reset(string when);
+    bit ok;
+    bit [31:0] status;
+    seq.swept = 0;
+    note($sformatf("start in the first cycle after %s", when));
+    seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
+    seq.read_status(status);
+    if (status != 0) fail($sformatf("status reads %h during the sweep", status));
+    env.wait_ready();
+    seq.setup();
+    seq.run_op(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 0, 0);
+  endtask
+
+  virtual task run(kl_env env);
+    longint line;
+    bit ok;
+    this.env = env;
+    seq = new(env, name);
+    log = new(env, 0);
+    injector = new(env);
+    fork
+      seq.monitor();
+      log.run();
+    join_none
+    env.reset();
+    after_reset("the first reset");
+
+    // Reset while an all-lines flush is working
+    fill_dirty(32, 'h500);
+    env.mems[0].cfg.wr_latency = 200;
+    seq.start(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
+    while (mnt_lookups_since(seq.start_cyc) < 8 && seq.running && !env.hung) env.wait_cycles(1);
+    if (!seq.running) fail("the flush finished before the reset could meet it");
+    note($sformatf("reset with %0d line operations looked up in slice 0",
+                   mnt_lookups_since(seq.start_cyc)));
+    seq.swept = 0;
+    env.reset();
+    after_reset("a reset in mid-flush");
+
+    // A core read in the first cycle it may send
+    env.random_traffic(0);
+    seq.swept = 0;
+    env.reset();
+    line = env.amap.make_line(0, 7, 'h77);
+    env.cores[0].issue(REQ_RD_SHARED, line);
+    env.wait_ready();
+    seq.setup();
+    wait_core_idle(0);
+    if (env.cores[0].first_req_cyc != env.cores[0].first_req_credit_cyc + 1)
+      fail("the first request did not go in the cycle after the first credit");
+    expect_state(0, line, LINE_E);
+
+    // The engine works again
+    fill_dirty(16, 'h600);
+    seq.run_op(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_ALL);
+  endtask
+endclass
+
+// A double-bit error in a dirty line flushed by set and way
+class kl_test_mnt_ded_flush extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    int set;
+    longint line;
+    int way;
+    int word;
+    int bits[$];
+    int count;
+    bit [LINE_BITS-1:0] stored;
+    bit [LINE_BITS-1:0] expected;
+    longint writes_before;
+    super.run(env);
+    set = 14;
+    line = env.amap.make_line(0, set, 'h700);
+    request(0, REQ_RD_UNIQUE, line);
+    way = fill_way(line);
+    env.cores[0].store(line);
+    stored = env.cores[0].get_data(line);
+    wait_trackers_idle();
+
+    // Flip two bits as the write-back enters the array
+    pick_bits(2, word, bits);
+    note($sformatf("write-back of %h flips bits %0d and %0d of word %0d", line, bits[0], bits[1],
+                   word));
+    injector.arm(set, way, word, bits);
+    request(0, REQ_WRITEBACK, line);
+    wait_trackers_idle();
+    if (!injector.fired) begin
+      fail("the write-back never reached the array");
+      return;
+    end
+    expected = stored ^ injector.line_mask;
+    env.sb.corrupt_array(line, expected);
+
+    // Clean and invalidate by set and way writes the line back unchanged
+    writes_before = env.mems[0].writes;
+    seq.run_op(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_SETWAY, 0, set, way);
+    if (env.mems[0].writes - writes_before != 1)
+      fail($sformatf("%0d memory writes, expected 1", env.mems[0].writes - writes_before));
+    expect_memory(line, expected, "flushed line with a double-bit error");
+    check_error_log("flush", ERR_DATA_UE, set, way, line, 1, 0);
+    read_error_count(ERR_DATA_CE, count);
+    if (count != 0) fail($sformatf("%0d corrected errors counted, expected 0", count));
+
+    // Memory serves the line as it was flushed
+    request(2, REQ_RD_SHARED, line);
+    if (env.cores[2].get_data(line) != expected) fail("line read back differs from memory");
+    if (env.cores[2].data_errors != 0) fail("line read back from memory has the error flag");
+  endtask
+endclass
+
+// Patrol scrub over single- and double-bit errors
+class kl_test_scrub_ecc extends kl_test_mnt_base;
+  int interval = 3;
+
+  // Scrub results at one set and way since a cycle
+  function int visits(int set, int way, longint after);
+    int count;
+    count = 0;
+    foreach (log.events[i]) begin
+      kl_cex_event lookup;
+      if (log.events[i].kind != CEX_RESULT || log.events[i].cyc < after ||
+          log.events[i].way != way)
+        continue;
+      lookup = log.lookup_of(log.events[i]);
+      if (lookup != null && lookup.op == int'(OP_SCRUB) &&
+          env.amap.set_of(lookup.line) == set && log.events[i].res == KIND_HIT)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function longint first_visit(int set, int way, longint after);
+    foreach (log.events[i]) begin
+      kl_cex_event lookup;
+      if (log.events[i].kind != CEX_RESULT || log.events[i].cyc < after ||
+          log.events[i].way != way || log.events[i].res != KIND_HIT)
+        continue;
+      lookup = log.lookup_of(log.events[i]);
+      if (lookup != null && lookup.op == int'(OP_SCRUB) && env.amap.set_of(lookup.line) == set)
+        return log.events[i].cyc;
+    end
+    return 1 << 40;
+  endfunction
+
+  // Gaps between scrub lookups of slice 0
+  task check_interval(longint after);
+    longint last;
+    int gaps;
+    int exact;
+    int shortest;
+    last = -1;
+    gaps = 0;
+    exact = 0;
+    shortest = 1 << 30;
+    foreach (log.events[i]) begin
+      if (log.events[i].kind != CEX_ADMIT || log.events[i].op != int'(OP_SCRUB) ||
+          log.events[i].cyc < after)
+        continue;
+      if (last >= 0) begin
+        gaps++;
+        if (log.events[i].cyc - last == interval + 1) exact++;
+        if (log.events[i].cyc - last < shortest) shortest = log.events[i].cyc - last;
+      end
+      last = log.events[i].cyc;
+    end
+    note($sformatf("%0d scrub gaps, %0d of exactly %0d cycles, shortest %0d", gaps, exact,
+                   interval + 1, shortest));
+    if (gaps == 0) fail("scrub never looked up a line");
+    else if (shortest < interval + 1)
+      fail($sformatf("two scrub lookups %0d cycles apart, interval %0d", shortest, interval));
+    else if (exact * 10 < gaps * 9) fail("fewer than 90% of scrub gaps match the interval");
+  endtask
+
+  virtual task run(kl_env env);
+    longint fixed;
+    longint bad;
+    int fixed_set;
+    int bad_set;
+    int fixed_way;
+    int bad_way;
+    int word;
+    int bits[$];
+    int ce_count;
+    int ue_count;
+    int ce_visits;
+    int ue_visits;
+    longint scrub_start;
+    longint pass;
+    longint fixed_first;
+    longint bad_first;
+    super.run(env);
+    fixed_set = 10;
+    bad_set = 40;
+    fixed = env.amap.make_line(0, fixed_set, 'h800);
+    bad = env.amap.make_line(0, bad_set, 'h810);
+
+    // One clean line with a single-bit error and one with a double-bit error
+    pick_bits(1, word, bits);
+    injector.arm(fixed_set, -1, word, bits);
+    request(0, REQ_RD_SHARED, fixed);
+    fixed_way = fill_way(fixed);
+    request(0, REQ_EVICT, fixed);
+    wait_trackers_idle();
+    pick_bits(2, word, bits);
+    injector.arm(bad_set, -1, word, bits);
+    request(0, REQ_RD_SHARED, bad);
+    bad_way = fill_way(bad);
+    request(0, REQ_EVICT, bad);
+    wait_trackers_idle();
+    if (!injector.fired) begin
+      fail("an injection never reached the array");
+      return;
+    end
+    clear_error_log();
+
+    // Two and a half passes over the slice
+    pass = env.num_sets * env.num_ways * (interval + 1);
+    scrub_start = env.cyc;
+    seq.scrub(1, interval);
+    env.wait_cycles(pass * 5 / 2);
+    seq.scrub(0);
+    env.wait_cycles(interval + 20);
+    check_interval(scrub_start);
+    ce_visits = visits(fixed_set, fixed_way, scrub_start);
+    ue_visits = visits(bad_set, bad_way, scrub_start);
+    read_error_count(ERR_DATA_CE, ce_count);
+    read_error_count(ERR_DATA_UE, ue_count);
+    note($sformatf("scrub visited the corrected line %0d times and the bad line %0d times",
+                   ce_visits, ue_visits));
+    if (ce_visits < 2 || ue_visits < 2) fail("scrub did not pass twice over both lines");
+    if (ce_count != 1)
+      fail($sformatf("%0d corrected errors counted, expected 1 for a corrected line", ce_count));
+    if (ue_count != ue_visits)
+      fail($sformatf("%0d uncorrectable errors counted over %0d visits", ue_count, ue_visits));
+
+    // The first record is the line the walk met first
+    fixed_first = first_visit(fixed_set, fixed_way, scrub_start);
+    bad_first = first_visit(bad_set, bad_way, scrub_start);
+    if (fixed_first < bad_first)
+      check_error_log("scrub", ERR_DATA_CE, fixed_set, fixed_way, fixed, 1, 1);
+    else check_error_log("scrub", ERR_DATA_UE, bad_set, bad_way, bad, ue_count, 1);
+
+    // The corrected line reads clean, the bad line still fails
+    clear_error_log();
+    request(1, REQ_RD_SHARED, fixed);
+    if (env.cores[1].data_errors != 0) fail("the corrected line came with the error flag");
+    read_error_count(ERR_DATA_CE, ce_count);
+    if (ce_count != 0) fail("the line scrub corrected gave another corrected error on a hit");
+    request(1, REQ_RD_SHARED, bad);
+    if (env.cores[1].data_errors != 1) fail("the line scrub left bad read without the error flag");
+    read_error_count(ERR_DATA_UE, ue_count);
+    if (ue_count != 1) fail($sformatf("%0d uncorrectable errors after one read", ue_count));
+  endtask
+endclass
+
+// Scrub meets a way that a fill owns
+class kl_test_scrub_owned extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    int set;
+    longint old_line;
+    longint line;
+    int word;
+    int bits[$];
+    int count;
+    kl_cex_event admit;
+    longint started;
+    longint retired;
+    int met;
+    super.run(env);
+    set = 22;
+    set_way_mask(1, 'b1);
+    old_line = env.amap.make_line(0, set, 'h900);
+    line = env.amap.make_line(0, set, 'h910);
+    env.cores[0].cfg.store_on_grant = 1;
+
+    // Way 0 holds a line with a single-bit error
+    pick_bits(1, word, bits);
+    injector.arm(set, 0, word, bits);
+    request(1, REQ_RD_SHARED, old_line, 1);
+    request(1, REQ_EVICT, old_line, 1);
+    wait_trackers_idle();
+    if (!injector.fired) begin
+      fail("the injection never reached the array");
+      return;
+    end
+    clear_error_log();
+
+    // A slow fill replaces it, and scrub runs every cycle meanwhile
+    env.mems[0].cfg.rd_latency = 1500;
+    started = env.cyc;
+    env.cores[0].issue(REQ_RD_UNIQUE, line, 1);
+    admit = null;
+    while (admit == null && !env.hung) begin
+      env.wait_cycles(1);
+      admit = log.admit_of(0, line, OP_RD_UNIQUE, started);
+    end
+    env.wait_cycles(5);
+    seq.scrub(1, 0);
+    wait_core_idle(0, 5000);
+    retired = log.retire_cyc(admit);
+    env.wait_cycles(env.num_sets * env.num_ways + 100);
+    seq.scrub(0);
+    env.wait_cycles(20);
+
+    // Scrub met the owned way and left it alone
+    met = 0;
+    foreach (log.events[i])
+    if (log.events[i].kind == CEX_ADMIT && log.events[i].op == int'(OP_SCRUB) &&
+        log.events[i].cyc > admit.cyc && (retired < 0 || log.events[i].cyc < retired) &&
+        env.amap.set_of(log.events[i].line) == set)
+      met++;
+    note($sformatf("%0d scrub lookups of set %0d while the fill owned way 0", met, set));
+    if (met == 0) fail("scrub never met the set while the fill owned its way");
+    read_error_count(ERR_DATA_CE, count);
+    if (count != 0) fail($sformatf("%0d corrected errors logged for a line already replaced", count));
+
+    // The fill's data survived the scrub
+    request(0, REQ_WRITEBACK, line, 1);
+    request(2, REQ_RD_SHARED, line, 1);
+    if (env.cores[2].get_data(line) != env.sb.value_of(line)) fail("fill data lost to the scrub");
+  endtask
+endclass
+
+// Cycles of a clean-and-invalidate of one full slice
+class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
+  int held_tags = 2;
+  int dirty_tags = 6;
+
+  // Every way of every set: half dirty, some of that held M by cores
+  task fill_slice(longint tag_base);
+    int core;
+    longint line;
+    foreach (env.cores[c]) env.cores[c].cfg.store_on_grant = 1;
+    for (int tag = 0; tag < env.num_ways; tag++) begin
+      for (int set = 0; set < env.num_sets; set++) begin
+        line = env.amap.make_line(0, set, tag_base + tag);
+        core = (set + tag) % env.num_cores;
+        if (tag < held_tags + dirty_tags) env.cores[core].issue(REQ_RD_UNIQUE, line);
+        else env.cores[core].issue(REQ_RD_SHARED, line);
+      end
+    end
+    foreach (env.cores[c]) wait_core_idle(c, 200000);
+    for (int tag = 0; tag < env.num_ways; tag++) begin
+      for (int set = 0; set < env.num_sets; set++) begin
+        line = env.amap.make_line(0, set, tag_base + tag);
+        core = (set + tag) % env.num_cores;
+        if (tag >= held_tags + dirty_tags) env.cores[core].drop(line);
+        else if (tag >= held_tags) env.cores[core].issue(REQ_WRITEBACK, line);
+      end
+    end
+    foreach (env.cores[c]) wait_core_idle(c, 200000);
+    wait_trackers_idle();
+    foreach (env.cores[c]) env.cores[c].cfg.store_on_grant = 0;
+  endtask
+
+  // One flush, with core 0 reading during it
+  task flush(int scope, longint first, longint last, output longint cycles, output int peak);
+    int admitted;
+    longint probe_line;
+    probe_line = env.amap.make_line(0, 3, 'hFF0);
+    env.cores[0].cfg.pool = '{probe_line};
+    env.cores[0].cfg.w_rd_shared = 1;
+    env.cores[0].cfg.w_rd_unique = 0;
+    env.cores[0].cfg.w_upgrade = 0;
+    env.cores[0].cfg.w_writeback = 0;
+    env.cores[0].cfg.w_evict = 1;
+    env.cores[0].cfg.store_pct = 0;
+    env.cores[0].cfg.random_on = 1;
+    seq.run_op(kl_mnt_seq::OP_CLEAN_INV, scope, 0, 0, 0, first, last, 500000);
+    env.cores[0].cfg.random_on = 0;
+    wait_core_idle(0);
+    cycles = seq.done_cyc - seq.start_cyc;
+    peak = env.sb.mnt_peak;
+    admitted = 0;
+    foreach (log.events[i])
+    if (log.events[i].kind == CEX_ADMIT && log.events[i].cyc >= seq.start_cyc &&
+        log.events[i].cyc <= seq.done_cyc && log.events[i].op <= int'(OP_EVICT))
+      admitted++;
+    note($sformatf("%0d core requests admitted during the flush", admitted));
+    if (admitted == 0) fail("no core request was admitted during the flush");
+  endtask
+
+  virtual task run(kl_env env);
+    longint single;
+    longint all_cycles;
+    longint range_cycles;
+    int all_peak;
+    int range_peak;
+    int lines;
+    int peak;
+    longint line;
+    bit [LINE_BITS-1:0] value;
+    super.run(env);
+    lines = env.num_sets * env.num_ways;
+
+    // One dirty line alone, for reference
+    line = env.amap.make_line(0, 1, 'hF00);
+    make_dirty(1, line, 0, value);
+    wait_trackers_idle();
+    seq.run_op(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, line, line);
+    single = seq.done_cyc - seq.start_cyc;
+    note($sformatf("one dirty line: %0d cycles", single));
+
+    // Whole-slice walk
+    note($sformatf("filling %0d lines, %0d%% dirty", lines, 100 * (held_tags + dirty_tags) /
+                   env.num_ways));
+    fill_slice(0);
+    flush(kl_mnt_seq::SCOPE_ALL, 0, 0, all_cycles, all_peak);
+
+    // A range of sixteen times the slice capacity over the same lines
+    fill_slice(0);
+    flush(kl_mnt_seq::SCOPE_RANGE, 0, env.amap.make_line(0, env.num_sets - 1, 16 * env.num_ways - 1),
+          range_cycles, range_peak);
+
+    $display("[MNT] flush of %0d lines: all %0d cycles (%.2f lines per cycle, peak %0d line operations), range %0d cycles (peak %0d), one line %0d cycles",
+             lines, all_cycles, real'(lines) / real'(all_cycles), all_peak, range_cycles,
+             range_peak, single);
+    if (all_peak < 2 || range_peak < 2) fail("the engine worked one line at a time");
+    if (range_cycles > all_cycles)
+      fail($sformatf("the range took %0d cycles, longer than the whole-slice walk of %0d",
+                     range_cycles, all_cycles));
+  endtask
+endclass
