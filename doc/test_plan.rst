@@ -42,6 +42,13 @@ Targets
        model in every top-level test
      - Ratio 0.85 or less. RTL miss count equal to the model's. No
        scoreboard error
+   * - The maintenance engine never works one line at a time, and a large
+       range takes no longer than a whole-slice walk
+     - ``tb-mnt-flush-cycles`` (one full slice of 256 sets and 16 ways, half
+       the lines dirty, an eighth held M by cores)
+     - More than one line operation in flight at the peak, and the range
+       of 16 times the slice's capacity done in no more cycles than the
+       all-lines walk. Both figures are printed
 
 Functions
 ---------
@@ -82,9 +89,20 @@ Functions
        every ``-s8`` test
    * - Stash port held off in this release
      - ``tb-stash-held``
-   * - Maintenance engine, patrol scrub, stash writes and reads
-     - Not covered. The specification holds them off in this release, and
-       ``tb-apb`` checks that a maintenance start is refused
+   * - Maintenance by set and way, over all lines and by range: snoops,
+       memory writes, core states and later reads
+     - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-range-inflight``,
+       ``tb-mnt-sw-owned``, ``tb-mnt-all-random``, ``test-model-mnt``
+   * - Maintenance registers, refused starts, busy, done and its interrupt
+     - ``tb-mnt-regs``, and every maintenance test through its sequence
+   * - Patrol scrub: interval, correction of single-bit errors, logging and
+       counting of double-bit errors, ways that trackers own
+     - ``tb-scrub-ecc``, ``tb-scrub-owned``. No test places a tag error, so
+       scrub's tag correction is not covered
+   * - Memory read and write errors logged with the memory's response code
+     - ``tb-errlog-resp``
+   * - Stash writes and reads
+     - Not covered. The specification holds them off in this release
 
 Invariants
 ----------
@@ -130,9 +148,11 @@ Corner cases
        the new mask
      - ``tb-mask-shrink``
    * - A double-bit error appears in a dirty victim
-     - Not covered. It needs an error-injection hook in the data RAM wrapper
+     - ``tb-ded-dirty-victim`` (evicted by a miss) and ``tb-mnt-ded-flush``
+       (flushed by set and way)
    * - A range flush meets an in-flight miss to the same set
-     - Not covered. The maintenance engine is not in this release
+     - ``tb-mnt-range-inflight`` fails unless a maintenance lookup waits while
+       the miss is active
 
 Design-review findings
 ----------------------
@@ -149,7 +169,11 @@ Design-review findings
    * - Narrow class mask with no candidate way, zero mask
      - ``tb-narrow-mask``, ``tb-narrow-random``, ``tb-apb``
    * - Scrub or set/way maintenance racing a tracker
-     - Not covered. Scrub and maintenance are held off in this release
+     - ``tb-mnt-sw-owned``, ``tb-scrub-owned``, and the owned-way check of
+       the scoreboard in every test
+   * - Maintenance done before memory acknowledges the eviction buffer
+     - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim``, ``test-model-mnt``, and
+       the done check of the scoreboard in every maintenance test
    * - Stuck tag bit and endless replay
      - Not covered. It needs a fault-injection hook in the tag RAM wrapper
    * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``
@@ -164,7 +188,8 @@ Design-review findings
      - ``tb-hit-isolation``
    * - Maintenance start during the initialization sweep
      - ``tb-apb-reset`` writes the start right after reset and expects
-       ``PSLVERR``
+       ``PSLVERR``. ``tb-mnt-reset`` does the same after a reset in
+       mid-flush and then checks that the first start after the sweep works
 
 Cover points
 ------------

@@ -142,6 +142,8 @@ Scoreboard calls
      - ``mem_write``, ``mem_write_resp``
    * - Successful APB write of a way mask or quota
      - ``set_way_mask``, ``set_quota``
+   * - Maintenance start accepted, done seen on ``irq``
+     - ``mnt_begin``, ``mnt_done``
 
 Within one cycle the probes are reported first, then the memory ports, then
 the cores in core order. A reset in mid-test starts a new scoreboard and
@@ -436,12 +438,65 @@ reporting them, for tests that plant faults). The plusarg ``+SB_VERBOSE``
 prints every event, and ``+SB_MAX_REPORTS=n`` changes how many errors are
 printed (50 by default). Every error is counted either way.
 
-The model does not yet cover the stash port and the maintenance engine,
-which are not part of this release. A line touched by a device write or a
-stash allocation is marked unknown, and the first data seen for it becomes
-its value. Set/way operations and scrub follow the design's result and own
-their way on a hit. A tag double-bit error drops a line without a message,
-so a test that injects one will see the model disagree.
+The model does not yet cover the stash port, which is not part of this
+release. A line touched by a device write or a stash allocation is marked
+unknown, and the first data seen for it becomes its value. A tag double-bit
+error drops a line without a message, so a test that injects one will see
+the model disagree.
+
+Maintenance and scrub
+~~~~~~~~~~~~~~~~~~~~~
+
+The test tells the model of every start that the block accepted
+(``mnt_begin``), and the model then lists every line that is valid or
+pending in the scope of the operation. A set/way or scrub lookup learns its
+line from the way at its result. A lookup of a maintenance tracker with any
+other opcode is a line operation of a range, and it is predicted like a core
+lookup: ``CHAIN`` behind an active tracker of the line, ``HIT`` on a
+resident line and ``NOALLOC_MISS`` otherwise. A line in the eviction buffer
+may give ``EVB_WAIT`` or ``NOALLOC_MISS``, because the specification does
+not say whether a maintenance operation waits for that write.
+
+On a hit the model applies the operation as the Maintenance section of the
+specification gives it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Operation
+     - Expected messages and state
+   * - Clean
+     - ``SNP_SHARED`` to the holder when the line is exclusive. Dirty data
+       (array or holder) is owed to memory once. At retirement the line stays
+       valid, clean and not exclusive, and a holder that answered as I
+       leaves the vector
+   * - Invalidate
+     - ``SNP_INV`` to every core in the vector and no memory write. At
+       retirement the line is invalid, and its value becomes what memory
+       will hold once the writes in flight have landed, so a later read must
+       return that and not the discarded data
+   * - Clean and invalidate
+     - ``SNP_INV`` to every core in the vector, dirty data owed to memory
+       once, the line invalid at retirement
+
+A set/way or scrub lookup that reports ``HIT`` on a way that a tracker owned
+at P1 and still owns is an error. During a range operation a set/way lookup
+acts only on a line inside the range.
+
+``mnt_done`` is called by the maintenance sequence in the first cycle in
+which ``irq`` is high, with only the done interrupt enabled. It fails when
+a line operation is still active, when a line of the scope was never
+reached (unless it left the cache by another way first), and, for a clean
+or a clean-and-invalidate, when memory has not yet answered a write that
+was owed or in flight when the last line operation retired. A write
+response in the cycle of done does not count. An eviction-buffer entry
+reserved for an exclusive victim that is freed without a write is not
+counted, which makes the check looser than the rule.
+
+Scrub lookups are counted and checked for owned ways. They change no model
+state, because a correction keeps the line's value. Whether the correction
+reached the array is checked by the scrub tests through the error counters.
 
 Nested-loop trace
 ~~~~~~~~~~~~~~~~~
@@ -531,6 +586,36 @@ specification.
        after its tracker retired. Four faults planted there (``WB_STALE``
        that drops dirty data, ``WB_GO`` for a stale write-back, wrong
        write-back data and a ``WB_STALE`` that never arrives) are reported
+
+``make test-model-mnt`` runs ``tb_model_mnt``, which drives four
+maintenance flows through the scoreboard and plants faults into each. Every
+flow passes with no error, and every planted fault is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Flow
+     - Stimulus
+     - Planted faults
+   * - clean
+     - An all-lines clean over a line held M and a line dirty in the array
+     - Done before the write responses, ``SNP_INV`` instead of
+       ``SNP_SHARED``, a missing write, stale write data
+   * - eviction buffer
+     - A dirty victim's write still in flight while a set/way clean of an
+       empty way retires
+     - Done before that write's response, done with the line operation
+       still active
+   * - invalidate
+     - Set/way invalidate of a line held M, then a read of the line
+     - A memory write by the invalidate, the read returning the discarded
+       data
+   * - range
+     - A range clean-and-invalidate walked by set and way, with a line
+       outside the range in the same set and a miss in flight
+     - A line of the range never reached, a set/way lookup acting on the
+       way the miss owns
 
 Mutation testing
 ----------------
@@ -1064,3 +1149,121 @@ it, because the model checks no data of an answer that has the error flag.
 
 Both faults are listed under Known issues in the README, and the tests stay
 in the suite unchanged.
+
+Maintenance, scrub and error-log tests
+--------------------------------------
+
+These tests drive the maintenance registers through ``kl_mnt_seq``
+(``dv/tests/kl_mnt_seq.svh``). The sequence writes the fields and the start,
+and it predicts from the fields, its own busy state and the end of the sweep
+whether the start must answer ``PSLVERR``. It tells the model of every
+accepted start, enables only the done interrupt, and takes the first cycle in
+which ``irq`` is high as the done cycle. After done it checks that
+``REG_MNT_STATUS`` reads busy 0 and done 1 and that interrupt status bit 1
+is set, then clears both and checks that ``irq`` falls.
+
+The tests keep the probe log of the protocol-model tests for slice 0, which
+tells them when a tracker retired and which lookups the maintenance
+trackers made. Data errors are placed by ``kl_ded_injector``, which writes a
+register inside the data array of slice 0 by a hierarchical reference, as
+described under Data-array error tests. The testbench has no way yet to
+place a tag error, so scrub's correction of tags is not tested.
+
+``make tb-mnt`` runs every test of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Stimulus
+     - Expected
+   * - ``tb-errlog-resp``
+     - A fill answered ``DECERR``, then one answered ``SLVERR``. A dirty
+       victim in a one-way class whose write is answered ``DECERR``, then
+       ``SLVERR``. The log is cleared before each
+     - ``ERR_MEM_RD`` and ``ERR_MEM_WR`` with the response code in syndrome
+       bits 1 to 0, the set and line of the fill or victim, way 0, count 1
+       and no overflow. The failed requester is not snooped afterwards
+   * - ``tb-mnt-regs``
+     - Register read-back, five starts with bad fields, a set/way clean of an
+       empty way, starts while a flush waits on held write responses, and a
+       start with done left set
+     - Fields read back with reserved bits 0, refusals change nothing, busy
+       while the flush waits, a start clears done, 4 starts accepted and 7
+       refused
+   * - ``tb-mnt-sw-owned``
+     - Core 0's miss owns way 0 of a one-way class for 300 cycles while a
+       set/way clean-and-invalidate, then a clean, of that way is started.
+       Core 0 stores on the grant
+     - The operation looks the way up at least twice and acts only after
+       the fill retires. Core 0 ends in I (S for the clean), and memory
+       holds its store
+   * - ``tb-mnt-range-inflight``
+     - A set with a dirty line, a line held M and a shared line. A range
+       clean-and-invalidate, then a clean, over them and a line whose miss
+       is in flight
+     - A maintenance lookup waits (``CHAIN`` or ``NO_WAY``) while the miss
+       is active, and done comes after it retires. Memory holds every line's
+       latest value. Every core ends in I (the M holders in S for the clean)
+   * - ``tb-mnt-clean-m``
+     - Range clean over a line held M, a dirty line and a line shared by two
+       cores, a second clean, then a set/way clean of a line held M
+     - ``SNP_SHARED`` to the M holder only, exactly two memory writes, both
+       lines still hit, no write by the second clean, and an ``UPGRADE``
+       from the old holder gets ``COMP``
+   * - ``tb-mnt-inv-dirty``
+     - Range invalidate over a line held M, a dirty line and a shared line,
+       then a set/way invalidate of a dirty line
+     - No memory write, every core in I, and every line reads back as memory
+       held it before
+   * - ``tb-mnt-all-random``
+     - Random traffic from eight cores in four classes with all-lines
+       clean-and-invalidate, clean and invalidate started during it
+     - No scoreboard error, and core requests admitted in slice 0 during
+       each operation
+   * - ``tb-mnt-done-wait``
+     - Six dirty lines flushed by a range clean-and-invalidate, then a clean,
+       with memory holding every write response for 300 cycles after it has
+       taken the writes
+     - No done while responses are held. Done follows the last response
+   * - ``tb-mnt-evb-victim``
+     - A dirty line is evicted by a miss in a one-way class, and its write
+       response is held. A set/way clean, then a clean-and-invalidate, of
+       the way the fill now holds
+     - No done for 300 cycles while the victim's write is unanswered, done
+       after it, memory holds the victim
+   * - ``tb-mnt-reset``
+     - A start in the first cycle after reset, a reset while an all-lines
+       flush has made eight lookups in slice 0, a start in the first cycle
+       after that reset, and a core read in the first cycle after its first
+       credit
+     - Starts during the sweep answer ``PSLVERR`` and status reads 0. The
+       first start after the sweep is accepted and completes. The read is
+       sent in the cycle after the first credit and gets memory data
+   * - ``tb-mnt-ded-flush``
+     - Two data bits of one word flipped as a dirty line is written back,
+       then a set/way clean-and-invalidate of it
+     - One memory write, carrying the flipped bits unchanged. ``ERR_DATA_UE``
+       with the line's set, way and line. A later read gets that data from
+       memory without the error flag
+   * - ``tb-scrub-ecc``
+     - A clean line with a single-bit error and one with a double-bit error.
+       Scrub with an interval of 3 for two and a half passes
+     - At least 90% of scrub lookups 4 cycles apart and none closer. One
+       corrected error in all, an uncorrectable one per visit, the first
+       record that of the line met first. A read then finds the corrected
+       line clean and the bad line still flagged
+   * - ``tb-scrub-owned``
+     - A line with a single-bit error in way 0 of a one-way class, replaced
+       by a miss whose fill takes 1,500 cycles, with scrub every cycle
+     - Scrub meets the set while the fill owns the way, logs no error, and
+       the fill's data survives
+   * - ``tb-mnt-flush-cycles``
+     - One slice of 256 sets and 16 ways filled: 2 ways per set held M by
+       cores, 6 dirty in the array, 8 clean. A clean-and-invalidate of all
+       lines, a refill, and a range of 16 times the slice's capacity over
+       the same lines. Core 0 keeps reading during each flush
+     - More than one line operation in flight at the peak, the range no
+       longer than the whole-slice walk, and core requests admitted during
+       each flush. The cycles are printed

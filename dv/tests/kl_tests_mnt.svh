@@ -392,13 +392,14 @@ class kl_test_mnt_range_inflight extends kl_test_mnt_base;
       seq.wait_done();
       wait_core_idle(0);
 
-      // The line operation of the missed line chained behind the fill
+      // A line operation waited behind the fill, chained or for its way
       chained = 0;
       foreach (log.events[i])
       if (log.events[i].kind == CEX_RESULT && log.events[i].cyc > started &&
-          log.events[i].res == KIND_CHAIN && log.events[i].trk >= TRK_GEN_NUM + 8)
+          log.events[i].cyc < log.retire_cyc(admit) && log.events[i].trk >= TRK_GEN_NUM + 8 &&
+          (log.events[i].res == KIND_CHAIN || log.events[i].res == KIND_NO_WAY))
         chained = 1;
-      if (!chained) fail("no line operation chained behind the in-flight miss");
+      if (!chained) fail("no line operation waited behind the in-flight miss");
       if (log.retire_cyc(admit) < 0 || log.retire_cyc(admit) > seq.done_cyc)
         fail("done came before the in-flight miss retired");
 
