@@ -1186,11 +1186,12 @@ place a tag error, so scrub's correction of tags is not tested.
        bits 1 to 0, the set and line of the fill or victim, way 0, count 1
        and no overflow. The failed requester is not snooped afterwards
    * - ``tb-mnt-regs``
-     - Register read-back, five starts with bad fields, a set/way clean of an
+     - Register read-back, six starts with bad fields (the last of them a
+       range whose last line is below its first), a set/way clean of an
        empty way, starts while a flush waits on held write responses, and a
        start with done left set
      - Fields read back with reserved bits 0, refusals change nothing, busy
-       while the flush waits, a start clears done, 4 starts accepted and 7
+       while the flush waits, a start clears done, 4 starts accepted and 8
        refused
    * - ``tb-mnt-sw-owned``
      - Core 0's miss owns way 0 of a one-way class for 300 cycles while a

@@ -92,12 +92,14 @@ class kl_mnt_seq;
     return {20'b0, line[37:26]};
   endfunction
 
-  function bit expect_refusal(int op, int scope, int slice, int set, int way);
+  function bit expect_refusal(int op, int scope, int slice, int set, int way, longint first,
+                              longint last);
     if (running || !swept) return 1;
     if (op == 0 || op > 3 || scope == 3) return 1;
     if (scope == SCOPE_SETWAY &&
         (slice >= env.num_slices || set >= env.num_sets || way >= env.num_ways))
       return 1;
+    if (scope == SCOPE_RANGE && last < first) return 1;
     return 0;
   endfunction
 
@@ -114,7 +116,7 @@ class kl_mnt_seq;
       env.apb.write_ok(END_LO_ADDR, lo_word(last));
       env.apb.write_ok(END_HI_ADDR, hi_word(last));
     end
-    refuse = expect_refusal(op, scope, slice, set, way);
+    refuse = expect_refusal(op, scope, slice, set, way, first, last);
     env.apb.write(CTRL_ADDR, (1 << START_BIT) | ((scope & 3) << 2) | (op & 3), err);
     note($sformatf(
          "start op %0d scope %0d slice %0d set %0d way %0d range %h to %h: %s",

@@ -225,6 +225,7 @@ class kl_test_mnt_regs extends kl_test_mnt_base;
     seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_SETWAY, env.num_slices, 0, 0, 0, 0, ok);
     seq.start(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_SETWAY, 0, env.num_sets, 0, 0, 0, ok);
     seq.start(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 0, env.num_ways, 0, 0, ok);
+    seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, 'h1001, 'h1000, ok);
     expect_read(kl_mnt_seq::STATUS_ADDR, 0, "REG_MNT_STATUS after refusals");
     expect_read(kl_mnt_seq::IRQ_STATUS_ADDR, 1 << IRQ_INIT_DONE_BIT,
                 "REG_IRQ_STATUS after refusals");
@@ -273,8 +274,8 @@ class kl_test_mnt_regs extends kl_test_mnt_base;
       fail($sformatf("status reads %h after a start with done left set", status));
     env.mems[0].cfg.bvalid_pct = 100;
     seq.wait_done();
-    if (seq.accepted != 4 || seq.refused != 7)
-      fail($sformatf("%0d starts accepted and %0d refused, expected 4 and 7", seq.accepted,
+    if (seq.accepted != 4 || seq.refused != 8)
+      fail($sformatf("%0d starts accepted and %0d refused, expected 4 and 8", seq.accepted,
                      seq.refused));
   endtask
 endclass

@@ -32,3 +32,10 @@ TEST_TARGETS += test-model-mnt
 
 test-model-mnt:
 	$(call sim_run,model-mnt,$(MODEL_MNT_F),tb_model_mnt,1,)
+
+TEST_TARGETS += test-model-mnt-vl
+
+.PHONY: test-model-mnt-vl
+
+test-model-mnt-vl:
+	$(call vl_run,model-mnt,$(MODEL_MNT_F),tb_model_mnt,1,)
