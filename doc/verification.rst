@@ -1253,8 +1253,9 @@ place a tag error, so scrub's correction of tags is not tested.
        Scrub with an interval of 3 for two and a half passes
      - At least 90% of scrub lookups 4 cycles apart and none closer. One
        corrected error in all, an uncorrectable one per visit, the first
-       record that of the line met first. A read then finds the corrected
-       line clean and the bad line still flagged
+       record that of the line met first. ``SREG_LOOKUPS`` rises by the
+       number of lookup results. A read then finds the corrected line clean
+       and the bad line still flagged
    * - ``tb-scrub-owned``
      - A line with a single-bit error in way 0 of a one-way class, replaced
        by a miss whose fill takes 1,500 cycles, with scrub every cycle

@@ -869,6 +869,9 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
     longint pass;
     longint fixed_first;
     longint bad_first;
+    bit [31:0] lookups_before;
+    bit [31:0] lookups_after;
+    int results;
     super.run(env);
     fixed_set = 10;
     bad_set = 40;
@@ -895,13 +898,22 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
     clear_error_log();
 
     // Two and a half passes over the slice
+    read_slice_reg(0, SREG_LOOKUPS, lookups_before);
     pass = env.num_sets * env.num_ways * (interval + 1);
     scrub_start = env.cyc;
     seq.scrub(1, interval);
     env.wait_cycles(pass * 5 / 2);
     seq.scrub(0);
     env.wait_cycles(interval + 20);
+    read_slice_reg(0, SREG_LOOKUPS, lookups_after);
     check_interval(scrub_start);
+    results = 0;
+    foreach (log.events[i])
+    if (log.events[i].kind == CEX_RESULT && log.events[i].cyc >= scrub_start) results++;
+    note($sformatf("SREG_LOOKUPS rose by %0d over %0d lookup results", lookups_after -
+                   lookups_before, results));
+    if (lookups_after - lookups_before != results)
+      fail("SREG_LOOKUPS does not count every scrub lookup");
     ce_visits = visits(fixed_set, fixed_way, scrub_start);
     ue_visits = visits(bad_set, bad_way, scrub_start);
     read_error_count(ERR_DATA_CE, ce_count);
