@@ -2,8 +2,11 @@
 
 // Steps shared by the maintenance tests
 class kl_test_mnt_base extends kl_test_ded_base;
+  localparam longint WRITE_HOLD = 1 << 30;
+
   kl_mnt_seq seq;
   kl_cex_log log;
+  int saved_wr_latency = 128;
 
   virtual task run(kl_env env);
     super.run(env);
@@ -129,6 +132,48 @@ class kl_test_mnt_base extends kl_test_ded_base;
     env.apb.write_ok(slice_reg(0, SREG_ERR_CLEAR), 1);
     env.apb.write_ok(REG_IRQ_STATUS, 1 << IRQ_ERR_BIT);
   endtask
+
+  // Wait until memory has taken a number of writes of a slice
+  task wait_writes(int slice, longint target, int limit = 5000);
+    longint start_cyc;
+    start_cyc = env.cyc;
+    while (env.mems[slice].writes < target && !env.hung) begin
+      if (env.cyc - start_cyc > limit) begin
+        fail($sformatf("memory of slice %0d took %0d writes in %0d cycles, expected %0d",
+                       slice, env.mems[slice].writes, limit, target));
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // First lookup of a core's request from a cycle on
+  task wait_admit(int core, longint line, int op, longint after, output kl_cex_event admit,
+                  input int limit = 2000);
+    admit = null;
+    while (admit == null && !env.hung) begin
+      if (env.cyc - after > limit) begin
+        fail($sformatf("core %0d's request for line %h was not looked up", core, line));
+        return;
+      end
+      env.wait_cycles(1);
+      admit = log.admit_of(core, line, op, after);
+    end
+  endtask
+
+  // Memory takes writes but answers none until released
+  function void hold_write_responses(int slice);
+    if (env.mems[slice].cfg.wr_latency < WRITE_HOLD) saved_wr_latency = env.mems[slice].cfg.wr_latency;
+    env.mems[slice].cfg.wr_latency = WRITE_HOLD;
+  endfunction
+
+  // Answer the held writes one every spacing cycles
+  function void release_write_responses(int slice, int spacing = 1);
+    env.mems[slice].cfg.wr_latency = saved_wr_latency;
+    foreach (env.mems[slice].b_q[i])
+    if (env.mems[slice].b_q[i].due > env.cyc + saved_wr_latency)
+      env.mems[slice].b_q[i].due = env.cyc + 1 + spacing * i;
+  endfunction
 endclass
 
 // Memory read and write errors logged with the memory's own response code
@@ -243,36 +288,36 @@ class kl_test_mnt_regs extends kl_test_mnt_base;
     foreach (lines[i]) make_dirty(i % env.num_cores, lines[i], 0, value);
     wait_trackers_idle();
     writes_before = env.mems[0].writes;
-    env.mems[0].cfg.bvalid_pct = 0;
+    hold_write_responses(0);
     seq.start(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
     seq.read_status(status);
     if (!status[kl_mnt_seq::BUSY_BIT] || status[kl_mnt_seq::DONE_BIT])
       fail($sformatf("status reads %h while an operation runs", status));
     seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
     seq.start(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 0, 0, 0, 0, ok);
-    while (env.mems[0].writes < writes_before + lines.size() && !env.hung) env.wait_cycles(1);
+    wait_writes(0, writes_before + lines.size());
     env.wait_cycles(100);
     seq.read_status(status);
     if (!status[kl_mnt_seq::BUSY_BIT] || status[kl_mnt_seq::DONE_BIT] || !seq.running)
       fail($sformatf("status reads %h with write responses held back", status));
-    env.mems[0].cfg.bvalid_pct = 100;
+    release_write_responses(0);
     seq.wait_done();
 
     // A new start clears a done bit left set
     note("start with done left set");
     seq.start(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 1, 1, 0, 0, ok);
-    while (seq.running && !env.hung) env.wait_cycles(1);
+    env.wait_cycles(200);
     seq.read_status(status);
     if (status != (1 << kl_mnt_seq::DONE_BIT)) fail($sformatf("status reads %h after done", status));
     env.apb.write_ok(kl_mnt_seq::IRQ_STATUS_ADDR, 1 << kl_mnt_seq::IRQ_DONE_BIT);
-    env.mems[0].cfg.bvalid_pct = 0;
+    hold_write_responses(0);
     make_dirty(0, lines[0], 0, value);
     wait_trackers_idle();
     seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lines[0], lines[0], ok);
     seq.read_status(status);
     if (status != (1 << kl_mnt_seq::BUSY_BIT))
       fail($sformatf("status reads %h after a start with done left set", status));
-    env.mems[0].cfg.bvalid_pct = 100;
+    release_write_responses(0);
     seq.wait_done();
     if (seq.accepted != 4 || seq.refused != 8)
       fail($sformatf("%0d starts accepted and %0d refused, expected 4 and 8", seq.accepted,
@@ -310,14 +355,12 @@ class kl_test_mnt_sw_owned extends kl_test_mnt_base;
       wait_trackers_idle();
       started = env.cyc;
       env.cores[0].issue(REQ_RD_UNIQUE, line, 1);
-      admit = null;
-      while (admit == null && !env.hung) begin
-        env.wait_cycles(1);
-        admit = log.admit_of(0, line, OP_RD_UNIQUE, started);
-      end
-      while (first_result(admit.trk, admit.cyc) == null && !env.hung) env.wait_cycles(1);
+      wait_admit(0, line, OP_RD_UNIQUE, started, admit);
+      if (admit == null) return;
+      env.wait_cycles(4);
       result = first_result(admit.trk, admit.cyc);
-      if (result.res != KIND_MISS || result.way != 0)
+      if (result == null) fail($sformatf("core 0's read of %h has no result", line));
+      else if (result.res != KIND_MISS || result.way != 0)
         fail($sformatf("core 0's read of %h gave kind %0d way %0d, expected a miss in way 0",
                        line, result.res, result.way));
 
@@ -378,11 +421,8 @@ class kl_test_mnt_range_inflight extends kl_test_mnt_base;
       // Core 0's miss to the set is in flight when the range starts
       started = env.cyc;
       env.cores[0].issue(REQ_RD_UNIQUE, line);
-      admit = null;
-      while (admit == null && !env.hung) begin
-        env.wait_cycles(1);
-        admit = log.admit_of(0, line, OP_RD_UNIQUE, started);
-      end
+      wait_admit(0, line, OP_RD_UNIQUE, started, admit);
+      if (admit == null) return;
       env.wait_cycles(10);
       range = resident;
       range.push_back(line);
@@ -540,20 +580,10 @@ class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
 endclass
 
 // All-lines operations under random core traffic
-class kl_test_mnt_all_random extends kl_test_mnt_base;
-  int cycles = 4000;
-
-  function void setup_pools();
-    longint shared_pool[$];
-    spread_lines(32, 4, 'h100, shared_pool);
-    foreach (env.cores[c]) begin
-      longint own[$];
-      spread_lines(24, 8, 'h200 + 'h10 * c, own);
-      env.cores[c].cfg.pool = {shared_pool, own};
-      env.cores[c].cfg.cls = c % 4;
-      env.cores[c].cfg.random_on = 1;
-    end
-  endfunction
+class kl_test_mnt_all_random extends kl_test_random;
+  kl_mnt_seq seq;
+  kl_cex_log log;
+  int gap = 2000;
 
   function int core_admits(longint from, longint to);
     int count;
@@ -568,11 +598,20 @@ class kl_test_mnt_all_random extends kl_test_mnt_base;
   virtual task run(kl_env env);
     int ops[3] = '{kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::OP_CLEAN, kl_mnt_seq::OP_INV};
     int admitted;
-    super.run(env);
+    this.env = env;
+    start();
+    seq = new(env, name);
+    log = new(env, 0);
+    fork
+      seq.monitor();
+      log.run();
+    join_none
+    seq.setup();
     must_cover('{"SNP_INV in M", "SNP_SHARED in M", "result HIT", "result MISS"});
+    setup_registers();
     setup_pools();
     foreach (ops[i]) begin
-      env.wait_cycles(cycles / 2);
+      traffic(gap);
       note($sformatf("all-lines op %0d under random traffic", ops[i]));
       seq.run_op(ops[i], kl_mnt_seq::SCOPE_ALL);
       admitted = core_admits(seq.start_cyc, seq.done_cyc);
@@ -580,7 +619,7 @@ class kl_test_mnt_all_random extends kl_test_mnt_base;
                      admitted, seq.done_cyc - seq.start_cyc));
       if (admitted == 0) fail("no core request was admitted during the operation");
     end
-    env.wait_cycles(cycles / 2);
+    traffic(gap);
   endtask
 endclass
 
@@ -602,20 +641,19 @@ class kl_test_mnt_done_wait extends kl_test_mnt_base;
       wait_trackers_idle();
 
       // Every write reaches memory but no response comes back
-      env.mems[0].cfg.bvalid_pct = 0;
+      hold_write_responses(0);
       writes_before = env.mems[0].writes;
       seq.start(op, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lowest(lines), highest(lines), ok);
-      while (env.mems[0].writes < writes_before + lines.size() && !env.hung) env.wait_cycles(1);
+      wait_writes(0, writes_before + lines.size());
       note($sformatf("%0d writes taken by memory, responses held back", lines.size()));
       env.wait_cycles(300);
       seq.read_status(status);
       if (!seq.running || status[kl_mnt_seq::DONE_BIT])
         fail($sformatf("done with every write response held back (status %h)", status));
 
-      // Release the responses one burst at a time
-      env.mems[0].cfg.bvalid_pct = 30;
+      // Release the responses 20 cycles apart
+      release_write_responses(0, 20);
       seq.wait_done();
-      env.mems[0].cfg.bvalid_pct = 100;
       foreach (lines[i]) expect_memory(lines[i], env.sb.value_of(lines[i]), "flushed line");
     end
   endtask
@@ -643,11 +681,11 @@ class kl_test_mnt_evb_victim extends kl_test_mnt_base;
       wait_trackers_idle();
 
       // The fill evicts the dirty line, whose write waits for its response
-      env.mems[0].cfg.bvalid_pct = 0;
+      hold_write_responses(0);
       writes_before = env.mems[0].writes;
       request(1, REQ_RD_SHARED, fill, 1);
       request(1, REQ_EVICT, fill, 1);
-      while (env.mems[0].writes == writes_before && !env.hung) env.wait_cycles(1);
+      wait_writes(0, writes_before + 1);
       env.wait_cycles(20);
 
       // The flush finds only the clean fill in the way
@@ -658,7 +696,7 @@ class kl_test_mnt_evb_victim extends kl_test_mnt_base;
       seq.read_status(status);
       if (!seq.running || status[kl_mnt_seq::DONE_BIT])
         fail($sformatf("done before memory answered the victim's write (status %h)", status));
-      env.mems[0].cfg.bvalid_pct = 100;
+      release_write_responses(0);
       seq.wait_done();
       expect_memory(dirty, value, "victim line");
     end
@@ -982,11 +1020,8 @@ class kl_test_scrub_owned extends kl_test_mnt_base;
     env.mems[0].cfg.rd_latency = 1500;
     started = env.cyc;
     env.cores[0].issue(REQ_RD_UNIQUE, line, 1);
-    admit = null;
-    while (admit == null && !env.hung) begin
-      env.wait_cycles(1);
-      admit = log.admit_of(0, line, OP_RD_UNIQUE, started);
-    end
+    wait_admit(0, line, OP_RD_UNIQUE, started, admit);
+    if (admit == null) return;
     env.wait_cycles(5);
     seq.scrub(1, 0);
     wait_core_idle(0, 5000);
@@ -1046,21 +1081,24 @@ class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
     foreach (env.cores[c]) env.cores[c].cfg.store_on_grant = 0;
   endtask
 
+  // Core 0 reads and drops one line over and over
+  task keep_reading(longint line, ref bit stop);
+    while (!stop && !env.hung) begin
+      request(0, REQ_RD_SHARED, line);
+      request(0, REQ_EVICT, line);
+    end
+  endtask
+
   // One flush, with core 0 reading during it
   task flush(int scope, longint first, longint last, output longint cycles, output int peak);
     int admitted;
-    longint probe_line;
-    probe_line = env.amap.make_line(0, 3, 'hFF0);
-    env.cores[0].cfg.pool = '{probe_line};
-    env.cores[0].cfg.w_rd_shared = 1;
-    env.cores[0].cfg.w_rd_unique = 0;
-    env.cores[0].cfg.w_upgrade = 0;
-    env.cores[0].cfg.w_writeback = 0;
-    env.cores[0].cfg.w_evict = 1;
-    env.cores[0].cfg.store_pct = 0;
-    env.cores[0].cfg.random_on = 1;
+    bit stop;
+    stop = 0;
+    fork
+      keep_reading(env.amap.make_line(0, 3, 'hFF0), stop);
+    join_none
     seq.run_op(kl_mnt_seq::OP_CLEAN_INV, scope, 0, 0, 0, first, last, 500000);
-    env.cores[0].cfg.random_on = 0;
+    stop = 1;
     wait_core_idle(0);
     cycles = seq.done_cyc - seq.start_cyc;
     peak = env.sb.mnt_peak;
