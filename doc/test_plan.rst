@@ -87,8 +87,20 @@ Functions
        in every ``-s8`` test, ``tb-random-s1``, ``tb-backpressure`` and
        ``tb-mask-shrink``. 16 cores in ``tb-random``, ``tb-mem-error`` and
        every ``-s8`` test
-   * - Stash port held off in this release
-     - ``tb-stash-held``
+   * - Stash unit: burst splitting in INCR and WRAP order, refused bursts,
+       home slice of each line, one line per ID in the slices and ID order,
+       different IDs overlapping, B after every line with ``SLVERR``
+       collected, R in acceptance and beat order with ``SLVERR`` per beat,
+       B and R backpressure, port closed in reset and until the sweep ends,
+       first-cycle acceptance, reset in mid-traffic
+     - ``test-stash`` (unit testbench with slice stand-ins, 1, 2, 4 and 8
+       slices) and ``kl_chk_stash``
+   * - A beat per cycle for whole-line hinted writes over several IDs
+     - ``test-stash`` (``stash-stream``) at the unit, with slice stand-ins
+       that complete a line in 12 to 20 cycles. No top-level figure yet
+   * - Stash writes and reads at the top level
+     - Not covered yet. The slices hold their stash ready low until they
+       take line operations, and ``tb-stash-held`` runs as a known failure
    * - Maintenance by set and way, over all lines and by range: snoops,
        memory writes, core states and later reads
      - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-range-inflight``,
@@ -101,8 +113,6 @@ Functions
        scrub's tag correction is not covered
    * - Memory read and write errors logged with the memory's response code
      - ``tb-errlog-resp``
-   * - Stash writes and reads
-     - Not covered. The specification holds them off in this release
 
 Invariants
 ----------
@@ -183,7 +193,8 @@ Design-review findings
    * - Racing upgrades from two or more cores
      - ``tb-upgrade-race``
    * - Stash ordering across slices
-     - Not covered. The stash port is held off in this release
+     - ``test-stash`` checks at the unit that lines of one ID go to their
+       home slices one at a time in burst order. No top-level test yet
    * - Miss throughput and latency isolation under quotas
      - ``tb-hit-isolation``
    * - Maintenance start during the initialization sweep

@@ -106,3 +106,7 @@ TEST_TARGETS += tb-errlog-resp
 # Failing on known issues listed in the README: a failed memory read is
 # logged with SLVERR whatever RRESP was, and a failed write with no BRESP
 KNOWN_FAIL_TARGETS += tb-errlog-resp
+
+# Checks the stash port held off, which it no longer is; it is replaced by the
+# stash tests once the slices take line operations
+KNOWN_FAIL_TARGETS += tb-stash-held
