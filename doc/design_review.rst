@@ -47,8 +47,10 @@ First review
      - high
      - Set and way operations learn the line at P3 and wait for the owning
        tracker; otherwise they own the line from P4.
-     - not built yet: maintenance and scrub come in a later release; the
-       rule is in the specification
+     - ``tb-mnt-sw-owned`` (set/way flush of a way a fill owns),
+       ``tb-scrub-owned`` (scrub of a way a fill owns, with a corrected error
+       in the old line), and the scoreboard's owned-way check of every
+       set/way and scrub lookup
    * - 4
      - A stuck tag bit gives a correctable error on every read; each lookup
        corrects, writes back and replays forever.
@@ -145,7 +147,9 @@ First review
      - medium
      - Ingress admits nothing from any source until the sweep is done.
      - ``kl_chk_ingress`` (no admission before the sweep, in every
-       simulation), ``pipe-reset-mid`` and ``tb-reset-mid``
+       simulation), ``pipe-reset-mid``, ``tb-reset-mid``, and
+       ``tb-mnt-reset`` (starts refused in the first cycle after reset and
+       after a reset in mid-flush)
 
 Second review
 -------------
@@ -191,8 +195,10 @@ Second review
      - high
      - Completion waits until memory has acknowledged every eviction-buffer
        entry in use when the last operation retired.
-     - not built yet: maintenance comes in a later release; the rule is in
-       the specification
+     - ``tb-mnt-done-wait`` (write responses held back),
+       ``tb-mnt-evb-victim`` (a victim's write in flight during a set/way
+       flush), ``test-model-mnt``, and the done check of the scoreboard in
+       every maintenance test
 
 Protocol-model findings
 -----------------------
