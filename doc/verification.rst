@@ -491,11 +491,14 @@ acts only on a line inside the range.
 which ``irq`` is high, with only the done interrupt enabled. It fails when
 a line operation is still active, when a line of the scope was never
 reached (unless it left the cache by another way first), and, for a clean
-or a clean-and-invalidate, when memory has not yet answered a write that
-was owed or in flight when the last line operation retired. A write
-response in the cycle of done does not count. An eviction-buffer entry
-reserved for an exclusive victim that is freed without a write is not
-counted, which makes the check looser than the rule.
+or a clean-and-invalidate, when memory has not yet answered a write of a
+slice that was owed or in flight when that slice's last line operation
+retired. A write response in the cycle of done does not count. An
+eviction-buffer entry reserved for an exclusive victim that is freed
+without a write is not counted, which makes the check looser than the rule.
+The specification also bounds done to 4 cycles after the last slice's
+finish. That bound is not checked, because the model does not know when a
+reserved entry is freed.
 
 Scrub lookups are counted and checked for owned ways. They change no model
 state, because a correction keeps the line's value. Whether the correction
@@ -1281,7 +1284,8 @@ place a tag error, so scrub's correction of tags is not tested.
        range whose last line is below its first), a set/way clean of an
        empty way, starts while a flush waits on held write responses, and a
        start with done left set
-     - Fields read back with reserved bits 0, refusals change nothing, busy
+     - Fields read back with reserved bits 0, a control write without start
+       is stored, refusals change nothing (the control word included), busy
        while the flush waits, a start clears done, 4 starts accepted and 8
        refused
    * - ``tb-mnt-sw-owned``
@@ -1308,7 +1312,10 @@ place a tag error, so scrub's correction of tags is not tested.
      - Range invalidate over a line held M, a dirty line and a shared line,
        then a set/way invalidate of a dirty line
      - No memory write, every core in I, and every line reads back as memory
-       held it before
+       held it before. Over the range invalidate ``SREG_LOOKUPS`` and
+       ``SREG_SNOOPS`` rise by the lookups and snoops seen, the occupancy of
+       class 0 falls by 3, and hits, misses, fills, evictions and
+       write-backs do not move
    * - ``tb-mnt-all-random``
      - Random traffic from eight cores in four classes with all-lines
        clean-and-invalidate, clean and invalidate started during it

@@ -23,7 +23,7 @@
   bit mnt_pending[longint];
 
   // Write responses per slice and line, with their cycles, and the writes
-  // owed when the last line operation retired
+  // owed when each slice's last line operation retired
   longint mnt_ack_cyc[longint][$];
   int mnt_need[longint];
   longint mnt_last_retire;
@@ -229,6 +229,7 @@
   // Directory after the line operation, once every holder has answered
   function void mnt_retire(kl_sb_slice s, kl_sb_trk t, longint cyc);
     int index;
+    longint stale[$];
     if (!is_mnt(t.op)) return;
     mnt_in_flight--;
     if (mnt_in_flight < 0) mnt_in_flight = 0;
@@ -257,19 +258,20 @@
       end
     end
 
-    // Writes owed or in flight now must be answered before done
+    // Writes of this slice owed or in flight now must be answered before
+    // done; each slice keeps the set of its own last line operation
     mnt_last_retire = cyc;
-    mnt_need.delete();
-    foreach (slices[o]) begin
-      foreach (slices[o].evb_owed[line])
-      if (slices[o].evb_owed[line] > 0)
-        mnt_need[slice_key(o, line)] = mnt_acks(o, line, cyc + 1) + slices[o].evb_owed[line];
-      foreach (slices[o].wr_line[id]) begin
-        longint k;
-        k = slice_key(o, slices[o].wr_line[id]);
-        if (!mnt_need.exists(k)) mnt_need[k] = mnt_acks(o, slices[o].wr_line[id], cyc + 1);
-        mnt_need[k]++;
-      end
+    stale.delete();
+    foreach (mnt_need[k]) if (int'(k >> 40) == s.id) stale.push_back(k);
+    foreach (stale[i]) mnt_need.delete(stale[i]);
+    foreach (s.evb_owed[line])
+    if (s.evb_owed[line] > 0)
+      mnt_need[slice_key(s.id, line)] = mnt_acks(s.id, line, cyc + 1) + s.evb_owed[line];
+    foreach (s.wr_line[id]) begin
+      longint k;
+      k = slice_key(s.id, s.wr_line[id]);
+      if (!mnt_need.exists(k)) mnt_need[k] = mnt_acks(s.id, s.wr_line[id], cyc + 1);
+      mnt_need[k]++;
     end
   endfunction
 

@@ -262,8 +262,10 @@ class kl_test_mnt_regs extends kl_test_mnt_base;
     env.apb.write_ok(kl_mnt_seq::END_HI_ADDR, 32'h0000_0ABC);
     expect_read(kl_mnt_seq::END_HI_ADDR, 32'h0000_0ABC, "REG_MNT_END_HI");
     expect_read(kl_mnt_seq::STATUS_ADDR, 0, "REG_MNT_STATUS");
+    env.apb.write_ok(kl_mnt_seq::CTRL_ADDR, 32'h0000_000E);
+    expect_read(kl_mnt_seq::CTRL_ADDR, 32'h0000_000E, "REG_MNT_CTRL without start");
 
-    // Refused starts change nothing
+    // Refused starts change nothing, the control word included
     note("refused starts");
     seq.start(0, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
     seq.start(kl_mnt_seq::OP_CLEAN, 3, 0, 0, 0, 0, 0, ok);
@@ -272,6 +274,7 @@ class kl_test_mnt_regs extends kl_test_mnt_base;
     seq.start(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_SETWAY, 0, 0, env.num_ways, 0, 0, ok);
     seq.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, 'h1001, 'h1000, ok);
     expect_read(kl_mnt_seq::STATUS_ADDR, 0, "REG_MNT_STATUS after refusals");
+    expect_read(kl_mnt_seq::CTRL_ADDR, 32'h0000_000E, "REG_MNT_CTRL after refusals");
     expect_read(kl_mnt_seq::IRQ_STATUS_ADDR, 1 << IRQ_INIT_DONE_BIT,
                 "REG_IRQ_STATUS after refusals");
     env.apb.write_ok(kl_mnt_seq::IRQ_STATUS_ADDR, 1 << IRQ_INIT_DONE_BIT);
@@ -528,13 +531,32 @@ endclass
 
 // Invalidate discards dirty data in the array and in cores
 class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
+  // Counter words of slice 0 that the test follows
+  task read_counters(output bit [31:0] values[int]);
+    int words[8] = '{SREG_LOOKUPS, SREG_HITS, SREG_MISSES, SREG_FILLS, SREG_EVICTIONS,
+                     SREG_WRITEBACKS, SREG_SNOOPS, SREG_OCC_BASE};
+    foreach (words[i]) read_slice_reg(0, words[i], values[words[i]]);
+  endtask
+
+  function void expect_rise(string what, bit [31:0] first, bit [31:0] last, int rise);
+    if (int'(last - first) != rise)
+      fail($sformatf("%s rose by %0d over the invalidate, expected %0d", what, int'(last - first),
+                     rise));
+  endfunction
+
   virtual task run(kl_env env);
     longint held;
     longint dirty;
     longint shared_line;
     longint range[$];
     bit [LINE_BITS-1:0] value;
+    bit [31:0] counts_before[int];
+    bit [31:0] counts_after[int];
     longint writes_before;
+    longint snoops_before;
+    longint started;
+    int snoops;
+    int results;
     int way;
     super.run(env);
     must_cover('{"SNP_INV in M", "SNP_INV in S"});
@@ -550,11 +572,31 @@ class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
     // Range invalidate writes nothing
     range = '{held, dirty, shared_line};
     writes_before = env.mems[0].writes;
+    read_counters(counts_before);
+    snoops_before = 0;
+    foreach (env.cores[c]) snoops_before += env.cores[c].snoops_seen;
+    started = env.cyc;
     note($sformatf("range invalidate from %h to %h", lowest(range), highest(range)));
     seq.run_op(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lowest(range),
                highest(range));
     if (env.mems[0].writes != writes_before)
       fail($sformatf("%0d memory writes by an invalidate", env.mems[0].writes - writes_before));
+
+    // Lookups and snoops count, nothing else moves but the occupancy
+    read_counters(counts_after);
+    snoops = -snoops_before;
+    foreach (env.cores[c]) snoops += env.cores[c].snoops_seen;
+    results = 0;
+    foreach (log.events[i])
+    if (log.events[i].kind == CEX_RESULT && log.events[i].cyc >= started) results++;
+    expect_rise("SREG_LOOKUPS", counts_before[SREG_LOOKUPS], counts_after[SREG_LOOKUPS], results);
+    expect_rise("SREG_SNOOPS", counts_before[SREG_SNOOPS], counts_after[SREG_SNOOPS], snoops);
+    expect_rise("SREG_HITS", counts_before[SREG_HITS], counts_after[SREG_HITS], 0);
+    expect_rise("SREG_MISSES", counts_before[SREG_MISSES], counts_after[SREG_MISSES], 0);
+    expect_rise("SREG_FILLS", counts_before[SREG_FILLS], counts_after[SREG_FILLS], 0);
+    expect_rise("SREG_EVICTIONS", counts_before[SREG_EVICTIONS], counts_after[SREG_EVICTIONS], 0);
+    expect_rise("SREG_WRITEBACKS", counts_before[SREG_WRITEBACKS], counts_after[SREG_WRITEBACKS], 0);
+    expect_rise("SREG_OCC(0)", counts_before[SREG_OCC_BASE], counts_after[SREG_OCC_BASE], -3);
     foreach (range[i]) for (int c = 0; c < env.num_cores; c++) expect_state(c, range[i], LINE_I);
 
     // Reads miss and get what memory held before
