@@ -188,12 +188,12 @@ class kl_test_mem_error extends kl_test_random;
       note($sformatf("slice %0d logged type %0d with response %0d", s, logged_type, logged_resp));
       if (logged_type != ERR_MEM_RD && logged_type != ERR_MEM_WR)
         fail($sformatf("slice %0d logged type %0d, expected a memory error", s, logged_type));
-      else if (logged_resp != env.mems[s].cfg.err_resp)
+      else if (logged_resp != env.mems[s].seq.err_resp)
         fail($sformatf(
              "slice %0d logged response %0d, memory answered %0d",
              s,
              logged_resp,
-             env.mems[s].cfg.err_resp
+             env.mems[s].seq.err_resp
              ));
     end
   endtask
