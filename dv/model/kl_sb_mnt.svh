@@ -8,6 +8,10 @@
   localparam int MNT_SCOPE_ALL = 1;
   localparam int MNT_SCOPE_RANGE = 2;
 
+  // Result kind of a maintenance lookup that acts on the line it found
+  // (RES_MNT of the slice definitions, which main does not carry yet)
+  localparam int MNT_RESULT = 7;
+
   // Running operation, as the test started it
   bit mnt_active;
   int mnt_op;

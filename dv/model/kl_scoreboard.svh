@@ -580,6 +580,9 @@ class kl_scoreboard;
       return;
     end
 
+    // A maintenance line operation that acts reports its own kind
+    if (kind == MNT_RESULT && is_mnt_line(t.op)) kind = int'(RES_HIT);
+
     // A corrected tag error replays the lookup once
     if (kind == int'(RES_REPLAY)) begin
       if (t.replayed)
@@ -786,7 +789,7 @@ class kl_scoreboard;
   // Set and way operations: follow the design, own the way on a hit
   function void set_way_result(kl_sb_slice s, kl_sb_trk t, int kind, int way);
     int index;
-    if (kind == int'(RES_HIT) && way >= 0 && way < num_ways) begin
+    if ((kind == int'(RES_HIT) || kind == MNT_RESULT) && way >= 0 && way < num_ways) begin
       index = t.set * num_ways + way;
       t.way = way;
       t.owns_way = 1;
