@@ -1492,9 +1492,9 @@ place a tag error, so scrub's correction of tags is not tested.
        the fill retires. Core 0 ends in I (S for the clean), and memory
        holds its store
    * - ``tb-mnt-range-inflight``
-     - A set with a dirty line, a line held M and a shared line. A range
-       clean-and-invalidate, then a clean, over them and a line whose miss
-       is in flight
+     - A set with a shared line, a line held M and a dirty line. A range
+       clean-and-invalidate, then a clean, from a line whose miss is in
+       flight (the first line of the range) to the dirty line (the last)
      - A maintenance lookup waits (``CHAIN`` or ``NO_WAY``) while the miss
        is active, and done comes after it retires. Memory holds every line's
        latest value. Every core ends in I (the M holders in S for the clean)

@@ -412,13 +412,15 @@ class kl_test_mnt_range_inflight extends kl_test_mnt_base;
       set = 12 + trial;
       resident.delete();
       same_set_lines(0, set, 3, 'h200 + 'h10 * trial, resident);
-      line = env.amap.make_line(0, set, 'h208 + 'h10 * trial);
+      line = env.amap.make_line(0, set, 'h1F0 + 'h10 * trial);
 
-      // Three lines of the set resident: dirty, held M and shared
-      make_dirty(1, resident[0], 0, value);
+      // Three lines of the set resident: shared, held M and dirty, the dirty
+      // one last in the range and the missed line first, so that the walk
+      // meets the miss while it is in flight
+      request(3, REQ_RD_SHARED, resident[0]);
+      request(1, REQ_RD_SHARED, resident[0]);
       make_modified(2, resident[1], 0, value);
-      request(3, REQ_RD_SHARED, resident[2]);
-      request(1, REQ_RD_SHARED, resident[2]);
+      make_dirty(1, resident[2], 0, value);
       wait_trackers_idle();
 
       // Core 0's miss to the set is in flight when the range starts
@@ -456,6 +458,7 @@ class kl_test_mnt_range_inflight extends kl_test_mnt_base;
       if (op == kl_mnt_seq::OP_CLEAN) begin
         expect_state(0, line, LINE_S);
         expect_state(2, resident[1], LINE_S);
+        expect_state(3, resident[0], LINE_S);
         foreach (env.cores[c]) foreach (range[i]) env.cores[c].drop(range[i]);
       end
       wait_trackers_idle();
