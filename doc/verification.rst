@@ -698,6 +698,19 @@ A set/way or scrub lookup that reports ``HIT`` on a way that a tracker owned
 at P1 and still owns is an error. During a range operation a set/way lookup
 acts only on a line inside the range.
 
+The engine also looks lines up without a tracker (probes), and a probe can
+invalidate an unheld clean line by itself. The slice monitor reports each
+probe at P1 and its decision at P4 (nothing, tag written invalid, or left to
+a tracker), and ``mnt_probe_admit`` and ``mnt_probe_result`` apply it. The
+model works out the decision from its own directory: a way that is invalid
+or outside the range needs nothing, a way that a tracker owns at P1 or P4,
+or a line with an active tracker, goes to a tracker, and otherwise a clean
+needs a tracker only for dirty data or an exclusive holder, and an
+invalidate or a clean-and-invalidate writes the tag invalid unless a core
+holds the line (or, for the latter, it is dirty). A dirty unheld line may be
+either invalidated by the probe or left to a tracker under an invalidate.
+Any other decision is an error.
+
 ``mnt_done`` is called by the maintenance sequence in the first cycle in
 which ``irq`` is high, with only the done interrupt enabled. It fails when
 a line operation is still active, when a line of the scope was never
@@ -804,7 +817,7 @@ specification.
        that drops dirty data, ``WB_GO`` for a stale write-back, wrong
        write-back data and a ``WB_STALE`` that never arrives) are reported
 
-``make test-model-mnt`` runs ``tb_model_mnt``, which drives four
+``make test-model-mnt`` runs ``tb_model_mnt``, which drives five
 maintenance flows through the scoreboard and plants faults into each. Every
 flow passes with no error, and every planted fault is reported.
 
@@ -833,6 +846,11 @@ flow passes with no error, and every planted fault is reported.
        outside the range in the same set and a miss in flight
      - A line of the range never reached, a set/way lookup acting on the
        way the miss owns
+   * - probe
+     - All-lines clean-and-invalidate of a set with an unheld clean line, a
+       held line and a way a miss owns. The probes invalidate the first and
+       leave the others to trackers
+     - A probe invalidating the held line, a probe acting on the owned way
 
 Stash unit testbench
 --------------------

@@ -39,8 +39,21 @@
   int mnt_in_flight;
   int mnt_peak;
   longint mnt_ops_done;
+
+  // Probe decisions as the slice monitor reports them
+  localparam int PROBE_NOTHING = 0;
+  localparam int PROBE_INVALIDATED = 1;
+  localparam int PROBE_RETRY = 2;
   longint scrub_lookups;
   longint scrub_waits;
+
+  // Owned ways of every probe between its admission and its decision, per slice
+  int probe_busy[int][$];
+  int probe_set[int][$];
+  longint probe_line[int][$];
+  int probe_op[int][$];
+  longint probes_seen;
+  longint probes_acted;
 
   function longint slice_key(int slice, longint line);
     return (longint'(slice) << 40) | line;
@@ -350,4 +363,144 @@
          ));
     mnt_ops_done++;
     mnt_active = 0;
+  endfunction
+
+  // A probe is a maintenance lookup without a tracker. It enters P1 here
+  function void mnt_probe_admit(int slice, longint cyc, int op, longint line);
+    int set;
+    tick(cyc);
+    set = kl_line_set(line, num_slices, num_sets);
+    probe_busy[slice].push_back(slices[slice].owned_ways(set));
+    probe_set[slice].push_back(set);
+    probe_line[slice].push_back(line);
+    probe_op[slice].push_back(op);
+    probes_seen++;
+  endfunction
+
+  // What a probe must do with the line in one way
+  function int probe_expected(kl_sb_slice s, int set, int way, int busy, output string why);
+    int index;
+    int owned;
+    bit held;
+    bit dirty;
+    index = set * num_ways + way;
+    owned = s.owned_ways(set);
+    why = "";
+    if (s.dir_state[index] == int'(ST_INVALID)) begin
+      why = "the way is invalid";
+      return PROBE_NOTHING;
+    end
+    if (mnt_scope == MNT_SCOPE_RANGE && !in_range(s.dir_line[index])) begin
+      why = "the line is outside the range";
+      return PROBE_NOTHING;
+    end
+    if (busy[way] || owned[way] || s.dir_state[index] == int'(ST_PENDING)) begin
+      why = "a tracker owns the way";
+      return PROBE_RETRY;
+    end
+    foreach (s.trk[t])
+    if (s.trk[t].state != KL_TS_IDLE && (s.trk[t].line == s.dir_line[index] ||
+                                         (s.trk[t].vic_valid && s.trk[t].vic_line == s.dir_line[index])))
+    begin
+      why = "a tracker is active for the line";
+      return PROBE_RETRY;
+    end
+    held = s.dir_cv[index] != 0;
+    dirty = s.dir_dirty[index];
+    case (mnt_op)
+      MNT_CLEAN: begin
+        why = "a clean needs a snoop or a write";
+        if (dirty || (s.dir_excl[index] && held)) return PROBE_RETRY;
+        why = "a clean finds nothing to do";
+        return PROBE_NOTHING;
+      end
+      MNT_INV: begin
+        why = "an invalidate needs a snoop";
+        if (held) return PROBE_RETRY;
+        why = "an invalidate needs only a tag write";
+        return PROBE_INVALIDATED;
+      end
+      default: begin
+        why = "a clean-and-invalidate needs a snoop or a write";
+        if (held || dirty) return PROBE_RETRY;
+        why = "a clean-and-invalidate needs only a tag write";
+        return PROBE_INVALIDATED;
+      end
+    endcase
+  endfunction
+
+  // The probe's decision, three cycles after its admission
+  function void mnt_probe_result(int slice, longint cyc, int way, int act);
+    kl_sb_slice s;
+    int set;
+    int busy;
+    int op;
+    longint line;
+    int expect_act;
+    int index;
+    string why;
+    tick(cyc);
+    s = slices[slice];
+    if (probe_set[slice].size() == 0) begin
+      fail($sformatf("slice %0d reports a probe decision with no probe admitted", slice));
+      return;
+    end
+    set = probe_set[slice].pop_front();
+    busy = probe_busy[slice].pop_front();
+    line = probe_line[slice].pop_front();
+    op = probe_op[slice].pop_front();
+    if (!mnt_active) begin
+      fail($sformatf("slice %0d probe of set %0d with no operation running", slice, set));
+      return;
+    end
+
+    // A probe by address looks for its own line
+    if (!is_set_way(op)) begin
+      if (!s.where.exists(line)) begin
+        if (act != PROBE_NOTHING)
+          fail($sformatf("slice %0d probe of absent line %h decided %0d", slice, line, act));
+        return;
+      end
+      if (way != s.where[line] % num_ways)
+        fail($sformatf(
+             "slice %0d probe of line %h reports way %0d, the model holds it in way %0d",
+             slice,
+             line,
+             way,
+             s.where[line] % num_ways
+             ));
+      way = s.where[line] % num_ways;
+    end
+    index = set * num_ways + way;
+    expect_act = probe_expected(s, set, way, busy, why);
+
+    // An invalidate may also leave a dirty unheld line to a tracker
+    if (act != expect_act && !(mnt_op == MNT_INV && s.dir_dirty[index] &&
+                               expect_act == PROBE_INVALIDATED && act == PROBE_RETRY))
+      fail($sformatf(
+           "slice %0d probe of set %0d way %0d (line %h) decided %0d, expected %0d because %s",
+           slice,
+           set,
+           way,
+           s.dir_line[index],
+           act,
+           expect_act,
+           why
+           ));
+    if (s.dir_state[index] == int'(ST_INVALID) || act == PROBE_RETRY) return;
+    if (mnt_scope != MNT_SCOPE_RANGE || in_range(s.dir_line[index]))
+      mnt_pending.delete(slice_key(slice, s.dir_line[index]));
+    if (act != PROBE_INVALIDATED) return;
+
+    // The probe wrote the tag invalid
+    probes_acted++;
+    line = s.dir_line[index];
+    if (mnt_op == MNT_INV && !unknown.exists(line)) latest[line] = settled_memory(s, line);
+    s.dir_state[index] = int'(ST_INVALID);
+    s.dir_dirty[index] = 0;
+    s.dir_excl[index] = 0;
+    s.dir_cv[index] = 0;
+    s.where.delete(line);
+    array_data.delete(line);
+    mnt_lines_invalidated++;
   endfunction

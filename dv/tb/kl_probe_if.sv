@@ -19,4 +19,12 @@ interface kl_probe_if (
   logic [37:0] res_vic_line;
   logic        retire_valid;
   logic [ 5:0] retire_trk;
+
+  // Maintenance probes: admission at P1, decision at P4
+  logic        walk_adm_valid;
+  logic [ 3:0] walk_adm_op;
+  logic [37:0] walk_adm_line;
+  logic        walk_res_valid;
+  logic [ 3:0] walk_res_way;
+  logic [ 1:0] walk_res_act;
 endinterface

@@ -19,6 +19,7 @@ class kl_probe_mon;
   longint kinds[int];
   int last_kind;
   int last_way;
+  longint probe_results;
   longint last_activity;
 
   function new(int slice, virtual kl_probe_if vif, kl_scoreboard sb, kl_stats stats);
@@ -43,6 +44,7 @@ class kl_probe_mon;
     hits = 0;
     misses = 0;
     kinds.delete();
+    probe_results = 0;
     last_activity = 0;
     cyc = 0;
   endfunction
@@ -117,6 +119,23 @@ class kl_probe_mon;
       stats.admit(slice, trk, cyc, vif.adm_op, vif.adm_core);
       sb.probe_admit(slice, cyc, trk, vif.adm_op, vif.adm_line, vif.adm_cls, vif.adm_core,
                      vif.adm_rid, vif.adm_reent);
+    end
+
+    // Maintenance probe decision, then a new probe
+    if (vif.walk_res_valid === 1'b1) begin
+      last_activity = cyc;
+      probe_results++;
+      if (verbose)
+        $display("[PROBE%0d] %0d: probe way %0d decision %0d", slice, cyc, vif.walk_res_way,
+                 vif.walk_res_act);
+      sb.mnt_probe_result(slice, cyc, vif.walk_res_way, vif.walk_res_act);
+    end
+    if (vif.walk_adm_valid === 1'b1) begin
+      last_activity = cyc;
+      if (verbose)
+        $display("[PROBE%0d] %0d: probe op %0d line %h", slice, cyc, vif.walk_adm_op,
+                 vif.walk_adm_line);
+      sb.mnt_probe_admit(slice, cyc, vif.walk_adm_op, vif.walk_adm_line);
     end
 
     // Tracker retirement

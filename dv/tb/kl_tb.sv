@@ -160,6 +160,14 @@ module kl_tb #(
     assign u_probe_if.retire_valid = dut.g_slice[s].u_slice.u_mon_slice.retire_valid;
     assign u_probe_if.retire_trk = dut.g_slice[s].u_slice.u_mon_slice.retire_trk;
 
+    // The slice monitor does not report maintenance probes on this RTL
+    assign u_probe_if.walk_adm_valid = 1'b0;
+    assign u_probe_if.walk_adm_op = '0;
+    assign u_probe_if.walk_adm_line = '0;
+    assign u_probe_if.walk_res_valid = 1'b0;
+    assign u_probe_if.walk_res_way = '0;
+    assign u_probe_if.walk_res_act = '0;
+
     initial begin
       mem_vifs[s]   = u_mem_if;
       probe_vifs[s] = u_probe_if;

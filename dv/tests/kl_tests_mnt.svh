@@ -557,6 +557,7 @@ class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
     bit [31:0] counts_after[int];
     longint writes_before;
     longint snoops_before;
+    longint probes_before;
     longint started;
     int snoops;
     int results;
@@ -578,6 +579,7 @@ class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
     read_counters(counts_before);
     snoops_before = 0;
     foreach (env.cores[c]) snoops_before += env.cores[c].snoops_seen;
+    probes_before = env.probes[0].probe_results;
     started = env.cyc;
     note($sformatf("range invalidate from %h to %h", lowest(range), highest(range)));
     seq.run_op(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, lowest(range),
@@ -589,7 +591,7 @@ class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
     read_counters(counts_after);
     snoops = -snoops_before;
     foreach (env.cores[c]) snoops += env.cores[c].snoops_seen;
-    results = 0;
+    results = env.probes[0].probe_results - probes_before;
     foreach (log.events[i])
     if (log.events[i].kind == CEX_RESULT && log.events[i].cyc >= started) results++;
     expect_rise("SREG_LOOKUPS", counts_before[SREG_LOOKUPS], counts_after[SREG_LOOKUPS], results);

@@ -28,7 +28,9 @@ module tb_model_mnt;
     FAULT_INV_KEEPS,
     FAULT_UNREACHED,
     FAULT_OWNED_WAY,
-    FAULT_DONE_ACTIVE
+    FAULT_DONE_ACTIVE,
+    FAULT_PROBE_HELD,
+    FAULT_PROBE_OWNED
   } fault_e;
 
   int failures;
@@ -94,6 +96,16 @@ module tb_model_mnt;
     sb.core_data_up(core, cyc + 10, 0, 56, data);
     sb.probe_retire(0, cyc + 12, 56);
     cyc += 20;
+  endfunction
+
+  // A clean line given up by its only holder
+  function automatic void evict(kl_scoreboard sb, int core, longint line, int way, ref longint cyc);
+    rid = (rid + 1) % 32;
+    sb.core_req(core, cyc, REQ_EVICT, rid, 0, line);
+    sb.probe_admit(0, cyc + 2, 57, OP_EVICT, line, 0, core, rid, 0);
+    sb.probe_result(0, cyc + 5, 57, RES_HIT, way, 0, 0);
+    sb.probe_retire(0, cyc + 6, 57);
+    cyc += 10;
   endfunction
 
   // Set/way lookup that finds its way at once
@@ -286,6 +298,58 @@ module tb_model_mnt;
     return sb.error_count();
   endfunction
 
+  // Probes decide alone on unheld clean lines and leave the rest to trackers
+  function automatic int run_probe(fault_e fault);
+    kl_scoreboard sb;
+    longint cyc;
+    longint unheld;
+    longint held;
+    int unheld_way;
+    int held_way;
+    int owned_way;
+    sb = new(1, SETS, WAYS, CORES);
+    sb.set_silent(fault != FAULT_NONE);
+    cyc = 10;
+    unheld = line_of(5, 1);
+    held = line_of(5, 2);
+    unheld_way = fill(sb, 0, REQ_RD_SHARED, unheld, cyc);
+    evict(sb, 0, unheld, unheld_way, cyc);
+    held_way = fill(sb, 1, REQ_RD_SHARED, held, cyc);
+
+    // A miss in flight owns a third way
+    owned_way = fill(sb, 2, REQ_RD_SHARED, line_of(5, 3), cyc, 0);
+    sb.mnt_begin(CLEAN_INV, ALL, 0, 0, 0, 0, 0, cyc);
+    sb.mnt_probe_admit(0, cyc, OP_SW_CLEAN_INV, 5);
+    sb.mnt_probe_result(0, cyc + 3, unheld_way, 1);
+    sb.mnt_probe_admit(0, cyc + 1, OP_SW_CLEAN_INV, 5);
+    sb.mnt_probe_result(0, cyc + 4, held_way, (fault == FAULT_PROBE_HELD) ? 1 : 2);
+    sb.mnt_probe_admit(0, cyc + 2, OP_SW_CLEAN_INV, 5);
+    sb.mnt_probe_result(0, cyc + 5, owned_way, (fault == FAULT_PROBE_OWNED) ? 1 : 2);
+    cyc += 10;
+    sb.probe_retire(0, cyc, trk);
+
+    // Trackers retry the held line and the line the miss filled
+    if (fault != FAULT_PROBE_HELD) begin
+      sw_lookup(sb, OP_SW_CLEAN_INV, 5, held_way, cyc);
+      sb.core_snoop(1, cyc, SNP_INV, 0, MNT_TRK, held);
+      sb.core_snoop_resp(1, cyc + 2, 0, MNT_TRK, 0, 0);
+      sb.probe_retire(0, cyc + 4, MNT_TRK);
+      cyc += 6;
+    end
+    if (fault != FAULT_PROBE_OWNED) begin
+      sw_lookup(sb, OP_SW_CLEAN_INV, 5, owned_way, cyc);
+      sb.core_snoop(2, cyc, SNP_INV, 0, MNT_TRK, line_of(5, 3));
+      sb.core_snoop_resp(2, cyc + 2, 0, MNT_TRK, 0, 0);
+      sb.probe_retire(0, cyc + 4, MNT_TRK);
+      cyc += 6;
+    end
+    sb.mnt_done(cyc);
+    if (fault == FAULT_NONE)
+      check(sb.slices[0].valid_mask(5) == 0, "probe: every way of the set is invalid after the flush");
+    sb.final_check();
+    return sb.error_count();
+  endfunction
+
   task automatic report(string flow, fault_e fault, int count);
     string fault_name;
     fault_name = fault.name();
@@ -317,6 +381,9 @@ module tb_model_mnt;
     report("range", FAULT_NONE, run_range(FAULT_NONE));
     report("range", FAULT_UNREACHED, run_range(FAULT_UNREACHED));
     report("range", FAULT_OWNED_WAY, run_range(FAULT_OWNED_WAY));
+    report("probe", FAULT_NONE, run_probe(FAULT_NONE));
+    report("probe", FAULT_PROBE_HELD, run_probe(FAULT_PROBE_HELD));
+    report("probe", FAULT_PROBE_OWNED, run_probe(FAULT_PROBE_OWNED));
     $display("[MODEL] %0d checks, %0d failed", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
