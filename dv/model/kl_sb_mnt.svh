@@ -473,6 +473,18 @@
     end
     index = set * num_ways + way;
     expect_act = probe_expected(s, set, way, busy, why);
+    note($sformatf(
+         "%0d: slice %0d probe op %0d set %0d way %0d line %h decided %0d, model %0d (%s)",
+         cyc,
+         slice,
+         op,
+         set,
+         way,
+         s.dir_line[index],
+         act,
+         expect_act,
+         why
+         ));
 
     // An invalidate may also leave a dirty unheld line to a tracker
     if (act != expect_act && !(mnt_op == MNT_INV && s.dir_dirty[index] &&

@@ -611,6 +611,7 @@ class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
       if (env.cores[3].get_data(range[i]) != kl_mem_init(range[i]))
         fail($sformatf("line %h does not read as memory held it", range[i]));
       request(3, REQ_EVICT, range[i]);
+      wait_trackers_idle();
     end
 
     // Set/way invalidate of a dirty line
