@@ -1576,8 +1576,10 @@ place a tag error, so scrub's correction of tags is not tested.
    * - ``tb-mnt-flush-cycles``
      - One slice of 256 sets and 16 ways filled: 2 ways per set held M by
        cores, 6 dirty in the array, 8 clean. A clean-and-invalidate of all
-       lines, a refill, and a range of 16 times the slice's capacity over
-       the same lines. Core 0 keeps reading during each flush
-     - More than one line operation in flight at the peak, the range no
-       longer than the whole-slice walk, and core requests admitted during
-       each flush. The cycles are printed
+       lines, the same fill again, and a range of 16 times the slice's
+       capacity over the same lines. Nothing else runs during the flushes,
+       so the two start from the same state. ``tb-mnt-all-random`` checks
+       that core requests are admitted during a flush
+     - More than one line operation in flight at the peak, and the range no
+       longer than the whole-slice walk. The cycles are printed, with those
+       of one dirty line alone

@@ -1129,34 +1129,13 @@ class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
     foreach (env.cores[c]) env.cores[c].cfg.store_on_grant = 0;
   endtask
 
-  // Core 0 reads and drops one line over and over
-  task keep_reading(longint line, ref bit stop);
-    while (!stop && !env.hung) begin
-      request(0, REQ_RD_SHARED, line);
-      request(0, REQ_EVICT, line);
-    end
-  endtask
-
-  // One flush, with core 0 reading during it
+  // One flush from the same filled state, with no other traffic, so that the
+  // two flushes compare cycle for cycle
   task flush(int scope, longint first, longint last, output longint cycles, output int peak);
-    int admitted;
-    bit stop;
-    stop = 0;
-    fork
-      keep_reading(env.amap.make_line(0, 3, 'hFF0), stop);
-    join_none
     seq.run_op(kl_mnt_seq::OP_CLEAN_INV, scope, 0, 0, 0, first, last, 500000);
-    stop = 1;
-    wait_core_idle(0);
     cycles = seq.done_cyc - seq.start_cyc;
     peak = env.sb.mnt_peak;
-    admitted = 0;
-    foreach (log.events[i])
-    if (log.events[i].kind == CEX_ADMIT && log.events[i].cyc >= seq.start_cyc &&
-        log.events[i].cyc <= seq.done_cyc && log.events[i].op <= int'(OP_EVICT))
-      admitted++;
-    note($sformatf("%0d core requests admitted during the flush", admitted));
-    if (admitted == 0) fail("no core request was admitted during the flush");
+    wait_trackers_idle();
   endtask
 
   virtual task run(kl_env env);
@@ -1191,9 +1170,9 @@ class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
     flush(kl_mnt_seq::SCOPE_RANGE, 0, env.amap.make_line(0, env.num_sets - 1, 16 * env.num_ways - 1),
           range_cycles, range_peak);
 
-    $display("[MNT] flush of %0d lines: all %0d cycles (%.2f lines per cycle, peak %0d line operations), range %0d cycles (peak %0d), one line %0d cycles",
+    $display("[MNT] flush of %0d lines: all %0d cycles (%.2f lines per cycle, peak %0d line operations), range %0d cycles (peak %0d), one line %0d cycles, %0d cycles at one line at a time",
              lines, all_cycles, real'(lines) / real'(all_cycles), all_peak, range_cycles,
-             range_peak, single);
+             range_peak, single, single * lines);
     if (all_peak < 2 || range_peak < 2) fail("the engine worked one line at a time");
     if (range_cycles > all_cycles)
       fail($sformatf("the range took %0d cycles, longer than the whole-slice walk of %0d",
