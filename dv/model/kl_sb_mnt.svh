@@ -55,6 +55,31 @@
   longint probes_seen;
   longint probes_acted;
 
+  // Scrub steps: admission cycles and sets per slice, visits per way
+  longint scrub_adm_cyc[int][$];
+  int scrub_adm_set[int][$];
+  int scrub_visits[longint];
+  longint scrub_first[longint];
+
+  function longint way_key(int slice, int set, int way);
+    return (longint'(slice) << 32) | (longint'(set) << 8) | way;
+  endfunction
+
+  function void scrub_step(int slice, longint cyc, int set);
+    scrub_adm_cyc[slice].push_back(cyc);
+    scrub_adm_set[slice].push_back(set);
+  endfunction
+
+  function void scrub_visit(int slice, int set, int way, longint cyc);
+    longint k;
+    k = way_key(slice, set, way);
+    if (!scrub_visits.exists(k)) begin
+      scrub_visits[k] = 0;
+      scrub_first[k] = cyc;
+    end
+    scrub_visits[k]++;
+  endfunction
+
   function longint slice_key(int slice, longint line);
     return (longint'(slice) << 40) | line;
   endfunction
@@ -158,6 +183,7 @@
     mnt_lookups++;
     if (t.op == int'(OP_SCRUB)) begin
       scrub_lookups++;
+      if (!t.reentry) scrub_visit(s.id, t.set, way, cyc);
       return;
     end
     kind = is_set_way(t.op) ? sw_kind(t.op) : mnt_op;
@@ -375,6 +401,7 @@
     probe_line[slice].push_back(line);
     probe_op[slice].push_back(op);
     probes_seen++;
+    if (op == int'(OP_SCRUB)) scrub_step(slice, cyc, set);
   endfunction
 
   // What a probe must do with the line in one way
@@ -449,6 +476,13 @@
     busy = probe_busy[slice].pop_front();
     line = probe_line[slice].pop_front();
     op = probe_op[slice].pop_front();
+
+    // Scrub changes no line state; its corrections are checked by the tests
+    if (op == int'(OP_SCRUB)) begin
+      scrub_lookups++;
+      scrub_visit(slice, set, way, cyc);
+      return;
+    end
     if (!mnt_active) begin
       fail($sformatf("slice %0d probe of set %0d with no operation running", slice, set));
       return;

@@ -79,6 +79,15 @@ class kl_test_mnt_base extends kl_test_ded_base;
     return count;
   endfunction
 
+  // Lookup results of a slice seen so far, by trackers and by probes
+  function longint lookups_of(int slice);
+    longint count;
+    count = env.probes[slice].probe_results;
+    for (int kind = 0; kind < 8; kind++)
+    if (env.probes[slice].kinds.exists(kind)) count += env.probes[slice].kinds[kind];
+    return count;
+  endfunction
+
   // Memory error record of slice 0
   task check_mem_log(string what, int err_type, int resp, int set, int way, longint line);
     bit [31:0] info;
@@ -879,62 +888,44 @@ endclass
 class kl_test_scrub_ecc extends kl_test_mnt_base;
   int interval = 3;
 
-  // Scrub results at one set and way since a cycle
-  function int visits(int set, int way, longint after);
-    int count;
-    count = 0;
-    foreach (log.events[i]) begin
-      kl_cex_event lookup;
-      if (log.events[i].kind != CEX_RESULT || log.events[i].cyc < after ||
-          log.events[i].way != way)
-        continue;
-      lookup = log.lookup_of(log.events[i]);
-      if (lookup != null && lookup.op == int'(OP_SCRUB) &&
-          env.amap.set_of(lookup.line) == set && log.events[i].res == KIND_HIT)
-        count++;
-    end
-    return count;
+  function int visits(int set, int way);
+    longint k;
+    k = env.sb.way_key(0, set, way);
+    return env.sb.scrub_visits.exists(k) ? env.sb.scrub_visits[k] : 0;
   endfunction
 
-  function longint first_visit(int set, int way, longint after);
-    foreach (log.events[i]) begin
-      kl_cex_event lookup;
-      if (log.events[i].kind != CEX_RESULT || log.events[i].cyc < after ||
-          log.events[i].way != way || log.events[i].res != KIND_HIT)
-        continue;
-      lookup = log.lookup_of(log.events[i]);
-      if (lookup != null && lookup.op == int'(OP_SCRUB) && env.amap.set_of(lookup.line) == set)
-        return log.events[i].cyc;
-    end
-    return 1 << 40;
+  function longint first_visit(int set, int way);
+    longint k;
+    k = env.sb.way_key(0, set, way);
+    return env.sb.scrub_first.exists(k) ? env.sb.scrub_first[k] : (longint'(1) << 40);
   endfunction
 
-  // Gaps between scrub lookups of slice 0
+  // Gaps between the scrub steps of slice 0
   task check_interval(longint after);
     longint last;
     int gaps;
     int exact;
-    int shortest;
+    longint shortest;
     last = -1;
     gaps = 0;
     exact = 0;
     shortest = 1 << 30;
-    foreach (log.events[i]) begin
-      if (log.events[i].kind != CEX_ADMIT || log.events[i].op != int'(OP_SCRUB) ||
-          log.events[i].cyc < after)
-        continue;
+    foreach (env.sb.scrub_adm_cyc[0][i]) begin
+      longint step;
+      step = env.sb.scrub_adm_cyc[0][i];
+      if (step < after) continue;
       if (last >= 0) begin
         gaps++;
-        if (log.events[i].cyc - last == interval + 1) exact++;
-        if (log.events[i].cyc - last < shortest) shortest = log.events[i].cyc - last;
+        if (step - last == interval + 1) exact++;
+        if (step - last < shortest) shortest = step - last;
       end
-      last = log.events[i].cyc;
+      last = step;
     end
     note($sformatf("%0d scrub gaps, %0d of exactly %0d cycles, shortest %0d", gaps, exact,
                    interval + 1, shortest));
     if (gaps == 0) fail("scrub never looked up a line");
     else if (shortest < interval + 1)
-      fail($sformatf("two scrub lookups %0d cycles apart, interval %0d", shortest, interval));
+      fail($sformatf("two scrub steps %0d cycles apart, interval %0d", shortest, interval));
     else if (exact * 10 < gaps * 9) fail("fewer than 90% of scrub gaps match the interval");
   endtask
 
@@ -953,11 +944,9 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
     int ue_visits;
     longint scrub_start;
     longint pass;
-    longint fixed_first;
-    longint bad_first;
     bit [31:0] lookups_before;
     bit [31:0] lookups_after;
-    int results;
+    longint lookups_seen;
     super.run(env);
     fixed_set = 10;
     bad_set = 40;
@@ -985,23 +974,25 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
 
     // Two and a half passes over the slice
     read_slice_reg(0, SREG_LOOKUPS, lookups_before);
+    lookups_seen = lookups_of(0);
     pass = env.num_sets * env.num_ways * (interval + 1);
     scrub_start = env.cyc;
     seq.scrub(1, interval);
     env.wait_cycles(pass * 5 / 2);
     seq.scrub(0);
-    env.wait_cycles(interval + 20);
+    env.wait_cycles(interval + 40);
+    wait_trackers_idle();
     read_slice_reg(0, SREG_LOOKUPS, lookups_after);
+    lookups_seen = lookups_of(0) - lookups_seen;
     check_interval(scrub_start);
-    results = 0;
-    foreach (log.events[i])
-    if (log.events[i].kind == CEX_RESULT && log.events[i].cyc >= scrub_start) results++;
-    note($sformatf("SREG_LOOKUPS rose by %0d over %0d lookup results", lookups_after -
-                   lookups_before, results));
-    if (lookups_after - lookups_before != results)
+    note($sformatf("SREG_LOOKUPS rose by %0d over %0d lookups seen", lookups_after - lookups_before,
+                   lookups_seen));
+    if (lookups_after - lookups_before != lookups_seen)
       fail("SREG_LOOKUPS does not count every scrub lookup");
-    ce_visits = visits(fixed_set, fixed_way, scrub_start);
-    ue_visits = visits(bad_set, bad_way, scrub_start);
+
+    // The corrected line is counted once, the bad one on every visit
+    ce_visits = visits(fixed_set, fixed_way);
+    ue_visits = visits(bad_set, bad_way);
     read_error_count(ERR_DATA_CE, ce_count);
     read_error_count(ERR_DATA_UE, ue_count);
     note($sformatf("scrub visited the corrected line %0d times and the bad line %0d times",
@@ -1013,9 +1004,7 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
       fail($sformatf("%0d uncorrectable errors counted over %0d visits", ue_count, ue_visits));
 
     // The first record is the line the walk met first
-    fixed_first = first_visit(fixed_set, fixed_way, scrub_start);
-    bad_first = first_visit(bad_set, bad_way, scrub_start);
-    if (fixed_first < bad_first)
+    if (first_visit(fixed_set, fixed_way) < first_visit(bad_set, bad_way))
       check_error_log("scrub", ERR_DATA_CE, fixed_set, fixed_way, fixed, 1, 1);
     else check_error_log("scrub", ERR_DATA_UE, bad_set, bad_way, bad, ue_count, 1);
 
@@ -1080,10 +1069,9 @@ class kl_test_scrub_owned extends kl_test_mnt_base;
 
     // Scrub met the owned way and left it alone
     met = 0;
-    foreach (log.events[i])
-    if (log.events[i].kind == CEX_ADMIT && log.events[i].op == int'(OP_SCRUB) &&
-        log.events[i].cyc > admit.cyc && (retired < 0 || log.events[i].cyc < retired) &&
-        env.amap.set_of(log.events[i].line) == set)
+    foreach (env.sb.scrub_adm_cyc[0][i])
+    if (env.sb.scrub_adm_cyc[0][i] > admit.cyc &&
+        (retired < 0 || env.sb.scrub_adm_cyc[0][i] < retired) && env.sb.scrub_adm_set[0][i] == set)
       met++;
     note($sformatf("%0d scrub lookups of set %0d while the fill owned way 0", met, set));
     if (met == 0) fail("scrub never met the set while the fill owned its way");
