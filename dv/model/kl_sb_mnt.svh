@@ -55,11 +55,17 @@
   longint probes_seen;
   longint probes_acted;
 
-  // Scrub steps: admission cycles and sets per slice, visits per way
+  // Scrub steps: admission cycles and sets per slice, visits per way. A
+  // step is a probe where the engine probes, and a tracker lookup where it
+  // does not, so the two are kept apart.
   longint scrub_adm_cyc[int][$];
   int scrub_adm_set[int][$];
+  longint scrub_trk_cyc[int][$];
+  int scrub_trk_set[int][$];
   int scrub_visits[longint];
   longint scrub_first[longint];
+  int scrub_trk_visits[longint];
+  longint scrub_trk_first[longint];
 
   function longint way_key(int slice, int set, int way);
     return (longint'(slice) << 32) | (longint'(set) << 8) | way;
@@ -78,6 +84,42 @@
       scrub_first[k] = cyc;
     end
     scrub_visits[k]++;
+  endfunction
+
+  function void scrub_trk_visit(int slice, int set, int way, longint cyc);
+    longint k;
+    k = way_key(slice, set, way);
+    if (!scrub_trk_visits.exists(k)) begin
+      scrub_trk_visits[k] = 0;
+      scrub_trk_first[k] = cyc;
+    end
+    scrub_trk_visits[k]++;
+  endfunction
+
+  // Steps of a slice: probes when there are any, tracker lookups otherwise
+  function void scrub_steps(int slice, ref longint cycles[$], ref int sets[$]);
+    if (scrub_adm_cyc.exists(slice) && scrub_adm_cyc[slice].size() != 0) begin
+      cycles = scrub_adm_cyc[slice];
+      sets = scrub_adm_set[slice];
+    end else if (scrub_trk_cyc.exists(slice)) begin
+      cycles = scrub_trk_cyc[slice];
+      sets = scrub_trk_set[slice];
+    end
+  endfunction
+
+  // Visits of one way and the first of them, counted the same way
+  function int scrub_visit_count(int slice, int set, int way, output longint first);
+    longint k;
+    k = way_key(slice, set, way);
+    first = longint'(1) << 40;
+    if (scrub_adm_cyc.exists(slice) && scrub_adm_cyc[slice].size() != 0) begin
+      if (!scrub_visits.exists(k)) return 0;
+      first = scrub_first[k];
+      return scrub_visits[k];
+    end
+    if (!scrub_trk_visits.exists(k)) return 0;
+    first = scrub_trk_first[k];
+    return scrub_trk_visits[k];
   endfunction
 
   function longint slice_key(int slice, longint line);
@@ -183,7 +225,7 @@
     mnt_lookups++;
     if (t.op == int'(OP_SCRUB)) begin
       scrub_lookups++;
-      if (!t.reentry) scrub_visit(s.id, t.set, way, cyc);
+      if (!t.reentry) scrub_trk_visit(s.id, t.set, way, cyc);
       return;
     end
     kind = is_set_way(t.op) ? sw_kind(t.op) : mnt_op;

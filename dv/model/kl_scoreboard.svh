@@ -368,7 +368,10 @@ class kl_scoreboard;
       if (op <= int'(OP_EVICT)) match_request(slice, t);
       check_quota(s, t, cyc);
       mnt_admit(op);
-      if (op == int'(OP_SCRUB)) scrub_step(slice, cyc, kl_line_set(line, num_slices, num_sets));
+      if (op == int'(OP_SCRUB)) begin
+        scrub_trk_cyc[slice].push_back(cyc);
+        scrub_trk_set[slice].push_back(kl_line_set(line, num_slices, num_sets));
+      end
       if (!is_set_way(op) && kl_line_slice(line, num_slices) != slice)
         fail($sformatf(
              "%s admitted line %h of slice %0d",

@@ -889,15 +889,14 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
   int interval = 3;
 
   function int visits(int set, int way);
-    longint k;
-    k = env.sb.way_key(0, set, way);
-    return env.sb.scrub_visits.exists(k) ? env.sb.scrub_visits[k] : 0;
+    longint first;
+    return env.sb.scrub_visit_count(0, set, way, first);
   endfunction
 
   function longint first_visit(int set, int way);
-    longint k;
-    k = env.sb.way_key(0, set, way);
-    return env.sb.scrub_first.exists(k) ? env.sb.scrub_first[k] : (longint'(1) << 40);
+    longint first;
+    void'(env.sb.scrub_visit_count(0, set, way, first));
+    return first;
   endfunction
 
   // Gaps between the scrub steps of slice 0
@@ -906,13 +905,16 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
     int gaps;
     int exact;
     longint shortest;
+    longint steps[$];
+    int sets[$];
     last = -1;
     gaps = 0;
     exact = 0;
     shortest = 1 << 30;
-    foreach (env.sb.scrub_adm_cyc[0][i]) begin
+    env.sb.scrub_steps(0, steps, sets);
+    foreach (steps[i]) begin
       longint step;
-      step = env.sb.scrub_adm_cyc[0][i];
+      step = steps[i];
       if (step < after) continue;
       if (last >= 0) begin
         gaps++;
@@ -970,6 +972,7 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
       fail("an injection never reached the array");
       return;
     end
+    env.sb.poison_array(bad);
     clear_error_log();
 
     // Two and a half passes over the slice
@@ -1033,6 +1036,8 @@ class kl_test_scrub_owned extends kl_test_mnt_base;
     kl_cex_event admit;
     longint started;
     longint retired;
+    longint steps[$];
+    int sets[$];
     int met;
     super.run(env);
     set = 22;
@@ -1055,6 +1060,7 @@ class kl_test_scrub_owned extends kl_test_mnt_base;
 
     // A slow fill replaces it, and scrub runs every cycle meanwhile
     env.mems[0].cfg.rd_latency = 1500;
+    env.sb.set_env_limits(1600, 64, 16);
     started = env.cyc;
     env.cores[0].issue(REQ_RD_UNIQUE, line, 1);
     wait_admit(0, line, OP_RD_UNIQUE, started, admit);
@@ -1069,10 +1075,9 @@ class kl_test_scrub_owned extends kl_test_mnt_base;
 
     // Scrub met the owned way and left it alone
     met = 0;
-    foreach (env.sb.scrub_adm_cyc[0][i])
-    if (env.sb.scrub_adm_cyc[0][i] > admit.cyc &&
-        (retired < 0 || env.sb.scrub_adm_cyc[0][i] < retired) && env.sb.scrub_adm_set[0][i] == set)
-      met++;
+    env.sb.scrub_steps(0, steps, sets);
+    foreach (steps[i])
+    if (steps[i] > admit.cyc && (retired < 0 || steps[i] < retired) && sets[i] == set) met++;
     note($sformatf("%0d scrub lookups of set %0d while the fill owned way 0", met, set));
     if (met == 0) fail("scrub never met the set while the fill owned its way");
     read_error_count(ERR_DATA_CE, count);
