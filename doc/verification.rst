@@ -1583,3 +1583,112 @@ place a tag error, so scrub's correction of tags is not tested.
      - More than one line operation in flight at the peak, and the range no
        longer than the whole-slice walk. The cycles are printed, with those
        of one dirty line alone
+
+The slice monitor does not yet report the decisions of maintenance probes,
+so the testbench ties those fields to 0 and the model sees only tracker
+lookups. The results below were taken with the engine and scrub of the
+first RTL that has them and with a temporary hook that took each probe's
+decision from the pipeline. That hook told a probe's own tag write
+(invalidated) from the rest but not "nothing to do" from "left to a
+tracker", so the model accepted either of those two wherever it expected
+one of them.
+
+.. list-table:: Results with the seeds of ``dv/tests/rules.mk``
+   :header-rows: 1
+   :widths: 26 10 10 54
+
+   * - Target
+     - Result
+     - Run time
+     - Notes
+   * - ``tb-errlog-resp``
+     - passes
+     - 9 s
+     - Fails without the error-logging fixes: read ``DECERR`` logged as 2,
+       write errors logged with syndrome 0
+   * - ``tb-mnt-regs``
+     - passes
+     - 12 s
+     -
+   * - ``tb-mnt-sw-owned``
+     - fails
+     - 10 s
+     - Done 13 cycles after the start, before the fill that owns the way
+       retires. The operation never looks the way up with a tracker, and
+       core 0 keeps the line in M
+   * - ``tb-mnt-range-inflight``
+     - fails
+     - 11 s
+     - No maintenance lookup waits for the miss, and core 0 keeps the
+       missed line in M. The other lines of the range are flushed
+   * - ``tb-mnt-clean-m``
+     - passes
+     - 8 s
+     - Fails without the probe hook, because lines that only a probe
+       reached count as never reached
+   * - ``tb-mnt-inv-dirty``
+     - passes
+     - 9 s
+     - As for ``tb-mnt-clean-m``
+   * - ``tb-mnt-all-random``
+     - fails
+     - 42 s
+     - Probes that meet a way owned by a core request are never retried,
+       so lines of the scope are never operated on
+   * - ``tb-mnt-done-wait``
+     - passes
+     - 12 s
+     -
+   * - ``tb-mnt-evb-victim``
+     - passes
+     - 7 s
+     - As for ``tb-mnt-clean-m``
+   * - ``tb-mnt-reset``
+     - passes
+     - 24 s
+     -
+   * - ``tb-mnt-ded-flush``
+     - passes
+     - 8 s
+     -
+   * - ``tb-scrub-ecc``
+     - fails
+     - 9 s
+     - Steps are at least 6 cycles apart at an interval of 3, never 4.
+       Every error-log and counter check passes
+   * - ``tb-scrub-owned``
+     - passes
+     - 9 s
+     - Scrub met the set 6 times while the fill owned the way
+   * - ``tb-mnt-flush-cycles``
+     - passes
+     - 32 s
+     - See below
+
+Run times are wall-clock times of the simulator with compilation, three
+runs at a time on a shared machine. ``tb-mnt-flush-cycles`` took up to 3
+minutes when the machine was busier.
+
+.. list-table:: Flush of one full slice (``make tb-mnt-flush-cycles``)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Operation
+     - Cycles
+     - Line operations in flight at the peak
+   * - Clean-and-invalidate of all lines (4,096 lines, 2,048 dirty, 512 of
+       them held M by cores)
+     - 25,876
+     - 4
+   * - Clean-and-invalidate of a range of 65,536 lines over the same filled
+       slice
+     - 25,876
+     - 4
+   * - Clean-and-invalidate of one dirty line alone
+     - 164
+     - 1
+
+The whole slice takes 0.16 lines per cycle, against 671,744 cycles for
+4,096 lines one at a time at the single-line figure. The range of 16 times
+the slice's capacity takes exactly as long as the walk of all lines, because
+a range larger than the slice is walked by set and way.
