@@ -235,15 +235,35 @@ switch and the register block.
      - +35
      - +9
      - 0
+   * - Completions used unregistered, hash in the issue stage
+     - 24,731
+     - 5,558
+     - +42
+     - +71
+     - 0
+   * - Line read as it is queued, no operation register
+     - 27,763
+     - 6,652
+     - +17
+     - +81
+     - 0
 
 In the first version the slice ready reached the write-slot arbiter and the
 slot state through the issue decision, and the W handshake reached the
 free-slot search. Each path also ran through a 32-bit first-set search. The
 arbiter's pick now goes into a two-deep queue whose push depends on its own
 count alone, and the next free slot is kept in a register, chosen between two
-searches that start from registers. The latest path now runs from the read
-pointer of the W burst queue through the beat address adder and the slice
-hash into a slot's slice field.
+searches that start from registers. Taking completions straight from the
+slices cut a cycle from each ID's round trip and put the W beat address
+adder and the slice hash on the latest path, so the hash moved to the issue
+stage, where it works on the queued candidates. Reading the line as it is
+queued took the issue stage's operation register away, and with it another
+cycle, for about 1,100 flops of line data in the queue. The latest path
+still runs from the read pointer of the W burst queue through the beat
+address adder into a slot's line field. Offering a line in the cycle its
+predecessor's completion arrives would save one more cycle, but it put the
+completion ports in front of the 32-slot arbiter and missed by 277 ps in the
+netlist report, so it was left out.
 
 Worst paths of one slice
 ------------------------
@@ -753,5 +773,10 @@ These targets pass on the RTL of the last column: ``make lint``,
 ``make elab``, ``make test`` (56 targets, with ``tb-ded-hit`` and
 ``tb-ded-dirty-victim`` failing on their known issues), ``make test-tag``,
 ``make test-lib-ram``, ``make vl-tag``, ``make vl-lib`` and
-``make mutant-M18``. The full-size ``make synth`` and layout were not run
-with this change.
+``make mutant-M18``. After the changes that other units made in the same
+period were merged, ``make lint``, ``make elab`` and ``make test`` (61
+targets, with ``tb-stash-held`` and ``tb-miss-throughput`` failing on their
+known issues) pass again, and ``make synth-slice`` gives +48 ps on the
+estimate, -240 ps on the report and 1,209 failing endpoints, none of them
+in ``kl_tag``. The full-size ``make synth`` and layout were not run with
+this change.

@@ -71,6 +71,12 @@ the plusargs to print every message that crosses a port. A test prints
 check and no model, monitor or test check has failed. Otherwise it prints
 ``TEST FAILED`` with the number of errors.
 
+``make -j4 test`` (63 targets, unit and top-level) took 10 minutes 28
+seconds of wall time and 20 minutes 21 seconds of CPU time on a shared
+8-core machine whose load average stayed above 30 from other work. The four
+default-build and throughput targets add about 100 seconds of CPU time to
+it.
+
 Every top-level test also runs in Verilator, which the coverage flow needs.
 Each ``vl-`` target builds its own binary, and a build of 8 slices takes
 longer than 20 minutes on two cores. The 8-slice tests were therefore run in
@@ -78,6 +84,13 @@ Verilator at 4 slices, 64 sets, 8 ways and 16 cores, where they pass like
 the others. ``tb-rand-init`` has no Verilator target, because its random
 start state is an option of the simulator. Verilator builds start every
 flop from a random value in any case.
+
+Since the stimulus moved into sequences, ``vl-tb-smoke``,
+``vl-tb-random-s1`` and ``vl-tb-backpressure`` have been run again, and they
+pass. The other ``vl-`` targets, the default-build and throughput targets
+among them, were not run in Verilator after that change. The random run of
+``vl-tb-random-s1`` took 99 seconds of simulation on a loaded machine, most
+of it in ``randomize()``, against a few seconds in the simulator.
 
 Core model
 ~~~~~~~~~~
@@ -137,8 +150,8 @@ slow in the Verilator build (from a tenth of a second to several seconds a call 
 array size constraints are unreliable, a sequence holds one batch of items
 (64 by default) in rand arrays that are sized in ``new()``, draws the whole
 batch with one ``randomize()`` call, and hands out one item at a time. No
-call is made in a cycle loop, and a sequence whose constraints can only give
-zeros (no delays, no errors) makes no call at all. Payloads (store words and
+call is made in a cycle loop, and a delay or memory sequence whose
+constraints can only give zeros (no delays, no errors) makes no call at all. Payloads (store words and
 values, the data of a failed read) are filled in ``post_randomize``. Every
 item is checked against its ranges before use, and a failed ``randomize()``
 fails the test.
@@ -325,7 +338,9 @@ Tests
    * - ``tb-backpressure``
      - 2, 128, 16, 8
      - Random traffic with ready and valid withheld on every memory channel
-       and delayed credit returns from every core
+       and delayed credit returns from every core. Memory answers reads
+       after 60 cycles and writes after 150, so that reads meet lines still
+       in the eviction buffer
    * - ``tb-mem-error``
      - 4, 64, 8, 16
      - Random traffic with ``SLVERR`` and ``DECERR`` on 5% of reads and
@@ -1138,25 +1153,30 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Mutants
    * - Killed by the unit tests
      - 30
-     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M34, M36
+     - M01, M03 to M05, M07 to M12, M14 to M28, M31 to M33, M36, M37
    * - Killed by a new test
      - 1
      - M30
    * - Equivalent
      - 2
-     - M13, M35
+     - M13, M38
    * - Waived
      - 1
      - M29
 
 A fourth draw, with the seed ``kithara-mutants-4`` at commit ``fb70c86``,
 took two control and two datapath lines from the stash unit alone
-(``MUTANT_UNIT=stash``), once ``test-stash`` passed. ``test-stash`` kills
-M33, M34 and M36. M35 changes the reset value of ``op_write_q`` in the issue
-stage, which every take writes before the operation register becomes valid.
-``dv/mutants/proofs/stash_op_write.sby`` proves with PDR that the register is
-never valid without a take since reset, and it fails when a read take is
-left out of the shadow flag. The table now has 34 rows.
+(``MUTANT_UNIT=stash``), once ``test-stash`` passed. Two of its lines, M34
+and M35, were in the issue stage's operation register, which a later change
+removed, so they were taken out and a fifth draw with the seed
+``kithara-mutants-5`` at commit ``26e6693`` added M37 and M38, one datapath
+and one control line, again from the stash unit alone. ``test-stash`` kills
+M33, M36 and M37. M38 changes the reset value of ``rm_last_q`` in the read
+path's R stage, which every RAM read of a beat writes before the stage
+becomes valid. ``dv/mutants/proofs/stash_r_stage.sby`` proves with PDR that
+the stage is never valid without such a read since reset, and it fails when
+the shadow flag counts only reads made while the stage is valid. The table
+now has 34 rows.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
