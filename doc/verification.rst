@@ -1583,7 +1583,9 @@ place a tag error, so scrub's correction of tags is not tested.
    * - ``tb-scrub-ecc``
      - A clean line with a single-bit error and one with a double-bit error.
        Scrub with an interval of 3 for two and a half passes
-     - At least 90% of scrub lookups 4 cycles apart and none closer. One
+     - At least 90% of scrub steps max(interval + 1, 6) cycles apart (6 at
+       an interval of 3, because a step waits for the previous step's
+       result) and none closer. One
        corrected error in all, an uncorrectable one per visit, the first
        record that of the line met first. ``SREG_LOOKUPS`` rises by the
        number of lookup results. A read then finds the corrected line clean

@@ -592,3 +592,28 @@
     array_data.delete(line);
     mnt_lines_invalidated++;
   endfunction
+
+  // A tracked maintenance lookup that finds nothing to do in its way
+  function void mnt_nothing(kl_sb_slice s, kl_sb_trk t, int way);
+    int index;
+    int expect_act;
+    string why;
+    if (t.op == int'(OP_SCRUB) || !mnt_active || way < 0 || way >= num_ways) return;
+    index = t.set * num_ways + way;
+    if (s.dir_state[index] == int'(ST_INVALID)) return;
+    expect_act = probe_expected(s, t.set, way, t.busy_ways, why);
+    if (expect_act != PROBE_NOTHING && !(expect_act == PROBE_RETRY && why == "a tracker owns the way"))
+      fail($sformatf(
+           "%s op %0d found nothing to do in set %0d way %0d (line %h), but %s",
+           where_text(
+               s.id, t.index
+           ),
+           t.op,
+           t.set,
+           way,
+           s.dir_line[index],
+           why
+           ));
+    else if (mnt_scope != MNT_SCOPE_RANGE || in_range(s.dir_line[index]))
+      mnt_pending.delete(slice_key(s.id, s.dir_line[index]));
+  endfunction

@@ -584,8 +584,16 @@ class kl_scoreboard;
       return;
     end
 
-    // A maintenance line operation that acts reports its own kind
+    // A maintenance line operation that acts reports its own kind, and one
+    // that finds its resident line needs nothing reports no allocation
     if (kind == MNT_RESULT && is_mnt_line(t.op)) kind = int'(RES_HIT);
+    if (kind == int'(RES_NOALLOC_MISS) && is_mnt_line(t.op) && s.where.exists(t.line) &&
+        s.dir_state[s.where[t.line]] == int'(ST_VALID)) begin
+      mnt_nothing(s, t, s.where[t.line] % num_ways);
+      t.kind  = kind;
+      t.state = KL_TS_WORK;
+      return;
+    end
 
     // A corrected tag error replays the lookup once
     if (kind == int'(RES_REPLAY)) begin
@@ -805,6 +813,7 @@ class kl_scoreboard;
     end else if (kind == int'(RES_HIT) || kind == int'(RES_MISS) || kind == int'(RES_NOALLOC_MISS)) begin
       t.kind  = kind;
       t.state = KL_TS_WORK;
+      if (kind == int'(RES_NOALLOC_MISS)) mnt_nothing(s, t, way);
     end else enter_wait(s, t, kind, t.adm_cyc);
   endfunction
 

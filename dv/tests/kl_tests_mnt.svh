@@ -888,6 +888,13 @@ endclass
 class kl_test_scrub_ecc extends kl_test_mnt_base;
   int interval = 3;
 
+  // A step waits for the previous step's result, 6 cycles after its lookup
+  localparam int RESULT_WAIT = 6;
+
+  function int spacing();
+    return (interval + 1 > RESULT_WAIT) ? interval + 1 : RESULT_WAIT;
+  endfunction
+
   function int visits(int set, int way);
     longint first;
     return env.sb.scrub_visit_count(0, set, way, first);
@@ -918,15 +925,15 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
       if (step < after) continue;
       if (last >= 0) begin
         gaps++;
-        if (step - last == interval + 1) exact++;
+        if (step - last == spacing()) exact++;
         if (step - last < shortest) shortest = step - last;
       end
       last = step;
     end
     note($sformatf("%0d scrub gaps, %0d of exactly %0d cycles, shortest %0d", gaps, exact,
-                   interval + 1, shortest));
+                   spacing(), shortest));
     if (gaps == 0) fail("scrub never looked up a line");
-    else if (shortest < interval + 1)
+    else if (shortest < spacing())
       fail($sformatf("two scrub steps %0d cycles apart, interval %0d", shortest, interval));
     else if (exact * 10 < gaps * 9) fail("fewer than 90% of scrub gaps match the interval");
   endtask
@@ -978,7 +985,7 @@ class kl_test_scrub_ecc extends kl_test_mnt_base;
     // Two and a half passes over the slice
     read_slice_reg(0, SREG_LOOKUPS, lookups_before);
     lookups_seen = lookups_of(0);
-    pass = env.num_sets * env.num_ways * (interval + 1);
+    pass = env.num_sets * env.num_ways * spacing();
     scrub_start = env.cyc;
     seq.scrub(1, interval);
     env.wait_cycles(pass * 5 / 2);
