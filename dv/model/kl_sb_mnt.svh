@@ -447,7 +447,10 @@
   endfunction
 
   // What a probe must do with the line in one way
-  function int probe_expected(kl_sb_slice s, int set, int way, int busy, output string why);
+  // A tracked set/way lookup has no line at P1, so it does not look for
+  // trackers of the line, only for the owner of the way
+  function int probe_expected(kl_sb_slice s, int set, int way, int busy, output string why,
+                              input bit by_line = 1);
     int index;
     int owned;
     bit held;
@@ -468,7 +471,7 @@
       return PROBE_RETRY;
     end
     foreach (s.trk[t])
-    if (s.trk[t].state != KL_TS_IDLE && (s.trk[t].line == s.dir_line[index] ||
+    if (by_line && s.trk[t].state != KL_TS_IDLE && (s.trk[t].line == s.dir_line[index] ||
                                          (s.trk[t].vic_valid && s.trk[t].vic_line == s.dir_line[index])))
     begin
       why = "a tracker is active for the line";
@@ -601,7 +604,7 @@
     if (t.op == int'(OP_SCRUB) || !mnt_active || way < 0 || way >= num_ways) return;
     index = t.set * num_ways + way;
     if (s.dir_state[index] == int'(ST_INVALID)) return;
-    expect_act = probe_expected(s, t.set, way, t.busy_ways, why);
+    expect_act = probe_expected(s, t.set, way, t.busy_ways, why, !is_set_way(t.op));
     if (expect_act != PROBE_NOTHING && !(expect_act == PROBE_RETRY && why == "a tracker owns the way"))
       fail($sformatf(
            "%s op %0d found nothing to do in set %0d way %0d (line %h), but %s",
