@@ -50,9 +50,9 @@ First review
      - ``tb-mnt-sw-owned`` (set/way flush of a way a fill owns),
        ``tb-scrub-owned`` (scrub of a way a fill owns, with a corrected error
        in the old line), and the scoreboard's owned-way check of every
-       set/way and scrub lookup. ``tb-scrub-owned`` passes on the first
-       engine; ``tb-mnt-sw-owned`` fails there, because the operation
-       completes without waiting for the fill (README known issues)
+       set/way and scrub lookup. The first engine failed
+       ``tb-mnt-sw-owned`` (the operation completed without waiting for the
+       fill), and both tests pass on the fixed one
    * - 4
      - A stuck tag bit gives a correctable error on every read; each lookup
        corrects, writes back and replays forever.

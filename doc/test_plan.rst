@@ -169,8 +169,7 @@ Corner cases
        (flushed by set and way)
    * - A range flush meets an in-flight miss to the same set
      - ``tb-mnt-range-inflight`` fails unless a maintenance lookup waits while
-       the miss is active. It fails on the first engine (README known
-       issues)
+       the miss is active
 
 Design-review findings
 ----------------------

@@ -1606,18 +1606,20 @@ place a tag error, so scrub's correction of tags is not tested.
        longer than the whole-slice walk. The cycles are printed, with those
        of one dirty line alone
 
-The slice monitor does not yet report the decisions of maintenance probes,
-so the testbench ties those fields to 0 and the model sees only tracker
-lookups. The results below were taken with the engine and scrub of the
-first RTL that has them and with a temporary hook that took each probe's
-decision from the pipeline. That hook told a probe's own tag write
-(invalidated) from the rest but not "nothing to do" from "left to a
-tracker", so the model accepted either of those two wherever it expected
-one of them.
+The slice monitor reports each maintenance probe (``walk_*`` of
+``kl_probe_if``), and the testbench ties those fields to 0 on RTL whose
+monitor does not have them yet. The first engine failed four of these tests:
+a set/way operation completed without waiting for the fill that owned its
+way, a range operation did not wait for a miss in flight to its line, under
+traffic probes that met an owned way were never retried, and scrub steps
+came 6 cycles apart at an interval of 3. The engine now waits for the owner,
+and the specification now gives the scrub spacing as max(interval + 1, 6)
+cycles. The results below are those of the fixed engine, with the probe
+decisions taken from the monitor.
 
 .. list-table:: Results with the seeds of ``dv/tests/rules.mk``
    :header-rows: 1
-   :widths: 26 10 10 54
+   :widths: 30 12 12 46
 
    * - Target
      - Result
@@ -1625,71 +1627,65 @@ one of them.
      - Notes
    * - ``tb-errlog-resp``
      - passes
-     - 9 s
-     - Fails without the error-logging fixes: read ``DECERR`` logged as 2,
+     - 12 s
+     - Failed before the error-logging fixes: read ``DECERR`` logged as 2,
        write errors logged with syndrome 0
    * - ``tb-mnt-regs``
      - passes
-     - 12 s
+     - 17 s
      -
    * - ``tb-mnt-sw-owned``
-     - fails
-     - 10 s
-     - Done 13 cycles after the start, before the fill that owns the way
-       retires. The operation never looks the way up with a tracker, and
-       core 0 keeps the line in M
-   * - ``tb-mnt-range-inflight``
-     - fails
+     - passes
      - 11 s
-     - No maintenance lookup waits for the miss, and core 0 keeps the
-       missed line in M. The other lines of the range are flushed
+     -
+   * - ``tb-mnt-range-inflight``
+     - passes
+     - 19 s
+     -
    * - ``tb-mnt-clean-m``
      - passes
-     - 8 s
-     - Fails without the probe hook, because lines that only a probe
-       reached count as never reached
+     - 12 s
+     -
    * - ``tb-mnt-inv-dirty``
      - passes
-     - 9 s
-     - As for ``tb-mnt-clean-m``
+     - 15 s
+     -
    * - ``tb-mnt-all-random``
-     - fails
-     - 42 s
-     - Probes that meet a way owned by a core request are never retried,
-       so lines of the scope are never operated on
+     - passes
+     - 85 s
+     - 329 core requests admitted in slice 0 during the first operation
    * - ``tb-mnt-done-wait``
      - passes
-     - 12 s
+     - 14 s
      -
    * - ``tb-mnt-evb-victim``
      - passes
-     - 7 s
-     - As for ``tb-mnt-clean-m``
+     - 14 s
+     -
    * - ``tb-mnt-reset``
      - passes
-     - 24 s
+     - 51 s
      -
    * - ``tb-mnt-ded-flush``
      - passes
-     - 8 s
+     - 10 s
      -
    * - ``tb-scrub-ecc``
-     - fails
-     - 9 s
-     - Steps are at least 6 cycles apart at an interval of 3, never 4.
-       Every error-log and counter check passes
+     - passes
+     - 26 s
+     -
    * - ``tb-scrub-owned``
      - passes
-     - 9 s
+     - 14 s
      - Scrub met the set 6 times while the fill owned the way
    * - ``tb-mnt-flush-cycles``
      - passes
-     - 32 s
+     - 57 s
      - See below
 
 Run times are wall-clock times of the simulator with compilation, three
-runs at a time on a shared machine. ``tb-mnt-flush-cycles`` took up to 3
-minutes when the machine was busier.
+runs at a time on a shared machine. ``tb-mnt-flush-cycles`` took from 32
+seconds to 3 minutes, depending on the load.
 
 .. list-table:: Flush of one full slice (``make tb-mnt-flush-cycles``)
    :header-rows: 1
