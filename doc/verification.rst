@@ -724,7 +724,11 @@ needs a tracker only for dirty data or an exclusive holder, and an
 invalidate or a clean-and-invalidate writes the tag invalid unless a core
 holds the line (or, for the latter, it is dirty). A dirty unheld line may be
 either invalidated by the probe or left to a tracker under an invalidate.
-Any other decision is an error.
+Any other decision is an error. A tracked maintenance lookup that reports
+``RES_NOALLOC_MISS`` on a valid line must find nothing to do by the same
+rule, except that a tracked set/way lookup is judged by the owner of its way
+alone, because it has no line to compare at P1. ``RES_MNT`` (7) is taken as
+a lookup that acts on its line.
 
 ``mnt_done`` is called by the maintenance sequence in the first cycle in
 which ``irq`` is high, with only the done interrupt enabled. It fails when
