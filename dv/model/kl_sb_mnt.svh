@@ -127,10 +127,12 @@
   endfunction
 
   // Range line operations carry their own opcode; every opcode that is no
-  // core, set/way, scrub or stash operation is taken as one while an
+  // core, set/way, scrub or device operation is taken as one while an
   // operation runs
   function bit is_mnt_line(int op);
-    if (op <= int'(OP_EVICT) || is_set_way(op) || op == int'(OP_STASH_WR)) return 0;
+    if (op <= int'(OP_EVICT) || is_set_way(op) || op == int'(OP_STASH_WR) ||
+        op == int'(OP_DEV_RD) || op == int'(OP_DEV_WR))
+      return 0;
     return mnt_active;
   endfunction
 
