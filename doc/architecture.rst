@@ -59,9 +59,15 @@ A slice contains these units.
        per-class set dueling
    * - ``kl_data``
      - Data array with SECDED per 64 bits, hit reads, tracker reads and
-       writes, and the merge slot for device lines
+       writes, the merge slot for device lines and the write slot for scrub
+       corrections
    * - ``kl_stq``
-     - Stash queue in front of ingress
+     - Stash queue in front of the aux arbiter
+   * - ``kl_aux_arb``
+     - Choice among maintenance, stash and scrub for the aux slot of ingress
+   * - ``kl_mnt_walk``, ``kl_scrub``
+     - Maintenance walker and patrol scrub, which offer line operations and
+       probes to the aux arbiter
    * - ``kl_trk_stash``
      - Device lines and handles of stash operations, their reads toward the
        array and the eviction buffer, and the completion flits
@@ -208,8 +214,11 @@ Ingress admits a lookup only when all of these hold.
 
 Priority goes to tracker re-entries, then maintenance, stash and core
 requests, then patrol scrub, with an age count so a core's request is not
-held back indefinitely. Among cores the choice is round robin, skipping a core
-whose head request cannot be admitted.
+held back indefinitely. The aux slot (maintenance or stash, chosen in turn by
+``kl_aux_arb``) and the core heads take turns when both can be admitted, so
+core requests keep flowing during a flush. Scrub goes after the cores unless
+it has waited 128 cycles. Among cores the choice is round robin, skipping a
+core whose head request cannot be admitted.
 
 Stash path
 ----------
@@ -294,7 +303,8 @@ sweep and returns one for every beat it takes.
      - Handle and response of the completed write
 
 Inside the slice, ``kl_stq`` holds two operations and offers its head to
-ingress as the stash source. It is ready only after the tag sweep. When
+``kl_aux_arb`` as the stash source, which passes it to the aux slot of
+ingress in turn with maintenance. It is ready only after the tag sweep. When
 ingress admits the head, the tracker it allocates takes the handle and
 whole-line flag, and ``kl_trk_stash`` writes the strobes and data into a RAM
 of one line per tracker at the tracker's index. The tracker then runs one of
@@ -327,8 +337,8 @@ four flows that the pipeline chooses at P4.
 The merge slot of ``kl_data`` takes one device line at a time. A whole line
 is encoded and written in the cycle it arrives when the read slot leaves its
 bank free, and otherwise waits in the slot for the next write slot. Either
-way it goes ahead of the tracker queue. A partial line first reads its way in the read slot,
-after the P4 hit read and ahead of the tracker queue. At D4 the corrected
+way it goes ahead of the tracker queue. A partial line first reads its way
+in the read slot, after the P4 hit read and ahead of the tracker queue. At D4 the corrected
 old line and the device bytes are merged under the strobes and every word is
 encoded again, and a word whose old value was uncorrectable and whose bytes
 are not all covered is given the poison code. The bank of the merge takes no
@@ -337,6 +347,80 @@ nothing at D4, apart from its error event. Because the merge can pass the
 tracker queue, a tracker sends its line to the merge slot only when no other
 request of its own to that way is still queued (its victim read has reached
 D4 and its earlier array write is done).
+
+Scrub corrections have a write slot of their own in ``kl_data``. A
+corrected line waits there for a write slot after the merge writes and
+ahead of the tracker queue.
+
+Maintenance
+-----------
+
+The engine is split between the top level and the slices. ``kl_mnt``, in the
+register block's reset domain, checks a start, holds busy and done, sends the
+operation to every slice that takes part and waits for each one's finish.
+Each slice runs a ``kl_mnt_walk`` that turns the operation into line
+operations for the aux slot of ingress.
+
+A walker offers its lines as probes. A probe is a lookup without a tracker:
+it reads the tags, decides at P4 what the line needs, and acts at once when
+the answer is nothing or a plain tag write (an invalidate of a line with no
+holder and no dirty data). Its result goes back to the walker. A probe that
+finds work for a tracker (a snoop, a write to memory), a way that a tracker
+owns, or an active tracker for its line changes nothing and is queued in
+the walker's retry queue. Retries go out as normal line operations in the
+snoop-driven pool, which run their flows in parallel, up to four at a time.
+One probe can be admitted per cycle, and the walk steps through sets before
+ways, so neighbouring lookups never meet the set interlock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Walk
+     - Lines offered
+   * - Set/way
+     - The one way, by set and way (``OP_SW_*``)
+   * - All, or a range larger than the slice
+     - Every set of way 0, then of way 1 and so on, by set and way. For a
+       range the pipeline acts only on lines inside it
+   * - Range no larger than the slice
+     - The slice's one line of each aligned group of ``NUM_SLICES`` lines
+       in the range, by address (``OP_MNT_*``)
+
+A line operation by set and way skips the tracker compare at P1, because it
+has no line yet. At P3 it takes the entry of its way. When a tracker owns the
+way, the result is a wait for a retirement in the set, as for a miss without
+a candidate, so a late write of old data can never follow a newer owner's
+data. Otherwise the line found there is handed to the tracker as its victim
+line (result ``RES_MNT``), which makes every later request for the line, and
+every request waiting to re-enter for it, chain behind the tracker. A line
+operation by address chains at P1 like a core request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Action
+     - Tracker flow
+   * - ``ACT_MNT_CLEAN``
+     - ``SNP_SHARED`` to an E or M holder. Returned data is written to the
+       array, then a dirty line is read from the array into an
+       eviction-buffer entry, which is committed. The tag is rewritten clean
+   * - ``ACT_MNT_INV``
+     - ``SNP_INV`` to every holder, returned data is dropped in the tracker
+       buffer, and the tag is rewritten invalid
+   * - ``ACT_MNT_FLUSH``
+     - The victim flow of a fill without the fill: an entry is reserved
+       before ``SNP_INV`` when the line is dirty or held exclusive, the data
+       goes to it from the holder or the array, and the tag is rewritten
+       invalid
+
+A walker is finished when its walk is over, no probe is in flight, its
+retry queue is empty and no maintenance tracker is active. For an
+invalidate it reports at once. For a clean it takes a snapshot of the
+eviction buffer's busy flags and reports when every entry of the snapshot
+has been freed by its write response. A dirty victim that a set/way walk
+never finds because it already sits in the buffer is therefore covered too.
 
 Arrays
 ------

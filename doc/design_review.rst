@@ -52,7 +52,8 @@ First review
        in the old line), and the scoreboard's owned-way check of every
        set/way and scrub lookup. The first engine failed
        ``tb-mnt-sw-owned`` (the operation completed without waiting for the
-       fill), and both tests pass on the fixed one
+       fill), and both tests pass on the fixed one. ``tb-mnt-smoke`` and ``tb-scrub-smoke`` run set/way walks with the
+       rule in place, and ``kl_chk_pipe`` checks every probe
    * - 4
      - A stuck tag bit gives a correctable error on every read; each lookup
        corrects, writes back and replays forever.
@@ -156,11 +157,14 @@ First review
      - Maintenance or scrub started during the initialization sweep reads
        unswept tags and writes garbage to memory.
      - medium
-     - Ingress admits nothing from any source until the sweep is done.
+     - Ingress admits nothing from any source until the sweep is done, and
+       a maintenance start during the sweep is refused.
      - ``kl_chk_ingress`` (no admission before the sweep, in every
-       simulation), ``pipe-reset-mid``, ``tb-reset-mid``, and
-       ``tb-mnt-reset`` (starts refused in the first cycle after reset and
-       after a reset in mid-flush)
+       simulation), ``kl_chk_mnt`` (never busy before the sweep ends),
+       ``test-mnt`` and ``tb-apb-reset`` (start during the sweep refused),
+       ``pipe-reset-mid``, ``tb-reset-mid``, and ``tb-mnt-reset`` (starts
+       refused in the first cycle after reset and after a reset in
+       mid-flush)
 
 Second review
 -------------
@@ -209,7 +213,9 @@ Second review
      - ``tb-mnt-done-wait`` (write responses held back),
        ``tb-mnt-evb-victim`` (a victim's write in flight during a set/way
        flush), ``test-model-mnt``, and the done check of the scoreboard in
-       every maintenance test
+       every maintenance test, ``tb-mnt-smoke`` and
+       ``tb-mnt-flush-slice`` (memory holds every dirty line when done is
+       read), and ``kl_chk_mnt`` (done only after every slice finished)
 
 Protocol-model findings
 -----------------------

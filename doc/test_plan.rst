@@ -140,6 +140,13 @@ Functions
        scrub's tag correction is not covered
    * - Memory read and write errors logged with the memory's response code
      - ``tb-errlog-resp``
+   * - Maintenance engine and patrol scrub
+     - ``test-mnt`` (start rules, busy, done and the interrupt),
+       ``tb-mnt-smoke`` and ``tb-mnt-smoke-s4`` (every operation and scope
+       against memory and core states), ``tb-mnt-traffic`` (clean under
+       dirty-victim traffic), ``tb-scrub-smoke`` (correction and logging)
+       and ``tb-mnt-flush-slice`` (its own flush figure), which check
+       without the scoreboard
 
 Invariants
 ----------
@@ -207,7 +214,8 @@ Design-review findings
      - ``tb-narrow-mask``, ``tb-narrow-random``, ``tb-apb``
    * - Scrub or set/way maintenance racing a tracker
      - ``tb-mnt-sw-owned``, ``tb-scrub-owned``, and the owned-way check of
-       the scoreboard in every test
+       the scoreboard in every test. ``tb-mnt-traffic`` runs a set/way walk
+       among core traffic with the checkers on
    * - Maintenance done before memory acknowledges the eviction buffer
      - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim``, ``test-model-mnt``, and
        the done check of the scoreboard in every maintenance test

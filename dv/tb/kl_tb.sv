@@ -160,13 +160,13 @@ module kl_tb #(
     assign u_probe_if.retire_valid = dut.g_slice[s].u_slice.u_mon_slice.retire_valid;
     assign u_probe_if.retire_trk = dut.g_slice[s].u_slice.u_mon_slice.retire_trk;
 
-    // The slice monitor does not report maintenance probes on this RTL
-    assign u_probe_if.walk_adm_valid = 1'b0;
-    assign u_probe_if.walk_adm_op = '0;
-    assign u_probe_if.walk_adm_line = '0;
-    assign u_probe_if.walk_res_valid = 1'b0;
-    assign u_probe_if.walk_res_way = '0;
-    assign u_probe_if.walk_res_act = '0;
+    // Maintenance probes
+    assign u_probe_if.walk_adm_valid = dut.g_slice[s].u_slice.u_mon_slice.walk_adm_valid;
+    assign u_probe_if.walk_adm_op = dut.g_slice[s].u_slice.u_mon_slice.walk_adm_op;
+    assign u_probe_if.walk_adm_line = dut.g_slice[s].u_slice.u_mon_slice.walk_adm_line;
+    assign u_probe_if.walk_res_valid = dut.g_slice[s].u_slice.u_mon_slice.walk_res_valid;
+    assign u_probe_if.walk_res_way = dut.g_slice[s].u_slice.u_mon_slice.walk_res_way;
+    assign u_probe_if.walk_res_act = dut.g_slice[s].u_slice.u_mon_slice.walk_res_act;
 
     initial begin
       mem_vifs[s]   = u_mem_if;

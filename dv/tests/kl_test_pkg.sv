@@ -21,6 +21,7 @@ package kl_test_pkg;
   `include "kl_mnt_seq.svh"
   `include "kl_tests_mnt.svh"
   `include "kl_tests_stash_slice.svh"
+  `include "kl_tests_mnt_smoke.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -216,6 +217,20 @@ package kl_test_pkg;
       end
       "mnt_flush_cycles": begin
         kl_test_mnt_flush_cycles t = new();
+      "mnt_smoke": begin
+        kl_test_mnt_smoke t = new();
+        test = t;
+      end
+      "scrub_smoke": begin
+        kl_test_scrub_smoke t = new();
+        test = t;
+      end
+      "mnt_traffic": begin
+        kl_test_mnt_traffic t = new();
+        test = t;
+      end
+      "mnt_flush_slice": begin
+        kl_test_mnt_flush_slice t = new();
         test = t;
       end
       default: test = null;

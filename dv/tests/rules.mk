@@ -47,7 +47,12 @@ TB_TESTS := \
   tb-ded-hit:ded_hit:1:64:8:4:1 \
   tb-stash-slice:stash_slice:1:64:8:4:1 \
   tb-stash-slice-s2:stash_slice:2:64:8:4:2 \
-  tb-stash-stream:stash_stream:8:256:16:16:1
+  tb-stash-stream:stash_stream:8:256:16:16:1 \
+  tb-mnt-smoke:mnt_smoke:1:64:8:4:1 \
+  tb-mnt-smoke-s4:mnt_smoke:4:64:8:8:2 \
+  tb-scrub-smoke:scrub_smoke:1:64:8:4:1 \
+  tb-mnt-traffic:mnt_traffic:2:64:8:8:5 \
+  tb-mnt-flush-slice:mnt_flush_slice:1:256:16:16:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)
@@ -115,9 +120,7 @@ $(foreach t,$(MNT_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
 .PHONY: tb-mnt $(MNT_TARGETS) $(addprefix vl-,$(MNT_TARGETS))
 tb-mnt: $(MNT_TARGETS)
 
-# The error-log test runs in the suite. The maintenance engine and scrub are
-# not in the RTL yet, so the other tests run only through tb-mnt for now.
-TEST_TARGETS += tb-errlog-resp
+TEST_TARGETS += $(MNT_TARGETS)
 
 # Checks the stash port held off, which it no longer is; it is replaced by the
 # stash tests once the slices take line operations

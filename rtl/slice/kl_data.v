@@ -247,6 +247,17 @@ module kl_data #(
   reg [WAY_W-1:0] err_way_d4;
   reg [ERR_SYN_W-1:0] err_syn_d4;
 
+  // Corrected line of a scrub read, written back ahead of the tracker queue.
+  // The scrub tracker owns the way until this write is done, and it runs
+  // alone, so one register holds every correction in flight.
+  reg fix_valid;
+  reg [SET_W-1:0] fix_set;
+  reg [WAY_W-1:0] fix_way;
+  reg [TRK_W-1:0] fix_trk;
+  reg [LINE_BITS-1:0] fix_data;
+  wire [DATA_BANK_W-1:0] fix_bank = fix_set[DATA_BANK_W-1:0];
+  wire write_fix;
+  wire [LINE_BITS-1:0] wr_line;
 
   genvar b;
   genvar k;
@@ -265,17 +276,18 @@ module kl_data #(
   assign read_entry = read_head ? head : second;
 
   // Give the write slot to the oldest write whose bank the read leaves
-  // free. Merge writes, when they arrive, go ahead of the tracker queue.
-  // A whole line that finds its bank free is written as it arrives. The merge
-  // bank takes no other write from its read to its write.
+  // free. Merge writes go first, then scrub corrections, then the tracker
+  // queue. A whole line that finds its bank free is written as it arrives.
+  // The merge bank takes no other tracker write from its read to its write.
   assign mrg_direct = trk_mrg_valid & trk_mrg_full & (mrg_state == MS_IDLE) &
       ~(read_any & (read_bank == trk_mrg_set[DATA_BANK_W-1:0]));
   assign mrg_write = (mrg_state == MS_WRITE) & ~(read_any & (read_bank == mrg_bank));
+  assign write_fix = fix_valid & ~(read_any & (read_bank == fix_bank)) & ~mrg_write & ~mrg_direct;
   assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank)) &
-      ~mrg_write & ~mrg_direct & ~(mrg_hold & (head_bank == mrg_bank));
+      ~mrg_write & ~mrg_direct & ~fix_valid & ~(mrg_hold & (head_bank == mrg_bank));
   assign write_second = second_valid & second_write & ~head_write & bypass_ok &
       (second_set != head_set) & ~(read_any & (read_bank == second_bank)) & ~mrg_write &
-      ~mrg_direct & ~(mrg_hold & (second_bank == mrg_bank));
+      ~mrg_direct & ~fix_valid & ~(mrg_hold & (second_bank == mrg_bank));
   assign write_entry = write_head ? head : second;
 
   assign take_head = read_head | write_head;
@@ -368,6 +380,8 @@ module kl_data #(
     end
   end
 
+  assign wr_line = fix_valid ? fix_data : wr_data_head;
+
   // Encode the write line
   generate
     for (k = 0; k < WORDS; k = k + 1) begin : g_enc
@@ -375,7 +389,7 @@ module kl_data #(
           .DATA_W (WORD_DATA_W),
           .CHECK_W(WORD_CHECK_W)
       ) u_enc (
-          .data (wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]),
+          .data (wr_line[k*WORD_DATA_W+:WORD_DATA_W]),
           .check(wr_check[k*WORD_CHECK_W+:WORD_CHECK_W])
       );
     end
@@ -470,7 +484,7 @@ module kl_data #(
       dat_mrg_done_trk <= {TRK_W{1'b0}};
     end else begin
       rd_valid_d1 <= read_any;
-      wr_valid_d1 <= write_head | write_second | mrg_write | mrg_direct;
+      wr_valid_d1 <= write_fix | write_head | write_second | mrg_write | mrg_direct;
       rd_mrg_d1 <= mrg_read;
       wr_mrg_d1 <= mrg_write | mrg_direct;
       dat_mrg_done_valid <= mrg_write | mrg_direct;
@@ -502,16 +516,22 @@ module kl_data #(
     if (mrg_write) begin
       wr_bank_d1 <= mrg_bank;
       wr_addr_d1 <= {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
+      wr_trk_d1  <= write_entry[TRK_W-1:0];
     end else if (mrg_direct) begin
       wr_bank_d1 <= trk_mrg_set[DATA_BANK_W-1:0];
       wr_addr_d1 <= {trk_mrg_set[SET_W-1:DATA_BANK_W], trk_mrg_way};
+      wr_trk_d1  <= write_entry[TRK_W-1:0];
+    end else if (fix_valid) begin
+      wr_bank_d1 <= fix_bank;
+      wr_addr_d1 <= {fix_set[SET_W-1:DATA_BANK_W], fix_way};
+      wr_trk_d1  <= fix_trk;
     end else begin
       wr_bank_d1 <= write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
       wr_addr_d1 <= {
         write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
       };
+      wr_trk_d1 <= write_entry[TRK_W-1:0];
     end
-    wr_trk_d1 <= write_entry[TRK_W-1:0];
   end
 
   generate
@@ -525,7 +545,7 @@ module kl_data #(
           };
         end else begin
           wr_code_d1[k*WORD_W+:WORD_W] <= {
-            wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_data_head[k*WORD_DATA_W+:WORD_DATA_W]
+            wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_line[k*WORD_DATA_W+:WORD_DATA_W]
           };
         end
       end
@@ -646,6 +666,29 @@ module kl_data #(
     err_way_d4 <= rd_way_d3;
     err_syn_d4 <= (|double_d3) ? syndrome_d3[double_word*WORD_CHECK_W+:WORD_CHECK_W] :
         syndrome_d3[single_word*WORD_CHECK_W+:WORD_CHECK_W];
+  end
+
+  // Hold a scrub read's correction until the write slot takes it
+  wire fix_take = rd_valid_d3 & (rd_tag_d3[DT_KIND_LSB+:DK_W] == DK_SCRUB) & (|single_d3) &
+      ~(|double_d3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_valid <= 1'b0;
+    end else if (fix_take) begin
+      fix_valid <= 1'b1;
+    end else if (write_fix) begin
+      fix_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fix_take) begin
+      fix_set  <= rd_set_d3;
+      fix_way  <= rd_way_d3;
+      fix_trk  <= rd_tag_d3[DT_TRK_LSB+:TRK_W];
+      fix_data <= fixed_d3;
+    end
   end
 
   // Report errors; the trackers name the line

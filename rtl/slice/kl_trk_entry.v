@@ -71,6 +71,9 @@ module kl_trk_entry #(
     gnt_sdat,
     gnt_stc,
     evb_free_err,
+    d4_scrub_en,
+    d4_scrub_fix,
+    dat_rd_scrub,
     active,
     own_valid,
     set,
@@ -195,6 +198,8 @@ module kl_trk_entry #(
   input wire wr_done_en;
   input wire d4_evb_en;
   input wire d4_bad_en;
+  input wire d4_scrub_en;
+  input wire d4_scrub_fix;
 
   // Stash line operations
   input wire d4_core_en;
@@ -237,6 +242,7 @@ module kl_trk_entry #(
   output reg [EVB_W-1:0] evb_idx;
   output wire rq_dat_rd;
   output wire dat_rd_evb;
+  output wire dat_rd_scrub;
   output wire [DDAT_OP_W-1:0] data_op;
   output wire rq_buf;
   output reg buf_to_arr;
@@ -290,6 +296,11 @@ module kl_trk_entry #(
   localparam [SS_W-1:0] SS_FAIL = 4'd6;
   localparam [SS_W-1:0] SS_EALLOC = 4'd7;
   localparam [SS_W-1:0] SS_BRESP = 4'd8;
+  localparam MS_W = 2;
+  localparam [MS_W-1:0] MS_SNOOP = 2'd0;
+  localparam [MS_W-1:0] MS_WRITE = 2'd1;
+  localparam [MS_W-1:0] MS_EVICT = 2'd2;
+  localparam [MS_W-1:0] MS_READ = 2'd3;
 
   localparam NW_W = 3;
   localparam [NW_W-1:0] NW_BLOCK = 3'd4;
@@ -333,6 +344,9 @@ module kl_trk_entry #(
   reg f_tag;
   reg tag_done;
   reg data_bad;
+  reg f_srd;
+  reg srd_wait;
+  reg scrub_fix;
   reg [HS_W-1:0] hs_step;
   reg full;
   reg f_sdat;
@@ -340,6 +354,8 @@ module kl_trk_entry #(
   reg crd_wait;
   reg st_fail;
   reg [SS_W-1:0] ss_step;
+  reg [MS_W-1:0] ms_step;
+  reg ms_done;
 
   // Field views
   wire [NUM_CORES-1:0] core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core;
@@ -365,6 +381,8 @@ module kl_trk_entry #(
   wire dev_rd_hit = (act == ACT_DEV_RD) & own;
   wire stash_wr = (act == ACT_STASH_HIT) | (act == ACT_STASH_FILL);
   wire vic_done = ~vic_pend & ~f_vrd & ~vrd_wait;
+  wire is_mnt = (act == ACT_MNT_CLEAN) | (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH);
+  wire snp_evict = snp_backinv | (act == ACT_MNT_FLUSH);
 
   // A shared read whose holder kept nothing gets the line exclusive
   wire kept_other = |(snp_keep & ~core_bit);
@@ -387,24 +405,30 @@ module kl_trk_entry #(
       ACT_DEV_MEM: flow_done = (ss_step == SS_END) & ~f_stc & ~f_commit;
       ACT_STASH_HIT, ACT_STASH_FILL:
       flow_done = (ss_step == SS_END) & ~f_stc & buf_quiet & vic_quiet & snp_quiet;
+      ACT_MNT_CLEAN: flow_done = ms_done & vic_quiet & buf_quiet;
+      ACT_MNT_INV: flow_done = snp_complete;
+      ACT_MNT_FLUSH: flow_done = vic_quiet & snp_complete;
+      ACT_SCRUB: flow_done = ~f_srd & ~srd_wait & (~scrub_fix | arr_done);
       default: flow_done = 1'b1;
     endcase
   end
 
-  wire needs_fin = is_fill | is_snoop | (act == ACT_WB_GO) | ((act == ACT_DATA) & data_bad) |
-      stash_wr | dev_rd_hit;
+  wire needs_fin = is_fill | is_snoop | is_mnt | (act == ACT_WB_GO) |
+      ((act == ACT_DATA) & data_bad) | stash_wr | dev_rd_hit;
   wire run = state == TS_RUN;
 
   // Requests
   assign rq_drsp = run & f_drsp;
-  assign rq_snp = run & f_snp & (~snp_backinv | ~vic_evb | evb_have);
-  assign snp_op = (snp_backinv | (act == ACT_SNP_INV) | (act == ACT_STASH_HIT)) ? SNP_INV : SNP_SHARED;
+  assign rq_snp = run & f_snp & (~snp_evict | ~vic_evb | evb_have);
+  assign snp_op = (snp_backinv | (act == ACT_SNP_INV) | (act == ACT_STASH_HIT) |
+      (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH)) ? SNP_INV : SNP_SHARED;
   assign snp_line = snp_backinv ? vic_line : line;
   assign rq_ar = run & f_ar;
   assign rq_ealloc = run & f_ealloc;
   assign rq_commit = run & f_commit;
-  assign rq_dat_rd = run & (f_vrd | f_crd);
+  assign rq_dat_rd = run & (f_vrd | f_crd | f_srd);
   assign dat_rd_evb = f_vrd;
+  assign dat_rd_scrub = f_srd & ~f_vrd;
   assign rq_buf = run & f_buf;
   assign rq_tag = run & f_tag;
   assign rq_retire = state == TS_DONE;
@@ -438,6 +462,14 @@ module kl_trk_entry #(
         fin[TE_EXCL_BIT] = 1'b1;
         fin[TE_CV_LSB+:NUM_CORES] = core_bit;
       end
+      ACT_MNT_CLEAN: begin
+        fin[TE_DIRTY_BIT] = 1'b0;
+        if (|snp_mask) begin
+          fin[TE_EXCL_BIT] = 1'b0;
+          fin[TE_CV_LSB+:NUM_CORES] = snp_keep;
+        end
+      end
+      ACT_MNT_INV, ACT_MNT_FLUSH: fin = {TE_DATA_W{1'b0}};
       ACT_WB_GO: begin
         fin[TE_DIRTY_BIT] = 1'b1;
         fin[TE_EXCL_BIT] = 1'b0;
@@ -501,6 +533,9 @@ module kl_trk_entry #(
       core <= alloc_core;
       rid <= alloc_rid;
       req_way <= alloc_way;
+    end else if (res_en && (res_kind == RES_MNT)) begin
+      // A set and way operation learns its line here
+      line <= res_vic_line;
     end
   end
 
@@ -576,7 +611,7 @@ module kl_trk_entry #(
         default: begin
           state <= TS_RUN;
           nw_count <= {NW_W{1'b0}};
-          own <= (res_kind == RES_HIT) | (res_kind == RES_MISS);
+          own <= (res_kind == RES_HIT) | (res_kind == RES_MISS) | (res_kind == RES_MNT);
         end
       endcase
     end else if (rechain) begin
@@ -628,6 +663,9 @@ module kl_trk_entry #(
       f_tag <= 1'b0;
       tag_done <= 1'b0;
       data_bad <= 1'b0;
+      f_srd <= 1'b0;
+      srd_wait <= 1'b0;
+      scrub_fix <= 1'b0;
       hs_step <= HS_SNOOP;
       f_sdat <= 1'b0;
       sdat_to_evb <= 1'b0;
@@ -636,6 +674,8 @@ module kl_trk_entry #(
       crd_wait <= 1'b0;
       st_fail <= 1'b0;
       ss_step <= SS_WAIT;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
     end else if (alloc_en | retiring) begin
       f_drsp <= 1'b0;
       f_snp <= 1'b0;
@@ -665,6 +705,9 @@ module kl_trk_entry #(
       f_tag <= 1'b0;
       tag_done <= 1'b0;
       data_bad <= 1'b0;
+      f_srd <= 1'b0;
+      srd_wait <= 1'b0;
+      scrub_fix <= 1'b0;
       hs_step <= HS_SNOOP;
       f_sdat <= 1'b0;
       f_stc <= 1'b0;
@@ -672,12 +715,16 @@ module kl_trk_entry #(
       crd_wait <= 1'b0;
       st_fail <= 1'b0;
       ss_step <= SS_WAIT;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
     end else if (res_en) begin
       // Start the flow chosen at P4
       hs_step <= HS_SNOOP;
       ss_step <= SS_WAIT;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
       case (res_act)
-        ACT_DATA: ack_open <= 1'b1;
+        ACT_DATA:  ack_open <= 1'b1;
         ACT_COMP: begin
           f_drsp  <= 1'b1;
           drsp_op <= DRSP_COMP;
@@ -700,6 +747,25 @@ module kl_trk_entry #(
           udat_open <= res_vic_valid & res_vic_evb & (|res_vic_mask);
           udat_mask <= res_vic_mask;
           udat_evb <= 1'b1;
+        end
+        ACT_SCRUB: f_srd <= 1'b1;
+        ACT_MNT_CLEAN, ACT_MNT_INV: begin
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= 1'b0;
+        end
+        ACT_MNT_FLUSH: begin
+          f_ealloc <= res_vic_evb;
+          vic_pend <= res_vic_evb;
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= res_vic_evb;
         end
         ACT_WB_GO: begin
           f_drsp  <= 1'b1;
@@ -779,6 +845,9 @@ module kl_trk_entry #(
         if (f_vrd) begin
           f_vrd <= 1'b0;
           vrd_wait <= 1'b1;
+        end else if (f_srd) begin
+          f_srd <= 1'b0;
+          srd_wait <= 1'b1;
         end else begin
           f_crd <= 1'b0;
           ack_open <= ~stash;
@@ -821,6 +890,10 @@ module kl_trk_entry #(
       end
       if (wr_done_en) arr_done <= 1'b1;
       if (d4_bad_en) data_bad <= 1'b1;
+      if (d4_scrub_en & srd_wait) begin
+        srd_wait  <= 1'b0;
+        scrub_fix <= d4_scrub_fix;
+      end
       if (d4_evb_en & vrd_wait) begin
         vrd_wait <= 1'b0;
         f_commit <= 1'b1;
@@ -986,6 +1059,39 @@ module kl_trk_entry #(
             hs_step <= HS_ACK;
           end
           default:  hs_step <= HS_ACK;
+        endcase
+      end
+
+      // Clean: store returned data in the array, then copy the line to the
+      // eviction buffer when it was dirty
+      if (run & (act == ACT_MNT_CLEAN) & ~ms_done) begin
+        case (ms_step)
+          MS_SNOOP:
+          if (snp_complete) begin
+            if (snp_data) begin
+              f_buf <= 1'b1;
+              buf_issued <= 1'b1;
+              buf_to_arr <= 1'b1;
+              buf_to_dout <= 1'b0;
+              ms_step <= MS_WRITE;
+            end else begin
+              ms_step <= MS_EVICT;
+            end
+          end
+          MS_WRITE: if (buf_quiet & arr_done) ms_step <= MS_EVICT;
+          MS_EVICT: begin
+            if (vic_dirty | snp_data) begin
+              f_ealloc <= 1'b1;
+              ms_step  <= MS_READ;
+            end else begin
+              ms_done <= 1'b1;
+            end
+          end
+          default:
+          if (evb_have & ~f_ealloc) begin
+            f_vrd   <= 1'b1;
+            ms_done <= 1'b1;
+          end
         endcase
       end
 

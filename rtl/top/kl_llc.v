@@ -230,6 +230,30 @@ module kl_llc #(
   wire [            NUM_SLICES-1:0] slice_init_done;
   wire [            NUM_SLICES-1:0] slice_err_event;
 
+  // Maintenance
+  wire [                       1:0] regs_mnt_op;
+  wire [                       1:0] regs_mnt_scope;
+  wire [                      15:0] regs_mnt_set;
+  wire [                       3:0] regs_mnt_way;
+  wire [                       2:0] regs_mnt_slice;
+  wire [                      37:0] regs_mnt_first;
+  wire [                      37:0] regs_mnt_last;
+  wire                              regs_mnt_start;
+  wire                              regs_mnt_done_clear;
+  wire                              regs_init_done;
+  wire                              mnt_refuse;
+  wire                              mnt_busy;
+  wire                              mnt_done;
+  wire                              mnt_done_event;
+  wire [            NUM_SLICES-1:0] mnt_req_valid;
+  wire [                       1:0] mnt_req_op;
+  wire [                       1:0] mnt_req_scope;
+  wire [                 SET_W-1:0] mnt_req_set;
+  wire [                 WAY_W-1:0] mnt_req_way;
+  wire [                      37:0] mnt_req_first;
+  wire [                      37:0] mnt_req_last;
+  wire [            NUM_SLICES-1:0] slice_mnt_done;
+
   // Fabric to slices
   wire [  NUM_SLICES*NUM_CORES-1:0] fab_req_valid;
   wire [       NUM_CORES*REQ_W-1:0] fab_req_flit;
@@ -272,34 +296,80 @@ module kl_llc #(
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) u_regs (
-      .clk               (clk),
-      .rst_n             (top_rst_n),
-      .apb_psel          (apb_psel),
-      .apb_penable       (apb_penable),
-      .apb_pwrite        (apb_pwrite),
-      .apb_paddr         (apb_paddr),
-      .apb_pwdata        (apb_pwdata),
-      .apb_pstrb         (apb_pstrb),
-      .apb_pprot         (apb_pprot),
-      .apb_pready        (apb_pready),
-      .apb_prdata        (apb_prdata),
-      .apb_pslverr       (apb_pslverr),
-      .irq               (irq),
-      .cfg_way_mask      (cfg_way_mask),
-      .cfg_quota         (cfg_quota),
-      .cfg_stash_class   (cfg_stash_class),
-      .cfg_epoch_log2    (cfg_epoch_log2),
-      .cfg_scrub_enable  (cfg_scrub_enable),
-      .cfg_scrub_interval(cfg_scrub_interval),
-      .regs_req_valid    (regs_req_valid),
-      .regs_req_write    (regs_req_write),
-      .regs_req_addr     (regs_req_addr),
-      .regs_req_wdata    (regs_req_wdata),
-      .slice_regs_ack    (slice_regs_ack),
-      .slice_regs_rdata  (slice_regs_rdata),
-      .slice_regs_err    (slice_regs_err),
-      .slice_init_done   (slice_init_done),
-      .slice_err_event   (slice_err_event)
+      .clk                (clk),
+      .rst_n              (top_rst_n),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pprot          (apb_pprot),
+      .apb_pready         (apb_pready),
+      .apb_prdata         (apb_prdata),
+      .apb_pslverr        (apb_pslverr),
+      .irq                (irq),
+      .cfg_way_mask       (cfg_way_mask),
+      .cfg_quota          (cfg_quota),
+      .cfg_stash_class    (cfg_stash_class),
+      .cfg_epoch_log2     (cfg_epoch_log2),
+      .cfg_scrub_enable   (cfg_scrub_enable),
+      .cfg_scrub_interval (cfg_scrub_interval),
+      .regs_req_valid     (regs_req_valid),
+      .regs_req_write     (regs_req_write),
+      .regs_req_addr      (regs_req_addr),
+      .regs_req_wdata     (regs_req_wdata),
+      .slice_regs_ack     (slice_regs_ack),
+      .slice_regs_rdata   (slice_regs_rdata),
+      .slice_regs_err     (slice_regs_err),
+      .slice_init_done    (slice_init_done),
+      .slice_err_event    (slice_err_event),
+      .regs_mnt_op        (regs_mnt_op),
+      .regs_mnt_scope     (regs_mnt_scope),
+      .regs_mnt_set       (regs_mnt_set),
+      .regs_mnt_way       (regs_mnt_way),
+      .regs_mnt_slice     (regs_mnt_slice),
+      .regs_mnt_first     (regs_mnt_first),
+      .regs_mnt_last      (regs_mnt_last),
+      .regs_mnt_start     (regs_mnt_start),
+      .regs_mnt_done_clear(regs_mnt_done_clear),
+      .regs_init_done     (regs_init_done),
+      .mnt_refuse         (mnt_refuse),
+      .mnt_busy           (mnt_busy),
+      .mnt_done           (mnt_done),
+      .mnt_done_event     (mnt_done_event)
+  );
+
+  kl_mnt #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_mnt (
+      .clk                (clk),
+      .rst_n              (top_rst_n),
+      .init_done          (regs_init_done),
+      .regs_mnt_op        (regs_mnt_op),
+      .regs_mnt_scope     (regs_mnt_scope),
+      .regs_mnt_set       (regs_mnt_set),
+      .regs_mnt_way       (regs_mnt_way),
+      .regs_mnt_slice     (regs_mnt_slice),
+      .regs_mnt_first     (regs_mnt_first),
+      .regs_mnt_last      (regs_mnt_last),
+      .regs_mnt_start     (regs_mnt_start),
+      .regs_mnt_done_clear(regs_mnt_done_clear),
+      .mnt_refuse         (mnt_refuse),
+      .mnt_busy           (mnt_busy),
+      .mnt_done           (mnt_done),
+      .mnt_done_event     (mnt_done_event),
+      .mnt_req_valid      (mnt_req_valid),
+      .mnt_req_op         (mnt_req_op),
+      .mnt_req_scope      (mnt_req_scope),
+      .mnt_req_set        (mnt_req_set),
+      .mnt_req_way        (mnt_req_way),
+      .mnt_req_first      (mnt_req_first),
+      .mnt_req_last       (mnt_req_last),
+      .slice_mnt_done     (slice_mnt_done)
   );
 
   kl_fab #(
@@ -371,77 +441,87 @@ module kl_llc #(
           .NUM_WAYS  (NUM_WAYS),
           .NUM_CORES (NUM_CORES)
       ) u_slice (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .cfg_slice_id    (SLICE_ID),
-          .cfg_way_mask    (cfg_way_mask),
-          .cfg_quota       (cfg_quota),
-          .cfg_epoch_log2  (cfg_epoch_log2),
-          .fab_req_valid   (fab_req_valid[s*NUM_CORES+:NUM_CORES]),
-          .fab_req_flit    (fab_req_flit),
-          .slice_req_ready (slice_req_ready[s*NUM_CORES+:NUM_CORES]),
-          .fab_ursp_valid  (fab_ursp_valid[s]),
-          .fab_ursp_flit   (fab_ursp_flit[s*URSP_W+:URSP_W]),
-          .fab_ursp_core   (fab_ursp_core[s*4+:4]),
-          .fab_udat_valid  (fab_udat_valid[s]),
-          .fab_udat_flit   (fab_udat_flit[s*UDAT_W+:UDAT_W]),
-          .fab_udat_core   (fab_udat_core[s*4+:4]),
-          .slice_snp_valid (slice_snp_valid[s]),
-          .slice_snp_core  (slice_snp_core[s*4+:4]),
-          .slice_snp_flit  (slice_snp_flit[s*SNP_W+:SNP_W]),
-          .fab_snp_ready   (fab_snp_ready[s]),
-          .slice_drsp_valid(slice_drsp_valid[s]),
-          .slice_drsp_core (slice_drsp_core[s*4+:4]),
-          .slice_drsp_flit (slice_drsp_flit[s*DRSP_W+:DRSP_W]),
-          .fab_drsp_ready  (fab_drsp_ready[s]),
-          .slice_dout_req  (slice_dout_req[s*NUM_DEST+:NUM_DEST]),
-          .fab_dout_gnt    (fab_dout_gnt[s*NUM_DEST+:NUM_DEST]),
-          .slice_dout_valid(slice_dout_valid[s]),
-          .slice_dout_dest (slice_dout_dest[s*DOUT_DEST_W+:DOUT_DEST_W]),
-          .slice_dout_flit (slice_dout_flit[s*DDAT_W+:DDAT_W]),
-          .stq_valid       (stq_valid[s]),
-          .stq_flit        (stq_flit),
-          .slice_stq_ready (slice_stq_ready[s]),
-          .slice_stc_valid (slice_stc_valid[s]),
-          .slice_stc_flit  (slice_stc_flit[s*STC_W+:STC_W]),
-          .regs_req_valid  (regs_req_valid[s]),
-          .regs_req_write  (regs_req_write),
-          .regs_req_addr   (regs_req_addr),
-          .regs_req_wdata  (regs_req_wdata),
-          .slice_regs_ack  (slice_regs_ack[s]),
-          .slice_regs_rdata(slice_regs_rdata[s*32+:32]),
-          .slice_regs_err  (slice_regs_err[s]),
-          .slice_init_done (slice_init_done[s]),
-          .slice_err_event (slice_err_event[s]),
-          .mem_arvalid     (mem_arvalid[s]),
-          .mem_arready     (mem_arready[s]),
-          .mem_arid        (mem_arid[s*6+:6]),
-          .mem_araddr      (mem_araddr[s*44+:44]),
-          .mem_arlen       (mem_arlen[s*8+:8]),
-          .mem_arsize      (mem_arsize[s*3+:3]),
-          .mem_arburst     (mem_arburst[s*2+:2]),
-          .mem_rvalid      (mem_rvalid[s]),
-          .mem_rready      (mem_rready[s]),
-          .mem_rid         (mem_rid[s*6+:6]),
-          .mem_rdata       (mem_rdata[s*256+:256]),
-          .mem_rresp       (mem_rresp[s*2+:2]),
-          .mem_rlast       (mem_rlast[s]),
-          .mem_awvalid     (mem_awvalid[s]),
-          .mem_awready     (mem_awready[s]),
-          .mem_awid        (mem_awid[s*6+:6]),
-          .mem_awaddr      (mem_awaddr[s*44+:44]),
-          .mem_awlen       (mem_awlen[s*8+:8]),
-          .mem_awsize      (mem_awsize[s*3+:3]),
-          .mem_awburst     (mem_awburst[s*2+:2]),
-          .mem_wvalid      (mem_wvalid[s]),
-          .mem_wready      (mem_wready[s]),
-          .mem_wdata       (mem_wdata[s*256+:256]),
-          .mem_wstrb       (mem_wstrb[s*32+:32]),
-          .mem_wlast       (mem_wlast[s]),
-          .mem_bvalid      (mem_bvalid[s]),
-          .mem_bready      (mem_bready[s]),
-          .mem_bid         (mem_bid[s*6+:6]),
-          .mem_bresp       (mem_bresp[s*2+:2])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .cfg_slice_id      (SLICE_ID),
+          .cfg_way_mask      (cfg_way_mask),
+          .cfg_quota         (cfg_quota),
+          .cfg_epoch_log2    (cfg_epoch_log2),
+          .cfg_scrub_enable  (cfg_scrub_enable),
+          .cfg_scrub_interval(cfg_scrub_interval),
+          .mnt_req_valid     (mnt_req_valid[s]),
+          .mnt_req_op        (mnt_req_op),
+          .mnt_req_scope     (mnt_req_scope),
+          .mnt_req_set       (mnt_req_set),
+          .mnt_req_way       (mnt_req_way),
+          .mnt_req_first     (mnt_req_first),
+          .mnt_req_last      (mnt_req_last),
+          .slice_mnt_done    (slice_mnt_done[s]),
+          .fab_req_valid     (fab_req_valid[s*NUM_CORES+:NUM_CORES]),
+          .fab_req_flit      (fab_req_flit),
+          .slice_req_ready   (slice_req_ready[s*NUM_CORES+:NUM_CORES]),
+          .fab_ursp_valid    (fab_ursp_valid[s]),
+          .fab_ursp_flit     (fab_ursp_flit[s*URSP_W+:URSP_W]),
+          .fab_ursp_core     (fab_ursp_core[s*4+:4]),
+          .fab_udat_valid    (fab_udat_valid[s]),
+          .fab_udat_flit     (fab_udat_flit[s*UDAT_W+:UDAT_W]),
+          .fab_udat_core     (fab_udat_core[s*4+:4]),
+          .slice_snp_valid   (slice_snp_valid[s]),
+          .slice_snp_core    (slice_snp_core[s*4+:4]),
+          .slice_snp_flit    (slice_snp_flit[s*SNP_W+:SNP_W]),
+          .fab_snp_ready     (fab_snp_ready[s]),
+          .slice_drsp_valid  (slice_drsp_valid[s]),
+          .slice_drsp_core   (slice_drsp_core[s*4+:4]),
+          .slice_drsp_flit   (slice_drsp_flit[s*DRSP_W+:DRSP_W]),
+          .fab_drsp_ready    (fab_drsp_ready[s]),
+          .slice_dout_req    (slice_dout_req[s*NUM_DEST+:NUM_DEST]),
+          .fab_dout_gnt      (fab_dout_gnt[s*NUM_DEST+:NUM_DEST]),
+          .slice_dout_valid  (slice_dout_valid[s]),
+          .slice_dout_dest   (slice_dout_dest[s*DOUT_DEST_W+:DOUT_DEST_W]),
+          .slice_dout_flit   (slice_dout_flit[s*DDAT_W+:DDAT_W]),
+          .stq_valid         (stq_valid[s]),
+          .stq_flit          (stq_flit),
+          .slice_stq_ready   (slice_stq_ready[s]),
+          .slice_stc_valid   (slice_stc_valid[s]),
+          .slice_stc_flit    (slice_stc_flit[s*STC_W+:STC_W]),
+          .regs_req_valid    (regs_req_valid[s]),
+          .regs_req_write    (regs_req_write),
+          .regs_req_addr     (regs_req_addr),
+          .regs_req_wdata    (regs_req_wdata),
+          .slice_regs_ack    (slice_regs_ack[s]),
+          .slice_regs_rdata  (slice_regs_rdata[s*32+:32]),
+          .slice_regs_err    (slice_regs_err[s]),
+          .slice_init_done   (slice_init_done[s]),
+          .slice_err_event   (slice_err_event[s]),
+          .mem_arvalid       (mem_arvalid[s]),
+          .mem_arready       (mem_arready[s]),
+          .mem_arid          (mem_arid[s*6+:6]),
+          .mem_araddr        (mem_araddr[s*44+:44]),
+          .mem_arlen         (mem_arlen[s*8+:8]),
+          .mem_arsize        (mem_arsize[s*3+:3]),
+          .mem_arburst       (mem_arburst[s*2+:2]),
+          .mem_rvalid        (mem_rvalid[s]),
+          .mem_rready        (mem_rready[s]),
+          .mem_rid           (mem_rid[s*6+:6]),
+          .mem_rdata         (mem_rdata[s*256+:256]),
+          .mem_rresp         (mem_rresp[s*2+:2]),
+          .mem_rlast         (mem_rlast[s]),
+          .mem_awvalid       (mem_awvalid[s]),
+          .mem_awready       (mem_awready[s]),
+          .mem_awid          (mem_awid[s*6+:6]),
+          .mem_awaddr        (mem_awaddr[s*44+:44]),
+          .mem_awlen         (mem_awlen[s*8+:8]),
+          .mem_awsize        (mem_awsize[s*3+:3]),
+          .mem_awburst       (mem_awburst[s*2+:2]),
+          .mem_wvalid        (mem_wvalid[s]),
+          .mem_wready        (mem_wready[s]),
+          .mem_wdata         (mem_wdata[s*256+:256]),
+          .mem_wstrb         (mem_wstrb[s*32+:32]),
+          .mem_wlast         (mem_wlast[s]),
+          .mem_bvalid        (mem_bvalid[s]),
+          .mem_bready        (mem_bready[s]),
+          .mem_bid           (mem_bid[s*6+:6]),
+          .mem_bresp         (mem_bresp[s*2+:2])
       );
     end
   endgenerate
@@ -496,8 +576,5 @@ module kl_llc #(
       .stash_ddat_flit  (stash_ddat_flit),
       .stash_ddat_credit(stash_ddat_credit)
   );
-
-  // Ignore what only the scrubber would use
-  wire unused_scrub = ^{cfg_scrub_enable, cfg_scrub_interval};
 
 endmodule
