@@ -217,6 +217,8 @@ package kl_test_pkg;
       end
       "mnt_flush_cycles": begin
         kl_test_mnt_flush_cycles t = new();
+        test = t;
+      end
       "mnt_smoke": begin
         kl_test_mnt_smoke t = new();
         test = t;
