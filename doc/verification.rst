@@ -1802,6 +1802,18 @@ The whole slice takes 0.16 lines per cycle, against 671,744 cycles for
 the slice's capacity takes exactly as long as the walk of all lines, because
 a range larger than the slice is walked by set and way.
 
+Results after the stash merge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the engine and scrub merged onto the stash path, every target of the
+table passes again at the same seeds, with probe decisions from the slice
+monitor, in 7 to 52 seconds each, and ``test-model-mnt`` passes. The flush
+figures are unchanged (25,876 cycles for all lines and for the range, 164
+for one line, 4 line operations at the peak). ``tb-mnt-all-random`` admitted
+329, 422 and 363 core requests in slice 0 during its three operations, and
+``tb-scrub-ecc`` saw 1,272 of 1,278 step gaps at exactly 6 cycles, none
+shorter.
+
 Maintenance smoke tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
