@@ -47,9 +47,13 @@ First review
      - high
      - Set and way operations learn the line at P3 and wait for the owning
        tracker; otherwise they own the line from P4.
-     - ``tb-mnt-smoke`` and ``tb-scrub-smoke`` run set/way walks with the rule in
-       place, and ``kl_chk_pipe`` checks every probe. No directed test yet
-       holds a way owned by a tracker while a set/way operation looks it up
+     - ``tb-mnt-sw-owned`` (set/way flush of a way a fill owns),
+       ``tb-scrub-owned`` (scrub of a way a fill owns, with a corrected error
+       in the old line), and the scoreboard's owned-way check of every
+       set/way and scrub lookup. The first engine failed
+       ``tb-mnt-sw-owned`` (the operation completed without waiting for the
+       fill), and both tests pass on the fixed one. ``tb-mnt-smoke`` and ``tb-scrub-smoke`` run set/way walks with the
+       rule in place, and ``kl_chk_pipe`` checks every probe
    * - 4
      - A stuck tag bit gives a correctable error on every read; each lookup
        corrects, writes back and replays forever.
@@ -166,7 +170,9 @@ First review
      - ``kl_chk_ingress`` (no admission before the sweep, in every
        simulation), ``kl_chk_mnt`` (never busy before the sweep ends),
        ``test-mnt`` and ``tb-apb-reset`` (start during the sweep refused),
-       ``pipe-reset-mid`` and ``tb-reset-mid``
+       ``pipe-reset-mid``, ``tb-reset-mid``, and ``tb-mnt-reset`` (starts
+       refused in the first cycle after reset and after a reset in
+       mid-flush)
 
 Second review
 -------------
@@ -212,10 +218,12 @@ Second review
      - high
      - Completion waits until memory has acknowledged every eviction-buffer
        entry in use when the last operation retired.
-     - ``tb-mnt-smoke`` and ``tb-mnt-flush-slice`` (memory holds every
-       dirty line when done is read), ``kl_chk_mnt`` (done only after every
-       slice finished). No test yet holds write responses back to widen the
-       window
+     - ``tb-mnt-done-wait`` (write responses held back),
+       ``tb-mnt-evb-victim`` (a victim's write in flight during a set/way
+       flush), ``test-model-mnt``, and the done check of the scoreboard in
+       every maintenance test, ``tb-mnt-smoke`` and
+       ``tb-mnt-flush-slice`` (memory holds every dirty line when done is
+       read), and ``kl_chk_mnt`` (done only after every slice finished)
 
 Protocol-model findings
 -----------------------

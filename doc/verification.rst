@@ -248,6 +248,8 @@ Scoreboard calls
        ``stash.dev_bresp``, ``stash.dev_rbeat``
    * - Successful APB write of ``REG_STASH_CLASS``
      - ``stash.set_stash_class``
+   * - Maintenance start accepted, done seen on ``irq``
+     - ``mnt_begin``, ``mnt_done``
 
 Within one cycle the probes are reported first, then the memory ports, then
 the cores in core order. A reset in mid-test starts a new scoreboard and
@@ -686,10 +688,9 @@ reporting them, for tests that plant faults). The plusarg ``+SB_VERBOSE``
 prints every event, and ``+SB_MAX_REPORTS=n`` changes how many errors are
 printed (50 by default). Every error is counted either way.
 
-The model does not yet cover the maintenance engine. Set/way operations
-and scrub follow the design's result and own their way on a hit. A tag
-double-bit error drops a line without a message, so a test that injects one
-will see the model disagree.
+Set/way operations and scrub follow the model of maintenance given
+below. A tag double-bit error drops a line without a message, so a test
+that injects one will see the model disagree.
 
 Stash port
 ~~~~~~~~~~
@@ -748,6 +749,10 @@ word keeps it poisoned, and one that covers all eight bytes clears it. A
 core read that hits a line with a poisoned word must carry the error flag.
 A poisoned word of a dirty victim is not compared when it is written to
 memory, and its value is taken from that write.
+
+Scrub lookups are counted and checked for owned ways. They change no model
+state, because a correction keeps the line's value. Whether the correction
+reached the array is checked by the scrub tests through the error counters.
 
 Maintenance and scrub at the observation points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,6 +878,41 @@ specification.
        after its tracker retired. Four faults planted there (``WB_STALE``
        that drops dirty data, ``WB_GO`` for a stale write-back, wrong
        write-back data and a ``WB_STALE`` that never arrives) are reported
+
+``make test-model-mnt`` runs ``tb_model_mnt``, which drives five
+maintenance flows through the scoreboard and plants faults into each. Every
+flow passes with no error, and every planted fault is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Flow
+     - Stimulus
+     - Planted faults
+   * - clean
+     - An all-lines clean over a line held M and a line dirty in the array
+     - Done before the write responses, ``SNP_INV`` instead of
+       ``SNP_SHARED``, a missing write, stale write data
+   * - eviction buffer
+     - A dirty victim's write still in flight while a set/way clean of an
+       empty way retires
+     - Done before that write's response, done with the line operation
+       still active
+   * - invalidate
+     - Set/way invalidate of a line held M, then a read of the line
+     - A memory write by the invalidate, the read returning the discarded
+       data
+   * - range
+     - A range clean-and-invalidate walked by set and way, with a line
+       outside the range in the same set and a miss in flight
+     - A line of the range never reached, a set/way lookup acting on the
+       way the miss owns
+   * - probe
+     - All-lines clean-and-invalidate of a set with an unheld clean line, a
+       held line and a way a miss owns. The probes invalidate the first and
+       leave the others to trackers
+     - A probe invalidating the held line, a probe acting on the owned way
 
 Stash unit testbench
 --------------------
@@ -1714,10 +1754,258 @@ to 0.500.
 Maintenance and scrub tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests check memory, the core models, the registers and the error log
-themselves, because the scoreboard does not model maintenance. They set the
-scoreboard silent and leave its count out of the verdict
-(``env.sb_counted``).
+Maintenance, scrub and error-log tests
+--------------------------------------
+
+These tests drive the maintenance registers through ``kl_mnt_seq``
+(``dv/tests/kl_mnt_seq.svh``). The sequence writes the fields and the start,
+and it predicts from the fields, its own busy state and the end of the sweep
+whether the start must answer ``PSLVERR``. It tells the model of every
+accepted start, enables only the done interrupt, and takes the first cycle in
+which ``irq`` is high as the done cycle. After done it checks that
+``REG_MNT_STATUS`` reads busy 0 and done 1 and that interrupt status bit 1
+is set, then clears both and checks that ``irq`` falls.
+
+The tests keep the probe log of the protocol-model tests for slice 0, which
+tells them when a tracker retired and which lookups the maintenance
+trackers made. Data errors are placed by ``kl_ded_injector``, which writes a
+register inside the data array of slice 0 by a hierarchical reference, as
+described under Data-array error tests. The testbench has no way yet to
+place a tag error, so scrub's correction of tags is not tested.
+
+``make tb-mnt`` runs every test of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Stimulus
+     - Expected
+   * - ``tb-errlog-resp``
+     - A fill answered ``DECERR``, then one answered ``SLVERR``. A dirty
+       victim in a one-way class whose write is answered ``DECERR``, then
+       ``SLVERR``. The log is cleared before each
+     - ``ERR_MEM_RD`` and ``ERR_MEM_WR`` with the response code in syndrome
+       bits 1 to 0, the set and line of the fill or victim, way 0, count 1
+       and no overflow. The failed requester is not snooped afterwards
+   * - ``tb-mnt-regs``
+     - Register read-back, six starts with bad fields (the last of them a
+       range whose last line is below its first), a set/way clean of an
+       empty way, starts while a flush waits on held write responses, and a
+       start with done left set
+     - Fields read back with reserved bits 0, a control write without start
+       is stored, refusals change nothing (the control word included), busy
+       while the flush waits, a start clears done, 4 starts accepted and 8
+       refused
+   * - ``tb-mnt-sw-owned``
+     - Core 0's miss owns way 0 of a one-way class for 300 cycles while a
+       set/way clean-and-invalidate, then a clean, of that way is started.
+       Core 0 stores on the grant
+     - The operation looks the way up at least twice and acts only after
+       the fill retires. Core 0 ends in I (S for the clean), and memory
+       holds its store
+   * - ``tb-mnt-range-inflight``
+     - A set with a shared line, a line held M and a dirty line. A range
+       clean-and-invalidate, then a clean, from a line whose miss is in
+       flight (the first line of the range) to the dirty line (the last)
+     - A maintenance lookup waits (``CHAIN`` or ``NO_WAY``) while the miss
+       is active, and done comes after it retires. Memory holds every line's
+       latest value. Every core ends in I (the M holders in S for the clean)
+   * - ``tb-mnt-clean-m``
+     - Range clean over a line held M, a dirty line and a line shared by two
+       cores, a second clean, then a set/way clean of a line held M
+     - ``SNP_SHARED`` to the M holder only, exactly two memory writes, both
+       lines still hit, no write by the second clean, and an ``UPGRADE``
+       from the old holder gets ``COMP``
+   * - ``tb-mnt-inv-dirty``
+     - Range invalidate over a line held M, a dirty line and a shared line,
+       then a set/way invalidate of a dirty line
+     - No memory write, every core in I, and every line reads back as memory
+       held it before. Over the range invalidate ``SREG_LOOKUPS`` and
+       ``SREG_SNOOPS`` rise by the lookups and snoops seen, the occupancy of
+       class 0 falls by 3, and hits, misses, fills, evictions and
+       write-backs do not move
+   * - ``tb-mnt-all-random``
+     - Random traffic from eight cores in four classes with all-lines
+       clean-and-invalidate, clean and invalidate started during it
+     - No scoreboard error, and core requests admitted in slice 0 during
+       each operation
+   * - ``tb-mnt-done-wait``
+     - Six dirty lines flushed by a range clean-and-invalidate, then a clean,
+       with memory holding every write response for 300 cycles after it has
+       taken the writes
+     - No done while responses are held. Done follows the last response
+   * - ``tb-mnt-evb-victim``
+     - A dirty line is evicted by a miss in a one-way class, and its write
+       response is held. A set/way clean, then a clean-and-invalidate, of
+       the way the fill now holds
+     - No done for 300 cycles while the victim's write is unanswered, done
+       after it, memory holds the victim
+   * - ``tb-mnt-reset``
+     - A start in the first cycle after reset, a reset while an all-lines
+       flush has made eight lookups in slice 0, a start in the first cycle
+       after that reset, and a core read in the first cycle after its first
+       credit
+     - Starts during the sweep answer ``PSLVERR`` and status reads 0. The
+       first start after the sweep is accepted and completes. The read is
+       sent in the cycle after the first credit and gets memory data
+   * - ``tb-mnt-ded-flush``
+     - Two data bits of one word flipped as a dirty line is written back,
+       then a set/way clean-and-invalidate of it
+     - One memory write, carrying the flipped bits unchanged. ``ERR_DATA_UE``
+       with the line's set, way and line. A later read gets that data from
+       memory without the error flag
+   * - ``tb-scrub-ecc``
+     - A clean line with a single-bit error and one with a double-bit error.
+       Scrub with an interval of 3 for two and a half passes
+     - At least 90% of scrub steps max(interval + 1, 6) cycles apart (6 at
+       an interval of 3, because a step waits for the previous step's
+       result) and none closer. One
+       corrected error in all, an uncorrectable one per visit, the first
+       record that of the line met first. ``SREG_LOOKUPS`` rises by the
+       number of lookup results. A read then finds the corrected line clean
+       and the bad line still flagged
+   * - ``tb-scrub-owned``
+     - A line with a single-bit error in way 0 of a one-way class, replaced
+       by a miss whose fill takes 1,500 cycles, with scrub every cycle
+     - Scrub meets the set while the fill owns the way, logs no error, and
+       the fill's data survives
+   * - ``tb-mnt-flush-cycles``
+     - One slice of 256 sets and 16 ways filled: 2 ways per set held M by
+       cores, 6 dirty in the array, 8 clean. A clean-and-invalidate of all
+       lines, the same fill again, and a range of 16 times the slice's
+       capacity over the same lines. Nothing else runs during the flushes,
+       so the two start from the same state. ``tb-mnt-all-random`` checks
+       that core requests are admitted during a flush
+     - More than one line operation in flight at the peak, and the range no
+       longer than the whole-slice walk. The cycles are printed, with those
+       of one dirty line alone
+
+The slice monitor reports each maintenance probe (``walk_*`` of
+``kl_probe_if``). The first engine failed four of these tests:
+a set/way operation completed without waiting for the fill that owned its
+way, a range operation did not wait for a miss in flight to its line, under
+traffic probes that met an owned way were never retried, and scrub steps
+came 6 cycles apart at an interval of 3. The engine now waits for the owner,
+and the specification now gives the scrub spacing as max(interval + 1, 6)
+cycles. The results below are those of the fixed engine, before it was merged with
+the stash path; the runs after that merge are under Results after the
+stash merge below.
+
+.. list-table:: Results with the seeds of ``dv/tests/rules.mk``
+   :header-rows: 1
+   :widths: 30 12 12 46
+
+   * - Target
+     - Result
+     - Run time
+     - Notes
+   * - ``tb-errlog-resp``
+     - passes
+     - 12 s
+     - Failed before the error-logging fixes: read ``DECERR`` logged as 2,
+       write errors logged with syndrome 0
+   * - ``tb-mnt-regs``
+     - passes
+     - 17 s
+     -
+   * - ``tb-mnt-sw-owned``
+     - passes
+     - 11 s
+     -
+   * - ``tb-mnt-range-inflight``
+     - passes
+     - 19 s
+     -
+   * - ``tb-mnt-clean-m``
+     - passes
+     - 12 s
+     -
+   * - ``tb-mnt-inv-dirty``
+     - passes
+     - 15 s
+     -
+   * - ``tb-mnt-all-random``
+     - passes
+     - 85 s
+     - 329 core requests admitted in slice 0 during the first operation
+   * - ``tb-mnt-done-wait``
+     - passes
+     - 14 s
+     -
+   * - ``tb-mnt-evb-victim``
+     - passes
+     - 14 s
+     -
+   * - ``tb-mnt-reset``
+     - passes
+     - 51 s
+     -
+   * - ``tb-mnt-ded-flush``
+     - passes
+     - 10 s
+     -
+   * - ``tb-scrub-ecc``
+     - passes
+     - 26 s
+     -
+   * - ``tb-scrub-owned``
+     - passes
+     - 14 s
+     - Scrub met the set 6 times while the fill owned the way
+   * - ``tb-mnt-flush-cycles``
+     - passes
+     - 57 s
+     - See below
+
+Run times are wall-clock times of the simulator with compilation, three
+runs at a time on a shared machine. ``tb-mnt-flush-cycles`` took from 32
+seconds to 3 minutes, depending on the load.
+
+.. list-table:: Flush of one full slice (``make tb-mnt-flush-cycles``)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Operation
+     - Cycles
+     - Line operations in flight at the peak
+   * - Clean-and-invalidate of all lines (4,096 lines, 2,048 dirty, 512 of
+       them held M by cores)
+     - 25,876
+     - 4
+   * - Clean-and-invalidate of a range of 65,536 lines over the same filled
+       slice
+     - 25,876
+     - 4
+   * - Clean-and-invalidate of one dirty line alone
+     - 164
+     - 1
+
+The whole slice takes 0.16 lines per cycle, against 671,744 cycles for
+4,096 lines one at a time at the single-line figure. The range of 16 times
+the slice's capacity takes exactly as long as the walk of all lines, because
+a range larger than the slice is walked by set and way.
+
+Results after the stash merge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the engine and scrub merged onto the stash path, every target of the
+table passes again at the same seeds, with probe decisions from the slice
+monitor, in 7 to 52 seconds each, and ``test-model-mnt`` passes. The flush
+figures are unchanged (25,876 cycles for all lines and for the range, 164
+for one line, 4 line operations at the peak). ``tb-mnt-all-random`` admitted
+329, 422 and 363 core requests in slice 0 during its three operations, and
+``tb-scrub-ecc`` saw 1,272 of 1,278 step gaps at exactly 6 cycles, none
+shorter.
+
+Maintenance smoke tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests, written with the engine, check memory, the core models, the
+registers and the error log themselves. They set the scoreboard silent and
+leave its count out of the verdict (``env.sb_counted``). The tests of the
+previous section run the same operations with the scoreboard on.
 
 .. list-table::
    :header-rows: 1

@@ -62,6 +62,8 @@ class kl_scoreboard;
   bit silent;
   bit verbose;
 
+  `include "kl_sb_mnt.svh"
+
   function new(int num_slices, int num_sets, int num_ways, int num_cores);
     this.num_slices = num_slices;
     this.num_sets = num_sets;
@@ -373,6 +375,11 @@ class kl_scoreboard;
       if (op <= int'(OP_EVICT)) match_request(slice, t);
       else if (op <= int'(OP_STASH_WR)) stash.admit(s, t, cyc);
       check_quota(s, t, cyc);
+      mnt_admit(op);
+      if (op == int'(OP_SCRUB)) begin
+        scrub_trk_cyc[slice].push_back(cyc);
+        scrub_trk_set[slice].push_back(kl_line_set(line, num_slices, num_sets));
+      end
       if (!is_set_way(op) && kl_line_slice(line, num_slices) != slice)
         fail($sformatf(
              "%s admitted line %h of slice %0d",
@@ -585,6 +592,17 @@ class kl_scoreboard;
       return;
     end
 
+    // A maintenance line operation that acts reports its own kind, and one
+    // that finds its resident line needs nothing reports no allocation
+    if (kind == MNT_RESULT && is_mnt_line(t.op)) kind = int'(RES_HIT);
+    if (kind == int'(RES_NOALLOC_MISS) && is_mnt_line(t.op) && s.where.exists(t.line) &&
+        s.dir_state[s.where[t.line]] == int'(ST_VALID)) begin
+      mnt_nothing(s, t, s.where[t.line] % num_ways);
+      t.kind  = kind;
+      t.state = KL_TS_WORK;
+      return;
+    end
+
     // A corrected tag error replays the lookup once
     if (kind == int'(RES_REPLAY)) begin
       if (t.replayed)
@@ -611,6 +629,8 @@ class kl_scoreboard;
 
     if (chain_strict) expect_kind = int'(RES_CHAIN);
     else if (kind == int'(RES_CHAIN) && chain_loose) expect_kind = int'(RES_CHAIN);
+    else if (kind == int'(RES_NOALLOC_MISS) && evb_strict && hit_way < 0 && is_mnt_line(t.op))
+      expect_kind = int'(RES_NOALLOC_MISS);
     else if (evb_strict) expect_kind = int'(RES_EVB_WAIT);
     else if (kind == int'(RES_EVB_WAIT) && evb_loose) expect_kind = int'(RES_EVB_WAIT);
     else if (hit_way >= 0) expect_kind = int'(RES_HIT);
@@ -789,16 +809,19 @@ class kl_scoreboard;
   // Set and way operations: follow the design, own the way on a hit
   function void set_way_result(kl_sb_slice s, kl_sb_trk t, int kind, int way);
     int index;
-    if (kind == int'(RES_HIT) && way >= 0 && way < num_ways) begin
+    if ((kind == int'(RES_HIT) || kind == MNT_RESULT) && way >= 0 && way < num_ways) begin
       index = t.set * num_ways + way;
       t.way = way;
       t.owns_way = 1;
       if (s.dir_state[index] != int'(ST_INVALID)) t.line = s.dir_line[index];
       t.kind  = kind;
       t.state = KL_TS_WORK;
+      check_owned_way(s, t, way);
+      mnt_hit(s, t, way, now);
     end else if (kind == int'(RES_HIT) || kind == int'(RES_MISS) || kind == int'(RES_NOALLOC_MISS)) begin
       t.kind  = kind;
       t.state = KL_TS_WORK;
+      if (kind == int'(RES_NOALLOC_MISS)) mnt_nothing(s, t, way);
     end else enter_wait(s, t, kind, t.adm_cyc);
   endfunction
 
@@ -855,8 +878,9 @@ class kl_scoreboard;
         if (s.dir_cv[index] == 0) s.dir_excl[index] = 0;
       end
       default: begin
-        // Maintenance lookups are not modelled yet
+        // Device and maintenance lookups
         if (t.dev != null) stash.on_hit(s, t, index, cyc);
+        else if (is_mnt_line(t.op)) mnt_hit(s, t, way, cyc);
         else unknown[t.line] = 1;
       end
     endcase
@@ -875,6 +899,7 @@ class kl_scoreboard;
     t.vic_valid = (s.dir_state[index] != int'(ST_INVALID));
     if (t.vic_valid) begin
       t.vic_line = s.dir_line[index];
+      mnt_line_gone(s.id, t.vic_line);
       t.vic_cv = s.dir_cv[index];
       t.vic_dirty = s.dir_dirty[index];
       t.vic_exclusive = s.dir_excl[index];
@@ -979,6 +1004,7 @@ class kl_scoreboard;
     resolve_victim(s, t, cyc);
     if (t.vic_valid && !t.vic_dirty && t.vic_exclusive && !t.snp_dirty)
       s.evb_freed_cyc[t.vic_line] = cyc;
+    mnt_retire(s, t, cyc);
 
     if (t.dev != null) stash.on_retire(s, t, cyc);
 
@@ -1294,6 +1320,7 @@ class kl_scoreboard;
         s.dir_state[index] = int'(ST_INVALID);
         s.where.delete(t.line);
         s.dir_cv[index] = 0;
+        mnt_line_gone(slice, t.line);
       end else begin
         if (t.kind == int'(RES_MISS)) begin
           array_data[t.line] = memory_of(t.line);
@@ -1633,6 +1660,7 @@ class kl_scoreboard;
       lost_lines++;
     end
     stash.on_mem_write_resp(slice, id, err, cyc);
+    mnt_write_resp(slice, line, cyc);
     if (!evb_busy(s, line, cyc, 0)) evb_data.delete(line);
     s.wr_line.delete(id);
     s.wr_data.delete(id);

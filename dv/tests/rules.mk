@@ -126,3 +126,37 @@ tb-vl: $(addprefix vl-,$(STASH_TB_TARGETS))
 tb-stash: $(STASH_TB_TARGETS)
 
 TEST_TARGETS += $(STASH_TB_TARGETS)
+
+# Maintenance, scrub and error-log tests, as target:test:slices:sets:ways:cores:seed
+MNT_TESTS := \
+  tb-errlog-resp:errlog_resp:1:64:8:4:1 \
+  tb-mnt-regs:mnt_regs:2:64:8:4:1 \
+  tb-mnt-sw-owned:mnt_sw_owned:1:64:8:4:1 \
+  tb-mnt-range-inflight:mnt_range_inflight:1:64:8:4:1 \
+  tb-mnt-clean-m:mnt_clean_m:1:64:8:4:1 \
+  tb-mnt-inv-dirty:mnt_inv_dirty:1:64:8:4:1 \
+  tb-mnt-all-random:mnt_all_random:2:64:8:8:5 \
+  tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
+  tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
+  tb-mnt-reset:mnt_reset:2:64:8:4:1 \
+  tb-mnt-ded-flush:mnt_ded_flush:1:64:8:4:1 \
+  tb-scrub-ecc:scrub_ecc:1:64:8:4:1 \
+  tb-scrub-owned:scrub_owned:1:64:8:4:1 \
+  tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
+
+MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(MNT_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(MNT_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: tb-mnt $(MNT_TARGETS) $(addprefix vl-,$(MNT_TARGETS))
+tb-mnt: $(MNT_TARGETS)
+
+TEST_TARGETS += $(MNT_TARGETS)
+
+# Checks the stash port held off, which it no longer is; it is replaced by the
+# stash tests once the slices take line operations
+KNOWN_FAIL_TARGETS += tb-stash-held
