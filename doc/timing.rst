@@ -1083,3 +1083,60 @@ too, ``make lint-llc-default``, ``make lint-llc-s1``, ``make lint-llc-s2``,
 ``make elab-kl_lib_ffs``, ``make tb-smoke`` and ``make tb-hit-latency-s8``
 pass, and ``make synth`` was not rerun. Layout has not been run at full
 size.
+
+Slice with the stash and maintenance paths
+------------------------------------------
+
+Two more ``make synth-slice`` runs were taken on the merged RTL, one with
+the slice side of the stash path and the slice fixes above, and one after
+the maintenance engine, patrol scrub and the aux-source arbiter were
+merged too. Both ran with two threads on a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18
+
+   * - Figure
+     - Stash path merged
+     - Maintenance and scrub merged
+   * - Cells
+     - 440,652
+     - 449,422
+   * - Registers
+     - 83,084
+     - 85,657
+   * - Area (um2, macros included)
+     - 220,606
+     - 222,348
+   * - Worst slack, estimate (ps)
+     - +16
+     - +2
+   * - Worst slack, report (ps)
+     - -262
+     - -634
+   * - Total negative slack, report (ps)
+     - -22,231
+     - -1,609,362
+   * - Failing endpoints
+     - 348
+     - 8,901
+   * - CPU time
+     - 223 s
+     - 238 s
+
+With the stash path merged, the failing endpoints are tracker entry fields
+(``udat_open``, ``f_ealloc``, ``udat_mask``, ``ss_step``, ``evb_idx``) that
+the lookup result at P4 loads, starting at the P3 set register of
+``kl_pipe`` and at ``pipe_err_line``. The stash flows added these decodes to
+every entry.
+
+After the maintenance merge, 7,978 of the 8,901 endpoints are in
+``kl_trk``, 545 in ``kl_ingress``, 250 in ``kl_mnt_walk`` and 128 in
+``kl_qos``. The worst path starts at the ``cfg_slice_id`` input, runs
+through the rebuild of the line of a set/way operation at P4 and ends at
+the step and flag registers of a tracker entry (-634 ps). The slice
+identifier is a constant of the build, but the slice constraints give it the
+input budget of any port, so the rebuild must either take the line from a
+register or move to P3. The next groups are the walker's range compare into
+ingress and the P4 range compares, as the maintenance notes of the README
+expect. These paths have not been worked on yet.
