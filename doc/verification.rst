@@ -1203,17 +1203,29 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the unit tests
-     - 33
-     - M01, M03 to M05, M07 to M28, M31 to M33, M36, M37, M39, M40
+     - 32
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40
    * - Killed by a new test
-     - 3
-     - M30, M41, M42
+     - 2
+     - M30, M42
    * - Equivalent
      - 2
      - M38, M43
    * - Waived
-     - 1
-     - M29
+     - 2
+     - M29, M41
+
+When every branch was merged, the whole ``make mutants`` run found two rows
+that no longer held. M28's line in ``kl_pipe`` is gone, because the
+maintenance engine placed the victim holder term inside a further
+condition, so the row was removed. M41, in the maintenance walker's
+eviction-buffer snapshot, survived ``tb-mnt-traffic`` and every other
+maintenance test, although ``tb-mnt-traffic`` had killed it before the
+merge. It widens the wait of done to entries that become busy after the
+snapshot. That only delays done, and the specification bounds done from
+below, so no test catches it yet. A test would have to hold one later write
+response back while traffic runs. It is waived with that reason, which makes
+two waived rows. The table now has 38 rows.
 
 A fourth draw, with the seed ``kithara-mutants-4`` at commit ``fb70c86``,
 took two control and two datapath lines from the stash unit alone
