@@ -1,6 +1,6 @@
 // Macro choice of the RAM wrappers
 //
-// Included inside kl_lib_ram_sp and kl_lib_ram_1r1w after DEPTH, WIDTH,
+// Included inside the RAM wrappers after DEPTH, WIDTH,
 // NUM_KINDS, SHALLOW_DEPTH, kind_depth and kind_width are declared.
 
 // Macros needed by one kind

@@ -15,33 +15,8 @@ module kl_lib_ram_1r1w #(
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam FLOP_MAX_BITS = 4096;
-  localparam NUM_KINDS = 3;
-  localparam SHALLOW_DEPTH = 32;
 
-  // Macro depth by kind
-  function integer kind_depth;
-    input integer kind;
-    begin
-      case (kind)
-        0: kind_depth = 128;
-        1: kind_depth = 64;
-        default: kind_depth = 32;
-      endcase
-    end
-  endfunction
-
-  // Macro width by kind
-  function integer kind_width;
-    input integer kind;
-    begin
-      case (kind)
-        0: kind_width = 64;
-        1: kind_width = 64;
-        default: kind_width = 46;
-      endcase
-    end
-  endfunction
-
+  `include "kl_lib_ram_regfile_kinds.vh"
   `include "kl_lib_ram_pick.vh"
 
   generate

@@ -15,7 +15,7 @@ module kl_lib_ram_1r1w_macro #(
     input  wire [DATA_W-1:0] wr_mask
 );
 
-  // Kinds follow the order of kl_lib_ram_1r1w
+  // Kinds follow kl_lib_ram_regfile_kinds.vh
   generate
     if (KIND == 0) begin : g_128x64
       fakeregfile_128x64 u_macro (
