@@ -24,3 +24,4 @@ stash_r_stage.sv
 ../../../rtl/include/kl_stash_defs.vh
 ../../../rtl/include/kl_stash_fn.vh
 ../../../rtl/include/kl_lib_ram_pick.vh
+../../../rtl/include/kl_lib_ram_regfile_kinds.vh
