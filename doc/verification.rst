@@ -1139,14 +1139,18 @@ Running mutants
 
    make mutants             # every row, three at a time
    make mutant-M07          # one row
-   dv/mutants/run.sh M07    # the same, without make
+   make mutant-proofs       # the equivalence proofs alone
+   dv/mutants/run.sh M07    # the same row, without make
 
 For each row the runner copies the working tree without ``build`` and
-``.git`` into ``build/mutants/<id>/``, checks that the old text is still on
-its line, changes that line and runs the row's test target there under a
-600 s wall-clock limit. A line that has moved is found by its exact text,
-and the nearest copy is taken. The verdict goes to
-``build/mutants/results.tsv``.
+``.git`` into ``mutants/<id>/`` of the build folder (``BUILD``, or
+``MUTANT_OUT`` when you call ``run.sh`` yourself), checks that the old text
+is still on its line, changes that line and runs the row's test target there
+under a 600 s wall-clock limit. The copy builds into its own ``build``
+folder, whatever ``BUILD`` the outer make was given. A line that has moved
+is found by its exact text, and the nearest copy is taken. The verdict goes
+to ``mutants/results.tsv`` of the build folder. ``MUTANT_JOBS`` sets how
+many rows run at once (3 by default).
 
 .. list-table::
    :header-rows: 1

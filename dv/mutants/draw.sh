@@ -10,7 +10,7 @@ control=${MUTANT_CONTROL:-15}
 datapath=${MUTANT_DATAPATH:-15}
 unit=${MUTANT_UNIT:-}
 table=dv/mutants/mutants.tsv
-work=build/mutants/draw
+work=$(realpath -m "${MUTANT_OUT:-build/mutants}")/draw
 
 # Stretch the seed into a byte stream, so shuf gives the same order everywhere
 random_source() {

@@ -3,13 +3,19 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TABLE))
 MUTANT_TARGETS += $(addprefix mutant-,$(MUTANT_IDS))
+MUTANT_JOBS ?= 3
+MUTANT_RUN = MUTANT_OUT=$(BUILD)/mutants MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
 
-.PHONY: mutants $(MUTANT_TARGETS)
+.PHONY: mutants mutant-proofs $(MUTANT_TARGETS)
 
 # One row on its own, for example make mutant-M07
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
-	@dv/mutants/run.sh $*
+	@$(MUTANT_RUN) $*
 
-# Every row whose test passes unchanged, three at a time
+# Every row whose test passes unchanged, MUTANT_JOBS at a time
 mutants:
-	@MUTANT_JOBS=3 dv/mutants/run.sh --all
+	@$(MUTANT_RUN) --all
+
+# The equivalence proofs alone
+mutant-proofs:
+	@$(MUTANT_RUN) --proofs

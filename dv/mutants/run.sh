@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 
 root=$(pwd)
 table=dv/mutants/mutants.tsv
-out=build/mutants
+out=$(realpath -m "${MUTANT_OUT:-build/mutants}")
 results=$out/results.tsv
 jobs=${MUTANT_JOBS:-3}
 limit=${MUTANT_TIMEOUT:-600}
@@ -25,9 +25,21 @@ usage() {
 
 # Copy the working tree without build outputs and git data
 copy_tree() {
+  local skip=()
+  case "$out" in
+    "$root"/*) skip=(--exclude="/${out#"$root"/}") ;;
+  esac
   rm -rf "$1"
   mkdir -p "$1"
-  rsync -a --exclude=/build --exclude=/.git "$root/" "$1/"
+  rsync -a --exclude=/build --exclude=/.git "${skip[@]}" "$root/" "$1/"
+}
+
+# Run a target in a copy with its own build folder. The make that called this
+# script passes its command line on in MAKEFLAGS, and an outside BUILD would
+# put every copy's runs into one folder.
+copy_make() {
+  (cd "$1" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    timeout "$limit" make --no-print-directory BUILD=build "$2" > mutant.log 2>&1)
 }
 
 record() {
@@ -59,7 +71,7 @@ judge_failure() {
     return
   fi
   local first
-  first=$(grep -E -m1 'TEST FAILED|ERROR|Error|FATAL|Fatal|watchdog' "$dir/$runlog" | sed "s|$root/$dir/||" | cut -c1-160)
+  first=$(grep -E -m1 'TEST FAILED|ERROR|Error|FATAL|Fatal|watchdog' "$dir/$runlog" | sed "s|$dir/||" | cut -c1-160)
   echo "killed ($(basename "$(dirname "$runlog")"): ${first:-no pass line})"
 }
 
@@ -87,7 +99,7 @@ run_row() {
       | grep '^[<>]' | sed "s/^/[mutant] $id: /"
 
     start=$(date +%s)
-    (cd "$dir" && timeout "$limit" make --no-print-directory "$test" > mutant.log 2>&1)
+    copy_make "$dir" "$test"
     rc=$?
     seconds=$(($(date +%s) - start))
     if [ $rc -eq 0 ]; then
@@ -108,17 +120,19 @@ run_row() {
 }
 
 run_base() {
-  local test=$1 dir=$out/base-$1 rc
+  local test=$1 dir=$out/base-$1 rc start seconds
   echo "[mutant] unchanged copy against $test"
   copy_tree "$dir"
-  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" > mutant.log 2>&1)
+  start=$(date +%s)
+  copy_make "$dir" "$test"
   rc=$?
+  seconds=$(($(date +%s) - start))
   if [ $rc -eq 0 ]; then
     echo pass > "$out/base-$test.result"
-    echo "[mutant] $test passes unchanged"
+    echo "[mutant] $test passes unchanged (${seconds} s)"
   else
     echo fail > "$out/base-$test.result"
-    echo "[mutant] $test fails unchanged (exit $rc), its rows are not run"
+    echo "[mutant] $test fails unchanged (exit $rc, ${seconds} s), its rows are not run"
   fi
 }
 
@@ -129,8 +143,8 @@ run_proofs() {
   for proof in dv/mutants/proofs/*.sby; do
     name=$(basename "$proof" .sby)
     mkdir -p "$out/proofs"
-    if (cd dv/mutants/proofs && timeout "$limit" sby -f -d "$root/$out/proofs/$name" "$name.sby" \
-      > "$root/$out/proofs/$name.log" 2>&1); then
+    if (cd dv/mutants/proofs && timeout "$limit" sby -f -d "$out/proofs/$name" "$name.sby" \
+      > "$out/proofs/$name.log" 2>&1); then
       echo "[mutant] proof $name: pass"
     else
       echo "[mutant] proof $name: FAILED, see $out/proofs/$name.log"
@@ -178,7 +192,7 @@ summary() {
 }
 
 [ $# -ge 1 ] || usage
-export -f run_row run_base copy_tree record judge_failure
+export -f run_row run_base copy_tree copy_make record judge_failure
 export root table out results limit tool
 
 case "$1" in
