@@ -1053,6 +1053,9 @@ lines per group.
    * - trk, snp
      - ``kl_trk`` and its submodules, ``kl_snp``
      - ``test-trk``
+   * - sstash
+     - ``kl_stq``, ``kl_trk_stash`` and the stash flows of the tracker files
+     - ``tb-stash-flows``
    * - evb
      - ``kl_evb``, ``kl_axim``
      - ``test-evb``
@@ -1071,6 +1074,16 @@ lines per group.
    * - top
      - ``kl_slice``, ``kl_llc``
      - ``tb-random``
+
+A line of a tracker file belongs to sstash rather than trk when it names a
+stash signal, action or step (a name containing ``stash``, ``sdat``,
+``stq`` or ``mrg``, the completion signals ``*_stc`` and ``stc_*``,
+``ACT_DEV_*``, ``ACT_STASH_*``, ``dev_rd_hit``, ``ss_step`` or ``SS_*``),
+or when it lies in a block or case arm that such a line opens. The tracker
+unit testbench does not drive the stash flows, so these lines are tested
+through the top level. ``tb-stash-flows`` runs the directed stash tests and
+the random stash runs at one and two slices in one make call, shortest
+first, and stops at the first failure.
 
 Each drawn line gets the first operator of this fixed list that applies to
 its expression (the right-hand side, or the condition of an ``if``).

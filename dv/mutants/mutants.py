@@ -11,6 +11,7 @@ RTL_GLOBS = ("rtl/slice/", "rtl/top/", "rtl/lib/")
 
 # Unit group and test target of each RTL file, by module name
 UNIT_RULES = [
+    (r"kl_(stq|trk_stash)$", "sstash", "tb-stash-flows"),
     (r"kl_(ingress|pipe|pipe_way|qos)$", "pipe", "test-pipe"),
     (r"kl_tag(_\w+)?$", "tag", "test-tag"),
     (r"kl_repl(_\w+)?$", "repl", "test-repl"),
@@ -33,6 +34,13 @@ UNIT_RULES = [
     (r"kl_scrub$", "mnt", "tb-scrub-smoke"),
     (r"kl_(slice|llc)$", "top", "tb-random"),
 ]
+
+# Lines of the tracker group that carry the stash flows, with their group and test
+STASH_FLOW_GROUPS = ("trk",)
+STASH_FLOW_UNIT = ("sstash", "tb-stash-flows")
+STASH_FLOW_NAME = re.compile(
+    r"\b(\w*stash\w*|\w*sdat\w*|\w*_stc\w*|stc_\w+|\w*stq\w*|\w*mrg\w*|ACT_DEV_\w+|"
+    r"dev_rd_hit|ss_step|SS_\w+)\b", re.IGNORECASE)
 
 # Every group the draw must reach at least once
 REQUIRED_GROUPS = ["pipe", "tag", "repl", "data", "trk", "snp", "evb", "dout", "fab", "regs", "lib"]
@@ -470,6 +478,31 @@ def file_candidates(lines):
     return found
 
 
+# Lines that name a stash signal, action or step, and every line of the
+# blocks and case arms that such a line opens
+def stash_flow_lines(lines):
+    marked = set()
+    stack = []
+    label = False
+    for number, raw in enumerate(lines, start=1):
+        text = strip_comment(raw).strip()
+        if not text:
+            continue
+        names = bool(STASH_FLOW_NAME.search(text))
+        inside = any(stack)
+        if names or inside or label:
+            marked.add(number)
+        opened = names or label
+        label = opened and text.endswith(":")
+        for word in re.findall(r"\b(begin|end)\b", text):
+            if word == "end":
+                if stack:
+                    stack.pop()
+            else:
+                stack.append(inside or opened)
+    return marked
+
+
 def git_lines(commit, path):
     out = subprocess.run(["git", "show", f"{commit}:{path}"], check=True, capture_output=True, text=True)
     return out.stdout.split("\n")
@@ -484,8 +517,11 @@ def cmd_candidates(args):
         if unit is None:
             print(f"[mutants] no unit for {path}, skipped", file=sys.stderr)
             continue
-        for number, kind, op, old, new in file_candidates(git_lines(args.commit, path)):
-            print("\t".join([path, str(number), unit, kind, op, test, old, new]))
+        lines = git_lines(args.commit, path)
+        flow = stash_flow_lines(lines) if unit in STASH_FLOW_GROUPS else set()
+        for number, kind, op, old, new in file_candidates(lines):
+            line_unit, line_test = STASH_FLOW_UNIT if number in flow else (unit, test)
+            print("\t".join([path, str(number), line_unit, kind, op, line_test, old, new]))
 
 
 def read_table(path):

@@ -19,3 +19,12 @@ mutants:
 # The equivalence proofs alone
 mutant-proofs:
 	@$(MUTANT_RUN) --proofs
+
+# Stash tests through the slices, the test of the slice stash rows. The
+# shortest run first, so that a killed row stops early.
+STASH_FLOW_TESTS := tb-stash-slice tb-stash-bad-burst tb-stash-noalloc tb-stash-one-way \
+  tb-stash-merge-fail tb-stash-poison tb-stash-partial tb-stash-race tb-stash-slice-s2 \
+  tb-stash-flag tb-stash-random-s1 tb-stash-backpressure tb-stash-reset tb-stash-random-s2
+
+.PHONY: tb-stash-flows
+tb-stash-flows: $(STASH_FLOW_TESTS)
