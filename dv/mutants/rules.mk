@@ -4,7 +4,11 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TABLE))
 MUTANT_TARGETS += $(addprefix mutant-,$(MUTANT_IDS))
 MUTANT_JOBS ?= 3
-MUTANT_RUN = MUTANT_OUT=$(BUILD)/mutants MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
+MUTANT_COMMA := ,
+MUTANT_EMPTY :=
+MUTANT_SPACE := $(MUTANT_EMPTY) $(MUTANT_EMPTY)
+MUTANT_RUN = MUTANT_OUT=$(BUILD)/mutants MUTANT_JOBS=$(MUTANT_JOBS) \
+  MUTANT_PASSED=$(abspath $(RESULT_DIR)) MUTANT_GROUPS="$(MUTANT_GROUPS)" dv/mutants/run.sh
 
 .PHONY: mutants mutant-proofs $(MUTANT_TARGETS)
 
@@ -28,3 +32,5 @@ STASH_FLOW_TESTS := tb-stash-slice tb-stash-bad-burst tb-stash-noalloc tb-stash-
 
 .PHONY: tb-stash-flows
 tb-stash-flows: $(STASH_FLOW_TESTS)
+
+MUTANT_GROUPS += tb-stash-flows=$(subst $(MUTANT_SPACE),$(MUTANT_COMMA),$(strip $(STASH_FLOW_TESTS)))

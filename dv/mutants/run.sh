@@ -10,6 +10,8 @@ out=$(realpath -m "${MUTANT_OUT:-build/mutants}")
 results=$out/results.tsv
 jobs=${MUTANT_JOBS:-3}
 limit=${MUTANT_TIMEOUT:-600}
+passed=${MUTANT_PASSED:-}
+groups=${MUTANT_GROUPS:-}
 tool="python3 dv/mutants/mutants.py"
 
 mkdir -p "$out"
@@ -119,8 +121,30 @@ run_row() {
   echo "${verdict%% (*}" > "$out/$id.result"
 }
 
+# A target that passed in the last make test of this build folder, with no
+# source changed since, needs no second run on an unchanged copy. A group
+# target of MUTANT_GROUPS (target=part,part) needs every part passed.
+passed_by_test() {
+  local test=$1 parts=$1 group part mark
+  [ -n "$passed" ] && [ -d "$passed" ] || return 1
+  for group in $groups; do
+    [ "${group%%=*}" = "$test" ] && parts=${group#*=}
+  done
+  for part in ${parts//,/ }; do
+    mark=$passed/$part.pass
+    [ -f "$mark" ] && [ ! -f "$passed/$part.fail" ] || return 1
+    [ -z "$(find rtl dv tools Makefile -newer "$mark" -not -path 'dv/mutants/*' -print -quit)" ] \
+      || return 1
+  done
+}
+
 run_base() {
   local test=$1 dir=$out/base-$1 rc start seconds
+  if passed_by_test "$test"; then
+    echo pass > "$out/base-$test.result"
+    echo "[mutant] $test passed in the last make test, not run again"
+    return
+  fi
   echo "[mutant] unchanged copy against $test"
   copy_tree "$dir"
   start=$(date +%s)
@@ -192,8 +216,8 @@ summary() {
 }
 
 [ $# -ge 1 ] || usage
-export -f run_row run_base copy_tree copy_make record judge_failure
-export root table out results limit tool
+export -f run_row run_base passed_by_test copy_tree copy_make record judge_failure
+export root table out results limit tool passed groups
 
 case "$1" in
   --base)
