@@ -1186,7 +1186,11 @@ many rows run at once (3 by default).
      - The old text is no longer in the file, and the row must be removed
 
 ``make mutants`` first runs every test target of the table on an unchanged
-copy. Rows whose target fails unchanged are reported and not run. It then
+copy. A target that passed in the last ``make test`` of the same build
+folder, with no file under ``rtl``, ``dv`` (outside ``dv/mutants``),
+``tools`` or the Makefile changed since, counts as passing unchanged without
+a second run, which is how CI runs it after ``make test``. Rows whose target
+fails unchanged are reported and not run. It then
 runs the remaining rows and the equivalence proofs in
 ``dv/mutants/proofs``. It fails when a row survives without ``equivalent``
 or ``waived`` in its outcome column, when a row does not build or times out,
@@ -1219,15 +1223,16 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
    * - Outcome
      - Rows
      - Mutants
-   * - Killed by the unit tests
-     - 32
-     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40
+   * - Killed by the test of the row
+     - 35
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40, M44,
+       M45, M47
    * - Killed by a new test
      - 2
      - M30, M42
    * - Equivalent
-     - 2
-     - M38, M43
+     - 3
+     - M38, M43, M46
    * - Waived
      - 2
      - M29, M41
@@ -1285,6 +1290,20 @@ never in that phase in the first cycle after reset, and it fails when the
 assertion names the idle phase instead. Its rows were drawn as M39 to M42
 and are numbered M40 to M43 in the table, because the data draw had taken
 M39. The table now has 39 rows.
+
+A draw with the seed ``kithara-mutants-6`` at commit ``3f64a10`` took two
+control and two datapath lines from the sstash group alone
+(``MUTANT_UNIT=sstash``), M44 to M47. ``tb-stash-flows`` kills M44, which
+inverts the line read from the stash store, M45, which sends a whole-line
+stash hit to the merge while cores still hold the line, and M47, which
+inverts the tracker number of a store read. M46 changes the reset value of
+``trk_mrg_set`` in ``kl_trk_stash``. Every store read loads the merge stage
+before the stage becomes valid, and the data array takes the set only with
+``trk_mrg_valid``, so the reset value is never read.
+``dv/mutants/proofs/stash_merge_stage.sby`` proves with PDR that the stage
+is never valid without such a load since reset, and it fails when the
+shadow flag counts only loads made while the stage is valid. The table now
+has 42 rows.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
