@@ -6,6 +6,8 @@ SYNTH ?= gatesyn
 PNR ?= laypnr
 EQUIV ?= eqcheck
 VERILATOR ?= verilator
+VL_COVERAGE ?= verilator_coverage
+LCOV ?= lcov
 SLANG ?= slang
 FORMAT ?= verible-verilog-format
 
