@@ -54,10 +54,10 @@ compile_args = $(filter-out $(call run_args,$(1)),$(1))
 define judge_log
 if [ $(3) -eq 0 ] && grep -q 'TEST PASSED' $(2) \
   && ! grep -Eq 'TEST FAILED|\b(Error|ERROR|FATAL|Fatal)\b' $(2); then \
-  echo "PASS $(1)" >> $(ROOT)/$(RESULTS); touch $(ROOT)/$(RESULT_DIR)/$@.pass; \
+  echo "PASS $(1)" >> $(RESULTS); touch $(RESULT_DIR)/$@.pass; \
   echo "[test] PASS $(1)"; \
 else \
-  echo "FAIL $(1)" >> $(ROOT)/$(RESULTS); touch $(ROOT)/$(RESULT_DIR)/$@.fail; \
+  echo "FAIL $(1)" >> $(RESULTS); touch $(RESULT_DIR)/$@.fail; \
   echo "[test] FAIL $(1) (exit $(3), log $(2))"; \
   grep -E 'TEST FAILED|\b(Error|ERROR|FATAL|Fatal)\b' $(2) | head -n 20; \
   exit 1; \
