@@ -160,6 +160,12 @@ Functions
      - ``tb-stash-reset``
    * - Random core and device traffic at 1, 2, 4 and 8 slices
      - ``tb-stash-random-s1``, ``-s2``, ``-s4`` and ``-s8``
+   * - Memory read and write errors under random stash traffic, failed
+       merge reads among them
+     - ``tb-stash-mem-error``
+   * - Stash operations of one slice waiting for trackers while those of
+       the other slices are performed and answered
+     - ``tb-stash-hol`` (2 slices) and ``tb-stash-hol-s4`` (4 slices)
    * - Maintenance by set and way, over all lines and by range: snoops,
        memory writes, core states and later reads
      - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-range-inflight``,

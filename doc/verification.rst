@@ -1665,14 +1665,28 @@ by their line.
    * - ``tb-stash-mem-error``
      - 4, 64, 8, 16
      - The random test with 4% of memory reads and writes answered
-       ``SLVERR`` or ``DECERR`` and most bursts partial. At least one merge
-       read must fail and one device read must see ``SLVERR``
+       ``SLVERR`` or ``DECERR`` and most bursts partial. Eight lines per
+       slice are written by the device alone (``c_cold``), and memory
+       answers every read of half of them with an error. About a quarter
+       of the bursts write part of one such line, with or without the
+       hint. At least one merge read must fail and one device read must
+       see ``SLVERR``
    * - ``tb-stash-reset``
      - 2, 64, 8, 4
      - The random test, a reset with bursts outstanding, and a hinted write
        offered from inside the reset. The port must not be ready while
        ``rst_n`` is low or before the first credit pulse, must take the
        write in its first ready cycle, and the line must read back
+   * - ``tb-stash-hol``, ``tb-stash-hol-s4``
+     - 2, 64, 8, 4 and 4, 64, 8, 8
+     - Slice 0 is held: ``REG_STASH_CLASS`` is 5 with a quota of one, and
+       a core miss in class 5 waits 2,500 cycles for memory in slice 0.
+       Four hinted writes of four IDs for slice 0 queue behind it. Then 24
+       one-line bursts of eight other IDs (hinted and plain writes, whole
+       and partial, and reads) go to the other slices, whose memory answers
+       in 16 cycles. Every one of them must be answered before the miss in
+       slice 0 completes, and the first write for slice 0 must not be
+       answered before it
    * - ``tb-stash-throughput``
      - 8, 256, 16, 16
      - Two streams of 256 INCR bursts of whole lines with the hint over 16
@@ -1749,8 +1763,16 @@ reported.
      - pass, 914 to 1,008 line operations each
    * - ``tb-stash-mem-error``
      - 116
-     - 71 s
-     - passes, one failed merge read and eight R beats with ``SLVERR``
+     - 35 s
+     - passes, 28 bursts on the device-only lines, four failed merge reads
+       and one R beat with ``SLVERR``
+   * - ``tb-stash-hol``, ``tb-stash-hol-s4``
+     - 117, 118
+     - 24 s
+     - fail (known issue): none of the 24 bursts for the other slices is
+       answered while slice 0 is held. The last of them is answered 464
+       cycles (2 slices) and 208 cycles (4 slices) after the miss in slice
+       0 completes
    * - ``tb-stash-throughput``
      - 115
      - 79 s

@@ -17,6 +17,7 @@ class kl_dev_burst;
   rand bit hint;
   rand bit full_strobes;
   rand int unsigned gap;
+  rand bit cold;
 
   // Limits set by the sequence before it draws
   int num_ids = 4;
@@ -26,6 +27,10 @@ class kl_dev_burst;
   int full_pct = 50;
   int max_gap = 8;
   bit allow_illegal = 0;
+
+  // Lines from cold_first on are written by the device alone
+  int cold_first = 1 << 30;
+  int cold_pct = 0;
 
   // Filled after the draw
   longint addr;
@@ -71,6 +76,24 @@ class kl_dev_burst;
   constraint c_full {full_strobes dist {1 := full_pct, 0 := 100 - full_pct};}
 
   constraint c_gap {gap <= max_gap;}
+
+  // A cold burst writes part of one device-only line, so that it misses and
+  // needs a memory read when it carries the hint
+  constraint c_cold {
+    cold dist {
+      1 := cold_pct,
+      0 := 100 - cold_pct
+    };
+    if (cold) {
+      write;
+      !full_strobes;
+      line_index >= cold_first;
+      len <= 1;
+      if (kind == AXI_INCR) start_beat + len <= 1;
+    } else {
+      line_index < cold_first;
+    }
+  }
 
   function string describe();
     return $sformatf(

@@ -208,6 +208,10 @@ package kl_test_pkg;
         kl_test_stash_reset t = new();
         test = t;
       end
+      "stash_hol": begin
+        kl_test_stash_hol t = new();
+        test = t;
+      end
       "stash_throughput": begin
         kl_test_stash_throughput t = new();
         test = t;

@@ -14,6 +14,9 @@ class kl_dev_seq;
   int max_gap = 8;
   bit allow_illegal = 0;
   bit wrap_on = 1;
+  int cold_first = -1;
+  int cold_pct = 0;
+  int cold_drawn;
   kl_dev_burst drawn[$];
   longint sent;
   bit stop;
@@ -23,6 +26,7 @@ class kl_dev_seq;
     proto = new();
     sent = 0;
     stop = 0;
+    cold_drawn = 0;
   endfunction
 
   // Draw every burst ahead of the traffic, because randomize() is slow
@@ -37,6 +41,8 @@ class kl_dev_seq;
       b.full_pct = full_pct;
       b.max_gap = max_gap;
       b.allow_illegal = allow_illegal;
+      b.cold_first = (cold_first < 0) ? lines.size() : cold_first;
+      b.cold_pct = (cold_first < 0) ? 0 : cold_pct;
       if (!b.randomize() with {
             write dist {1 := write_pct, 0 := 100 - write_pct};
             if (!wrap_on) kind != AXI_WRAP;
@@ -45,6 +51,7 @@ class kl_dev_seq;
         continue;
       end
       place(b);
+      if (b.cold) cold_drawn++;
       if (b.write) b.fill_payload();
       drawn.push_back(b);
     end
@@ -719,21 +726,38 @@ endclass
 
 // Memory read and write errors under device and core traffic
 class kl_test_stash_mem_error extends kl_test_stash_random;
+  int cold_lines = 8;
+
   function new();
     cycles = 6000;
   endfunction
 
+  // Add lines that only the device writes, half of them unreadable in memory
   virtual function void configure_device();
     seq.full_pct = 30;
+    seq.cold_first = seq.lines.size();
+    seq.cold_pct = 25;
     foreach (env.mems[s]) begin
       env.mems[s].seq.rd_err_pct = 4;
       env.mems[s].seq.wr_err_pct = 4;
       env.mems[s].seq.err_resp   = (s % 2) ? AXI_DECERR : AXI_SLVERR;
     end
+    for (int i = 0; i < cold_lines * env.num_slices; i++) begin
+      int slice;
+      longint line;
+      slice = i % env.num_slices;
+      line  = env.amap.make_line(slice, 16 + (i / env.num_slices) % 8, 'h600 + i / env.num_slices);
+      seq.lines.push_back(line);
+      if (i / env.num_slices % 2 == 0)
+        env.mems[slice].cfg.rd_err_line[line] = (slice % 2) ? AXI_DECERR : AXI_SLVERR;
+    end
+    note($sformatf("%0d device-only lines from pool index %0d, %0d%% of bursts write them",
+                   seq.lines.size() - seq.cold_first, seq.cold_first, seq.cold_pct));
   endfunction
 
   virtual task run(kl_env env);
     super.run(env);
+    note($sformatf("%0d of the bursts wrote device-only lines", seq.cold_drawn));
     note($sformatf("%0d failed merge reads, %0d BRESP and %0d RRESP errors at the device",
                    env.sb.stash.merge_failures, env.dev.b_errors, env.dev.r_errors));
     if (env.sb.stash.merge_failures == 0) fail("no merge read failed");
@@ -798,6 +822,109 @@ class kl_test_stash_reset extends kl_test_stash_random;
     join
     env.random_traffic(0);
     wait_device_idle();
+    stash_summary();
+  endtask
+endclass
+
+// Stash work for the other slices while one slice cannot take its own
+class kl_test_stash_hol extends kl_test_stash_base;
+  int stall_cycles = 2500;
+  int stalled_ids = 4;
+  int free_bursts = 24;
+
+  virtual task run(kl_env env);
+    longint held_line;
+    kl_dev_burst stalled[$];
+    kl_dev_burst others[$];
+    longint done_cyc[$];
+    longint sent_cyc;
+    longint release_cyc;
+    longint worst;
+    int answered;
+    int early;
+    super.run(env);
+    if (env.num_slices < 2) begin
+      fail("needs at least two slices");
+      return;
+    end
+
+    // Hold slice 0 with a quota of one taken by a slow core miss
+    env.sb.set_env_limits(stall_cycles + 256, 64, 16);
+    foreach (env.mems[s]) begin
+      env.mems[s].cfg.rd_latency = (s == 0) ? stall_cycles : 16;
+      env.mems[s].cfg.wr_latency = 16;
+    end
+    set_stash_class(5);
+    set_quota(5, 1);
+    held_line = env.amap.make_line(0, 3, 'hE00);
+    env.cores[0].issue(REQ_RD_SHARED, held_line, 5);
+    env.wait_cycles(40);
+    note($sformatf("core 0 miss of line %h holds the one class-5 tracker of slice 0", held_line));
+
+    // Queue hinted writes for slice 0, one per ID, behind that miss
+    for (int i = 0; i < stalled_ids; i++) begin
+      kl_dev_burst b;
+      b = line_write(i, env.amap.make_line(0, 8 + i, 'hE10), random_line(), '1, 1);
+      stalled.push_back(b);
+      env.dev.send(b);
+    end
+    env.wait_cycles(40);
+
+    // Writes and reads for the other slices, over other IDs
+    for (int i = 0; i < free_bursts; i++) begin
+      kl_dev_burst b;
+      longint line;
+      line = env.amap.make_line(1 + i % (env.num_slices - 1), 8 + i / 4, 'hE40 + i % 4);
+      case (i % 4)
+        0: b = line_write(stalled_ids + i % 8, line, random_line(), '1, 1);
+        1: b = line_write(stalled_ids + i % 8, line, random_line(), {$urandom(), $urandom()}, 1);
+        2: b = line_write(stalled_ids + i % 8, line, random_line(), {$urandom(), $urandom()}, 0);
+        default: b = line_read(stalled_ids + i % 8, line);
+      endcase
+      others.push_back(b);
+      done_cyc.push_back(-1);
+    end
+    sent_cyc = env.cyc;
+    foreach (others[i]) env.dev.send(others[i]);
+    note($sformatf("%0d bursts for slices 1 to %0d sent behind %0d stalled writes for slice 0",
+                   others.size(), env.num_slices - 1, stalled.size()));
+
+    // Every other burst must be answered while slice 0 is still held
+    answered = 0;
+    release_cyc = -1;
+    while (answered < others.size() && !env.hung && env.cyc - sent_cyc < stall_cycles * 2) begin
+      env.wait_cycles(1);
+      foreach (others[i]) begin
+        if (done_cyc[i] < 0 && others[i].done) begin
+          done_cyc[i] = env.cyc;
+          answered++;
+        end
+      end
+      if (release_cyc < 0 && env.cores[0].idle()) release_cyc = env.cyc;
+    end
+    worst = 0;
+    early = 0;
+    foreach (done_cyc[i]) begin
+      if (done_cyc[i] - sent_cyc > worst) worst = done_cyc[i] - sent_cyc;
+      if (done_cyc[i] >= 0 && (release_cyc < 0 || done_cyc[i] < release_cyc)) early++;
+    end
+    note($sformatf("%0d of %0d bursts answered, %0d of them while slice 0 was held, the last %0d cycles after sending; slice 0 %s",
+                   answered, others.size(), early, worst,
+                   (release_cyc < 0) ? "still held" : $sformatf(
+                   "released at cycle %0d", release_cyc)));
+    if (answered < others.size())
+      fail($sformatf("%0d bursts for other slices never answered", others.size() - answered));
+    else if (release_cyc >= 0)
+      fail($sformatf("bursts for other slices were answered only after slice 0 was released at cycle %0d",
+                     release_cyc));
+    if (release_cyc < 0 && stalled[0].done)
+      fail("the first write for slice 0 was answered before the miss ahead of it, so the test never held slice 0");
+
+    // Let slice 0 go and finish
+    wait_core_idle(0, stall_cycles * 2);
+    wait_device_idle();
+    foreach (stalled[i])
+      if (stalled[i].bresp != AXI_OKAY) fail($sformatf("BRESP %0d for stalled write %0d", stalled[i].bresp, i));
     stash_summary();
   endtask
 endclass

@@ -91,10 +91,9 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Fails on a known issue listed in the README: with its seed the random
-# stash traffic no longer meets a failed merge read since the aux-source
-# arbiter went in front of the stash queue
-KNOWN_FAIL_TARGETS += tb-stash-mem-error
+# Fail on a known issue listed in the README: the stash bus register waits
+# for a slice that holds its stash ready low, which stalls every other slice
+KNOWN_FAIL_TARGETS += tb-stash-hol tb-stash-hol-s4
 
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
@@ -114,7 +113,9 @@ STASH_TB_TESTS := \
   tb-stash-random-s2:stash_random:2:128:16:8:112 \
   tb-stash-random-s4:stash_random:4:64:8:16:113 \
   tb-stash-random-s8:stash_random:8:64:16:16:114 \
-  tb-stash-throughput:stash_throughput:8:256:16:16:115
+  tb-stash-throughput:stash_throughput:8:256:16:16:115 \
+  tb-stash-hol:stash_hol:2:64:8:4:117 \
+  tb-stash-hol-s4:stash_hol:4:64:8:8:118
 
 STASH_TB_TARGETS := $(foreach t,$(STASH_TB_TESTS),$(call tb_field,$(t),1))
 
