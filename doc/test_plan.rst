@@ -177,8 +177,16 @@ Functions
        ``tb-mnt-smoke`` and ``tb-mnt-smoke-s4`` (every operation and scope
        against memory and core states), ``tb-mnt-traffic`` (clean under
        dirty-victim traffic), ``tb-scrub-smoke`` (correction and logging)
-       and ``tb-mnt-flush-slice`` (its own flush figure), which check
-       without the scoreboard
+       and ``tb-mnt-flush-slice`` (its own flush figure), each with its own
+       checks and the scoreboard
+   * - Maintenance completion: done after every write owed at the last
+       retirement, not waiting for later writes, and within 4 cycles of the
+       finish
+     - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim`` and the model's done
+       check for the lower side. ``tb-mnt-late-victim`` for later writes,
+       and ``tb-mnt-done-bound`` for the 4 cycles, where the finish is a
+       write response at the port. The model does not check the upper side,
+       because the specification sets the finish by events inside the block
 
 Invariants
 ----------
@@ -250,7 +258,9 @@ Design-review findings
        among core traffic with the checkers on
    * - Maintenance done before memory acknowledges the eviction buffer
      - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim``, ``test-model-mnt``, and
-       the done check of the scoreboard in every maintenance test
+       the done check of the scoreboard in every maintenance test. Done
+       waiting for writes that start after the last line operation retired
+       is caught by ``tb-mnt-late-victim``
    * - Stuck tag bit and endless replay
      - Not covered. It needs a fault-injection hook in the tag RAM wrapper
    * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``

@@ -140,6 +140,11 @@ next wait drawn by the port's ``kl_axi_seq``. Read data is never interleaved
 between bursts, and a valid stays high until it is taken. A burst that is
 not one line (length 1, size 5, INCR, line-aligned) is an error.
 
+A test can hold back the write responses of chosen lines (``hold_b_line``).
+Responses of other lines pass them, which AXI allows because every write of a
+slice has its own ID, and the model keeps the cycle of the latest response of
+each line (``b_cyc``).
+
 Errors are injected by line (``rd_err_line``, ``wr_err_line``) or drawn per
 burst by the sequence, as ``SLVERR`` or ``DECERR``. A read with an error
 returns random data. A write with an error leaves the backing store
@@ -1206,14 +1211,14 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - 32
      - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40
    * - Killed by a new test
-     - 2
-     - M30, M42
+     - 3
+     - M30, M41, M42
    * - Equivalent
      - 2
      - M38, M43
    * - Waived
-     - 2
-     - M29, M41
+     - 1
+     - M29
 
 When every branch was merged, the whole ``make mutants`` run found two rows
 that no longer held. M28's line in ``kl_pipe`` is gone, because the
@@ -1222,10 +1227,12 @@ condition, so the row was removed. M41, in the maintenance walker's
 eviction-buffer snapshot, survived ``tb-mnt-traffic`` and every other
 maintenance test, although ``tb-mnt-traffic`` had killed it before the
 merge. It widens the wait of done to entries that become busy after the
-snapshot. That only delays done, and the specification bounds done from
-below, so no test catches it yet. A test would have to hold one later write
-response back while traffic runs. It is waived with that reason, which makes
-two waived rows. The table now has 38 rows.
+snapshot, which only delays done, and no test held a later write response
+back while a clean finished. It was waived for a while with that reason.
+``tb-mnt-late-victim`` was written for it. It holds back the writes of dirty
+victims evicted after the last line operation retired, and the mutant then
+gives no done within 2,000 cycles of the last owed response in any of the
+four trials, so the row now names that test. The table now has 38 rows.
 
 A fourth draw, with the seed ``kithara-mutants-4`` at commit ``fb70c86``,
 took two control and two datapath lines from the stash unit alone
@@ -1763,9 +1770,6 @@ IDs had lines in its buffer and each waited five cycles for the next line
 after a completion. The shorter round trip of the present unit brought it
 to 0.500.
 
-Maintenance and scrub tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
 Maintenance, scrub and error-log tests
 --------------------------------------
 
@@ -1854,6 +1858,19 @@ place a tag error, so scrub's correction of tags is not tested.
        the way the fill now holds
      - No done for 300 cycles while the victim's write is unanswered, done
        after it, memory holds the victim
+   * - ``tb-mnt-late-victim``
+     - Four trials: a set/way clean and clean-and-invalidate of a line held E,
+       and an all-lines clean and clean-and-invalidate. A dirty victim's write
+       is held before the start. Once every line operation has retired, two
+       more dirty lines are evicted and their writes held too. Then memory
+       answers the first write alone
+     - Done within 2,000 cycles of that answer while the later writes are
+       still held, and the status reads done. Memory holds every victim. The
+       distance from the answer to ``irq`` is printed
+   * - ``tb-mnt-done-bound``
+     - The trials of ``tb-mnt-late-victim``
+     - ``irq`` high at most 5 cycles after the answer (see Completion bound
+       below)
    * - ``tb-mnt-reset``
      - A start in the first cycle after reset, a reset while an all-lines
        flush has made eight lookups in slice 0, a start in the first cycle
@@ -2011,13 +2028,56 @@ for one line, 4 line operations at the peak). ``tb-mnt-all-random`` admitted
 ``tb-scrub-ecc`` saw 1,272 of 1,278 step gaps at exactly 6 cycles, none
 shorter.
 
+Completion bound
+~~~~~~~~~~~~~~~~
+
+The specification bounds done from both sides. A slice finishes a clean or a
+clean-and-invalidate when its last line operation has retired and memory has
+answered the write of every eviction-buffer entry in use at that moment, and
+completion follows the last finish by at most 4 cycles. The model checks the
+lower side at every done: every line in scope was reached, no line operation
+is active, and memory has answered every write that the slice owed or had in
+flight when its last line operation retired. It does not check the upper
+side, because the finish is set by tracker retirement and eviction-buffer
+use, which the specification states inside the block and the ports do not
+show.
+
+``tb-mnt-late-victim`` and ``tb-mnt-done-bound`` build a case in which the
+finish is a port event. The slice monitor shows the last retirement, the
+only write owed at that moment is held, and every later write is held too.
+The finish is then the cycle of the first write's response. The status flops
+take their value at the clock edge that closes the cycle in which they are
+set, so ``irq`` (done enabled alone) must be high at most 5 cycles after the
+cycle of that response. The two targets run the same trials.
+``tb-mnt-late-victim`` fails only when done waits for the later writes, and
+``tb-mnt-done-bound`` also fails on the 4-cycle bound.
+
+.. list-table:: Results with seed 1
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Target
+     - Result
+     - Notes
+   * - ``tb-mnt-late-victim``
+     - passes
+     - Done in every trial while both later writes were held
+   * - ``tb-mnt-done-bound``
+     - fails, run as a known failure
+     - ``irq`` high 7 cycles after the finishing response in all four
+       trials, and back-to-back status reads first read done in the same
+       cycle
+
 Maintenance smoke tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests, written with the engine, check memory, the core models, the
-registers and the error log themselves. They set the scoreboard silent and
-leave its count out of the verdict (``env.sb_counted``). The tests of the
-previous section run the same operations with the scoreboard on.
+registers and the error log themselves. They also run with the reference
+model and the scoreboard, whose errors count in the verdict. They tell the
+model of every accepted start and report done from the first cycle in which
+``irq`` is high, as ``kl_mnt_seq`` does, and they clear interrupt status bit
+1 before each start so that an old done is not taken for a new one.
+``tb-scrub-smoke`` tells the model which line holds a double-bit error.
 
 .. list-table::
    :header-rows: 1
@@ -2056,6 +2116,10 @@ previous section run the same operations with the scoreboard on.
        lines
      - Memory holds every dirty value and every core holds its lines in I
        when done is read. The start-to-done cycle count is printed
+
+All five pass with the scoreboard counted, at the seeds of
+``dv/tests/rules.mk``. ``tb-mnt-flush-slice`` took 25,512 cycles from start
+to done, as before.
 
 ``make test-mnt`` runs ``tb_kl_mnt``, the register block and ``kl_mnt``
 with stand-ins for the slices that finish after 2 to 40 cycles, at three

@@ -28,6 +28,9 @@ class kl_mem_cfg;
   // Directed error responses by line
   int rd_err_line[longint];
   int wr_err_line[longint];
+
+  // Lines whose write responses are held back; others pass them
+  bit hold_b_line[longint];
 endclass
 
 class kl_axi_burst;
@@ -65,6 +68,7 @@ class kl_mem_model;
   bit out_wready;
   bit out_rvalid;
   bit out_bvalid;
+  int b_index;
 
   // Cycles each channel still withholds its ready or valid
   int wait_left[5];
@@ -75,6 +79,9 @@ class kl_mem_model;
   longint read_errors;
   longint write_errors;
   longint last_activity;
+
+  // Cycle of the latest write response of each line
+  longint b_cyc[longint];
 
   function new(int slice, virtual kl_mem_if vif, kl_mem_store store, kl_scoreboard sb);
     this.slice = slice;
@@ -104,6 +111,8 @@ class kl_mem_model;
     out_wready  = 0;
     out_rvalid  = 0;
     out_bvalid  = 0;
+    b_index = 0;
+    b_cyc.delete();
     foreach (wait_left[c]) wait_left[c] = 0;
     reads = 0;
     writes = 0;
@@ -248,7 +257,9 @@ class kl_mem_model;
   function void take_b();
     kl_axi_burst b;
     if (!(out_bvalid && vif.bready === 1'b1)) return;
-    b = b_q.pop_front();
+    b = b_q[b_index];
+    b_q.delete(b_index);
+    b_cyc[b.addr >> 6] = cyc;
     last_activity = cyc;
     if (b.resp != AXI_OKAY) write_errors++;
     sb.mem_write_resp(slice, cyc, b.id, b.resp != AXI_OKAY);
@@ -272,8 +283,16 @@ class kl_mem_model;
     out_wready  = wait_left[AXI_W] == 0;
     if (!out_rvalid || r_taken)
       out_rvalid = rd_q.size() != 0 && rd_q[0].due <= cyc + 1 && wait_left[AXI_R] == 0;
-    if (!out_bvalid || b_taken)
-      out_bvalid = b_q.size() != 0 && b_q[0].due <= cyc + 1 && wait_left[AXI_B] == 0;
+    if (!out_bvalid || b_taken) begin
+      out_bvalid = 0;
+      if (wait_left[AXI_B] == 0)
+        foreach (b_q[i])
+        if (b_q[i].due <= cyc + 1 && !cfg.hold_b_line.exists(b_q[i].addr >> 6)) begin
+          b_index = i;
+          out_bvalid = 1;
+          break;
+        end
+    end
   endfunction
 
   function void drive();
@@ -298,8 +317,8 @@ class kl_mem_model;
     end
     vif.bvalid = out_bvalid;
     if (out_bvalid) begin
-      vif.bid   = b_q[0].id;
-      vif.bresp = b_q[0].resp;
+      vif.bid   = b_q[b_index].id;
+      vif.bresp = b_q[b_index].resp;
     end else begin
       vif.bid   = '0;
       vif.bresp = '0;

@@ -252,6 +252,14 @@ package kl_test_pkg;
         kl_test_mnt_reset t = new();
         test = t;
       end
+      "mnt_late_victim": begin
+        kl_test_mnt_late_victim t = new();
+        test = t;
+      end
+      "mnt_done_bound": begin
+        kl_test_mnt_done_bound t = new();
+        test = t;
+      end
       "mnt_ded_flush": begin
         kl_test_mnt_ded_flush t = new();
         test = t;

@@ -1179,3 +1179,205 @@ class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
                      range_cycles, all_cycles));
   endtask
 endclass
+
+// Done of a clean must not wait for dirty victims evicted after its last
+// line operation retired
+class kl_test_mnt_late_victim extends kl_test_mnt_base;
+  // Completion follows the finish by at most 4 cycles. The status flops take
+  // their value at the edge that closes the cycle, so irq is sampled high at
+  // most one cycle later still.
+  localparam int DONE_BOUND = 4;
+  localparam int LATE_VICTIMS = 2;
+  localparam int LATE_LIMIT = 2000;
+
+  // Fail on a done later than the bound, or only report its distance
+  bit check_bound = 0;
+  longint status_cyc;
+  longint worst_latency;
+
+  // Poll the status from the answer on, to see done apart from irq
+  bit polling;
+
+  task poll_status();
+    bit [31:0] status;
+    status_cyc = -1;
+    polling = 1;
+    while (polling && status_cyc < 0 && !env.hung) begin
+      seq.read_status(status);
+      if (status[kl_mnt_seq::DONE_BIT]) status_cyc = env.cyc;
+    end
+    polling = 0;
+  endtask
+
+  // Trackers of maintenance line operations that have not retired
+  function int mnt_trackers_active();
+    int count;
+    count = 0;
+    foreach (env.sb.slices[s])
+    foreach (env.sb.slices[s].trk[t])
+    if (env.sb.slices[s].trk[t].state != KL_TS_IDLE && env.sb.is_mnt(env.sb.slices[s].trk[t].op))
+      count++;
+    return count;
+  endfunction
+
+  // Wait until the walk has decided every probe and its trackers have retired
+  task wait_walk_retired(longint probes_before, int probes, output longint retired_cyc);
+    longint start_cyc;
+    int quiet;
+    start_cyc = env.cyc;
+    quiet = 0;
+    retired_cyc = -1;
+    while (quiet < 30 && !env.hung) begin
+      env.wait_cycles(1);
+      if (env.probes[0].probe_results - probes_before >= probes && env.sb.mnt_pending.size() == 0 &&
+          mnt_trackers_active() == 0) begin
+        if (quiet == 0) retired_cyc = env.cyc;
+        quiet++;
+      end else quiet = 0;
+      if (env.cyc - start_cyc > 20000) begin
+        fail("the walk's line operations did not retire within 20000 cycles");
+        return;
+      end
+    end
+  endtask
+
+  // A dirty line in a one-way class set, evicted by a fill with its write
+  // response held back
+  task evict_held(int set, longint tag, output longint dirty);
+    longint fill;
+    longint writes_before;
+    bit [LINE_BITS-1:0] value;
+    dirty = env.amap.make_line(0, set, tag);
+    fill = env.amap.make_line(0, set, tag + 'h1000);
+    make_dirty(0, dirty, 1, value);
+    env.mems[0].cfg.hold_b_line[dirty] = 1;
+    writes_before = env.mems[0].writes;
+    request(1, REQ_RD_SHARED, fill, 1);
+    request(1, REQ_EVICT, fill, 1);
+    wait_writes(0, writes_before + 1);
+    wait_trackers_idle();
+  endtask
+
+  task trial(int op, int scope, int index);
+    longint early;
+    longint late[$];
+    longint target;
+    longint probes_before;
+    longint retired_cyc;
+    longint release_cyc;
+    longint answer_cyc;
+    longint latency;
+    int target_set;
+    int target_way;
+    bit [31:0] status;
+    bit ok;
+
+    // Victim written before the start, answered only once the walk is over
+    note($sformatf("trial %0d: op %0d scope %0d", index, op, scope));
+    evict_held(16 + index, 'h600 + index, early);
+
+    // Line held E by core 2, so the operation snoops it with a tracker
+    target_set = 48 + index;
+    target = env.amap.make_line(0, target_set, 'h620 + index);
+    request(2, REQ_RD_SHARED, target);
+    target_way = fill_way(target);
+    wait_trackers_idle();
+
+    probes_before = env.probes[0].probe_results;
+    seq.start(op, scope, 0, target_set, target_way, 0, 0, ok);
+    if (!ok) begin
+      env.mems[0].cfg.hold_b_line.delete();
+      return;
+    end
+    wait_walk_retired(probes_before, (scope == kl_mnt_seq::SCOPE_ALL) ?
+                      env.num_sets * env.num_ways : 1, retired_cyc);
+    note($sformatf("last line operation retired by cycle %0d", retired_cyc));
+
+    // Dirty victims of core traffic, written after that retirement
+    for (int k = 0; k < LATE_VICTIMS; k++) begin
+      longint line;
+      evict_held(32 + 2 * index + k, 'h640 + 4 * index + k, line);
+      late.push_back(line);
+    end
+    seq.read_status(status);
+    if (!seq.running || status[kl_mnt_seq::DONE_BIT])
+      fail($sformatf("done before memory answered the write of line %h (status %h)", early,
+                     status));
+
+    // Answer the early write alone
+    release_cyc = env.cyc;
+    fork
+      poll_status();
+    join_none
+    env.mems[0].cfg.hold_b_line.delete(early);
+    while (!(env.mems[0].b_cyc.exists(early) && env.mems[0].b_cyc[early] >= release_cyc) &&
+           !env.hung) begin
+      if (env.cyc - release_cyc > 200) begin
+        fail($sformatf("memory did not answer the write of line %h", early));
+        break;
+      end
+      env.wait_cycles(1);
+    end
+    answer_cyc = env.mems[0].b_cyc.exists(early) ? env.mems[0].b_cyc[early] : env.cyc;
+    note($sformatf("write of line %h answered in cycle %0d, %0d later writes still held", early,
+                   answer_cyc, late.size()));
+    while ((seq.running || status_cyc < 0) && env.cyc - answer_cyc < LATE_LIMIT && !env.hung)
+      env.wait_cycles(1);
+
+    // Let a read in flight finish before the APB is used again
+    if (polling) begin
+      polling = 0;
+      env.wait_cycles(4);
+    end
+
+    if (seq.running) begin
+      fail($sformatf(
+           "no done within %0d cycles of the answer of the last write owed at the last retirement, so it waits for writes that started later",
+           LATE_LIMIT));
+    end else begin
+      latency = seq.done_cyc - answer_cyc;
+      if (latency > worst_latency) worst_latency = latency;
+      note($sformatf(
+           "irq high %0d cycles after the answer of the last write owed, REG_MNT_STATUS read done %0d cycles after it",
+           latency, status_cyc - answer_cyc));
+      if (check_bound && latency > DONE_BOUND + 1)
+        fail($sformatf("irq high %0d cycles after the slice finished, the bound is %0d cycles",
+                       latency, DONE_BOUND));
+      foreach (late[k])
+      if (env.mems[0].b_cyc.exists(late[k]))
+        fail($sformatf("the late write of line %h was answered before done", late[k]));
+    end
+
+    // Let the late writes go, then check the status and memory
+    foreach (late[k]) env.mems[0].cfg.hold_b_line.delete(late[k]);
+    seq.wait_done();
+    wait_trackers_idle();
+    expect_memory(early, env.sb.value_of(early), "early victim");
+    foreach (late[k]) expect_memory(late[k], env.sb.value_of(late[k]), "late victim");
+    if (op == kl_mnt_seq::OP_CLEAN_INV) expect_state(2, target, LINE_I);
+    else expect_state(2, target, LINE_S);
+    env.cores[2].drop(target);
+  endtask
+
+  virtual task run(kl_env env);
+    super.run(env);
+    foreach (env.mems[s]) begin
+      env.mems[s].cfg.rd_latency = 24;
+      env.mems[s].cfg.wr_latency = 24;
+    end
+    saved_wr_latency = 24;
+    set_way_mask(1, 'b1);
+    trial(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_SETWAY, 0);
+    trial(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_SETWAY, 1);
+    trial(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_ALL, 2);
+    trial(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_ALL, 3);
+    note($sformatf("longest distance from the finish to irq: %0d cycles", worst_latency));
+  endtask
+endclass
+
+// The same trials, failing when done comes later than the bound
+class kl_test_mnt_done_bound extends kl_test_mnt_late_victim;
+  function new();
+    check_bound = 1;
+  endfunction
+endclass

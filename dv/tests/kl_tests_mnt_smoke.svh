@@ -9,13 +9,45 @@ class kl_test_mnt_smoke_base extends kl_test_base;
   localparam int SCOPE_ALL = 1;
   localparam int SCOPE_RANGE = 2;
 
-  // Start an operation and report whether it was refused
+  // Done monitor that reports to the model, and the fields last written
+  kl_mnt_seq seq;
+  int sw_slice;
+  int sw_set;
+  int sw_way;
+  longint range_first;
+  longint range_last;
+
+  virtual task run(kl_env env);
+    super.run(env);
+    watch_done();
+  endtask
+
+  // Report done to the model from the first cycle irq is high
+  task watch_done();
+    seq = new(env, name);
+    fork
+      seq.monitor();
+    join_none
+    seq.setup();
+  endtask
+
+  // Start an operation and report whether it was refused. The done bit of
+  // the interrupt status is cleared first, because irq marks done for the
+  // model and a start leaves that bit alone.
   task mnt_start(int op, int scope, output bit refused);
+    env.apb.write_ok(REG_IRQ_STATUS, 1 << IRQ_MNT_DONE_BIT);
     env.apb.write(REG_MNT_CTRL, (1 << 31) | (scope << 2) | op, refused);
+    if (refused) return;
+    seq.running = 1;
+    seq.start_cyc = env.cyc;
+    env.sb.mnt_begin(op, scope, sw_slice, sw_set, sw_way, range_first, range_last, env.cyc);
   endtask
 
   task mnt_set_way(int slice, int set, int way);
     env.apb.write_ok(REG_MNT_SETWAY, (slice << 24) | (way << 16) | set);
+    sw_slice = slice;
+    sw_set = set;
+    sw_way = way;
   endtask
 
   task mnt_range(longint first, longint last);
@@ -23,6 +55,8 @@ class kl_test_mnt_smoke_base extends kl_test_base;
     env.apb.write_ok(REG_MNT_START_HI, first[37:26]);
     env.apb.write_ok(REG_MNT_END_LO, last[25:0] << 6);
     env.apb.write_ok(REG_MNT_END_HI, last[37:26]);
+    range_first = first;
+    range_last = last;
   endtask
 
   // Poll for done and return the cycles since the start
@@ -100,11 +134,6 @@ class kl_test_mnt_smoke extends kl_test_mnt_smoke_base;
     bit refused;
     int way;
     super.run(env);
-
-    // The scoreboard does not model maintenance, so the test checks memory
-    // and the cores itself
-    env.sb.set_silent(1);
-    env.sb_counted = 0;
 
     held_m = env.amap.make_line(0, 3, 'h100);
     dirty = env.amap.make_line(env.num_slices - 1, 5, 'h101);
@@ -190,8 +219,6 @@ class kl_test_mnt_flush_slice extends kl_test_mnt_smoke_base;
     int core;
     int held;
     super.run(env);
-    env.sb.set_silent(1);
-    env.sb_counted = 0;
     foreach (env.mems[s]) begin
       env.mems[s].cfg.rd_latency = 16;
       env.mems[s].cfg.wr_latency = 16;
@@ -262,8 +289,6 @@ class kl_test_scrub_smoke extends kl_test_mnt_smoke_base;
     int ue_count;
     bit [31:0] value;
     super.run(env);
-    env.sb.set_silent(1);
-    env.sb_counted = 0;
     injector = new(env);
     fixed = env.amap.make_line(0, fixed_set, 'h300);
     bad = env.amap.make_line(0, bad_set, 'h301);
@@ -279,6 +304,7 @@ class kl_test_scrub_smoke extends kl_test_mnt_smoke_base;
     bad_way = env.probes[0].last_way;
     request(1, REQ_EVICT, bad);
     env.drain();
+    env.sb.poison_array(bad);
 
     // Nothing is looked up while scrub is off
     expect_idle_lookups("before scrub is enabled");
@@ -336,10 +362,14 @@ class kl_test_mnt_traffic extends kl_test_dirty_victims;
     bit refused;
     bit [31:0] status;
     longint start_cyc;
+    kl_mnt_seq seq;
     this.env = env;
     start();
-    env.sb.set_silent(1);
-    env.sb_counted = 0;
+    seq = new(env, name);
+    fork
+      seq.monitor();
+    join_none
+    seq.setup();
     setup_registers();
     setup_pools();
     configure();
@@ -350,6 +380,11 @@ class kl_test_mnt_traffic extends kl_test_dirty_victims;
     env.apb.write(REG_MNT_CTRL, (1 << 31) | (1 << 2) | 1, refused);
     if (refused) fail("clean start refused");
     start_cyc = env.cyc;
+    if (!refused) begin
+      seq.running = 1;
+      seq.start_cyc = start_cyc;
+      env.sb.mnt_begin(1, 1, 0, 0, 0, 0, 0, start_cyc);
+    end
     do begin
       env.wait_cycles(16);
       env.apb.read_ok(REG_MNT_STATUS, status);

@@ -96,6 +96,10 @@ KNOWN_FAIL_TARGETS += tb-miss-throughput
 # arbiter went in front of the stash queue
 KNOWN_FAIL_TARGETS += tb-stash-mem-error
 
+# Done comes 7 cycles after the write response that finishes a clean, where
+# the specification allows 4
+KNOWN_FAIL_TARGETS += tb-mnt-done-bound
+
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \
@@ -143,6 +147,8 @@ MNT_TESTS := \
   tb-mnt-all-random:mnt_all_random:2:64:8:8:5 \
   tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
   tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
+  tb-mnt-late-victim:mnt_late_victim:1:64:8:4:1 \
+  tb-mnt-done-bound:mnt_done_bound:1:64:8:4:1 \
   tb-mnt-reset:mnt_reset:2:64:8:4:1 \
   tb-mnt-ded-flush:mnt_ded_flush:1:64:8:4:1 \
   tb-scrub-ecc:scrub_ecc:1:64:8:4:1 \
