@@ -168,8 +168,11 @@ Functions
      - ``tb-mnt-regs``, and every maintenance test through its sequence
    * - Patrol scrub: interval, correction of single-bit errors, logging and
        counting of double-bit errors, ways that trackers own
-     - ``tb-scrub-ecc``, ``tb-scrub-owned``. No test places a tag error, so
-       scrub's tag correction is not covered
+     - ``tb-scrub-ecc``, ``tb-scrub-owned`` for data errors, and
+       ``tb-scrub-tag`` for tag errors: single-bit errors in data and check
+       bits corrected once and logged, a double-bit error in a dirty entry
+       logged with its mark, the way invalidated and the class occupancy
+       lowered
    * - Memory read and write errors logged with the memory's response code
      - ``tb-errlog-resp``
    * - Maintenance engine and patrol scrub
@@ -262,7 +265,9 @@ Design-review findings
        waiting for writes that start after the last line operation retired
        is caught by ``tb-mnt-late-victim``
    * - Stuck tag bit and endless replay
-     - Not covered. It needs a fault-injection hook in the tag RAM wrapper
+     - Not covered. The testbench can flip a tag bit in the RAM
+       (``kl_tag_fault``), but no test holds a bit stuck or places a tag
+       error in the way of a core request
    * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``
      - ``tb-fill-error``
    * - Dirty or exclusively held victims and the tracker's line buffer
@@ -331,4 +336,4 @@ requires of it, because the point then shows a hole in the test.
 
 The other points (``result NOALLOC_MISS``, ``result REPLAY``, snoops of each
 type in each core state) are printed for information. ``result REPLAY`` needs
-a tag error, which no test injects.
+a tag error in the way of a core request, which no test places.

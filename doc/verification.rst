@@ -695,7 +695,8 @@ printed (50 by default). Every error is counted either way.
 
 Set/way operations and scrub follow the model of maintenance given
 below. A tag double-bit error drops a line without a message, so a test
-that injects one will see the model disagree.
+that places one tells the model with ``tag_lost`` (see Maintenance, scrub and
+error-log tests).
 
 Stash port
 ~~~~~~~~~~
@@ -1786,8 +1787,20 @@ The tests keep the probe log of the protocol-model tests for slice 0, which
 tells them when a tracker retired and which lookups the maintenance
 trackers made. Data errors are placed by ``kl_ded_injector``, which writes a
 register inside the data array of slice 0 by a hierarchical reference, as
-described under Data-array error tests. The testbench has no way yet to
-place a tag error, so scrub's correction of tags is not tested.
+described under Data-array error tests.
+
+Tag errors are placed by ``kl_tag_fault`` (``dv/tb``), a module of the
+testbench that flips one bit of a tag entry of slice 0 in the RAM macro
+model, while nothing accesses the set, as a fault in place would. The test
+asks for a flip through ``kl_tag_injector``, which names the set, the way and
+the bit of the code word (data bits from 0, check bits above them). A row of
+a tag bank holds every way of one set, the bank is the set modulo 4 and the
+row the set divided by 4, as in the tag unit testbench. The module reaches
+the macros by hierarchical reference, and it covers builds of up to 256
+sets, whose banks fit in one row of 32-word or 64-word macros. A flip that
+finds no macro fails the test. A double-bit tag error drops a line without a
+message, so the test tells the model with ``tag_lost(slice, set, way)`` once
+the error is logged.
 
 ``make tb-mnt`` runs every test of the table.
 
@@ -1895,6 +1908,17 @@ place a tag error, so scrub's correction of tags is not tested.
        record that of the line met first. ``SREG_LOOKUPS`` rises by the
        number of lookup results. A read then finds the corrected line clean
        and the bad line still flagged
+   * - ``tb-scrub-tag``
+     - Two clean lines, one with a flipped data bit and one with a flipped
+       check bit in its tag entry, then two scrub passes at an interval of
+       3. After that a dirty line, unheld, with two bits of its tag field
+       flipped, and two more passes
+     - Two ``ERR_TAG_CE``, the record naming the line met first (set, way,
+       line, nonzero syndrome) with overflow, no ``ERR_TAG_HARD`` or
+       ``ERR_TAG_UE``, and both lines hit afterwards with no further error.
+       Then exactly one ``ERR_TAG_UE`` with its set and way, a nonzero
+       syndrome and bit 7 set for the dirty entry, the occupancy of its
+       class one lower, and a read that misses and gets memory's older copy
    * - ``tb-scrub-owned``
      - A line with a single-bit error in way 0 of a one-way class, replaced
        by a miss whose fill takes 1,500 cycles, with scrub every cycle

@@ -203,6 +203,28 @@
     if (mnt_active) mnt_pending.delete(slice_key(slice, line));
   endfunction
 
+  // A double-bit tag error rewrote a way invalid without a message, so the
+  // line and any dirty data in the array are gone. Tests that place one
+  // call this once the error is logged.
+  function void tag_lost(int slice, int set, int way);
+    kl_sb_slice s;
+    int index;
+    longint line;
+    s = slices[slice];
+    index = set * num_ways + way;
+    if (s.dir_state[index] == int'(ST_INVALID)) return;
+    line = s.dir_line[index];
+    if (!unknown.exists(line)) latest[line] = memory_of(line);
+    note($sformatf("slice %0d set %0d way %0d: line %h lost to a tag error", slice, set, way, line));
+    s.dir_state[index] = int'(ST_INVALID);
+    s.dir_dirty[index] = 0;
+    s.dir_excl[index] = 0;
+    s.dir_cv[index] = 0;
+    s.where.delete(line);
+    array_data.delete(line);
+    mnt_line_gone(slice, line);
+  endfunction
+
   // Set/way and scrub lookups must not act on a way that a tracker owns
   function void check_owned_way(kl_sb_slice s, kl_sb_trk t, int way);
     int owned;

@@ -10,6 +10,8 @@ kl_mem_if.sv
 kl_apb_if.sv
 kl_stash_if.sv
 kl_probe_if.sv
+kl_fault_if.sv
 kl_tb_pkg.sv
+kl_tag_fault.sv
 ../tests/kl_test_pkg.sv
 kl_tb.sv

@@ -176,6 +176,17 @@ module kl_tb #(
 
   kl_apb_if u_apb_if (.clk(clk));
 
+  // Bit flips in the tag array of slice 0, requested by the tests
+  kl_fault_if u_fault_if ();
+  kl_tag_fault #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_tag_fault (
+      .fault(u_fault_if)
+  );
+
   kl_llc #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -284,6 +295,7 @@ module kl_tb #(
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env = new(NUM_SLICES, NUM_SETS, NUM_WAYS, NUM_CORES, u_sys_if, u_apb_if);
     env.set_stash(u_stash_if);
+    kl_tag_injector::vif = u_fault_if;
     for (int c = 0; c < NUM_CORES; c++) env.add_core(c, core_vifs[c]);
     for (int s = 0; s < NUM_SLICES; s++) env.add_slice(s, mem_vifs[s], probe_vifs[s]);
     if ($test$plusargs("VERBOSE")) env.set_verbose(1);

@@ -268,6 +268,10 @@ package kl_test_pkg;
         kl_test_scrub_ecc t = new();
         test = t;
       end
+      "scrub_tag": begin
+        kl_test_scrub_tag t = new();
+        test = t;
+      end
       "scrub_owned": begin
         kl_test_scrub_owned t = new();
         test = t;

@@ -1381,3 +1381,171 @@ class kl_test_mnt_done_bound extends kl_test_mnt_late_victim;
     check_bound = 1;
   endfunction
 endclass
+
+// Bit flips in tag entries of slice 0, made in the RAM between accesses
+class kl_tag_injector;
+  static virtual kl_fault_if vif;
+
+  kl_env env;
+  int errors;
+
+  function new(kl_env env);
+    this.env = env;
+    errors = 0;
+  endfunction
+
+  function int entry_width();
+    return vif.entry_w;
+  endfunction
+
+  function int tag_width();
+    return vif.tag_w;
+  endfunction
+
+  // Flip one bit of the code word of a set and way, data bits first
+  task flip(int set, int way, int position);
+    int flips_before;
+    flips_before = vif.flipped;
+    vif.bank = set % vif.banks;
+    vif.row = set / vif.banks;
+    vif.pos = way * vif.entry_w + position;
+    ->vif.flip;
+    #1;
+    if (vif.flipped != flips_before + 1) begin
+      errors++;
+      env.errors++;
+      $error("[TEST] no tag injection at this build (set %0d way %0d bit %0d)", set, way, position);
+      return;
+    end
+    $display("[TEST] %0d: flipped bit %0d of the tag entry of set %0d way %0d", env.cyc, position,
+             set, way);
+  endtask
+endclass
+
+// Patrol scrub over single- and double-bit tag errors
+class kl_test_scrub_tag extends kl_test_mnt_base;
+  kl_tag_injector tags;
+
+  // Two passes of scrub over every way of slice 0, then scrub off
+  task scrub_passes(int passes);
+    seq.scrub(1, 3);
+    env.wait_cycles(passes * env.num_sets * env.num_ways * 6 + 100);
+    seq.scrub(0);
+    env.wait_cycles(50);
+    wait_trackers_idle();
+  endtask
+
+  task expect_count(int err_type, int want, string what);
+    int count;
+    read_error_count(err_type, count);
+    if (count != want)
+      fail($sformatf("%s: %0d errors of type %0d counted, expected %0d", what, count, err_type,
+                     want));
+  endtask
+
+  task read_occupancy(int cls, output int value);
+    bit [31:0] word;
+    read_slice_reg(0, SREG_OCC_BASE + cls, word);
+    value = word[15:0];
+  endtask
+
+  virtual task run(kl_env env);
+    longint fixed[2];
+    int fixed_set[2];
+    int fixed_way[2];
+    longint lost;
+    int lost_set;
+    int lost_way;
+    int position;
+    int second;
+    int occ_before;
+    int occ_after;
+    bit [31:0] info;
+    bit [LINE_BITS-1:0] value;
+    super.run(env);
+    tags = new(env);
+    fixed_set = '{10, 12};
+    lost_set = 20;
+    lost = env.amap.make_line(0, lost_set, 'hA10);
+
+    // Two clean lines and a dirty line, none held by a core
+    foreach (fixed[i]) begin
+      fixed[i] = env.amap.make_line(0, fixed_set[i], 'hA00 + i);
+      request(0, REQ_RD_SHARED, fixed[i]);
+      fixed_way[i] = fill_way(fixed[i]);
+      request(0, REQ_EVICT, fixed[i]);
+      wait_trackers_idle();
+    end
+    request(1, REQ_RD_UNIQUE, lost);
+    lost_way = fill_way(lost);
+    env.cores[1].store(lost);
+    value = env.cores[1].get_data(lost);
+    request(1, REQ_WRITEBACK, lost);
+    wait_trackers_idle();
+    clear_error_log();
+
+    // Single-bit errors, one in the entry's data bits and one in its check bits
+    position = $urandom_range(tags.entry_width() - 8);
+    tags.flip(fixed_set[0], fixed_way[0], position);
+    position = tags.entry_width() - 1 - $urandom_range(6);
+    tags.flip(fixed_set[1], fixed_way[1], position);
+    scrub_passes(2);
+    check_error_log("single-bit tag errors", ERR_TAG_CE, fixed_set[0], fixed_way[0], fixed[0], 2,
+                    1);
+    expect_count(ERR_TAG_HARD, 0, "single-bit tag errors");
+    expect_count(ERR_TAG_UE, 0, "single-bit tag errors");
+
+    // The corrected entries still hit, and no lookup finds the errors again
+    foreach (fixed[i]) begin
+      request(2, REQ_RD_SHARED, fixed[i]);
+      if (env.probes[0].last_kind != KIND_HIT)
+        fail($sformatf("line %h no longer hits after its tag was corrected", fixed[i]));
+      request(2, REQ_EVICT, fixed[i]);
+      wait_trackers_idle();
+    end
+    expect_count(ERR_TAG_CE, 2, "reads after the correction");
+
+    // Double-bit error inside the tag field, so the raw entry still reads
+    // valid and dirty
+    clear_error_log();
+    read_occupancy(0, occ_before);
+    position = $urandom_range(tags.tag_width() - 1);
+    do second = $urandom_range(tags.tag_width() - 1); while (second == position);
+    note($sformatf("double-bit error in the tag entry of dirty line %h", lost));
+    tags.flip(lost_set, lost_way, position);
+    tags.flip(lost_set, lost_way, second);
+    scrub_passes(2);
+    expect_count(ERR_TAG_UE, 1, "double-bit tag error");
+    expect_count(ERR_TAG_CE, 0, "double-bit tag error");
+    read_slice_reg(0, SREG_ERR_INFO, info);
+    note($sformatf("double-bit tag error logged as %h", info));
+    if (info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W] != ERR_TAG_UE)
+      fail($sformatf("first error logged with type %0d", info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W]));
+    if (info[SREG_ERR_SYN_LSB+:7] == 0) fail("the double-bit tag error was logged with syndrome 0");
+    if (!info[SREG_ERR_SYN_LSB+7]) fail("the lost dirty line is not marked in syndrome bit 7");
+    if (info[SREG_ERR_OVERFLOW_BIT]) fail("overflow set after one error");
+    check_location("double-bit tag error", lost_set, lost_way);
+    read_occupancy(0, occ_after);
+    if (occ_after != occ_before - 1)
+      fail($sformatf("occupancy of class 0 went from %0d to %0d, expected one less", occ_before,
+                     occ_after));
+
+    // The way is invalid and the dirty data lost, so a read gets memory's copy
+    env.sb.tag_lost(0, lost_set, lost_way);
+    request(3, REQ_RD_SHARED, lost);
+    if (env.probes[0].last_kind != KIND_MISS) fail("the line lost to a tag error still hits");
+    if (env.cores[3].get_data(lost) != kl_mem_init(lost))
+      fail("the line lost to a tag error does not read as memory holds it");
+    if (env.cores[3].get_data(lost) == value) fail("the lost dirty data came back");
+    expect_count(ERR_TAG_UE, 1, "read after the double-bit error");
+  endtask
+
+  // Set and way of the first error
+  task check_location(string what, int set, int way);
+    bit [31:0] location;
+    read_slice_reg(0, SREG_ERR_LOC, location);
+    if (location[SREG_ERR_SET_LSB+:16] != set || location[SREG_ERR_WAY_LSB+:4] != way)
+      fail($sformatf("%s: logged set %0d way %0d, expected set %0d way %0d", what,
+                     location[SREG_ERR_SET_LSB+:16], location[SREG_ERR_WAY_LSB+:4], set, way));
+  endtask
+endclass

@@ -1,0 +1,50 @@
+// Tag array bit flips in slice 0
+
+module kl_tag_fault #(
+    parameter NUM_SLICES = 2,
+    parameter NUM_SETS   = 64,
+    parameter NUM_WAYS   = 8,
+    parameter NUM_CORES  = 4
+) (
+    kl_fault_if fault
+);
+  `include "kl_params.vh"
+  `include "kl_tag_defs.vh"
+
+  // A bank row holds every way of one set, entry w at bits w*TE_W, data below
+  // its check bits. Rows are cut into 46-bit tiles up to 32 rows and 64-bit
+  // tiles up to 64 rows; larger builds have no injection.
+  localparam int ROWS = NUM_SETS / TAG_BANKS;
+  localparam int TILE_W = (ROWS <= 32) ? 46 : 64;
+  localparam int TAG_COLS = (NUM_WAYS * TE_W + TILE_W - 1) / TILE_W;
+
+  // Entry layout for the tests
+  initial begin
+    fault.entry_w = TE_W;
+    fault.tag_w = TAG_W;
+    fault.banks = TAG_BANKS;
+    fault.flipped = 0;
+  end
+
+  genvar gb;
+  genvar gc;
+  generate
+    for (gb = 0; gb < TAG_BANKS; gb++) begin : g_bank
+      for (gc = 0; gc < TAG_COLS; gc++) begin : g_col
+        if (ROWS <= 32) begin : g_tile32
+          always @(fault.flip)
+          if (fault.bank == gb && fault.pos / TILE_W == gc) begin
+            kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W] ^= 1'b1;
+            fault.flipped++;
+          end
+        end else if (ROWS <= 64) begin : g_tile64
+          always @(fault.flip)
+          if (fault.bank == gb && fault.pos / TILE_W == gc) begin
+            kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[fault.row][fault.pos % TILE_W] ^= 1'b1;
+            fault.flipped++;
+          end
+        end
+      end
+    end
+  endgenerate
+endmodule
