@@ -256,12 +256,24 @@ package kl_test_pkg;
         kl_test_mnt_reset t = new();
         test = t;
       end
+      "mnt_late_victim": begin
+        kl_test_mnt_late_victim t = new();
+        test = t;
+      end
+      "mnt_done_bound": begin
+        kl_test_mnt_done_bound t = new();
+        test = t;
+      end
       "mnt_ded_flush": begin
         kl_test_mnt_ded_flush t = new();
         test = t;
       end
       "scrub_ecc": begin
         kl_test_scrub_ecc t = new();
+        test = t;
+      end
+      "scrub_tag": begin
+        kl_test_scrub_tag t = new();
         test = t;
       end
       "scrub_owned": begin
