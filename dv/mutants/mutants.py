@@ -635,7 +635,25 @@ def cmd_ids(args):
         print(row["id"], row["test"], outcome)
 
 
-# Apply one row to a copy, where the line may have moved but not changed
+# Line of a row in a tree, where the line may have moved but not changed
+def find_line(row, tree):
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return None, None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number, lines
+    # Take the nearest copy of the line, and none when two are equally near
+    hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    hits.sort(key=lambda hit: abs(hit - number))
+    if len(hits) == 1 or (len(hits) > 1 and abs(hits[0] - number) < abs(hits[1] - number)):
+        return hits[0], lines
+    return None, lines
+
+
+# Apply one row to a copy
 def cmd_apply(args):
     _, rows = read_table(args.table)
     row = next((r for r in rows if r["id"] == args.id), None)
@@ -643,21 +661,7 @@ def cmd_apply(args):
         print(f"[mutants] no row {args.id}", file=sys.stderr)
         sys.exit(1)
     path = os.path.join(args.tree, row["file"])
-    if not os.path.exists(path):
-        print("gone")
-        return
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    where = None
-    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        where = number
-    else:
-        # Take the nearest copy of the line, and none when two are equally near
-        hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        hits.sort(key=lambda hit: abs(hit - number))
-        if len(hits) == 1 or (len(hits) > 1 and abs(hits[0] - number) < abs(hits[1] - number)):
-            where = hits[0]
+    where, lines = find_line(row, args.tree)
     if where is None:
         print("gone")
         return
@@ -677,6 +681,24 @@ def cmd_remove(args):
     rows = [r for r in rows if r["id"] != args.id]
     header.append(f"# Removed {args.id}: {args.reason}")
     write_table(args.table, header, rows)
+
+
+# Check every row against a tree, and with --write move rows whose line moved
+def cmd_lines(args):
+    header, rows = read_table(args.table)
+    gone = 0
+    for row in rows:
+        where, _ = find_line(row, args.tree)
+        if where is None:
+            print(f"[mutants] {row['id']}: line gone from {row['file']}")
+            gone += 1
+        elif where != int(row["line"]):
+            print(f"[mutants] {row['id']}: {row['file']} line {row['line']} moved to {where}")
+            row["line"] = str(where)
+    if args.write:
+        write_table(args.table, header, rows)
+    if gone:
+        sys.exit(1)
 
 
 # Change the test or outcome of one row
@@ -720,6 +742,11 @@ def main():
     p.add_argument("--tree", required=True)
     p.add_argument("id")
     p.set_defaults(func=cmd_apply)
+    p = sub.add_parser("lines")
+    p.add_argument("--table", required=True)
+    p.add_argument("--tree", required=True)
+    p.add_argument("--write", action="store_true")
+    p.set_defaults(func=cmd_lines)
     p = sub.add_parser("remove")
     p.add_argument("--table", required=True)
     p.add_argument("--reason", required=True)
