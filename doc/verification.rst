@@ -1150,6 +1150,9 @@ its expression (the right-hand side, or the condition of an ``if``).
 The table is committed before any mutant runs. Later draws only add rows
 (``draw.sh`` skips lines already in the table and numbers on). A row is
 removed only when its mutant does not build or its line is gone from the RTL.
+``python3 dv/mutants/mutants.py lines --table dv/mutants/mutants.tsv --tree .``
+lists the rows whose line has moved or is gone, and with ``--write`` it moves
+each row to the new line of its text.
 
 Running mutants
 ~~~~~~~~~~~~~~~
