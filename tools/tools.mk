@@ -165,6 +165,9 @@ SYNTH_THREADS ?= 2
 # The macro libraries go last because the first library sets the units. The
 # script writes the netlist and the timing reports into build/synth/NAME, and
 # the worst paths of each instance named in SYNTH_REPORT_UNITS into units.txt.
+# The run passes only when the layout estimate (FLOW-040) meets the clock and
+# the netlist report has no failing endpoint. The estimate alone can pass a
+# netlist whose wide nets, such as macro address pins, miss the clock.
 SYNTH_PATHS ?= 10
 SYNTH_REPORT_UNITS ?=
 
@@ -184,12 +187,5 @@ $(SYNTH) tools/synth.tcl -top $(3) -out $(BUILD)/synth/$(1) -sdc $(5) \
   > $(BUILD)/synth/$(1)/synth.log 2>&1 \
   || { tail -n 20 $(BUILD)/synth/$(1)/synth.log; echo "[synth] $(1): failed"; exit 1; }; \
 echo "[synth] $(1): finished in $$(( $$(date +%s) - start )) s"; \
-grep -E 'FLOW-040|FLOW-046' $(BUILD)/synth/$(1)/synth.log; \
-grep -E '^(cells|worst slack|total negative slack)' $(BUILD)/synth/$(1)/results.txt | sed 's/^/[synth] $(1): /'; \
-echo "[synth] $(1): $$(grep -c '^Endpoint' $(BUILD)/synth/$(1)/failing.txt) failing endpoints"; \
-if grep 'FLOW-040' $(BUILD)/synth/$(1)/synth.log | grep -q 'is met'; then \
-  echo "[synth] $(1): timing met"; \
-else \
-  echo "[synth] $(1): timing not met"; exit 1; \
-fi
+sh tools/synth_check.sh $(1) $(BUILD)/synth/$(1) $(SYNTH_REPORT_UNITS)
 endef
