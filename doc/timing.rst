@@ -44,7 +44,16 @@ Each run writes the netlist, the log and the reports that the tools guide
 lists. The worst paths are in ``paths.txt`` and every failing endpoint is a
 line of ``failing.txt``. ``SYNTH_THREADS`` sets the thread count (2 by
 default) and ``SYNTH_PATHS`` the number of full paths reported (10 by
-default). A target fails while the clock is missed.
+default).
+
+A target passes only when both timings of the run meet the clock: the
+estimate of the layout at the end of the log, and the netlist report, in
+which no endpoint may have negative slack. The target also fails when a
+report is missing or cannot be read. The estimate alone is not enough,
+because it counts wide nets such as the address pins of the data macros as
+buffered, while the report times them as they are in the netlist. The
+target prints the figures of both, the number of failing endpoints and then
+``timing met`` or ``timing not met``.
 
 Constraints
 -----------
@@ -161,9 +170,9 @@ run to the next, as other units change. The unit runs below avoid this.
 
 The first ``make synth`` row was taken before the RTL fixes below, with the
 block constraints as they are now. The last two rows include the stash unit
-and its slice ports. ``make synth`` passes on the last row, because its
-estimate meets the clock, but the netlist report still has failing
-endpoints at full size (see `Open paths`_). The full-size runs with the tag
+and its slice ports. The estimate of the last row meets the clock, but
+the netlist report still has failing endpoints at full size (see
+`Open paths`_), so ``make synth`` fails on it. The full-size runs with the tag
 array in macros are in `Full size`_.
 
 Slice units on their own
@@ -733,8 +742,8 @@ change. Both columns were measured with ``make synth-slice``.
      - 544 s, 2 threads, beside the test suite
      - 234 s, 2 threads
 
-The slice now meets 384 MHz on the estimate, and ``make synth-slice``
-passes. The report still misses by 217 ps, and none of its failing
+The slice now meets 384 MHz on the estimate, but the report still misses
+by 217 ps, and none of its failing
 endpoints lies in ``kl_tag``. The latest path of the estimate runs from
 ``ing_line_p1`` of ``kl_ingress`` to the victim compare of
 ``kl_trk_chain`` (+52 ps). The failing endpoints of the report fall into
@@ -992,10 +1001,10 @@ reported with them. The first run was taken before this report was added.
      - 8.3 GB
      - 9.3 GB
 
-The estimate meets 384 MHz in both runs, so ``make synth`` passes. Its
-latest path runs inside a slice, from the epoch mask of ``kl_repl`` to an
-occupancy counter of ``kl_qos``. The netlist report still misses the clock,
-and every one of its failing endpoints lies inside a slice. The fabric, the
+The estimate meets 384 MHz in both runs. Its latest path runs inside a
+slice, from the epoch mask of ``kl_repl`` to an occupancy counter of
+``kl_qos``. The netlist report misses the clock, so ``make synth`` fails on
+both runs, and every one of its failing endpoints lies inside a slice. The fabric, the
 register block, the hash and the stash unit have no failing endpoint in
 either run, so no top-level RTL was changed. The fabric path that failed
 by 334 ps in the run before the fixes, from ``kl_dout`` into the grant and
