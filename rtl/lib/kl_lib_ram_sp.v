@@ -1,10 +1,12 @@
 // Single-port RAM
 
 module kl_lib_ram_sp #(
-    parameter DEPTH = 64,
-    parameter WIDTH = 32
+    parameter DEPTH    = 64,
+    parameter WIDTH    = 32,
+    parameter CTRL_REG = 0
 ) (
     input  wire                                         clk,
+    input  wire                                         rst_n,
     input  wire                                         en,
     input  wire                                         we,
     input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] addr,
@@ -53,18 +55,57 @@ module kl_lib_ram_sp #(
 
   `include "kl_lib_ram_pick.vh"
 
+  // With CTRL_REG the enable, write enable and address are registered here,
+  // one copy for every column of macros, so that no net of the caller drives
+  // a whole row of macro pins. The access then reaches the macros one cycle
+  // after it is given, wdata must follow it by that cycle, and rdata comes
+  // two cycles after en.
   generate
     if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flop
-      reg [WIDTH-1:0] mem     [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      reg  [ WIDTH-1:0] mem      [0:DEPTH-1];
+      reg  [ WIDTH-1:0] rdata_q;
+      wire              mem_en;
+      wire              mem_we;
+      wire [ADDR_W-1:0] mem_addr;
+
+      if (CTRL_REG) begin : g_ctrl
+        reg              en_q;
+        reg              we_q;
+        reg [ADDR_W-1:0] addr_q;
+
+        // Register the access
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            en_q <= 1'b0;
+            we_q <= 1'b0;
+          end else begin
+            en_q <= en;
+            we_q <= we;
+          end
+        end
+
+        always @(posedge clk) begin
+          addr_q <= addr;
+        end
+
+        assign mem_en   = en_q;
+        assign mem_we   = we_q;
+        assign mem_addr = addr_q;
+      end else begin : g_direct
+        wire unused_rst_n = rst_n;
+
+        assign mem_en   = en;
+        assign mem_we   = we;
+        assign mem_addr = addr;
+      end
 
       // Write or read one word
       always @(posedge clk) begin
-        if (en && we) begin
-          mem[addr] <= wdata;
+        if (mem_en && mem_we) begin
+          mem[mem_addr] <= wdata;
         end
-        if (en && !we) begin
-          rdata_q <= mem[addr];
+        if (mem_en && !mem_we) begin
+          rdata_q <= mem[mem_addr];
         end
       end
 
@@ -77,22 +118,82 @@ module kl_lib_ram_sp #(
       localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
       localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
       localparam PAD_W = COLS * MACRO_WIDTH;
+      localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
       wire [ADDR_W+MACRO_ADDR_W-1:0] addr_ext;
       wire [       MACRO_ADDR_W-1:0] tile_addr;
+      wire [              ROW_W-1:0] addr_row;
       wire [  WIDTH+MACRO_WIDTH-1:0] wdata_ext;
       wire [              PAD_W-1:0] wdata_pad;
       wire [         ROWS*PAD_W-1:0] row_rdata;
+      wire [               ROWS-1:0] row_en;
+
+      // Macro pins of each row and column, and the row of the access
+      wire [          ROWS*COLS-1:0] tile_en;
+      wire [               COLS-1:0] col_we;
+      wire [  COLS*MACRO_ADDR_W-1:0] col_addr;
+      wire                           access_read;
+      wire [              ROW_W-1:0] access_row;
+
+      genvar row;
+      genvar col;
 
       assign addr_ext  = {{MACRO_ADDR_W{1'b0}}, addr};
       assign tile_addr = addr_ext[MACRO_ADDR_W-1:0];
       assign wdata_ext = {{MACRO_WIDTH{1'b0}}, wdata};
       assign wdata_pad = wdata_ext[PAD_W-1:0];
 
-      genvar row;
-      genvar col;
+      if (ROWS > 1) begin : g_row_sel
+        assign addr_row = addr[MACRO_ADDR_W+:ROW_W];
+      end else begin : g_one_row_sel
+        assign addr_row = 1'b0;
+      end
 
-      if (ROWS == 1) begin : g_one_row
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row_en
+        assign row_en[row] = en && (addr_row == row);
+      end
+
+      if (CTRL_REG) begin : g_ctrl
+        reg [ROWS*COLS-1:0] tile_en_q;
+        reg [COLS-1:0] col_we_q;
+        reg [COLS*MACRO_ADDR_W-1:0] col_addr_q;
+        reg read_q;
+        reg [ROW_W-1:0] row_q;
+
+        // Register one copy of the access for each macro
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            tile_en_q <= {(ROWS * COLS) {1'b0}};
+            col_we_q  <= {COLS{1'b0}};
+            read_q    <= 1'b0;
+          end else begin
+            tile_en_q <= {COLS{row_en}};
+            col_we_q  <= {COLS{we}};
+            read_q    <= en && !we;
+          end
+        end
+
+        always @(posedge clk) begin
+          col_addr_q <= {COLS{tile_addr}};
+          row_q      <= addr_row;
+        end
+
+        assign tile_en     = tile_en_q;
+        assign col_we      = col_we_q;
+        assign col_addr    = col_addr_q;
+        assign access_read = read_q;
+        assign access_row  = row_q;
+      end else begin : g_direct
+        wire unused_rst_n = rst_n;
+
+        assign tile_en     = {COLS{row_en}};
+        assign col_we      = {COLS{we}};
+        assign col_addr    = {COLS{tile_addr}};
+        assign access_read = en && !we;
+        assign access_row  = addr_row;
+      end
+
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
         for (col = 0; col < COLS; col = col + 1) begin : g_col
           kl_lib_ram_sp_macro #(
               .KIND  (KIND),
@@ -100,48 +201,30 @@ module kl_lib_ram_sp #(
               .DATA_W(MACRO_WIDTH)
           ) u_tile (
               .clk  (clk),
-              .en   (en),
-              .we   (we),
-              .addr (tile_addr),
+              .en   (tile_en[col*ROWS+row]),
+              .we   (col_we[col]),
+              .addr (col_addr[col*MACRO_ADDR_W+:MACRO_ADDR_W]),
               .wdata(wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rdata(row_rdata[col*MACRO_WIDTH+:MACRO_WIDTH])
+              .rdata(row_rdata[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
+      end
 
-        assign rdata = row_rdata[WIDTH-1:0];
-      end else begin : g_rows
-        localparam ROW_W = $clog2(ROWS);
-
-        wire [ROW_W-1:0] addr_row;
-        reg  [ROW_W-1:0] rd_row_q;
-
-        assign addr_row = addr[MACRO_ADDR_W+:ROW_W];
-
-        for (row = 0; row < ROWS; row = row + 1) begin : g_row
-          for (col = 0; col < COLS; col = col + 1) begin : g_col
-            kl_lib_ram_sp_macro #(
-                .KIND  (KIND),
-                .ADDR_W(MACRO_ADDR_W),
-                .DATA_W(MACRO_WIDTH)
-            ) u_tile (
-                .clk  (clk),
-                .en   (en && (addr_row == row)),
-                .we   (we),
-                .addr (tile_addr),
-                .wdata(wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rdata(row_rdata[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH])
-            );
-          end
-        end
+      if (ROWS > 1) begin : g_rows
+        reg [ROW_W-1:0] rd_row_q;
 
         // Remember which row answers the read
         always @(posedge clk) begin
-          if (en && !we) begin
-            rd_row_q <= addr_row;
+          if (access_read) begin
+            rd_row_q <= access_row;
           end
         end
 
         assign rdata = row_rdata[rd_row_q*PAD_W+:WIDTH];
+      end else begin : g_one_row
+        wire unused_access = ^{access_read, access_row};
+
+        assign rdata = row_rdata[WIDTH-1:0];
       end
     end
   endgenerate

@@ -277,6 +277,7 @@ module kl_evb #(
       .WIDTH(LINE_BITS)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

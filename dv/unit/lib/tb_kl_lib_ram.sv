@@ -8,11 +8,13 @@ module tb_kl_lib_ram;
   parameter WIDTH = 32;
   parameter DUAL = 0;
   parameter MASKED = 0;
+  parameter CTRL_REG = 0;
   parameter CYCLES = 6000;
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   logic              clk;
+  logic              rst_n;
   logic              en;
   logic              we;
   logic [ADDR_W-1:0] addr;
@@ -25,6 +27,17 @@ module tb_kl_lib_ram;
   logic [ WIDTH-1:0] wr_data;
   logic [ WIDTH-1:0] rd_data;
   logic [ WIDTH-1:0] wr_mask;
+
+  // Single-port access that reaches the RAM in this cycle, which with
+  // CTRL_REG is the one given a cycle earlier, with its data given now
+  logic              next_en;
+  logic              next_we;
+  logic [ADDR_W-1:0] next_addr;
+  logic [ WIDTH-1:0] next_data;
+  logic              ram_en;
+  logic              ram_we;
+  logic [ADDR_W-1:0] ram_addr;
+  logic [ WIDTH-1:0] ram_data;
 
   // Reference memory with the pending read
   class ram_model;
@@ -75,10 +88,12 @@ module tb_kl_lib_ram;
       );
     end else begin : g_single
       kl_lib_ram_sp #(
-          .DEPTH(DEPTH),
-          .WIDTH(WIDTH)
+          .DEPTH   (DEPTH),
+          .WIDTH   (WIDTH),
+          .CTRL_REG(CTRL_REG)
       ) dut (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (en),
           .we   (we),
           .addr (addr),
@@ -130,9 +145,15 @@ module tb_kl_lib_ram;
   initial begin
     model = new();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    $display("tb_kl_lib_ram: test %s, %0s, depth %0d, width %0d", test_name,
-             MASKED ? "masked 1r1w" : DUAL ? "1r1w" : "single port", DEPTH, WIDTH);
+    $display("tb_kl_lib_ram: test %s, %0s%0s, depth %0d, width %0d", test_name,
+             MASKED ? "masked 1r1w" : DUAL ? "1r1w" : "single port",
+             CTRL_REG ? " with registered control" : "", DEPTH, WIDTH);
+    rst_n = 1'b0;
     en = 1'b0;
+    next_en = 1'b0;
+    next_we = 1'b0;
+    next_addr = '0;
+    next_data = '0;
     we = 1'b0;
     rd_en = 1'b0;
     wr_en = 1'b0;
@@ -143,6 +164,8 @@ module tb_kl_lib_ram;
     wr_data = '0;
     wr_mask = '1;
     repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
 
     // Fill every word of a masked RAM first, because a masked write keeps
     // bits that the model would not know
@@ -181,13 +204,27 @@ module tb_kl_lib_ram;
           model.read_addr = rd_addr;
         end
       end else begin
-        en = ($urandom_range(99) < 80);
-        we = ($urandom_range(99) < 45);
-        addr = random_addr(cycle);
-        wdata = random_word();
-        if (en && !we) begin
+        ram_en = next_en;
+        ram_we = next_we;
+        ram_addr = next_addr;
+        ram_data = next_data;
+        next_en = ($urandom_range(99) < 80);
+        next_we = ($urandom_range(99) < 45);
+        next_addr = random_addr(cycle);
+        next_data = random_word();
+        if (!CTRL_REG) begin
+          ram_en   = next_en;
+          ram_we   = next_we;
+          ram_addr = next_addr;
+          ram_data = next_data;
+        end
+        en = next_en;
+        we = next_we;
+        addr = next_addr;
+        wdata = ram_data;
+        if (ram_en && !ram_we) begin
           model.read_pending = 1;
-          model.read_addr = addr;
+          model.read_addr = ram_addr;
         end
       end
 
@@ -196,7 +233,7 @@ module tb_kl_lib_ram;
         model.words[wr_addr] = (model.words[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
       end
       if (DUAL && !MASKED && wr_en) model.words[wr_addr] = wr_data;
-      if (!DUAL && en && we) model.words[addr] = wdata;
+      if (!DUAL && ram_en && ram_we) model.words[ram_addr] = ram_data;
       if (cycle % 2000 == 0) begin
         $display("tb_kl_lib_ram: cycle %0d, %0d reads checked, %0d errors", cycle,
                  model.reads_checked, model.errors);
