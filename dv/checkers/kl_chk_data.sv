@@ -29,7 +29,7 @@ module kl_chk_data #(
     rd_valid_d1,
     rd_bank_d1,
     wr_valid_d1,
-    wr_bank_d1,
+    wr_bank,
     queue_count,
     trk_mrg_valid,
     trk_mrg_trk,
@@ -69,7 +69,7 @@ module kl_chk_data #(
   input logic rd_valid_d1;
   input logic [DATA_BANK_W-1:0] rd_bank_d1;
   input logic wr_valid_d1;
-  input logic [DATA_BANK_W-1:0] wr_bank_d1;
+  input logic [DATA_BANK_W-1:0] wr_bank;
   input logic [Q_W-1:0] queue_count;
   input logic trk_mrg_valid;
   input logic [TRK_W-1:0] trk_mrg_trk;
@@ -79,6 +79,13 @@ module kl_chk_data #(
   input logic mrg_hold;
   input logic [DATA_BANK_W-1:0] mrg_bank;
   input logic wr_mrg_d1;
+
+  // Keep the write bank of D1, which the wrappers hold in their own registers
+  logic [DATA_BANK_W-1:0] wr_bank_d1;
+
+  always @(posedge clk) begin
+    wr_bank_d1 <= wr_bank;
+  end
 
   // One read and one write per cycle, never on one bank
   a_banks_differ :
@@ -226,7 +233,7 @@ bind kl_data kl_chk_data #(
     .rd_valid_d1         (rd_valid_d1),
     .rd_bank_d1          (rd_bank_d1),
     .wr_valid_d1         (wr_valid_d1),
-    .wr_bank_d1          (wr_bank_d1),
+    .wr_bank             (wr_bank),
     .queue_count         (queue_count),
     .trk_mrg_valid       (trk_mrg_valid),
     .trk_mrg_trk         (trk_mrg_trk),

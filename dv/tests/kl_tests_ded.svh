@@ -43,38 +43,50 @@ class kl_ded_injector;
 
   // The RAM tiles below the wrapper change with the build, so the flip is
   // placed in the code word of the write, one cycle before it reaches the
-  // macro. The stored word then holds the flipped bits as if they had
-  // failed in place.
+  // macro. The write is picked in the cycle before that, when the array
+  // chooses it, because the wrappers hold its address from then on. The
+  // stored word then holds the flipped bits as if they had failed in place.
   task watch(int limit);
     int way_bits;
     int row;
     int bank;
     longint addr;
     longint start;
+    bit chosen;
     way_bits = $clog2(env.num_ways);
     row = set >> DATA_BANK_W;
     bank = set & (DATA_BANKS - 1);
     start = env.cyc;
+    chosen = 0;
     while (armed) begin
       @(posedge env.sys.clk);
       #(DRIVE_DELAY);
+      if (chosen) begin
+        if (kl_tb.dut.g_slice[0].u_slice.u_data.wr_valid_d1 !== 1'b1) begin
+          $error("[TEST] chosen array write to set %0d did not reach D1", set);
+          armed = 0;
+          break;
+        end
+        kl_tb.dut.g_slice[0].u_slice.u_data.wr_code_d1 <=
+            kl_tb.dut.g_slice[0].u_slice.u_data.wr_code_d1 ^ code_mask;
+        fired = 1;
+        fired_cyc = env.cyc;
+        armed = 0;
+        $display("[TEST] %0d: flipped bits %h of the array write to set %0d way %0d", env.cyc,
+                 code_mask, set, fired_way);
+        break;
+      end
       if (env.cyc - start > limit) begin
         armed = 0;
         break;
       end
-      if (kl_tb.dut.g_slice[0].u_slice.u_data.wr_valid_d1 !== 1'b1) continue;
-      if (kl_tb.dut.g_slice[0].u_slice.u_data.wr_bank_d1 != bank) continue;
-      addr = kl_tb.dut.g_slice[0].u_slice.u_data.wr_addr_d1;
+      if (kl_tb.dut.g_slice[0].u_slice.u_data.wr_any !== 1'b1) continue;
+      if (kl_tb.dut.g_slice[0].u_slice.u_data.wr_bank != bank) continue;
+      addr = kl_tb.dut.g_slice[0].u_slice.u_data.wr_addr;
       if ((addr >> way_bits) != row) continue;
       if (way >= 0 && (addr & ((1 << way_bits) - 1)) != way) continue;
-      kl_tb.dut.g_slice[0].u_slice.u_data.wr_code_d1 <=
-          kl_tb.dut.g_slice[0].u_slice.u_data.wr_code_d1 ^ code_mask;
-      fired = 1;
       fired_way = int'(addr & ((1 << way_bits) - 1));
-      fired_cyc = env.cyc;
-      armed = 0;
-      $display("[TEST] %0d: flipped bits %h of the array write to set %0d way %0d", env.cyc,
-               code_mask, set, fired_way);
+      chosen = 1;
     end
   endtask
 endclass

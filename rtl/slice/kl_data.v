@@ -205,16 +205,19 @@ module kl_data #(
   wire push_read = trk_dat_rd_valid & dat_trk_rd_ready;
   wire push_write = trk_dat_wr_valid & dat_trk_wr_ready;
 
-  // D1: distribution registers in front of the macros
+  // Macro addresses and the write bank of the slot choice
+  reg [RAM_ADDR_W-1:0] rd_addr;
+  reg [DATA_BANK_W-1:0] wr_bank;
+  reg [RAM_ADDR_W-1:0] wr_addr;
+  wire wr_any;
+
+  // D1: access registers, with the macro pins registered in the RAM wrappers
   reg rd_valid_d1;
   reg [DATA_BANK_W-1:0] rd_bank_d1;
-  reg [RAM_ADDR_W-1:0] rd_addr_d1;
   reg [DTAG_W-1:0] rd_tag_d1;
   reg [SET_W-1:0] rd_set_d1;
   reg [WAY_W-1:0] rd_way_d1;
   reg wr_valid_d1;
-  reg [DATA_BANK_W-1:0] wr_bank_d1;
-  reg [RAM_ADDR_W-1:0] wr_addr_d1;
   reg [CODE_W-1:0] wr_code_d1;
   reg [TRK_W-1:0] wr_trk_d1;
 
@@ -289,6 +292,8 @@ module kl_data #(
       (second_set != head_set) & ~(read_any & (read_bank == second_bank)) & ~mrg_write &
       ~mrg_direct & ~fix_valid & ~(mrg_hold & (second_bank == mrg_bank));
   assign write_entry = write_head ? head : second;
+
+  assign wr_any = write_fix | write_head | write_second | mrg_write | mrg_direct;
 
   assign take_head = read_head | write_head;
   assign take_second = read_second | write_second;
@@ -484,7 +489,7 @@ module kl_data #(
       dat_mrg_done_trk <= {TRK_W{1'b0}};
     end else begin
       rd_valid_d1 <= read_any;
-      wr_valid_d1 <= write_fix | write_head | write_second | mrg_write | mrg_direct;
+      wr_valid_d1 <= wr_any;
       rd_mrg_d1 <= mrg_read;
       wr_mrg_d1 <= mrg_write | mrg_direct;
       dat_mrg_done_valid <= mrg_write | mrg_direct;
@@ -493,43 +498,52 @@ module kl_data #(
     end
   end
 
+  // Pick the read and write addresses
+  always @(*) begin
+    if (pipe_dat_rd_valid_p4) begin
+      rd_addr = {pipe_dat_rd_set_p4[SET_W-1:DATA_BANK_W], pipe_dat_rd_way_p4};
+    end else if (mrg_read) begin
+      rd_addr = {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
+    end else begin
+      rd_addr = {
+        read_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], read_entry[DTAG_W+:WAY_W]
+      };
+    end
+    if (mrg_write) begin
+      wr_bank = mrg_bank;
+      wr_addr = {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
+    end else if (mrg_direct) begin
+      wr_bank = trk_mrg_set[DATA_BANK_W-1:0];
+      wr_addr = {trk_mrg_set[SET_W-1:DATA_BANK_W], trk_mrg_way};
+    end else if (fix_valid) begin
+      wr_bank = fix_bank;
+      wr_addr = {fix_set[SET_W-1:DATA_BANK_W], fix_way};
+    end else begin
+      wr_bank = write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
+      wr_addr = {
+        write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
+      };
+    end
+  end
+
   always @(posedge clk) begin
     rd_bank_d1 <= read_bank;
     if (pipe_dat_rd_valid_p4) begin
-      rd_addr_d1 <= {pipe_dat_rd_set_p4[SET_W-1:DATA_BANK_W], pipe_dat_rd_way_p4};
-      rd_tag_d1  <= pipe_dat_rd_tag_p4;
-      rd_set_d1  <= pipe_dat_rd_set_p4;
-      rd_way_d1  <= pipe_dat_rd_way_p4;
+      rd_tag_d1 <= pipe_dat_rd_tag_p4;
+      rd_set_d1 <= pipe_dat_rd_set_p4;
+      rd_way_d1 <= pipe_dat_rd_way_p4;
     end else if (mrg_read) begin
-      rd_addr_d1 <= {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
-      rd_tag_d1  <= mrg_tag;
-      rd_set_d1  <= mrg_set;
-      rd_way_d1  <= mrg_way;
+      rd_tag_d1 <= mrg_tag;
+      rd_set_d1 <= mrg_set;
+      rd_way_d1 <= mrg_way;
     end else begin
-      rd_addr_d1 <= {
-        read_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], read_entry[DTAG_W+:WAY_W]
-      };
       rd_tag_d1 <= read_entry[DTAG_W-1:0];
       rd_set_d1 <= read_entry[DTAG_W+WAY_W+:SET_W];
       rd_way_d1 <= read_entry[DTAG_W+:WAY_W];
     end
-    if (mrg_write) begin
-      wr_bank_d1 <= mrg_bank;
-      wr_addr_d1 <= {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
-      wr_trk_d1  <= write_entry[TRK_W-1:0];
-    end else if (mrg_direct) begin
-      wr_bank_d1 <= trk_mrg_set[DATA_BANK_W-1:0];
-      wr_addr_d1 <= {trk_mrg_set[SET_W-1:DATA_BANK_W], trk_mrg_way};
-      wr_trk_d1  <= write_entry[TRK_W-1:0];
-    end else if (fix_valid) begin
-      wr_bank_d1 <= fix_bank;
-      wr_addr_d1 <= {fix_set[SET_W-1:DATA_BANK_W], fix_way};
-      wr_trk_d1  <= fix_trk;
+    if (fix_valid && !mrg_write && !mrg_direct) begin
+      wr_trk_d1 <= fix_trk;
     end else begin
-      wr_bank_d1 <= write_entry[DTAG_W+WAY_W+:DATA_BANK_W];
-      wr_addr_d1 <= {
-        write_entry[DTAG_W+WAY_W+DATA_BANK_W+:SET_W-DATA_BANK_W], write_entry[DTAG_W+:WAY_W]
-      };
       wr_trk_d1 <= write_entry[TRK_W-1:0];
     end
   end
@@ -555,21 +569,26 @@ module kl_data #(
   assign dat_wr_done_valid = wr_valid_d1 & ~wr_mrg_d1;
   assign dat_wr_done_trk   = wr_trk_d1;
 
-  // Drive the banks, one read and one write per cycle on different banks
+  // Drive the banks, one read and one write per cycle on different banks.
+  // The wrappers register the slot choice into D1 with one copy per macro
+  // column, because one register per bank would drive 60 macro pins at full
+  // size and miss the clock. The write line follows from wr_code_d1.
   generate
     for (b = 0; b < DATA_BANKS; b = b + 1) begin : g_bank
       localparam [DATA_BANK_W-1:0] BANK = b;
-      wire rd_here = rd_valid_d1 && rd_bank_d1 == BANK;
-      wire wr_here = wr_valid_d1 && wr_bank_d1 == BANK;
+      wire rd_here = read_any && read_bank == BANK;
+      wire wr_here = wr_any && wr_bank == BANK;
 
       kl_lib_ram_sp #(
           .DEPTH(DEPTH),
-          .WIDTH(CODE_W)
+          .WIDTH(CODE_W),
+          .CTRL_REG(1)
       ) u_ram (
           .clk(clk),
+          .rst_n(rst_n),
           .en(rd_here | wr_here),
           .we(wr_here),
-          .addr(wr_here ? wr_addr_d1 : rd_addr_d1),
+          .addr(wr_here ? wr_addr : rd_addr),
           .wdata(wr_code_d1),
           .rdata(bank_rdata[b*CODE_W+:CODE_W])
       );

@@ -227,7 +227,7 @@ module tb_kl_data;
       for (gc = 0; gc < 3; gc++) begin : g_flip_col
         always @(flip_ev) begin
           if (flip_bank == gb && flip_bit / TILE_W == gc) begin
-            dut.g_bank[gb].u_ram.g_macro.g_one_row.g_col[gc].u_tile.g_256x256.u_macro.mem[flip_addr][flip_bit%TILE_W] ^= 1'b1;
+            dut.g_bank[gb].u_ram.g_macro.g_row[0].g_col[gc].u_tile.g_256x256.u_macro.mem[flip_addr][flip_bit%TILE_W] ^= 1'b1;
           end
         end
       end
