@@ -2072,9 +2072,10 @@ only write owed at that moment is held, and every later write is held too.
 The finish is then the cycle of the first write's response. The status flops
 take their value at the clock edge that closes the cycle in which they are
 set, so ``irq`` (done enabled alone) must be high at most 5 cycles after the
-cycle of that response. The two targets run the same trials.
-``tb-mnt-late-victim`` fails only when done waits for the later writes, and
-``tb-mnt-done-bound`` also fails on the 4-cycle bound.
+cycle of that response. The two targets run the same trials and checks,
+except that only ``tb-mnt-done-bound`` fails on the 4-cycle bound.
+``tb-mnt-late-victim`` prints the distance and fails when done waits for the
+later writes.
 
 .. list-table:: Results with seed 1
    :header-rows: 1
@@ -2089,7 +2090,7 @@ cycle of that response. The two targets run the same trials.
    * - ``tb-mnt-done-bound``
      - fails, run as a known failure
      - ``irq`` high 7 cycles after the finishing response in all four
-       trials, and back-to-back status reads first read done in the same
+       trials, and status reads every 3 cycles first read done in the same
        cycle
 
 Maintenance smoke tests
