@@ -179,6 +179,9 @@ Functions
        bits corrected once and logged, a double-bit error in a dirty entry
        logged with its mark, the way invalidated and the class occupancy
        lowered
+   * - Tag errors met by core requests: replay of a corrected lookup, a
+       stuck bit, a double-bit error
+     - ``tb-tag-lookup``
    * - Memory read and write errors logged with the memory's response code
      - ``tb-errlog-resp``
    * - Maintenance engine and patrol scrub
@@ -271,9 +274,8 @@ Design-review findings
        waiting for writes that start after the last line operation retired
        is caught by ``tb-mnt-late-victim``
    * - Stuck tag bit and endless replay
-     - Not covered. The testbench can flip a tag bit in the RAM
-       (``kl_tag_fault``), but no test holds a bit stuck or places a tag
-       error in the way of a core request
+     - ``tb-tag-lookup`` holds a tag bit stuck under a core read, which
+       must replay once, log ``ERR_TAG_CE`` and ``ERR_TAG_HARD`` and hit
    * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``
      - ``tb-fill-error``
    * - Dirty or exclusively held victims and the tracker's line buffer
@@ -339,7 +341,8 @@ requires of it, because the point then shows a hole in the test.
      - ``tb-fill-error``
    * - ``memory read error``, ``memory write error``, an error flag at a core
      - ``tb-mem-error``
+   * - ``result REPLAY``
+     - ``tb-tag-lookup``
 
-The other points (``result NOALLOC_MISS``, ``result REPLAY``, snoops of each
-type in each core state) are printed for information. ``result REPLAY`` needs
-a tag error in the way of a core request, which no test places.
+The other points (``result NOALLOC_MISS``, snoops of each type in each core
+state) are printed for information.

@@ -1815,7 +1815,11 @@ Tag errors are placed by ``kl_tag_fault`` (``dv/tb``), a module of the
 testbench that flips one bit of a tag entry of slice 0 in the RAM macro
 model, while nothing accesses the set, as a fault in place would. The test
 asks for a flip through ``kl_tag_injector``, which names the set, the way and
-the bit of the code word (data bits from 0, check bits above them). A row of
+the bit of the code word (data bits from 0, check bits above them). A stuck
+bit is held at the inverse of its value when it sticks, and it is written
+again at every falling clock edge, so that it survives the write of the
+corrected entry. Requests pass as counters in ``kl_fault_if``, because
+Verilator does not take an event through a virtual interface. A row of
 a tag bank holds every way of one set, the bank is the set modulo 4 and the
 row the set divided by 4, as in the tag unit testbench. The module reaches
 the macros by hierarchical reference, and it covers builds of up to 256
@@ -1941,6 +1945,14 @@ the error is logged.
        Then exactly one ``ERR_TAG_UE`` with its set and way, a nonzero
        syndrome and bit 7 set for the dirty entry, the occupancy of its
        class one lower, and a read that misses and gets memory's older copy
+   * - ``tb-tag-lookup``
+     - Core reads of clean, unheld lines: one with a flipped tag bit, one
+       with a stuck tag bit, and one with two flipped bits in its tag field
+     - A replay and then a hit for the single-bit error, ``ERR_TAG_CE`` with
+       set, way and line, and no error on the next read. For the stuck bit
+       one replay and a hit, ``ERR_TAG_CE`` recorded with overflow and one
+       ``ERR_TAG_HARD``. For the double-bit error a miss, one ``ERR_TAG_UE``
+       with a nonzero syndrome and bit 7 clear, and memory's data in E
    * - ``tb-scrub-owned``
      - A line with a single-bit error in way 0 of a one-way class, replaced
        by a miss whose fill takes 1,500 cycles, with scrub every cycle

@@ -8,5 +8,11 @@ interface kl_fault_if;
   int   entry_w;
   int   tag_w;
   int   banks;
-  event flip;
+  bit   stuck;
+  bit   stuck_value;
+
+  // Requests count up, because events do not pass a virtual interface in
+  // every simulator
+  int   flip_req;
+  int   stick_req;
 endinterface

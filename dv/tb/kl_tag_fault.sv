@@ -6,6 +6,7 @@ module kl_tag_fault #(
     parameter NUM_WAYS   = 8,
     parameter NUM_CORES  = 4
 ) (
+    input logic clk,
     kl_fault_if fault
 );
   `include "kl_params.vh"
@@ -24,6 +25,9 @@ module kl_tag_fault #(
     fault.tag_w = TAG_W;
     fault.banks = TAG_BANKS;
     fault.flipped = 0;
+    fault.stuck = 0;
+    fault.flip_req = 0;
+    fault.stick_req = 0;
   end
 
   genvar gb;
@@ -32,17 +36,43 @@ module kl_tag_fault #(
     for (gb = 0; gb < TAG_BANKS; gb++) begin : g_bank
       for (gc = 0; gc < TAG_COLS; gc++) begin : g_col
         if (ROWS <= 32) begin : g_tile32
-          always @(fault.flip)
+          always @(fault.flip_req)
           if (fault.bank == gb && fault.pos / TILE_W == gc) begin
             kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W] ^= 1'b1;
             fault.flipped++;
           end
+
+          // A stuck bit holds the inverse of the value it had when it stuck
+          always @(fault.stick_req)
+          if (fault.bank == gb && fault.pos / TILE_W == gc) begin
+            fault.stuck_value = ~kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W];
+            fault.stuck = 1;
+            fault.flipped++;
+          end
+
+          // Force it between edges, after any write of the row
+          always @(negedge clk)
+          if (fault.stuck && fault.bank == gb && fault.pos / TILE_W == gc)
+            kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W] = fault.stuck_value;
         end else if (ROWS <= 64) begin : g_tile64
-          always @(fault.flip)
+          always @(fault.flip_req)
           if (fault.bank == gb && fault.pos / TILE_W == gc) begin
             kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[fault.row][fault.pos % TILE_W] ^= 1'b1;
             fault.flipped++;
           end
+
+          // A stuck bit holds the inverse of the value it had when it stuck
+          always @(fault.stick_req)
+          if (fault.bank == gb && fault.pos / TILE_W == gc) begin
+            fault.stuck_value = ~kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[fault.row][fault.pos % TILE_W];
+            fault.stuck = 1;
+            fault.flipped++;
+          end
+
+          // Force it between edges, after any write of the row
+          always @(negedge clk)
+          if (fault.stuck && fault.bank == gb && fault.pos / TILE_W == gc)
+            kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[fault.row][fault.pos % TILE_W] = fault.stuck_value;
         end
       end
     end

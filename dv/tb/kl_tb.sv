@@ -184,6 +184,7 @@ module kl_tb #(
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) u_tag_fault (
+      .clk  (clk),
       .fault(u_fault_if)
   );
 

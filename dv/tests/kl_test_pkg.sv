@@ -276,6 +276,10 @@ package kl_test_pkg;
         kl_test_scrub_tag t = new();
         test = t;
       end
+      "tag_lookup": begin
+        kl_test_tag_lookup t = new();
+        test = t;
+      end
       "scrub_owned": begin
         kl_test_scrub_owned t = new();
         test = t;

@@ -1409,7 +1409,7 @@ class kl_tag_injector;
     vif.bank = set % vif.banks;
     vif.row = set / vif.banks;
     vif.pos = way * vif.entry_w + position;
-    ->vif.flip;
+    vif.flip_req++;
     #1;
     if (vif.flipped != flips_before + 1) begin
       errors++;
@@ -1420,6 +1420,29 @@ class kl_tag_injector;
     $display("[TEST] %0d: flipped bit %0d of the tag entry of set %0d way %0d", env.cyc, position,
              set, way);
   endtask
+
+  // Hold one bit of the code word at the inverse of its present value
+  task stick(int set, int way, int position);
+    int flips_before;
+    flips_before = vif.flipped;
+    vif.bank = set % vif.banks;
+    vif.row = set / vif.banks;
+    vif.pos = way * vif.entry_w + position;
+    vif.stick_req++;
+    #1;
+    if (vif.flipped != flips_before + 1) begin
+      errors++;
+      env.errors++;
+      $error("[TEST] no tag injection at this build (set %0d way %0d bit %0d)", set, way, position);
+      return;
+    end
+    $display("[TEST] %0d: bit %0d of the tag entry of set %0d way %0d stuck at %0d", env.cyc,
+             position, set, way, vif.stuck_value);
+  endtask
+
+  function void unstick();
+    vif.stuck = 0;
+  endfunction
 endclass
 
 // Patrol scrub over single- and double-bit tag errors
@@ -1547,5 +1570,115 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     if (location[SREG_ERR_SET_LSB+:16] != set || location[SREG_ERR_WAY_LSB+:4] != way)
       fail($sformatf("%s: logged set %0d way %0d, expected set %0d way %0d", what,
                      location[SREG_ERR_SET_LSB+:16], location[SREG_ERR_WAY_LSB+:4], set, way));
+  endtask
+endclass
+
+// Tag errors met by core reads: replay, a stuck bit and a lost entry
+class kl_test_tag_lookup extends kl_test_mnt_base;
+  kl_tag_injector tags;
+
+  task expect_count(int err_type, int want, string what);
+    int count;
+    read_error_count(err_type, count);
+    if (count != want)
+      fail($sformatf("%s: %0d errors of type %0d counted, expected %0d", what, count, err_type,
+                     want));
+  endtask
+
+  // A clean line in way 0 of a set, held by no core
+  task place_clean(int set, longint tag, output longint line, output int way);
+    line = env.amap.make_line(0, set, tag);
+    request(0, REQ_RD_SHARED, line);
+    way = fill_way(line);
+    request(0, REQ_EVICT, line);
+    wait_trackers_idle();
+  endtask
+
+  // Results of the first lookup of a core's read and its re-entries
+  task read_results(int core, longint line, output int kinds[$]);
+    kl_cex_event admit;
+    longint started;
+    kinds.delete();
+    started = env.cyc;
+    env.cores[core].issue(REQ_RD_SHARED, line);
+    wait_admit(core, line, OP_RD_SHARED, started, admit);
+    wait_core_idle(core);
+    wait_trackers_idle();
+    if (admit == null) return;
+    foreach (log.events[i])
+    if (log.events[i].kind == CEX_RESULT && log.events[i].trk == admit.trk &&
+        log.events[i].cyc > admit.cyc && log.events[i].cyc <= log.retire_cyc(admit))
+      kinds.push_back(log.events[i].res);
+    note($sformatf("core %0d's read of %h gave results %p", core, line, kinds));
+  endtask
+
+  virtual task run(kl_env env);
+    longint line;
+    int set;
+    int way;
+    int position;
+    int second;
+    int kinds[$];
+    bit [31:0] info;
+    super.run(env);
+    tags = new(env);
+    must_cover('{"result REPLAY"});
+
+    // Single-bit error: one replay, then a hit on the corrected entry
+    set = 10;
+    place_clean(set, 'hB00, line, way);
+    clear_error_log();
+    position = $urandom_range(tags.entry_width() - 1);
+    tags.flip(set, way, position);
+    read_results(2, line, kinds);
+    if (kinds.size() != 2 || kinds[0] != KIND_REPLAY || kinds[1] != KIND_HIT)
+      fail($sformatf("read over a single-bit tag error gave %p, expected a replay and a hit",
+                     kinds));
+    check_error_log("single-bit tag error", ERR_TAG_CE, set, way, line, 1, 0);
+    expect_state(2, line, LINE_E);
+    read_results(3, line, kinds);
+    if (kinds.size() != 1 || kinds[0] != KIND_HIT)
+      fail($sformatf("read after the correction gave %p, expected a hit", kinds));
+    expect_count(ERR_TAG_CE, 1, "read after the correction");
+    request(2, REQ_EVICT, line);
+    request(3, REQ_EVICT, line);
+    wait_trackers_idle();
+
+    // Stuck bit: the replay meets it again, logs it as hard and completes
+    set = 12;
+    place_clean(set, 'hB10, line, way);
+    clear_error_log();
+    position = $urandom_range(tags.entry_width() - 1);
+    tags.stick(set, way, position);
+    read_results(2, line, kinds);
+    tags.unstick();
+    if (kinds.size() != 2 || kinds[0] != KIND_REPLAY || kinds[1] != KIND_HIT)
+      fail($sformatf("read over a stuck tag bit gave %p, expected one replay and a hit", kinds));
+    check_error_log("stuck tag bit", ERR_TAG_CE, set, way, line, 1, 1);
+    expect_count(ERR_TAG_HARD, 1, "stuck tag bit");
+    expect_state(2, line, LINE_E);
+
+    // Double-bit error in a clean entry: the way is invalid and the read misses
+    set = 14;
+    place_clean(set, 'hB20, line, way);
+    clear_error_log();
+    position = $urandom_range(tags.tag_width() - 1);
+    do second = $urandom_range(tags.tag_width() - 1); while (second == position);
+    tags.flip(set, way, position);
+    tags.flip(set, way, second);
+    env.sb.tag_lost(0, set, way);
+    read_results(3, line, kinds);
+    if (kinds.size() != 1 || kinds[0] != KIND_MISS)
+      fail($sformatf("read over a double-bit tag error gave %p, expected a miss", kinds));
+    expect_count(ERR_TAG_UE, 1, "double-bit tag error");
+    read_slice_reg(0, SREG_ERR_INFO, info);
+    note($sformatf("double-bit tag error logged as %h", info));
+    if (info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W] != ERR_TAG_UE)
+      fail($sformatf("error logged with type %0d", info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W]));
+    if (info[SREG_ERR_SYN_LSB+:7] == 0) fail("the double-bit tag error was logged with syndrome 0");
+    if (info[SREG_ERR_SYN_LSB+7]) fail("a clean entry is marked as a lost dirty line");
+    if (env.cores[3].get_data(line) != env.sb.value_of(line))
+      fail("the read over a double-bit tag error returned other data than memory's");
+    expect_state(3, line, LINE_E);
   endtask
 endclass

@@ -155,6 +155,7 @@ MNT_TESTS := \
   tb-scrub-ecc:scrub_ecc:1:64:8:4:1 \
   tb-scrub-owned:scrub_owned:1:64:8:4:1 \
   tb-scrub-tag:scrub_tag:1:64:8:4:1 \
+  tb-tag-lookup:tag_lookup:1:64:8:4:1 \
   tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
