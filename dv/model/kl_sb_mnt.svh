@@ -338,7 +338,6 @@
   // Directory after the line operation, once every holder has answered
   function void mnt_retire(kl_sb_slice s, kl_sb_trk t, longint cyc);
     int index;
-    longint stale[$];
     if (!is_mnt(t.op)) return;
     mnt_in_flight--;
     if (mnt_in_flight < 0) mnt_in_flight = 0;
@@ -367,10 +366,14 @@
       end
     end
 
-    // Writes of this slice owed or in flight now must be answered before
-    // done; each slice keeps the set of its own last line operation
+    mnt_snapshot(s, cyc);
+  endfunction
+
+  // Writes of this slice owed or in flight now must be answered before
+  // done; each slice keeps the set of its own last line operation
+  function void mnt_snapshot(kl_sb_slice s, longint cyc);
+    longint stale[$];
     mnt_last_retire = cyc;
-    stale.delete();
     foreach (mnt_need[k]) if (int'(k >> 40) == s.id) stale.push_back(k);
     foreach (stale[i]) mnt_need.delete(stale[i]);
     foreach (s.evb_owed[line])
@@ -603,8 +606,12 @@
            why
            ));
     if (s.dir_state[index] == int'(ST_INVALID) || act == PROBE_RETRY) return;
-    if (mnt_scope != MNT_SCOPE_RANGE || in_range(s.dir_line[index]))
+
+    // A probe that acts on a line in scope is a line operation finished here
+    if (mnt_scope != MNT_SCOPE_RANGE || in_range(s.dir_line[index])) begin
       mnt_pending.delete(slice_key(slice, s.dir_line[index]));
+      mnt_snapshot(s, cyc);
+    end
     if (act != PROBE_INVALIDATED) return;
 
     // The probe wrote the tag invalid
