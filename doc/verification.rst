@@ -1059,6 +1059,9 @@ lines per group.
    * - trk, snp
      - ``kl_trk`` and its submodules, ``kl_snp``
      - ``test-trk``
+   * - sstash
+     - ``kl_stq``, ``kl_trk_stash`` and the stash flows of the tracker files
+     - ``tb-stash-flows``
    * - evb
      - ``kl_evb``, ``kl_axim``
      - ``test-evb``
@@ -1077,6 +1080,16 @@ lines per group.
    * - top
      - ``kl_slice``, ``kl_llc``
      - ``tb-random``
+
+A line of a tracker file belongs to sstash rather than trk when it names a
+stash signal, action or step (a name containing ``stash``, ``sdat``,
+``stq`` or ``mrg``, the completion signals ``*_stc`` and ``stc_*``,
+``ACT_DEV_*``, ``ACT_STASH_*``, ``dev_rd_hit``, ``ss_step`` or ``SS_*``),
+or when it lies in a block or case arm that such a line opens. The tracker
+unit testbench does not drive the stash flows, so these lines are tested
+through the top level. ``tb-stash-flows`` runs the directed stash tests and
+the random stash runs at one and two slices in one make call, shortest
+first, and stops at the first failure.
 
 Each drawn line gets the first operator of this fixed list that applies to
 its expression (the right-hand side, or the condition of an ``if``).
@@ -1137,6 +1150,9 @@ its expression (the right-hand side, or the condition of an ``if``).
 The table is committed before any mutant runs. Later draws only add rows
 (``draw.sh`` skips lines already in the table and numbers on). A row is
 removed only when its mutant does not build or its line is gone from the RTL.
+``python3 dv/mutants/mutants.py lines --table dv/mutants/mutants.tsv --tree .``
+lists the rows whose line has moved or is gone, and with ``--write`` it moves
+each row to the new line of its text.
 
 Running mutants
 ~~~~~~~~~~~~~~~
@@ -1145,14 +1161,18 @@ Running mutants
 
    make mutants             # every row, three at a time
    make mutant-M07          # one row
-   dv/mutants/run.sh M07    # the same, without make
+   make mutant-proofs       # the equivalence proofs alone
+   dv/mutants/run.sh M07    # the same row, without make
 
 For each row the runner copies the working tree without ``build`` and
-``.git`` into ``build/mutants/<id>/``, checks that the old text is still on
-its line, changes that line and runs the row's test target there under a
-600 s wall-clock limit. A line that has moved is found by its exact text,
-and the nearest copy is taken. The verdict goes to
-``build/mutants/results.tsv``.
+``.git`` into ``mutants/<id>/`` of the build folder (``BUILD``, or
+``MUTANT_OUT`` when you call ``run.sh`` yourself), checks that the old text
+is still on its line, changes that line and runs the row's test target there
+under a 600 s wall-clock limit. The copy builds into its own ``build``
+folder, whatever ``BUILD`` the outer make was given. A line that has moved
+is found by its exact text, and the nearest copy is taken. The verdict goes
+to ``mutants/results.tsv`` of the build folder. ``MUTANT_JOBS`` sets how
+many rows run at once (3 by default).
 
 .. list-table::
    :header-rows: 1
@@ -1175,7 +1195,11 @@ and the nearest copy is taken. The verdict goes to
      - The old text is no longer in the file, and the row must be removed
 
 ``make mutants`` first runs every test target of the table on an unchanged
-copy. Rows whose target fails unchanged are reported and not run. It then
+copy. A target that passed in the last ``make test`` of the same build
+folder, with no file under ``rtl``, ``dv`` (outside ``dv/mutants``),
+``tools`` or the Makefile changed since, counts as passing unchanged without
+a second run, which is how CI runs it after ``make test``. Rows whose target
+fails unchanged are reported and not run. It then
 runs the remaining rows and the equivalence proofs in
 ``dv/mutants/proofs``. It fails when a row survives without ``equivalent``
 or ``waived`` in its outcome column, when a row does not build or times out,
@@ -1208,15 +1232,16 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
    * - Outcome
      - Rows
      - Mutants
-   * - Killed by the unit tests
-     - 32
-     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40
+   * - Killed by the test of the row
+     - 35
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40, M44,
+       M45, M47
    * - Killed by a new test
      - 3
      - M30, M41, M42
    * - Equivalent
-     - 2
-     - M38, M43
+     - 3
+     - M38, M43, M46
    * - Waived
      - 1
      - M29
@@ -1276,6 +1301,20 @@ never in that phase in the first cycle after reset, and it fails when the
 assertion names the idle phase instead. Its rows were drawn as M39 to M42
 and are numbered M40 to M43 in the table, because the data draw had taken
 M39. The table now has 39 rows.
+
+A draw with the seed ``kithara-mutants-6`` at commit ``3f64a10`` took two
+control and two datapath lines from the sstash group alone
+(``MUTANT_UNIT=sstash``), M44 to M47. ``tb-stash-flows`` kills M44, which
+inverts the line read from the stash store, M45, which sends a whole-line
+stash hit to the merge while cores still hold the line, and M47, which
+inverts the tracker number of a store read. M46 changes the reset value of
+``trk_mrg_set`` in ``kl_trk_stash``. Every store read loads the merge stage
+before the stage becomes valid, and the data array takes the set only with
+``trk_mrg_valid``, so the reset value is never read.
+``dv/mutants/proofs/stash_merge_stage.sby`` proves with PDR that the stage
+is never valid without such a load since reset, and it fails when the
+shadow flag counts only loads made while the stage is valid. The table now
+has 42 rows.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
