@@ -2134,7 +2134,9 @@ answered the write of every eviction-buffer entry in use at that moment, and
 completion follows the last finish by at most 4 cycles. The model checks the
 lower side at every done: every line in scope was reached, no line operation
 is active, and memory has answered every write that the slice owed or had in
-flight when its last line operation retired. It does not check the upper
+flight when its last line operation finished. A line operation finishes when
+its tracker retires, or at the decision of a probe that acts on a line in
+scope without a tracker. It does not check the upper
 side, because the finish is set by tracker retirement and eviction-buffer
 use, which the specification states inside the block and the ports do not
 show.
