@@ -2125,6 +2125,20 @@ for one line, 4 line operations at the peak). ``tb-mnt-all-random`` admitted
 ``tb-scrub-ecc`` saw 1,272 of 1,278 step gaps at exactly 6 cycles, none
 shorter.
 
+With the tag and completion tests added and the smoke tests under the
+scoreboard, every target of the table and of the smoke tests passes at its
+seed except ``tb-mnt-done-bound``, which runs as a known failure, and
+``test-model-mnt`` passes. The flush figures are unchanged.
+``tb-mnt-all-random`` admitted 382, 395 and 290 core requests in slice 0
+during its three operations. In ``tb-tag-lookup`` the reads over the
+single-bit error and over the stuck bit each gave one ``REPLAY`` and then a
+hit, and the double-bit error a miss. In both tag tests the double-bit error
+was logged with a nonzero syndrome, with bit 7 set for the dirty entry of
+``tb-scrub-tag`` and clear for the clean entry of ``tb-tag-lookup``. These
+runs were made in the simulator only. The Verilator build of the testbench
+stops at an internal error of Verilator in the stash test file
+``kl_tests_stash_slice.svh``, so no ``vl-`` target was run.
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
