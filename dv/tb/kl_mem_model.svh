@@ -29,7 +29,7 @@ class kl_mem_cfg;
   int rd_err_line[longint];
   int wr_err_line[longint];
 
-  // Lines whose write responses are held back; others pass them
+  // Lines whose write responses are held back while others pass
   bit hold_b_line[longint];
 endclass
 

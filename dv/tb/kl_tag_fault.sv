@@ -12,9 +12,10 @@ module kl_tag_fault #(
   `include "kl_params.vh"
   `include "kl_tag_defs.vh"
 
-  // A bank row holds every way of one set, entry w at bits w*TE_W, data below
-  // its check bits. Rows are cut into 46-bit tiles up to 32 rows and 64-bit
-  // tiles up to 64 rows; larger builds have no injection.
+  // A bank row holds every way of one set, entry w at bits w*TE_W, with its
+  // data below its check bits. Rows are cut into 46-bit tiles up to 32 rows
+  // and 64-bit tiles up to 64 rows. Larger builds get no injection, and a
+  // request there fails the test.
   localparam int ROWS = NUM_SETS / TAG_BANKS;
   localparam int TILE_W = (ROWS <= 32) ? 46 : 64;
   localparam int TAG_COLS = (NUM_WAYS * TE_W + TILE_W - 1) / TILE_W;

@@ -1272,11 +1272,11 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
     bit [31:0] status;
     bit ok;
 
-    // Victim written before the start, answered only once the walk is over
+    // Write a victim before the start, answered after the walk
     note($sformatf("trial %0d: op %0d scope %0d", index, op, scope));
     evict_held(16 + index, 'h600 + index, early);
 
-    // Line held E by core 2, so the operation snoops it with a tracker
+    // Hold the target in E, so that its line operation takes a tracker
     target_set = 48 + index;
     target = env.amap.make_line(0, target_set, 'h620 + index);
     request(2, REQ_RD_SHARED, target);
@@ -1293,7 +1293,7 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
                       env.num_sets * env.num_ways : 1, retired_cyc);
     note($sformatf("last line operation retired by cycle %0d", retired_cyc));
 
-    // Dirty victims of core traffic, written after that retirement
+    // Evict dirty lines after that retirement
     for (int k = 0; k < LATE_VICTIMS; k++) begin
       longint line;
       evict_held(32 + 2 * index + k, 'h640 + 4 * index + k, line);
@@ -1449,7 +1449,7 @@ endclass
 class kl_test_scrub_tag extends kl_test_mnt_base;
   kl_tag_injector tags;
 
-  // Two passes of scrub over every way of slice 0, then scrub off
+  // Scrub every way of slice 0 for some passes
   task scrub_passes(int passes);
     seq.scrub(1, 3);
     env.wait_cycles(passes * env.num_sets * env.num_ways * 6 + 100);
@@ -1491,7 +1491,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     lost_set = 20;
     lost = env.amap.make_line(0, lost_set, 'hA10);
 
-    // Two clean lines and a dirty line, none held by a core
+    // Place two clean lines and a dirty line, none held
     foreach (fixed[i]) begin
       fixed[i] = env.amap.make_line(0, fixed_set[i], 'hA00 + i);
       request(0, REQ_RD_SHARED, fixed[i]);
@@ -1507,7 +1507,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     wait_trackers_idle();
     clear_error_log();
 
-    // Single-bit errors, one in the entry's data bits and one in its check bits
+    // Flip one data bit and one check bit
     position = $urandom_range(tags.entry_width() - 8);
     tags.flip(fixed_set[0], fixed_way[0], position);
     position = tags.entry_width() - 1 - $urandom_range(6);
@@ -1518,7 +1518,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     expect_count(ERR_TAG_HARD, 0, "single-bit tag errors");
     expect_count(ERR_TAG_UE, 0, "single-bit tag errors");
 
-    // The corrected entries still hit, and no lookup finds the errors again
+    // Read the corrected entries again
     foreach (fixed[i]) begin
       request(2, REQ_RD_SHARED, fixed[i]);
       if (env.probes[0].last_kind != KIND_HIT)
@@ -1528,7 +1528,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     end
     expect_count(ERR_TAG_CE, 2, "reads after the correction");
 
-    // Double-bit error inside the tag field, so the raw entry still reads
+    // Flip two bits of the tag field, so that the raw entry still reads
     // valid and dirty
     clear_error_log();
     read_occupancy(0, occ_before);
@@ -1553,7 +1553,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
       fail($sformatf("occupancy of class 0 went from %0d to %0d, expected one less", occ_before,
                      occ_after));
 
-    // The way is invalid and the dirty data lost, so a read gets memory's copy
+    // Read the lost line from memory
     env.sb.tag_lost(0, lost_set, lost_way);
     request(3, REQ_RD_SHARED, lost);
     if (env.probes[0].last_kind != KIND_MISS) fail("the line lost to a tag error still hits");
@@ -1624,7 +1624,7 @@ class kl_test_tag_lookup extends kl_test_mnt_base;
     tags = new(env);
     must_cover('{"result REPLAY"});
 
-    // Single-bit error: one replay, then a hit on the corrected entry
+    // Read over a single-bit error
     set = 10;
     place_clean(set, 'hB00, line, way);
     clear_error_log();
@@ -1644,7 +1644,7 @@ class kl_test_tag_lookup extends kl_test_mnt_base;
     request(3, REQ_EVICT, line);
     wait_trackers_idle();
 
-    // Stuck bit: the replay meets it again, logs it as hard and completes
+    // Read over a stuck bit, which the replay meets again
     set = 12;
     place_clean(set, 'hB10, line, way);
     clear_error_log();
@@ -1658,7 +1658,7 @@ class kl_test_tag_lookup extends kl_test_mnt_base;
     expect_count(ERR_TAG_HARD, 1, "stuck tag bit");
     expect_state(2, line, LINE_E);
 
-    // Double-bit error in a clean entry: the way is invalid and the read misses
+    // Read over a double-bit error in a clean entry
     set = 14;
     place_clean(set, 'hB20, line, way);
     clear_error_log();
