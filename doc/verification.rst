@@ -1854,7 +1854,11 @@ Tag errors are placed by ``kl_tag_fault`` (``dv/tb``), a module of the
 testbench that flips one bit of a tag entry of slice 0 in the RAM macro
 model, while nothing accesses the set, as a fault in place would. The test
 asks for a flip through ``kl_tag_injector``, which names the set, the way and
-the bit of the code word (data bits from 0, check bits above them). A row of
+the bit of the code word (data bits from 0, check bits above them). A stuck
+bit is held at the inverse of its value when it sticks, and it is written
+again at every falling clock edge, so that it survives the write of the
+corrected entry. Requests pass as counters in ``kl_fault_if``, because
+Verilator does not take an event through a virtual interface. A row of
 a tag bank holds every way of one set, the bank is the set modulo 4 and the
 row the set divided by 4, as in the tag unit testbench. The module reaches
 the macros by hierarchical reference, and it covers builds of up to 256
@@ -1980,6 +1984,14 @@ the error is logged.
        Then exactly one ``ERR_TAG_UE`` with its set and way, a nonzero
        syndrome and bit 7 set for the dirty entry, the occupancy of its
        class one lower, and a read that misses and gets memory's older copy
+   * - ``tb-tag-lookup``
+     - Core reads of clean, unheld lines: one with a flipped tag bit, one
+       with a stuck tag bit, and one with two flipped bits in its tag field
+     - A replay and then a hit for the single-bit error, ``ERR_TAG_CE`` with
+       set, way and line, and no error on the next read. For the stuck bit
+       one replay and a hit, ``ERR_TAG_CE`` recorded with overflow and one
+       ``ERR_TAG_HARD``. For the double-bit error a miss, one ``ERR_TAG_UE``
+       with a nonzero syndrome and bit 7 clear, and memory's data in E
    * - ``tb-scrub-owned``
      - A line with a single-bit error in way 0 of a one-way class, replaced
        by a miss whose fill takes 1,500 cycles, with scrub every cycle
@@ -2113,6 +2125,20 @@ for one line, 4 line operations at the peak). ``tb-mnt-all-random`` admitted
 ``tb-scrub-ecc`` saw 1,272 of 1,278 step gaps at exactly 6 cycles, none
 shorter.
 
+With the tag and completion tests added and the smoke tests under the
+scoreboard, every target of the table and of the smoke tests passes at its
+seed except ``tb-mnt-done-bound``, which runs as a known failure, and
+``test-model-mnt`` passes. The flush figures are unchanged.
+``tb-mnt-all-random`` admitted 382, 395 and 290 core requests in slice 0
+during its three operations. In ``tb-tag-lookup`` the reads over the
+single-bit error and over the stuck bit each gave one ``REPLAY`` and then a
+hit, and the double-bit error a miss. In both tag tests the double-bit error
+was logged with a nonzero syndrome, with bit 7 set for the dirty entry of
+``tb-scrub-tag`` and clear for the clean entry of ``tb-tag-lookup``. These
+runs were made in the simulator only. The Verilator build of the testbench
+stops at an internal error of Verilator in the stash test file
+``kl_tests_stash_slice.svh``, so no ``vl-`` target was run.
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
@@ -2122,7 +2148,9 @@ answered the write of every eviction-buffer entry in use at that moment, and
 completion follows the last finish by at most 4 cycles. The model checks the
 lower side at every done: every line in scope was reached, no line operation
 is active, and memory has answered every write that the slice owed or had in
-flight when its last line operation retired. It does not check the upper
+flight when its last line operation finished. A line operation finishes when
+its tracker retires, or at the decision of a probe that acts on a line in
+scope without a tracker. It does not check the upper
 side, because the finish is set by tracker retirement and eviction-buffer
 use, which the specification states inside the block and the ports do not
 show.
@@ -2133,9 +2161,10 @@ only write owed at that moment is held, and every later write is held too.
 The finish is then the cycle of the first write's response. The status flops
 take their value at the clock edge that closes the cycle in which they are
 set, so ``irq`` (done enabled alone) must be high at most 5 cycles after the
-cycle of that response. The two targets run the same trials.
-``tb-mnt-late-victim`` fails only when done waits for the later writes, and
-``tb-mnt-done-bound`` also fails on the 4-cycle bound.
+cycle of that response. The two targets run the same trials and checks,
+except that only ``tb-mnt-done-bound`` fails on the 4-cycle bound.
+``tb-mnt-late-victim`` prints the distance and fails when done waits for the
+later writes.
 
 .. list-table:: Results with seed 1
    :header-rows: 1
@@ -2150,7 +2179,7 @@ cycle of that response. The two targets run the same trials.
    * - ``tb-mnt-done-bound``
      - fails, run as a known failure
      - ``irq`` high 7 cycles after the finishing response in all four
-       trials, and back-to-back status reads first read done in the same
+       trials, and status reads every 3 cycles first read done in the same
        cycle
 
 Maintenance smoke tests

@@ -1272,11 +1272,11 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
     bit [31:0] status;
     bit ok;
 
-    // Victim written before the start, answered only once the walk is over
+    // Write a victim before the start, answered after the walk
     note($sformatf("trial %0d: op %0d scope %0d", index, op, scope));
     evict_held(16 + index, 'h600 + index, early);
 
-    // Line held E by core 2, so the operation snoops it with a tracker
+    // Hold the target in E, so that its line operation takes a tracker
     target_set = 48 + index;
     target = env.amap.make_line(0, target_set, 'h620 + index);
     request(2, REQ_RD_SHARED, target);
@@ -1293,7 +1293,7 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
                       env.num_sets * env.num_ways : 1, retired_cyc);
     note($sformatf("last line operation retired by cycle %0d", retired_cyc));
 
-    // Dirty victims of core traffic, written after that retirement
+    // Evict dirty lines after that retirement
     for (int k = 0; k < LATE_VICTIMS; k++) begin
       longint line;
       evict_held(32 + 2 * index + k, 'h640 + 4 * index + k, line);
@@ -1409,7 +1409,7 @@ class kl_tag_injector;
     vif.bank = set % vif.banks;
     vif.row = set / vif.banks;
     vif.pos = way * vif.entry_w + position;
-    ->vif.flip;
+    vif.flip_req++;
     #1;
     if (vif.flipped != flips_before + 1) begin
       errors++;
@@ -1420,13 +1420,36 @@ class kl_tag_injector;
     $display("[TEST] %0d: flipped bit %0d of the tag entry of set %0d way %0d", env.cyc, position,
              set, way);
   endtask
+
+  // Hold one bit of the code word at the inverse of its present value
+  task stick(int set, int way, int position);
+    int flips_before;
+    flips_before = vif.flipped;
+    vif.bank = set % vif.banks;
+    vif.row = set / vif.banks;
+    vif.pos = way * vif.entry_w + position;
+    vif.stick_req++;
+    #1;
+    if (vif.flipped != flips_before + 1) begin
+      errors++;
+      env.errors++;
+      $error("[TEST] no tag injection at this build (set %0d way %0d bit %0d)", set, way, position);
+      return;
+    end
+    $display("[TEST] %0d: bit %0d of the tag entry of set %0d way %0d stuck at %0d", env.cyc,
+             position, set, way, vif.stuck_value);
+  endtask
+
+  function void unstick();
+    vif.stuck = 0;
+  endfunction
 endclass
 
 // Patrol scrub over single- and double-bit tag errors
 class kl_test_scrub_tag extends kl_test_mnt_base;
   kl_tag_injector tags;
 
-  // Two passes of scrub over every way of slice 0, then scrub off
+  // Scrub every way of slice 0 for some passes
   task scrub_passes(int passes);
     seq.scrub(1, 3);
     env.wait_cycles(passes * env.num_sets * env.num_ways * 6 + 100);
@@ -1468,7 +1491,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     lost_set = 20;
     lost = env.amap.make_line(0, lost_set, 'hA10);
 
-    // Two clean lines and a dirty line, none held by a core
+    // Place two clean lines and a dirty line, none held
     foreach (fixed[i]) begin
       fixed[i] = env.amap.make_line(0, fixed_set[i], 'hA00 + i);
       request(0, REQ_RD_SHARED, fixed[i]);
@@ -1484,7 +1507,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     wait_trackers_idle();
     clear_error_log();
 
-    // Single-bit errors, one in the entry's data bits and one in its check bits
+    // Flip one data bit and one check bit
     position = $urandom_range(tags.entry_width() - 8);
     tags.flip(fixed_set[0], fixed_way[0], position);
     position = tags.entry_width() - 1 - $urandom_range(6);
@@ -1495,7 +1518,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     expect_count(ERR_TAG_HARD, 0, "single-bit tag errors");
     expect_count(ERR_TAG_UE, 0, "single-bit tag errors");
 
-    // The corrected entries still hit, and no lookup finds the errors again
+    // Read the corrected entries again
     foreach (fixed[i]) begin
       request(2, REQ_RD_SHARED, fixed[i]);
       if (env.probes[0].last_kind != KIND_HIT)
@@ -1505,7 +1528,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     end
     expect_count(ERR_TAG_CE, 2, "reads after the correction");
 
-    // Double-bit error inside the tag field, so the raw entry still reads
+    // Flip two bits of the tag field, so that the raw entry still reads
     // valid and dirty
     clear_error_log();
     read_occupancy(0, occ_before);
@@ -1530,7 +1553,7 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
       fail($sformatf("occupancy of class 0 went from %0d to %0d, expected one less", occ_before,
                      occ_after));
 
-    // The way is invalid and the dirty data lost, so a read gets memory's copy
+    // Read the lost line from memory
     env.sb.tag_lost(0, lost_set, lost_way);
     request(3, REQ_RD_SHARED, lost);
     if (env.probes[0].last_kind != KIND_MISS) fail("the line lost to a tag error still hits");
@@ -1547,5 +1570,115 @@ class kl_test_scrub_tag extends kl_test_mnt_base;
     if (location[SREG_ERR_SET_LSB+:16] != set || location[SREG_ERR_WAY_LSB+:4] != way)
       fail($sformatf("%s: logged set %0d way %0d, expected set %0d way %0d", what,
                      location[SREG_ERR_SET_LSB+:16], location[SREG_ERR_WAY_LSB+:4], set, way));
+  endtask
+endclass
+
+// Tag errors met by core reads: replay, a stuck bit and a lost entry
+class kl_test_tag_lookup extends kl_test_mnt_base;
+  kl_tag_injector tags;
+
+  task expect_count(int err_type, int want, string what);
+    int count;
+    read_error_count(err_type, count);
+    if (count != want)
+      fail($sformatf("%s: %0d errors of type %0d counted, expected %0d", what, count, err_type,
+                     want));
+  endtask
+
+  // A clean line in way 0 of a set, held by no core
+  task place_clean(int set, longint tag, output longint line, output int way);
+    line = env.amap.make_line(0, set, tag);
+    request(0, REQ_RD_SHARED, line);
+    way = fill_way(line);
+    request(0, REQ_EVICT, line);
+    wait_trackers_idle();
+  endtask
+
+  // Results of the first lookup of a core's read and its re-entries
+  task read_results(int core, longint line, output int kinds[$]);
+    kl_cex_event admit;
+    longint started;
+    kinds.delete();
+    started = env.cyc;
+    env.cores[core].issue(REQ_RD_SHARED, line);
+    wait_admit(core, line, OP_RD_SHARED, started, admit);
+    wait_core_idle(core);
+    wait_trackers_idle();
+    if (admit == null) return;
+    foreach (log.events[i])
+    if (log.events[i].kind == CEX_RESULT && log.events[i].trk == admit.trk &&
+        log.events[i].cyc > admit.cyc && log.events[i].cyc <= log.retire_cyc(admit))
+      kinds.push_back(log.events[i].res);
+    note($sformatf("core %0d's read of %h gave results %p", core, line, kinds));
+  endtask
+
+  virtual task run(kl_env env);
+    longint line;
+    int set;
+    int way;
+    int position;
+    int second;
+    int kinds[$];
+    bit [31:0] info;
+    super.run(env);
+    tags = new(env);
+    must_cover('{"result REPLAY"});
+
+    // Read over a single-bit error
+    set = 10;
+    place_clean(set, 'hB00, line, way);
+    clear_error_log();
+    position = $urandom_range(tags.entry_width() - 1);
+    tags.flip(set, way, position);
+    read_results(2, line, kinds);
+    if (kinds.size() != 2 || kinds[0] != KIND_REPLAY || kinds[1] != KIND_HIT)
+      fail($sformatf("read over a single-bit tag error gave %p, expected a replay and a hit",
+                     kinds));
+    check_error_log("single-bit tag error", ERR_TAG_CE, set, way, line, 1, 0);
+    expect_state(2, line, LINE_E);
+    read_results(3, line, kinds);
+    if (kinds.size() != 1 || kinds[0] != KIND_HIT)
+      fail($sformatf("read after the correction gave %p, expected a hit", kinds));
+    expect_count(ERR_TAG_CE, 1, "read after the correction");
+    request(2, REQ_EVICT, line);
+    request(3, REQ_EVICT, line);
+    wait_trackers_idle();
+
+    // Read over a stuck bit, which the replay meets again
+    set = 12;
+    place_clean(set, 'hB10, line, way);
+    clear_error_log();
+    position = $urandom_range(tags.entry_width() - 1);
+    tags.stick(set, way, position);
+    read_results(2, line, kinds);
+    tags.unstick();
+    if (kinds.size() != 2 || kinds[0] != KIND_REPLAY || kinds[1] != KIND_HIT)
+      fail($sformatf("read over a stuck tag bit gave %p, expected one replay and a hit", kinds));
+    check_error_log("stuck tag bit", ERR_TAG_CE, set, way, line, 1, 1);
+    expect_count(ERR_TAG_HARD, 1, "stuck tag bit");
+    expect_state(2, line, LINE_E);
+
+    // Read over a double-bit error in a clean entry
+    set = 14;
+    place_clean(set, 'hB20, line, way);
+    clear_error_log();
+    position = $urandom_range(tags.tag_width() - 1);
+    do second = $urandom_range(tags.tag_width() - 1); while (second == position);
+    tags.flip(set, way, position);
+    tags.flip(set, way, second);
+    env.sb.tag_lost(0, set, way);
+    read_results(3, line, kinds);
+    if (kinds.size() != 1 || kinds[0] != KIND_MISS)
+      fail($sformatf("read over a double-bit tag error gave %p, expected a miss", kinds));
+    expect_count(ERR_TAG_UE, 1, "double-bit tag error");
+    read_slice_reg(0, SREG_ERR_INFO, info);
+    note($sformatf("double-bit tag error logged as %h", info));
+    if (info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W] != ERR_TAG_UE)
+      fail($sformatf("error logged with type %0d", info[SREG_ERR_TYPE_LSB+:ERR_TYPE_W]));
+    if (info[SREG_ERR_SYN_LSB+:7] == 0) fail("the double-bit tag error was logged with syndrome 0");
+    if (info[SREG_ERR_SYN_LSB+7]) fail("a clean entry is marked as a lost dirty line");
+    if (env.cores[3].get_data(line) != env.sb.value_of(line))
+      fail("the read over a double-bit tag error returned other data than memory's");
+    expect_state(3, line, LINE_E);
   endtask
 endclass
