@@ -226,8 +226,13 @@ Stash path
 The stash unit (``kl_stash``) sits at the top level beside the fabric. It
 splits each AXI burst into line operations and sends every operation, with
 its data, to the line's home slice. The operation is one flit on a bus that
-all slices share, with one valid and one ready per slice, so the unit issues
-at most one line operation per cycle. The layout is ``STQ_*`` in
+all slices share, with one valid per slice, so the unit issues at most one
+line operation per cycle. The bus is credited per slice: each slice grants
+one credit for every entry of its stash queue after its tag sweep and
+returns one as ingress takes an operation, and the unit sends an operation
+only to a slice that has a credit left. A slice always takes what it is
+sent, so the bus never stalls, and a slice whose queue stays full holds back
+only the operations for itself. The layout is ``STQ_*`` in
 ``rtl/include/kl_msg.vh``.
 
 .. list-table::
@@ -265,17 +270,25 @@ one ID form a chain that is issued one at a time: a slot is offered only when
 its predecessor has completed. Burst entries are chained by ID in the same
 way, so B responses of one ID keep their order. Completions are taken as the
 slices send them, from the slices' registers, and a slot whose predecessor
-completed is offered in the next cycle. A round-robin arbiter picks among the
-offered slots and queues the pick two deep in front of the issue stage. The
-line is read from the RAM as it is queued, and each queue entry keeps its
-data, so the issue stage only hashes the line to its home slice and loads the
-bus register. The unit thus puts the next line of an ID on the bus three
-cycles after the cycle in which the completion of the previous one arrives.
-Read bursts wait in a four-deep queue and are split into 32 read slots kept as
-a ring in acceptance order. Data beats are written into a second RAM by handle
-and beat, and R is returned from the head of the ring once both beats of its
-line are in. The unit gives the data-out switch eight beat credits after the
-sweep and returns one for every beat it takes.
+completed is offered in the next cycle. Each slot records the home slice of
+its line when it is filled. Read bursts wait in a four-deep queue and are
+split into 32 read slots kept as a ring in acceptance order, and each read
+slot also keeps its line and home slice until it is issued.
+
+The issue stage (``kl_stash_issue``) counts the credits of every slice. A
+slice has room while it has a credit beyond the operation staged for it. A
+round-robin arbiter in each path picks among the offered slots whose slice
+has room, and the issue stage takes the write or the read pick, in turn when
+both are there, into a stage register. The write path reads the line from its
+RAM at its pick, so the data is on the RAM output while the operation is
+staged, and the bus register is loaded from the stage in the next cycle. The
+unit thus puts the next line of an ID on the bus three cycles after the cycle
+in which the completion of the previous one arrives. Line reads are issued in
+the order of the picks, which can differ from the order of acceptance, and
+data beats are written into a second RAM by handle and beat. R is returned
+from the head of the ring once both beats of its line are in. The unit gives
+the data-out switch eight beat credits after the sweep and returns one for
+every beat it takes.
 
 .. list-table:: Slice ports of the stash path
    :header-rows: 1
@@ -289,10 +302,11 @@ sweep and returns one for every beat it takes.
      - A line operation for this slice is on ``stq_flit``
    * - ``stq_flit[STQ_W-1:0]``
      - in
-     - The shared operation flit, driven from a register of the stash unit
-   * - ``slice_stq_ready``
+     - The shared operation flit, driven from a register of the stash unit.
+       The slice always takes it
+   * - ``slice_stq_credit``
      - out
-     - The slice takes the operation in this cycle
+     - One credit of the slice's stash queue, from a register of the slice
    * - ``slice_stc_valid``
      - out
      - A write completion is on ``slice_stc_flit``, always accepted. Both
@@ -302,9 +316,14 @@ sweep and returns one for every beat it takes.
      - out
      - Handle and response of the completed write
 
-Inside the slice, ``kl_stq`` holds two operations and offers its head to
-``kl_aux_arb`` as the stash source, which passes it to the aux slot of
-ingress in turn with maintenance. It is ready only after the tag sweep. When
+Inside the slice, ``kl_stq`` holds four operations (``STQ_DEPTH``), the
+head in a register of its own so that ingress reads it from flops and the
+others in a FIFO behind it. It offers its head to ``kl_aux_arb`` as the stash source, which passes it to
+the aux slot of ingress in turn with maintenance. It grants its four credits
+one per cycle after the tag sweep, and returns each later credit in the cycle
+after ingress takes an operation. A credit therefore comes back to the unit
+five cycles after it was used at best, and four credits let a slice take up
+to 0.8 operations per cycle. When
 ingress admits the head, the tracker it allocates takes the handle and
 whole-line flag, and ``kl_trk_stash`` writes the strobes and data into a RAM
 of one line per tracker at the tracker's index. The tracker then runs one of

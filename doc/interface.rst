@@ -1453,7 +1453,13 @@ Writes with the same ``AWID`` are performed in the order they were accepted,
 and at most one line operation of an ID is in the slices at a time. The next
 line operation of an ID is issued only after the previous one is performed.
 Line operations of different IDs are issued as they become ready, one per
-cycle, and overlap in the slices. ``BRESP`` is sent once every line of the
+cycle, and overlap in the slices. Operations for different slices do not wait
+for each other. A slice that takes no stash operation for a while (because
+its trackers are in use, say) holds back only the line operations whose home
+it is, the later lines of their IDs and, through the R order below, the read
+data behind its reads. The lines that wait for it still count among the 32
+write line operations, so ``WREADY`` falls once all of them are such lines.
+``BRESP`` is sent once every line of the
 burst is performed, and it is ``SLVERR`` when any of its lines had a memory
 error. B responses of one ``AWID`` follow the order of acceptance. B
 responses of different IDs follow the order in which the bursts finish.
@@ -1482,8 +1488,9 @@ line has an uncorrectable error, or whose memory read fails, answers
 ``SLVERR`` for that beat, and ``RDATA`` of that beat has no meaning.
 
 The line operations of every read burst are issued as soon as they are
-split, without waiting for earlier reads, so reads of different bursts and
-IDs overlap in the slices. Read data is returned in the order in which the
+split and their slice can take them, without waiting for earlier reads, so
+reads of different bursts and IDs overlap in the slices and can reach them
+in any order. Read data is returned in the order in which the
 bursts were accepted, across IDs too, and the beats of one burst are
 returned in beat order with no beats of another burst between them. This is
 stricter than AXI requires for different IDs.

@@ -919,8 +919,10 @@ Stash unit testbench
 
 ``tb_kl_stash`` (``dv/unit/stash``) drives ``kl_stash`` alone. A device
 model offers random AW, W and AR transfers and holds each until it is taken,
-and random ``BREADY`` and ``RREADY``. One stand-in per slice takes line
-operations with a random ready, completes each write after a random latency
+and random ``BREADY`` and ``RREADY``. One stand-in per slice models its
+stash queue of four entries: it grants four credits after the sweep, takes
+each operation it is sent into the queue, moves the head on at random and
+returns a credit for it, and completes each write after a random latency
 with ``OKAY``, or ``SLVERR`` on lines picked by a fixed function, and returns
 each read as two beats on the stash destination within the credits the unit
 has granted. The expected values are worked from the specification's burst
@@ -933,8 +935,10 @@ The testbench checks that:
 * write lines match the next expected line of exactly one ID in line, strobes,
   data under the strobes, opcode, class and whole-line flag, so that lines
   of an ID arrive in order and none is split wrongly or lost
-* no ID has two lines in the slices at once, and no handle is reused while
-  its operation is outstanding
+* no ID has two lines in the slices at once, no handle is reused while
+  its operation is outstanding, and no slice is sent an operation while its
+  queue is full
+* every expected line read is issued once, in any order
 * a line with no strobe reaches no slice, and a refused burst sends nothing
 * every B response comes after all lines of its burst have completed, in
   acceptance order per ID, with ``SLVERR`` exactly when a line failed or the
@@ -950,13 +954,13 @@ The testbench checks that:
 ``kl_chk_stash`` is bound into ``kl_stash`` in this testbench and in
 ``kl_tb``. It asserts that AXI transfers are held with stable payloads until
 taken, ``WLAST`` marks the beat that ends the burst by its ``AWLEN``, line
-operations are offered to one slice, their home, and held until taken, read
-and write handles stay in their ranges and are never issued twice, every
-completion names an outstanding write, and read beats arrive for issued
-reads, beat 0 first, within the credits granted. ``kl_chk_stash_cq`` checks
-the two-deep candidate queue of the write path: no push while both entries
-are held, no pop of an empty queue, and RAM data awaited by the entry pushed
-in the cycle before only.
+operations are sent to one slice, their home, on a credit of that slice,
+that no slice grants more credits than its queue holds, that read and write
+handles stay in their ranges and are never issued twice, that every
+completion names an outstanding write, and that read beats arrive for issued
+reads, beat 0 first, within the credits granted. ``kl_chk_stq`` asserts in
+each slice that no credit is granted before the tag sweep ends and that no
+operation arrives at a full queue.
 
 .. list-table::
    :header-rows: 1
@@ -979,13 +983,23 @@ in the cycle before only.
    * - ``stash-long``
      - INCR bursts of up to 256 beats and WRAP bursts over three IDs
    * - ``stash-backpressure``
-     - ``BREADY`` and ``RREADY`` high 10% of cycles, slice ready 25%
+     - ``BREADY`` and ``RREADY`` high 10% of cycles, slice queues moved on
+       25% of cycles
    * - ``stash-stream``
      - Whole-line hinted INCR bursts of four beats over 16 IDs taken in
        turn, every ready high, completions after 12 to 20 cycles. Fails under
        0.95 W beats per cycle
    * - ``stash-reset``
      - Reset in mid-traffic, then a new sweep and more traffic
+   * - ``stash-stall``
+     - One slice takes no operation from its queue. IDs 0 to 3 write
+       one-line bursts to it and IDs 4 to 15 write 240 one-line bursts to
+       the other slices, and a read of the held slice goes ahead of reads of
+       the others. Fails unless every write of IDs 4 to 15 is answered and
+       every line read of another slice is issued within 20,000 cycles while
+       the slice is held, and unless IDs 0 to 3 stay unanswered. The slice
+       then takes operations again and random traffic follows. Also at 2
+       slices
 
 Every run ends with a line of counts and the largest number of IDs and
 slices that had work at once. A run fails when different IDs never overlap
@@ -996,6 +1010,11 @@ length and the stand-ins' latency of that run with ``+STREAM_LEN``,
 ``+LAT_MIN`` and ``+LAT_MAX``. The figure depends on the completion latency: lines of one ID are performed one at a time, so the port
 can take a beat per cycle only while the IDs in use cover twice the latency
 of a line in lines.
+
+With one of eight slices held, ``stash-stall`` measured the other slices
+performing their 240 lines in 969 cycles (0.248 lines per cycle, with the
+device offering each burst as soon as it has four AW transfers or fewer
+queued), and in 997 cycles at two slices.
 
 Mutation testing
 ----------------

@@ -11,7 +11,6 @@ top/kl_llc.v
 top/kl_mnt.v
 top/kl_regs.v
 top/kl_stash.v
-top/kl_stash_cq.v
 top/kl_stash_issue.v
 top/kl_stash_rd.v
 top/kl_stash_wr.v

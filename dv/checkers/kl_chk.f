@@ -15,7 +15,6 @@ kl_chk_qos.sv
 kl_chk_repl.sv
 kl_chk_snp.sv
 kl_chk_stash.sv
-kl_chk_stash_cq.sv
 kl_chk_stq.sv
 kl_chk_tag.sv
 kl_chk_trk.sv

@@ -39,7 +39,7 @@ module kl_chk_stash #(
     input logic                    stash_rlast,
     input logic [  NUM_SLICES-1:0] stq_valid,
     input logic [           628:0] stq_flit,
-    input logic [  NUM_SLICES-1:0] slice_stq_ready,
+    input logic [  NUM_SLICES-1:0] slice_stq_credit,
     input logic [  NUM_SLICES-1:0] slice_stc_valid,
     input logic [NUM_SLICES*8-1:0] slice_stc_flit,
     input logic                    stash_ddat_valid,
@@ -48,6 +48,7 @@ module kl_chk_stash #(
 );
 
   `include "kl_msg.vh"
+  `include "kl_stash_defs.vh"
 
   localparam SLICE_BITS = $clog2(NUM_SLICES);
 
@@ -62,8 +63,9 @@ module kl_chk_stash #(
   logic [          63:0] wr_done_err;
   logic [           5:0] credit_q;
   logic [NUM_SLICES-1:0] home;
+  int                    queue_credits[NUM_SLICES];
 
-  assign stq_take = |(stq_valid & slice_stq_ready);
+  assign stq_take = |stq_valid;
   assign stq_handle = stq_flit[STQ_HANDLE_LSB+:STQ_HANDLE_W];
   assign stq_line = stq_flit[STQ_LINE_LSB+:MSG_LINE_W];
   assign stq_op = stq_flit[STQ_OP_LSB+:OP_W];
@@ -115,6 +117,17 @@ module kl_chk_stash #(
     end
   end
 
+  // Count the queue credits each slice has granted and not yet had used
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLICES; s++) queue_credits[s] <= 0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        queue_credits[s] <= queue_credits[s] + int'(slice_stq_credit[s]) - int'(stq_valid[s]);
+      end
+    end
+  end
+
   // Open the port only after the sweep
   a_ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -162,7 +175,7 @@ module kl_chk_stash #(
       (stash_wvalid && stash_wready) |-> (stash_wlast == stash_w_final))
   else $error("kl_chk_stash: WLAST disagrees with AWLEN in %m");
 
-  // Offer a line operation to its home slice only, and hold it until taken
+  // Send a line operation to its home slice only, on a credit of that slice
   a_stq_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stq_valid))
   else $error("kl_chk_stash: line operation offered to several slices in %m");
@@ -171,10 +184,18 @@ module kl_chk_stash #(
   assert property (@(posedge clk) disable iff (!rst_n) (|stq_valid) |-> (stq_valid == home))
   else $error("kl_chk_stash: line operation offered away from its home slice in %m");
 
-  a_stq_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((|stq_valid) && !stq_take) |=> ($stable(stq_valid) && $stable(stq_flit)))
-  else $error("kl_chk_stash: line operation dropped or changed before ready in %m");
+  generate
+    for (genvar g = 0; g < NUM_SLICES; g++) begin : g_queue
+      a_stq_credit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stq_valid[g] |-> (queue_credits[g] > 0))
+      else $error("kl_chk_stash: line operation sent to slice %0d without a credit in %m", g);
+
+      a_stq_credit_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) queue_credits[g] <= STQ_DEPTH)
+      else $error("kl_chk_stash: slice %0d granted more credits than its queue holds in %m", g);
+    end
+  endgenerate
 
   // Reads use low handles, writes high ones, and no handle is reused early
   a_stq_handle_kind :
@@ -264,7 +285,7 @@ bind kl_stash kl_chk_stash #(
     .stash_rlast      (stash_rlast),
     .stq_valid        (stq_valid),
     .stq_flit         (stq_flit),
-    .slice_stq_ready  (slice_stq_ready),
+    .slice_stq_credit (slice_stq_credit),
     .slice_stc_valid  (slice_stc_valid),
     .slice_stc_flit   (slice_stc_flit),
     .stash_ddat_valid (stash_ddat_valid),

@@ -11,7 +11,10 @@ module kl_chk_stq #(
     input logic tag_init_done,
     input logic stq_valid,
     input logic [628:0] stq_flit,
-    input logic slice_stq_ready,
+    input logic slice_stq_credit,
+    input logic queue_full,
+    input logic head_valid,
+    input logic back_empty,
     input logic stq_req_valid,
     input logic ing_stq_take
 );
@@ -22,18 +25,19 @@ module kl_chk_stq #(
   wire [OP_W-1:0] op = stq_flit[STQ_OP_LSB+:OP_W];
   wire write = (op == OP_DEV_WR) || (op == OP_STASH_WR);
 
-  // Nothing is taken before the tag sweep ends
-  a_ready_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) slice_stq_ready |-> tag_init_done)
-  else $error("kl_chk_stq: stash port ready before the tag sweep ended in %m");
+  // No credit before the tag sweep ends, and no operation without room
+  a_credit_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_stq_credit |-> tag_init_done)
+  else $error("kl_chk_stq: stash credit granted before the tag sweep ended in %m");
 
-  // The stash unit holds an operation until the slice takes it
-  a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (stq_valid && !slice_stq_ready) |=> (stq_valid && $stable(
-      stq_flit
-  )))
-  else $error("kl_chk_stq: stash operation dropped or changed before it was taken in %m");
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stq_valid |-> !queue_full)
+  else $error("kl_chk_stq: stash operation sent to a full queue in %m");
+
+  // Entries wait behind the head register only while it is valid
+  a_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !back_empty |-> head_valid)
+  else $error("kl_chk_stq: queued stash operation behind an empty head in %m");
 
   // The whole-line flag of a write matches its strobes, and reads use low handles
   a_full_flag :
@@ -57,7 +61,7 @@ module kl_chk_stq #(
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {stq_valid, slice_stq_ready, stq_req_valid, ing_stq_take}
+      {stq_valid, slice_stq_credit, stq_req_valid, ing_stq_take}
   ))
   else $error("kl_chk_stq: unknown control in %m");
 
@@ -74,7 +78,10 @@ bind kl_stq kl_chk_stq #(
     .tag_init_done  (tag_init_done),
     .stq_valid      (stq_valid),
     .stq_flit       (stq_flit),
-    .slice_stq_ready(slice_stq_ready),
+    .slice_stq_credit(slice_stq_credit),
+    .queue_full     (u_fifo.full),
+    .head_valid     (head_valid),
+    .back_empty     (back_empty),
     .stq_req_valid  (stq_req_valid),
     .ing_stq_take   (ing_stq_take)
 );

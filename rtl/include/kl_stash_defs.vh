@@ -14,6 +14,9 @@ localparam STR_SLOT_W = 5;
 // Beat credits the unit grants the data-out switch after reset
 localparam STASH_CREDITS = 8;
 
+// Line operations each slice queue holds, one credit each
+localparam STQ_DEPTH = 4;
+
 // AXI fields
 localparam AXI_ID_W = 8;
 localparam AXI_LEN_W = 8;

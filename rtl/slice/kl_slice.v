@@ -43,7 +43,7 @@ module kl_slice #(
     // Stash line operations (STQ_W and STC_W wide) and completions
     input wire stq_valid,
     input wire [628:0] stq_flit,
-    output wire slice_stq_ready,
+    output wire slice_stq_credit,
     output wire slice_stc_valid,
     output wire [7:0] slice_stc_flit,
 
@@ -468,7 +468,7 @@ module kl_slice #(
       .tag_init_done(tag_init_done),
       .stq_valid(stq_valid),
       .stq_flit(stq_flit),
-      .slice_stq_ready(slice_stq_ready),
+      .slice_stq_credit(slice_stq_credit),
       .stq_req_valid(stq_req_valid),
       .stq_req_op(stq_req_op),
       .stq_req_line(stq_req_line),

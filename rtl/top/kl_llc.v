@@ -281,7 +281,7 @@ module kl_llc #(
   // Stash line operations and completions
   wire [            NUM_SLICES-1:0] stq_valid;
   wire [                 STQ_W-1:0] stq_flit;
-  wire [            NUM_SLICES-1:0] slice_stq_ready;
+  wire [            NUM_SLICES-1:0] slice_stq_credit;
   wire [            NUM_SLICES-1:0] slice_stc_valid;
   wire [      NUM_SLICES*STC_W-1:0] slice_stc_flit;
 
@@ -481,7 +481,7 @@ module kl_llc #(
           .slice_dout_flit   (slice_dout_flit[s*DDAT_W+:DDAT_W]),
           .stq_valid         (stq_valid[s]),
           .stq_flit          (stq_flit),
-          .slice_stq_ready   (slice_stq_ready[s]),
+          .slice_stq_credit  (slice_stq_credit[s]),
           .slice_stc_valid   (slice_stc_valid[s]),
           .slice_stc_flit    (slice_stc_flit[s*STC_W+:STC_W]),
           .regs_req_valid    (regs_req_valid[s]),
@@ -569,7 +569,7 @@ module kl_llc #(
       .stash_rlast      (stash_rlast),
       .stq_valid        (stq_valid),
       .stq_flit         (stq_flit),
-      .slice_stq_ready  (slice_stq_ready),
+      .slice_stq_credit (slice_stq_credit),
       .slice_stc_valid  (slice_stc_valid),
       .slice_stc_flit   (slice_stc_flit),
       .stash_ddat_valid (stash_ddat_valid),

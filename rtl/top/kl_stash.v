@@ -43,10 +43,10 @@ module kl_stash #(
     output wire [  1:0] stash_rresp,
     output wire         stash_rlast,
 
-    // Line operations toward the slices and their completions
+    // Line operations toward the slices, queue credits and completions
     output wire [  NUM_SLICES-1:0] stq_valid,
     output wire [           628:0] stq_flit,
-    input  wire [  NUM_SLICES-1:0] slice_stq_ready,
+    input  wire [  NUM_SLICES-1:0] slice_stq_credit,
     input  wire [  NUM_SLICES-1:0] slice_stc_valid,
     input  wire [NUM_SLICES*8-1:0] slice_stc_flit,
 
@@ -56,20 +56,23 @@ module kl_stash #(
     output wire         stash_ddat_credit
 );
 
-  reg          init_seen_q;
-  reg          stash_open_q;
+  reg                   init_seen_q;
+  reg                   stash_open_q;
 
-  wire         stw_cand_valid;
-  wire [  4:0] stw_cand_slot;
-  wire [ 37:0] stw_cand_line;
-  wire         stw_cand_hint;
-  wire         stw_cand_full;
-  wire [575:0] stw_line_data;
-  wire         str_cand_valid;
-  wire [  4:0] str_cand_slot;
-  wire [ 37:0] str_cand_line;
-  wire         sti_wr_take;
-  wire         sti_rd_take;
+  wire [NUM_SLICES-1:0] sti_room;
+  wire                  stw_cand_valid;
+  wire [           4:0] stw_cand_slot;
+  wire [          37:0] stw_cand_line;
+  wire [           2:0] stw_cand_slice;
+  wire                  stw_cand_hint;
+  wire                  stw_cand_full;
+  wire [         575:0] stw_line_data;
+  wire                  str_cand_valid;
+  wire [           4:0] str_cand_slot;
+  wire [          37:0] str_cand_line;
+  wire [           2:0] str_cand_slice;
+  wire                  sti_wr_take;
+  wire                  sti_rd_take;
 
   // Open the port with the first core credit, two cycles after the sweep
   always @(posedge clk or negedge rst_n) begin
@@ -107,9 +110,11 @@ module kl_stash #(
       .stash_bready   (stash_bready),
       .stash_bid      (stash_bid),
       .stash_bresp    (stash_bresp),
+      .sti_room       (sti_room),
       .stw_cand_valid (stw_cand_valid),
       .stw_cand_slot  (stw_cand_slot),
       .stw_cand_line  (stw_cand_line),
+      .stw_cand_slice (stw_cand_slice),
       .stw_cand_hint  (stw_cand_hint),
       .stw_cand_full  (stw_cand_full),
       .sti_wr_take    (sti_wr_take),
@@ -140,9 +145,11 @@ module kl_stash #(
       .stash_rdata      (stash_rdata),
       .stash_rresp      (stash_rresp),
       .stash_rlast      (stash_rlast),
+      .sti_room         (sti_room),
       .str_cand_valid   (str_cand_valid),
       .str_cand_slot    (str_cand_slot),
       .str_cand_line    (str_cand_line),
+      .str_cand_slice   (str_cand_slice),
       .sti_rd_take      (sti_rd_take),
       .stash_ddat_valid (stash_ddat_valid),
       .stash_ddat_flit  (stash_ddat_flit),
@@ -155,23 +162,26 @@ module kl_stash #(
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) u_issue (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_stash_class(cfg_stash_class),
-      .stw_cand_valid (stw_cand_valid),
-      .stw_cand_slot  (stw_cand_slot),
-      .stw_cand_line  (stw_cand_line),
-      .stw_cand_hint  (stw_cand_hint),
-      .stw_cand_full  (stw_cand_full),
-      .sti_wr_take    (sti_wr_take),
-      .stw_line_data  (stw_line_data),
-      .str_cand_valid (str_cand_valid),
-      .str_cand_slot  (str_cand_slot),
-      .str_cand_line  (str_cand_line),
-      .sti_rd_take    (sti_rd_take),
-      .stq_valid      (stq_valid),
-      .stq_flit       (stq_flit),
-      .slice_stq_ready(slice_stq_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_stash_class (cfg_stash_class),
+      .sti_room        (sti_room),
+      .stw_cand_valid  (stw_cand_valid),
+      .stw_cand_slot   (stw_cand_slot),
+      .stw_cand_line   (stw_cand_line),
+      .stw_cand_slice  (stw_cand_slice),
+      .stw_cand_hint   (stw_cand_hint),
+      .stw_cand_full   (stw_cand_full),
+      .sti_wr_take     (sti_wr_take),
+      .stw_line_data   (stw_line_data),
+      .str_cand_valid  (str_cand_valid),
+      .str_cand_slot   (str_cand_slot),
+      .str_cand_line   (str_cand_line),
+      .str_cand_slice  (str_cand_slice),
+      .sti_rd_take     (sti_rd_take),
+      .stq_valid       (stq_valid),
+      .stq_flit        (stq_flit),
+      .slice_stq_credit(slice_stq_credit)
   );
 
   // The unit counts W beats by AWLEN; WLAST is checked, not used

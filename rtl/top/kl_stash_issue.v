@@ -10,10 +10,14 @@ module kl_stash_issue #(
     input wire       rst_n,
     input wire [3:0] cfg_stash_class,
 
-    // Write line offered by the write path, with its data
+    // Slices with room for one more operation
+    output reg [NUM_SLICES-1:0] sti_room,
+
+    // Write line offered by the write path, with its data a cycle after the take
     input  wire         stw_cand_valid,
     input  wire [  4:0] stw_cand_slot,
     input  wire [ 37:0] stw_cand_line,
+    input  wire [  2:0] stw_cand_slice,
     input  wire         stw_cand_hint,
     input  wire         stw_cand_full,
     output wire         sti_wr_take,
@@ -23,96 +27,131 @@ module kl_stash_issue #(
     input  wire        str_cand_valid,
     input  wire [ 4:0] str_cand_slot,
     input  wire [37:0] str_cand_line,
+    input  wire [ 2:0] str_cand_slice,
     output wire        sti_rd_take,
 
-    // Shared operation bus toward the slices
+    // Shared operation bus toward the slices, and their credits
     output reg  [NUM_SLICES-1:0] stq_valid,
     output reg  [         628:0] stq_flit,
-    input  wire [NUM_SLICES-1:0] slice_stq_ready
+    input  wire [NUM_SLICES-1:0] slice_stq_credit
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_stash_defs.vh"
 
-  reg                    prefer_read_q;
-  wire                   bus_free;
-  wire [MSG_SLICE_W-1:0] wr_slice;
-  wire [MSG_SLICE_W-1:0] rd_slice;
-  wire [ NUM_SLICES-1:0] wr_target;
-  wire [ NUM_SLICES-1:0] rd_target;
+  localparam CREDIT_W = $clog2(STQ_DEPTH + 1);
+  localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
 
-  // Free the bus register when it is empty or its slice takes the flit
-  assign bus_free = !(|stq_valid) || (|(stq_valid & slice_stq_ready));
+  integer                  s;
+
+  reg                      prefer_read_q;
+  reg     [  CREDIT_W-1:0] credit_q      [0:NUM_SLICES-1];
+  reg     [NUM_SLICES-1:0] staged;
+
+  // Operation taken in the cycle before, waiting for its RAM data
+  reg                      stage_valid_q;
+  reg                      stage_write_q;
+  reg     [           4:0] stage_slot_q;
+  reg     [          37:0] stage_line_q;
+  reg     [   SLICE_W-1:0] stage_slice_q;
+  reg                      stage_hint_q;
+  reg                      stage_full_q;
 
   // Alternate between reads and writes when both wait
-  assign sti_wr_take = bus_free && stw_cand_valid && (!str_cand_valid || !prefer_read_q);
-  assign sti_rd_take = bus_free && str_cand_valid && (!stw_cand_valid || prefer_read_q);
+  assign sti_wr_take = stw_cand_valid && (!str_cand_valid || !prefer_read_q);
+  assign sti_rd_take = str_cand_valid && (!stw_cand_valid || prefer_read_q);
 
-  // Hash both candidates from their registers, off the ready path
-  kl_hash #(
-      .NUM_SLICES(NUM_SLICES)
-  ) u_wr_hash (
-      .line (stw_cand_line),
-      .slice(wr_slice)
-  );
-
-  kl_hash #(
-      .NUM_SLICES(NUM_SLICES)
-  ) u_rd_hash (
-      .line (str_cand_line),
-      .slice(rd_slice)
-  );
-
-  generate
-    if (NUM_SLICES > 1) begin : g_decode
-      assign wr_target = {{(NUM_SLICES - 1) {1'b0}}, 1'b1} << wr_slice[SLICE_W-1:0];
-      assign rd_target = {{(NUM_SLICES - 1) {1'b0}}, 1'b1} << rd_slice[SLICE_W-1:0];
-    end else begin : g_single
-      assign wr_target = 1'b1;
-      assign rd_target = 1'b1;
-    end
-  endgenerate
-
-  // Drive the bus from a register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stq_valid <= {NUM_SLICES{1'b0}};
       prefer_read_q <= 1'b0;
-    end else if (bus_free) begin
-      if (sti_wr_take) begin
-        stq_valid <= wr_target;
-        prefer_read_q <= 1'b1;
-      end else if (sti_rd_take) begin
-        stq_valid <= rd_target;
-        prefer_read_q <= 1'b0;
-      end else begin
-        stq_valid <= {NUM_SLICES{1'b0}};
+    end else if (sti_wr_take) begin
+      prefer_read_q <= 1'b1;
+    end else if (sti_rd_take) begin
+      prefer_read_q <= 1'b0;
+    end
+  end
+
+  // Count the free entries of every slice queue. A slice returns its
+  // initial credits after its sweep, so the counts start at zero.
+  always @(*) begin
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      staged[s] = stage_valid_q && (stage_slice_q == s[SLICE_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        credit_q[s] <= {CREDIT_W{1'b0}};
       end
+    end else begin
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        credit_q[s] <= credit_q[s] + {{(CREDIT_W - 1) {1'b0}}, slice_stq_credit[s]} -
+            {{(CREDIT_W - 1) {1'b0}}, staged[s]};
+      end
+    end
+  end
+
+  // Offer a slice only while a credit is left beyond the staged operation
+  always @(*) begin
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      sti_room[s] = staged[s] ? (credit_q[s] > CREDIT_ONE) : (credit_q[s] != {CREDIT_W{1'b0}});
+    end
+  end
+
+  // Stage the taken operation while the write path reads its line
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= sti_wr_take || sti_rd_take;
     end
   end
 
   always @(posedge clk) begin
     if (sti_wr_take) begin
-      stq_flit[STQ_OP_LSB+:OP_W] <= stw_cand_hint ? OP_STASH_WR : OP_DEV_WR;
-      stq_flit[STQ_HANDLE_LSB+:STQ_HANDLE_W] <= {1'b1, stw_cand_slot};
-      stq_flit[STQ_CLS_LSB+:CLS_W] <= stw_cand_hint ? cfg_stash_class : {CLS_W{1'b0}};
-      stq_flit[STQ_FULL_BIT] <= stw_cand_full;
-      stq_flit[STQ_LINE_LSB+:LINE_W] <= stw_cand_line;
-      stq_flit[STQ_STRB_LSB+:LINE_STRB_W] <= stw_line_data[LINE_BITS+:LINE_STRB_W];
-      stq_flit[STQ_DATA_LSB+:LINE_BITS] <= stw_line_data[LINE_BITS-1:0];
+      stage_write_q <= 1'b1;
+      stage_slot_q  <= stw_cand_slot;
+      stage_line_q  <= stw_cand_line;
+      stage_slice_q <= stw_cand_slice[SLICE_W-1:0];
+      stage_hint_q  <= stw_cand_hint;
+      stage_full_q  <= stw_cand_full;
     end else if (sti_rd_take) begin
-      stq_flit[STQ_OP_LSB+:OP_W] <= OP_DEV_RD;
-      stq_flit[STQ_HANDLE_LSB+:STQ_HANDLE_W] <= {1'b0, str_cand_slot};
-      stq_flit[STQ_CLS_LSB+:CLS_W] <= {CLS_W{1'b0}};
-      stq_flit[STQ_FULL_BIT] <= 1'b0;
-      stq_flit[STQ_LINE_LSB+:LINE_W] <= str_cand_line;
-      stq_flit[STQ_STRB_LSB+:LINE_STRB_W] <= {LINE_STRB_W{1'b0}};
-      stq_flit[STQ_DATA_LSB+:LINE_BITS] <= {LINE_BITS{1'b0}};
+      stage_write_q <= 1'b0;
+      stage_slot_q  <= str_cand_slot;
+      stage_line_q  <= str_cand_line;
+      stage_slice_q <= str_cand_slice[SLICE_W-1:0];
+      stage_hint_q  <= 1'b0;
+      stage_full_q  <= 1'b0;
+    end
+  end
+
+  // Drive the bus from a register; a slice takes every operation it is sent
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stq_valid <= {NUM_SLICES{1'b0}};
+    end else begin
+      stq_valid <= staged;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_valid_q) begin
+      stq_flit[STQ_OP_LSB+:OP_W] <= !stage_write_q ? OP_DEV_RD :
+          stage_hint_q ? OP_STASH_WR : OP_DEV_WR;
+      stq_flit[STQ_HANDLE_LSB+:STQ_HANDLE_W] <= {stage_write_q, stage_slot_q};
+      stq_flit[STQ_CLS_LSB+:CLS_W] <= stage_hint_q ? cfg_stash_class : {CLS_W{1'b0}};
+      stq_flit[STQ_FULL_BIT] <= stage_full_q;
+      stq_flit[STQ_LINE_LSB+:LINE_W] <= stage_line_q;
+      stq_flit[STQ_STRB_LSB+:LINE_STRB_W] <= stage_write_q ?
+          stw_line_data[LINE_BITS+:LINE_STRB_W] : {LINE_STRB_W{1'b0}};
+      stq_flit[STQ_DATA_LSB+:LINE_BITS] <= stage_write_q ?
+          stw_line_data[LINE_BITS-1:0] : {LINE_BITS{1'b0}};
     end
   end
 
   // Only a build of eight slices reads every slice bit
-  wire unused_issue = ^{wr_slice, rd_slice};
+  wire unused_issue = ^{stw_cand_slice, str_cand_slice};
 
 endmodule

@@ -25,11 +25,13 @@ module kl_stash_rd #(
     output reg  [  1:0] stash_rresp,
     output reg          stash_rlast,
 
-    // Line read offered to the issue stage
-    output wire        str_cand_valid,
-    output wire [ 4:0] str_cand_slot,
-    output wire [37:0] str_cand_line,
-    input  wire        sti_rd_take,
+    // Line read offered to the issue stage, for a slice with room
+    input  wire [NUM_SLICES-1:0] sti_room,
+    output wire                  str_cand_valid,
+    output wire [           4:0] str_cand_slot,
+    output reg  [          37:0] str_cand_line,
+    output reg  [           2:0] str_cand_slice,
+    input  wire                  sti_rd_take,
 
     // Read data from the data-out switch
     input  wire         stash_ddat_valid,
@@ -43,11 +45,11 @@ module kl_stash_rd #(
   `include "kl_stash_fn.vh"
 
   localparam RQ_W = AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 2;
-  localparam CQ_W = STR_SLOT_W + LINE_W;
   localparam COUNT_W = STR_SLOT_W + 1;
   localparam [COUNT_W-1:0] COUNT_FULL = STR_SLOT_NUM;
 
   integer                    i;
+  integer                    s;
 
   // Read bursts waiting to be split
   wire                       ar_refused;
@@ -67,9 +69,7 @@ module kl_stash_rd #(
   wire                       split_final;
   wire                       split_go;
   wire    [      LINE_W-1:0] split_line;
-  wire                       cq_full;
-  wire                       cq_empty;
-  wire    [             1:0] unused_cq_count;
+  wire    [ MSG_SLICE_W-1:0] split_slice;
 
   // Slot ring, oldest at the head
   reg     [  STR_SLOT_W-1:0] head_q;
@@ -85,6 +85,13 @@ module kl_stash_rd #(
   reg     [STR_SLOT_NUM-1:0] ent_err0_q;
   reg     [STR_SLOT_NUM-1:0] ent_err1_q;
   reg     [    AXI_ID_W-1:0] ent_id_q        [0:STR_SLOT_NUM-1];
+
+  // Line reads not yet issued
+  reg     [STR_SLOT_NUM-1:0] ent_pend_q;
+  reg     [      LINE_W-1:0] ent_line_q      [0:STR_SLOT_NUM-1];
+  reg     [     SLICE_W-1:0] ent_slice_q     [0:STR_SLOT_NUM-1];
+  reg     [STR_SLOT_NUM-1:0] ent_room;
+  wire    [STR_SLOT_NUM-1:0] cand_onehot;
 
   // Incoming data
   wire    [  STR_SLOT_W-1:0] in_slot;
@@ -140,8 +147,15 @@ module kl_stash_rd #(
   assign split_addr = beat_address(rq_start, rq_len[3:0], rq_wrap, split_beat_q);
   assign split_two = !split_addr[0] && (split_beat_q != rq_len);
   assign split_final = split_two ? (split_beat_q + 1'b1 == rq_len) : (split_beat_q == rq_len);
-  assign split_go = !rq_empty && (count_q != COUNT_FULL) && (rq_refused || !cq_full);
+  assign split_go = !rq_empty && (count_q != COUNT_FULL);
   assign split_line = split_addr[BEAT_ADDR_W-1:1];
+
+  kl_hash #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_home (
+      .line (split_line),
+      .slice(split_slice)
+  );
 
 
   always @(posedge clk or negedge rst_n) begin
@@ -156,29 +170,60 @@ module kl_stash_rd #(
     end
   end
 
-  // Queue line reads for the issue stage, two deep, so that splitting does
-  // not wait for the issue decision of the same cycle
-  kl_lib_fifo #(
-      .WIDTH(CQ_W),
-      .DEPTH(2)
-  ) u_cq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (split_go && !rq_refused),
-      .push_data({tail_q, split_line}),
-      .pop      (sti_rd_take),
-      .pop_data ({str_cand_slot, str_cand_line}),
-      .full     (cq_full),
-      .empty    (cq_empty),
-      .count    (unused_cq_count)
+  // Offer split line reads in any order, leaving out slices with no room,
+  // so that a slice that holds its queue full never blocks the others
+  always @(*) begin
+    for (i = 0; i < STR_SLOT_NUM; i = i + 1) begin
+      ent_room[i] = 1'b0;
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        ent_room[i] = ent_room[i] | (sti_room[s] && (ent_slice_q[i] == s[SLICE_W-1:0]));
+      end
+    end
+  end
+
+  kl_lib_rr_arb #(
+      .N(STR_SLOT_NUM)
+  ) u_issue_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ent_pend_q & ent_room),
+      .advance    (sti_rd_take),
+      .grant      (cand_onehot),
+      .grant_idx  (str_cand_slot),
+      .grant_valid(str_cand_valid)
   );
 
-  assign str_cand_valid = !cq_empty;
+  always @(*) begin
+    str_cand_line  = {LINE_W{1'b0}};
+    str_cand_slice = {MSG_SLICE_W{1'b0}};
+    for (i = 0; i < STR_SLOT_NUM; i = i + 1) begin
+      str_cand_line = str_cand_line | ({LINE_W{cand_onehot[i]}} & ent_line_q[i]);
+      str_cand_slice[SLICE_W-1:0] = str_cand_slice[SLICE_W-1:0] |
+          ({SLICE_W{cand_onehot[i]}} & ent_slice_q[i]);
+    end
+  end
+
+  // Mark a line read pending as it is split and clear it as it is issued
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_pend_q <= {STR_SLOT_NUM{1'b0}};
+    end else begin
+      ent_pend_q <= (ent_pend_q & ~(cand_onehot & {STR_SLOT_NUM{sti_rd_take}})) |
+          ({{(STR_SLOT_NUM - 1) {1'b0}}, split_go && !rq_refused} << tail_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (split_go) begin
+      ent_line_q[tail_q]  <= split_line;
+      ent_slice_q[tail_q] <= split_slice[SLICE_W-1:0];
+    end
+  end
 
   // Write incoming beats by slot and beat
   assign in_slot = stash_ddat_flit[DDAT_RID_LSB+:STR_SLOT_W];
   assign in_beat = stash_ddat_flit[DDAT_BEAT_BIT];
-  assign in_err = stash_ddat_flit[DDAT_ERR_BIT];
+  assign in_err  = stash_ddat_flit[DDAT_ERR_BIT];
 
   kl_lib_ram_1r1w #(
       .DEPTH(2 * STR_SLOT_NUM),
@@ -312,6 +357,7 @@ module kl_stash_rd #(
   // Ignore the data-flit fields the unit has no use for
   wire unused_rd = ^{
     stash_araddr[4:0],
+    split_slice,
     stash_ddat_flit[DDAT_DATA_LSB-1:DDAT_RID_LSB+STR_SLOT_W],
     stash_ddat_flit[DDAT_OP_LSB+:DDAT_OP_W]
   };

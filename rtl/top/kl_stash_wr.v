@@ -28,14 +28,16 @@ module kl_stash_wr #(
     output reg  [  7:0] stash_bid,
     output reg  [  1:0] stash_bresp,
 
-    // Line operation offered to the issue stage
-    output wire         stw_cand_valid,
-    output wire [  4:0] stw_cand_slot,
-    output wire [ 37:0] stw_cand_line,
-    output wire         stw_cand_hint,
-    output wire         stw_cand_full,
-    input  wire         sti_wr_take,
-    output wire [575:0] stw_line_data,
+    // Line operation offered to the issue stage, for a slice with room
+    input  wire [NUM_SLICES-1:0] sti_room,
+    output wire                  stw_cand_valid,
+    output wire [           4:0] stw_cand_slot,
+    output reg  [          37:0] stw_cand_line,
+    output reg  [           2:0] stw_cand_slice,
+    output wire                  stw_cand_hint,
+    output wire                  stw_cand_full,
+    input  wire                  sti_wr_take,
+    output wire [         575:0] stw_line_data,
 
     // Completions from the slices
     input wire [  NUM_SLICES-1:0] slice_stc_valid,
@@ -48,7 +50,6 @@ module kl_stash_wr #(
   `include "kl_stash_fn.vh"
 
   localparam WQ_W = STW_BURST_W + AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 3;
-  localparam CQ_W = STW_SLOT_W + LINE_W + 2;
 
   integer                     i;
   integer                     b;
@@ -75,6 +76,7 @@ module kl_stash_wr #(
   reg     [     AXI_ID_W-1:0] slot_id_q                [ 0:STW_SLOT_NUM-1];
   reg     [  STW_BURST_W-1:0] slot_burst_q             [ 0:STW_SLOT_NUM-1];
   reg     [       LINE_W-1:0] slot_line_q              [ 0:STW_SLOT_NUM-1];
+  reg     [      SLICE_W-1:0] slot_slice_q             [ 0:STW_SLOT_NUM-1];
 
   // Completions
   reg     [ STW_SLOT_NUM-1:0] cmp_done;
@@ -115,6 +117,7 @@ module kl_stash_wr #(
   reg     [    LINE_BITS-1:0] line_data;
   reg     [  LINE_STRB_W-1:0] line_strb;
   wire    [       LINE_W-1:0] line_addr;
+  wire    [  MSG_SLICE_W-1:0] line_slice;
 
   // Slot allocation
   reg                         slot_free_found;
@@ -135,13 +138,9 @@ module kl_stash_wr #(
   wire    [ STW_SLOT_NUM-1:0] slot_offer;
   wire    [ STW_SLOT_NUM-1:0] slot_skip;
   wire    [ STW_SLOT_NUM-1:0] slot_done;
+  reg     [ STW_SLOT_NUM-1:0] slot_room;
   wire    [ STW_SLOT_NUM-1:0] cand_onehot;
   wire    [   STW_SLOT_W-1:0] cand_idx;
-  wire                        cand_found;
-  wire                        cand_load;
-  wire                        cq_full;
-  wire    [ STASH_WORD_W-1:0] ram_rd_data;
-  reg     [       LINE_W-1:0] cand_line;
 
   // B responses
   reg     [STW_BURST_NUM-1:0] bst_live;
@@ -257,6 +256,13 @@ module kl_stash_wr #(
 
   assign line_addr = w_beat_addr[BEAT_ADDR_W-1:1];
 
+  // Hash the line to its home slice as it is stored
+  kl_hash #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_home (
+      .line (line_addr),
+      .slice(line_slice)
+  );
 
   // Keep the next free slot in a register. Both searches start from
   // registers and the beat only picks one at the end, which keeps the W
@@ -312,9 +318,9 @@ module kl_stash_wr #(
       .WIDTH(STASH_WORD_W)
   ) u_line_ram (
       .clk    (clk),
-      .rd_en  (cand_load),
+      .rd_en  (stw_cand_valid),
       .rd_addr(cand_idx),
-      .rd_data(ram_rd_data),
+      .rd_data(stw_line_data),
       .wr_en  (w_alloc),
       .wr_addr(slot_free_idx),
       .wr_data({line_strb, line_data})
@@ -341,47 +347,44 @@ module kl_stash_wr #(
   assign slot_skip  = slot_ready & slot_empty_q;
   assign slot_done  = (cmp_done & slot_issued_q) | slot_skip;
 
+  // Leave out lines whose slice has no room, so that a slice that holds its
+  // queue full never blocks the lines of the others
+  always @(*) begin
+    for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
+      slot_room[i] = 1'b0;
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        slot_room[i] = slot_room[i] | (sti_room[s] && (slot_slice_q[i] == s[SLICE_W-1:0]));
+      end
+    end
+  end
+
   kl_lib_rr_arb #(
       .N(STW_SLOT_NUM)
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (slot_offer),
-      .advance    (cand_load),
+      .req        (slot_offer & slot_room),
+      .advance    (sti_wr_take),
       .grant      (cand_onehot),
       .grant_idx  (cand_idx),
-      .grant_valid(cand_found)
+      .grant_valid(stw_cand_valid)
   );
 
-  // Select the granted slot's fields with an AND-OR of the one-hot grant
+  // Select the granted slot's fields with an AND-OR of the one-hot grant.
+  // The line RAM is read at the grant, so its data follows a take by a cycle.
+  assign stw_cand_slot = cand_idx;
+  assign stw_cand_hint = |(cand_onehot & slot_hint_q);
+  assign stw_cand_full = |(cand_onehot & slot_full_q);
+
   always @(*) begin
-    cand_line = {LINE_W{1'b0}};
+    stw_cand_line  = {LINE_W{1'b0}};
+    stw_cand_slice = {MSG_SLICE_W{1'b0}};
     for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
-      cand_line = cand_line | ({LINE_W{cand_onehot[i]}} & slot_line_q[i]);
+      stw_cand_line = stw_cand_line | ({LINE_W{cand_onehot[i]}} & slot_line_q[i]);
+      stw_cand_slice[SLICE_W-1:0] = stw_cand_slice[SLICE_W-1:0] |
+          ({SLICE_W{cand_onehot[i]}} & slot_slice_q[i]);
     end
   end
-
-  // Queue granted lines for the issue stage, two deep, so that the grant
-  // does not wait for the issue decision of the same cycle. The line RAM is
-  // read as a line is queued, so the issue stage can send it at once. A slot
-  // counts as issued once it is queued.
-  assign cand_load = cand_found && !cq_full;
-
-  kl_stash_cq #(
-      .META_W(CQ_W),
-      .DATA_W(STASH_WORD_W)
-  ) u_cq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(cand_load),
-      .push_meta({cand_idx, cand_line, |(cand_onehot & slot_hint_q), |(cand_onehot & slot_full_q)}),
-      .ram_data(ram_rd_data),
-      .pop(sti_wr_take),
-      .full(cq_full),
-      .head_valid(stw_cand_valid),
-      .head_meta({stw_cand_slot, stw_cand_line, stw_cand_hint, stw_cand_full}),
-      .head_data(stw_line_data)
-  );
 
   // Update the slots
   always @(posedge clk or negedge rst_n) begin
@@ -406,7 +409,7 @@ module kl_stash_wr #(
         end
       end
 
-      if (cand_load) begin
+      if (sti_wr_take) begin
         slot_issued_q[cand_idx] <= 1'b1;
       end
 
@@ -437,8 +440,9 @@ module kl_stash_wr #(
 
   always @(posedge clk) begin
     if (w_alloc) begin
-      slot_id_q[slot_free_idx]   <= wq_id;
-      slot_line_q[slot_free_idx] <= line_addr;
+      slot_id_q[slot_free_idx]    <= wq_id;
+      slot_line_q[slot_free_idx]  <= line_addr;
+      slot_slice_q[slot_free_idx] <= line_slice[SLICE_W-1:0];
     end
   end
 
@@ -534,6 +538,6 @@ module kl_stash_wr #(
   end
 
   // Keep the FIFO flags the burst table makes redundant
-  wire unused_wr = ^{wq_full, bst_free_found, stash_awaddr[4:0]};
+  wire unused_wr = ^{wq_full, bst_free_found, stash_awaddr[4:0], line_slice};
 
 endmodule

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . -G NUM_SLICES=2 --top kl_stash_rd kl_stash_rd.v kl_lib_fifo.v kl_lib_ram_1r1w.v kl_lib_ram_1r1w_macro.v fakeregfile_64x64.v fakeregfile_32x46.v fakeregfile_128x64.v kl_fab_credit.v stash_r_stage.sv
+read_slang -I . -G NUM_SLICES=2 --top kl_stash_rd kl_stash_rd.v kl_hash.v kl_lib_fifo.v kl_lib_rr_arb.v kl_lib_ffs.v kl_lib_ram_1r1w.v kl_lib_ram_1r1w_macro.v fakeregfile_64x64.v fakeregfile_32x46.v fakeregfile_128x64.v kl_fab_credit.v stash_r_stage.sv
 prep -top kl_stash_rd
 async2sync
 
@@ -13,7 +13,10 @@ async2sync
 stash_r_stage.sv
 ../../../rtl/top/kl_stash_rd.v
 ../../../rtl/top/kl_fab_credit.v
+../../../rtl/top/kl_hash.v
 ../../../rtl/lib/kl_lib_fifo.v
+../../../rtl/lib/kl_lib_rr_arb.v
+../../../rtl/lib/kl_lib_ffs.v
 ../../../rtl/lib/kl_lib_ram_1r1w.v
 ../../../rtl/lib/kl_lib_ram_1r1w_macro.v
 ../../../rtl/lib/sim/fakeregfile_64x64.v

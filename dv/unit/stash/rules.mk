@@ -16,6 +16,8 @@ test-stash:
 	$(call sim_run,stash-stream,$(STASH_TB_F),tb_kl_stash,47,+test=stream)
 	$(call sim_run,stash-reset,$(STASH_TB_F),tb_kl_stash,48,+test=reset)
 	$(call sim_run,stash-long,$(STASH_TB_F),tb_kl_stash,52,+test=long)
+	$(call sim_run,stash-stall,$(STASH_TB_F),tb_kl_stash,53,+test=stall)
+	$(call sim_run,stash-stall-2,$(STASH_TB_F),tb_kl_stash,54,-GNUM_SLICES=2 +test=stall)
 	$(call sim_run,stash-mixed-1,$(STASH_TB_F),tb_kl_stash,49,-GNUM_SLICES=1 +test=mixed)
 	$(call sim_run,stash-mixed-2,$(STASH_TB_F),tb_kl_stash,50,-GNUM_SLICES=2 +test=errors)
 	$(call sim_run,stash-mixed-4,$(STASH_TB_F),tb_kl_stash,51,-GNUM_SLICES=4 +test=mixed)

@@ -2,7 +2,6 @@
 ../../../rtl/top/kl_hash.v
 ../../../rtl/top/kl_fab_credit.v
 ../../../rtl/top/kl_stash.v
-../../../rtl/top/kl_stash_cq.v
 ../../../rtl/top/kl_stash_issue.v
 ../../../rtl/top/kl_stash_rd.v
 ../../../rtl/top/kl_stash_wr.v
@@ -12,5 +11,4 @@
 ../../checkers/kl_chk_lib_ram_1r1w.sv
 ../../checkers/kl_chk_lib_bind.sv
 ../../checkers/kl_chk_stash.sv
-../../checkers/kl_chk_stash_cq.sv
 tb_kl_stash.sv

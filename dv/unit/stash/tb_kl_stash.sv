@@ -13,6 +13,7 @@ module tb_kl_stash;
   `include "kl_msg.vh"
 
   localparam WATCHDOG = 200000;
+  localparam SLICE_QUEUE = 4;
   localparam [1:0] OKAY = 2'b00;
   localparam [1:0] SLVERR = 2'b10;
 
@@ -53,7 +54,7 @@ module tb_kl_stash;
   logic                         rlast;
   logic [       NUM_SLICES-1:0] stq_valid;
   logic [            STQ_W-1:0] stq_flit;
-  logic [       NUM_SLICES-1:0] slice_stq_ready;
+  logic [       NUM_SLICES-1:0] slice_stq_credit;
   logic [       NUM_SLICES-1:0] slice_stc_valid;
   logic [ NUM_SLICES*STC_W-1:0] slice_stc_flit;
   logic                         ddat_valid;
@@ -102,7 +103,7 @@ module tb_kl_stash;
       .stash_rlast      (rlast),
       .stq_valid        (stq_valid),
       .stq_flit         (stq_flit),
-      .slice_stq_ready  (slice_stq_ready),
+      .slice_stq_credit (slice_stq_credit),
       .slice_stc_valid  (slice_stc_valid),
       .slice_stc_flit   (slice_stc_flit),
       .stash_ddat_valid (ddat_valid),
@@ -135,6 +136,10 @@ module tb_kl_stash;
   bit          err_on;
   bit          stream;
   int          reset_at;
+  int          stall_slice;
+  int          stall_target;
+  int          force_slice;
+  int          force_id;
 
   // Counters
   int          cycle;
@@ -175,6 +180,15 @@ module tb_kl_stash;
 
   function automatic bit write_error(logic [37:0] line);
     return err_on && ((line[15:0] * 5) % 17 == 3);
+  endfunction
+
+  // Move a line onto a chosen home slice by its low bits
+  function automatic logic [37:0] line_on(logic [37:0] line, int target);
+    int sb;
+    sb = $clog2(NUM_SLICES);
+    if (sb == 0) return line;
+    line[2:0] = line[2:0] ^ (3'(model_hash(line) ^ target) & 3'((1 << sb) - 1));
+    return line;
   endfunction
 
   function automatic bit refused(logic [1:0] burst, logic [2:0] size, logic [7:0] len);
@@ -235,6 +249,8 @@ module tb_kl_stash;
   logic [37:0] rop_exp     [$];
   rbeat_t      r_exp       [$];
   pend_t       pend        [NUM_SLICES][$];
+  pend_t       slice_queue [NUM_SLICES][$];
+  int          init_credits[NUM_SLICES];
   logic [37:0] ddat_lines  [$];
   int          ddat_handles[$];
 
@@ -283,6 +299,7 @@ module tb_kl_stash;
     bit seg_open;
     logic [37:0] seg_line;
     a.id = stream ? 8'(serial % n_ids) : 8'($urandom_range(0, n_ids - 1) * 37);
+    if (force_id >= 0) a.id = 8'(force_id);
     a.addr = {$urandom(), $urandom()};
     a.addr[43:40] = 4'($urandom_range(0, 3));
     a.size = 3'd5;
@@ -299,7 +316,12 @@ module tb_kl_stash;
       a.len = 8'(max_len - 1);
       a.user = 1'b1;
     end
-    if ($urandom_range(0, 99) < refuse_pct) begin
+    if (force_slice >= 0) begin
+      a.addr = {line_on(a.addr[43:6], force_slice), 6'd0};
+      a.burst = 2'd1;
+      a.len = 8'd1;
+    end
+    if (force_slice < 0 && $urandom_range(0, 99) < refuse_pct) begin
       case ($urandom_range(0, 3))
         0: a.burst = 2'd0;
         1: a.burst = 2'd3;
@@ -373,7 +395,12 @@ module tb_kl_stash;
     a.user = 1'b0;
     if (a.burst == 2'd2) a.len = 8'((2 << $urandom_range(0, 3)) - 1);
     else a.len = 8'($urandom_range(0, max_len - 1));
-    if ($urandom_range(0, 99) < refuse_pct) begin
+    if (force_slice >= 0) begin
+      a.addr = {line_on(a.addr[43:6], force_slice), 6'd0};
+      a.burst = 2'd1;
+      a.len = 8'd1;
+    end
+    if (force_slice < 0 && $urandom_range(0, 99) < refuse_pct) begin
       a.burst = ($urandom_range(0, 1) != 0) ? 2'd0 : 2'd1;
       a.size  = 3'd4;
     end
@@ -414,7 +441,11 @@ module tb_kl_stash;
     wb_refused.delete();
     rop_exp.delete();
     r_exp.delete();
-    for (int s = 0; s < NUM_SLICES; s++) pend[s].delete();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      pend[s].delete();
+      slice_queue[s].delete();
+      init_credits[s] = SLICE_QUEUE;
+    end
     ddat_lines.delete();
     ddat_handles.delete();
     aw_q.delete();
@@ -443,17 +474,19 @@ module tb_kl_stash;
     handle_busy[handle] = 1'b1;
     p.handle = handle;
     p.line = line;
-    p.due = cycle + $urandom_range(lat_min, lat_max);
+    p.due = 0;
     if (op == OP_DEV_RD) begin
       p.write = 1'b0;
       p.id = -1;
       if (handle >= STQ_RD_HANDLES) fail($sformatf("read with handle %0d", handle));
       if (strb != '0 || f[STQ_FULL_BIT] || f[STQ_CLS_LSB+:4] != 0)
         fail("read operation carries strobes, whole-line flag or class");
-      if (rop_exp.size() == 0) fail($sformatf("line read %h not expected", line));
-      else begin
-        if (rop_exp[0] !== line) fail($sformatf("line read %h, expected %h", line, rop_exp[0]));
-        void'(rop_exp.pop_front());
+      // Line reads of different bursts may be issued in any order
+      begin
+        int hit[$];
+        hit = rop_exp.find_first_index(x) with (x === line);
+        if (hit.size() == 0) fail($sformatf("line read %h not expected", line));
+        else rop_exp.delete(hit[0]);
       end
       reads_sent++;
     end else begin
@@ -489,7 +522,9 @@ module tb_kl_stash;
       end
       writes_sent++;
     end
-    pend[s].push_back(p);
+    if (slice_queue[s].size() >= SLICE_QUEUE)
+      fail($sformatf("line operation sent to slice %0d with its queue full", s));
+    slice_queue[s].push_back(p);
   endtask
 
   // Count IDs and slices with work in the slices
@@ -499,7 +534,8 @@ module tb_kl_stash;
     ids = 0;
     slices = 0;
     for (int i = 0; i < 256; i++) if (id_busy[i]) ids++;
-    for (int s = 0; s < NUM_SLICES; s++) if (pend[s].size() != 0) slices++;
+    for (int s = 0; s < NUM_SLICES; s++)
+    if (pend[s].size() != 0 || slice_queue[s].size() != 0) slices++;
     if (ids > max_busy_ids) max_busy_ids = ids;
     if (slices > max_busy_slices) max_busy_slices = slices;
   endtask
@@ -525,6 +561,7 @@ module tb_kl_stash;
       wvalid <= 1'b0;
       arvalid <= 1'b0;
       slice_stc_valid <= '0;
+      slice_stq_credit <= '0;
       ddat_valid <= 1'b0;
       ddat_beat = -1;
     end else begin
@@ -548,9 +585,9 @@ module tb_kl_stash;
         if (first_ar_cycle < 0) first_ar_cycle = cycle;
       end
 
-      // Line operations
+      // Line operations, each taken into its slice's queue
       for (int s = 0; s < NUM_SLICES; s++) begin
-        if (stq_valid[s] && slice_stq_ready[s]) take_op(s, stq_flit);
+        if (stq_valid[s]) take_op(s, stq_flit);
       end
       if (!$onehot0(stq_valid)) fail("line operation offered to several slices");
 
@@ -617,7 +654,22 @@ module tb_kl_stash;
       end
       bready <= ($urandom_range(0, 99) < b_pct);
       rready <= ($urandom_range(0, 99) < r_pct);
-      for (int s = 0; s < NUM_SLICES; s++) slice_stq_ready[s] <= ($urandom_range(0, 99) < stq_pct);
+      // Grant each queue's credits after the sweep, then take queued
+      // operations at random and return a credit for each
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        slice_stq_credit[s] <= 1'b0;
+        if (slice_init_done[s] && init_credits[s] > 0) begin
+          init_credits[s]--;
+          slice_stq_credit[s] <= 1'b1;
+        end else if (slice_queue[s].size() != 0 && s != stall_slice &&
+                     $urandom_range(0, 99) < stq_pct) begin
+          pend_t p;
+          p = slice_queue[s].pop_front();
+          p.due = cycle + $urandom_range(lat_min, lat_max);
+          pend[s].push_back(p);
+          slice_stq_credit[s] <= 1'b1;
+        end
+      end
 
       // Complete one due operation per slice
       for (int s = 0; s < NUM_SLICES; s++) begin
@@ -738,6 +790,64 @@ module tb_kl_stash;
     $display("[stash] cycle %0d: %s", cycle, msg);
   endtask
 
+  // Pick any slice but the held one
+  function automatic int other_slice();
+    return (stall_target + 1 + $urandom_range(0, NUM_SLICES - 2)) % NUM_SLICES;
+  endfunction
+
+  // Hold one slice's queue while IDs 0 to 3 write to it and IDs 4 to 15
+  // write elsewhere, with reads of both behind a read of the held slice.
+  // The other slices must go on taking operations.
+  task automatic run_stall();
+    int start;
+    int lines_before;
+    int missing;
+    note($sformatf("slice %0d takes no operations from now on", stall_target));
+    start = cycle;
+    lines_before = lines_done;
+    for (int i = 1; i < 4; i++) begin
+      force_id = i;
+      force_slice = stall_target;
+      make_write(1000 + i);
+    end
+    force_slice = stall_target;
+    make_read();
+    for (int i = 0; i < 12; i++) begin
+      force_slice = other_slice();
+      make_read();
+    end
+    for (int i = 0; i < n_write_bursts; i++) begin
+      while (aw_q.size() >= 4) @(posedge clk);
+      force_id = 4 + i % 12;
+      force_slice = other_slice();
+      make_write(i);
+      if (i % 60 == 59) note($sformatf("%0d write bursts for the other slices offered", i + 1));
+    end
+
+    // Wait for the other slices' work, then check that all of it was done
+    while (cycle - start < 20000) begin
+      missing = 0;
+      for (int id = 4; id < 16; id++) missing += b_exp[id].size() + wop_exp[id].size();
+      foreach (rop_exp[i]) if (model_hash(rop_exp[i]) != stall_target) missing++;
+      if (missing == 0) break;
+      @(posedge clk);
+    end
+    checks++;
+    if (missing != 0)
+      fail($sformatf("%0d writes and line reads for the other slices left while slice %0d held",
+                     missing, stall_target));
+    for (int id = 0; id < 4; id++)
+    if (b_exp[id].size() == 0) fail($sformatf("ID %0d answered while its slice was held", id));
+    note($sformatf("other slices done in %0d cycles, %0d lines performed, %0.3f lines per cycle",
+                   cycle - start, lines_done - lines_before,
+                   real'(lines_done - lines_before) / real'(cycle - start)));
+    repeat (200) @(posedge clk);
+    note($sformatf("slice %0d takes operations again", stall_target));
+    stall_slice = -1;
+    force_slice = -1;
+    force_id = -1;
+  endtask
+
   // Offer bursts at the device queues' pace
   task automatic run_traffic(int writes, int reads);
     int wi;
@@ -828,6 +938,16 @@ module tb_kl_stash;
       "reset": begin
         err_on = 1'b1;
       end
+      "stall": begin
+        // The first write and read of the reset sequence go to the held slice
+        n_write_bursts = 240;
+        stall_target = $urandom_range(0, NUM_SLICES - 1);
+        stall_slice = stall_target;
+        force_slice = stall_target;
+        force_id = 0;
+        full_pct = 70;
+        zero_pct = 0;
+      end
       default: ;
     endcase
   endtask
@@ -845,7 +965,11 @@ module tb_kl_stash;
     rst_n = 1'b0;
     slice_init_done = '0;
     cfg_stash_class = 4'($urandom_range(0, 15));
-    slice_stq_ready = '0;
+    slice_stq_credit = '0;
+    stall_slice = -1;
+    stall_target = -1;
+    force_slice = -1;
+    force_id = -1;
     slice_stc_valid = '0;
     slice_stc_flit = '0;
     ddat_valid = 1'b0;
@@ -872,6 +996,9 @@ module tb_kl_stash;
       reset_unit($urandom_range(20, 200));
       check_first_cycle();
       run_traffic(n_write_bursts / 2, n_read_bursts / 2);
+    end else if (test_name == "stall") begin
+      run_stall();
+      run_traffic(n_write_bursts / 4, n_read_bursts / 4);
     end else begin
       run_traffic(n_write_bursts, n_read_bursts);
     end
