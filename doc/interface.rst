@@ -1462,7 +1462,12 @@ write line operations, so ``WREADY`` falls once all of them are such lines.
 ``BRESP`` is sent once every line of the
 burst is performed, and it is ``SLVERR`` when any of its lines had a memory
 error. B responses of one ``AWID`` follow the order of acceptance. B
-responses of different IDs follow the order in which the bursts finish.
+responses of different IDs follow the order in which the bursts finish,
+where a burst finishes in the cycle in which it has all its W beats and all
+its lines are performed. A burst that finishes while an earlier burst of
+its ID is still unanswered is answered after that burst, and then by its
+own finishing cycle among the others. Bursts of different IDs that finish in the same
+cycle are answered in no fixed order.
 
 A write that finds its line resident updates it in place, with or without
 the hint. The line keeps its class, its way and its replacement state. After

@@ -943,6 +943,10 @@ The testbench checks that:
 * every B response comes after all lines of its burst have completed, in
   acceptance order per ID, with ``SLVERR`` exactly when a line failed or the
   burst was refused
+* no B response goes ahead of the oldest unanswered burst of another ID
+  that finished more than 8 cycles before it, the margin covering lines
+  with no strobe, which retire inside the unit a cycle after the line
+  before them
 * R beats come in acceptance order over all bursts, in beat order, with the
   right ID, ``RLAST``, ``RRESP`` per beat and data, and zero data for a
   refused burst

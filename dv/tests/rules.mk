@@ -91,11 +91,6 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Fails on a known issue listed in the README: with its seed the random
-# stash traffic no longer meets a failed merge read since the aux-source
-# arbiter went in front of the stash queue
-KNOWN_FAIL_TARGETS += tb-stash-mem-error
-
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \

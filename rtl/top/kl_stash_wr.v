@@ -145,9 +145,14 @@ module kl_stash_wr #(
   // B responses
   reg     [STW_BURST_NUM-1:0] bst_live;
   reg     [STW_BURST_NUM-1:0] bst_err_set;
+  wire    [STW_BURST_NUM-1:0] bst_done;
   wire    [STW_BURST_NUM-1:0] bst_ready;
-  wire    [STW_BURST_NUM-1:0] b_onehot;
-  wire    [  STW_BURST_W-1:0] b_idx;
+  reg     [STW_BURST_NUM-1:0] bst_seen_q;
+  reg     [STW_BURST_NUM-1:0] bst_before_q             [0:STW_BURST_NUM-1];
+  reg     [STW_BURST_NUM-1:0] bst_before               [0:STW_BURST_NUM-1];
+  reg                         b_beaten;
+  reg     [STW_BURST_NUM-1:0] b_onehot;
+  reg     [  STW_BURST_W-1:0] b_idx;
   wire                        b_found;
   wire                        b_load;
   wire    [STW_BURST_NUM-1:0] b_free;
@@ -462,20 +467,50 @@ module kl_stash_wr #(
 
   // Answer a burst once its beats are in, its lines performed and every
   // older burst of its ID answered
-  assign bst_ready = bst_valid_q & bst_wdone_q & ~bst_pred_valid_q & ~bst_live;
+  assign bst_done = bst_valid_q & bst_wdone_q & ~bst_live;
+  assign bst_ready = bst_done & ~bst_pred_valid_q;
   assign b_load = !stash_bvalid || stash_bready;
+  assign b_found = |bst_ready;
 
-  kl_lib_rr_arb #(
-      .N(STW_BURST_NUM)
-  ) u_b_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (bst_ready),
-      .advance    (b_load),
-      .grant      (b_onehot),
-      .grant_idx  (b_idx),
-      .grant_valid(b_found)
-  );
+  // Note which bursts had finished before each one finished, from the
+  // cycle it finishes. A freed entry leaves every record, so that its next
+  // burst does not inherit its age.
+  always @(*) begin
+    for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+      bst_before[b] = (bst_done[b] && !bst_seen_q[b]) ? bst_seen_q : bst_before_q[b];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bst_seen_q <= {STW_BURST_NUM{1'b0}};
+      for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+        bst_before_q[b] <= {STW_BURST_NUM{1'b0}};
+      end
+    end else begin
+      bst_seen_q <= bst_done & ~b_free;
+      for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+        bst_before_q[b] <= bst_before[b] & ~b_free;
+      end
+    end
+  end
+
+  // Answer the burst that finished first, and the lowest entry among
+  // bursts that finished in the same cycle
+  always @(*) begin
+    b_idx = {STW_BURST_W{1'b0}};
+    for (b = 0; b < STW_BURST_NUM; b = b + 1) begin
+      b_beaten = 1'b0;
+      for (i = 0; i < STW_BURST_NUM; i = i + 1) begin
+        if (i != b) begin
+          b_beaten = b_beaten | (bst_ready[i] &&
+              (bst_before[b][i] || ((i < b) && !bst_before[i][b])));
+        end
+      end
+      b_onehot[b] = bst_ready[b] && !b_beaten;
+      b_idx = b_idx | ({STW_BURST_W{b_onehot[b]}} & b[STW_BURST_W-1:0]);
+    end
+  end
 
   assign b_free = b_onehot & {STW_BURST_NUM{b_load}};
 

@@ -242,6 +242,8 @@ module tb_kl_stash;
   int          wb_done     [$];
   bit          wb_err      [$];
   bit          wb_refused  [$];
+  int          wb_w_end    [$];
+  int          wb_line_end [$];
   int          b_exp       [256][$];
   bit          id_busy     [256];
   int          id_of_handle[64];
@@ -268,6 +270,7 @@ module tb_kl_stash;
     logic [255:0] data;
     logic [31:0]  strb;
     bit           last;
+    int           burst;
   } w_t;
 
   aw_t         aw_q        [$];
@@ -348,6 +351,7 @@ module tb_kl_stash;
       else if (kind < full_pct + zero_pct) w.strb = '0;
       else w.strb = $urandom();
       w.last = (i == nbeats - 1);
+      w.burst = bidx;
       w_q.push_back(w);
       if (wb_ref) continue;
       pa = beat_pa(a.addr, a.len, a.burst, i);
@@ -378,6 +382,8 @@ module tb_kl_stash;
     wb_done.push_back(0);
     wb_err.push_back(1'b0);
     wb_refused.push_back(wb_ref);
+    wb_w_end.push_back(-1);
+    wb_line_end.push_back(0);
     b_exp[a.id].push_back(bidx);
     aw_q.push_back(a);
   endtask
@@ -439,6 +445,8 @@ module tb_kl_stash;
     wb_done.delete();
     wb_err.delete();
     wb_refused.delete();
+    wb_w_end.delete();
+    wb_line_end.delete();
     rop_exp.delete();
     r_exp.delete();
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -527,6 +535,33 @@ module tb_kl_stash;
     slice_queue[s].push_back(p);
   endtask
 
+  // Cycle in which a burst had all its W beats and all its lines performed.
+  // Lines with no strobe retire inside the unit a cycle after the line
+  // before them, which B_MARGIN covers.
+  localparam B_MARGIN = 8;
+
+  function automatic int finish_of(int bi);
+    if (wb_w_end[bi] < 0 || wb_done[bi] != wb_ops[bi]) return -1;
+    return (wb_w_end[bi] > wb_line_end[bi]) ? wb_w_end[bi] : wb_line_end[bi];
+  endfunction
+
+  // B of different IDs in the order the bursts finished: no burst at the
+  // head of another ID may have finished clearly before this one
+  task automatic check_b_order(int id, int bi);
+    int mine;
+    mine = finish_of(bi);
+    for (int other = 0; other < 256; other++) begin
+      int head;
+      int theirs;
+      if (other == id || b_exp[other].size() == 0) continue;
+      head = b_exp[other][0];
+      theirs = finish_of(head);
+      if (theirs >= 0 && theirs + B_MARGIN < mine)
+        fail($sformatf("B for ID %0d (finished at %0d) before ID %0d (finished at %0d)", id,
+                       mine, other, theirs));
+    end
+  endtask
+
   // Count IDs and slices with work in the slices
   task automatic sample_overlap();
     int ids;
@@ -575,6 +610,7 @@ module tb_kl_stash;
         if (first_aw_cycle < 0) first_aw_cycle = cycle;
       end
       if (wvalid && wready) begin
+        if (w_q[0].last) wb_w_end[w_q[0].burst] = cycle;
         void'(w_q.pop_front());
         w_beats++;
         if (w_first < 0) w_first = cycle;
@@ -603,6 +639,7 @@ module tb_kl_stash;
             fail($sformatf("B for ID %0d after %0d of %0d lines", bid, wb_done[bi], wb_ops[bi]));
           if (bresp != ((wb_err[bi] || wb_refused[bi]) ? SLVERR : OKAY))
             fail($sformatf("BRESP %0d for ID %0d, burst %0d", bresp, bid, bi));
+          check_b_order(bid, bi);
         end
       end
 
@@ -687,6 +724,7 @@ module tb_kl_stash;
               if (p.id >= 0) begin
                 id_busy[p.id] = 1'b0;
                 wb_done[id_of_handle[p.handle]]++;
+                wb_line_end[id_of_handle[p.handle]] = cycle + 1;
                 if (err) wb_err[id_of_handle[p.handle]] = 1'b1;
               end
               lines_done++;
