@@ -117,7 +117,11 @@ module kl_stash_wr #(
   reg     [    LINE_BITS-1:0] line_data;
   reg     [  LINE_STRB_W-1:0] line_strb;
   wire    [       LINE_W-1:0] line_addr;
-  wire    [  MSG_SLICE_W-1:0] line_slice;
+  reg                         hash_pend_q;
+  reg     [   STW_SLOT_W-1:0] hash_slot_q;
+  reg     [       LINE_W-1:0] hash_line_q;
+  wire    [  MSG_SLICE_W-1:0] hash_slice;
+  wire    [ STW_SLOT_NUM-1:0] hash_hold;
 
   // Slot allocation
   reg                         slot_free_found;
@@ -261,13 +265,34 @@ module kl_stash_wr #(
 
   assign line_addr = w_beat_addr[BEAT_ADDR_W-1:1];
 
-  // Hash the line to its home slice as it is stored
+  // Hash each stored line to its home slice in the next cycle, off the
+  // beat address adder. The slot is not offered before its slice is known.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hash_pend_q <= 1'b0;
+      hash_slot_q <= {STW_SLOT_W{1'b0}};
+    end else begin
+      hash_pend_q <= w_alloc;
+      if (w_alloc) begin
+        hash_slot_q <= slot_free_idx;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_alloc) begin
+      hash_line_q <= line_addr;
+    end
+  end
+
   kl_hash #(
       .NUM_SLICES(NUM_SLICES)
   ) u_home (
-      .line (line_addr),
-      .slice(line_slice)
+      .line (hash_line_q),
+      .slice(hash_slice)
   );
+
+  assign hash_hold = {{(STW_SLOT_NUM - 1) {1'b0}}, hash_pend_q} << hash_slot_q;
 
   // Keep the next free slot in a register. Both searches start from
   // registers and the beat only picks one at the end, which keeps the W
@@ -348,7 +373,7 @@ module kl_stash_wr #(
 
   // Offer the head line of each ID; a line with no strobe retires here
   assign slot_ready = slot_valid_q & ~slot_issued_q & ~slot_pred_valid_q;
-  assign slot_offer = slot_ready & ~slot_empty_q;
+  assign slot_offer = slot_ready & ~slot_empty_q & ~hash_hold;
   assign slot_skip  = slot_ready & slot_empty_q;
   assign slot_done  = (cmp_done & slot_issued_q) | slot_skip;
 
@@ -445,9 +470,11 @@ module kl_stash_wr #(
 
   always @(posedge clk) begin
     if (w_alloc) begin
-      slot_id_q[slot_free_idx]    <= wq_id;
-      slot_line_q[slot_free_idx]  <= line_addr;
-      slot_slice_q[slot_free_idx] <= line_slice[SLICE_W-1:0];
+      slot_id_q[slot_free_idx]   <= wq_id;
+      slot_line_q[slot_free_idx] <= line_addr;
+    end
+    if (hash_pend_q) begin
+      slot_slice_q[hash_slot_q] <= hash_slice[SLICE_W-1:0];
     end
   end
 
@@ -573,6 +600,6 @@ module kl_stash_wr #(
   end
 
   // Keep the FIFO flags the burst table makes redundant
-  wire unused_wr = ^{wq_full, bst_free_found, stash_awaddr[4:0], line_slice};
+  wire unused_wr = ^{wq_full, bst_free_found, stash_awaddr[4:0], hash_slice};
 
 endmodule
