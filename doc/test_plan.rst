@@ -160,6 +160,12 @@ Functions
      - ``tb-stash-reset``
    * - Random core and device traffic at 1, 2, 4 and 8 slices
      - ``tb-stash-random-s1``, ``-s2``, ``-s4`` and ``-s8``
+   * - Memory read and write errors under random stash traffic, failed
+       merge reads among them
+     - ``tb-stash-mem-error``
+   * - Stash operations of one slice waiting for trackers while those of
+       the other slices are performed and answered
+     - ``tb-stash-hol`` (2 slices) and ``tb-stash-hol-s4`` (4 slices)
    * - Maintenance by set and way, over all lines and by range: snoops,
        memory writes, core states and later reads
      - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-range-inflight``,
@@ -168,8 +174,11 @@ Functions
      - ``tb-mnt-regs``, and every maintenance test through its sequence
    * - Patrol scrub: interval, correction of single-bit errors, logging and
        counting of double-bit errors, ways that trackers own
-     - ``tb-scrub-ecc``, ``tb-scrub-owned``. No test places a tag error, so
-       scrub's tag correction is not covered
+     - ``tb-scrub-ecc``, ``tb-scrub-owned`` for data errors, and
+       ``tb-scrub-tag`` for tag errors: single-bit errors in data and check
+       bits corrected once and logged, a double-bit error in a dirty entry
+       logged with its mark, the way invalidated and the class occupancy
+       lowered
    * - Memory read and write errors logged with the memory's response code
      - ``tb-errlog-resp``
    * - Maintenance engine and patrol scrub
@@ -177,8 +186,16 @@ Functions
        ``tb-mnt-smoke`` and ``tb-mnt-smoke-s4`` (every operation and scope
        against memory and core states), ``tb-mnt-traffic`` (clean under
        dirty-victim traffic), ``tb-scrub-smoke`` (correction and logging)
-       and ``tb-mnt-flush-slice`` (its own flush figure), which check
-       without the scoreboard
+       and ``tb-mnt-flush-slice`` (its own flush figure), each with its own
+       checks and the scoreboard
+   * - Maintenance completion: done after every write owed at the last
+       retirement, not waiting for later writes, and within 4 cycles of the
+       finish
+     - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim`` and the model's done
+       check for the lower side. ``tb-mnt-late-victim`` for later writes,
+       and ``tb-mnt-done-bound`` for the 4 cycles, where the finish is a
+       write response at the port. The model does not check the upper side,
+       because the specification sets the finish by events inside the block
 
 Invariants
 ----------
@@ -250,9 +267,13 @@ Design-review findings
        among core traffic with the checkers on
    * - Maintenance done before memory acknowledges the eviction buffer
      - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim``, ``test-model-mnt``, and
-       the done check of the scoreboard in every maintenance test
+       the done check of the scoreboard in every maintenance test. Done
+       waiting for writes that start after the last line operation retired
+       is caught by ``tb-mnt-late-victim``
    * - Stuck tag bit and endless replay
-     - Not covered. It needs a fault-injection hook in the tag RAM wrapper
+     - Not covered. The testbench can flip a tag bit in the RAM
+       (``kl_tag_fault``), but no test holds a bit stuck or places a tag
+       error in the way of a core request
    * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``
      - ``tb-fill-error``
    * - Dirty or exclusively held victims and the tracker's line buffer
@@ -321,4 +342,4 @@ requires of it, because the point then shows a hole in the test.
 
 The other points (``result NOALLOC_MISS``, ``result REPLAY``, snoops of each
 type in each core state) are printed for information. ``result REPLAY`` needs
-a tag error, which no test injects.
+a tag error in the way of a core request, which no test places.
