@@ -271,7 +271,8 @@ its predecessor has completed. Burst entries are chained by ID in the same
 way, so B responses of one ID keep their order. Completions are taken as the
 slices send them, from the slices' registers, and a slot whose predecessor
 completed is offered in the next cycle. Each slot records the home slice of
-its line when it is filled. Read bursts wait in a four-deep queue and are
+its line in the cycle after it is filled, to keep the hash off the beat
+address adder, and is not offered before then. Read bursts wait in a four-deep queue and are
 split into 32 read slots kept as a ring in acceptance order, and each read
 slot also keeps its line and home slice until it is issued.
 

@@ -599,7 +599,8 @@ module kl_stash_wr #(
     end
   end
 
-  // Keep the FIFO flags the burst table makes redundant
+  // Keep the FIFO flags the burst table makes redundant, and the slice bits
+  // that a build of fewer than eight slices leaves unread
   wire unused_wr = ^{wq_full, bst_free_found, stash_awaddr[4:0], hash_slice};
 
 endmodule
