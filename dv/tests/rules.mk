@@ -91,10 +91,6 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Fail on a known issue listed in the README: the stash bus register waits
-# for a slice that holds its stash ready low, which stalls every other slice
-KNOWN_FAIL_TARGETS += tb-stash-hol tb-stash-hol-s4
-
 # Done comes 7 cycles after the write response that finishes a clean, where
 # the specification allows 4
 KNOWN_FAIL_TARGETS += tb-mnt-done-bound
