@@ -285,6 +285,41 @@ Design-review findings
        ``PSLVERR``. ``tb-mnt-reset`` does the same after a reset in
        mid-flush and then checks that the first start after the sweep works
 
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below. Every property is also bound into
+every top-level test. A ``formal-*`` target is a proof, and a ``kl_fv_*``
+name is the checker that holds its properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Property
+     - Covered by
+   * - No FIFO entry lost, duplicated or reordered
+     - ``formal-fifo-d1`` to ``-d8`` (unbounded), ``kl_fv_fifo`` in every
+       FIFO in simulation
+   * - A round-robin requester served within N - 1 grants to others
+     - ``formal-arb-n2``, ``-n5``, ``-n16`` (unbounded), ``kl_fv_rr_arb``
+   * - REQ up credits never past ``CREDITS_REQ``, none before the sweep
+       ends, each freed buffer's credit back within 2 cycles, every flit
+       delivered once and in order
+     - ``formal-fab-req-s1``, ``-s2`` (unbounded), ``kl_fv_fab_req``
+   * - APB quiet in reset, error only with ready, no wait state for global
+       registers, at most 16 for slice windows
+     - ``formal-apb`` (unbounded), ``kl_fv_apb``
+   * - The next write line of an ``AWID`` leaves only after the previous one
+       is performed, and handles are never reused early
+     - ``formal-stash-bmc`` (16 cycles from reset) with the cover
+       ``formal-stash-reach``, ``kl_fv_stash`` through ``kl_fv_stash_map``
+       in simulation
+   * - At most one core holds a line in E or M, ``DATA_S`` only after the
+       E or M holder is snooped, one snoop of a line per core, none before
+       ``COMP_ACK``
+     - Not proved. ``kl_fv_own`` checks four lines in every top-level test
+
 Cover points
 ------------
 

@@ -2075,3 +2075,184 @@ every slice's finish, that the walker's retry queue cannot overflow and
 that it finishes with nothing in flight, that the arbiter grants one source
 that requests, with scrub last unless urgent, and that scrub runs one
 tracker at a time.
+
+Formal proofs
+-------------
+
+The formal proofs run in SymbiYosys on single units at small sizes. Each
+proof reads the RTL with ``read_slang``, turns the asynchronous resets into
+synchronous ones with ``async2sync`` and starts in reset. After that every
+input of the unit is free, except for the assumptions of the proof's
+environment module. The properties are written in checker modules
+(``dv/formal/kl_fv_*.sv``) that are bound into the unit, both for the proof
+and in every top-level test, so the same ``assert property`` is proved and
+simulated. The formal front end takes a clocked ``assert property`` of one
+expression only, without implications or sequences, so a property that
+depends on history keeps that history in registers of its checker.
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+.. code-block:: sh
+
+   make formal              # every proof, two at a time
+   make formal-fifo-d5      # one proof
+
+``make formal`` runs every proof with a limit of 300 seconds (the proof's
+own ``timeout``, with a wall-clock guard of 330 seconds) and at most two at
+a time (``FORMAL_JOBS``). The log of a proof is
+``build/formal/<name>.log`` and its work folder ``build/formal/<name>``.
+The target prints one line per proof and a closing line
+``N proved, N failed``, and it fails unless every proof ends in ``PASS``. A
+failed assertion, an error, a time-out and an undecided proof are all
+failures. A cover task passes only when every cover statement is reached.
+``make formal`` is not part of the CI command yet.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 38 20
+
+   * - Target
+     - Unit and size
+     - Properties
+     - Method
+   * - ``formal-fifo-d1``, ``-d2``, ``-d3``, ``-d5``, ``-d8``
+     - ``kl_lib_fifo`` with 2-bit entries, depths 1, 2, 3, 5 and 8
+     - Count, full, empty and the head agree with a reference queue, so no
+       entry is lost, duplicated or reordered (``kl_fv_fifo``)
+     - PDR, unbounded
+   * - ``formal-arb-n2``, ``-n5``, ``-n16``
+     - ``kl_lib_rr_arb`` with 2, 5 and 16 requesters
+     - A requester that stays asserted is granted before N - 1 grants have
+       gone to others (``kl_fv_rr_arb``). With N - 2 the proof fails, so
+       the bound is exact
+     - PDR, unbounded
+   * - ``formal-fab-req-s1``, ``-s2``
+     - ``kl_fab_req`` with 4 cores and 1 or 2 slices
+     - The credits a core holds and its flits in the fabric never exceed
+       ``CREDITS_REQ``, no credit is returned before the sweep has ended,
+       the credit of a freed buffer is returned within 2 cycles, every flit
+       reaches a slice exactly once and in the order sent, and a core's head
+       is offered to one slice at a time (``kl_fv_fab_req``,
+       ``kl_fv_credit``)
+     - PDR, unbounded
+   * - ``formal-apb``
+     - ``kl_regs`` joined to one ``kl_sregs``, 1 slice, 64 sets, 8 ways,
+       4 cores
+     - ``apb_pready`` and ``apb_pslverr`` are low in reset,
+       ``apb_pslverr`` comes only with ``apb_pready``, a global register
+       answers with no wait state and a slice window within 16 wait states
+       (``kl_fv_apb``)
+     - PDR, unbounded
+   * - ``formal-stash-bmc``
+     - ``kl_stash``, 1 slice, two IDs
+     - A write line of an ID leaves for the slice only after the previous
+       line of that ID is performed, a handle is reused only after its line
+       is performed, and every line belongs to an accepted burst
+       (``kl_fv_stash``)
+     - BMC, 16 cycles from reset
+   * - ``formal-stash-reach``
+     - the same
+     - Cover: a second line of one ID leaves for the slice, which shows that
+       the bounded proof reaches the case it checks. It is first reached in
+       cycle 13
+     - Cover, 16 cycles
+
+Environments
+~~~~~~~~~~~~
+
+Each proof starts in reset (``kl_fv_start`` or the start of its environment
+module) and constrains only what the unit's users must keep to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Proof
+     - Assumptions
+   * - FIFO
+     - No push while full and no pop while empty, as the unit's checker
+       ``kl_chk_lib_fifo`` demands of every user
+   * - Arbiter
+     - None
+   * - REQ up
+     - A core sends only while it holds a credit, by the credit rules of the
+       specification (``kl_fv_core_env``). The sweep ends once and stays
+       ended. Flit contents and slice readiness are free
+   * - APB
+     - The master keeps to APB: one setup cycle before every access phase,
+       and select, address, direction and data held until ``apb_pready``.
+       The sweep ends once. Maintenance status, counter events and error
+       reports are free (``kl_fv_apb_env``)
+   * - Stash
+     - IDs 0 and 1, write bursts of one or two whole lines (INCR, size 5,
+       line-aligned, every strobe set), each ID writing its own run of
+       consecutive lines with the ID in address bit 14, AW and W held until
+       taken, no reads, and a completion only for a write line that is in
+       the slice, with ``OKAY`` or ``SLVERR`` (``kl_fv_stash_env``). The
+       slice's readiness is free
+
+Ownership at the core ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kl_fv_own`` follows one line at the core ports of ``kl_llc`` with the
+rules of the specification. A core holds the line in E or M from a
+``DATA_E`` without the error flag, or a ``COMP`` for an ``UPGRADE`` of the
+line, until it sends any request for the line or answers a snoop of it. It
+checks that:
+
+* no two cores hold the line in E or M at once
+* ``DATA_S`` is sent only while no other core holds the line in E or M
+* a core has at most one snoop of the line outstanding
+* no snoop of the line reaches a core that owes the ``COMP_ACK`` of its
+  answer
+
+A line is picked by the first request of one core after reset. Every
+top-level test binds four of these checkers, one for the first line
+requested by each of cores 0 to 3. The checker never reports a holder that
+the block could not know of, because a core that drops a line silently
+still counts as a holder until it sends a request or answers a snoop.
+
+These properties are not proved. At the smallest build (1 slice, 64 sets,
+8 ways, 4 cores) the formal front end alone takes 310 seconds to read and
+flatten ``kl_llc`` into 153,512 cells with 146 memories, before any solver
+starts, so no proof of the block fits the five-minute limit. The unit
+proofs above cover the parts of the port that can be proved alone.
+
+Simulation of the properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/kl_fv_bind.sv`` binds the checkers into every top-level test
+through ``kl_tb.f``: ``kl_fv_fifo`` into every ``kl_lib_fifo``,
+``kl_fv_rr_arb`` into every ``kl_lib_rr_arb``, ``kl_fv_fab_req`` into
+``kl_fab_req`` comparing whole flits, ``kl_fv_apb`` into ``kl_regs``,
+``kl_fv_own`` four times into ``kl_llc``, and ``kl_fv_stash_map`` into
+``kl_stash``. The last one tells which ID each write line belongs to from
+the accepted AW bursts and their line ranges, and passes it to the same
+``kl_fv_stash`` that the proof uses. It relies on no two IDs writing one
+line at the same time, which the stash tests keep to. The environment
+modules are not bound in simulation, because there the testbench models
+are the environment.
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+* Ownership and data of a line at the core ports (see above), the directory
+  invariants and the dirty-data invariant. They are checked only by the
+  scoreboard, ``kl_fv_own`` and the protocol models.
+* The stash order beyond 16 cycles from reset. PDR did not finish in 300
+  seconds and BMC did not finish a 17th cycle in that time, so the proof
+  covers the first lines of both IDs and the first second line of one ID,
+  and nothing later.
+* Bits of the data that the proofs do not compare. The FIFO proofs use
+  2-bit entries and the REQ up proof compares the low four bits of each
+  flit (the opcode and one bit of the request ID). Simulation compares
+  whole entries and flits.
+* The RSP up, DAT up and down channels of the fabric, the slice units,
+  the ingress arbitration with its age count and the tracker retirement
+  bound.
+* The APB proof joins ``kl_sregs`` to ``kl_regs`` directly, without the
+  slice's reset synchronizer, and with one slice.

@@ -3,6 +3,7 @@
 +incdir+../model
 -F ../../rtl/kl_llc.f
 -F ../checkers/kl_chk.f
+-F ../formal/kl_fv.f
 ../model/kl_ref_pkg.sv
 kl_sys_if.sv
 kl_core_if.sv

@@ -1,0 +1,65 @@
+// APB handshake properties of the register block
+
+module kl_fv_apb #(
+    parameter NUM_SLICES = 8
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        apb_psel,
+    input logic        apb_penable,
+    input logic [15:0] apb_paddr,
+    input logic        apb_pready,
+    input logic        apb_pslverr
+);
+
+  `include "kl_regmap.vh"
+
+  localparam WAIT_LIMIT = 16;
+
+  logic       access;
+  logic       global_register;
+  logic       slice_window;
+  logic [4:0] wait_cycles;
+
+  assign access = apb_psel && apb_penable;
+
+  // Classify the address by the register map
+  always_comb begin
+    case ({apb_paddr[15:2], 2'b00})
+      REG_ID, REG_VERSION, REG_BUILD, REG_INIT_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE,
+      REG_STASH_CLASS, REG_EPOCH_LOG2, REG_SCRUB_CTRL, REG_SCRUB_INTERVAL, REG_MNT_CTRL,
+      REG_MNT_STATUS, REG_MNT_SETWAY, REG_MNT_START_LO, REG_MNT_START_HI, REG_MNT_END_LO,
+      REG_MNT_END_HI:
+      global_register = 1'b1;
+      default: global_register = apb_paddr >= REG_WAY_MASK_BASE && apb_paddr < REG_QUOTA_BASE + 16'h40;
+    endcase
+  end
+
+  assign slice_window = apb_paddr >= REG_SLICE_BASE
+      && apb_paddr < REG_SLICE_BASE + 16'(NUM_SLICES) * REG_SLICE_STRIDE;
+
+  // Count the wait states of the access phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_cycles <= '0;
+    else if (!access || apb_pready) wait_cycles <= '0;
+    else if (wait_cycles != 5'd31) wait_cycles <= wait_cycles + 1'b1;
+  end
+
+  // Stay quiet in reset
+  a_apb_reset_quiet :
+  assert property (@(posedge clk) rst_n || (!apb_pready && !apb_pslverr));
+
+  // Give an error only with ready
+  a_apb_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !apb_pslverr || apb_pready);
+
+  // Answer a global register with no wait state
+  a_apb_global_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !(access && global_register) || apb_pready);
+
+  // Answer a slice window within the limit of wait states
+  a_apb_slice_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(access && slice_window) || apb_pready || wait_cycles < 5'(WAIT_LIMIT));
+
+endmodule

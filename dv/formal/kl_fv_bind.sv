@@ -1,0 +1,153 @@
+// Proof properties bound for simulation
+
+bind kl_lib_fifo kl_fv_fifo #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fv_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_data(push_data),
+    .pop      (pop),
+    .pop_data (pop_data),
+    .full     (full),
+    .empty    (empty),
+    .count    (count)
+);
+
+bind kl_lib_rr_arb kl_fv_rr_arb #(
+    .N(N)
+) u_fv_rr_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (req),
+    .advance    (advance),
+    .grant      (grant),
+    .grant_valid(grant_valid)
+);
+
+bind kl_fab_req kl_fv_fab_req #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_CORES (NUM_CORES),
+    .TAG_W     (50)
+) u_fv_fab_req (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fab_init_done  (fab_init_done),
+    .core_req_valid (core_req_valid),
+    .core_req_flit  (core_req_flit),
+    .core_req_credit(core_req_credit),
+    .fab_req_valid  (fab_req_valid),
+    .fab_req_flit   (fab_req_flit),
+    .slice_req_ready(slice_req_ready)
+);
+
+bind kl_regs kl_fv_apb #(
+    .NUM_SLICES(NUM_SLICES)
+) u_fv_apb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .apb_psel   (apb_psel),
+    .apb_penable(apb_penable),
+    .apb_paddr  (apb_paddr),
+    .apb_pready (apb_pready),
+    .apb_pslverr(apb_pslverr)
+);
+
+bind kl_stash kl_fv_stash_map #(
+    .NUM_SLICES(NUM_SLICES)
+) u_fv_stash_map (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stash_awvalid  (stash_awvalid),
+    .stash_awready  (stash_awready),
+    .stash_awid     (stash_awid),
+    .stash_awaddr   (stash_awaddr),
+    .stash_awlen    (stash_awlen),
+    .stash_awburst  (stash_awburst),
+    .stash_bvalid   (stash_bvalid),
+    .stash_bready   (stash_bready),
+    .stash_bid      (stash_bid),
+    .stq_valid      (stq_valid),
+    .stq_flit       (stq_flit),
+    .slice_stq_ready(slice_stq_ready),
+    .slice_stc_valid(slice_stc_valid),
+    .slice_stc_flit (slice_stc_flit)
+);
+
+// Watch the first line that each of cores 0 to 3 requests after reset
+bind kl_llc kl_fv_own #(
+    .NUM_CORES(NUM_CORES),
+    .PICK_CORE(0)
+) u_fv_own_0 (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pick           (1'b1),
+    .core_req_valid (core_req_valid),
+    .core_req_flit  (core_req_flit),
+    .core_ursp_valid(core_ursp_valid),
+    .core_ursp_flit (core_ursp_flit),
+    .core_snp_valid (core_snp_valid),
+    .core_snp_flit  (core_snp_flit),
+    .core_drsp_valid(core_drsp_valid),
+    .core_drsp_flit (core_drsp_flit),
+    .core_ddat_valid(core_ddat_valid),
+    .core_ddat_flit (core_ddat_flit)
+);
+
+bind kl_llc kl_fv_own #(
+    .NUM_CORES(NUM_CORES),
+    .PICK_CORE(1)
+) u_fv_own_1 (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pick           (1'b1),
+    .core_req_valid (core_req_valid),
+    .core_req_flit  (core_req_flit),
+    .core_ursp_valid(core_ursp_valid),
+    .core_ursp_flit (core_ursp_flit),
+    .core_snp_valid (core_snp_valid),
+    .core_snp_flit  (core_snp_flit),
+    .core_drsp_valid(core_drsp_valid),
+    .core_drsp_flit (core_drsp_flit),
+    .core_ddat_valid(core_ddat_valid),
+    .core_ddat_flit (core_ddat_flit)
+);
+
+bind kl_llc kl_fv_own #(
+    .NUM_CORES(NUM_CORES),
+    .PICK_CORE(2)
+) u_fv_own_2 (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pick           (1'b1),
+    .core_req_valid (core_req_valid),
+    .core_req_flit  (core_req_flit),
+    .core_ursp_valid(core_ursp_valid),
+    .core_ursp_flit (core_ursp_flit),
+    .core_snp_valid (core_snp_valid),
+    .core_snp_flit  (core_snp_flit),
+    .core_drsp_valid(core_drsp_valid),
+    .core_drsp_flit (core_drsp_flit),
+    .core_ddat_valid(core_ddat_valid),
+    .core_ddat_flit (core_ddat_flit)
+);
+
+bind kl_llc kl_fv_own #(
+    .NUM_CORES(NUM_CORES),
+    .PICK_CORE(3)
+) u_fv_own_3 (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pick           (1'b1),
+    .core_req_valid (core_req_valid),
+    .core_req_flit  (core_req_flit),
+    .core_ursp_valid(core_ursp_valid),
+    .core_ursp_flit (core_ursp_flit),
+    .core_snp_valid (core_snp_valid),
+    .core_snp_flit  (core_snp_flit),
+    .core_drsp_valid(core_drsp_valid),
+    .core_drsp_flit (core_drsp_flit),
+    .core_ddat_valid(core_ddat_valid),
+    .core_ddat_flit (core_ddat_flit)
+);
