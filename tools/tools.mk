@@ -6,6 +6,8 @@ SYNTH ?= gatesyn
 PNR ?= laypnr
 EQUIV ?= eqcheck
 VERILATOR ?= verilator
+VL_COVERAGE ?= verilator_coverage
+LCOV ?= lcov
 SLANG ?= slang
 FORMAT ?= verible-verilog-format
 
@@ -54,10 +56,10 @@ compile_args = $(filter-out $(call run_args,$(1)),$(1))
 define judge_log
 if [ $(3) -eq 0 ] && grep -q 'TEST PASSED' $(2) \
   && ! grep -Eq 'TEST FAILED|\b(Error|ERROR|FATAL|Fatal)\b' $(2); then \
-  echo "PASS $(1)" >> $(ROOT)/$(RESULTS); touch $(ROOT)/$(RESULT_DIR)/$@.pass; \
+  echo "PASS $(1)" >> $(RESULTS); touch $(RESULT_DIR)/$@.pass; \
   echo "[test] PASS $(1)"; \
 else \
-  echo "FAIL $(1)" >> $(ROOT)/$(RESULTS); touch $(ROOT)/$(RESULT_DIR)/$@.fail; \
+  echo "FAIL $(1)" >> $(RESULTS); touch $(RESULT_DIR)/$@.fail; \
   echo "[test] FAIL $(1) (exit $(3), log $(2))"; \
   grep -E 'TEST FAILED|\b(Error|ERROR|FATAL|Fatal)\b' $(2) | head -n 20; \
   exit 1; \
@@ -165,6 +167,9 @@ SYNTH_THREADS ?= 2
 # The macro libraries go last because the first library sets the units. The
 # script writes the netlist and the timing reports into build/synth/NAME, and
 # the worst paths of each instance named in SYNTH_REPORT_UNITS into units.txt.
+# The run passes only when the layout estimate (FLOW-040) meets the clock and
+# the netlist report has no failing endpoint. The estimate alone can pass a
+# netlist whose wide nets, such as macro address pins, miss the clock.
 SYNTH_PATHS ?= 10
 SYNTH_REPORT_UNITS ?=
 
@@ -184,12 +189,5 @@ $(SYNTH) tools/synth.tcl -top $(3) -out $(BUILD)/synth/$(1) -sdc $(5) \
   > $(BUILD)/synth/$(1)/synth.log 2>&1 \
   || { tail -n 20 $(BUILD)/synth/$(1)/synth.log; echo "[synth] $(1): failed"; exit 1; }; \
 echo "[synth] $(1): finished in $$(( $$(date +%s) - start )) s"; \
-grep -E 'FLOW-040|FLOW-046' $(BUILD)/synth/$(1)/synth.log; \
-grep -E '^(cells|worst slack|total negative slack)' $(BUILD)/synth/$(1)/results.txt | sed 's/^/[synth] $(1): /'; \
-echo "[synth] $(1): $$(grep -c '^Endpoint' $(BUILD)/synth/$(1)/failing.txt) failing endpoints"; \
-if grep 'FLOW-040' $(BUILD)/synth/$(1)/synth.log | grep -q 'is met'; then \
-  echo "[synth] $(1): timing met"; \
-else \
-  echo "[synth] $(1): timing not met"; exit 1; \
-fi
+sh tools/synth_check.sh $(1) $(BUILD)/synth/$(1) $(SYNTH_REPORT_UNITS)
 endef
