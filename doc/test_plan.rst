@@ -195,7 +195,8 @@ Functions
        retirement, not waiting for later writes, and within 4 cycles of the
        finish
      - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim`` and the model's done
-       check for the lower side. ``tb-mnt-late-victim`` for later writes,
+       check for the lower side. ``tb-mnt-late-victim`` and
+       ``tb-mnt-late-victim-s2`` for later writes,
        and ``tb-mnt-done-bound`` for the 4 cycles, where the finish is a
        write response at the port. The model does not check the upper side,
        because the specification sets the finish by events inside the block

@@ -1958,12 +1958,13 @@ the error is logged.
        the way the fill now holds
      - No done for 300 cycles while the victim's write is unanswered, done
        after it, memory holds the victim
-   * - ``tb-mnt-late-victim``
+   * - ``tb-mnt-late-victim``, ``tb-mnt-late-victim-s2``
      - Four trials: a set/way clean and clean-and-invalidate of a line held E,
        and an all-lines clean and clean-and-invalidate. A dirty victim's write
-       is held before the start. Once every line operation has retired, two
-       more dirty lines are evicted and their writes held too. Then memory
-       answers the first write alone
+       in slice 0 is held before the start. Once every line operation has
+       retired, two more dirty lines are evicted, one per slice with two
+       slices, and their writes held too. Then memory answers the first write
+       alone
      - Done within 2,000 cycles of that answer while the later writes are
        still held, and the status reads done. Memory holds every victim. The
        distance from the answer to ``irq`` is printed
@@ -2150,7 +2151,10 @@ shorter.
 With the tag and completion tests added and the smoke tests under the
 scoreboard, every target of the table and of the smoke tests passes at its
 seed except ``tb-mnt-done-bound``, which runs as a known failure, and
-``test-model-mnt`` passes. The flush figures are unchanged.
+``test-model-mnt`` passes. Since the APB properties of the formal proofs are
+bound into the top-level tests, ``tb-mnt-reset`` fails on
+``a_apb_global_no_wait``, because its start in the first cycle after reset
+is answered after two wait states, and its own checks pass. The flush figures are unchanged.
 ``tb-mnt-all-random`` admitted 382, 395 and 290 core requests in slice 0
 during its three operations. In ``tb-tag-lookup`` the reads over the
 single-bit error and over the stuck bit each gave one ``REPLAY`` and then a
@@ -2195,9 +2199,11 @@ later writes.
    * - Target
      - Result
      - Notes
-   * - ``tb-mnt-late-victim``
+   * - ``tb-mnt-late-victim``, ``tb-mnt-late-victim-s2``
      - passes
-     - Done in every trial while both later writes were held
+     - Done in every trial while both later writes were held, also with the
+       later write of slice 1 held after that slice finished. M41 makes both
+       fail in every trial
    * - ``tb-mnt-done-bound``
      - fails, run as a known failure
      - ``irq`` high 7 cycles after the finishing response in all four

@@ -1229,7 +1229,7 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
     retired_cyc = -1;
     while (quiet < 30 && !env.hung) begin
       env.wait_cycles(1);
-      if (env.probes[0].probe_results - probes_before >= probes && env.sb.mnt_pending.size() == 0 &&
+      if (all_probes() - probes_before >= probes && env.sb.mnt_pending.size() == 0 &&
           mnt_trackers_active() == 0) begin
         if (quiet == 0) retired_cyc = env.cyc;
         quiet++;
@@ -1243,24 +1243,33 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
 
   // A dirty line in a one-way class set, evicted by a fill with its write
   // response held back
-  task evict_held(int set, longint tag, output longint dirty);
+  task evict_held(int slice, int set, longint tag, output longint dirty);
     longint fill;
     longint writes_before;
     bit [LINE_BITS-1:0] value;
-    dirty = env.amap.make_line(0, set, tag);
-    fill = env.amap.make_line(0, set, tag + 'h1000);
+    dirty = env.amap.make_line(slice, set, tag);
+    fill = env.amap.make_line(slice, set, tag + 'h1000);
     make_dirty(0, dirty, 1, value);
-    env.mems[0].cfg.hold_b_line[dirty] = 1;
-    writes_before = env.mems[0].writes;
+    env.mems[slice].cfg.hold_b_line[dirty] = 1;
+    writes_before = env.mems[slice].writes;
     request(1, REQ_RD_SHARED, fill, 1);
     request(1, REQ_EVICT, fill, 1);
-    wait_writes(0, writes_before + 1);
+    wait_writes(slice, writes_before + 1);
     wait_trackers_idle();
   endtask
+
+  // Probe decisions of every slice
+  function longint all_probes();
+    longint count;
+    count = 0;
+    foreach (env.probes[s]) count += env.probes[s].probe_results;
+    return count;
+  endfunction
 
   task trial(int op, int scope, int index);
     longint early;
     longint late[$];
+    int late_slice[$];
     longint target;
     longint probes_before;
     longint retired_cyc;
@@ -1274,7 +1283,7 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
 
     // Write a victim before the start, answered after the walk
     note($sformatf("trial %0d: op %0d scope %0d", index, op, scope));
-    evict_held(16 + index, 'h600 + index, early);
+    evict_held(0, 16 + index, 'h600 + index, early);
 
     // Hold the target in E, so that its line operation takes a tracker
     target_set = 48 + index;
@@ -1283,21 +1292,22 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
     target_way = fill_way(target);
     wait_trackers_idle();
 
-    probes_before = env.probes[0].probe_results;
+    probes_before = all_probes();
     seq.start(op, scope, 0, target_set, target_way, 0, 0, ok);
     if (!ok) begin
       env.mems[0].cfg.hold_b_line.delete();
       return;
     end
     wait_walk_retired(probes_before, (scope == kl_mnt_seq::SCOPE_ALL) ?
-                      env.num_sets * env.num_ways : 1, retired_cyc);
+                      env.num_slices * env.num_sets * env.num_ways : 1, retired_cyc);
     note($sformatf("last line operation retired by cycle %0d", retired_cyc));
 
-    // Evict dirty lines after that retirement
+    // Evict dirty lines after that retirement, in every slice there is
     for (int k = 0; k < LATE_VICTIMS; k++) begin
       longint line;
-      evict_held(32 + 2 * index + k, 'h640 + 4 * index + k, line);
+      evict_held(k % env.num_slices, 32 + 2 * index + k, 'h640 + 4 * index + k, line);
       late.push_back(line);
+      late_slice.push_back(k % env.num_slices);
     end
     seq.read_status(status);
     if (!seq.running || status[kl_mnt_seq::DONE_BIT])
@@ -1344,12 +1354,12 @@ class kl_test_mnt_late_victim extends kl_test_mnt_base;
         fail($sformatf("irq high %0d cycles after the slice finished, the bound is %0d cycles",
                        latency, DONE_BOUND));
       foreach (late[k])
-      if (env.mems[0].b_cyc.exists(late[k]))
+      if (env.mems[late_slice[k]].b_cyc.exists(late[k]))
         fail($sformatf("the late write of line %h was answered before done", late[k]));
     end
 
     // Let the late writes go, then check the status and memory
-    foreach (late[k]) env.mems[0].cfg.hold_b_line.delete(late[k]);
+    foreach (late[k]) env.mems[late_slice[k]].cfg.hold_b_line.delete(late[k]);
     seq.wait_done();
     wait_trackers_idle();
     expect_memory(early, env.sb.value_of(early), "early victim");

@@ -145,6 +145,7 @@ MNT_TESTS := \
   tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
   tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
   tb-mnt-late-victim:mnt_late_victim:1:64:8:4:1 \
+  tb-mnt-late-victim-s2:mnt_late_victim:2:64:8:4:2 \
   tb-mnt-done-bound:mnt_done_bound:1:64:8:4:1 \
   tb-mnt-reset:mnt_reset:2:64:8:4:1 \
   tb-mnt-ded-flush:mnt_ded_flush:1:64:8:4:1 \
