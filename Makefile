@@ -111,7 +111,7 @@ model:
 # on their own
 SYNTH_SDC := syn/kl.sdc
 
-synth: SYNTH_REPORT_UNITS := u_fab u_regs u_stash
+synth: SYNTH_REPORT_UNITS := u_fab u_regs u_mnt u_stash
 synth:
 	$(call synth_run,llc-default,rtl/kl_llc.f,kl_llc,$(call build_params,$(firstword $(BUILDS))),$(SYNTH_SDC))
 
