@@ -42,7 +42,9 @@ module kl_chk_mnt #(
 
   // Report done only once every slice that took part has finished
   a_done_after_slices :
-  assert property (@(posedge clk) disable iff (!rst_n) mnt_done_event |-> ($past(pending_q) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_done_event |-> ($past(
+      pending_q & ~slice_mnt_done
+  ) == '0))
   else $error("kl_chk_mnt: done reported with a slice still working in %m");
 
   a_done_event :

@@ -76,6 +76,7 @@ module kl_mnt #(
   input wire [NUM_SLICES-1:0] slice_mnt_done;
 
   reg [NUM_SLICES-1:0] pending_q;
+  wire [NUM_SLICES-1:0] pending_next = pending_q & ~slice_mnt_done;
 
   // Refuse a start that cannot run
   wire op_reserved = regs_mnt_op == {MNT_OP_W{1'b0}};
@@ -93,7 +94,8 @@ module kl_mnt #(
   wire [NUM_SLICES-1:0] start_slices = (regs_mnt_scope == MNT_SCOPE_SETWAY) ? named_onehot :
       {NUM_SLICES{1'b1}};
 
-  // Start, collect the slices' finishes and report done
+  // Start, collect the slices' finishes and report done. Done is judged on
+  // the pending set after this cycle's finishes, to report it a cycle sooner.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mnt_busy <= 1'b0;
@@ -110,8 +112,8 @@ module kl_mnt #(
         mnt_req_valid <= start_slices;
         pending_q <= start_slices;
       end else if (mnt_busy) begin
-        pending_q <= pending_q & ~slice_mnt_done;
-        if (pending_q == {NUM_SLICES{1'b0}}) begin
+        pending_q <= pending_next;
+        if (pending_next == {NUM_SLICES{1'b0}}) begin
           mnt_busy <= 1'b0;
           mnt_done <= 1'b1;
           mnt_done_event <= 1'b1;
