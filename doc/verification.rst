@@ -2153,8 +2153,10 @@ scoreboard, every target of the table and of the smoke tests passes at its
 seed except ``tb-mnt-done-bound``, which runs as a known failure, and
 ``test-model-mnt`` passes. Since the APB properties of the formal proofs are
 bound into the top-level tests, ``tb-mnt-reset`` fails on
-``a_apb_global_no_wait``, because its start in the first cycle after reset
-is answered after two wait states, and its own checks pass. The flush figures are unchanged.
+``a_apb_global_no_wait``. Its start in the first cycle after reset is
+answered after two wait states, which the specification allows before the
+synchronized reset is released, but the property does not. The test's own
+checks pass. The flush figures are unchanged.
 ``tb-mnt-all-random`` admitted 382, 395 and 290 core requests in slice 0
 during its three operations. In ``tb-tag-lookup`` the reads over the
 single-bit error and over the stuck bit each gave one ``REPLAY`` and then a
