@@ -2208,9 +2208,10 @@ later writes.
        fail in every trial
    * - ``tb-mnt-done-bound``
      - fails, run as a known failure
-     - ``irq`` high 7 cycles after the finishing response in all four
-       trials, and status reads every 3 cycles first read done in the same
-       cycle
+     - ``irq`` high 6 cycles after the finishing response in all four
+       trials (7 before the top-level engine judged done on the finishes of
+       the same cycle), and status reads every 3 cycles first read done 7
+       cycles after it
 
 Maintenance smoke tests
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -91,7 +91,7 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Done comes 7 cycles after the write response that finishes a clean, where
+# Done comes 6 cycles after the write response that finishes a clean, where
 # the specification allows 4
 KNOWN_FAIL_TARGETS += tb-mnt-done-bound
 
