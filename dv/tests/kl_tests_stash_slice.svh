@@ -6,8 +6,8 @@
 // checks core data, memory, responses and read data itself.
 class kl_test_stash_slice extends kl_test_base;
   bit [1:0] bresp[int];
-  bit [255:0] beats[int][2];
-  bit [1:0] rresp[int][2];
+  bit [1:0][255:0] beats[int];
+  bit [1:0][1:0] rresp[int];
   int beat_count[int];
   int b_seen;
   int b_errors;
@@ -31,6 +31,10 @@ class kl_test_stash_slice extends kl_test_base;
         int beat;
         id   = int'(env.stash.rid);
         beat = beat_count.exists(id) ? beat_count[id] : 0;
+        if (beat == 0) begin
+          beats[id] = '0;
+          rresp[id] = '0;
+        end
         if (beat < 2) begin
           beats[id][beat] = env.stash.rdata;
           rresp[id][beat] = env.stash.rresp;
@@ -131,8 +135,10 @@ class kl_test_stash_slice extends kl_test_base;
       return;
     end
 
-    // A failed beat carries no data, so only a good line is compared
-    if (!want_err && {beats[id][1], beats[id][0]} != want) fail($sformatf("%s: wrong data", what));
+    // A failed beat carries no data, so only a good line is compared. Both
+    // beats sit in one packed word per ID because Verilator stops on a read
+    // of a wide element of an unpacked array held in an associative array.
+    if (!want_err && beats[id] != want) fail($sformatf("%s: wrong data", what));
     if (rresp[id][0] != want_resp || rresp[id][1] != want_resp)
       fail($sformatf("%s: RRESP %0d %0d, expected %0d", what, rresp[id][0], rresp[id][1], want_resp
            ));
