@@ -160,6 +160,10 @@ Functions
      - ``tb-stash-reset``
    * - Random core and device traffic at 1, 2, 4 and 8 slices
      - ``tb-stash-random-s1``, ``-s2``, ``-s4`` and ``-s8``
+   * - Writes of two IDs to one line, and two reads of one line, in the
+       slices at once
+     - The random stash tests, which fail unless both occur, and the
+       shared-line flow of ``test-model`` (case ``stash``)
    * - Memory read and write errors under random stash traffic, failed
        merge reads among them
      - ``tb-stash-mem-error``

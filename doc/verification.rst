@@ -700,11 +700,23 @@ is replaced with it on reset. It splits every accepted burst into line
 operations exactly as the specification's Bursts section does, and refused
 bursts keep their place in the order with no operation. A device line
 operation admitted at a slice (``OP_DEV_RD``, ``OP_DEV_WR``,
-``OP_STASH_WR``) is matched by opcode and line. A write must be the first
-unperformed operation of some ``AWID``, and one that belongs to a later
-operation of its ID is reported as issued too early. A read may be any
-unadmitted operation of an accepted read burst. The core and request ID
-fields of these admissions are not checked.
+``OP_STASH_WR``) is matched by opcode and line with the operations that
+the ID rules of the specification allow at that moment. A write must be the
+first unperformed operation of some ``AWID``, and one that belongs to a
+later operation of its ID is reported as issued too early. When the next
+operations of two IDs write one line with the same opcode, nothing at the
+slice tells them apart, and the model reports the admission.
+
+A read may be any unadmitted operation of an accepted read burst on its
+line, and the model takes the oldest. Reads of one line look alike at
+admission, so a slice may have served them in the other order. When the
+first R beat of a read operation does not match its result, the model looks
+for another read of the line that is performed, has returned no beat, and
+whose burst was accepted before the first of the two was admitted. If that
+result matches, the two operations swap their results, so each result is
+still used once. The specification gives a device line operation no core
+or request ID inside a slice, and the probe shows 0 in both fields for
+every device admission, so these fields are not checked.
 
 .. list-table::
    :header-rows: 1
@@ -1586,9 +1598,14 @@ address (``c_id``, ``c_line``, ``c_len``, ``c_start``, ``c_hint``,
 some beats all ones and some all zero. ``kl_dev_cfg`` holds the ready rates
 of B and R (``c_ready``) and the longest stretch either is held low
 (``c_hold``). The sequence ``kl_dev_seq`` feeds the agent and holds back a
-burst that would write a line that another ID is writing, or read a line
-that another read holds, because the model tells such operations apart only
-by their line.
+burst that would write a line that another ID is writing with the same
+hint, because such writes look alike where a slice admits them. Writes of
+two IDs with different hints, and any number of reads, can be in flight on
+one line together. The random tests send 30% of their bursts to the first
+two lines of the pool (``c_hot``), so that IDs meet on them. A write there
+takes the hint from the parity of its ID, so that two IDs of different
+parity can write such a line at once. ``tb-stash-mem-error`` also draws
+bursts on lines that only the device writes (``c_cold``).
 
 .. list-table::
    :header-rows: 1
@@ -1656,7 +1673,8 @@ by their line.
      - 200 random bursts over four IDs on the cores' shared lines and core
        0's own, beside random core traffic for 8,000 cycles. Line
        operations of two IDs, and of two slices where there are two, must
-       be in flight at once
+       be in flight at once. Two IDs must have writes of one line in the
+       slices at once, and so must two reads of one line
    * - ``tb-stash-backpressure``
      - 2, 64, 8, 8
      - The random test with 100 bursts, B and R ready in a quarter of
@@ -1706,7 +1724,12 @@ wrong ``BRESP``, a missing snoop, stale or misflagged read data, stale data
 to a core, a wrong class and reads answered out of order. A second flow
 (a write without the hint, a failed merge read, a FIXED burst and an
 operation with no strobes) passes, and four faults planted there are
-reported.
+reported. A third flow has two IDs write one line, one with the hint and
+one without, and then two reads of the line served around a write in the
+other order than their bursts were accepted. It passes with one swap of
+read results, and three faults planted there are reported: the plain write
+admitted with the hinted opcode, one result returned for both reads, and a
+value that neither read had.
 
 .. list-table:: Stash test results
    :header-rows: 1
@@ -1719,7 +1742,7 @@ reported.
    * - ``tb-stash-flag``
      - 101
      - 10 s
-     - passes, the flag seen after 3 polls in every trial
+     - passes, the flag seen after 2 or 3 polls
    * - ``tb-stash-partial``
      - 102
      - 7 s
@@ -1747,28 +1770,31 @@ reported.
    * - ``tb-stash-race``
      - 108
      - 7 s
-     - passes, the write first up to 5 cycles after the read and the read
-       first from 6 cycles on
+     - passes, the write first up to 6 cycles after the read and the read
+       first from 7 cycles on
    * - ``tb-stash-backpressure``
      - 109
-     - 65 s
-     - passes, 494 line operations and 597 R beats checked
+     - 82 s
+     - passes, 352 line operations and 290 R beats checked
    * - ``tb-stash-reset``
      - 110
-     - 58 s
+     - 48 s
      - passes
    * - ``tb-stash-random-s1``, ``-s2``, ``-s4``, ``-s8``
      - 111 to 114
-     - 26 s, 68 s, 134 s, 159 s
-     - pass, 914 to 1,008 line operations each
+     - 38 s, 53 s, 87 s, 115 s
+     - pass, 644 to 726 line operations each. Writes admitted while another
+       ID wrote their line: 12, 2, 12 and 11. Reads admitted while another
+       read of their line was in the slices: 10, 6, 18 and 31. No read
+       result was swapped
    * - ``tb-stash-mem-error``
      - 116
-     - 35 s
-     - passes, 28 bursts on the device-only lines, four failed merge reads
-       and one R beat with ``SLVERR``
+     - 97 s
+     - passes, 49 bursts on the device-only lines, 22 failed merge reads,
+       one ``BRESP`` and three R beats with ``SLVERR``
    * - ``tb-stash-hol``, ``tb-stash-hol-s4``
      - 117, 118
-     - 24 s
+     - 13 s, 24 s
      - fail (known issue): none of the 24 bursts for the other slices is
        answered while slice 0 is held. The last of them is answered 464
        cycles (2 slices) and 208 cycles (4 slices) after the miss in slice
@@ -1779,7 +1805,11 @@ reported.
      - passes, 0.500 lines per cycle in both streams, ``WREADY`` never low
        while ``WVALID`` was high
 
-The run times were taken with three simulations at a time. An earlier stash unit took the mixed stream at
+Every target of the table was run again after the shared-line changes to
+the model and the sequence, with the results shown. The run times of the
+random, backpressure, reset, memory-error and held-slice tests are from
+that run, two simulations at a time, and the others are from earlier runs
+with three simulations at a time. An earlier stash unit took the mixed stream at
 0.458 lines per cycle, with ``WREADY`` low in 220 cycles, because only a few
 IDs had lines in its buffer and each waited five cycles for the next line
 after a completion. The shorter round trip of the present unit brought it

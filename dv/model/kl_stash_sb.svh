@@ -34,6 +34,9 @@ class kl_stash_sb;
   longint perform_latency;
   int max_ids_in_flight;
   int max_slices_in_flight;
+  longint shared_line_writes;
+  longint shared_line_reads;
+  longint read_swaps;
 
   function new(kl_scoreboard sb);
     this.sb = sb;
@@ -50,6 +53,9 @@ class kl_stash_sb;
     perform_latency = 0;
     max_ids_in_flight = 0;
     max_slices_in_flight = 0;
+    shared_line_writes = 0;
+    shared_line_reads = 0;
+    read_swaps = 0;
   endfunction
 
   function void fail(string msg);
@@ -209,6 +215,8 @@ class kl_stash_sb;
     if (beat >= t.beat_op.size()) return;
     op   = t.ops[t.beat_op[beat]];
     half = t.beat_half[beat];
+    if (op.beats_returned == 0 && !read_matches(op, half, data, resp)) try_swap(op, half, data, resp);
+    op.beats_returned++;
     if (!op.performed) begin
       fail($sformatf("beat %0d of %s returned before %s was performed", beat, t.describe(),
                      op.describe()));
@@ -225,6 +233,65 @@ class kl_stash_sb;
                      t.describe(), op.line, half, data, op.value[half*256+:256]));
   endfunction
 
+  function bit read_matches(kl_dev_op op, int half, bit [255:0] data, int resp);
+    if (!op.performed || resp != (op.beat_err[half] ? 2 : 0)) return 0;
+    return resp != 0 || !op.known || data == op.value[half*256+:256];
+  endfunction
+
+  // Reads of one line look alike at admission, so the slice may have served
+  // them the other way round. Take over the result of such a read when it
+  // matches and none of its beats has been returned, so that each result is
+  // still used once.
+  function void try_swap(kl_dev_op op, int half, bit [255:0] data, int resp);
+    foreach (rd_q[id]) begin
+      for (int b = 0; b < rd_q[id].size(); b++) begin
+        foreach (rd_q[id][b].ops[o]) begin
+          kl_dev_op other;
+          other = rd_q[id][b].ops[o];
+          if (other == op || other.line != op.line || !other.admitted || !op.admitted) continue;
+          if (other.beats_returned != 0 || !other.performed) continue;
+          if (other.txn.accept_cyc > op.adm_cyc || op.txn.accept_cyc > other.adm_cyc) continue;
+          if (!read_matches(other, half, data, resp)) continue;
+          swap_results(op, other);
+          read_swaps++;
+          sb.note($sformatf("%s takes the result of %s", op.describe(), other.describe()));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function void swap_results(kl_dev_op a, kl_dev_op b);
+    kl_dev_op saved;
+    kl_sb_trk trk_a;
+    kl_sb_trk trk_b;
+    bit a_live;
+    bit b_live;
+    trk_a  = sb.slices[a.slice].trk[a.trk];
+    trk_b  = sb.slices[b.slice].trk[b.trk];
+    a_live = trk_a.dev == a;
+    b_live = trk_b.dev == b;
+    if (a_live) trk_a.dev = b;
+    if (b_live) trk_b.dev = a;
+    saved = new();
+    copy_result(saved, a);
+    copy_result(a, b);
+    copy_result(b, saved);
+  endfunction
+
+  function void copy_result(kl_dev_op to, kl_dev_op from);
+    to.slice = from.slice;
+    to.trk = from.trk;
+    to.adm_cyc = from.adm_cyc;
+    to.applied = from.applied;
+    to.performed = from.performed;
+    to.perform_cyc = from.perform_cyc;
+    to.mem_error = from.mem_error;
+    to.known = from.known;
+    to.value = from.value;
+    to.beat_err = from.beat_err;
+  endfunction
+
   // Slice side
 
   // Match an admitted line operation with the operation its ID may issue
@@ -239,8 +306,10 @@ class kl_stash_sb;
         head = head_op(id, cyc);
         if (head == null || head.admitted) continue;
         if (head.line == t.line && head.hint == (t.op == int'(OP_STASH_WR))) begin
-          found = head;
-          break;
+          if (found != null)
+            fail($sformatf("%s and %s are both next for line %h with one opcode, and the model cannot tell which one slice %0d admitted",
+                           found.describe(), head.describe(), t.line, s.id));
+          else found = head;
         end
       end
       if (found == null) begin
@@ -289,6 +358,7 @@ class kl_stash_sb;
     if (t.op != int'(OP_STASH_WR) && t.cls != 0)
       fail($sformatf("device op %0d of line %h admitted in class %0d, expected 0", t.op, t.line,
                      t.cls));
+    count_shared_line(found);
     found.admitted = 1;
     found.slice = s.id;
     found.trk = t.index;
@@ -318,6 +388,34 @@ class kl_stash_sb;
       end
     end
     return null;
+  endfunction
+
+  // Another ID writing the line, or another read of it, in the slices
+  function void count_shared_line(kl_dev_op op);
+    if (op.write) begin
+      foreach (wr_q[id]) begin
+        kl_dev_op head;
+        if (id == op.txn_id()) continue;
+        head = head_op(id, 0);
+        if (head != null && head.admitted && head.line == op.line) begin
+          shared_line_writes++;
+          return;
+        end
+      end
+    end else begin
+      foreach (rd_q[id]) begin
+        for (int b = 0; b < rd_q[id].size(); b++) begin
+          foreach (rd_q[id][b].ops[o]) begin
+            kl_dev_op other;
+            other = rd_q[id][b].ops[o];
+            if (other.txn != op.txn && other.line == op.line && other.admitted && !other.performed) begin
+              shared_line_reads++;
+              return;
+            end
+          end
+        end
+      end
+    end
   endfunction
 
   // IDs and slices with line operations in flight at once
@@ -560,8 +658,9 @@ class kl_stash_sb;
     foreach (write_wait[k]) fail($sformatf("device bytes of line %h never written to memory", k));
     if (ops_admitted != 0 || bresps_checked != 0 || rbeats_checked != 0)
       $display(
-          "[SB] stash: %0d line operations, %0d BRESP and %0d R beats checked, %0d failed merge reads, at most %0d operations of %0d IDs in %0d slices at once",
+          "[SB] stash: %0d line operations, %0d BRESP and %0d R beats checked, %0d failed merge reads, at most %0d operations of %0d IDs in %0d slices at once, %0d writes and %0d reads admitted beside another of their line, %0d read results swapped",
           ops_admitted, bresps_checked, rbeats_checked, merge_failures, max_in_flight,
-          max_ids_in_flight, max_slices_in_flight);
+          max_ids_in_flight, max_slices_in_flight, shared_line_writes, shared_line_reads,
+          read_swaps);
   endfunction
 endclass

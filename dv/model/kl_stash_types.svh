@@ -27,6 +27,7 @@ class kl_dev_op;
   bit known;
   bit [511:0] value;
   bit [1:0] beat_err;
+  int beats_returned;
 
   function bit full();
     return strb == '1;

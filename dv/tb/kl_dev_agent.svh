@@ -18,6 +18,7 @@ class kl_dev_burst;
   rand bit full_strobes;
   rand int unsigned gap;
   rand bit cold;
+  rand bit hot;
 
   // Limits set by the sequence before it draws
   int num_ids = 4;
@@ -31,6 +32,12 @@ class kl_dev_burst;
   // Lines from cold_first on are written by the device alone
   int cold_first = 1 << 30;
   int cold_pct = 0;
+
+  // Share of bursts on the first hot_lines lines, so that IDs meet there.
+  // Writes there take their hint from the ID, so that IDs of different
+  // parity may write a hot line together.
+  int hot_lines = 0;
+  int hot_pct = 0;
 
   // Filled after the draw
   longint addr;
@@ -93,6 +100,18 @@ class kl_dev_burst;
     } else {
       line_index < cold_first;
     }
+  }
+
+  constraint c_hot {
+    hot dist {
+      1 := hot_pct,
+      0 := 100 - hot_pct
+    };
+    if (hot) {
+      !cold;
+      line_index < hot_lines;
+    }
+    if (hot && write) hint == id[0];
   }
 
   function string describe();
@@ -184,9 +203,7 @@ class kl_dev_agent;
   int r_owed[int];
   kl_dev_burst b_wait[int][$];
   kl_dev_burst r_wait[int][$];
-  int line_writes[longint];
-  int line_write_id[longint];
-  int line_reads[longint];
+  int line_writes[longint][int];
 
   // Values driven for the coming edge
   bit out_awvalid;
@@ -237,8 +254,6 @@ class kl_dev_agent;
     b_wait.delete();
     r_wait.delete();
     line_writes.delete();
-    line_write_id.delete();
-    line_reads.delete();
     out_awvalid = 0;
     out_wvalid = 0;
     out_arvalid = 0;
@@ -282,31 +297,33 @@ class kl_dev_agent;
     end
   endfunction
 
-  // The model matches a line operation by its line, so two bursts of
-  // different IDs never write one line at once, and two reads never read
-  // one line at once
+  // Writes of two IDs to one line with the same opcode look alike where a
+  // slice admits them, so such a burst waits until the other one is answered
   function bit conflicts(kl_dev_burst b);
     longint lines[$];
+    if (!b.write) return 0;
     burst_lines(b, lines);
     foreach (lines[i]) begin
-      if (b.write && line_writes.exists(lines[i]) && line_write_id[lines[i]] != b.id) return 1;
-      if (!b.write && line_reads.exists(lines[i])) return 1;
+      if (!line_writes.exists(lines[i])) continue;
+      foreach (line_writes[lines[i]][writer])
+        if (writer / 2 != b.id && writer % 2 == b.hint) return 1;
     end
     return 0;
   endfunction
 
+  // Writers of each line, by ID and hint
   function void hold_lines(kl_dev_burst b, int step);
     longint lines[$];
+    int writer;
+    if (!b.write) return;
     burst_lines(b, lines);
+    writer = 2 * b.id + b.hint;
     foreach (lines[i]) begin
-      if (b.write) begin
-        line_writes[lines[i]] = (line_writes.exists(lines[i]) ? line_writes[lines[i]] : 0) + step;
-        line_write_id[lines[i]] = b.id;
-        if (line_writes[lines[i]] == 0) line_writes.delete(lines[i]);
-      end else begin
-        line_reads[lines[i]] = (line_reads.exists(lines[i]) ? line_reads[lines[i]] : 0) + step;
-        if (line_reads[lines[i]] == 0) line_reads.delete(lines[i]);
-      end
+      if (!line_writes.exists(lines[i]) || !line_writes[lines[i]].exists(writer))
+        line_writes[lines[i]][writer] = 0;
+      line_writes[lines[i]][writer] += step;
+      if (line_writes[lines[i]][writer] == 0) line_writes[lines[i]].delete(writer);
+      if (line_writes[lines[i]].num() == 0) line_writes.delete(lines[i]);
     end
   endfunction
 

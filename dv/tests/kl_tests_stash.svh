@@ -16,6 +16,8 @@ class kl_dev_seq;
   bit wrap_on = 1;
   int cold_first = -1;
   int cold_pct = 0;
+  int hot_lines = 0;
+  int hot_pct = 0;
   int cold_drawn;
   kl_dev_burst drawn[$];
   longint sent;
@@ -43,6 +45,8 @@ class kl_dev_seq;
       b.allow_illegal = allow_illegal;
       b.cold_first = (cold_first < 0) ? lines.size() : cold_first;
       b.cold_pct = (cold_first < 0) ? 0 : cold_pct;
+      b.hot_lines = hot_lines;
+      b.hot_pct = (hot_lines > 0) ? hot_pct : 0;
       if (!b.randomize() with {
             write dist {1 := write_pct, 0 := 100 - write_pct};
             if (!wrap_on) kind != AXI_WRAP;
@@ -228,6 +232,8 @@ class kl_test_stash_base extends kl_test_random;
     note($sformatf("model: %0d line operations, at most %0d in flight over %0d IDs and %0d slices",
                    st.ops_admitted, st.max_in_flight, st.max_ids_in_flight,
                    st.max_slices_in_flight));
+    note($sformatf("model: %0d writes beside another ID's write of their line, %0d reads beside another read of theirs, %0d read results swapped",
+                   st.shared_line_writes, st.shared_line_reads, st.read_swaps));
   endfunction
 endclass
 
@@ -685,6 +691,8 @@ class kl_test_stash_random extends kl_test_stash_base;
     set_stash_class($urandom_range(3));
     seq = new(env);
     device_pool(seq.lines);
+    seq.hot_lines = 2;
+    seq.hot_pct = 30;
     configure_device();
     seq.draw(bursts);
     note($sformatf("%0d device bursts drawn over %0d lines, stash class %0d", seq.drawn.size(),
@@ -701,6 +709,10 @@ class kl_test_stash_random extends kl_test_stash_base;
     if (env.sb.stash.max_ids_in_flight < 2) fail("no two IDs had line operations in flight at once");
     if (env.num_slices > 1 && env.sb.stash.max_slices_in_flight < 2)
       fail("no two slices had device line operations in flight at once");
+    if (env.sb.stash.shared_line_writes == 0)
+      fail("no two IDs had writes of one line in the slices at once");
+    if (env.sb.stash.shared_line_reads == 0)
+      fail("no two reads of one line were in the slices at once");
   endtask
 endclass
 

@@ -22,6 +22,13 @@ typedef enum int {
   MERGE_FAULT_ZERO_OP_SENT
 } merge_fault_e;
 
+typedef enum int {
+  SHARED_FAULT_NONE,
+  SHARED_FAULT_WRONG_OPCODE,
+  SHARED_FAULT_READ_TWICE,
+  SHARED_FAULT_READ_OTHER
+} shared_fault_e;
+
 localparam longint LINE_C = 64'hC1;
 localparam longint LINE_D = 64'h101;
 
@@ -188,6 +195,99 @@ function automatic int run_merge_flow(merge_fault_e fault);
   return sb.error_count();
 endfunction
 
+// Two IDs write one line, then two reads of it meet a write, served in the
+// other order than the bursts were accepted
+function automatic int run_shared_flow(shared_fault_e fault);
+  kl_scoreboard sb;
+  bit [511:0] dev_hinted;
+  bit [511:0] dev_plain;
+  bit [511:0] dev_last;
+  bit [511:0] first;
+  bit [511:0] wrong;
+  bit [255:0] data[$];
+  bit [31:0] strb[$];
+  bit [63:0] line_strb;
+
+  sb = new(1, SETS, WAYS, CORES);
+  sb.set_silent(fault != SHARED_FAULT_NONE);
+  sb.stash.set_stash_class(2);
+  dev_hinted = pattern(9);
+  dev_plain = pattern(10);
+  dev_last = pattern(11);
+  wrong = pattern(12);
+  line_strb = 64'h00FF_0000_F0F0_000F;
+  first = sb.stash.merge(dev_hinted, dev_plain, line_strb);
+
+  // ID 2 writes C whole with the hint, ID 3 part of it without
+  split_line(dev_hinted, data);
+  strb = '{'1, '1};
+  sb.stash.dev_write_accepted(10, 2, LINE_C << 6, 1, 1, 5, 1, data, strb);
+  split_line(dev_plain, data);
+  strb = '{line_strb[31:0], line_strb[63:32]};
+  sb.stash.dev_write_accepted(11, 3, LINE_C << 6, 1, 1, 5, 0, data, strb);
+
+  // The hinted write misses into way 0; the plain one is chained behind it
+  sb.probe_admit(0, 14, 0, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
+  if (fault == SHARED_FAULT_WRONG_OPCODE) begin
+    sb.probe_admit(0, 16, 1, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
+    return sb.error_count();
+  end
+  sb.probe_admit(0, 16, 1, OP_DEV_WR, LINE_C, 0, 0, 0, 0);
+  sb.probe_result(0, 17, 0, RES_MISS, 0, 0, 0);
+  sb.probe_result(0, 19, 1, RES_CHAIN, 0, 0, 0);
+  sb.probe_retire(0, 20, 0);
+  sb.stash.dev_bresp(22, 2, 0);
+  sb.probe_admit(0, 23, 1, OP_DEV_WR, LINE_C, 0, 0, 0, 1);
+  sb.probe_result(0, 26, 1, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 28, 1);
+  sb.stash.dev_bresp(30, 3, 0);
+
+  // Reads of IDs 4 and 5 and a whole write of ID 6 meet on C
+  sb.stash.dev_read_accepted(40, 4, LINE_C << 6, 1, 1, 5);
+  sb.stash.dev_read_accepted(41, 5, LINE_C << 6, 1, 1, 5);
+  split_line(dev_last, data);
+  strb = '{'1, '1};
+  sb.stash.dev_write_accepted(42, 6, LINE_C << 6, 1, 1, 5, 1, data, strb);
+  sb.probe_admit(0, 44, 2, OP_DEV_RD, LINE_C, 0, 0, 0, 0);
+  sb.probe_admit(0, 45, 3, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
+  sb.probe_admit(0, 46, 4, OP_DEV_RD, LINE_C, 0, 0, 0, 0);
+  sb.probe_result(0, 47, 2, RES_HIT, 0, 0, 0);
+  sb.probe_result(0, 48, 3, RES_CHAIN, 0, 0, 0);
+  sb.probe_result(0, 49, 4, RES_CHAIN, 0, 0, 0);
+  sb.probe_retire(0, 50, 2);
+  sb.probe_admit(0, 51, 3, OP_STASH_WR, LINE_C, 2, 0, 0, 1);
+  sb.probe_result(0, 54, 3, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 56, 3);
+  sb.stash.dev_bresp(57, 6, 0);
+  sb.probe_admit(0, 58, 4, OP_DEV_RD, LINE_C, 0, 0, 0, 1);
+  sb.probe_result(0, 61, 4, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 63, 4);
+
+  // The first tracker served ID 5: ID 4 gets the line after the write
+  if (fault == SHARED_FAULT_READ_OTHER) begin
+    sb.stash.dev_rbeat(65, 4, wrong[255:0], 0, 0);
+    sb.stash.dev_rbeat(66, 4, wrong[511:256], 0, 1);
+  end else begin
+    sb.stash.dev_rbeat(65, 4, dev_last[255:0], 0, 0);
+    sb.stash.dev_rbeat(66, 4, dev_last[511:256], 0, 1);
+  end
+  if (fault == SHARED_FAULT_READ_TWICE) begin
+    sb.stash.dev_rbeat(67, 5, dev_last[255:0], 0, 0);
+    sb.stash.dev_rbeat(68, 5, dev_last[511:256], 0, 1);
+  end else begin
+    sb.stash.dev_rbeat(67, 5, first[255:0], 0, 0);
+    sb.stash.dev_rbeat(68, 5, first[511:256], 0, 1);
+  end
+
+  sb.final_check();
+  if (fault == SHARED_FAULT_NONE) begin
+    check(sb.array_of(LINE_C) == dev_last, "array holds the last device write of C");
+    check(sb.stash.read_swaps == 1, "the two reads of C took each other's results");
+    check(sb.stash.shared_line_writes == 1, "the plain write of C met the hinted one");
+  end
+  return sb.error_count();
+endfunction
+
 // Clean stash flows pass, and every planted fault is caught
 task automatic test_stash();
   int count;
@@ -212,6 +312,18 @@ task automatic test_stash();
     planted = merge_fault_e'(fault);
     fault_name = planted.name();
     count = run_merge_flow(planted);
+    $display("[MODEL] planted %s: %0d errors", fault_name, count);
+    check(count > 0, $sformatf("fault %s not caught", fault_name));
+  end
+  count = run_shared_flow(SHARED_FAULT_NONE);
+  check(count == 0, $sformatf("clean shared-line flow has %0d errors", count));
+  for (int fault = int'(SHARED_FAULT_WRONG_OPCODE); fault <= int'(SHARED_FAULT_READ_OTHER); fault++)
+  begin
+    shared_fault_e planted;
+    string fault_name;
+    planted = shared_fault_e'(fault);
+    fault_name = planted.name();
+    count = run_shared_flow(planted);
     $display("[MODEL] planted %s: %0d errors", fault_name, count);
     check(count > 0, $sformatf("fault %s not caught", fault_name));
   end
