@@ -178,8 +178,14 @@ Functions
      - ``tb-mnt-regs``, and every maintenance test through its sequence
    * - Patrol scrub: interval, correction of single-bit errors, logging and
        counting of double-bit errors, ways that trackers own
-     - ``tb-scrub-ecc``, ``tb-scrub-owned``. No test places a tag error, so
-       scrub's tag correction is not covered
+     - ``tb-scrub-ecc``, ``tb-scrub-owned`` for data errors, and
+       ``tb-scrub-tag`` for tag errors: single-bit errors in data and check
+       bits corrected once and logged, a double-bit error in a dirty entry
+       logged with its mark, the way invalidated and the class occupancy
+       lowered
+   * - Tag errors met by core requests: replay of a corrected lookup, a
+       stuck bit, a double-bit error
+     - ``tb-tag-lookup``
    * - Memory read and write errors logged with the memory's response code
      - ``tb-errlog-resp``
    * - Maintenance engine and patrol scrub
@@ -187,8 +193,16 @@ Functions
        ``tb-mnt-smoke`` and ``tb-mnt-smoke-s4`` (every operation and scope
        against memory and core states), ``tb-mnt-traffic`` (clean under
        dirty-victim traffic), ``tb-scrub-smoke`` (correction and logging)
-       and ``tb-mnt-flush-slice`` (its own flush figure), which check
-       without the scoreboard
+       and ``tb-mnt-flush-slice`` (its own flush figure), each with its own
+       checks and the scoreboard
+   * - Maintenance completion: done after every write owed at the last
+       retirement, not waiting for later writes, and within 4 cycles of the
+       finish
+     - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim`` and the model's done
+       check for the lower side. ``tb-mnt-late-victim`` for later writes,
+       and ``tb-mnt-done-bound`` for the 4 cycles, where the finish is a
+       write response at the port. The model does not check the upper side,
+       because the specification sets the finish by events inside the block
 
 Invariants
 ----------
@@ -260,9 +274,12 @@ Design-review findings
        among core traffic with the checkers on
    * - Maintenance done before memory acknowledges the eviction buffer
      - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim``, ``test-model-mnt``, and
-       the done check of the scoreboard in every maintenance test
+       the done check of the scoreboard in every maintenance test. Done
+       waiting for writes that start after the last line operation retired
+       is caught by ``tb-mnt-late-victim``
    * - Stuck tag bit and endless replay
-     - Not covered. It needs a fault-injection hook in the tag RAM wrapper
+     - ``tb-tag-lookup`` holds a tag bit stuck under a core read, which
+       must replay once, log ``ERR_TAG_CE`` and ``ERR_TAG_HARD`` and hit
    * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``
      - ``tb-fill-error``
    * - Dirty or exclusively held victims and the tracker's line buffer
@@ -294,6 +311,41 @@ Design-review findings
      - ``tb-apb-reset`` writes the start right after reset and expects
        ``PSLVERR``. ``tb-mnt-reset`` does the same after a reset in
        mid-flush and then checks that the first start after the sweep works
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below. Every property is also bound into
+every top-level test. A ``formal-*`` target is a proof, and a ``kl_fv_*``
+name is the checker that holds its properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Property
+     - Covered by
+   * - No FIFO entry lost, duplicated or reordered
+     - ``formal-fifo-d1`` to ``-d8`` (unbounded), ``kl_fv_fifo`` in every
+       FIFO in simulation
+   * - A round-robin requester served within N - 1 grants to others
+     - ``formal-arb-n2``, ``-n5``, ``-n16`` (unbounded), ``kl_fv_rr_arb``
+   * - REQ up credits never past ``CREDITS_REQ``, none before the sweep
+       ends, each freed buffer's credit back within 2 cycles, every flit
+       delivered once and in order
+     - ``formal-fab-req-s1``, ``-s2`` (unbounded), ``kl_fv_fab_req``
+   * - APB quiet in reset, error only with ready, no wait state for global
+       registers, at most 16 for slice windows
+     - ``formal-apb`` (unbounded), ``kl_fv_apb``
+   * - The next write line of an ``AWID`` leaves only after the previous one
+       is performed, and handles are never reused early
+     - ``formal-stash-bmc`` (16 cycles from reset) with the cover
+       ``formal-stash-reach``, ``kl_fv_stash`` through ``kl_fv_stash_map``
+       in simulation
+   * - At most one core holds a line in E or M, ``DATA_S`` only after the
+       E or M holder is snooped, one snoop of a line per core, none before
+       ``COMP_ACK``
+     - Not proved. ``kl_fv_own`` checks four lines in every top-level test
 
 Cover points
 ------------
@@ -328,7 +380,8 @@ requires of it, because the point then shows a hole in the test.
      - ``tb-fill-error``
    * - ``memory read error``, ``memory write error``, an error flag at a core
      - ``tb-mem-error``
+   * - ``result REPLAY``
+     - ``tb-tag-lookup``
 
-The other points (``result NOALLOC_MISS``, ``result REPLAY``, snoops of each
-type in each core state) are printed for information. ``result REPLAY`` needs
-a tag error, which no test injects.
+The other points (``result NOALLOC_MISS``, snoops of each type in each core
+state) are printed for information.

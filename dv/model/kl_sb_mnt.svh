@@ -203,6 +203,28 @@
     if (mnt_active) mnt_pending.delete(slice_key(slice, line));
   endfunction
 
+  // A double-bit tag error rewrote a way invalid without a message, so the
+  // line and any dirty data in the array are gone. Tests that place one
+  // call this once the error is logged.
+  function void tag_lost(int slice, int set, int way);
+    kl_sb_slice s;
+    int index;
+    longint line;
+    s = slices[slice];
+    index = set * num_ways + way;
+    if (s.dir_state[index] == int'(ST_INVALID)) return;
+    line = s.dir_line[index];
+    if (!unknown.exists(line)) latest[line] = memory_of(line);
+    note($sformatf("slice %0d set %0d way %0d: line %h lost to a tag error", slice, set, way, line));
+    s.dir_state[index] = int'(ST_INVALID);
+    s.dir_dirty[index] = 0;
+    s.dir_excl[index] = 0;
+    s.dir_cv[index] = 0;
+    s.where.delete(line);
+    array_data.delete(line);
+    mnt_line_gone(slice, line);
+  endfunction
+
   // Set/way and scrub lookups must not act on a way that a tracker owns
   function void check_owned_way(kl_sb_slice s, kl_sb_trk t, int way);
     int owned;
@@ -316,7 +338,6 @@
   // Directory after the line operation, once every holder has answered
   function void mnt_retire(kl_sb_slice s, kl_sb_trk t, longint cyc);
     int index;
-    longint stale[$];
     if (!is_mnt(t.op)) return;
     mnt_in_flight--;
     if (mnt_in_flight < 0) mnt_in_flight = 0;
@@ -345,10 +366,14 @@
       end
     end
 
-    // Writes of this slice owed or in flight now must be answered before
-    // done; each slice keeps the set of its own last line operation
+    mnt_snapshot(s, cyc);
+  endfunction
+
+  // Writes of this slice owed or in flight now must be answered before
+  // done; each slice keeps the set of its own last line operation
+  function void mnt_snapshot(kl_sb_slice s, longint cyc);
+    longint stale[$];
     mnt_last_retire = cyc;
-    stale.delete();
     foreach (mnt_need[k]) if (int'(k >> 40) == s.id) stale.push_back(k);
     foreach (stale[i]) mnt_need.delete(stale[i]);
     foreach (s.evb_owed[line])
@@ -581,8 +606,12 @@
            why
            ));
     if (s.dir_state[index] == int'(ST_INVALID) || act == PROBE_RETRY) return;
-    if (mnt_scope != MNT_SCOPE_RANGE || in_range(s.dir_line[index]))
+
+    // A probe that acts on a line in scope is a line operation finished here
+    if (mnt_scope != MNT_SCOPE_RANGE || in_range(s.dir_line[index])) begin
       mnt_pending.delete(slice_key(slice, s.dir_line[index]));
+      mnt_snapshot(s, cyc);
+    end
     if (act != PROBE_INVALIDATED) return;
 
     // The probe wrote the tag invalid
