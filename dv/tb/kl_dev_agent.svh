@@ -84,15 +84,14 @@ class kl_dev_burst;
 
   constraint c_gap {gap <= max_gap;}
 
-  // A cold burst writes part of one device-only line, so that it misses and
-  // needs a memory read when it carries the hint
+  // A cold burst reads or writes part of one device-only line, so that it
+  // misses and reads memory unless it is a write without the hint
   constraint c_cold {
     cold dist {
       1 := cold_pct,
       0 := 100 - cold_pct
     };
     if (cold) {
-      write;
       !full_strobes;
       line_index >= cold_first;
       len <= 1;

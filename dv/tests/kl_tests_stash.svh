@@ -769,7 +769,7 @@ class kl_test_stash_mem_error extends kl_test_stash_random;
 
   virtual task run(kl_env env);
     super.run(env);
-    note($sformatf("%0d of the bursts wrote device-only lines", seq.cold_drawn));
+    note($sformatf("%0d of the bursts went to device-only lines", seq.cold_drawn));
     note($sformatf("%0d failed merge reads, %0d BRESP and %0d RRESP errors at the device",
                    env.sb.stash.merge_failures, env.dev.b_errors, env.dev.r_errors));
     if (env.sb.stash.merge_failures == 0) fail("no merge read failed");
