@@ -266,7 +266,9 @@ module kl_ingress #(
       assign head_ok[c] = head_valid[c] & ~head_bad[c] & trk_ok & set_ok &
           (~head_read[c] | dout_rb_avail);
 
-      // Shift the buffer on pop, fill the free entry on push
+      // Shift the buffer on pop, fill the free entry on push. The tail takes
+      // every pushed flit, because it is read only while two are held, so its
+      // enable does not wait for the admission decision.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           buf_count_q[c] <= 2'd0;
@@ -281,7 +283,7 @@ module kl_ingress #(
         end else if (buf_push[c] && (buf_count_q[c] == 2'd0)) begin
           buf_head_q[c] <= fab_req_flit[c*REQ_W+:REQ_W];
         end
-        if (buf_push[c] && ((buf_count_q[c] - {1'b0, buf_pop[c]}) == 2'd1)) begin
+        if (buf_push[c]) begin
           buf_tail_q[c] <= fab_req_flit[c*REQ_W+:REQ_W];
         end
       end

@@ -137,6 +137,8 @@ module kl_mnt_walk #(
   reg [WAY_W-1:0] way_q;
   reg [GROUP_W-1:0] group_q;
   reg [GROUP_W-1:0] group_last_q;
+  reg [LINE_W-1:0] group_line_q;
+  reg group_skip_q;
   reg walk_end_q;
   reg [2:0] inflight_q;
   reg accept_q;
@@ -169,11 +171,10 @@ module kl_mnt_walk #(
   wire by_line = mode_q == MODE_LINES;
   wire [OP_W-1:0] walk_op = by_line ? addr_op : sw_op;
 
-  // Next line of the walk
-  wire [LINE_W-1:0] cursor_line = by_line ? group_line(
-      group_q, cfg_slice_id[SLICE_W-1:0]
-  ) : ({{(LINE_W - SET_W) {1'b0}}, set_q} << SLICE_BITS);
-  wire cursor_skip = by_line & ((cursor_line < first_q) | (cursor_line > last_q));
+  // Next line of the walk, with the line of a group rebuilt a cycle ahead
+  wire [LINE_W-1:0] cursor_line = by_line ? group_line_q :
+      ({{(LINE_W - SET_W) {1'b0}}, set_q} << SLICE_BITS);
+  wire cursor_skip = by_line & group_skip_q;
 
   // Offer a retry when a snoop-pool tracker is free, else the next probe
   wire rq_head_valid = rq_count_q != {RQ_W{1'b0}};
@@ -206,6 +207,24 @@ module kl_mnt_walk #(
   wire [GROUP_W-1:0] last_group = last_q[LINE_W-1:SLICE_BITS];
   wire [GROUP_W-1:0] group_span = last_group - first_group;
   wire range_small = group_span < LINES;
+
+  // Place the line of the walk's first group and of the group after the
+  // current one, and flag those outside the range
+  wire [GROUP_W-1:0] group_next = group_q + 1'b1;
+  wire [GROUP_W-1:0] group_load = (phase_q == PH_SETUP) ? first_group : group_next;
+  wire [LINE_W-1:0] load_line = group_line(group_load, cfg_slice_id[SLICE_W-1:0]);
+  wire load_skip = (load_line < first_q) | (load_line > last_q);
+  wire group_step = (phase_q == PH_SETUP) | (advance & by_line);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_line_q <= {LINE_W{1'b0}};
+      group_skip_q <= 1'b0;
+    end else if (group_step) begin
+      group_line_q <= load_line;
+      group_skip_q <= load_skip;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -291,6 +291,14 @@ module kl_pipe #(
     end
   endfunction
 
+  // Keep a copy of the slice number, which is static after reset, so that no
+  // line rebuild starts at the configuration input
+  reg [SLICE_W-1:0] slice_q;
+
+  always @(posedge clk) begin
+    slice_q <= cfg_slice_id[SLICE_W-1:0];
+  end
+
   // P1: issue the tag read and the compares
   wire [SET_W-1:0] set_p1 = ing_line_p1[SLICE_BITS+:SET_W];
 
@@ -486,6 +494,18 @@ module kl_pipe #(
     end
   endgenerate
 
+  // Rebuild the line of every way, so that the victim line at P4 is a select
+  // among registers
+  wire [NUM_WAYS*LINE_W-1:0] way_line_p3;
+
+  generate
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_line
+      assign way_line_p3[w*LINE_W+:LINE_W] = rebuild_line(
+          entry_p3[w*TE_DATA_W+TE_TAG_LSB+:TAG_W], set_p3, slice_q
+      );
+    end
+  endgenerate
+
   wire hit_p3 = |match_p3;
   wire [WAY_W-1:0] hit_way_p3 = lowest_way(match_p3);
   wire [NUM_WAYS-1:0] hit_first_p3 = match_p3 & (~match_p3 + 1'b1);
@@ -612,6 +632,17 @@ module kl_pipe #(
   wire m_dirty_p3 = m_entry_p3[TE_DIRTY_BIT];
   wire m_holder_excl_p3 = m_entry_p3[TE_EXCL_BIT] & (|m_cv_p3);
   wire m_clean_p3 = (p3_op == OP_MNT_CLEAN) || (p3_op == OP_SW_CLEAN);
+
+  // A walk over every set and way acts only on lines inside its range. The
+  // range is held for the whole walk, so it is compared here, a cycle ahead.
+  wire [LINE_W-1:0] sw_line_p3 = rebuild_line(sw_entry_p3[TE_TAG_LSB+:TAG_W], set_p3, slice_q);
+  wire m_in_range_p3 = ~(mnt_p3 & p3_sw & mnt_range_valid) |
+      ((sw_line_p3 >= mnt_range_first) & (sw_line_p3 <= mnt_range_last));
+
+  // Offer the maintenance line in every way, because a maintenance lookup
+  // hands it on whatever victim choice picks
+  wire [LINE_W-1:0] m_line_p3 = rebuild_line(m_entry_p3[TE_TAG_LSB+:TAG_W], set_p3, slice_q);
+  wire [NUM_WAYS*LINE_W-1:0] vic_line_p3 = (mnt_p3 | scrub_p3) ? {NUM_WAYS{m_line_p3}} : way_line_p3;
   wire m_inv_p3 = (p3_op == OP_MNT_INV) || (p3_op == OP_SW_INV);
 
   reg [ACT_W-1:0] m_act_p3;
@@ -674,7 +705,7 @@ module kl_pipe #(
   reg p4_mnt;
   reg p4_probe;
   reg [SRC_W-1:0] p4_src;
-  reg p4_range_check;
+  reg p4_m_in_range;
   reg [LINE_W-1:0] p4_req_line;
   reg [WAY_W-1:0] p4_req_way;
   reg p4_m_found;
@@ -685,7 +716,7 @@ module kl_pipe #(
   reg [TE_DATA_W-1:0] p4_m_entry;
   reg [NUM_CORES-1:0] p4_m_mask;
   reg p4_m_evb;
-  reg [LINE_W-1:0] p4_m_line;
+  reg [NUM_WAYS*LINE_W-1:0] p4_vic_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -739,7 +770,7 @@ module kl_pipe #(
     p4_mnt <= mnt_p3 | scrub_p3;
     p4_probe <= p3_probe;
     p4_src <= p3_src;
-    p4_range_check <= mnt_p3 & p3_sw & mnt_range_valid;
+    p4_m_in_range <= m_in_range_p3;
     p4_req_line <= p3_line;
     p4_req_way <= p3_way;
     p4_m_found <= m_found_p3;
@@ -750,7 +781,7 @@ module kl_pipe #(
     p4_m_entry <= m_entry_p3;
     p4_m_mask <= m_mask_p3;
     p4_m_evb <= m_evb_p3;
-    p4_m_line <= rebuild_line(m_entry_p3[TE_TAG_LSB+:TAG_W], set_p3, cfg_slice_id[SLICE_W-1:0]);
+    p4_vic_line <= vic_line_p3;
   end
 
   // P4: read out the victim
@@ -779,12 +810,8 @@ module kl_pipe #(
   reg double_drop_p4;
   reg mnt_work_p4;
 
-  // A walk over every set and way acts only on lines inside its range
-  wire m_in_range_p4 = ~p4_range_check |
-      ((p4_m_line >= mnt_range_first) & (p4_m_line <= mnt_range_last));
-
   // A maintenance operation that takes a line invalidates it
-  wire m_dec_p4 = p4_mnt & p4_m_found & ~p4_m_busy & m_in_range_p4 & p4_m_drop &
+  wire m_dec_p4 = p4_mnt & p4_m_found & ~p4_m_busy & p4_m_in_range & p4_m_drop &
       ((p4_m_act == ACT_NONE) | ~p4_probe);
 
   always @* begin
@@ -834,7 +861,7 @@ module kl_pipe #(
       if (p4_m_busy) begin
         pipe_res_kind_p4 = RES_NO_WAY;
         pipe_res_act_p4  = ACT_WAIT;
-      end else if (!p4_m_found || !m_in_range_p4) begin
+      end else if (!p4_m_found || !p4_m_in_range) begin
         pipe_res_kind_p4 = RES_NOALLOC_MISS;
       end else if (p4_m_act != ACT_NONE) begin
         pipe_res_kind_p4 = RES_MNT;
@@ -926,9 +953,7 @@ module kl_pipe #(
   // A maintenance line is handed over as the tracker's victim line, so the
   // chains treat it like a line being evicted
   assign pipe_res_vic_valid_p4 = (fill_p4 & vic_ok_p4) | mnt_vic_p4;
-  assign pipe_res_vic_line_p4 = p4_mnt ? p4_m_line : rebuild_line(
-      vic_entry_p4[TE_TAG_LSB+:TAG_W], set_p4, cfg_slice_id[SLICE_W-1:0]
-  );
+  assign pipe_res_vic_line_p4 = p4_vic_line[repl_victim_way_p4*LINE_W+:LINE_W];
   assign pipe_res_vic_dirty_p4 = p4_mnt ? p4_m_entry[TE_DIRTY_BIT] :
       (vic_ok_p4 & vic_entry_p4[TE_DIRTY_BIT]);
   assign pipe_res_vic_evb_p4 = p4_mnt ? p4_m_evb : (vic_ok_p4 & (vic_entry_p4[TE_DIRTY_BIT] |
@@ -1022,7 +1047,7 @@ module kl_pipe #(
     pipe_err_type <= err_type_p4;
     pipe_err_set <= set_p4;
     pipe_err_way <= err_way_p4;
-    pipe_err_line <= rebuild_line(err_tag_p4, set_p4, cfg_slice_id[SLICE_W-1:0]);
+    pipe_err_line <= rebuild_line(err_tag_p4, set_p4, slice_q);
     pipe_err_syn <= err_syn_p4;
   end
 
