@@ -137,8 +137,10 @@ module kl_mnt_walk #(
   reg [WAY_W-1:0] way_q;
   reg [GROUP_W-1:0] group_q;
   reg [GROUP_W-1:0] group_last_q;
+  reg [GROUP_W-1:0] group_before_last_q;
   reg [LINE_W-1:0] group_line_q;
   reg group_skip_q;
+  reg last_skip_q;
   reg walk_end_q;
   reg [2:0] inflight_q;
   reg accept_q;
@@ -208,21 +210,27 @@ module kl_mnt_walk #(
   wire [GROUP_W-1:0] group_span = last_group - first_group;
   wire range_small = group_span < LINES;
 
-  // Place the line of the walk's first group and of the group after the
-  // current one, and flag those outside the range
-  wire [GROUP_W-1:0] group_next = group_q + 1'b1;
-  wire [GROUP_W-1:0] group_load = (phase_q == PH_SETUP) ? first_group : group_next;
-  wire [LINE_W-1:0] load_line = group_line(group_load, cfg_slice_id[SLICE_W-1:0]);
-  wire load_skip = (load_line < first_q) | (load_line > last_q);
-  wire group_step = (phase_q == PH_SETUP) | (advance & by_line);
+  // Place the line of the next group a cycle ahead. Only the first and the
+  // last group can hold a line outside the range, so both are checked at
+  // setup and the groups between them are never skipped.
+  wire [LINE_W-1:0] first_line = group_line(first_group, cfg_slice_id[SLICE_W-1:0]);
+  wire [LINE_W-1:0] last_line = group_line(last_group, cfg_slice_id[SLICE_W-1:0]);
+  wire [LINE_W-1:0] next_line = group_line(group_q + 1'b1, cfg_slice_id[SLICE_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      group_before_last_q <= {GROUP_W{1'b0}};
       group_line_q <= {LINE_W{1'b0}};
       group_skip_q <= 1'b0;
-    end else if (group_step) begin
-      group_line_q <= load_line;
-      group_skip_q <= load_skip;
+      last_skip_q <= 1'b0;
+    end else if (phase_q == PH_SETUP) begin
+      group_before_last_q <= last_group - 1'b1;
+      group_line_q <= first_line;
+      group_skip_q <= (first_line < first_q) | (first_line > last_q);
+      last_skip_q <= (last_line < first_q) | (last_line > last_q);
+    end else if (advance && by_line) begin
+      group_line_q <= next_line;
+      group_skip_q <= (group_q == group_before_last_q) & last_skip_q;
     end
   end
 
