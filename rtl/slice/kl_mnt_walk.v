@@ -138,7 +138,8 @@ module kl_mnt_walk #(
   reg [GROUP_W-1:0] group_q;
   reg [GROUP_W-1:0] group_last_q;
   reg [GROUP_W-1:0] group_before_last_q;
-  reg [LINE_W-1:0] group_line_q;
+  reg [LINE_W-1:0] cursor_line_q;
+  reg [OP_W-1:0] walk_op_q;
   reg group_skip_q;
   reg last_skip_q;
   reg walk_end_q;
@@ -171,11 +172,6 @@ module kl_mnt_walk #(
   end
 
   wire by_line = mode_q == MODE_LINES;
-  wire [OP_W-1:0] walk_op = by_line ? addr_op : sw_op;
-
-  // Next line of the walk, with the line of a group rebuilt a cycle ahead
-  wire [LINE_W-1:0] cursor_line = by_line ? group_line_q :
-      ({{(LINE_W - SET_W) {1'b0}}, set_q} << SLICE_BITS);
   wire cursor_skip = by_line & group_skip_q;
 
   // Offer a retry when a snoop-pool tracker is free, else the next probe
@@ -186,8 +182,8 @@ module kl_mnt_walk #(
   wire offer_probe = (phase_q == PH_WALK) & ~walk_end_q & ~cursor_skip & probe_room & ~offer_retry;
 
   assign walk_req_valid = offer_retry | offer_probe;
-  assign walk_req_op = walk_op;
-  assign walk_req_line = offer_retry ? rq_head[WAY_W+:LINE_W] : cursor_line;
+  assign walk_req_op = walk_op_q;
+  assign walk_req_line = offer_retry ? rq_head[WAY_W+:LINE_W] : cursor_line_q;
   assign walk_req_way = offer_retry ? rq_head[0+:WAY_W] : way_q;
   assign walk_req_probe = ~offer_retry;
 
@@ -209,28 +205,43 @@ module kl_mnt_walk #(
   wire [GROUP_W-1:0] last_group = last_q[LINE_W-1:SLICE_BITS];
   wire [GROUP_W-1:0] group_span = last_group - first_group;
   wire range_small = group_span < LINES;
+  wire [MODE_W-1:0] setup_mode = (scope_q == MNT_SCOPE_SETWAY) ? MODE_ONE :
+      (((scope_q == MNT_SCOPE_RANGE) && range_small) ? MODE_LINES : MODE_WAYS);
 
-  // Place the line of the next group a cycle ahead. Only the first and the
-  // last group can hold a line outside the range, so both are checked at
-  // setup and the groups between them are never skipped.
+  // Form the operation and the next line of the walk a cycle ahead, so that
+  // they leave the walker from registers. Only the first and the last group
+  // of a range can hold a line outside it, so both are checked at setup and
+  // the groups between them are never skipped.
   wire [LINE_W-1:0] first_line = group_line(first_group, cfg_slice_id[SLICE_W-1:0]);
   wire [LINE_W-1:0] last_line = group_line(last_group, cfg_slice_id[SLICE_W-1:0]);
   wire [LINE_W-1:0] next_line = group_line(group_q + 1'b1, cfg_slice_id[SLICE_W-1:0]);
+  wire [LINE_W-1:0] set_line = {{(LINE_W - SET_W) {1'b0}}, set_q} << SLICE_BITS;
+  wire [LINE_W-1:0] next_set_line = {{(LINE_W - SET_W) {1'b0}}, set_q + 1'b1} << SLICE_BITS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      walk_op_q <= OP_SW_CLEAN;
       group_before_last_q <= {GROUP_W{1'b0}};
-      group_line_q <= {LINE_W{1'b0}};
+      cursor_line_q <= {LINE_W{1'b0}};
       group_skip_q <= 1'b0;
       last_skip_q <= 1'b0;
     end else if (phase_q == PH_SETUP) begin
+      walk_op_q <= (setup_mode == MODE_LINES) ? addr_op : sw_op;
       group_before_last_q <= last_group - 1'b1;
-      group_line_q <= first_line;
       group_skip_q <= (first_line < first_q) | (first_line > last_q);
       last_skip_q <= (last_line < first_q) | (last_line > last_q);
-    end else if (advance && by_line) begin
-      group_line_q <= next_line;
-      group_skip_q <= (group_q == group_before_last_q) & last_skip_q;
+      case (setup_mode)
+        MODE_ONE: cursor_line_q <= set_line;
+        MODE_LINES: cursor_line_q <= first_line;
+        default: cursor_line_q <= {LINE_W{1'b0}};
+      endcase
+    end else if (advance) begin
+      if (by_line) begin
+        cursor_line_q <= next_line;
+        group_skip_q  <= (group_q == group_before_last_q) & last_skip_q;
+      end else begin
+        cursor_line_q <= next_set_line;
+      end
     end
   end
 
@@ -268,14 +279,10 @@ module kl_mnt_walk #(
           phase_q <= PH_WALK;
           group_q <= first_group;
           group_last_q <= last_group;
-          if (scope_q == MNT_SCOPE_SETWAY) begin
-            mode_q <= MODE_ONE;
-          end else if ((scope_q == MNT_SCOPE_RANGE) && range_small) begin
-            mode_q <= MODE_LINES;
-          end else begin
-            mode_q <= MODE_WAYS;
-            set_q  <= {SET_W{1'b0}};
-            way_q  <= {WAY_W{1'b0}};
+          mode_q <= setup_mode;
+          if (setup_mode == MODE_WAYS) begin
+            set_q <= {SET_W{1'b0}};
+            way_q <= {WAY_W{1'b0}};
           end
         end
         PH_WALK: begin
