@@ -26,5 +26,7 @@ slice/kl_trk.v
 slice/kl_trk_buf.v
 slice/kl_trk_chain.v
 slice/kl_trk_entry.v
+slice/kl_trk_fin.v
+slice/kl_trk_flow.v
 slice/kl_trk_port.v
 slice/kl_trk_stash.v

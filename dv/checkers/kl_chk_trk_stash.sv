@@ -18,7 +18,7 @@ module kl_chk_trk_stash (
     input logic f_commit,
     input logic f_ealloc,
     input logic retiring,
-    input logic alloc_en
+    input logic idle
 );
 
   localparam [4:0] ACT_DEV_RD = 5'd14;
@@ -54,7 +54,7 @@ module kl_chk_trk_stash (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sent <= 1'b0;
-    else if (alloc_en) sent <= 1'b0;
+    else if (idle) sent <= 1'b0;
     else if (gnt_stc) sent <= 1'b1;
   end
 
@@ -69,7 +69,7 @@ module kl_chk_trk_stash (
 
 endmodule
 
-bind kl_trk_entry kl_chk_trk_stash u_chk_trk_stash (
+bind kl_trk_flow kl_chk_trk_stash u_chk_trk_stash (
     .clk     (clk),
     .rst_n   (rst_n),
     .active  (active),
@@ -87,5 +87,5 @@ bind kl_trk_entry kl_chk_trk_stash u_chk_trk_stash (
     .f_commit(f_commit),
     .f_ealloc(f_ealloc),
     .retiring(retiring),
-    .alloc_en(alloc_en)
+    .idle    (~active)
 );

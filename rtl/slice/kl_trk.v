@@ -476,6 +476,7 @@ module kl_trk #(
   wire [TRK_NUM-1:0] release_bit = out_release_valid ? (ONE << trk_dat_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] dout_acc_bit = dout_acc_valid ? (ONE << trk_dat_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] alloc_bit;
+  wire [TRK_NUM-1:0] offer_bit;
   wire [TRK_NUM-1:0] res_bit = pipe_res_valid_p4 ? (ONE << pipe_res_trk_p4) : {TRK_NUM{1'b0}};
 
   wire retire_own = own_valid[trk_retire_idx];
@@ -507,6 +508,7 @@ module kl_trk #(
       ) u_entry (
           .clk(clk),
           .rst_n(rst_n),
+          .offer(offer_bit[t]),
           .alloc_en(alloc_bit[t]),
           .alloc_op(ing_alloc_op),
           .alloc_src(ing_alloc_src),
@@ -733,6 +735,7 @@ module kl_trk #(
       .ing_alloc_pool(ing_alloc_pool),
       .ing_alloc_cls(ing_alloc_cls),
       .alloc_bit(alloc_bit),
+      .offer_bit(offer_bit),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
       .trk_cls_full(trk_cls_full),

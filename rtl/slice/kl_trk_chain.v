@@ -31,6 +31,7 @@ module kl_trk_chain #(
     ing_alloc_pool,
     ing_alloc_cls,
     alloc_bit,
+    offer_bit,
     trk_free_valid,
     trk_free_idx,
     trk_cls_full,
@@ -102,6 +103,7 @@ module kl_trk_chain #(
   input wire [POOL_W-1:0] ing_alloc_pool;
   input wire [CLS_W-1:0] ing_alloc_cls;
   output wire [TRK_NUM-1:0] alloc_bit;
+  output wire [TRK_NUM-1:0] offer_bit;
   output reg [2:0] trk_free_valid;
   output reg [3*TRK_W-1:0] trk_free_idx;
   output reg [NUM_CLASSES-1:0] trk_cls_full;
@@ -179,6 +181,7 @@ module kl_trk_chain #(
   assign pool_take[POOL_GEN] = ing_alloc_valid & (ing_alloc_pool == POOL_GEN);
   assign pool_take[POOL_WB] = ing_alloc_valid & (ing_alloc_pool == POOL_WB);
   assign pool_take[POOL_SNP] = ing_alloc_valid & (ing_alloc_pool == POOL_SNP);
+  assign offer_bit = free_onehot;
   assign alloc_bit = free_onehot & (({TRK_NUM{pool_take[POOL_GEN]}} & GEN_MASK) |
                                     ({TRK_NUM{pool_take[POOL_WB]}} & WB_MASK) |
                                     ({TRK_NUM{pool_take[POOL_SNP]}} & SNP_MASK));
@@ -489,13 +492,16 @@ module kl_trk_chain #(
       tail_vic <= {TRK_NUM{1'b0}};
     end else begin
       tail_req <= (tail_req & ~(cmp_vic_p4 ? {TRK_NUM{1'b0}} : pred_bit) |
-                   (res_tail ? res_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
+                   (res_tail ? res_bit : {TRK_NUM{1'b0}})) & ~retiring;
       tail_vic <= (tail_vic & ~(cmp_vic_p4 ? pred_bit : {TRK_NUM{1'b0}}) |
-                   (vic_tail ? vic_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
+                   (vic_tail ? vic_bit : {TRK_NUM{1'b0}})) & ~retiring;
     end
   end
 
-  // Allocation order for oldest-first re-entry
+  // Allocation order for oldest-first re-entry. An offered tracker is idle,
+  // so its row is loaded in every cycle and holds the trackers that were
+  // active when it was allocated. Idle trackers leave every row, so the late
+  // allocation strobe reaches none of these flops.
   reg [TRK_NUM-1:0] older[0:TRK_NUM-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -503,8 +509,8 @@ module kl_trk_chain #(
       for (i = 0; i < TRK_NUM; i = i + 1) older[i] <= {TRK_NUM{1'b0}};
     end else begin
       for (i = 0; i < TRK_NUM; i = i + 1) begin
-        if (alloc_bit[i]) older[i] <= active & ~retiring;
-        else older[i] <= older[i] & ~alloc_bit;
+        if (free_onehot[i]) older[i] <= active & ~retiring;
+        else older[i] <= older[i] & active;
       end
     end
   end

@@ -1,6 +1,8 @@
 -F ../../../rtl/kl_lib.f
 ../../../rtl/slice/kl_trk_port.v
 ../../../rtl/slice/kl_trk_entry.v
+../../../rtl/slice/kl_trk_fin.v
+../../../rtl/slice/kl_trk_flow.v
 ../../../rtl/slice/kl_trk_chain.v
 ../../../rtl/slice/kl_trk_buf.v
 ../../../rtl/slice/kl_trk_stash.v

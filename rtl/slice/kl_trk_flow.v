@@ -1,0 +1,862 @@
+// Tracker flow progress
+
+module kl_trk_flow #(
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16
+) (
+    clk,
+    rst_n,
+    active,
+    run,
+    retiring,
+    res_en,
+    res_kind,
+    res_act,
+    res_data_op,
+    res_snp_mask,
+    res_vic_valid,
+    res_vic_evb,
+    res_vic_mask,
+    act,
+    own,
+    entry,
+    line,
+    vic_line,
+    op,
+    src,
+    cls,
+    core,
+    full,
+    vic_dirty,
+    vic_evb,
+    evb_free_valid,
+    evb_free_idx,
+    evb_free_err,
+    gnt_drsp,
+    gnt_snp,
+    gnt_ar,
+    gnt_ealloc,
+    ealloc_idx,
+    gnt_commit,
+    gnt_dat_rd,
+    gnt_buf,
+    gnt_tag,
+    gnt_rbrel,
+    gnt_sdat,
+    gnt_stc,
+    snp_done_en,
+    snp_done_data,
+    snp_done_keep,
+    ack_en,
+    buf_wr_en,
+    buf_wr_r,
+    buf_wr_err,
+    evb_wr_en,
+    buf_release,
+    dout_acc,
+    wr_done_en,
+    d4_evb_en,
+    d4_bad_en,
+    d4_core_en,
+    d4_scrub_en,
+    d4_scrub_fix,
+    mrg_done_en,
+    sdat_evb_en,
+    finished,
+    rq_drsp,
+    drsp_op,
+    rq_snp,
+    snp_op,
+    snp_line,
+    snp_mask,
+    snp_backinv,
+    rq_ar,
+    rq_ealloc,
+    rq_commit,
+    commit_drop,
+    evb_idx,
+    rq_dat_rd,
+    dat_rd_evb,
+    dat_rd_scrub,
+    data_op,
+    rq_buf,
+    buf_to_arr,
+    buf_to_dout,
+    r_err,
+    rq_tag,
+    fin_entry,
+    rq_rbrel,
+    udat_expect,
+    udat_mask,
+    udat_evb,
+    ack_expect,
+    evb_line,
+    rq_sdat,
+    sdat_to_evb,
+    rq_stc,
+    stc_resp
+);
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_tag_defs.vh"
+  `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Tracker state
+  input wire active;
+  input wire run;
+  input wire retiring;
+
+  // Lookup result
+  input wire res_en;
+  input wire [RES_W-1:0] res_kind;
+  input wire [ACT_W-1:0] res_act;
+  input wire [DDAT_OP_W-1:0] res_data_op;
+  input wire [NUM_CORES-1:0] res_snp_mask;
+  input wire res_vic_valid;
+  input wire res_vic_evb;
+  input wire [NUM_CORES-1:0] res_vic_mask;
+
+  // Request and result record
+  input wire [ACT_W-1:0] act;
+  input wire own;
+  input wire [TE_DATA_W-1:0] entry;
+  input wire [LINE_W-1:0] line;
+  input wire [LINE_W-1:0] vic_line;
+  input wire [OP_W-1:0] op;
+  input wire [SRC_W-1:0] src;
+  input wire [CLS_W-1:0] cls;
+  input wire [CORE_W-1:0] core;
+  input wire full;
+  input wire vic_dirty;
+  input wire vic_evb;
+  input wire evb_free_valid;
+  input wire [EVB_W-1:0] evb_free_idx;
+  input wire evb_free_err;
+
+  // Grants
+  input wire gnt_drsp;
+  input wire gnt_snp;
+  input wire gnt_ar;
+  input wire gnt_ealloc;
+  input wire [EVB_W-1:0] ealloc_idx;
+  input wire gnt_commit;
+  input wire gnt_dat_rd;
+  input wire gnt_buf;
+  input wire gnt_tag;
+  input wire gnt_rbrel;
+  input wire gnt_sdat;
+  input wire gnt_stc;
+
+  // Completions
+  input wire snp_done_en;
+  input wire snp_done_data;
+  input wire [NUM_CORES-1:0] snp_done_keep;
+  input wire ack_en;
+  input wire buf_wr_en;
+  input wire buf_wr_r;
+  input wire buf_wr_err;
+  input wire evb_wr_en;
+  input wire buf_release;
+  input wire dout_acc;
+  input wire wr_done_en;
+  input wire d4_evb_en;
+  input wire d4_bad_en;
+  input wire d4_core_en;
+  input wire d4_scrub_en;
+  input wire d4_scrub_fix;
+  input wire mrg_done_en;
+  input wire sdat_evb_en;
+
+  // Flow complete, finish write included
+  output wire finished;
+
+  // Requests
+  output wire rq_drsp;
+  output reg [DRSP_OP_W-1:0] drsp_op;
+  output wire rq_snp;
+  output wire [SNP_OP_W-1:0] snp_op;
+  output wire [LINE_W-1:0] snp_line;
+  output reg [NUM_CORES-1:0] snp_mask;
+  output reg snp_backinv;
+  output wire rq_ar;
+  output wire rq_ealloc;
+  output wire rq_commit;
+  output reg commit_drop;
+  output reg [EVB_W-1:0] evb_idx;
+  output wire rq_dat_rd;
+  output wire dat_rd_evb;
+  output wire dat_rd_scrub;
+  output wire [DDAT_OP_W-1:0] data_op;
+  output wire rq_buf;
+  output reg buf_to_arr;
+  output reg buf_to_dout;
+  output reg r_err;
+  output wire rq_tag;
+  output wire [TE_DATA_W-1:0] fin_entry;
+  output wire rq_rbrel;
+
+  // Expected messages
+  output wire udat_expect;
+  output reg [NUM_CORES-1:0] udat_mask;
+  output reg udat_evb;
+  output wire ack_expect;
+
+  // Stash requests
+  output wire [LINE_W-1:0] evb_line;
+  output wire rq_sdat;
+  output reg sdat_to_evb;
+  output wire rq_stc;
+  output reg [1:0] stc_resp;
+
+  localparam HS_W = 2;
+  localparam [HS_W-1:0] HS_SNOOP = 2'd0;
+  localparam [HS_W-1:0] HS_WRITE = 2'd1;
+  localparam [HS_W-1:0] HS_ANSWER = 2'd2;
+  localparam [HS_W-1:0] HS_ACK = 2'd3;
+
+  // Steps of a stash line operation
+  localparam SS_W = 4;
+  localparam [SS_W-1:0] SS_WAIT = 4'd0;
+  localparam [SS_W-1:0] SS_CORE = 4'd1;
+  localparam [SS_W-1:0] SS_MERGE = 4'd2;
+  localparam [SS_W-1:0] SS_EVB = 4'd3;
+  localparam [SS_W-1:0] SS_ANSWER = 4'd4;
+  localparam [SS_W-1:0] SS_END = 4'd5;
+  localparam [SS_W-1:0] SS_FAIL = 4'd6;
+  localparam [SS_W-1:0] SS_EALLOC = 4'd7;
+  localparam [SS_W-1:0] SS_BRESP = 4'd8;
+
+  // Steps of a clean
+  localparam MS_W = 2;
+  localparam [MS_W-1:0] MS_SNOOP = 2'd0;
+  localparam [MS_W-1:0] MS_WRITE = 2'd1;
+  localparam [MS_W-1:0] MS_EVICT = 2'd2;
+  localparam [MS_W-1:0] MS_READ = 2'd3;
+
+  reg [DDAT_OP_W-1:0] res_op;
+  reg f_drsp;
+  reg f_snp;
+  reg snp_wait;
+  reg snp_data;
+  reg [NUM_CORES-1:0] snp_keep;
+  reg f_ar;
+  reg r_got;
+  reg f_ealloc;
+  reg evb_have;
+  reg vic_pend;
+  reg f_vrd;
+  reg vrd_wait;
+  reg f_commit;
+  reg udat_open;
+  reg udat_got;
+  reg f_buf;
+  reg buf_busy;
+  reg buf_issued;
+  reg arr_done;
+  reg f_crd;
+  reg ack_open;
+  reg ack_got;
+  reg f_rbrel;
+  reg f_tag;
+  reg tag_done;
+  reg data_bad;
+  reg f_srd;
+  reg srd_wait;
+  reg scrub_fix;
+  reg [HS_W-1:0] hs_step;
+  reg f_sdat;
+  reg f_stc;
+  reg crd_wait;
+  reg st_fail;
+  reg [SS_W-1:0] ss_step;
+  reg [MS_W-1:0] ms_step;
+  reg ms_done;
+
+  // Field views
+  wire [NUM_CORES-1:0] core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core;
+  wire [NUM_CORES-1:0] entry_cv = entry[TE_CV_LSB+:NUM_CORES];
+
+  // Progress terms
+  wire snp_quiet = ~f_snp & ~snp_wait;
+  wire snp_complete = snp_quiet & (~snp_data | udat_got);
+  wire vic_quiet = ~f_ealloc & ~vic_pend & ~f_vrd & ~vrd_wait & ~f_commit;
+  wire vic_clear = ~vic_pend & ~f_vrd;
+  wire buf_quiet = ~f_buf & ~buf_busy;
+  wire is_fill = act == ACT_FILL;
+  wire is_snoop = (act == ACT_SNP_SHARED) | (act == ACT_SNP_INV);
+  wire upgrade_comp = (act == ACT_SNP_INV) & (op == OP_UPGRADE) & entry_cv[core];
+  wire stash = src == SRC_STASH;
+  wire dev_rd_hit = (act == ACT_DEV_RD) & own;
+  wire stash_wr = (act == ACT_STASH_HIT) | (act == ACT_STASH_FILL);
+  wire vic_done = ~vic_pend & ~f_vrd & ~vrd_wait;
+  wire is_mnt = (act == ACT_MNT_CLEAN) | (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH);
+  wire snp_evict = snp_backinv | (act == ACT_MNT_FLUSH);
+
+  // A shared read whose holder kept nothing gets the line exclusive
+  wire kept_other = |(snp_keep & ~core_bit);
+  assign data_op = ((act == ACT_SNP_SHARED) & ~kept_other) ? DDAT_DATA_E : res_op;
+
+  reg flow_done;
+  always @* begin
+    case (act)
+      ACT_DATA: flow_done = ack_got;
+      ACT_COMP: flow_done = ~f_drsp & ack_got;
+      ACT_SNP_SHARED, ACT_SNP_INV:
+      flow_done = (hs_step == HS_ACK) & ~f_drsp & ~f_crd & ~f_rbrel & ack_got;
+      ACT_FILL:
+      flow_done = buf_issued & buf_quiet & (r_err | arr_done) & ack_got & vic_quiet & snp_quiet;
+      ACT_WB_GO: flow_done = buf_issued & buf_quiet & arr_done;
+      ACT_WB_STALE: flow_done = ~f_drsp;
+      ACT_DEV_RD:
+      flow_done = own ? ((hs_step == HS_ACK) & ~f_crd & ack_got) :
+          (buf_issued & buf_quiet & ack_got);
+      ACT_DEV_MEM: flow_done = (ss_step == SS_END) & ~f_stc & ~f_commit;
+      ACT_STASH_HIT, ACT_STASH_FILL:
+      flow_done = (ss_step == SS_END) & ~f_stc & buf_quiet & vic_quiet & snp_quiet;
+      ACT_MNT_CLEAN: flow_done = ms_done & vic_quiet & buf_quiet;
+      ACT_MNT_INV: flow_done = snp_complete;
+      ACT_MNT_FLUSH: flow_done = vic_quiet & snp_complete;
+      ACT_SCRUB: flow_done = ~f_srd & ~srd_wait & (~scrub_fix | arr_done);
+      default: flow_done = 1'b1;
+    endcase
+  end
+
+  wire needs_fin = is_fill | is_snoop | is_mnt | (act == ACT_WB_GO) |
+      ((act == ACT_DATA) & data_bad) | stash_wr | dev_rd_hit;
+  assign finished = flow_done & (~needs_fin | tag_done);
+
+  // Requests
+  assign rq_drsp = run & f_drsp;
+  assign rq_snp = run & f_snp & (~snp_evict | ~vic_evb | evb_have);
+  assign snp_op = (snp_backinv | (act == ACT_SNP_INV) | (act == ACT_STASH_HIT) |
+      (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH)) ? SNP_INV : SNP_SHARED;
+  assign snp_line = snp_backinv ? vic_line : line;
+  assign rq_ar = run & f_ar;
+  assign rq_ealloc = run & f_ealloc;
+  assign rq_commit = run & f_commit;
+  assign rq_dat_rd = run & (f_vrd | f_crd | f_srd);
+  assign dat_rd_evb = f_vrd;
+  assign dat_rd_scrub = f_srd & ~f_vrd;
+  assign rq_buf = run & f_buf;
+  assign rq_tag = run & f_tag;
+  assign rq_rbrel = run & f_rbrel;
+  assign udat_expect = active & udat_open & ~udat_got;
+  assign ack_expect = active & ack_open & ~ack_got;
+  assign evb_line = ((act == ACT_DEV_MEM) | st_fail) ? line : vic_line;
+  assign rq_sdat = run & f_sdat;
+  assign rq_stc = run & f_stc;
+
+  // Finish write
+  kl_trk_fin #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_fin (
+      .act(act),
+      .entry(entry),
+      .line_tag(line[SLICE_BITS+SET_W+:TAG_W]),
+      .cls(cls),
+      .core(core),
+      .stash(stash),
+      .r_err(r_err),
+      .snp_data(snp_data),
+      .snp_keep(snp_keep),
+      .snp_mask(snp_mask),
+      .st_fail(st_fail),
+      .data_bad(data_bad),
+      .fin_entry(fin_entry)
+  );
+
+  // Data opcode chosen at P4
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_op <= {DDAT_OP_W{1'b0}};
+    end else if (res_en) begin
+      res_op <= res_data_op;
+    end
+  end
+
+  // Flow progress
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_drsp <= 1'b0;
+      drsp_op <= DRSP_COMP;
+      f_snp <= 1'b0;
+      snp_mask <= {NUM_CORES{1'b0}};
+      snp_backinv <= 1'b0;
+      snp_wait <= 1'b0;
+      snp_data <= 1'b0;
+      snp_keep <= {NUM_CORES{1'b0}};
+      f_ar <= 1'b0;
+      r_got <= 1'b0;
+      r_err <= 1'b0;
+      f_ealloc <= 1'b0;
+      evb_have <= 1'b0;
+      evb_idx <= {EVB_W{1'b0}};
+      vic_pend <= 1'b0;
+      f_vrd <= 1'b0;
+      vrd_wait <= 1'b0;
+      f_commit <= 1'b0;
+      commit_drop <= 1'b0;
+      udat_open <= 1'b0;
+      udat_got <= 1'b0;
+      udat_mask <= {NUM_CORES{1'b0}};
+      udat_evb <= 1'b0;
+      f_buf <= 1'b0;
+      buf_busy <= 1'b0;
+      buf_issued <= 1'b0;
+      buf_to_arr <= 1'b0;
+      buf_to_dout <= 1'b0;
+      arr_done <= 1'b0;
+      f_crd <= 1'b0;
+      ack_open <= 1'b0;
+      ack_got <= 1'b0;
+      f_rbrel <= 1'b0;
+      f_tag <= 1'b0;
+      tag_done <= 1'b0;
+      data_bad <= 1'b0;
+      f_srd <= 1'b0;
+      srd_wait <= 1'b0;
+      scrub_fix <= 1'b0;
+      hs_step <= HS_SNOOP;
+      f_sdat <= 1'b0;
+      sdat_to_evb <= 1'b0;
+      f_stc <= 1'b0;
+      stc_resp <= STC_OKAY;
+      crd_wait <= 1'b0;
+      st_fail <= 1'b0;
+      ss_step <= SS_WAIT;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
+    end else if (~active | retiring) begin
+      f_drsp <= 1'b0;
+      f_snp <= 1'b0;
+      snp_backinv <= 1'b0;
+      snp_wait <= 1'b0;
+      snp_data <= 1'b0;
+      f_ar <= 1'b0;
+      r_got <= 1'b0;
+      r_err <= 1'b0;
+      f_ealloc <= 1'b0;
+      evb_have <= 1'b0;
+      vic_pend <= 1'b0;
+      f_vrd <= 1'b0;
+      vrd_wait <= 1'b0;
+      f_commit <= 1'b0;
+      udat_open <= 1'b0;
+      udat_got <= 1'b0;
+      udat_evb <= 1'b0;
+      f_buf <= 1'b0;
+      buf_busy <= 1'b0;
+      buf_issued <= 1'b0;
+      arr_done <= 1'b0;
+      f_crd <= 1'b0;
+      ack_open <= 1'b0;
+      ack_got <= 1'b0;
+      f_rbrel <= 1'b0;
+      f_tag <= 1'b0;
+      tag_done <= 1'b0;
+      data_bad <= 1'b0;
+      f_srd <= 1'b0;
+      srd_wait <= 1'b0;
+      scrub_fix <= 1'b0;
+      hs_step <= HS_SNOOP;
+      f_sdat <= 1'b0;
+      f_stc <= 1'b0;
+      stc_resp <= STC_OKAY;
+      crd_wait <= 1'b0;
+      st_fail <= 1'b0;
+      ss_step <= SS_WAIT;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
+    end else if (res_en) begin
+      // Start the flow chosen at P4
+      hs_step <= HS_SNOOP;
+      ss_step <= SS_WAIT;
+      ms_step <= MS_SNOOP;
+      ms_done <= 1'b0;
+      case (res_act)
+        ACT_DATA:  ack_open <= 1'b1;
+        ACT_COMP: begin
+          f_drsp  <= 1'b1;
+          drsp_op <= DRSP_COMP;
+        end
+        ACT_SNP_SHARED, ACT_SNP_INV: begin
+          f_snp <= 1'b1;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= 1'b1;
+          udat_mask <= res_snp_mask;
+          udat_evb <= 1'b0;
+        end
+        ACT_FILL: begin
+          f_ar <= 1'b1;
+          f_ealloc <= res_vic_valid & res_vic_evb;
+          vic_pend <= res_vic_valid & res_vic_evb;
+          f_snp <= res_vic_valid & (|res_vic_mask);
+          snp_mask <= res_vic_mask;
+          snp_backinv <= 1'b1;
+          udat_open <= res_vic_valid & res_vic_evb & (|res_vic_mask);
+          udat_mask <= res_vic_mask;
+          udat_evb <= 1'b1;
+        end
+        ACT_SCRUB: f_srd <= 1'b1;
+        ACT_MNT_CLEAN, ACT_MNT_INV: begin
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= 1'b0;
+        end
+        ACT_MNT_FLUSH: begin
+          f_ealloc <= res_vic_evb;
+          vic_pend <= res_vic_evb;
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= res_vic_evb;
+        end
+        ACT_WB_GO: begin
+          f_drsp  <= 1'b1;
+          drsp_op <= DRSP_WB_GO;
+        end
+        ACT_WB_STALE: begin
+          f_drsp  <= 1'b1;
+          drsp_op <= DRSP_WB_STALE;
+        end
+
+        // Stash line operations
+        ACT_DEV_RD: begin
+          f_ar <= res_kind != RES_HIT;
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= 1'b0;
+        end
+        ACT_DEV_MEM: f_ealloc <= 1'b1;
+        ACT_STASH_HIT: begin
+          f_snp <= |res_snp_mask;
+          snp_mask <= res_snp_mask;
+          snp_backinv <= 1'b0;
+          udat_open <= |res_snp_mask;
+          udat_mask <= res_snp_mask;
+          udat_evb <= 1'b0;
+          if (full & ~(|res_snp_mask)) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b0;
+            ss_step <= SS_MERGE;
+          end
+        end
+        ACT_STASH_FILL: begin
+          // A whole line with no victim read to wait for goes straight to the array
+          if (full & ~(res_vic_valid & res_vic_evb)) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b0;
+            ss_step <= SS_MERGE;
+          end
+          f_ar <= ~full;
+          f_ealloc <= res_vic_valid & res_vic_evb;
+          vic_pend <= res_vic_valid & res_vic_evb;
+          f_snp <= res_vic_valid & (|res_vic_mask);
+          snp_mask <= res_vic_mask;
+          snp_backinv <= 1'b1;
+          udat_open <= res_vic_valid & res_vic_evb & (|res_vic_mask);
+          udat_mask <= res_vic_mask;
+          udat_evb <= 1'b1;
+        end
+        default: f_drsp <= 1'b0;
+      endcase
+    end else begin
+      // Outgoing messages
+      if (gnt_drsp) begin
+        f_drsp <= 1'b0;
+        if (drsp_op == DRSP_COMP) ack_open <= 1'b1;
+        if (drsp_op == DRSP_WB_GO) begin
+          udat_open <= 1'b1;
+          udat_mask <= core_bit;
+          udat_evb  <= 1'b0;
+        end
+      end
+      if (gnt_snp) begin
+        f_snp <= 1'b0;
+        snp_wait <= 1'b1;
+      end
+      if (gnt_ar) f_ar <= 1'b0;
+      if (gnt_ealloc) begin
+        f_ealloc <= 1'b0;
+        evb_have <= 1'b1;
+        evb_idx  <= ealloc_idx;
+      end
+      if (gnt_commit) f_commit <= 1'b0;
+      if (gnt_dat_rd) begin
+        if (f_vrd) begin
+          f_vrd <= 1'b0;
+          vrd_wait <= 1'b1;
+        end else if (f_srd) begin
+          f_srd <= 1'b0;
+          srd_wait <= 1'b1;
+        end else begin
+          f_crd <= 1'b0;
+          ack_open <= ~stash;
+          crd_wait <= stash;
+        end
+      end
+      if (gnt_buf) begin
+        f_buf <= 1'b0;
+        buf_busy <= 1'b1;
+      end
+      if (gnt_rbrel) f_rbrel <= 1'b0;
+      if (gnt_tag) begin
+        f_tag <= 1'b0;
+        tag_done <= 1'b1;
+      end
+
+      // Incoming completions
+      if (snp_done_en) begin
+        snp_wait <= 1'b0;
+        // Data announced where none was expected is ignored, so the tracker never waits for it
+        snp_data <= snp_done_data & (udat_open | udat_got);
+        snp_keep <= snp_done_keep;
+        if (~snp_done_data) udat_open <= 1'b0;
+      end
+      if (ack_en) ack_got <= 1'b1;
+      if (buf_wr_en & buf_wr_r) begin
+        r_got <= 1'b1;
+        r_err <= buf_wr_err;
+      end
+      if ((buf_wr_en & ~buf_wr_r) | evb_wr_en) begin
+        udat_got  <= 1'b1;
+        udat_open <= 1'b0;
+      end
+      if (buf_release) buf_busy <= 1'b0;
+      if (dout_acc & ~stash) ack_open <= 1'b1;
+      if (dout_acc & stash) ack_got <= 1'b1;
+      if (d4_core_en & crd_wait) begin
+        crd_wait <= 1'b0;
+        ack_got  <= 1'b1;
+      end
+      if (wr_done_en) arr_done <= 1'b1;
+      if (d4_bad_en) data_bad <= 1'b1;
+      if (d4_scrub_en & srd_wait) begin
+        srd_wait  <= 1'b0;
+        scrub_fix <= d4_scrub_fix;
+      end
+      if (d4_evb_en & vrd_wait) begin
+        vrd_wait <= 1'b0;
+        f_commit <= 1'b1;
+        commit_drop <= 1'b0;
+      end
+
+      // Victim data goes to the reserved eviction-buffer entry
+      if (run & vic_pend & evb_have & snp_complete) begin
+        vic_pend <= 1'b0;
+        if (snp_data) begin
+          f_commit <= 1'b1;
+          commit_drop <= 1'b0;
+        end else if (vic_dirty) begin
+          f_vrd <= 1'b1;
+        end else begin
+          f_commit <= 1'b1;
+          commit_drop <= 1'b1;
+        end
+      end
+
+      // Fill line to the array and the requester
+      if (run & is_fill & r_got & vic_clear & ~buf_issued) begin
+        f_buf <= 1'b1;
+        buf_issued <= 1'b1;
+        buf_to_arr <= ~r_err;
+        buf_to_dout <= 1'b1;
+      end
+
+      // Write-back data to the array
+      if (run & (act == ACT_WB_GO) & udat_got & ~buf_issued) begin
+        f_buf <= 1'b1;
+        buf_issued <= 1'b1;
+        buf_to_arr <= 1'b1;
+        buf_to_dout <= 1'b0;
+      end
+
+      // Device read miss: memory line straight to the device
+      if (run & (act == ACT_DEV_RD) & ~own & r_got & ~buf_issued) begin
+        f_buf <= 1'b1;
+        buf_issued <= 1'b1;
+        buf_to_arr <= 1'b0;
+        buf_to_dout <= 1'b1;
+      end
+
+      // Stash line operations
+      if (gnt_sdat) f_sdat <= 1'b0;
+      if (gnt_stc) f_stc <= 1'b0;
+      if (run & (act == ACT_DEV_MEM)) begin
+        case (ss_step)
+          SS_WAIT:
+          if (evb_have) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b1;
+            ss_step <= SS_EVB;
+          end
+          SS_EVB:
+          if (sdat_evb_en) begin
+            f_commit <= 1'b1;
+            commit_drop <= 1'b0;
+            ss_step <= SS_ANSWER;
+          end
+          SS_ANSWER:
+          if (~f_commit) begin
+            f_stc <= 1'b1;
+            stc_resp <= STC_OKAY;
+            ss_step <= SS_END;
+          end
+          default: ss_step <= SS_END;
+        endcase
+      end
+      if (run & stash_wr) begin
+        case (ss_step)
+          // Wait for the snoops, the victim and, for a partial miss, memory
+          SS_WAIT:
+          if (snp_complete & vic_done & ((act == ACT_STASH_HIT) | full | r_got)) begin
+            if ((act == ACT_STASH_FILL) & ~full & r_err) begin
+              st_fail <= 1'b1;
+              ss_step <= SS_FAIL;
+            end else if ((act == ACT_STASH_FILL) ? ~full : (snp_data & ~full)) begin
+              f_buf <= 1'b1;
+              buf_issued <= 1'b1;
+              buf_to_arr <= 1'b1;
+              buf_to_dout <= 1'b0;
+              ss_step <= SS_CORE;
+            end else begin
+              f_sdat <= 1'b1;
+              sdat_to_evb <= 1'b0;
+              ss_step <= SS_MERGE;
+            end
+          end
+          SS_CORE:
+          if (buf_quiet & arr_done) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b0;
+            ss_step <= SS_MERGE;
+          end
+          SS_MERGE:
+          if (mrg_done_en & snp_quiet & vic_quiet) begin
+            f_stc   <= 1'b1;
+            ss_step <= SS_END;
+          end else if (mrg_done_en) begin
+            ss_step <= SS_ANSWER;
+          end
+          SS_ANSWER:
+          if (snp_quiet & vic_quiet) begin
+            f_stc   <= 1'b1;
+            ss_step <= SS_END;
+          end
+
+          // The merge read failed: send the device bytes to memory alone
+          SS_FAIL:
+          if (vic_quiet) begin
+            f_ealloc <= 1'b1;
+            evb_have <= 1'b0;
+            ss_step  <= SS_EALLOC;
+          end
+          SS_EALLOC:
+          if (evb_have) begin
+            f_sdat <= 1'b1;
+            sdat_to_evb <= 1'b1;
+            ss_step <= SS_EVB;
+          end
+          SS_EVB:
+          if (sdat_evb_en) begin
+            f_commit <= 1'b1;
+            commit_drop <= 1'b0;
+            ss_step <= SS_BRESP;
+          end
+          SS_BRESP:
+          if (~f_commit & evb_free_valid & (evb_free_idx == evb_idx)) begin
+            f_stc <= 1'b1;
+            stc_resp <= evb_free_err ? STC_SLVERR : STC_OKAY;
+            ss_step <= SS_END;
+          end
+          default: ss_step <= SS_END;
+        endcase
+      end
+
+      // Snooped hit: store dirty data, then answer
+      if (run & (is_snoop | dev_rd_hit)) begin
+        case (hs_step)
+          HS_SNOOP:
+          if (snp_complete) begin
+            if (snp_data) begin
+              f_buf <= 1'b1;
+              buf_issued <= 1'b1;
+              buf_to_arr <= 1'b1;
+              buf_to_dout <= 1'b0;
+              hs_step <= HS_WRITE;
+            end else begin
+              hs_step <= HS_ANSWER;
+            end
+          end
+          HS_WRITE: if (buf_quiet & arr_done) hs_step <= HS_ANSWER;
+          HS_ANSWER: begin
+            if (upgrade_comp) begin
+              f_drsp  <= 1'b1;
+              drsp_op <= DRSP_COMP;
+              f_rbrel <= 1'b1;
+            end else begin
+              f_crd <= 1'b1;
+            end
+            hs_step <= HS_ACK;
+          end
+          default:  hs_step <= HS_ACK;
+        endcase
+      end
+
+      // Clean: store returned data in the array, then copy the line to the
+      // eviction buffer when it was dirty
+      if (run & (act == ACT_MNT_CLEAN) & ~ms_done) begin
+        case (ms_step)
+          MS_SNOOP:
+          if (snp_complete) begin
+            if (snp_data) begin
+              f_buf <= 1'b1;
+              buf_issued <= 1'b1;
+              buf_to_arr <= 1'b1;
+              buf_to_dout <= 1'b0;
+              ms_step <= MS_WRITE;
+            end else begin
+              ms_step <= MS_EVICT;
+            end
+          end
+          MS_WRITE: if (buf_quiet & arr_done) ms_step <= MS_EVICT;
+          MS_EVICT: begin
+            if (vic_dirty | snp_data) begin
+              f_ealloc <= 1'b1;
+              ms_step  <= MS_READ;
+            end else begin
+              ms_done <= 1'b1;
+            end
+          end
+          default:
+          if (evb_have & ~f_ealloc) begin
+            f_vrd   <= 1'b1;
+            ms_done <= 1'b1;
+          end
+        endcase
+      end
+
+      // Finish write once the flow is complete
+      if (run & flow_done & needs_fin & ~tag_done & ~f_tag & ~gnt_tag) f_tag <= 1'b1;
+    end
+  end
+
+endmodule
