@@ -30,3 +30,4 @@ slice/kl_trk_fin.v
 slice/kl_trk_flow.v
 slice/kl_trk_port.v
 slice/kl_trk_stash.v
+slice/kl_trk_step.v

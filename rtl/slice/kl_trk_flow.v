@@ -210,36 +210,23 @@ module kl_trk_flow #(
   // Stash requests
   output wire [LINE_W-1:0] evb_line;
   output wire rq_sdat;
-  output reg sdat_to_evb;
+  output wire sdat_to_evb;
   output wire rq_stc;
-  output reg [1:0] stc_resp;
-
-  localparam HS_W = 2;
-  localparam [HS_W-1:0] HS_SNOOP = 2'd0;
-  localparam [HS_W-1:0] HS_WRITE = 2'd1;
-  localparam [HS_W-1:0] HS_ANSWER = 2'd2;
-  localparam [HS_W-1:0] HS_ACK = 2'd3;
-
-  // Steps of a stash line operation
-  localparam SS_W = 4;
-  localparam [SS_W-1:0] SS_WAIT = 4'd0;
-  localparam [SS_W-1:0] SS_CORE = 4'd1;
-  localparam [SS_W-1:0] SS_MERGE = 4'd2;
-  localparam [SS_W-1:0] SS_EVB = 4'd3;
-  localparam [SS_W-1:0] SS_ANSWER = 4'd4;
-  localparam [SS_W-1:0] SS_END = 4'd5;
-  localparam [SS_W-1:0] SS_FAIL = 4'd6;
-  localparam [SS_W-1:0] SS_EALLOC = 4'd7;
-  localparam [SS_W-1:0] SS_BRESP = 4'd8;
-
-  // Steps of a clean
-  localparam MS_W = 2;
-  localparam [MS_W-1:0] MS_SNOOP = 2'd0;
-  localparam [MS_W-1:0] MS_WRITE = 2'd1;
-  localparam [MS_W-1:0] MS_EVICT = 2'd2;
-  localparam [MS_W-1:0] MS_READ = 2'd3;
+  output wire [1:0] stc_resp;
 
   reg [DDAT_OP_W-1:0] res_op;
+  wire buf_arr_go;
+  wire commit_go;
+  wire ealloc_go;
+  wire comp_go;
+  wire crd_go;
+  wire vrd_go;
+  wire hs_ack;
+  wire ss_end;
+  wire ms_done;
+  wire f_sdat;
+  wire f_stc;
+  wire st_fail;
   reg f_drsp;
   reg f_snp;
   reg snp_wait;
@@ -269,14 +256,7 @@ module kl_trk_flow #(
   reg f_srd;
   reg srd_wait;
   reg scrub_fix;
-  reg [HS_W-1:0] hs_step;
-  reg f_sdat;
-  reg f_stc;
   reg crd_wait;
-  reg st_fail;
-  reg [SS_W-1:0] ss_step;
-  reg [MS_W-1:0] ms_step;
-  reg ms_done;
 
   // Field views
   wire [NUM_CORES-1:0] core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core;
@@ -298,6 +278,64 @@ module kl_trk_flow #(
   wire is_mnt = (act == ACT_MNT_CLEAN) | (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH);
   wire snp_evict = snp_backinv | (act == ACT_MNT_FLUSH);
 
+  // Steps of snooped hits, device writes and cleans
+  kl_trk_step #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_step (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(active),
+      .run(run),
+      .retiring(retiring),
+      .res_en(res_en),
+      .res_act(res_act),
+      .res_snp_mask(res_snp_mask),
+      .res_vic_valid(res_vic_valid),
+      .res_vic_evb(res_vic_evb),
+      .act(act),
+      .own(own),
+      .full(full),
+      .upgrade_comp(upgrade_comp),
+      .vic_dirty(vic_dirty),
+      .snp_complete(snp_complete),
+      .snp_quiet(snp_quiet),
+      .snp_data(snp_data),
+      .vic_quiet(vic_quiet),
+      .vic_done(vic_done),
+      .buf_quiet(buf_quiet),
+      .arr_done(arr_done),
+      .r_got(r_got),
+      .r_err(r_err),
+      .evb_have(evb_have),
+      .evb_idx(evb_idx),
+      .f_ealloc(f_ealloc),
+      .f_commit(f_commit),
+      .evb_free_valid(evb_free_valid),
+      .evb_free_idx(evb_free_idx),
+      .evb_free_err(evb_free_err),
+      .mrg_done_en(mrg_done_en),
+      .sdat_evb_en(sdat_evb_en),
+      .gnt_sdat(gnt_sdat),
+      .gnt_stc(gnt_stc),
+      .buf_arr_go(buf_arr_go),
+      .commit_go(commit_go),
+      .ealloc_go(ealloc_go),
+      .comp_go(comp_go),
+      .crd_go(crd_go),
+      .vrd_go(vrd_go),
+      .hs_ack(hs_ack),
+      .ss_end(ss_end),
+      .ms_done(ms_done),
+      .f_sdat(f_sdat),
+      .sdat_to_evb(sdat_to_evb),
+      .f_stc(f_stc),
+      .stc_resp(stc_resp),
+      .st_fail(st_fail)
+  );
+
   // A shared read whose holder kept nothing gets the line exclusive
   wire kept_other = |(snp_keep & ~core_bit);
   assign data_op = ((act == ACT_SNP_SHARED) & ~kept_other) ? DDAT_DATA_E : res_op;
@@ -308,17 +346,17 @@ module kl_trk_flow #(
       ACT_DATA: flow_done = ack_got;
       ACT_COMP: flow_done = ~f_drsp & ack_got;
       ACT_SNP_SHARED, ACT_SNP_INV:
-      flow_done = (hs_step == HS_ACK) & ~f_drsp & ~f_crd & ~f_rbrel & ack_got;
+      flow_done = hs_ack & ~f_drsp & ~f_crd & ~f_rbrel & ack_got;
       ACT_FILL:
       flow_done = buf_issued & buf_quiet & (r_err | arr_done) & ack_got & vic_quiet & snp_quiet;
       ACT_WB_GO: flow_done = buf_issued & buf_quiet & arr_done;
       ACT_WB_STALE: flow_done = ~f_drsp;
       ACT_DEV_RD:
-      flow_done = own ? ((hs_step == HS_ACK) & ~f_crd & ack_got) :
+      flow_done = own ? (hs_ack & ~f_crd & ack_got) :
           (buf_issued & buf_quiet & ack_got);
-      ACT_DEV_MEM: flow_done = (ss_step == SS_END) & ~f_stc & ~f_commit;
+      ACT_DEV_MEM: flow_done = ss_end & ~f_stc & ~f_commit;
       ACT_STASH_HIT, ACT_STASH_FILL:
-      flow_done = (ss_step == SS_END) & ~f_stc & buf_quiet & vic_quiet & snp_quiet;
+      flow_done = ss_end & ~f_stc & buf_quiet & vic_quiet & snp_quiet;
       ACT_MNT_CLEAN: flow_done = ms_done & vic_quiet & buf_quiet;
       ACT_MNT_INV: flow_done = snp_complete;
       ACT_MNT_FLUSH: flow_done = vic_quiet & snp_complete;
@@ -425,16 +463,7 @@ module kl_trk_flow #(
       f_srd <= 1'b0;
       srd_wait <= 1'b0;
       scrub_fix <= 1'b0;
-      hs_step <= HS_SNOOP;
-      f_sdat <= 1'b0;
-      sdat_to_evb <= 1'b0;
-      f_stc <= 1'b0;
-      stc_resp <= STC_OKAY;
       crd_wait <= 1'b0;
-      st_fail <= 1'b0;
-      ss_step <= SS_WAIT;
-      ms_step <= MS_SNOOP;
-      ms_done <= 1'b0;
     end else if (~active | retiring) begin
       f_drsp <= 1'b0;
       f_snp <= 1'b0;
@@ -467,21 +496,9 @@ module kl_trk_flow #(
       f_srd <= 1'b0;
       srd_wait <= 1'b0;
       scrub_fix <= 1'b0;
-      hs_step <= HS_SNOOP;
-      f_sdat <= 1'b0;
-      f_stc <= 1'b0;
-      stc_resp <= STC_OKAY;
       crd_wait <= 1'b0;
-      st_fail <= 1'b0;
-      ss_step <= SS_WAIT;
-      ms_step <= MS_SNOOP;
-      ms_done <= 1'b0;
     end else if (res_en) begin
       // Start the flow chosen at P4
-      hs_step <= HS_SNOOP;
-      ss_step <= SS_WAIT;
-      ms_step <= MS_SNOOP;
-      ms_done <= 1'b0;
       case (res_act)
         ACT_DATA:  ack_open <= 1'b1;
         ACT_COMP: begin
@@ -553,19 +570,8 @@ module kl_trk_flow #(
           udat_open <= |res_snp_mask;
           udat_mask <= res_snp_mask;
           udat_evb <= 1'b0;
-          if (full & ~(|res_snp_mask)) begin
-            f_sdat <= 1'b1;
-            sdat_to_evb <= 1'b0;
-            ss_step <= SS_MERGE;
-          end
         end
         ACT_STASH_FILL: begin
-          // A whole line with no victim read to wait for goes straight to the array
-          if (full & ~(res_vic_valid & res_vic_evb)) begin
-            f_sdat <= 1'b1;
-            sdat_to_evb <= 1'b0;
-            ss_step <= SS_MERGE;
-          end
           f_ar <= ~full;
           f_ealloc <= res_vic_valid & res_vic_evb;
           vic_pend <= res_vic_valid & res_vic_evb;
@@ -697,162 +703,28 @@ module kl_trk_flow #(
         buf_to_dout <= 1'b1;
       end
 
-      // Stash line operations
-      if (gnt_sdat) f_sdat <= 1'b0;
-      if (gnt_stc) f_stc <= 1'b0;
-      if (run & (act == ACT_DEV_MEM)) begin
-        case (ss_step)
-          SS_WAIT:
-          if (evb_have) begin
-            f_sdat <= 1'b1;
-            sdat_to_evb <= 1'b1;
-            ss_step <= SS_EVB;
-          end
-          SS_EVB:
-          if (sdat_evb_en) begin
-            f_commit <= 1'b1;
-            commit_drop <= 1'b0;
-            ss_step <= SS_ANSWER;
-          end
-          SS_ANSWER:
-          if (~f_commit) begin
-            f_stc <= 1'b1;
-            stc_resp <= STC_OKAY;
-            ss_step <= SS_END;
-          end
-          default: ss_step <= SS_END;
-        endcase
+      // Requests raised by the step machines
+      if (buf_arr_go) begin
+        f_buf <= 1'b1;
+        buf_issued <= 1'b1;
+        buf_to_arr <= 1'b1;
+        buf_to_dout <= 1'b0;
       end
-      if (run & stash_wr) begin
-        case (ss_step)
-          // Wait for the snoops, the victim and, for a partial miss, memory
-          SS_WAIT:
-          if (snp_complete & vic_done & ((act == ACT_STASH_HIT) | full | r_got)) begin
-            if ((act == ACT_STASH_FILL) & ~full & r_err) begin
-              st_fail <= 1'b1;
-              ss_step <= SS_FAIL;
-            end else if ((act == ACT_STASH_FILL) ? ~full : (snp_data & ~full)) begin
-              f_buf <= 1'b1;
-              buf_issued <= 1'b1;
-              buf_to_arr <= 1'b1;
-              buf_to_dout <= 1'b0;
-              ss_step <= SS_CORE;
-            end else begin
-              f_sdat <= 1'b1;
-              sdat_to_evb <= 1'b0;
-              ss_step <= SS_MERGE;
-            end
-          end
-          SS_CORE:
-          if (buf_quiet & arr_done) begin
-            f_sdat <= 1'b1;
-            sdat_to_evb <= 1'b0;
-            ss_step <= SS_MERGE;
-          end
-          SS_MERGE:
-          if (mrg_done_en & snp_quiet & vic_quiet) begin
-            f_stc   <= 1'b1;
-            ss_step <= SS_END;
-          end else if (mrg_done_en) begin
-            ss_step <= SS_ANSWER;
-          end
-          SS_ANSWER:
-          if (snp_quiet & vic_quiet) begin
-            f_stc   <= 1'b1;
-            ss_step <= SS_END;
-          end
-
-          // The merge read failed: send the device bytes to memory alone
-          SS_FAIL:
-          if (vic_quiet) begin
-            f_ealloc <= 1'b1;
-            evb_have <= 1'b0;
-            ss_step  <= SS_EALLOC;
-          end
-          SS_EALLOC:
-          if (evb_have) begin
-            f_sdat <= 1'b1;
-            sdat_to_evb <= 1'b1;
-            ss_step <= SS_EVB;
-          end
-          SS_EVB:
-          if (sdat_evb_en) begin
-            f_commit <= 1'b1;
-            commit_drop <= 1'b0;
-            ss_step <= SS_BRESP;
-          end
-          SS_BRESP:
-          if (~f_commit & evb_free_valid & (evb_free_idx == evb_idx)) begin
-            f_stc <= 1'b1;
-            stc_resp <= evb_free_err ? STC_SLVERR : STC_OKAY;
-            ss_step <= SS_END;
-          end
-          default: ss_step <= SS_END;
-        endcase
+      if (commit_go) begin
+        f_commit <= 1'b1;
+        commit_drop <= 1'b0;
       end
-
-      // Snooped hit: store dirty data, then answer
-      if (run & (is_snoop | dev_rd_hit)) begin
-        case (hs_step)
-          HS_SNOOP:
-          if (snp_complete) begin
-            if (snp_data) begin
-              f_buf <= 1'b1;
-              buf_issued <= 1'b1;
-              buf_to_arr <= 1'b1;
-              buf_to_dout <= 1'b0;
-              hs_step <= HS_WRITE;
-            end else begin
-              hs_step <= HS_ANSWER;
-            end
-          end
-          HS_WRITE: if (buf_quiet & arr_done) hs_step <= HS_ANSWER;
-          HS_ANSWER: begin
-            if (upgrade_comp) begin
-              f_drsp  <= 1'b1;
-              drsp_op <= DRSP_COMP;
-              f_rbrel <= 1'b1;
-            end else begin
-              f_crd <= 1'b1;
-            end
-            hs_step <= HS_ACK;
-          end
-          default:  hs_step <= HS_ACK;
-        endcase
+      if (ealloc_go) begin
+        f_ealloc <= 1'b1;
+        evb_have <= 1'b0;
       end
-
-      // Clean: store returned data in the array, then copy the line to the
-      // eviction buffer when it was dirty
-      if (run & (act == ACT_MNT_CLEAN) & ~ms_done) begin
-        case (ms_step)
-          MS_SNOOP:
-          if (snp_complete) begin
-            if (snp_data) begin
-              f_buf <= 1'b1;
-              buf_issued <= 1'b1;
-              buf_to_arr <= 1'b1;
-              buf_to_dout <= 1'b0;
-              ms_step <= MS_WRITE;
-            end else begin
-              ms_step <= MS_EVICT;
-            end
-          end
-          MS_WRITE: if (buf_quiet & arr_done) ms_step <= MS_EVICT;
-          MS_EVICT: begin
-            if (vic_dirty | snp_data) begin
-              f_ealloc <= 1'b1;
-              ms_step  <= MS_READ;
-            end else begin
-              ms_done <= 1'b1;
-            end
-          end
-          default:
-          if (evb_have & ~f_ealloc) begin
-            f_vrd   <= 1'b1;
-            ms_done <= 1'b1;
-          end
-        endcase
+      if (comp_go) begin
+        f_drsp  <= 1'b1;
+        drsp_op <= DRSP_COMP;
+        f_rbrel <= 1'b1;
       end
+      if (crd_go) f_crd <= 1'b1;
+      if (vrd_go) f_vrd <= 1'b1;
 
       // Finish write once the flow is complete
       if (run & flow_done & needs_fin & ~tag_done & ~f_tag & ~gnt_tag) f_tag <= 1'b1;

@@ -3,6 +3,7 @@
 ../../../rtl/slice/kl_trk_entry.v
 ../../../rtl/slice/kl_trk_fin.v
 ../../../rtl/slice/kl_trk_flow.v
+../../../rtl/slice/kl_trk_step.v
 ../../../rtl/slice/kl_trk_chain.v
 ../../../rtl/slice/kl_trk_buf.v
 ../../../rtl/slice/kl_trk_stash.v
