@@ -26,8 +26,11 @@ slice/kl_trk.v
 slice/kl_trk_buf.v
 slice/kl_trk_chain.v
 slice/kl_trk_entry.v
+slice/kl_trk_err.v
 slice/kl_trk_fin.v
 slice/kl_trk_flow.v
 slice/kl_trk_port.v
+slice/kl_trk_req.v
 slice/kl_trk_stash.v
 slice/kl_trk_step.v
+slice/kl_trk_table.v

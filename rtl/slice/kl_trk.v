@@ -346,24 +346,18 @@ module kl_trk #(
   output wire [STC_W-1:0] slice_stc_flit;
 
   // Occupancy, retirement and errors
-  output reg trk_occ_dec_valid;
-  output reg [CLS_W-1:0] trk_occ_dec_cls;
+  output wire trk_occ_dec_valid;
+  output wire [CLS_W-1:0] trk_occ_dec_cls;
   output wire trk_retire_valid;
   output wire [TRK_W-1:0] trk_retire_idx;
-  output reg trk_err_valid;
-  output reg [ERR_TYPE_W-1:0] trk_err_type;
-  output reg [SET_W-1:0] trk_err_set;
-  output reg [WAY_W-1:0] trk_err_way;
-  output reg [LINE_W-1:0] trk_err_line;
-  output reg [ERR_SYN_W-1:0] trk_err_syn;
+  output wire trk_err_valid;
+  output wire [ERR_TYPE_W-1:0] trk_err_type;
+  output wire [SET_W-1:0] trk_err_set;
+  output wire [WAY_W-1:0] trk_err_way;
+  output wire [LINE_W-1:0] trk_err_line;
+  output wire [ERR_SYN_W-1:0] trk_err_syn;
 
-  localparam [TRK_NUM-1:0] ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
-  localparam DRSP_PW = DRSP_OP_W + MSG_RID_W + CORE_W;
-  localparam SNP_PW = SNP_OP_W + LINE_W + NUM_CORES + 1;
-  localparam COMMIT_PW = EVB_W + 1;
-  localparam DRD_PW = SET_W + WAY_W + DTAG_W;
   localparam BUF_PW = 3 + SET_W + WAY_W + DTAG_W;
-  localparam TAG_PW = SET_W + WAY_W + TE_DATA_W;
 
   // Not used here: allocation takes the pool's one-hot offer.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -372,29 +366,21 @@ module kl_trk #(
                          ursp_flit[URSP_DATA_BIT], fab_udat_flit[UDAT_SLICE_LSB+:MSG_SLICE_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Per-tracker state
+  // Tracker entries, pools and chains
   wire [TRK_NUM-1:0] active;
-  wire [TRK_NUM-1:0] own_valid;
-  wire [TRK_NUM*SET_W-1:0] set_all;
-  wire [TRK_NUM*WAY_W-1:0] own_way_all;
+  wire [TRK_NUM-1:0] own_valid = trk_own_valid;
+  wire [TRK_NUM*SET_W-1:0] set_all = trk_own_set;
+  wire [TRK_NUM*WAY_W-1:0] own_way_all = trk_own_way;
   wire [TRK_NUM*LINE_W-1:0] line_all;
-  wire [TRK_NUM*LINE_W-1:0] vic_line_all;
-  wire [TRK_NUM*OP_W-1:0] op_all;
-  wire [TRK_NUM*SRC_W-1:0] src_all;
   wire [TRK_NUM*CLS_W-1:0] cls_all;
   wire [TRK_NUM*CORE_W-1:0] core_all;
   wire [TRK_NUM*MSG_RID_W-1:0] rid_all;
-  wire [TRK_NUM*WAY_W-1:0] req_way_all;
-  wire [TRK_NUM-1:0] fresh;
-  wire [TRK_NUM-1:0] replay;
-  wire [TRK_NUM-1:0] reent_ready;
-  wire [TRK_NUM-1:0] block_want;
+  wire [TRK_NUM*SRC_W-1:0] src_all;
+  wire [TRK_NUM*EVB_W-1:0] evb_idx_all;
+  wire [TRK_NUM*LINE_W-1:0] evb_line_all;
   wire [TRK_NUM-1:0] udat_expect;
   wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all;
   wire [TRK_NUM-1:0] udat_evb;
-  wire [TRK_NUM*EVB_W-1:0] evb_idx_all;
-  wire [TRK_NUM-1:0] ack_expect;
-  wire [TRK_NUM*LINE_W-1:0] evb_line_all;
   wire [TRK_NUM*STQ_HANDLE_W-1:0] handle_all;
   wire [TRK_NUM-1:0] rq_sdat;
   wire [TRK_NUM-1:0] sdat_to_evb;
@@ -416,12 +402,17 @@ module kl_trk #(
   wire [TRK_NUM-1:0] rq_retire;
   wire [TRK_NUM-1:0] rq_rbrel;
 
-  wire [TRK_NUM*DRSP_PW-1:0] drsp_pay;
-  wire [TRK_NUM*SNP_PW-1:0] snp_pay;
-  wire [TRK_NUM*COMMIT_PW-1:0] commit_pay;
-  wire [TRK_NUM*DRD_PW-1:0] drd_pay;
-  wire [TRK_NUM*BUF_PW-1:0] buf_pay;
-  wire [TRK_NUM*TAG_PW-1:0] tag_pay;
+  wire [TRK_NUM*DRSP_OP_W-1:0] drsp_op_all;
+  wire [TRK_NUM*SNP_OP_W-1:0] snp_op_all;
+  wire [TRK_NUM*LINE_W-1:0] snp_line_all;
+  wire [TRK_NUM*NUM_CORES-1:0] snp_mask_all;
+  wire [TRK_NUM-1:0] snp_backinv_all;
+  wire [TRK_NUM-1:0] commit_drop_all;
+  wire [TRK_NUM*DDAT_OP_W-1:0] data_op_all;
+  wire [TRK_NUM-1:0] buf_to_arr_all;
+  wire [TRK_NUM-1:0] buf_to_dout_all;
+  wire [TRK_NUM-1:0] r_err_all;
+  wire [TRK_NUM*TE_DATA_W-1:0] fin_all;
 
   wire [TRK_NUM-1:0] gnt_drsp;
   wire [TRK_NUM-1:0] gnt_snp;
@@ -433,36 +424,10 @@ module kl_trk #(
   wire [TRK_NUM-1:0] gnt_tag;
   wire [TRK_NUM-1:0] retiring;
   wire [TRK_NUM-1:0] gnt_rbrel;
-  wire [TRK_NUM-1:0] reent_take;
-  wire [TRK_NUM-1:0] rechain;
-  wire [TRK_W-1:0] rechain_trk;
-  wire res_now;
 
-  // Completions decoded per tracker
-  wire [TRK_W-1:0] ack_trk = ursp_flit[URSP_TRK_LSB+:MSG_TRK_W];
-  wire ack_ok = ursp_ack_valid & ack_expect[ack_trk] &
-      (core_all[ack_trk*CORE_W+:CORE_W] == ursp_core);
-  wire [TRK_NUM-1:0] ack_bit = ack_ok ? (ONE << ack_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_W-1:0] d4_trk = dat_rsp_tag_d4[DT_TRK_LSB+:TRK_W];
-  wire d4_evb_kind = dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB;
-  wire d4_evb = dat_rsp_valid_d4 & d4_evb_kind;
-  wire [TRK_NUM-1:0] d4_evb_bit = d4_evb ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
-  wire d4_core_bad = dat_rsp_valid_d4 & dat_rsp_ue_d4 &
-      (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
-  wire [TRK_NUM-1:0] d4_bad_bit = d4_core_bad ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
-  wire d4_scrub = dat_rsp_valid_d4 & (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_SCRUB);
-  wire [TRK_NUM-1:0] d4_scrub_bit = d4_scrub ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
-  wire d4_scrub_fix = dat_rsp_ce_d4 & ~dat_rsp_ue_d4;
-  wire [TRK_NUM-1:0] snp_done_bit = snp_done_valid ? (ONE << snp_done_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] wr_done_bit = dat_wr_done_valid ? (ONE << dat_wr_done_trk) : {TRK_NUM{1'b0}};
-  wire d4_core = dat_rsp_valid_d4 & (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
-  wire [TRK_NUM-1:0] d4_core_bit = d4_core ? (ONE << d4_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] mrg_done_bit = dat_mrg_done_valid ? (ONE << dat_mrg_done_trk) :
-      {TRK_NUM{1'b0}};
+  wire ack_ok;
   wire sdat_evb_fire;
   wire [TRK_W-1:0] sdat_evb_trk;
-  wire [TRK_NUM-1:0] sdat_evb_bit = sdat_evb_fire ? (ONE << sdat_evb_trk) : {TRK_NUM{1'b0}};
-
   wire buf_wr_valid;
   wire [TRK_W-1:0] buf_wr_trk;
   wire buf_wr_r;
@@ -471,292 +436,29 @@ module kl_trk #(
   wire [TRK_W-1:0] evb_wr_done_trk;
   wire out_release_valid;
   wire dout_acc_valid;
-  wire [TRK_NUM-1:0] buf_wr_bit = buf_wr_valid ? (ONE << buf_wr_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] evb_wr_bit = evb_wr_done_valid ? (ONE << evb_wr_done_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] release_bit = out_release_valid ? (ONE << trk_dat_wr_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] dout_acc_bit = dout_acc_valid ? (ONE << trk_dat_wr_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] alloc_bit;
-  wire [TRK_NUM-1:0] offer_bit;
-  wire [TRK_NUM-1:0] res_bit = pipe_res_valid_p4 ? (ONE << pipe_res_trk_p4) : {TRK_NUM{1'b0}};
 
-  wire retire_own = own_valid[trk_retire_idx];
-  wire [SET_W-1:0] retire_set = set_all[trk_retire_idx*SET_W+:SET_W];
-
-  // Tracker entries
-  genvar t;
-  generate
-    for (t = 0; t < TRK_NUM; t = t + 1) begin : g_entry
-      wire [LINE_W-1:0] e_snp_line;
-      wire [NUM_CORES-1:0] e_snp_mask;
-      wire [SNP_OP_W-1:0] e_snp_op;
-      wire e_snp_backinv;
-      wire [DRSP_OP_W-1:0] e_drsp_op;
-      wire e_commit_drop;
-      wire [DDAT_OP_W-1:0] e_data_op;
-      wire e_buf_to_arr;
-      wire e_buf_to_dout;
-      wire e_r_err;
-      wire [TE_DATA_W-1:0] e_fin;
-      reg [DTAG_W-1:0] e_drd_tag;
-      reg [DTAG_W-1:0] e_dout_tag;
-
-      kl_trk_entry #(
-          .NUM_SLICES(NUM_SLICES),
-          .NUM_SETS  (NUM_SETS),
-          .NUM_WAYS  (NUM_WAYS),
-          .NUM_CORES (NUM_CORES)
-      ) u_entry (
-          .clk(clk),
-          .rst_n(rst_n),
-          .offer(offer_bit[t]),
-          .alloc_en(alloc_bit[t]),
-          .alloc_op(ing_alloc_op),
-          .alloc_src(ing_alloc_src),
-          .alloc_line(ing_alloc_line),
-          .alloc_cls(ing_alloc_cls),
-          .alloc_core(ing_alloc_core),
-          .alloc_rid(ing_alloc_rid),
-          .alloc_way(ing_alloc_way),
-          .alloc_full(stq_adm_full),
-          .reent_take(reent_take[t]),
-          .res_en(res_bit[t]),
-          .res_now(res_now),
-          .res_kind(pipe_res_kind_p4),
-          .res_act(pipe_res_act_p4),
-          .res_way(pipe_res_way_p4),
-          .res_entry(pipe_res_entry_p4),
-          .res_data_op(pipe_res_data_op_p4),
-          .res_snp_mask(pipe_res_snp_mask_p4),
-          .res_vic_valid(pipe_res_vic_valid_p4),
-          .res_vic_line(pipe_res_vic_line_p4),
-          .res_vic_dirty(pipe_res_vic_dirty_p4),
-          .res_vic_evb(pipe_res_vic_evb_p4),
-          .res_vic_mask(pipe_res_vic_mask_p4),
-          .res_pred(pipe_res_pred_p4),
-          .res_evb(pipe_res_evb_p4),
-          .rechain(rechain[t]),
-          .rechain_pred(rechain_trk),
-          .retire_valid(trk_retire_valid),
-          .retire_idx(trk_retire_idx),
-          .retire_own(retire_own),
-          .retire_set(retire_set),
-          .evb_free_valid(evb_free_valid),
-          .evb_free_idx(evb_free_idx),
-          .retiring(retiring[t]),
-          .gnt_drsp(gnt_drsp[t]),
-          .gnt_snp(gnt_snp[t]),
-          .gnt_ar(gnt_ar[t]),
-          .gnt_ealloc(gnt_ealloc[t]),
-          .ealloc_idx(evb_alloc_idx),
-          .gnt_commit(gnt_commit[t]),
-          .gnt_dat_rd(gnt_dat_rd[t]),
-          .gnt_buf(gnt_buf[t]),
-          .gnt_tag(gnt_tag[t]),
-          .gnt_rbrel(gnt_rbrel[t]),
-          .snp_done_en(snp_done_bit[t]),
-          .snp_done_data(snp_done_data),
-          .snp_done_keep(snp_done_keep),
-          .ack_en(ack_bit[t]),
-          .buf_wr_en(buf_wr_bit[t]),
-          .buf_wr_r(buf_wr_r),
-          .buf_wr_err(buf_wr_err),
-          .evb_wr_en(evb_wr_bit[t]),
-          .buf_release(release_bit[t]),
-          .dout_acc(dout_acc_bit[t]),
-          .wr_done_en(wr_done_bit[t]),
-          .d4_evb_en(d4_evb_bit[t]),
-          .d4_bad_en(d4_bad_bit[t]),
-          .d4_core_en(d4_core_bit[t]),
-          .mrg_done_en(mrg_done_bit[t]),
-          .sdat_evb_en(sdat_evb_bit[t]),
-          .gnt_sdat(gnt_sdat[t]),
-          .gnt_stc(gnt_stc[t]),
-          .evb_free_err(evb_free_err),
-          .d4_scrub_en(d4_scrub_bit[t]),
-          .d4_scrub_fix(d4_scrub_fix),
-          .dat_rd_scrub(dat_rd_scrub[t]),
-          .active(active[t]),
-          .own_valid(own_valid[t]),
-          .set(set_all[t*SET_W+:SET_W]),
-          .own_way(own_way_all[t*WAY_W+:WAY_W]),
-          .line(line_all[t*LINE_W+:LINE_W]),
-          .vic_line(vic_line_all[t*LINE_W+:LINE_W]),
-          .op(op_all[t*OP_W+:OP_W]),
-          .src(src_all[t*SRC_W+:SRC_W]),
-          .cls(cls_all[t*CLS_W+:CLS_W]),
-          .core(core_all[t*CORE_W+:CORE_W]),
-          .rid(rid_all[t*MSG_RID_W+:MSG_RID_W]),
-          .req_way(req_way_all[t*WAY_W+:WAY_W]),
-          .fresh(fresh[t]),
-          .replay(replay[t]),
-          .reent_ready(reent_ready[t]),
-          .block_want(block_want[t]),
-          .rq_drsp(rq_drsp[t]),
-          .drsp_op(e_drsp_op),
-          .rq_snp(rq_snp[t]),
-          .snp_op(e_snp_op),
-          .snp_line(e_snp_line),
-          .snp_mask(e_snp_mask),
-          .snp_backinv(e_snp_backinv),
-          .rq_ar(rq_ar[t]),
-          .rq_ealloc(rq_ealloc[t]),
-          .rq_commit(rq_commit[t]),
-          .commit_drop(e_commit_drop),
-          .evb_idx(evb_idx_all[t*EVB_W+:EVB_W]),
-          .rq_dat_rd(rq_dat_rd[t]),
-          .dat_rd_evb(dat_rd_evb[t]),
-          .data_op(e_data_op),
-          .rq_buf(rq_buf[t]),
-          .buf_to_arr(e_buf_to_arr),
-          .buf_to_dout(e_buf_to_dout),
-          .r_err(e_r_err),
-          .rq_tag(rq_tag[t]),
-          .fin_entry(e_fin),
-          .rq_retire(rq_retire[t]),
-          .rq_rbrel(rq_rbrel[t]),
-          .udat_expect(udat_expect[t]),
-          .udat_mask(udat_mask_all[t*NUM_CORES+:NUM_CORES]),
-          .udat_evb(udat_evb[t]),
-          .ack_expect(ack_expect[t]),
-          .evb_line(evb_line_all[t*LINE_W+:LINE_W]),
-          .rq_sdat(rq_sdat[t]),
-          .sdat_to_evb(sdat_to_evb[t]),
-          .rq_stc(rq_stc[t]),
-          .stc_resp(stc_resp_all[t*2+:2])
-      );
-
-      // Device reads go to the stash destination with the handle as RID
-      wire e_stash = src_all[t*SRC_W+:SRC_W] == SRC_STASH;
-      wire [DOUT_DEST_W-1:0] e_dest = e_stash ? DEST_STASH[DOUT_DEST_W-1:0] :
-          {{(DOUT_DEST_W - CORE_W) {1'b0}}, core_all[t*CORE_W+:CORE_W]};
-      wire [MSG_RID_W-1:0] e_rid = e_stash ? handle_all[t*STQ_HANDLE_W+:MSG_RID_W] :
-          rid_all[t*MSG_RID_W+:MSG_RID_W];
-
-      // Data-array request tags
-      always @* begin
-        e_drd_tag = {DTAG_W{1'b0}};
-        e_drd_tag[DT_TRK_LSB+:TRK_W] = t;
-        if (dat_rd_evb[t]) begin
-          e_drd_tag[DT_KIND_LSB+:DK_W] = DK_EVB;
-          e_drd_tag[DT_EVB_LSB+:EVB_W] = evb_idx_all[t*EVB_W+:EVB_W];
-        end else if (dat_rd_scrub[t]) begin
-          e_drd_tag[DT_KIND_LSB+:DK_W] = DK_SCRUB;
-        end else begin
-          e_drd_tag[DT_KIND_LSB+:DK_W] = DK_CORE;
-          e_drd_tag[DT_DEST_LSB+:DOUT_DEST_W] = e_dest;
-          e_drd_tag[DT_OP_BIT] = e_data_op;
-          e_drd_tag[DT_RID_LSB+:MSG_RID_W] = e_rid;
-          e_drd_tag[DT_HIT_BIT] = 1'b1;
-        end
-        e_dout_tag = {DTAG_W{1'b0}};
-        e_dout_tag[DT_KIND_LSB+:DK_W] = DK_TRK;
-        e_dout_tag[DT_TRK_LSB+:TRK_W] = t;
-        e_dout_tag[DT_DEST_LSB+:DOUT_DEST_W] = e_dest;
-        e_dout_tag[DT_OP_BIT] = e_data_op;
-        e_dout_tag[DT_RID_LSB+:MSG_RID_W] = e_rid;
-      end
-
-      assign drsp_pay[t*DRSP_PW+:DRSP_PW] = {
-        core_all[t*CORE_W+:CORE_W], rid_all[t*MSG_RID_W+:MSG_RID_W], e_drsp_op
-      };
-      assign snp_pay[t*SNP_PW+:SNP_PW] = {e_snp_backinv, e_snp_mask, e_snp_line, e_snp_op};
-      assign commit_pay[t*COMMIT_PW+:COMMIT_PW] = {e_commit_drop, evb_idx_all[t*EVB_W+:EVB_W]};
-      assign drd_pay[t*DRD_PW+:DRD_PW] = {
-        e_drd_tag, own_way_all[t*WAY_W+:WAY_W], set_all[t*SET_W+:SET_W]
-      };
-      assign buf_pay[t*BUF_PW+:BUF_PW] = {
-        e_dout_tag,
-        own_way_all[t*WAY_W+:WAY_W],
-        set_all[t*SET_W+:SET_W],
-        e_r_err,
-        e_buf_to_dout,
-        e_buf_to_arr
-      };
-      assign tag_pay[t*TAG_PW+:TAG_PW] = {
-        e_fin, own_way_all[t*WAY_W+:WAY_W], set_all[t*SET_W+:SET_W]
-      };
-    end
-  endgenerate
-
-  // Name the line of each array read for the error log: a victim read
-  // belongs to the tracker's victim line, any other read to its own line
-  assign trk_d4_line = d4_evb_kind ? vic_line_all[d4_trk*LINE_W+:LINE_W] :
-      line_all[d4_trk*LINE_W+:LINE_W];
-
-  // Flag maintenance and scrub line operations still running in the snoop pool
-  reg [TRK_SNP_NUM-1:0] mnt_running;
-  reg [TRK_SNP_NUM-1:0] scrub_running;
-  integer m;
-  always @* begin
-    for (m = 0; m < TRK_SNP_NUM; m = m + 1) begin
-      mnt_running[m] = active[TRK_SNP_BASE+m] & (src_all[(TRK_SNP_BASE+m)*SRC_W+:SRC_W] == SRC_MNT);
-      scrub_running[m] = active[TRK_SNP_BASE+m] &
-          (src_all[(TRK_SNP_BASE+m)*SRC_W+:SRC_W] == SRC_SCRUB);
-    end
-  end
-  assign trk_mnt_active = |mnt_running;
-  assign trk_scrub_active = |scrub_running;
-
-  assign trk_own_valid = own_valid;
-  assign trk_own_set = set_all;
-  assign trk_own_way = own_way_all;
-
-  // Pools, chains and re-entry
-  wire evb_take = trk_evb_alloc_valid & evb_alloc_ready;
-
-  kl_trk_chain #(
+  kl_trk_table #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
-  ) u_chain (
+  ) u_table (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_quota(cfg_quota),
-      .active(active),
-      .own_valid(own_valid),
-      .fresh(fresh),
-      .reent_ready(reent_ready),
-      .block_want(block_want),
-      .line_all(line_all),
-      .vic_line_all(vic_line_all),
-      .set_all(set_all),
-      .cls_all(cls_all),
-      .op_all(op_all),
-      .src_all(src_all),
-      .core_all(core_all),
-      .rid_all(rid_all),
-      .way_all(req_way_all),
-      .replay_all(replay),
-      .retiring(retiring),
-      .retire_valid(trk_retire_valid),
-      .retire_idx(trk_retire_idx),
-      .ing_alloc_valid(ing_alloc_valid),
-      .ing_alloc_pool(ing_alloc_pool),
-      .ing_alloc_cls(ing_alloc_cls),
-      .alloc_bit(alloc_bit),
-      .offer_bit(offer_bit),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
       .trk_cls_full(trk_cls_full),
-      .pipe_cmp_valid_p1(pipe_cmp_valid_p1),
-      .pipe_cmp_line_p1(pipe_cmp_line_p1),
-      .pipe_cmp_trk_p1(pipe_cmp_trk_p1),
-      .trk_cmp_hit_p2(trk_cmp_hit_p2),
-      .trk_cmp_pred_p2(trk_cmp_pred_p2),
-      .pipe_res_valid_p4(pipe_res_valid_p4),
-      .pipe_res_trk_p4(pipe_res_trk_p4),
-      .pipe_res_kind_p4(pipe_res_kind_p4),
-      .pipe_res_vic_valid_p4(pipe_res_vic_valid_p4),
-      .pipe_res_vic_line_p4(pipe_res_vic_line_p4),
-      .pipe_res_evb_p4(pipe_res_evb_p4),
-      .res_now(res_now),
-      .rechain(rechain),
-      .rechain_trk(rechain_trk),
-      .evb_take_valid(evb_take),
-      .evb_take_idx(evb_alloc_idx),
-      .evb_free_valid(evb_free_valid),
-      .evb_free_idx(evb_free_idx),
+      .ing_alloc_valid(ing_alloc_valid),
+      .ing_alloc_pool(ing_alloc_pool),
+      .ing_alloc_op(ing_alloc_op),
+      .ing_alloc_src(ing_alloc_src),
+      .ing_alloc_line(ing_alloc_line),
+      .ing_alloc_cls(ing_alloc_cls),
+      .ing_alloc_core(ing_alloc_core),
+      .ing_alloc_rid(ing_alloc_rid),
+      .ing_alloc_way(ing_alloc_way),
+      .stq_adm_full(stq_adm_full),
       .trk_reent_valid(trk_reent_valid),
       .trk_reent_trk(trk_reent_trk),
       .trk_reent_op(trk_reent_op),
@@ -768,250 +470,218 @@ module kl_trk #(
       .trk_reent_way(trk_reent_way),
       .trk_reent_replay(trk_reent_replay),
       .ing_reent_take(ing_reent_take),
-      .reent_take(reent_take),
       .trk_set_block_valid(trk_set_block_valid),
       .trk_set_block_set(trk_set_block_set),
-      .trk_set_block_trk(trk_set_block_trk)
+      .trk_set_block_trk(trk_set_block_trk),
+      .pipe_cmp_valid_p1(pipe_cmp_valid_p1),
+      .pipe_cmp_line_p1(pipe_cmp_line_p1),
+      .pipe_cmp_trk_p1(pipe_cmp_trk_p1),
+      .trk_cmp_hit_p2(trk_cmp_hit_p2),
+      .trk_cmp_pred_p2(trk_cmp_pred_p2),
+      .pipe_res_valid_p4(pipe_res_valid_p4),
+      .pipe_res_trk_p4(pipe_res_trk_p4),
+      .pipe_res_kind_p4(pipe_res_kind_p4),
+      .pipe_res_act_p4(pipe_res_act_p4),
+      .pipe_res_way_p4(pipe_res_way_p4),
+      .pipe_res_entry_p4(pipe_res_entry_p4),
+      .pipe_res_data_op_p4(pipe_res_data_op_p4),
+      .pipe_res_snp_mask_p4(pipe_res_snp_mask_p4),
+      .pipe_res_vic_valid_p4(pipe_res_vic_valid_p4),
+      .pipe_res_vic_line_p4(pipe_res_vic_line_p4),
+      .pipe_res_vic_dirty_p4(pipe_res_vic_dirty_p4),
+      .pipe_res_vic_evb_p4(pipe_res_vic_evb_p4),
+      .pipe_res_vic_mask_p4(pipe_res_vic_mask_p4),
+      .pipe_res_pred_p4(pipe_res_pred_p4),
+      .pipe_res_evb_p4(pipe_res_evb_p4),
+      .ursp_ack_valid(ursp_ack_valid),
+      .ack_trk(ursp_flit[URSP_TRK_LSB+:MSG_TRK_W]),
+      .ursp_core(ursp_core),
+      .ack_ok(ack_ok),
+      .dat_rsp_valid_d4(dat_rsp_valid_d4),
+      .dat_rsp_tag_d4(dat_rsp_tag_d4),
+      .dat_rsp_ue_d4(dat_rsp_ue_d4),
+      .dat_rsp_ce_d4(dat_rsp_ce_d4),
+      .trk_d4_line(trk_d4_line),
+      .dat_wr_done_valid(dat_wr_done_valid),
+      .dat_wr_done_trk(dat_wr_done_trk),
+      .dat_mrg_done_valid(dat_mrg_done_valid),
+      .dat_mrg_done_trk(dat_mrg_done_trk),
+      .snp_done_valid(snp_done_valid),
+      .snp_done_trk(snp_done_trk),
+      .snp_done_data(snp_done_data),
+      .snp_done_keep(snp_done_keep),
+      .evb_take_valid(trk_evb_alloc_valid & evb_alloc_ready),
+      .evb_alloc_idx(evb_alloc_idx),
+      .evb_free_valid(evb_free_valid),
+      .evb_free_idx(evb_free_idx),
+      .evb_free_err(evb_free_err),
+      .sdat_evb_fire(sdat_evb_fire),
+      .sdat_evb_trk(sdat_evb_trk),
+      .buf_wr_valid(buf_wr_valid),
+      .buf_wr_trk(buf_wr_trk),
+      .buf_wr_r(buf_wr_r),
+      .buf_wr_err(buf_wr_err),
+      .evb_wr_done_valid(evb_wr_done_valid),
+      .evb_wr_done_trk(evb_wr_done_trk),
+      .out_release_valid(out_release_valid),
+      .dout_acc_valid(dout_acc_valid),
+      .dat_wr_trk(trk_dat_wr_trk),
+      .gnt_drsp(gnt_drsp),
+      .gnt_snp(gnt_snp),
+      .gnt_ar(gnt_ar),
+      .gnt_ealloc(gnt_ealloc),
+      .gnt_commit(gnt_commit),
+      .gnt_dat_rd(gnt_dat_rd),
+      .gnt_buf(gnt_buf),
+      .gnt_tag(gnt_tag),
+      .retiring(retiring),
+      .gnt_rbrel(gnt_rbrel),
+      .gnt_sdat(gnt_sdat),
+      .gnt_stc(gnt_stc),
+      .trk_retire_valid(trk_retire_valid),
+      .trk_retire_idx(trk_retire_idx),
+      .trk_mnt_active(trk_mnt_active),
+      .trk_scrub_active(trk_scrub_active),
+      .active(active),
+      .trk_own_valid(trk_own_valid),
+      .trk_own_set(trk_own_set),
+      .trk_own_way(trk_own_way),
+      .line_all(line_all),
+      .cls_all(cls_all),
+      .core_all(core_all),
+      .rid_all(rid_all),
+      .src_all(src_all),
+      .evb_idx_all(evb_idx_all),
+      .evb_line_all(evb_line_all),
+      .udat_expect(udat_expect),
+      .udat_mask_all(udat_mask_all),
+      .udat_evb(udat_evb),
+      .rq_drsp(rq_drsp),
+      .rq_snp(rq_snp),
+      .rq_ar(rq_ar),
+      .rq_ealloc(rq_ealloc),
+      .rq_commit(rq_commit),
+      .rq_dat_rd(rq_dat_rd),
+      .dat_rd_evb(dat_rd_evb),
+      .dat_rd_scrub(dat_rd_scrub),
+      .rq_buf(rq_buf),
+      .rq_tag(rq_tag),
+      .rq_retire(rq_retire),
+      .rq_rbrel(rq_rbrel),
+      .rq_sdat(rq_sdat),
+      .rq_stc(rq_stc),
+      .drsp_op_all(drsp_op_all),
+      .snp_op_all(snp_op_all),
+      .snp_line_all(snp_line_all),
+      .snp_mask_all(snp_mask_all),
+      .snp_backinv_all(snp_backinv_all),
+      .commit_drop_all(commit_drop_all),
+      .data_op_all(data_op_all),
+      .buf_to_arr_all(buf_to_arr_all),
+      .buf_to_dout_all(buf_to_dout_all),
+      .r_err_all(r_err_all),
+      .fin_all(fin_all),
+      .sdat_to_evb(sdat_to_evb),
+      .stc_resp_all(stc_resp_all)
   );
 
-  // RSP down
-  wire [DRSP_PW-1:0] drsp_out;
-  wire [  TRK_W-1:0] drsp_trk;
-
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(DRSP_PW),
-      .SKID(1)
-  ) u_drsp (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_drsp),
-      .req_data(drsp_pay),
-      .ready(fab_drsp_ready),
-      .valid(slice_drsp_valid),
-      .trk(drsp_trk),
-      .data(drsp_out),
-      .grant(gnt_drsp)
-  );
-
-  assign slice_drsp_core = {{(4 - CORE_W) {1'b0}}, drsp_out[DRSP_OP_W+MSG_RID_W+:CORE_W]};
-  assign slice_drsp_flit[DRSP_OP_LSB+:DRSP_OP_W] = drsp_out[0+:DRSP_OP_W];
-  assign slice_drsp_flit[DRSP_RID_LSB+:MSG_RID_W] = drsp_out[DRSP_OP_W+:MSG_RID_W];
-  assign slice_drsp_flit[DRSP_SLICE_LSB+:MSG_SLICE_W] = cfg_slice_id;
-  assign slice_drsp_flit[DRSP_TRK_LSB+:MSG_TRK_W] = drsp_trk;
-
-  // Snoop jobs
-  wire [SNP_PW-1:0] snp_out;
-
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(SNP_PW)
-  ) u_snp_job (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_snp),
-      .req_data(snp_pay),
-      .ready(snp_job_ready),
-      .valid(trk_snp_job_valid),
-      .trk(trk_snp_job_trk),
-      .data(snp_out),
-      .grant(gnt_snp)
-  );
-
-  assign trk_snp_job_op = snp_out[0+:SNP_OP_W];
-  assign trk_snp_job_line = snp_out[SNP_OP_W+:LINE_W];
-  assign trk_snp_job_mask = snp_out[SNP_OP_W+LINE_W+:NUM_CORES];
-  assign trk_snp_job_backinv = snp_out[SNP_PW-1];
-
-  // Memory reads
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(LINE_W)
-  ) u_ar (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_ar),
-      .req_data(line_all),
-      .ready(axim_ar_ready),
-      .valid(trk_ar_valid),
-      .trk(trk_ar_id),
-      .data(trk_ar_line),
-      .grant(gnt_ar)
-  );
-
-  // Eviction-buffer reservations and commits
-  wire [TRK_W-1:0] ealloc_trk;
-
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(LINE_W)
-  ) u_ealloc (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_ealloc),
-      .req_data(evb_line_all),
-      .ready(evb_alloc_ready),
-      .valid(trk_evb_alloc_valid),
-      .trk(ealloc_trk),
-      .data(trk_evb_alloc_line),
-      .grant(gnt_ealloc)
-  );
-
-  wire [COMMIT_PW-1:0] commit_out;
-  wire [TRK_W-1:0] commit_trk;
-
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(COMMIT_PW)
-  ) u_commit (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_commit),
-      .req_data(commit_pay),
-      .ready(1'b1),
-      .valid(trk_evb_commit_valid),
-      .trk(commit_trk),
-      .data(commit_out),
-      .grant(gnt_commit)
-  );
-
-  assign trk_evb_commit_idx  = commit_out[0+:EVB_W];
-  assign trk_evb_commit_drop = commit_out[EVB_W];
-
-  // Array reads. Victim reads pause while victim snoop data waits for the
-  // eviction buffer, because that buffer gives its write port to D4 first.
+  // Request ports
   wire evb_fifo_busy;
-  wire [DRD_PW-1:0] drd_out;
-  wire [TRK_W-1:0] drd_trk;
-
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(DRD_PW)
-  ) u_dat_rd (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_dat_rd & ~(dat_rd_evb &{TRK_NUM{evb_fifo_busy}})),
-      .req_data(drd_pay),
-      .ready(dat_trk_rd_ready),
-      .valid(trk_dat_rd_valid),
-      .trk(drd_trk),
-      .data(drd_out),
-      .grant(gnt_dat_rd)
-  );
-
-  assign trk_dat_rd_set = drd_out[0+:SET_W];
-  assign trk_dat_rd_way = drd_out[SET_W+:WAY_W];
-  assign trk_dat_rd_tag = drd_out[SET_W+WAY_W+:DTAG_W];
-
-  // Buffer reads
   wire buf_rd_valid;
   wire buf_rd_ready;
   wire [TRK_W-1:0] buf_rd_trk;
   wire [BUF_PW-1:0] buf_rd_out;
 
-  kl_trk_port #(
+  kl_trk_req #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(BUF_PW)
-  ) u_buf_rd (
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_req (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rq_buf),
-      .req_data(buf_pay),
-      .ready(buf_rd_ready),
-      .valid(buf_rd_valid),
-      .trk(buf_rd_trk),
-      .data(buf_rd_out),
-      .grant(gnt_buf)
-  );
-
-  // Finish writes
-  wire [TAG_PW-1:0] tag_out;
-  wire [ TRK_W-1:0] tag_trk;
-
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(TAG_PW)
-  ) u_tag (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_tag),
-      .req_data(tag_pay),
-      .ready(tag_trk_wr_ready),
-      .valid(trk_tag_wr_valid),
-      .trk(tag_trk),
-      .data(tag_out),
-      .grant(gnt_tag)
-  );
-
-  assign trk_tag_wr_set   = tag_out[0+:SET_W];
-  assign trk_tag_wr_way   = tag_out[SET_W+:WAY_W];
-  assign trk_tag_wr_entry = tag_out[SET_W+WAY_W+:TE_DATA_W];
-
-  // Retirement, one per cycle
-  wire retire_out;
-
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(1)
-  ) u_retire (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_retire),
-      .req_data({TRK_NUM{1'b1}}),
-      .ready(1'b1),
-      .valid(trk_retire_valid),
-      .trk(trk_retire_idx),
-      .data(retire_out),
-      .grant(retiring)
-  );
-
-  // Return-buffer releases
-  wire rbrel_out;
-  wire [TRK_W-1:0] rbrel_trk;
-
-  kl_trk_port #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(1)
-  ) u_rbrel (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rq_rbrel),
-      .req_data({TRK_NUM{1'b1}}),
-      .ready(1'b1),
-      .valid(trk_rb_release),
-      .trk(rbrel_trk),
-      .data(rbrel_out),
-      .grant(gnt_rbrel)
+      .cfg_slice_id(cfg_slice_id),
+      .core_all(core_all),
+      .rid_all(rid_all),
+      .src_all(src_all),
+      .handle_all(handle_all),
+      .line_all(line_all),
+      .set_all(set_all),
+      .own_way_all(own_way_all),
+      .evb_idx_all(evb_idx_all),
+      .evb_line_all(evb_line_all),
+      .rq_drsp(rq_drsp),
+      .drsp_op_all(drsp_op_all),
+      .rq_snp(rq_snp),
+      .snp_op_all(snp_op_all),
+      .snp_line_all(snp_line_all),
+      .snp_mask_all(snp_mask_all),
+      .snp_backinv_all(snp_backinv_all),
+      .rq_ar(rq_ar),
+      .rq_ealloc(rq_ealloc),
+      .rq_commit(rq_commit),
+      .commit_drop_all(commit_drop_all),
+      .rq_dat_rd(rq_dat_rd),
+      .dat_rd_evb(dat_rd_evb),
+      .dat_rd_scrub(dat_rd_scrub),
+      .data_op_all(data_op_all),
+      .evb_fifo_busy(evb_fifo_busy),
+      .rq_buf(rq_buf),
+      .buf_to_arr_all(buf_to_arr_all),
+      .buf_to_dout_all(buf_to_dout_all),
+      .r_err_all(r_err_all),
+      .rq_tag(rq_tag),
+      .fin_all(fin_all),
+      .rq_retire(rq_retire),
+      .rq_rbrel(rq_rbrel),
+      .gnt_drsp(gnt_drsp),
+      .gnt_snp(gnt_snp),
+      .gnt_ar(gnt_ar),
+      .gnt_ealloc(gnt_ealloc),
+      .gnt_commit(gnt_commit),
+      .gnt_dat_rd(gnt_dat_rd),
+      .gnt_buf(gnt_buf),
+      .gnt_tag(gnt_tag),
+      .retiring(retiring),
+      .gnt_rbrel(gnt_rbrel),
+      .slice_drsp_valid(slice_drsp_valid),
+      .slice_drsp_core(slice_drsp_core),
+      .slice_drsp_flit(slice_drsp_flit),
+      .fab_drsp_ready(fab_drsp_ready),
+      .trk_snp_job_valid(trk_snp_job_valid),
+      .trk_snp_job_trk(trk_snp_job_trk),
+      .trk_snp_job_op(trk_snp_job_op),
+      .trk_snp_job_line(trk_snp_job_line),
+      .trk_snp_job_mask(trk_snp_job_mask),
+      .trk_snp_job_backinv(trk_snp_job_backinv),
+      .snp_job_ready(snp_job_ready),
+      .trk_ar_valid(trk_ar_valid),
+      .trk_ar_id(trk_ar_id),
+      .trk_ar_line(trk_ar_line),
+      .axim_ar_ready(axim_ar_ready),
+      .trk_evb_alloc_valid(trk_evb_alloc_valid),
+      .trk_evb_alloc_line(trk_evb_alloc_line),
+      .evb_alloc_ready(evb_alloc_ready),
+      .trk_evb_commit_valid(trk_evb_commit_valid),
+      .trk_evb_commit_idx(trk_evb_commit_idx),
+      .trk_evb_commit_drop(trk_evb_commit_drop),
+      .trk_dat_rd_valid(trk_dat_rd_valid),
+      .trk_dat_rd_set(trk_dat_rd_set),
+      .trk_dat_rd_way(trk_dat_rd_way),
+      .trk_dat_rd_tag(trk_dat_rd_tag),
+      .dat_trk_rd_ready(dat_trk_rd_ready),
+      .buf_rd_valid(buf_rd_valid),
+      .buf_rd_trk(buf_rd_trk),
+      .buf_rd_out(buf_rd_out),
+      .buf_rd_ready(buf_rd_ready),
+      .trk_tag_wr_valid(trk_tag_wr_valid),
+      .trk_tag_wr_set(trk_tag_wr_set),
+      .trk_tag_wr_way(trk_tag_wr_way),
+      .trk_tag_wr_entry(trk_tag_wr_entry),
+      .tag_trk_wr_ready(tag_trk_wr_ready),
+      .trk_retire_valid(trk_retire_valid),
+      .trk_retire_idx(trk_retire_idx),
+      .trk_rb_release(trk_rb_release)
   );
 
   // Stash store, device line reads and completions
@@ -1142,99 +812,39 @@ module kl_trk #(
       .dout_acc_valid(dout_acc_valid)
   );
 
-  // A failed fill returns its way to invalid
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_occ_dec_valid <= 1'b0;
-      trk_occ_dec_cls   <= {CLS_W{1'b0}};
-    end else begin
-      trk_occ_dec_valid <= mem_err_valid & own_valid[mem_err_trk];
-      trk_occ_dec_cls   <= cls_all[mem_err_trk*CLS_W+:CLS_W];
-    end
-  end
-
-  // Error events wait one deep per source and leave one per cycle
-  reg mem_pend;
-  reg [TRK_W-1:0] mem_pend_trk;
-  reg [1:0] mem_pend_resp;
-  reg ack_pend;
-  reg [TRK_W-1:0] ack_pend_trk;
-  reg [CORE_W-1:0] ack_pend_core;
-  reg udat_pend;
-  reg [TRK_W-1:0] udat_pend_trk;
-  reg [CORE_W-1:0] udat_pend_core;
-
+  // Occupancy returns and error log
   wire ack_err = ursp_ack_valid & ~ack_ok;
 
-  // Syndromes: the protocol kind and the core, or the read response. The
-  // memory master passes only an error flag, so a failed read is logged as
-  // SLVERR whether memory answered SLVERR or DECERR.
-  localparam [3:0] PROTO_COMP_ACK = 4'd2;
-  localparam [3:0] PROTO_DAT_UP = 4'd4;
-  wire [ERR_SYN_W-1:0] ack_syn = {{(4 - CORE_W) {1'b0}}, ack_pend_core, PROTO_COMP_ACK};
-  wire [ERR_SYN_W-1:0] udat_syn = {{(4 - CORE_W) {1'b0}}, udat_pend_core, PROTO_DAT_UP};
-  wire send_mem = mem_pend;
-  wire send_ack = ack_pend & ~mem_pend;
-  wire send_udat = udat_pend & ~mem_pend & ~ack_pend;
-  wire [TRK_W-1:0] err_trk = send_mem ? mem_pend_trk : (send_ack ? ack_pend_trk : udat_pend_trk);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mem_pend <= 1'b0;
-      mem_pend_trk <= {TRK_W{1'b0}};
-      mem_pend_resp <= 2'd0;
-      ack_pend <= 1'b0;
-      ack_pend_trk <= {TRK_W{1'b0}};
-      ack_pend_core <= {CORE_W{1'b0}};
-      udat_pend <= 1'b0;
-      udat_pend_trk <= {TRK_W{1'b0}};
-      udat_pend_core <= {CORE_W{1'b0}};
-    end else begin
-      if (mem_err_valid) begin
-        mem_pend <= 1'b1;
-        mem_pend_trk <= mem_err_trk;
-        mem_pend_resp <= mem_err_resp;
-      end else if (send_mem) begin
-        mem_pend <= 1'b0;
-      end
-      if (ack_err) begin
-        ack_pend <= 1'b1;
-        ack_pend_trk <= ack_trk;
-        ack_pend_core <= ursp_core;
-      end else if (send_ack) begin
-        ack_pend <= 1'b0;
-      end
-      if (udat_err_valid) begin
-        udat_pend <= 1'b1;
-        udat_pend_trk <= udat_err_trk;
-        udat_pend_core <= udat_err_core;
-      end else if (send_udat) begin
-        udat_pend <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_err_valid <= 1'b0;
-      trk_err_type  <= ERR_NONE;
-      trk_err_set   <= {SET_W{1'b0}};
-      trk_err_way   <= {WAY_W{1'b0}};
-      trk_err_line  <= {LINE_W{1'b0}};
-      trk_err_syn   <= {ERR_SYN_W{1'b0}};
-    end else begin
-      trk_err_valid <= send_mem | send_ack | send_udat;
-      trk_err_type <= send_mem ? ERR_MEM_RD : ERR_PROTOCOL;
-      trk_err_set <= send_mem ? set_all[err_trk*SET_W+:SET_W] : {SET_W{1'b0}};
-      trk_err_way <= send_mem ? own_way_all[err_trk*WAY_W+:WAY_W] : {WAY_W{1'b0}};
-      trk_err_line <= send_mem ? line_all[err_trk*LINE_W+:LINE_W] : {LINE_W{1'b0}};
-      trk_err_syn   <= send_mem ? {{(ERR_SYN_W - 2) {1'b0}}, mem_pend_resp} : (send_ack ? ack_syn : udat_syn);
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_outputs = ^{unused_inputs, ealloc_trk, commit_trk, drd_trk, tag_trk, retire_out, handle_all,
-                          rbrel_out, rbrel_trk};
-  /* verilator lint_on UNUSEDSIGNAL */
+  kl_trk_err #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .own_valid(own_valid),
+      .cls_all(cls_all),
+      .set_all(set_all),
+      .own_way_all(own_way_all),
+      .line_all(line_all),
+      .mem_err_valid(mem_err_valid),
+      .mem_err_trk(mem_err_trk),
+      .mem_err_resp(mem_err_resp),
+      .ack_err(ack_err),
+      .ack_trk(ursp_flit[URSP_TRK_LSB+:MSG_TRK_W]),
+      .ack_core(ursp_core),
+      .udat_err_valid(udat_err_valid),
+      .udat_err_trk(udat_err_trk),
+      .udat_err_core(udat_err_core),
+      .trk_occ_dec_valid(trk_occ_dec_valid),
+      .trk_occ_dec_cls(trk_occ_dec_cls),
+      .trk_err_valid(trk_err_valid),
+      .trk_err_type(trk_err_type),
+      .trk_err_set(trk_err_set),
+      .trk_err_way(trk_err_way),
+      .trk_err_line(trk_err_line),
+      .trk_err_syn(trk_err_syn)
+  );
 
 endmodule

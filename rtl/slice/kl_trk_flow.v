@@ -345,15 +345,13 @@ module kl_trk_flow #(
     case (act)
       ACT_DATA: flow_done = ack_got;
       ACT_COMP: flow_done = ~f_drsp & ack_got;
-      ACT_SNP_SHARED, ACT_SNP_INV:
-      flow_done = hs_ack & ~f_drsp & ~f_crd & ~f_rbrel & ack_got;
+      ACT_SNP_SHARED, ACT_SNP_INV: flow_done = hs_ack & ~f_drsp & ~f_crd & ~f_rbrel & ack_got;
       ACT_FILL:
       flow_done = buf_issued & buf_quiet & (r_err | arr_done) & ack_got & vic_quiet & snp_quiet;
       ACT_WB_GO: flow_done = buf_issued & buf_quiet & arr_done;
       ACT_WB_STALE: flow_done = ~f_drsp;
       ACT_DEV_RD:
-      flow_done = own ? (hs_ack & ~f_crd & ack_got) :
-          (buf_issued & buf_quiet & ack_got);
+      flow_done = own ? (hs_ack & ~f_crd & ack_got) : (buf_issued & buf_quiet & ack_got);
       ACT_DEV_MEM: flow_done = ss_end & ~f_stc & ~f_commit;
       ACT_STASH_HIT, ACT_STASH_FILL:
       flow_done = ss_end & ~f_stc & buf_quiet & vic_quiet & snp_quiet;

@@ -285,7 +285,7 @@ module kl_trk_step #(
           crd_go  = ~upgrade_comp;
           hs_next = HS_ACK;
         end
-        default: hs_next = HS_ACK;
+        default:  hs_next = HS_ACK;
       endcase
     end
 

@@ -35,3 +35,13 @@ TEST_TARGETS += test-trk-error-log
 
 test-trk-error-log:
 	$(call sim_run,trk-error-log,$(TRK_LOG_F),tb_kl_trk,41,+test=proto)
+
+# Device writes and reads through the stash flows of the trackers
+TRK_STASH_F := dv/unit/trk/trk_stash.f
+
+TEST_TARGETS += test-trk-stash
+
+.PHONY: test-trk-stash
+
+test-trk-stash:
+	$(call sim_run,trk-stash,$(TRK_STASH_F),tb_kl_trk_stash,42,+test=stash)

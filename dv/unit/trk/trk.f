@@ -4,6 +4,9 @@
 ../../../rtl/slice/kl_trk_fin.v
 ../../../rtl/slice/kl_trk_flow.v
 ../../../rtl/slice/kl_trk_step.v
+../../../rtl/slice/kl_trk_err.v
+../../../rtl/slice/kl_trk_req.v
+../../../rtl/slice/kl_trk_table.v
 ../../../rtl/slice/kl_trk_chain.v
 ../../../rtl/slice/kl_trk_buf.v
 ../../../rtl/slice/kl_trk_stash.v

@@ -1,0 +1,1147 @@
+// Tracker stash flow testbench
+
+module tb_kl_trk_stash;
+
+  import kl_trk_tb_pkg::*;
+
+  logic clk = 0;
+  always #1 clk = ~clk;
+
+  kl_trk_tb_if #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) tif (
+      .clk(clk)
+  );
+
+  // Snoop jobs pass between the two units
+  logic trk_snp_job_valid;
+  logic [TRK_W-1:0] trk_snp_job_trk;
+  logic [SNP_OP_W-1:0] trk_snp_job_op;
+  logic [LINE_W-1:0] trk_snp_job_line;
+  logic [NUM_CORES-1:0] trk_snp_job_mask;
+  logic trk_snp_job_backinv;
+  logic snp_job_ready;
+  logic snp_done_valid;
+  logic [TRK_W-1:0] snp_done_trk;
+  logic snp_done_data;
+  logic [NUM_CORES-1:0] snp_done_keep;
+  logic [SET_W-1:0] snp_err_set;
+  logic [WAY_W-1:0] snp_err_way;
+
+  // Stash ports
+  logic [STQ_HANDLE_W-1:0] stq_adm_handle;
+  logic stq_adm_full;
+  logic [LINE_BYTES-1:0] stq_adm_strb;
+  logic [LINE_BITS-1:0] stq_adm_data;
+  logic slice_stc_valid;
+  logic [STC_W-1:0] slice_stc_flit;
+  logic trk_mrg_valid;
+  logic [SET_W-1:0] trk_mrg_set;
+  logic [WAY_W-1:0] trk_mrg_way;
+  logic [TRK_W-1:0] trk_mrg_trk;
+  logic trk_mrg_full;
+  logic [LINE_BYTES-1:0] trk_mrg_strb;
+  logic [LINE_BITS-1:0] trk_mrg_data;
+  logic dat_mrg_ready;
+  logic dat_mrg_done_valid;
+  logic [TRK_W-1:0] dat_mrg_done_trk;
+  logic [LINE_BYTES-1:0] trk_evb_wr_strb;
+  logic evb_free_err;
+
+  wire ursp_is_ack = tif.fab_ursp_flit[URSP_OP_LSB] == URSP_COMP_ACK;
+  wire ursp_ack_valid = tif.fab_ursp_valid & ursp_is_ack;
+  wire ursp_snp_valid = tif.fab_ursp_valid & ~ursp_is_ack;
+
+  kl_trk #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_trk (
+      .clk                  (clk),
+      .rst_n                (tif.rst_n),
+      .cfg_slice_id         (3'd1),
+      .cfg_quota            (tif.cfg_quota),
+      .trk_free_valid       (tif.trk_free_valid),
+      .trk_free_idx         (tif.trk_free_idx),
+      .trk_cls_full         (tif.trk_cls_full),
+      .ing_alloc_valid      (tif.ing_alloc_valid),
+      .ing_alloc_trk        (tif.ing_alloc_trk),
+      .ing_alloc_pool       (tif.ing_alloc_pool),
+      .ing_alloc_op         (tif.ing_alloc_op),
+      .ing_alloc_src        (tif.ing_alloc_src),
+      .ing_alloc_line       (tif.ing_alloc_line),
+      .ing_alloc_cls        (tif.ing_alloc_cls),
+      .ing_alloc_core       (tif.ing_alloc_core),
+      .ing_alloc_rid        (tif.ing_alloc_rid),
+      .ing_alloc_way        (tif.ing_alloc_way),
+      .trk_reent_valid      (tif.trk_reent_valid),
+      .trk_reent_trk        (tif.trk_reent_trk),
+      .trk_reent_op         (tif.trk_reent_op),
+      .trk_reent_src        (tif.trk_reent_src),
+      .trk_reent_line       (tif.trk_reent_line),
+      .trk_reent_cls        (tif.trk_reent_cls),
+      .trk_reent_core       (tif.trk_reent_core),
+      .trk_reent_rid        (tif.trk_reent_rid),
+      .trk_reent_way        (tif.trk_reent_way),
+      .trk_reent_replay     (tif.trk_reent_replay),
+      .ing_reent_take       (tif.ing_reent_take),
+      .trk_set_block_valid  (tif.trk_set_block_valid),
+      .trk_set_block_set    (tif.trk_set_block_set),
+      .trk_set_block_trk    (tif.trk_set_block_trk),
+      .pipe_cmp_valid_p1    (tif.pipe_cmp_valid_p1),
+      .pipe_cmp_line_p1     (tif.pipe_cmp_line_p1),
+      .pipe_cmp_trk_p1      (tif.pipe_cmp_trk_p1),
+      .trk_cmp_hit_p2       (tif.trk_cmp_hit_p2),
+      .trk_cmp_pred_p2      (tif.trk_cmp_pred_p2),
+      .trk_own_valid        (tif.trk_own_valid),
+      .trk_own_set          (tif.trk_own_set),
+      .trk_own_way          (tif.trk_own_way),
+      .pipe_res_valid_p4    (tif.pipe_res_valid_p4),
+      .pipe_res_trk_p4      (tif.pipe_res_trk_p4),
+      .pipe_res_kind_p4     (tif.pipe_res_kind_p4),
+      .pipe_res_act_p4      (tif.pipe_res_act_p4),
+      .pipe_res_way_p4      (tif.pipe_res_way_p4),
+      .pipe_res_entry_p4    (tif.pipe_res_entry_p4),
+      .pipe_res_data_op_p4  (tif.pipe_res_data_op_p4),
+      .pipe_res_snp_mask_p4 (tif.pipe_res_snp_mask_p4),
+      .pipe_res_vic_valid_p4(tif.pipe_res_vic_valid_p4),
+      .pipe_res_vic_line_p4 (tif.pipe_res_vic_line_p4),
+      .pipe_res_vic_dirty_p4(tif.pipe_res_vic_dirty_p4),
+      .pipe_res_vic_evb_p4  (tif.pipe_res_vic_evb_p4),
+      .pipe_res_vic_mask_p4 (tif.pipe_res_vic_mask_p4),
+      .pipe_res_vic_cls_p4  (tif.pipe_res_vic_cls_p4),
+      .pipe_res_pred_p4     (tif.pipe_res_pred_p4),
+      .pipe_res_evb_p4      (tif.pipe_res_evb_p4),
+      .ursp_ack_valid       (ursp_ack_valid),
+      .ursp_flit            (tif.fab_ursp_flit),
+      .ursp_core            (tif.fab_ursp_core),
+      .fab_udat_valid       (tif.fab_udat_valid),
+      .fab_udat_flit        (tif.fab_udat_flit),
+      .fab_udat_core        (tif.fab_udat_core),
+      .slice_drsp_valid     (tif.slice_drsp_valid),
+      .slice_drsp_core      (tif.slice_drsp_core),
+      .slice_drsp_flit      (tif.slice_drsp_flit),
+      .fab_drsp_ready       (tif.fab_drsp_ready),
+      .trk_tag_wr_valid     (tif.trk_tag_wr_valid),
+      .trk_tag_wr_set       (tif.trk_tag_wr_set),
+      .trk_tag_wr_way       (tif.trk_tag_wr_way),
+      .trk_tag_wr_entry     (tif.trk_tag_wr_entry),
+      .tag_trk_wr_ready     (tif.tag_trk_wr_ready),
+      .trk_dat_rd_valid     (tif.trk_dat_rd_valid),
+      .trk_dat_rd_set       (tif.trk_dat_rd_set),
+      .trk_dat_rd_way       (tif.trk_dat_rd_way),
+      .trk_dat_rd_tag       (tif.trk_dat_rd_tag),
+      .dat_trk_rd_ready     (tif.dat_trk_rd_ready),
+      .trk_dat_wr_valid     (tif.trk_dat_wr_valid),
+      .trk_dat_wr_set       (tif.trk_dat_wr_set),
+      .trk_dat_wr_way       (tif.trk_dat_wr_way),
+      .trk_dat_wr_trk       (tif.trk_dat_wr_trk),
+      .trk_dat_wr_data      (tif.trk_dat_wr_data),
+      .dat_trk_wr_ready     (tif.dat_trk_wr_ready),
+      .dat_wr_done_valid    (tif.dat_wr_done_valid),
+      .dat_wr_done_trk      (tif.dat_wr_done_trk),
+      .trk_mrg_valid        (trk_mrg_valid),
+      .trk_mrg_set          (trk_mrg_set),
+      .trk_mrg_way          (trk_mrg_way),
+      .trk_mrg_trk          (trk_mrg_trk),
+      .trk_mrg_full         (trk_mrg_full),
+      .trk_mrg_strb         (trk_mrg_strb),
+      .trk_mrg_data         (trk_mrg_data),
+      .dat_mrg_ready        (dat_mrg_ready),
+      .dat_mrg_done_valid   (dat_mrg_done_valid),
+      .dat_mrg_done_trk     (dat_mrg_done_trk),
+      .dat_rsp_valid_d4     (tif.dat_rsp_valid_d4),
+      .dat_rsp_tag_d4       (tif.dat_rsp_tag_d4),
+      .dat_rsp_ue_d4        (tif.dat_rsp_ue_d4),
+      .dat_rsp_ce_d4        (1'b0),
+      .trk_d4_line          (tif.trk_d4_line),
+      .trk_mnt_active       (),
+      .trk_scrub_active     (),
+      .trk_dout_valid       (tif.trk_dout_valid),
+      .trk_dout_tag         (tif.trk_dout_tag),
+      .trk_dout_data        (tif.trk_dout_data),
+      .trk_dout_err         (tif.trk_dout_err),
+      .dout_trk_ready       (tif.dout_trk_ready),
+      .trk_rb_release       (tif.trk_rb_release),
+      .trk_snp_job_valid    (trk_snp_job_valid),
+      .trk_snp_job_trk      (trk_snp_job_trk),
+      .trk_snp_job_op       (trk_snp_job_op),
+      .trk_snp_job_line     (trk_snp_job_line),
+      .trk_snp_job_mask     (trk_snp_job_mask),
+      .trk_snp_job_backinv  (trk_snp_job_backinv),
+      .snp_job_ready        (snp_job_ready),
+      .snp_done_valid       (snp_done_valid),
+      .snp_done_trk         (snp_done_trk),
+      .snp_done_data        (snp_done_data),
+      .snp_done_keep        (snp_done_keep),
+      .trk_ar_valid         (tif.trk_ar_valid),
+      .trk_ar_id            (tif.trk_ar_id),
+      .trk_ar_line          (tif.trk_ar_line),
+      .axim_ar_ready        (tif.axim_ar_ready),
+      .axim_r_valid         (tif.axim_r_valid),
+      .axim_r_id            (tif.axim_r_id),
+      .axim_r_beat          (tif.axim_r_beat),
+      .axim_r_data          (tif.axim_r_data),
+      .axim_r_err           (tif.axim_r_err),
+      .axim_r_resp          (tif.axim_r_resp),
+      .trk_evb_alloc_valid  (tif.trk_evb_alloc_valid),
+      .trk_evb_alloc_line   (tif.trk_evb_alloc_line),
+      .evb_alloc_ready      (tif.evb_alloc_ready),
+      .evb_alloc_idx        (tif.evb_alloc_idx),
+      .trk_evb_wr_valid     (tif.trk_evb_wr_valid),
+      .trk_evb_wr_idx       (tif.trk_evb_wr_idx),
+      .trk_evb_wr_data      (tif.trk_evb_wr_data),
+      .trk_evb_wr_strb      (trk_evb_wr_strb),
+      .evb_trk_wr_ready     (tif.evb_trk_wr_ready),
+      .trk_evb_commit_valid (tif.trk_evb_commit_valid),
+      .trk_evb_commit_idx   (tif.trk_evb_commit_idx),
+      .trk_evb_commit_drop  (tif.trk_evb_commit_drop),
+      .evb_free_valid       (tif.evb_free_valid),
+      .evb_free_idx         (tif.evb_free_idx),
+      .evb_free_err         (evb_free_err),
+      .stq_adm_handle       (stq_adm_handle),
+      .stq_adm_full         (stq_adm_full),
+      .stq_adm_strb         (stq_adm_strb),
+      .stq_adm_data         (stq_adm_data),
+      .slice_stc_valid      (slice_stc_valid),
+      .slice_stc_flit       (slice_stc_flit),
+      .trk_occ_dec_valid    (tif.trk_occ_dec_valid),
+      .trk_occ_dec_cls      (tif.trk_occ_dec_cls),
+      .trk_retire_valid     (tif.trk_retire_valid),
+      .trk_retire_idx       (tif.trk_retire_idx),
+      .trk_err_valid        (tif.trk_err_valid),
+      .trk_err_type         (tif.trk_err_type),
+      .trk_err_set          (tif.trk_err_set),
+      .trk_err_way          (tif.trk_err_way),
+      .trk_err_line         (tif.trk_err_line),
+      .trk_err_syn          (tif.trk_err_syn)
+  );
+
+  kl_snp #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_snp (
+      .clk                (clk),
+      .rst_n              (tif.rst_n),
+      .cfg_slice_id       (3'd1),
+      .trk_snp_job_valid  (trk_snp_job_valid),
+      .trk_snp_job_trk    (trk_snp_job_trk),
+      .trk_snp_job_op     (trk_snp_job_op),
+      .trk_snp_job_line   (trk_snp_job_line),
+      .trk_snp_job_mask   (trk_snp_job_mask),
+      .trk_snp_job_backinv(trk_snp_job_backinv),
+      .snp_job_ready      (snp_job_ready),
+      .slice_snp_valid    (tif.slice_snp_valid),
+      .slice_snp_core     (tif.slice_snp_core),
+      .slice_snp_flit     (tif.slice_snp_flit),
+      .fab_snp_ready      (tif.fab_snp_ready),
+      .ursp_snp_valid     (ursp_snp_valid),
+      .ursp_flit          (tif.fab_ursp_flit),
+      .ursp_core          (tif.fab_ursp_core),
+      .snp_done_valid     (snp_done_valid),
+      .snp_done_trk       (snp_done_trk),
+      .snp_done_data      (snp_done_data),
+      .snp_done_keep      (snp_done_keep),
+      .snp_ev_snoop       (tif.snp_ev_snoop),
+      .snp_ev_backinv     (tif.snp_ev_backinv),
+      .snp_err_valid      (tif.snp_err_valid),
+      .snp_err_type       (tif.snp_err_type),
+      .snp_err_set        (snp_err_set),
+      .snp_err_way        (snp_err_way),
+      .snp_err_line       (tif.snp_err_line),
+      .snp_err_syn        (tif.snp_err_syn)
+  );
+
+  // One line operation of the stash port and what it finds in the slice
+  typedef struct {
+    string name;
+    int op;
+    line_t line;
+    int handle;
+    bit full;
+    logic [LINE_BYTES-1:0] strb;
+    line_data_t data;
+    int cls;
+    // The line in the array, if resident
+    bit hit;
+    int way;
+    int line_cls;
+    bit dirty;
+    bit excl;
+    bit [NUM_CORES-1:0] cv;
+    int holder_state;
+    // The victim of a hinted miss
+    bit vic_valid;
+    line_t vic_line;
+    bit vic_dirty;
+    bit [NUM_CORES-1:0] vic_cv;
+    int vic_holder_state;
+    // Memory answers
+    bit mem_err;
+    bit evb_err;
+  } op_t;
+
+  int errors;
+  int cycle;
+  int checks;
+
+  // Models of the neighbours
+  line_data_t arr_line;
+  line_data_t vic_arr_line;
+  line_data_t mem_line;
+  line_data_t vic_mem_line;
+  line_data_t core_line;
+  line_data_t vic_core_line;
+  int state_of[NUM_CORES];
+  int vic_state_of[NUM_CORES];
+
+  // What the tracker did
+  int trk;
+  bit [NUM_CORES-1:0] snooped;
+  bit [NUM_CORES-1:0] vic_snooped;
+  int snoop_op[NUM_CORES];
+  bit got_ar;
+  bit r_done;
+  bit arr_written;
+  line_data_t arr_written_data;
+  bit vic_read;
+  bit got_merge;
+  bit merge_done;
+  bit got_stc;
+  logic [1:0] stc_resp;
+  int stc_cycle;
+  int merge_cycle;
+  bit got_tag;
+  logic [TE_DATA_W-1:0] tag_entry;
+  bit got_dat_rd;
+  logic [DTAG_W-1:0] dat_rd_tag;
+  line_data_t dat_rd_line;
+  bit got_dout;
+  logic [DTAG_W-1:0] dout_tag;
+  line_data_t dout_data;
+  bit dout_err;
+  int evb_own;
+  int evb_vic;
+  bit evb_own_written;
+  line_data_t evb_own_data;
+  logic [LINE_BYTES-1:0] evb_own_strb;
+  bit evb_own_committed;
+  bit evb_own_drop;
+  bit evb_vic_written;
+  line_data_t evb_vic_data;
+  bit evb_vic_committed;
+  bit evb_vic_drop;
+  int evb_own_commit_cycle;
+  bit got_err;
+  bit got_occ;
+  int occ_cls;
+  bit retired;
+
+  // Scheduled neighbour events
+  int r_at;
+  int r_beat;
+  int mrg_done_at;
+  int wr_done_at;
+  int d4_at;
+  logic [DTAG_W-1:0] d4_tag;
+  int evb_free_at;
+  int evb_free_idx;
+  bit evb_free_bad;
+  typedef struct {
+    int at;
+    int core;
+    logic [URSP_W-1:0] flit;
+  } rsp_t;
+  rsp_t rsp_q[$];
+  typedef struct {
+    int at;
+    int core;
+    int trk;
+    line_data_t data;
+  } udat_t;
+  udat_t udat_q[$];
+  bit udat_second;
+  udat_t udat_cur;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  function automatic line_data_t merge(line_data_t base, line_data_t dev,
+                                       logic [LINE_BYTES-1:0] strb);
+    line_data_t out = base;
+    for (int b = 0; b < LINE_BYTES; b++) if (strb[b]) out[b*8+:8] = dev[b*8+:8];
+    return out;
+  endfunction
+
+  function automatic logic [TE_DATA_W-1:0] entry_of(line_t l, int st, bit dirty, bit excl, int cls,
+                                                    bit [NUM_CORES-1:0] cv);
+    logic [TE_DATA_W-1:0] e = '0;
+    e[TE_TAG_LSB+:TAG_W] = line_tag(l);
+    e[TE_STATE_LSB+:ST_W] = st;
+    e[TE_DIRTY_BIT] = dirty;
+    e[TE_EXCL_BIT] = excl;
+    e[TE_CLS_LSB+:CLS_W] = cls;
+    e[TE_CV_LSB+:NUM_CORES] = cv;
+    return e;
+  endfunction
+
+  // Quiet inputs before and during reset
+  task automatic reset_inputs();
+    tif.rst_n = 0;
+    tif.cfg_quota = {16{7'd52}};
+    tif.ing_alloc_valid = 0;
+    tif.ing_alloc_trk = '0;
+    tif.ing_alloc_pool = '0;
+    tif.ing_alloc_op = '0;
+    tif.ing_alloc_src = '0;
+    tif.ing_alloc_line = '0;
+    tif.ing_alloc_cls = '0;
+    tif.ing_alloc_core = '0;
+    tif.ing_alloc_rid = '0;
+    tif.ing_alloc_way = '0;
+    tif.ing_reent_take = 0;
+    tif.pipe_cmp_valid_p1 = 0;
+    tif.pipe_cmp_line_p1 = '0;
+    tif.pipe_cmp_trk_p1 = '0;
+    tif.pipe_res_valid_p4 = 0;
+    tif.pipe_res_trk_p4 = '0;
+    tif.pipe_res_kind_p4 = '0;
+    tif.pipe_res_act_p4 = '0;
+    tif.pipe_res_way_p4 = '0;
+    tif.pipe_res_entry_p4 = '0;
+    tif.pipe_res_data_op_p4 = '0;
+    tif.pipe_res_snp_mask_p4 = '0;
+    tif.pipe_res_vic_valid_p4 = 0;
+    tif.pipe_res_vic_line_p4 = '0;
+    tif.pipe_res_vic_dirty_p4 = 0;
+    tif.pipe_res_vic_evb_p4 = 0;
+    tif.pipe_res_vic_mask_p4 = '0;
+    tif.pipe_res_vic_cls_p4 = '0;
+    tif.pipe_res_pred_p4 = '0;
+    tif.pipe_res_evb_p4 = '0;
+    tif.fab_ursp_valid = 0;
+    tif.fab_ursp_flit = '0;
+    tif.fab_ursp_core = '0;
+    tif.fab_udat_valid = 0;
+    tif.fab_udat_flit = '0;
+    tif.fab_udat_core = '0;
+    tif.fab_drsp_ready = 1;
+    tif.fab_snp_ready = 1;
+    tif.tag_trk_wr_ready = 1;
+    tif.dat_trk_rd_ready = 1;
+    tif.dat_trk_wr_ready = 1;
+    tif.dat_wr_done_valid = 0;
+    tif.dat_wr_done_trk = '0;
+    tif.dat_rsp_valid_d4 = 0;
+    tif.dat_rsp_tag_d4 = '0;
+    tif.dat_rsp_data_d4 = '0;
+    tif.dat_rsp_ue_d4 = 0;
+    tif.dout_trk_ready = 1;
+    tif.axim_ar_ready = 1;
+    tif.axim_r_valid = 0;
+    tif.axim_r_id = '0;
+    tif.axim_r_beat = 0;
+    tif.axim_r_data = '0;
+    tif.axim_r_err = 0;
+    tif.axim_r_resp = 0;
+    tif.evb_alloc_ready = 1;
+    tif.evb_alloc_idx = '0;
+    tif.evb_trk_wr_ready = 1;
+    tif.evb_free_valid = 0;
+    tif.evb_free_idx = '0;
+    stq_adm_handle = '0;
+    stq_adm_full = 0;
+    stq_adm_strb = '0;
+    stq_adm_data = '0;
+    dat_mrg_ready = 1;
+    dat_mrg_done_valid = 0;
+    dat_mrg_done_trk = '0;
+    evb_free_err = 0;
+  endtask
+
+  // Forget what the last operation did
+  task automatic clear_record();
+    snooped = '0;
+    vic_snooped = '0;
+    got_ar = 0;
+    r_done = 0;
+    arr_written = 0;
+    vic_read = 0;
+    got_merge = 0;
+    merge_done = 0;
+    got_stc = 0;
+    got_tag = 0;
+    got_dat_rd = 0;
+    got_dout = 0;
+    evb_own = -1;
+    evb_vic = -1;
+    evb_own_written = 0;
+    evb_own_committed = 0;
+    evb_vic_written = 0;
+    evb_vic_committed = 0;
+    got_err = 0;
+    got_occ = 0;
+    retired = 0;
+    r_at = -1;
+    r_beat = 0;
+    mrg_done_at = -1;
+    wr_done_at = -1;
+    d4_at = -1;
+    evb_free_at = -1;
+    rsp_q.delete();
+    udat_q.delete();
+    udat_second = 0;
+  endtask
+
+  // Answer a snoop from the state the core holds
+  function automatic void core_snoop(int c, int op, bit vic);
+    rsp_t r;
+    udat_t d;
+    int st = vic ? vic_state_of[c] : state_of[c];
+    bit data = st == CS_M;
+    bit shared = (op == SNP_SHARED) && (st != CS_I);
+    r.at = cycle + 2 + c;
+    r.core = c;
+    r.flit = '0;
+    r.flit[URSP_OP_LSB] = URSP_SNP_RESP;
+    r.flit[URSP_TRK_LSB+:MSG_TRK_W] = trk;
+    r.flit[URSP_SHARED_BIT] = shared;
+    r.flit[URSP_DATA_BIT] = data;
+    rsp_q.push_back(r);
+    if (data) begin
+      d.at   = cycle + 4 + c;
+      d.core = c;
+      d.trk  = trk;
+      d.data = vic ? vic_core_line : core_line;
+      udat_q.push_back(d);
+    end
+    if (vic) vic_state_of[c] = CS_I;
+    else state_of[c] = shared ? CS_S : CS_I;
+  endfunction
+
+  // One cycle of the neighbours: record the transfers, then drive the answers
+  task automatic step(op_t o);
+    @(negedge clk);
+    cycle++;
+
+    // Offer a fresh eviction-buffer entry for each reservation
+    tif.evb_alloc_idx = (evb_own < 0 && evb_vic < 0) ? 5 : ((evb_own < 0) ? 9 : 12);
+
+    // Snoops toward the cores
+    if (tif.slice_snp_valid && tif.fab_snp_ready) begin
+      int c = tif.slice_snp_core;
+      line_t l = tif.slice_snp_flit[SNP_LINE_LSB+:MSG_LINE_W];
+      int op = tif.slice_snp_flit[SNP_OP_LSB];
+      if (o.vic_valid && l == o.vic_line) begin
+        check(!vic_snooped[c], $sformatf("%s: second back-invalidation of core %0d", o.name, c));
+        check(op == SNP_INV, $sformatf("%s: back-invalidation is not SNP_INV", o.name));
+        vic_snooped[c] = 1;
+        core_snoop(c, op, 1);
+      end else begin
+        check(l == o.line, $sformatf("%s: snoop for line %h", o.name, l));
+        check(!snooped[c], $sformatf("%s: second snoop of core %0d", o.name, c));
+        snooped[c]  = 1;
+        snoop_op[c] = op;
+        core_snoop(c, op, 0);
+      end
+    end
+
+    // Memory reads
+    if (tif.trk_ar_valid && tif.axim_ar_ready) begin
+      check(!got_ar && tif.trk_ar_id == trk && tif.trk_ar_line == o.line, $sformatf(
+            "%s: memory read of line %h by %0d", o.name, tif.trk_ar_line, tif.trk_ar_id));
+      got_ar = 1;
+      r_at   = cycle + 6;
+    end
+
+    // Array reads, writes and the merge slot
+    if (tif.trk_dat_rd_valid && tif.dat_trk_rd_ready) begin
+      logic [DTAG_W-1:0] tag = tif.trk_dat_rd_tag;
+      check(tif.trk_dat_rd_set == line_set(o.line) && tif.trk_dat_rd_way == o.way, $sformatf(
+            "%s: array read of set %0d way %0d", o.name, tif.trk_dat_rd_set, tif.trk_dat_rd_way));
+      if (tag[DT_KIND_LSB+:DK_W] == DK_EVB) begin
+        check(tag[DT_EVB_LSB+:EVB_W] == evb_vic, $sformatf(
+              "%s: victim read into entry %0d", o.name, tag[DT_EVB_LSB+:EVB_W]));
+        vic_read = 1;
+        d4_tag = tag;
+        d4_at = cycle + 4;
+      end else begin
+        check(!got_dat_rd, $sformatf("%s: second array read", o.name));
+        got_dat_rd = 1;
+        dat_rd_tag = tag;
+        dat_rd_line = arr_line;
+        d4_tag = tag;
+        d4_at = cycle + 4;
+      end
+    end
+    if (tif.trk_dat_wr_valid && tif.dat_trk_wr_ready) begin
+      check(tif.trk_dat_wr_trk == trk && tif.trk_dat_wr_set == line_set(o.line
+            ) && tif.trk_dat_wr_way == o.way, $sformatf(
+            "%s: array write to set %0d way %0d", o.name, tif.trk_dat_wr_set, tif.trk_dat_wr_way));
+      check(!(o.vic_valid && o.vic_dirty && vic_snooped == 0 && !vic_read), $sformatf(
+            "%s: way written before its dirty victim was read", o.name));
+      arr_written = 1;
+      arr_written_data = tif.trk_dat_wr_data;
+      arr_line = tif.trk_dat_wr_data;
+      wr_done_at = cycle + 3;
+    end
+    if (trk_mrg_valid && dat_mrg_ready) begin
+      check(!got_merge, $sformatf("%s: second merge", o.name));
+      check(trk_mrg_trk == trk && trk_mrg_set == line_set(o.line) && trk_mrg_way == o.way,
+            $sformatf("%s: merge into set %0d way %0d", o.name, trk_mrg_set, trk_mrg_way));
+      check(trk_mrg_full == o.full && trk_mrg_strb == o.strb && trk_mrg_data == o.data, $sformatf(
+            "%s: merge carries other bytes than the device's", o.name));
+      check(
+          (snooped | vic_snooped) == (o.cv | (o.vic_valid ? o.vic_cv : '0)) &&
+            rsp_q.size() == 0 && udat_q.size() == 0 && !udat_second,
+          $sformatf("%s: merge before every snoop was answered", o.name));
+      check(
+          !(o.vic_valid && o.vic_dirty && !(o.vic_holder_state == CS_M && o.vic_cv != 0)
+              && !vic_read),
+          $sformatf("%s: merge before the victim was read", o.name));
+      got_merge = 1;
+      merge_cycle = cycle;
+      arr_line = merge(arr_line, trk_mrg_data, trk_mrg_strb);
+      mrg_done_at = cycle + 3;
+    end
+
+    // Eviction buffer
+    if (tif.trk_evb_alloc_valid && tif.evb_alloc_ready) begin
+      int e = tif.evb_alloc_idx;
+      if (o.vic_valid && tif.trk_evb_alloc_line == o.vic_line && evb_vic < 0) evb_vic = e;
+      else begin
+        check(tif.trk_evb_alloc_line == o.line && evb_own < 0, $sformatf(
+              "%s: eviction-buffer entry for line %h", o.name, tif.trk_evb_alloc_line));
+        evb_own = e;
+      end
+    end
+    if (tif.trk_evb_wr_valid && tif.evb_trk_wr_ready) begin
+      if (tif.trk_evb_wr_idx == evb_vic && evb_vic >= 0) begin
+        evb_vic_written = 1;
+        evb_vic_data = tif.trk_evb_wr_data;
+      end else begin
+        check(tif.trk_evb_wr_idx == evb_own && evb_own >= 0, $sformatf(
+              "%s: write to eviction-buffer entry %0d", o.name, tif.trk_evb_wr_idx));
+        evb_own_written = 1;
+        evb_own_data = tif.trk_evb_wr_data;
+        evb_own_strb = trk_evb_wr_strb;
+      end
+    end
+    if (tif.trk_evb_commit_valid) begin
+      int e = tif.trk_evb_commit_idx;
+      if (e == evb_vic && evb_vic >= 0) begin
+        evb_vic_committed = 1;
+        evb_vic_drop = tif.trk_evb_commit_drop;
+      end else begin
+        check(e == evb_own && evb_own >= 0, $sformatf("%s: commit of entry %0d", o.name, e));
+        evb_own_committed = 1;
+        evb_own_drop = tif.trk_evb_commit_drop;
+        evb_own_commit_cycle = cycle;
+        evb_free_idx = e;
+        evb_free_bad = o.evb_err;
+        evb_free_at = cycle + 8;
+      end
+    end
+
+    // Finish writes, data out, completions and events
+    if (tif.trk_tag_wr_valid && tif.tag_trk_wr_ready) begin
+      check(!got_tag && tif.trk_tag_wr_set == line_set(o.line) && tif.trk_tag_wr_way == o.way,
+            $sformatf(
+            "%s: finish write to set %0d way %0d", o.name, tif.trk_tag_wr_set, tif.trk_tag_wr_way));
+      got_tag   = 1;
+      tag_entry = tif.trk_tag_wr_entry;
+    end
+    if (tif.trk_dout_valid && tif.dout_trk_ready) begin
+      check(!got_dout, $sformatf("%s: second line out", o.name));
+      got_dout  = 1;
+      dout_tag  = tif.trk_dout_tag;
+      dout_data = tif.trk_dout_data;
+      dout_err  = tif.trk_dout_err;
+    end
+    if (slice_stc_valid) begin
+      check(!got_stc, $sformatf("%s: second completion", o.name));
+      got_stc   = 1;
+      stc_cycle = cycle;
+      stc_resp  = slice_stc_flit[STC_RESP_LSB+:2];
+      check(slice_stc_flit[STC_HANDLE_LSB+:STQ_HANDLE_W] == o.handle, $sformatf(
+            "%s: completion for handle %0d", o.name, slice_stc_flit[STC_HANDLE_LSB+:STQ_HANDLE_W]));
+    end
+    if (tif.trk_err_valid) begin
+      check(
+          tif.trk_err_type == ERR_MEM_RD && tif.trk_err_line == o.line &&
+            tif.trk_err_set == line_set(
+          o.line) && tif.trk_err_way == o.way, $sformatf(
+          "%s: error type %0d for line %h", o.name, tif.trk_err_type, tif.trk_err_line));
+      got_err = 1;
+    end
+    if (tif.trk_occ_dec_valid) begin
+      got_occ = 1;
+      occ_cls = tif.trk_occ_dec_cls;
+    end
+    if (tif.slice_drsp_valid) fail($sformatf("%s: RSP down for a device operation", o.name));
+    if (tif.trk_rb_release) fail($sformatf("%s: return-buffer release", o.name));
+    if (tif.trk_retire_valid) begin
+      check(tif.trk_retire_idx == trk, $sformatf("%s: retirement of %0d", o.name, tif.trk_retire_idx
+            ));
+      retired = 1;
+    end
+
+    // Drive the answers of this cycle
+    tif.fab_ursp_valid = 0;
+    if (rsp_q.size() > 0 && rsp_q[0].at <= cycle) begin
+      rsp_t r = rsp_q.pop_front();
+      tif.fab_ursp_valid = 1;
+      tif.fab_ursp_flit  = r.flit;
+      tif.fab_ursp_core  = r.core;
+    end
+    tif.fab_udat_valid = 0;
+    if (udat_second) begin
+      tif.fab_udat_valid = 1;
+      tif.fab_udat_core = udat_cur.core;
+      tif.fab_udat_flit = '0;
+      tif.fab_udat_flit[UDAT_BEAT_BIT] = 1;
+      tif.fab_udat_flit[UDAT_TRK_LSB+:MSG_TRK_W] = udat_cur.trk;
+      tif.fab_udat_flit[UDAT_DATA_LSB+:MSG_DATA_W] = udat_cur.data[BEAT_BITS+:BEAT_BITS];
+      udat_second = 0;
+    end else if (udat_q.size() > 0 && udat_q[0].at <= cycle) begin
+      udat_cur = udat_q.pop_front();
+      tif.fab_udat_valid = 1;
+      tif.fab_udat_core = udat_cur.core;
+      tif.fab_udat_flit = '0;
+      tif.fab_udat_flit[UDAT_BEAT_BIT] = 0;
+      tif.fab_udat_flit[UDAT_TRK_LSB+:MSG_TRK_W] = udat_cur.trk;
+      tif.fab_udat_flit[UDAT_DATA_LSB+:MSG_DATA_W] = udat_cur.data[0+:BEAT_BITS];
+      udat_second = 1;
+    end
+    tif.axim_r_valid = 0;
+    if (r_at >= 0 && r_at <= cycle) begin
+      tif.axim_r_valid = 1;
+      tif.axim_r_id = trk;
+      tif.axim_r_beat = r_beat;
+      tif.axim_r_data = mem_line[r_beat*BEAT_BITS+:BEAT_BITS];
+      tif.axim_r_err = o.mem_err;
+      tif.axim_r_resp = o.mem_err ? 2'b10 : 2'b00;
+      if (r_beat == 1) begin
+        r_at   = -1;
+        r_done = 1;
+      end
+      r_beat = 1 - r_beat;
+    end
+    tif.dat_wr_done_valid = 0;
+    if (wr_done_at >= 0 && wr_done_at <= cycle) begin
+      tif.dat_wr_done_valid = 1;
+      tif.dat_wr_done_trk = trk;
+      wr_done_at = -1;
+    end
+    dat_mrg_done_valid = 0;
+    if (mrg_done_at >= 0 && mrg_done_at <= cycle) begin
+      dat_mrg_done_valid = 1;
+      dat_mrg_done_trk = trk;
+      mrg_done_at = -1;
+      merge_done = 1;
+    end
+    tif.dat_rsp_valid_d4 = 0;
+    if (d4_at >= 0 && d4_at <= cycle) begin
+      tif.dat_rsp_valid_d4 = 1;
+      tif.dat_rsp_tag_d4 = d4_tag;
+      tif.dat_rsp_data_d4 = (d4_tag[DT_KIND_LSB+:DK_W] == DK_EVB) ? vic_arr_line : arr_line;
+      d4_at = -1;
+    end
+    tif.evb_free_valid = 0;
+    evb_free_err = 0;
+    if (evb_free_at >= 0 && evb_free_at <= cycle) begin
+      tif.evb_free_valid = 1;
+      tif.evb_free_idx = evb_free_idx;
+      evb_free_err = evb_free_bad;
+      evb_free_at = -1;
+    end
+  endtask
+
+  // Allocate a tracker for the operation and return its P4 result
+  task automatic run_op(op_t o);
+    int t;
+    bit hit_read;
+    logic [TE_DATA_W-1:0] entry;
+    int kind;
+    int act;
+    bit [NUM_CORES-1:0] snp_mask;
+    line_data_t exp_line;
+    logic [TE_DATA_W-1:0] exp_entry;
+    bit exp_tag;
+    int limit;
+
+    clear_record();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      state_of[c] = o.cv[c] ? o.holder_state : CS_I;
+      vic_state_of[c] = (o.vic_valid && o.vic_cv[c]) ? o.vic_holder_state : CS_I;
+    end
+    mem_line = pattern(o.line, 1);
+    core_line = pattern(o.line, 2);
+    arr_line = o.hit ? (o.dirty ? pattern(o.line, 3) : mem_line) : pattern(o.line, 4);
+    vic_mem_line = pattern(o.vic_line, 5);
+    vic_core_line = pattern(o.vic_line, 6);
+    vic_arr_line = o.vic_dirty ? pattern(o.vic_line, 7) : vic_mem_line;
+
+    // Allocate from the general pool
+    @(negedge clk);
+    cycle++;
+    check(tif.trk_free_valid[POOL_GEN], $sformatf("%s: no general tracker offered", o.name));
+    t = tif.trk_free_idx[POOL_GEN*TRK_W+:TRK_W];
+    trk = t;
+    tif.ing_alloc_valid = 1;
+    tif.ing_alloc_trk = t;
+    tif.ing_alloc_pool = POOL_GEN;
+    tif.ing_alloc_op = o.op;
+    tif.ing_alloc_src = SRC_STASH;
+    tif.ing_alloc_line = o.line;
+    tif.ing_alloc_cls = o.cls;
+    tif.ing_alloc_core = '0;
+    tif.ing_alloc_rid = '0;
+    tif.ing_alloc_way = '0;
+    stq_adm_handle = o.handle;
+    stq_adm_full = o.full;
+    stq_adm_strb = o.strb;
+    stq_adm_data = o.data;
+    @(negedge clk);
+    cycle++;
+    tif.ing_alloc_valid = 0;
+    stq_adm_handle = '0;
+    stq_adm_full = 0;
+    stq_adm_strb = '0;
+    stq_adm_data = '0;
+    repeat (3) @(negedge clk);
+    cycle += 3;
+
+    // Lookup result at P4, as the pipeline decides it for a device operation
+    entry = entry_of(o.line, ST_VALID, o.dirty, o.excl, o.line_cls, o.cv);
+    snp_mask = '0;
+    if (o.op == OP_DEV_RD) begin
+      kind = o.hit ? RES_HIT : RES_NOALLOC_MISS;
+      act = ACT_DEV_RD;
+      snp_mask = (o.hit && o.excl) ? o.cv : '0;
+    end else if (o.hit) begin
+      kind = RES_HIT;
+      act = ACT_STASH_HIT;
+      snp_mask = o.cv;
+    end else if (o.op == OP_STASH_WR) begin
+      kind = RES_MISS;
+      act  = ACT_STASH_FILL;
+    end else begin
+      kind = RES_NOALLOC_MISS;
+      act  = ACT_DEV_MEM;
+    end
+    tif.pipe_res_valid_p4 = 1;
+    tif.pipe_res_trk_p4 = t;
+    tif.pipe_res_kind_p4 = kind;
+    tif.pipe_res_act_p4 = act;
+    tif.pipe_res_way_p4 = o.way;
+    tif.pipe_res_entry_p4 = o.hit ? entry : '0;
+    tif.pipe_res_data_op_p4 = DDAT_DATA_E;
+    tif.pipe_res_snp_mask_p4 = snp_mask;
+    tif.pipe_res_vic_valid_p4 = o.vic_valid;
+    tif.pipe_res_vic_line_p4 = o.vic_line;
+    tif.pipe_res_vic_dirty_p4 = o.vic_dirty;
+    tif.pipe_res_vic_evb_p4 = o.vic_valid && (o.vic_dirty || (o.vic_holder_state != CS_S &&
+                                                              o.vic_cv != 0));
+    tif.pipe_res_vic_mask_p4 = o.vic_valid ? o.vic_cv : '0;
+    tif.pipe_res_vic_cls_p4 = '0;
+    tif.pipe_res_pred_p4 = '0;
+    tif.pipe_res_evb_p4 = '0;
+    $display("[tb] %s: tracker %0d, action %0d", o.name, t, act);
+    step(o);
+    tif.pipe_res_valid_p4 = 0;
+
+    // Run until the tracker retires
+    limit = 0;
+    while (!retired && limit < 2000) begin
+      step(o);
+      limit++;
+    end
+    check(retired, $sformatf("%s: tracker %0d never retired", o.name, t));
+    repeat (4) step(o);
+
+    // Every holder of the line and of the victim was snooped, with the right kind
+    if (act == ACT_DEV_RD)
+      check(snooped == snp_mask, $sformatf("%s: snooped %b, holders %b", o.name, snooped, snp_mask
+            ));
+    else if (act == ACT_STASH_HIT)
+      check(snooped == o.cv, $sformatf("%s: snooped %b, holders %b", o.name, snooped, o.cv));
+    else check(snooped == 0, $sformatf("%s: snooped a line that is not resident", o.name));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (snooped[c])
+        check(snoop_op[c] == ((act == ACT_DEV_RD) ? SNP_SHARED : SNP_INV), $sformatf(
+              "%s: snoop kind %0d to core %0d", o.name, snoop_op[c], c));
+    end
+    if (o.vic_valid)
+      check(vic_snooped == o.vic_cv, $sformatf(
+            "%s: victim holders %b, snooped %b", o.name, o.vic_cv, vic_snooped));
+
+    // Device writes
+    if (o.op != OP_DEV_RD) begin
+      line_data_t base;
+      bit core_dirty = o.hit && o.holder_state == CS_M && o.cv != 0;
+
+      // Device bytes go over the core's dirty data, the array line or memory
+      if (core_dirty) base = core_line;
+      else if (o.hit) base = o.dirty ? pattern(o.line, 3) : mem_line;
+      else base = mem_line;
+      exp_line = merge(base, o.data, o.strb);
+      check(got_stc, $sformatf("%s: no completion", o.name));
+      check(got_ar == (act == ACT_STASH_FILL && !o.full), $sformatf(
+            "%s: memory read %0b", o.name, got_ar));
+      if (act == ACT_DEV_MEM) begin
+        // Without the hint a miss goes to memory through its own entry
+        check(evb_own_written && evb_own_committed && !evb_own_drop, $sformatf(
+              "%s: device line not committed to the eviction buffer", o.name));
+        check(evb_own_data == o.data && evb_own_strb == o.strb, $sformatf(
+              "%s: eviction-buffer line differs from the device's", o.name));
+        check(stc_resp == STC_OKAY && stc_cycle > evb_own_commit_cycle, $sformatf(
+              "%s: completion %0d before the line was in the buffer", o.name, stc_resp));
+        check(!got_merge && !got_tag && !arr_written, $sformatf("%s: array touched", o.name));
+      end else if (act == ACT_STASH_FILL && o.mem_err) begin
+        // A failed merge read sends the device bytes to memory alone
+        check(got_err && got_occ && occ_cls == o.cls, $sformatf(
+              "%s: failed memory read not logged (err %0b occ %0b)", o.name, got_err, got_occ));
+        check(!got_merge && !arr_written, $sformatf("%s: failed line written to the array", o.name
+              ));
+        check(
+            evb_own_written && evb_own_committed && !evb_own_drop &&
+              evb_own_data == o.data && evb_own_strb == o.strb,
+            $sformatf("%s: device bytes not sent to memory with their strobes", o.name));
+        check(
+            stc_resp == (o.evb_err ? STC_SLVERR : STC_OKAY) && stc_cycle > evb_own_commit_cycle + 8,
+            $sformatf(
+            "%s: completion %0d at %0d, memory answered at %0d",
+            o.name,
+            stc_resp,
+            stc_cycle,
+            evb_own_commit_cycle + 8
+            ));
+        exp_entry = entry_of(o.line, ST_INVALID, 0, 0, o.cls, '0);
+        check(got_tag && tag_entry == exp_entry, $sformatf(
+              "%s: finish entry %h, expected %h", o.name, tag_entry, exp_entry));
+      end else begin
+        check(got_merge && merge_done, $sformatf("%s: device line never merged", o.name));
+        check(arr_line == exp_line, $sformatf("%s: line after the merge differs", o.name));
+        check(stc_resp == STC_OKAY && stc_cycle > merge_cycle, $sformatf(
+              "%s: completion %0d before the merge", o.name, stc_resp));
+        if (act == ACT_STASH_FILL) exp_entry = entry_of(o.line, ST_VALID, 1, 0, o.cls, '0);
+        else exp_entry = entry_of(o.line, ST_VALID, 1, 0, o.line_cls, '0);
+        check(got_tag && tag_entry == exp_entry, $sformatf(
+              "%s: finish entry %h, expected %h", o.name, tag_entry, exp_entry));
+      end
+      check(!got_dout && !got_dat_rd, $sformatf("%s: a write sent data out", o.name));
+      if (o.vic_valid && o.vic_dirty && !(o.vic_holder_state == CS_M && o.vic_cv != 0))
+        check(evb_vic_committed && !evb_vic_drop, $sformatf("%s: dirty victim not committed", o.name
+              ));
+      if (o.vic_valid && o.vic_holder_state == CS_M && o.vic_cv != 0)
+        check(evb_vic_written && evb_vic_data == vic_core_line && evb_vic_committed, $sformatf(
+              "%s: victim core data not in the eviction buffer", o.name));
+    end else begin
+      // Device reads never allocate and return the line to the stash destination
+      logic [DTAG_W-1:0] tag;
+      line_data_t exp_data;
+      bit core_dirty = o.hit && o.excl && o.holder_state == CS_M && o.cv != 0;
+      check(!got_stc && !got_merge && !evb_own_written, $sformatf("%s: a read wrote", o.name));
+      if (o.hit) begin
+        exp_data = core_dirty ? core_line : (o.dirty ? pattern(o.line, 3) : mem_line);
+        check(got_dat_rd && !got_ar && !got_dout, $sformatf(
+              "%s: hit read from the array %0b", o.name, got_dat_rd));
+        tag = dat_rd_tag;
+        check(tag[DT_KIND_LSB+:DK_W] == DK_CORE && tag[DT_HIT_BIT], $sformatf(
+              "%s: array read tag %h", o.name, tag));
+        check(dat_rd_line == exp_data, $sformatf("%s: array holds other data at the read", o.name));
+        check(arr_written == core_dirty && (!core_dirty || arr_written_data == core_line),
+              $sformatf("%s: returned dirty data not written to the array", o.name));
+        // A snooped holder keeps S or I, and the line keeps its state
+        exp_entry = entry_of(o.line, ST_VALID, o.dirty, o.excl, o.line_cls, o.cv);
+        if (snp_mask != 0) begin
+          bit [NUM_CORES-1:0] kept = '0;
+          for (int c = 0; c < NUM_CORES; c++) if (state_of[c] == CS_S) kept[c] = 1;
+          exp_entry = entry_of(o.line, ST_VALID, o.dirty | core_dirty, 0, o.line_cls, kept);
+        end
+        check(!got_tag || tag_entry == exp_entry, $sformatf(
+              "%s: finish entry %h, expected %h", o.name, tag_entry, exp_entry));
+        check(got_tag || snp_mask == 0, $sformatf("%s: snooped read left the directory", o.name));
+      end else begin
+        exp_data = mem_line;
+        check(got_ar && got_dout && !got_dat_rd && !arr_written && !got_tag, $sformatf(
+              "%s: miss read (ar %0b out %0b)", o.name, got_ar, got_dout));
+        tag = dout_tag;
+        check(dout_err == o.mem_err, $sformatf("%s: error flag %0b", o.name, dout_err));
+        if (!o.mem_err) check(dout_data == exp_data, $sformatf("%s: line out differs", o.name));
+      end
+      check(
+          tag[DT_DEST_LSB+:DOUT_DEST_W] == DEST_STASH &&
+            tag[DT_RID_LSB+:MSG_RID_W] == o.handle[MSG_RID_W-1:0] &&
+            tag[DT_TRK_LSB+:TRK_W] == t,
+          $sformatf(
+          "%s: line sent to destination %0d with RID %0d",
+          o.name,
+          tag[DT_DEST_LSB+:DOUT_DEST_W],
+          tag[DT_RID_LSB+:MSG_RID_W]
+          ));
+    end
+  endtask
+
+  function automatic op_t new_op(string name, int op, int set, int tag, int handle);
+    op_t o;
+    o.name = name;
+    o.op = op;
+    o.line = make_line(set, tag);
+    o.handle = handle;
+    o.full = 1;
+    o.strb = '1;
+    o.data = pattern(o.line, 50 + handle);
+    o.cls = 9;
+    o.hit = 0;
+    o.way = 2;
+    o.line_cls = 3;
+    o.dirty = 0;
+    o.excl = 0;
+    o.cv = '0;
+    o.holder_state = CS_I;
+    o.vic_valid = 0;
+    o.vic_line = make_line(set, tag + 100);
+    o.vic_dirty = 0;
+    o.vic_cv = '0;
+    o.vic_holder_state = CS_I;
+    o.mem_err = 0;
+    o.evb_err = 0;
+    return o;
+  endfunction
+
+  function automatic logic [LINE_BYTES-1:0] partial_strb(int seed);
+    logic [LINE_BYTES-1:0] s;
+    for (int b = 0; b < LINE_BYTES; b++) s[b] = ((b * 7 + seed) % 3) == 0;
+    return s;
+  endfunction
+
+  initial begin
+    op_t   o;
+    string test;
+    reset_inputs();
+    if (!$value$plusargs("test=%s", test)) test = "stash";
+    repeat (5) @(negedge clk);
+    tif.rst_n = 1;
+    repeat (2) @(negedge clk);
+    $display("[tb] running test %s", test);
+
+    // Hinted whole-line write that misses into an invalid way
+    o = new_op("hint full miss", OP_STASH_WR, 3, 1, 11);
+    run_op(o);
+
+    // Hinted partial write that misses, with a dirty victim
+    o = new_op("hint partial miss, dirty victim", OP_STASH_WR, 4, 2, 12);
+    o.full = 0;
+    o.strb = partial_strb(1);
+    o.vic_valid = 1;
+    o.vic_dirty = 1;
+    run_op(o);
+
+    // Hinted whole-line write whose victim a core holds in M
+    o = new_op("hint full miss, victim held M", OP_STASH_WR, 5, 3, 13);
+    o.vic_valid = 1;
+    o.vic_cv = 4'b0100;
+    o.vic_holder_state = CS_M;
+    run_op(o);
+
+    // Hinted partial write whose memory read fails, memory answers OKAY
+    o = new_op("hint partial miss, read fails", OP_STASH_WR, 6, 4, 14);
+    o.full = 0;
+    o.strb = partial_strb(2);
+    o.mem_err = 1;
+    run_op(o);
+
+    // The same, and memory also fails the write of the device bytes
+    o = new_op("hint partial miss, read and write fail", OP_STASH_WR, 7, 5, 15);
+    o.full = 0;
+    o.strb = partial_strb(0);
+    o.mem_err = 1;
+    o.evb_err = 1;
+    run_op(o);
+
+    // Plain partial write that hits a line a core holds in M
+    o = new_op("plain partial hit, holder M", OP_DEV_WR, 8, 6, 16);
+    o.full = 0;
+    o.strb = partial_strb(1);
+    o.hit = 1;
+    o.excl = 1;
+    o.cv = 4'b0010;
+    o.holder_state = CS_M;
+    run_op(o);
+
+    // Plain whole-line write that hits a line two cores share
+    o = new_op("plain full hit, sharers", OP_DEV_WR, 9, 7, 17);
+    o.hit = 1;
+    o.cv = 4'b1001;
+    o.holder_state = CS_S;
+    run_op(o);
+
+    // Hinted partial write that hits a dirty line no core holds
+    o = new_op("hint partial hit, dirty", OP_STASH_WR, 10, 8, 18);
+    o.full = 0;
+    o.strb = partial_strb(2);
+    o.hit = 1;
+    o.dirty = 1;
+    run_op(o);
+
+    // Plain partial write that misses goes to memory with its strobes
+    o = new_op("plain partial miss", OP_DEV_WR, 11, 9, 19);
+    o.full = 0;
+    o.strb = partial_strb(0);
+    run_op(o);
+
+    // Device read of a line a core holds in M
+    o = new_op("read hit, holder M", OP_DEV_RD, 12, 10, 20);
+    o.hit = 1;
+    o.excl = 1;
+    o.cv = 4'b1000;
+    o.holder_state = CS_M;
+    run_op(o);
+
+    // Device read of a line a core holds in E
+    o = new_op("read hit, holder E", OP_DEV_RD, 13, 11, 21);
+    o.hit = 1;
+    o.excl = 1;
+    o.cv = 4'b0001;
+    o.holder_state = CS_E;
+    run_op(o);
+
+    // Device read of a line cores share: no snoop
+    o = new_op("read hit, sharers", OP_DEV_RD, 14, 12, 22);
+    o.hit = 1;
+    o.dirty = 1;
+    o.cv = 4'b0110;
+    o.holder_state = CS_S;
+    run_op(o);
+
+    // Device read that misses reads memory and never allocates
+    o = new_op("read miss", OP_DEV_RD, 15, 13, 23);
+    run_op(o);
+
+    // Device read that misses and whose memory read fails
+    o = new_op("read miss, read fails", OP_DEV_RD, 16, 14, 24);
+    o.mem_err = 1;
+    run_op(o);
+
+    $display("[tb] %0d checks", checks);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
