@@ -361,7 +361,7 @@ module kl_trk #(
 
   // Not used here: allocation takes the pool's one-hot offer.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{dat_rsp_tag_d4, pipe_res_vic_cls_p4, ursp_flit[URSP_OP_LSB],
+  wire unused_inputs = ^{ing_alloc_trk, dat_rsp_tag_d4, pipe_res_vic_cls_p4, ursp_flit[URSP_OP_LSB],
                          ursp_flit[URSP_SLICE_LSB+:MSG_SLICE_W], ursp_flit[URSP_SHARED_BIT],
                          ursp_flit[URSP_DATA_BIT], fab_udat_flit[UDAT_SLICE_LSB+:MSG_SLICE_W]};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -684,7 +684,11 @@ module kl_trk #(
       .trk_rb_release(trk_rb_release)
   );
 
-  // Stash store, device line reads and completions
+  // Stash store, device line reads and completions. Stash operations take
+  // general trackers, so the queue head is written into the offered general
+  // tracker in every cycle. The late allocation strobe then reaches neither
+  // the handles nor the RAM, and a slot whose tracker takes another request
+  // is never read.
   wire vq_evb_valid;
   wire [EVB_W-1:0] vq_evb_idx;
   wire [LINE_BITS-1:0] vq_evb_data;
@@ -702,8 +706,8 @@ module kl_trk #(
   ) u_stash (
       .clk(clk),
       .rst_n(rst_n),
-      .adm_valid(ing_alloc_valid & (ing_alloc_src == SRC_STASH)),
-      .adm_trk(ing_alloc_trk),
+      .adm_valid(trk_free_valid[POOL_GEN]),
+      .adm_trk(trk_free_idx[POOL_GEN*TRK_W+:TRK_W]),
       .adm_handle(stq_adm_handle),
       .adm_strb(stq_adm_strb),
       .adm_data(stq_adm_data),

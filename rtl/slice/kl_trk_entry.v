@@ -370,62 +370,68 @@ module kl_trk_entry #(
     end
   end
 
-  // Lookup and wait states. Allocation comes first, because it only meets
-  // an idle tracker and its strobe is the latest input.
+  // Lookup state. Allocation comes first, because it only meets an idle
+  // tracker and its strobe is the latest input.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= TS_IDLE;
+    end else if (alloc_en) begin
+      state <= TS_LOOKUP;
+    end else if (retiring) begin
+      state <= TS_IDLE;
+    end else if (reent_take) begin
+      state <= TS_LOOKUP;
+    end else if (res_en) begin
+      case (res_kind)
+        RES_CHAIN, RES_EVB_WAIT, RES_NO_WAY: state <= res_now ? TS_REENT : TS_WAIT;
+        RES_REPLAY: state <= TS_REENT;
+        default: state <= TS_RUN;
+      endcase
+    end else if (rechain) begin
+      state <= TS_WAIT;
+    end else if ((state == TS_WAIT) & wake) begin
+      state <= TS_REENT;
+    end else if (run & finished) begin
+      state <= TS_DONE;
+    end
+  end
+
+  // Wait kind, attempts and flags. An idle tracker holds the values that an
+  // allocation starts from, so the allocation strobe reaches none of them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       wait_kind <= WK_CHAIN;
       nw_count <= {NW_W{1'b0}};
       fresh <= 1'b0;
       replay <= 1'b0;
       own <= 1'b0;
-    end else if (alloc_en) begin
-      state <= TS_LOOKUP;
+    end else if (~active) begin
       nw_count <= {NW_W{1'b0}};
       fresh <= 1'b1;
       replay <= 1'b0;
       own <= 1'b0;
     end else if (retiring) begin
-      state <= TS_IDLE;
       own <= 1'b0;
       replay <= 1'b0;
     end else if (reent_take) begin
-      state  <= TS_LOOKUP;
       fresh  <= 1'b0;
       replay <= 1'b0;
     end else if (res_en) begin
       case (res_kind)
-        RES_CHAIN: begin
-          state <= res_now ? TS_REENT : TS_WAIT;
-          wait_kind <= WK_CHAIN;
-        end
-        RES_EVB_WAIT: begin
-          state <= res_now ? TS_REENT : TS_WAIT;
-          wait_kind <= WK_EVB;
-        end
+        RES_CHAIN: wait_kind <= WK_CHAIN;
+        RES_EVB_WAIT: wait_kind <= WK_EVB;
         RES_NO_WAY: begin
-          state <= res_now ? TS_REENT : TS_WAIT;
           wait_kind <= WK_WAY;
           if (nw_count < NW_BLOCK) nw_count <= nw_count + 1'b1;
         end
-        RES_REPLAY: begin
-          state  <= TS_REENT;
-          replay <= 1'b1;
-        end
+        RES_REPLAY: replay <= 1'b1;
         default: begin
-          state <= TS_RUN;
           nw_count <= {NW_W{1'b0}};
           own <= (res_kind == RES_HIT) | (res_kind == RES_MISS) | (res_kind == RES_MNT);
         end
       endcase
     end else if (rechain) begin
-      state <= TS_WAIT;
       wait_kind <= WK_CHAIN;
-    end else if ((state == TS_WAIT) & wake) begin
-      state <= TS_REENT;
-    end else if (run & finished) begin
-      state <= TS_DONE;
     end
   end
 
