@@ -997,6 +997,45 @@ length and the stand-ins' latency of that run with ``+STREAM_LEN``,
 can take a beat per cycle only while the IDs in use cover twice the latency
 of a line in lines.
 
+Tracker stash testbench
+-----------------------
+
+``tb_kl_trk_stash`` (``dv/unit/trk``, ``make test-trk-stash``) drives
+``kl_trk`` with ``kl_snp`` through 14 device line operations, one at a
+time. The testbench plays ingress, the pipeline, the cores, memory, the data
+array with its merge slot and the eviction buffer. It allocates a general
+tracker with the handle, strobes and data of the operation and gives the P4
+result that the pipeline decides for it. Every expected value is worked
+from the Stash slave section of the specification: which cores are snooped
+and with which snoop, the line after the merge (the device bytes over the
+core's dirty data, the array line or the memory line), the finish entry,
+the completion and its response, and the destination and RID of a read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operations
+     - Cases
+   * - Hinted writes that miss (``ACT_STASH_FILL``)
+     - Whole line into an invalid way, partial line over a dirty victim,
+       whole line over a victim held M, partial line whose memory read
+       fails with memory answering the device bytes ``OKAY`` and
+       ``SLVERR``
+   * - Writes that hit (``ACT_STASH_HIT``)
+     - Partial line held M by a core, whole line shared by two cores,
+       partial line dirty in the array
+   * - Plain write that misses (``ACT_DEV_MEM``)
+     - Partial line into the eviction buffer with its strobes
+   * - Device reads (``ACT_DEV_RD``)
+     - Hits on a line held M, held E and shared, a miss, and a miss whose
+       memory read fails
+
+Three faults planted by hand in a copy of the RTL were each reported: an
+``OKAY`` completion after a failed write of the device bytes, a clean
+finish entry after a write hit, and a partial write hit that skips storing
+the holder's dirty data before the merge.
+
 Mutation testing
 ----------------
 

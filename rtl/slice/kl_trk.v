@@ -361,13 +361,16 @@ module kl_trk #(
 
   // Not used here: allocation takes the pool's one-hot offer.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{ing_alloc_trk, dat_rsp_tag_d4, pipe_res_vic_cls_p4, ursp_flit[URSP_OP_LSB],
+  wire unused_inputs = ^{ing_alloc_trk, pipe_res_vic_cls_p4, ursp_flit[URSP_OP_LSB],
                          ursp_flit[URSP_SLICE_LSB+:MSG_SLICE_W], ursp_flit[URSP_SHARED_BIT],
                          ursp_flit[URSP_DATA_BIT], fab_udat_flit[UDAT_SLICE_LSB+:MSG_SLICE_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Tracker entries, pools and chains
+  // Tracker entries, pools and chains. The active flags are read by the
+  // bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_NUM-1:0] active;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [TRK_NUM-1:0] own_valid = trk_own_valid;
   wire [TRK_NUM*SET_W-1:0] set_all = trk_own_set;
   wire [TRK_NUM*WAY_W-1:0] own_way_all = trk_own_way;

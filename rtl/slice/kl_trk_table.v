@@ -296,6 +296,11 @@ module kl_trk_table #(
 
   localparam [TRK_NUM-1:0] ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
 
+  // Only the kind and tracker fields of the array read tag are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_tag = ^dat_rsp_tag_d4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Per-tracker state
   wire [TRK_NUM-1:0] own_valid;
   wire [TRK_NUM*SET_W-1:0] set_all;
