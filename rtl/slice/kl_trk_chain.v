@@ -267,30 +267,31 @@ module kl_trk_chain #(
   reg [CNT_W-1:0] cls_quota;
   reg cls_inc;
   reg cls_dec;
+  reg [CNT_W-1:0] cls_stay;
+  reg [CNT_W-1:0] cls_take;
+  reg cls_full_stay;
+  reg cls_full_take;
 
   wire alloc_gen = pool_take[POOL_GEN];
   wire retire_gen = retire_valid & (retire_idx < TRK_GEN_NUM);
   wire [CLS_W-1:0] retire_cls = cls_all[retire_idx*CLS_W+:CLS_W];
 
-  // Form each class's steps and quota compares from the count alone, so
-  // that this cycle's allocation and retirement only select one
+  // Form each class's count and full flag with and without an allocation
+  // of the class, from the count and the registered retirement alone. The
+  // allocation, which arrives last, only selects one.
   always @* begin
     for (i = 0; i < NUM_CLASSES; i = i + 1) begin
       cls_up = cls_count[i] + 1'b1;
       cls_down = cls_count[i] - 1'b1;
       cls_quota = cfg_quota[i*QUOTA_W+:QUOTA_W];
-      cls_inc = alloc_gen & ({28'd0, ing_alloc_cls} == i);
       cls_dec = retire_gen & ({28'd0, retire_cls} == i);
-      if (cls_inc & ~cls_dec) begin
-        cls_next[i] = cls_up;
-        cls_full_next[i] = cls_up >= cls_quota;
-      end else if (cls_dec & ~cls_inc) begin
-        cls_next[i] = cls_down;
-        cls_full_next[i] = cls_down >= cls_quota;
-      end else begin
-        cls_next[i] = cls_count[i];
-        cls_full_next[i] = cls_count[i] >= cls_quota;
-      end
+      cls_stay = cls_dec ? cls_down : cls_count[i];
+      cls_full_stay = cls_dec ? (cls_down >= cls_quota) : (cls_count[i] >= cls_quota);
+      cls_take = cls_dec ? cls_count[i] : cls_up;
+      cls_full_take = cls_dec ? (cls_count[i] >= cls_quota) : (cls_up >= cls_quota);
+      cls_inc = alloc_gen & ({28'd0, ing_alloc_cls} == i);
+      cls_next[i] = cls_inc ? cls_take : cls_stay;
+      cls_full_next[i] = cls_inc ? cls_full_take : cls_full_stay;
     end
   end
 

@@ -285,6 +285,9 @@ module kl_trk_entry #(
   localparam [NW_W-1:0] NW_BLOCK = 3'd4;
 
   reg [TS_W-1:0] state;
+  reg [TS_W-1:0] state_step;
+  reg run;
+  reg active_q;
   reg [WK_W-1:0] wait_kind;
   reg [TRK_W-1:0] pred;
   reg [EVB_W-1:0] wait_evb;
@@ -297,11 +300,10 @@ module kl_trk_entry #(
   reg vic_evb;
   reg full;
 
-  wire run = state == TS_RUN;
   wire finished;
 
   assign set = line[SLICE_BITS+:SET_W];
-  assign active = state != TS_IDLE;
+  assign active = active_q;
   assign own_valid = active & own;
   assign reent_ready = state == TS_REENT;
   assign block_want = (nw_count >= NW_BLOCK) & (state != TS_RUN) & (state != TS_DONE) & active;
@@ -370,29 +372,40 @@ module kl_trk_entry #(
     end
   end
 
-  // Lookup state. Allocation comes first, because it only meets an idle
-  // tracker and its strobe is the latest input.
+  // Next lookup state of an allocated tracker
+  always @* begin
+    state_step = state;
+    if (retiring) begin
+      state_step = TS_IDLE;
+    end else if (reent_take) begin
+      state_step = TS_LOOKUP;
+    end else if (res_en) begin
+      case (res_kind)
+        RES_CHAIN, RES_EVB_WAIT, RES_NO_WAY: state_step = res_now ? TS_REENT : TS_WAIT;
+        RES_REPLAY: state_step = TS_REENT;
+        default: state_step = TS_RUN;
+      endcase
+    end else if (rechain) begin
+      state_step = TS_WAIT;
+    end else if ((state == TS_WAIT) & wake) begin
+      state_step = TS_REENT;
+    end else if (run & finished) begin
+      state_step = TS_DONE;
+    end
+  end
+
+  // Lookup state, with the run and active flags decoded ahead. Allocation
+  // only meets an idle tracker, whose step stays idle, so its strobe, the
+  // latest input, selects last and never reaches the run flag.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= TS_IDLE;
-    end else if (alloc_en) begin
-      state <= TS_LOOKUP;
-    end else if (retiring) begin
-      state <= TS_IDLE;
-    end else if (reent_take) begin
-      state <= TS_LOOKUP;
-    end else if (res_en) begin
-      case (res_kind)
-        RES_CHAIN, RES_EVB_WAIT, RES_NO_WAY: state <= res_now ? TS_REENT : TS_WAIT;
-        RES_REPLAY: state <= TS_REENT;
-        default: state <= TS_RUN;
-      endcase
-    end else if (rechain) begin
-      state <= TS_WAIT;
-    end else if ((state == TS_WAIT) & wake) begin
-      state <= TS_REENT;
-    end else if (run & finished) begin
-      state <= TS_DONE;
+      run <= 1'b0;
+      active_q <= 1'b0;
+    end else begin
+      state <= alloc_en ? TS_LOOKUP : state_step;
+      run <= state_step == TS_RUN;
+      active_q <= alloc_en | (state_step != TS_IDLE);
     end
   end
 
