@@ -140,6 +140,11 @@ next wait drawn by the port's ``kl_axi_seq``. Read data is never interleaved
 between bursts, and a valid stays high until it is taken. A burst that is
 not one line (length 1, size 5, INCR, line-aligned) is an error.
 
+A test can hold back the write responses of chosen lines (``hold_b_line``).
+Responses of other lines pass them, which AXI allows because every write of a
+slice has its own ID, and the model keeps the cycle of the latest response of
+each line (``b_cyc``).
+
 Errors are injected by line (``rd_err_line``, ``wr_err_line``) or drawn per
 burst by the sequence, as ``SLVERR`` or ``DECERR``. A read with an error
 returns random data. A write with an error leaves the backing store
@@ -690,7 +695,8 @@ printed (50 by default). Every error is counted either way.
 
 Set/way operations and scrub follow the model of maintenance given
 below. A tag double-bit error drops a line without a message, so a test
-that injects one will see the model disagree.
+that places one tells the model with ``tag_lost`` (see Maintenance, scrub and
+error-log tests).
 
 Stash port
 ~~~~~~~~~~
@@ -1092,6 +1098,9 @@ lines per group.
    * - trk, snp
      - ``kl_trk`` and its submodules, ``kl_snp``
      - ``test-trk``
+   * - sstash
+     - ``kl_stq``, ``kl_trk_stash`` and the stash flows of the tracker files
+     - ``tb-stash-flows``
    * - evb
      - ``kl_evb``, ``kl_axim``
      - ``test-evb``
@@ -1110,6 +1119,16 @@ lines per group.
    * - top
      - ``kl_slice``, ``kl_llc``
      - ``tb-random``
+
+A line of a tracker file belongs to sstash rather than trk when it names a
+stash signal, action or step (a name containing ``stash``, ``sdat``,
+``stq`` or ``mrg``, the completion signals ``*_stc`` and ``stc_*``,
+``ACT_DEV_*``, ``ACT_STASH_*``, ``dev_rd_hit``, ``ss_step`` or ``SS_*``),
+or when it lies in a block or case arm that such a line opens. The tracker
+unit testbench does not drive the stash flows, so these lines are tested
+through the top level. ``tb-stash-flows`` runs the directed stash tests and
+the random stash runs at one and two slices in one make call, shortest
+first, and stops at the first failure.
 
 Each drawn line gets the first operator of this fixed list that applies to
 its expression (the right-hand side, or the condition of an ``if``).
@@ -1170,6 +1189,9 @@ its expression (the right-hand side, or the condition of an ``if``).
 The table is committed before any mutant runs. Later draws only add rows
 (``draw.sh`` skips lines already in the table and numbers on). A row is
 removed only when its mutant does not build or its line is gone from the RTL.
+``python3 dv/mutants/mutants.py lines --table dv/mutants/mutants.tsv --tree .``
+lists the rows whose line has moved or is gone, and with ``--write`` it moves
+each row to the new line of its text.
 
 Running mutants
 ~~~~~~~~~~~~~~~
@@ -1178,14 +1200,18 @@ Running mutants
 
    make mutants             # every row, three at a time
    make mutant-M07          # one row
-   dv/mutants/run.sh M07    # the same, without make
+   make mutant-proofs       # the equivalence proofs alone
+   dv/mutants/run.sh M07    # the same row, without make
 
 For each row the runner copies the working tree without ``build`` and
-``.git`` into ``build/mutants/<id>/``, checks that the old text is still on
-its line, changes that line and runs the row's test target there under a
-600 s wall-clock limit. A line that has moved is found by its exact text,
-and the nearest copy is taken. The verdict goes to
-``build/mutants/results.tsv``.
+``.git`` into ``mutants/<id>/`` of the build folder (``BUILD``, or
+``MUTANT_OUT`` when you call ``run.sh`` yourself), checks that the old text
+is still on its line, changes that line and runs the row's test target there
+under a 600 s wall-clock limit. The copy builds into its own ``build``
+folder, whatever ``BUILD`` the outer make was given. A line that has moved
+is found by its exact text, and the nearest copy is taken. The verdict goes
+to ``mutants/results.tsv`` of the build folder. ``MUTANT_JOBS`` sets how
+many rows run at once (3 by default).
 
 .. list-table::
    :header-rows: 1
@@ -1208,7 +1234,11 @@ and the nearest copy is taken. The verdict goes to
      - The old text is no longer in the file, and the row must be removed
 
 ``make mutants`` first runs every test target of the table on an unchanged
-copy. Rows whose target fails unchanged are reported and not run. It then
+copy. A target that passed in the last ``make test`` of the same build
+folder, with no file under ``rtl``, ``dv`` (outside ``dv/mutants``),
+``tools`` or the Makefile changed since, counts as passing unchanged without
+a second run, which is how CI runs it after ``make test``. Rows whose target
+fails unchanged are reported and not run. It then
 runs the remaining rows and the equivalence proofs in
 ``dv/mutants/proofs``. It fails when a row survives without ``equivalent``
 or ``waived`` in its outcome column, when a row does not build or times out,
@@ -1241,18 +1271,19 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
    * - Outcome
      - Rows
      - Mutants
-   * - Killed by the unit tests
-     - 32
-     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40
+   * - Killed by the test of the row
+     - 35
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40, M44,
+       M45, M47
    * - Killed by a new test
-     - 2
-     - M30, M42
+     - 3
+     - M30, M41, M42
    * - Equivalent
-     - 2
-     - M38, M43
+     - 3
+     - M38, M43, M46
    * - Waived
-     - 2
-     - M29, M41
+     - 1
+     - M29
 
 When every branch was merged, the whole ``make mutants`` run found two rows
 that no longer held. M28's line in ``kl_pipe`` is gone, because the
@@ -1261,10 +1292,12 @@ condition, so the row was removed. M41, in the maintenance walker's
 eviction-buffer snapshot, survived ``tb-mnt-traffic`` and every other
 maintenance test, although ``tb-mnt-traffic`` had killed it before the
 merge. It widens the wait of done to entries that become busy after the
-snapshot. That only delays done, and the specification bounds done from
-below, so no test catches it yet. A test would have to hold one later write
-response back while traffic runs. It is waived with that reason, which makes
-two waived rows. The table now has 38 rows.
+snapshot, which only delays done, and no test held a later write response
+back while a clean finished. It was waived for a while with that reason.
+``tb-mnt-late-victim`` was written for it. It holds back the writes of dirty
+victims evicted after the last line operation retired, and the mutant then
+gives no done within 2,000 cycles of the last owed response in any of the
+four trials, so the row now names that test. The table now has 38 rows.
 
 A fourth draw, with the seed ``kithara-mutants-4`` at commit ``fb70c86``,
 took two control and two datapath lines from the stash unit alone
@@ -1307,6 +1340,20 @@ never in that phase in the first cycle after reset, and it fails when the
 assertion names the idle phase instead. Its rows were drawn as M39 to M42
 and are numbered M40 to M43 in the table, because the data draw had taken
 M39. The table now has 39 rows.
+
+A draw with the seed ``kithara-mutants-6`` at commit ``3f64a10`` took two
+control and two datapath lines from the sstash group alone
+(``MUTANT_UNIT=sstash``), M44 to M47. ``tb-stash-flows`` kills M44, which
+inverts the line read from the stash store, M45, which sends a whole-line
+stash hit to the merge while cores still hold the line, and M47, which
+inverts the tracker number of a store read. M46 changes the reset value of
+``trk_mrg_set`` in ``kl_trk_stash``. Every store read loads the merge stage
+before the stage becomes valid, and the data array takes the set only with
+``trk_mrg_valid``, so the reset value is never read.
+``dv/mutants/proofs/stash_merge_stage.sby`` proves with PDR that the stage
+is never valid without such a load since reset, and it fails when the
+shadow flag counts only loads made while the stage is valid. The table now
+has 42 rows.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
@@ -1704,14 +1751,28 @@ by their line.
    * - ``tb-stash-mem-error``
      - 4, 64, 8, 16
      - The random test with 4% of memory reads and writes answered
-       ``SLVERR`` or ``DECERR`` and most bursts partial. At least one merge
-       read must fail and one device read must see ``SLVERR``
+       ``SLVERR`` or ``DECERR`` and most bursts partial. Eight lines per
+       slice are written by the device alone (``c_cold``), and memory
+       answers every read of half of them with an error. About a quarter
+       of the bursts write part of one such line, with or without the
+       hint. At least one merge read must fail and one device read must
+       see ``SLVERR``
    * - ``tb-stash-reset``
      - 2, 64, 8, 4
      - The random test, a reset with bursts outstanding, and a hinted write
        offered from inside the reset. The port must not be ready while
        ``rst_n`` is low or before the first credit pulse, must take the
        write in its first ready cycle, and the line must read back
+   * - ``tb-stash-hol``, ``tb-stash-hol-s4``
+     - 2, 64, 8, 4 and 4, 64, 8, 8
+     - Slice 0 is held: ``REG_STASH_CLASS`` is 5 with a quota of one, and
+       a core miss in class 5 waits 2,500 cycles for memory in slice 0.
+       Four hinted writes of four IDs for slice 0 queue behind it. Then 24
+       one-line bursts of eight other IDs (hinted and plain writes, whole
+       and partial, and reads) go to the other slices, whose memory answers
+       in 16 cycles. Every one of them must be answered before the miss in
+       slice 0 completes, and the first write for slice 0 must not be
+       answered before it
    * - ``tb-stash-throughput``
      - 8, 256, 16, 16
      - Two streams of 256 INCR bursts of whole lines with the hint over 16
@@ -1788,8 +1849,16 @@ reported.
      - pass, 914 to 1,008 line operations each
    * - ``tb-stash-mem-error``
      - 116
-     - 71 s
-     - passes, one failed merge read and eight R beats with ``SLVERR``
+     - 35 s
+     - passes, 28 bursts on the device-only lines, four failed merge reads
+       and one R beat with ``SLVERR``
+   * - ``tb-stash-hol``, ``tb-stash-hol-s4``
+     - 117, 118
+     - 24 s
+     - fail (known issue): none of the 24 bursts for the other slices is
+       answered while slice 0 is held. The last of them is answered 464
+       cycles (2 slices) and 208 cycles (4 slices) after the miss in slice
+       0 completes
    * - ``tb-stash-throughput``
      - 115
      - 79 s
@@ -1801,9 +1870,6 @@ The run times were taken with three simulations at a time. An earlier stash unit
 IDs had lines in its buffer and each waited five cycles for the next line
 after a completion. The shorter round trip of the present unit brought it
 to 0.500.
-
-Maintenance and scrub tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Maintenance, scrub and error-log tests
 --------------------------------------
@@ -1821,8 +1887,20 @@ The tests keep the probe log of the protocol-model tests for slice 0, which
 tells them when a tracker retired and which lookups the maintenance
 trackers made. Data errors are placed by ``kl_ded_injector``, which writes a
 register inside the data array of slice 0 by a hierarchical reference, as
-described under Data-array error tests. The testbench has no way yet to
-place a tag error, so scrub's correction of tags is not tested.
+described under Data-array error tests.
+
+Tag errors are placed by ``kl_tag_fault`` (``dv/tb``), a module of the
+testbench that flips one bit of a tag entry of slice 0 in the RAM macro
+model, while nothing accesses the set, as a fault in place would. The test
+asks for a flip through ``kl_tag_injector``, which names the set, the way and
+the bit of the code word (data bits from 0, check bits above them). A row of
+a tag bank holds every way of one set, the bank is the set modulo 4 and the
+row the set divided by 4, as in the tag unit testbench. The module reaches
+the macros by hierarchical reference, and it covers builds of up to 256
+sets, whose banks fit in one row of 32-word or 64-word macros. A flip that
+finds no macro fails the test. A double-bit tag error drops a line without a
+message, so the test tells the model with ``tag_lost(slice, set, way)`` once
+the error is logged.
 
 ``make tb-mnt`` runs every test of the table.
 
@@ -1893,6 +1971,19 @@ place a tag error, so scrub's correction of tags is not tested.
        the way the fill now holds
      - No done for 300 cycles while the victim's write is unanswered, done
        after it, memory holds the victim
+   * - ``tb-mnt-late-victim``
+     - Four trials: a set/way clean and clean-and-invalidate of a line held E,
+       and an all-lines clean and clean-and-invalidate. A dirty victim's write
+       is held before the start. Once every line operation has retired, two
+       more dirty lines are evicted and their writes held too. Then memory
+       answers the first write alone
+     - Done within 2,000 cycles of that answer while the later writes are
+       still held, and the status reads done. Memory holds every victim. The
+       distance from the answer to ``irq`` is printed
+   * - ``tb-mnt-done-bound``
+     - The trials of ``tb-mnt-late-victim``
+     - ``irq`` high at most 5 cycles after the answer (see Completion bound
+       below)
    * - ``tb-mnt-reset``
      - A start in the first cycle after reset, a reset while an all-lines
        flush has made eight lookups in slice 0, a start in the first cycle
@@ -1917,6 +2008,17 @@ place a tag error, so scrub's correction of tags is not tested.
        record that of the line met first. ``SREG_LOOKUPS`` rises by the
        number of lookup results. A read then finds the corrected line clean
        and the bad line still flagged
+   * - ``tb-scrub-tag``
+     - Two clean lines, one with a flipped data bit and one with a flipped
+       check bit in its tag entry, then two scrub passes at an interval of
+       3. After that a dirty line, unheld, with two bits of its tag field
+       flipped, and two more passes
+     - Two ``ERR_TAG_CE``, the record naming the line met first (set, way,
+       line, nonzero syndrome) with overflow, no ``ERR_TAG_HARD`` or
+       ``ERR_TAG_UE``, and both lines hit afterwards with no further error.
+       Then exactly one ``ERR_TAG_UE`` with its set and way, a nonzero
+       syndrome and bit 7 set for the dirty entry, the occupancy of its
+       class one lower, and a read that misses and gets memory's older copy
    * - ``tb-scrub-owned``
      - A line with a single-bit error in way 0 of a one-way class, replaced
        by a miss whose fill takes 1,500 cycles, with scrub every cycle
@@ -2050,13 +2152,56 @@ for one line, 4 line operations at the peak). ``tb-mnt-all-random`` admitted
 ``tb-scrub-ecc`` saw 1,272 of 1,278 step gaps at exactly 6 cycles, none
 shorter.
 
+Completion bound
+~~~~~~~~~~~~~~~~
+
+The specification bounds done from both sides. A slice finishes a clean or a
+clean-and-invalidate when its last line operation has retired and memory has
+answered the write of every eviction-buffer entry in use at that moment, and
+completion follows the last finish by at most 4 cycles. The model checks the
+lower side at every done: every line in scope was reached, no line operation
+is active, and memory has answered every write that the slice owed or had in
+flight when its last line operation retired. It does not check the upper
+side, because the finish is set by tracker retirement and eviction-buffer
+use, which the specification states inside the block and the ports do not
+show.
+
+``tb-mnt-late-victim`` and ``tb-mnt-done-bound`` build a case in which the
+finish is a port event. The slice monitor shows the last retirement, the
+only write owed at that moment is held, and every later write is held too.
+The finish is then the cycle of the first write's response. The status flops
+take their value at the clock edge that closes the cycle in which they are
+set, so ``irq`` (done enabled alone) must be high at most 5 cycles after the
+cycle of that response. The two targets run the same trials.
+``tb-mnt-late-victim`` fails only when done waits for the later writes, and
+``tb-mnt-done-bound`` also fails on the 4-cycle bound.
+
+.. list-table:: Results with seed 1
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Target
+     - Result
+     - Notes
+   * - ``tb-mnt-late-victim``
+     - passes
+     - Done in every trial while both later writes were held
+   * - ``tb-mnt-done-bound``
+     - fails, run as a known failure
+     - ``irq`` high 7 cycles after the finishing response in all four
+       trials, and back-to-back status reads first read done in the same
+       cycle
+
 Maintenance smoke tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests, written with the engine, check memory, the core models, the
-registers and the error log themselves. They set the scoreboard silent and
-leave its count out of the verdict (``env.sb_counted``). The tests of the
-previous section run the same operations with the scoreboard on.
+registers and the error log themselves. They also run with the reference
+model and the scoreboard, whose errors count in the verdict. They tell the
+model of every accepted start and report done from the first cycle in which
+``irq`` is high, as ``kl_mnt_seq`` does, and they clear interrupt status bit
+1 before each start so that an old done is not taken for a new one.
+``tb-scrub-smoke`` tells the model which line holds a double-bit error.
 
 .. list-table::
    :header-rows: 1
@@ -2095,6 +2240,10 @@ previous section run the same operations with the scoreboard on.
        lines
      - Memory holds every dirty value and every core holds its lines in I
        when done is read. The start-to-done cycle count is printed
+
+All five pass with the scoreboard counted, at the seeds of
+``dv/tests/rules.mk``. ``tb-mnt-flush-slice`` took 25,512 cycles from start
+to done, as before.
 
 ``make test-mnt`` runs ``tb_kl_mnt``, the register block and ``kl_mnt``
 with stand-ins for the slices that finish after 2 to 40 cycles, at three

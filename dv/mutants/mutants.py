@@ -11,6 +11,7 @@ RTL_GLOBS = ("rtl/slice/", "rtl/top/", "rtl/lib/")
 
 # Unit group and test target of each RTL file, by module name
 UNIT_RULES = [
+    (r"kl_(stq|trk_stash)$", "sstash", "tb-stash-flows"),
     (r"kl_(ingress|pipe|pipe_way|qos)$", "pipe", "test-pipe"),
     (r"kl_tag(_\w+)?$", "tag", "test-tag"),
     (r"kl_repl(_\w+)?$", "repl", "test-repl"),
@@ -33,6 +34,13 @@ UNIT_RULES = [
     (r"kl_scrub$", "mnt", "tb-scrub-smoke"),
     (r"kl_(slice|llc)$", "top", "tb-random"),
 ]
+
+# Lines of the tracker group that carry the stash flows, with their group and test
+STASH_FLOW_GROUPS = ("trk",)
+STASH_FLOW_UNIT = ("sstash", "tb-stash-flows")
+STASH_FLOW_NAME = re.compile(
+    r"\b(\w*stash\w*|\w*sdat\w*|\w*_stc\w*|stc_\w+|\w*stq\w*|\w*mrg\w*|ACT_DEV_\w+|"
+    r"dev_rd_hit|ss_step|SS_\w+)\b", re.IGNORECASE)
 
 # Every group the draw must reach at least once
 REQUIRED_GROUPS = ["pipe", "tag", "repl", "data", "trk", "snp", "evb", "dout", "fab", "regs", "lib"]
@@ -470,6 +478,31 @@ def file_candidates(lines):
     return found
 
 
+# Lines that name a stash signal, action or step, and every line of the
+# blocks and case arms that such a line opens
+def stash_flow_lines(lines):
+    marked = set()
+    stack = []
+    label = False
+    for number, raw in enumerate(lines, start=1):
+        text = strip_comment(raw).strip()
+        if not text:
+            continue
+        names = bool(STASH_FLOW_NAME.search(text))
+        inside = any(stack)
+        if names or inside or label:
+            marked.add(number)
+        opened = names or label
+        label = opened and text.endswith(":")
+        for word in re.findall(r"\b(begin|end)\b", text):
+            if word == "end":
+                if stack:
+                    stack.pop()
+            else:
+                stack.append(inside or opened)
+    return marked
+
+
 def git_lines(commit, path):
     out = subprocess.run(["git", "show", f"{commit}:{path}"], check=True, capture_output=True, text=True)
     return out.stdout.split("\n")
@@ -484,8 +517,11 @@ def cmd_candidates(args):
         if unit is None:
             print(f"[mutants] no unit for {path}, skipped", file=sys.stderr)
             continue
-        for number, kind, op, old, new in file_candidates(git_lines(args.commit, path)):
-            print("\t".join([path, str(number), unit, kind, op, test, old, new]))
+        lines = git_lines(args.commit, path)
+        flow = stash_flow_lines(lines) if unit in STASH_FLOW_GROUPS else set()
+        for number, kind, op, old, new in file_candidates(lines):
+            line_unit, line_test = STASH_FLOW_UNIT if number in flow else (unit, test)
+            print("\t".join([path, str(number), line_unit, kind, op, line_test, old, new]))
 
 
 def read_table(path):
@@ -599,7 +635,25 @@ def cmd_ids(args):
         print(row["id"], row["test"], outcome)
 
 
-# Apply one row to a copy, where the line may have moved but not changed
+# Line of a row in a tree, where the line may have moved but not changed
+def find_line(row, tree):
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return None, None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number, lines
+    # Take the nearest copy of the line, and none when two are equally near
+    hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    hits.sort(key=lambda hit: abs(hit - number))
+    if len(hits) == 1 or (len(hits) > 1 and abs(hits[0] - number) < abs(hits[1] - number)):
+        return hits[0], lines
+    return None, lines
+
+
+# Apply one row to a copy
 def cmd_apply(args):
     _, rows = read_table(args.table)
     row = next((r for r in rows if r["id"] == args.id), None)
@@ -607,21 +661,7 @@ def cmd_apply(args):
         print(f"[mutants] no row {args.id}", file=sys.stderr)
         sys.exit(1)
     path = os.path.join(args.tree, row["file"])
-    if not os.path.exists(path):
-        print("gone")
-        return
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    where = None
-    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        where = number
-    else:
-        # Take the nearest copy of the line, and none when two are equally near
-        hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        hits.sort(key=lambda hit: abs(hit - number))
-        if len(hits) == 1 or (len(hits) > 1 and abs(hits[0] - number) < abs(hits[1] - number)):
-            where = hits[0]
+    where, lines = find_line(row, args.tree)
     if where is None:
         print("gone")
         return
@@ -641,6 +681,24 @@ def cmd_remove(args):
     rows = [r for r in rows if r["id"] != args.id]
     header.append(f"# Removed {args.id}: {args.reason}")
     write_table(args.table, header, rows)
+
+
+# Check every row against a tree, and with --write move rows whose line moved
+def cmd_lines(args):
+    header, rows = read_table(args.table)
+    gone = 0
+    for row in rows:
+        where, _ = find_line(row, args.tree)
+        if where is None:
+            print(f"[mutants] {row['id']}: line gone from {row['file']}")
+            gone += 1
+        elif where != int(row["line"]):
+            print(f"[mutants] {row['id']}: {row['file']} line {row['line']} moved to {where}")
+            row["line"] = str(where)
+    if args.write:
+        write_table(args.table, header, rows)
+    if gone:
+        sys.exit(1)
 
 
 # Change the test or outcome of one row
@@ -684,6 +742,11 @@ def main():
     p.add_argument("--tree", required=True)
     p.add_argument("id")
     p.set_defaults(func=cmd_apply)
+    p = sub.add_parser("lines")
+    p.add_argument("--table", required=True)
+    p.add_argument("--tree", required=True)
+    p.add_argument("--write", action="store_true")
+    p.set_defaults(func=cmd_lines)
     p = sub.add_parser("remove")
     p.add_argument("--table", required=True)
     p.add_argument("--reason", required=True)

@@ -6,10 +6,12 @@ cd "$(dirname "$0")/../.."
 
 root=$(pwd)
 table=dv/mutants/mutants.tsv
-out=build/mutants
+out=$(realpath -m "${MUTANT_OUT:-build/mutants}")
 results=$out/results.tsv
 jobs=${MUTANT_JOBS:-3}
 limit=${MUTANT_TIMEOUT:-600}
+passed=${MUTANT_PASSED:-}
+groups=${MUTANT_GROUPS:-}
 tool="python3 dv/mutants/mutants.py"
 
 mkdir -p "$out"
@@ -25,9 +27,21 @@ usage() {
 
 # Copy the working tree without build outputs and git data
 copy_tree() {
+  local skip=()
+  case "$out" in
+    "$root"/*) skip=(--exclude="/${out#"$root"/}") ;;
+  esac
   rm -rf "$1"
   mkdir -p "$1"
-  rsync -a --exclude=/build --exclude=/.git "$root/" "$1/"
+  rsync -a --exclude=/build --exclude=/.git "${skip[@]}" "$root/" "$1/"
+}
+
+# Run a target in a copy with its own build folder. The make that called this
+# script passes its command line on in MAKEFLAGS, and an outside BUILD would
+# put every copy's runs into one folder.
+copy_make() {
+  (cd "$1" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    timeout "$limit" make --no-print-directory BUILD=build "$2" > mutant.log 2>&1)
 }
 
 record() {
@@ -59,7 +73,7 @@ judge_failure() {
     return
   fi
   local first
-  first=$(grep -E -m1 'TEST FAILED|ERROR|Error|FATAL|Fatal|watchdog' "$dir/$runlog" | sed "s|$root/$dir/||" | cut -c1-160)
+  first=$(grep -E -m1 'TEST FAILED|ERROR|Error|FATAL|Fatal|watchdog' "$dir/$runlog" | sed "s|$dir/||" | cut -c1-160)
   echo "killed ($(basename "$(dirname "$runlog")"): ${first:-no pass line})"
 }
 
@@ -87,7 +101,7 @@ run_row() {
       | grep '^[<>]' | sed "s/^/[mutant] $id: /"
 
     start=$(date +%s)
-    (cd "$dir" && timeout "$limit" make --no-print-directory "$test" > mutant.log 2>&1)
+    copy_make "$dir" "$test"
     rc=$?
     seconds=$(($(date +%s) - start))
     if [ $rc -eq 0 ]; then
@@ -107,18 +121,42 @@ run_row() {
   echo "${verdict%% (*}" > "$out/$id.result"
 }
 
+# A target that passed in the last make test of this build folder, with no
+# source changed since, needs no second run on an unchanged copy. A group
+# target of MUTANT_GROUPS (target=part,part) needs every part passed.
+passed_by_test() {
+  local test=$1 parts=$1 group part mark
+  [ -n "$passed" ] && [ -d "$passed" ] || return 1
+  for group in $groups; do
+    [ "${group%%=*}" = "$test" ] && parts=${group#*=}
+  done
+  for part in ${parts//,/ }; do
+    mark=$passed/$part.pass
+    [ -f "$mark" ] && [ ! -f "$passed/$part.fail" ] || return 1
+    [ -z "$(find rtl dv tools Makefile -newer "$mark" -not -path 'dv/mutants/*' -print -quit)" ] \
+      || return 1
+  done
+}
+
 run_base() {
-  local test=$1 dir=$out/base-$1 rc
+  local test=$1 dir=$out/base-$1 rc start seconds
+  if passed_by_test "$test"; then
+    echo pass > "$out/base-$test.result"
+    echo "[mutant] $test passed in the last make test, not run again"
+    return
+  fi
   echo "[mutant] unchanged copy against $test"
   copy_tree "$dir"
-  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" > mutant.log 2>&1)
+  start=$(date +%s)
+  copy_make "$dir" "$test"
   rc=$?
+  seconds=$(($(date +%s) - start))
   if [ $rc -eq 0 ]; then
     echo pass > "$out/base-$test.result"
-    echo "[mutant] $test passes unchanged"
+    echo "[mutant] $test passes unchanged (${seconds} s)"
   else
     echo fail > "$out/base-$test.result"
-    echo "[mutant] $test fails unchanged (exit $rc), its rows are not run"
+    echo "[mutant] $test fails unchanged (exit $rc, ${seconds} s), its rows are not run"
   fi
 }
 
@@ -129,8 +167,8 @@ run_proofs() {
   for proof in dv/mutants/proofs/*.sby; do
     name=$(basename "$proof" .sby)
     mkdir -p "$out/proofs"
-    if (cd dv/mutants/proofs && timeout "$limit" sby -f -d "$root/$out/proofs/$name" "$name.sby" \
-      > "$root/$out/proofs/$name.log" 2>&1); then
+    if (cd dv/mutants/proofs && timeout "$limit" sby -f -d "$out/proofs/$name" "$name.sby" \
+      > "$out/proofs/$name.log" 2>&1); then
       echo "[mutant] proof $name: pass"
     else
       echo "[mutant] proof $name: FAILED, see $out/proofs/$name.log"
@@ -178,8 +216,8 @@ summary() {
 }
 
 [ $# -ge 1 ] || usage
-export -f run_row run_base copy_tree record judge_failure
-export root table out results limit tool
+export -f run_row run_base passed_by_test copy_tree copy_make record judge_failure
+export root table out results limit tool passed groups
 
 case "$1" in
   --base)

@@ -91,10 +91,13 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Fails on a known issue listed in the README: with its seed the random
-# stash traffic no longer meets a failed merge read since the aux-source
-# arbiter went in front of the stash queue
-KNOWN_FAIL_TARGETS += tb-stash-mem-error
+# Fail on a known issue listed in the README: the stash bus register waits
+# for a slice that holds its stash ready low, which stalls every other slice
+KNOWN_FAIL_TARGETS += tb-stash-hol tb-stash-hol-s4
+
+# Done comes 7 cycles after the write response that finishes a clean, where
+# the specification allows 4
+KNOWN_FAIL_TARGETS += tb-mnt-done-bound
 
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
@@ -114,7 +117,9 @@ STASH_TB_TESTS := \
   tb-stash-random-s2:stash_random:2:128:16:8:112 \
   tb-stash-random-s4:stash_random:4:64:8:16:113 \
   tb-stash-random-s8:stash_random:8:64:16:16:114 \
-  tb-stash-throughput:stash_throughput:8:256:16:16:115
+  tb-stash-throughput:stash_throughput:8:256:16:16:115 \
+  tb-stash-hol:stash_hol:2:64:8:4:117 \
+  tb-stash-hol-s4:stash_hol:4:64:8:8:118
 
 STASH_TB_TARGETS := $(foreach t,$(STASH_TB_TESTS),$(call tb_field,$(t),1))
 
@@ -143,10 +148,13 @@ MNT_TESTS := \
   tb-mnt-all-random:mnt_all_random:2:64:8:8:5 \
   tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
   tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
+  tb-mnt-late-victim:mnt_late_victim:1:64:8:4:1 \
+  tb-mnt-done-bound:mnt_done_bound:1:64:8:4:1 \
   tb-mnt-reset:mnt_reset:2:64:8:4:1 \
   tb-mnt-ded-flush:mnt_ded_flush:1:64:8:4:1 \
   tb-scrub-ecc:scrub_ecc:1:64:8:4:1 \
   tb-scrub-owned:scrub_owned:1:64:8:4:1 \
+  tb-scrub-tag:scrub_tag:1:64:8:4:1 \
   tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
