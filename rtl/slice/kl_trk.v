@@ -499,7 +499,7 @@ module kl_trk #(
       .ursp_ack_valid(ursp_ack_valid),
       .ack_trk(ursp_flit[URSP_TRK_LSB+:MSG_TRK_W]),
       .ursp_core(ursp_core),
-      .ack_ok(ack_ok),
+      .ack_match(ack_ok),
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
       .dat_rsp_tag_d4(dat_rsp_tag_d4),
       .dat_rsp_ue_d4(dat_rsp_ue_d4),

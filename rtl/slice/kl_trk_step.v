@@ -344,12 +344,21 @@ module kl_trk_step #(
       ms_done <= 1'b0;
 
       // A whole line with nothing to wait for goes straight to the array
-      if (((res_act == ACT_STASH_HIT) & full & ~(|res_snp_mask)) |
-          ((res_act == ACT_STASH_FILL) & full & ~(res_vic_valid & res_vic_evb))) begin
-        f_sdat <= 1'b1;
-        sdat_to_evb <= 1'b0;
-        ss_step <= SS_MERGE;
-      end
+      case (res_act)
+        ACT_STASH_HIT:
+        if (full & ~(|res_snp_mask)) begin
+          f_sdat <= 1'b1;
+          sdat_to_evb <= 1'b0;
+          ss_step <= SS_MERGE;
+        end
+        ACT_STASH_FILL:
+        if (full & ~(res_vic_valid & res_vic_evb)) begin
+          f_sdat <= 1'b1;
+          sdat_to_evb <= 1'b0;
+          ss_step <= SS_MERGE;
+        end
+        default: ;
+      endcase
     end else begin
       hs_step <= hs_next;
       ss_step <= ss_next;

@@ -59,7 +59,7 @@ module kl_trk_table #(
     ursp_ack_valid,
     ack_trk,
     ursp_core,
-    ack_ok,
+    ack_match,
     dat_rsp_valid_d4,
     dat_rsp_tag_d4,
     dat_rsp_ue_d4,
@@ -206,7 +206,7 @@ module kl_trk_table #(
   input wire ursp_ack_valid;
   input wire [TRK_W-1:0] ack_trk;
   input wire [CORE_W-1:0] ursp_core;
-  output wire ack_ok;
+  output wire ack_match;
   input wire dat_rsp_valid_d4;
   input wire [DTAG_W-1:0] dat_rsp_tag_d4;
   input wire dat_rsp_ue_d4;
@@ -322,9 +322,10 @@ module kl_trk_table #(
   wire res_now;
 
   // Completions decoded per tracker
-  assign ack_ok = ursp_ack_valid & ack_expect[ack_trk] &
+  wire ack_ok = ursp_ack_valid & ack_expect[ack_trk] &
       (core_all[ack_trk*CORE_W+:CORE_W] == ursp_core);
   wire [TRK_NUM-1:0] ack_bit = ack_ok ? (ONE << ack_trk) : {TRK_NUM{1'b0}};
+  assign ack_match = ack_ok;
   wire [TRK_W-1:0] d4_trk = dat_rsp_tag_d4[DT_TRK_LSB+:TRK_W];
   wire d4_evb_kind = dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB;
   wire d4_evb = dat_rsp_valid_d4 & d4_evb_kind;
