@@ -1003,11 +1003,12 @@ length and the stand-ins' latency of that run with ``+STREAM_LEN``,
 can take a beat per cycle only while the IDs in use cover twice the latency
 of a line in lines.
 
-Tracker stash testbench
------------------------
+Tracker directed testbench
+--------------------------
 
-``tb_kl_trk_stash`` (``dv/unit/trk``, ``make test-trk-stash``) drives
-``kl_trk`` with ``kl_snp`` through 14 device line operations, one at a
+``tb_kl_trk_directed`` (``dv/unit/trk``) drives ``kl_trk`` with ``kl_snp``
+through flows that the random tracker testbench does not generate.
+``make test-trk-stash`` runs 14 device line operations, one at a
 time. The testbench plays ingress, the pipeline, the cores, memory, the data
 array with its merge slot and the eviction buffer. It allocates a general
 tracker with the handle, strobes and data of the operation and gives the P4
@@ -1041,6 +1042,12 @@ Three faults planted by hand in a copy of the RTL were each reported: an
 ``OKAY`` completion after a failed write of the device bytes, a clean
 finish entry after a write hit, and a partial write hit that skips storing
 the holder's dirty data before the merge.
+
+``make test-trk-sw-wait`` lets a set/way invalidate wait for the read miss
+that owns its way. A read of the line that the operation was admitted with
+must then find no tracker, because the operation has no line until its tag
+entry gives it one, and a read of the owner's line must chain behind the
+owner.
 
 Mutation testing
 ----------------

@@ -36,12 +36,15 @@ TEST_TARGETS += test-trk-error-log
 test-trk-error-log:
 	$(call sim_run,trk-error-log,$(TRK_LOG_F),tb_kl_trk,41,+test=proto)
 
-# Device writes and reads through the stash flows of the trackers
-TRK_STASH_F := dv/unit/trk/trk_stash.f
+# Directed flows: device line operations and a waiting set and way operation
+TRK_DIR_F := dv/unit/trk/trk_directed.f
 
-TEST_TARGETS += test-trk-stash
+TEST_TARGETS += test-trk-stash test-trk-sw-wait
 
-.PHONY: test-trk-stash
+.PHONY: test-trk-stash test-trk-sw-wait
 
 test-trk-stash:
-	$(call sim_run,trk-stash,$(TRK_STASH_F),tb_kl_trk_stash,42,+test=stash)
+	$(call sim_run,trk-stash,$(TRK_DIR_F),tb_kl_trk_directed,42,+test=stash)
+
+test-trk-sw-wait:
+	$(call sim_run,trk-sw-wait,$(TRK_DIR_F),tb_kl_trk_directed,43,+test=sw_wait)

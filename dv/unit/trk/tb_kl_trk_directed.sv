@@ -1,6 +1,6 @@
-// Tracker stash flow testbench
+// Tracker directed testbench
 
-module tb_kl_trk_stash;
+module tb_kl_trk_directed;
 
   import kl_trk_tb_pkg::*;
 
@@ -1030,15 +1030,9 @@ module tb_kl_trk_stash;
     return s;
   endfunction
 
-  initial begin
-    op_t   o;
-    string test;
-    reset_inputs();
-    if (!$value$plusargs("test=%s", test)) test = "stash";
-    repeat (5) @(negedge clk);
-    tif.rst_n = 1;
-    repeat (2) @(negedge clk);
-    $display("[tb] running test %s", test);
+  // Device line operations, one at a time
+  task automatic test_stash();
+    op_t o;
 
     // Hinted whole-line write that misses into an invalid way
     o = new_op("hint full miss", OP_STASH_WR, 3, 1, 11);
@@ -1138,6 +1132,118 @@ module tb_kl_trk_stash;
     o.mem_err = 1;
     run_op(o);
 
+  endtask
+
+  // Allocate a tracker and hold its lookup until the result is given
+  task automatic allocate(int t, int pool, int op, int src, line_t l, int cls, int core);
+    @(negedge clk);
+    cycle++;
+    check(tif.trk_free_valid[pool] && tif.trk_free_idx[pool*TRK_W+:TRK_W] == t, $sformatf(
+          "tracker %0d not offered in pool %0d", t, pool));
+    tif.ing_alloc_valid = 1;
+    tif.ing_alloc_trk = t;
+    tif.ing_alloc_pool = pool;
+    tif.ing_alloc_op = op;
+    tif.ing_alloc_src = src;
+    tif.ing_alloc_line = l;
+    tif.ing_alloc_cls = cls;
+    tif.ing_alloc_core = core;
+    tif.ing_alloc_rid = '0;
+    tif.ing_alloc_way = '0;
+    @(negedge clk);
+    cycle++;
+    tif.ing_alloc_valid = 0;
+  endtask
+
+  // Tracker compare at P1 and its answer at P2
+  task automatic compare(int t, line_t l, output bit hit, output int pred);
+    tif.pipe_cmp_valid_p1 = 1;
+    tif.pipe_cmp_line_p1  = l;
+    tif.pipe_cmp_trk_p1   = t;
+    @(negedge clk);
+    cycle++;
+    tif.pipe_cmp_valid_p1 = 0;
+    hit = tif.trk_cmp_hit_p2;
+    pred = tif.trk_cmp_pred_p2;
+  endtask
+
+  // Lookup result at P4
+  task automatic result(int t, int kind, int act, int way);
+    tif.pipe_res_valid_p4 = 1;
+    tif.pipe_res_trk_p4 = t;
+    tif.pipe_res_kind_p4 = kind;
+    tif.pipe_res_act_p4 = act;
+    tif.pipe_res_way_p4 = way;
+    tif.pipe_res_entry_p4 = '0;
+    tif.pipe_res_snp_mask_p4 = '0;
+    tif.pipe_res_vic_valid_p4 = 0;
+    @(negedge clk);
+    cycle++;
+    tif.pipe_res_valid_p4 = 0;
+  endtask
+
+  // A set and way operation that waits for the owner of its way has no line
+  // yet, so a request for the line it was admitted with does not chain
+  // behind it, while a request for the owner's line does
+  task automatic test_sw_wait();
+    int miss;
+    int sw;
+    int first;
+    int second;
+    bit hit;
+    int pred;
+    line_t owned = make_line(20, 7);
+    line_t admitted = make_line(20, 0);
+    tif.axim_ar_ready = 0;
+
+    // A read miss owns way 3 of set 20 and waits for memory
+    miss = tif.trk_free_idx[POOL_GEN*TRK_W+:TRK_W];
+    allocate(miss, POOL_GEN, OP_RD_SHARED, SRC_CORE, owned, 0, 1);
+    compare(miss, owned, hit, pred);
+    check(!hit, "the first miss chained");
+    repeat (2) @(negedge clk);
+    cycle += 2;
+    result(miss, RES_MISS, ACT_FILL, 3);
+    check(tif.trk_own_valid[miss], "the miss does not own its way");
+
+    // A set and way invalidate of way 3 skips the compare and waits
+    sw = tif.trk_free_idx[POOL_SNP*TRK_W+:TRK_W];
+    allocate(sw, POOL_SNP, OP_SW_INV, SRC_MNT, admitted, 0, 0);
+    repeat (3) @(negedge clk);
+    cycle += 3;
+    result(sw, RES_NO_WAY, ACT_WAIT, 3);
+
+    // A read of the line the operation was admitted with finds no tracker
+    first = tif.trk_free_idx[POOL_GEN*TRK_W+:TRK_W];
+    allocate(first, POOL_GEN, OP_RD_SHARED, SRC_CORE, admitted, 0, 2);
+    compare(first, admitted, hit, pred);
+    check(!hit, $sformatf("a read of line %h chained behind tracker %0d", admitted, pred));
+    repeat (2) @(negedge clk);
+    cycle += 2;
+    result(first, RES_NO_WAY, ACT_WAIT, 0);
+
+    // A read of the owner's line chains behind the owner
+    second = tif.trk_free_idx[POOL_GEN*TRK_W+:TRK_W];
+    allocate(second, POOL_GEN, OP_RD_SHARED, SRC_CORE, owned, 0, 3);
+    compare(second, owned, hit, pred);
+    check(hit && pred == miss, $sformatf(
+          "a read of the owned line chained %0b behind %0d", hit, pred));
+    $display("[tb] set and way wait: trackers %0d, %0d, %0d and %0d", miss, sw, first, second);
+  endtask
+
+  initial begin
+    string test;
+    reset_inputs();
+    if (!$value$plusargs("test=%s", test)) test = "stash";
+    repeat (5) @(negedge clk);
+    tif.rst_n = 1;
+    repeat (2) @(negedge clk);
+    $display("[tb] running test %s", test);
+    case (test)
+      "stash":   test_stash();
+      "sw_wait": test_sw_wait();
+      default:   fail($sformatf("unknown test %s", test));
+    endcase
     $display("[tb] %0d checks", checks);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

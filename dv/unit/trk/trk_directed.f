@@ -1,0 +1,2 @@
+-F trk.f
+tb_kl_trk_directed.sv

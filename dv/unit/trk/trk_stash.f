@@ -1,2 +1,0 @@
--F trk.f
-tb_kl_trk_stash.sv
