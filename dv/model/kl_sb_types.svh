@@ -90,6 +90,9 @@ class kl_sb_trk;
   // Maintenance type acted on at the lookup, 0 for none
   int mnt_op;
 
+  // A set and way operation has taken the line of its way
+  bit line_taken;
+
   // Snoops of the request line or of the victim line
   longint snp_line;
   int snp_op;
@@ -138,6 +141,7 @@ class kl_sb_trk;
     kind = -1;
     way = -1;
     owns_way = 0;
+    line_taken = 0;
     vic_valid = 0;
     vic_line = 0;
     vic_cv = 0;

@@ -406,6 +406,8 @@ class kl_scoreboard;
         kl_sb_trk other;
         other = s.trk[o];
         if (o == trk || other.state == KL_TS_IDLE) continue;
+        // A set and way operation is matched only once it has taken its line
+        if (is_set_way(other.op) && !other.line_taken) continue;
         if (other.line == t.line || (other.vic_valid && other.vic_line == t.line)) begin
           t.chain_with.push_back(o);
           t.chain_serial.push_back(other.serial);
@@ -813,7 +815,10 @@ class kl_scoreboard;
       index = t.set * num_ways + way;
       t.way = way;
       t.owns_way = 1;
-      if (s.dir_state[index] != int'(ST_INVALID)) t.line = s.dir_line[index];
+      if (s.dir_state[index] != int'(ST_INVALID)) begin
+        t.line = s.dir_line[index];
+        t.line_taken = 1;
+      end
       t.kind  = kind;
       t.state = KL_TS_WORK;
       check_owned_way(s, t, way);
