@@ -32,5 +32,6 @@ slice/kl_trk_flow.v
 slice/kl_trk_port.v
 slice/kl_trk_req.v
 slice/kl_trk_stash.v
+slice/kl_trk_start.v
 slice/kl_trk_step.v
 slice/kl_trk_table.v

@@ -26,14 +26,26 @@ module kl_trk_entry #(
     res_way,
     res_entry,
     res_data_op,
-    res_snp_mask,
     res_vic_valid,
     res_vic_line,
     res_vic_dirty,
     res_vic_evb,
-    res_vic_mask,
     res_pred,
     res_evb,
+    start_ack_open,
+    start_drsp,
+    start_drsp_op,
+    start_snp,
+    start_snp_mask,
+    start_backinv,
+    start_udat_open,
+    start_udat_evb,
+    start_ar,
+    start_ar_partial,
+    start_ealloc,
+    start_vic_pend,
+    start_srd,
+    start_merge_full,
     rechain,
     rechain_pred,
     retire_valid,
@@ -154,14 +166,28 @@ module kl_trk_entry #(
   input wire [WAY_W-1:0] res_way;
   input wire [TE_DATA_W-1:0] res_entry;
   input wire [DDAT_OP_W-1:0] res_data_op;
-  input wire [NUM_CORES-1:0] res_snp_mask;
   input wire res_vic_valid;
   input wire [LINE_W-1:0] res_vic_line;
   input wire res_vic_dirty;
   input wire res_vic_evb;
-  input wire [NUM_CORES-1:0] res_vic_mask;
   input wire [TRK_W-1:0] res_pred;
   input wire [EVB_W-1:0] res_evb;
+
+  // Flow start, decoded once for every tracker
+  input wire start_ack_open;
+  input wire start_drsp;
+  input wire [DRSP_OP_W-1:0] start_drsp_op;
+  input wire start_snp;
+  input wire [NUM_CORES-1:0] start_snp_mask;
+  input wire start_backinv;
+  input wire start_udat_open;
+  input wire start_udat_evb;
+  input wire start_ar;
+  input wire start_ar_partial;
+  input wire start_ealloc;
+  input wire start_vic_pend;
+  input wire start_srd;
+  input wire start_merge_full;
   input wire rechain;
   input wire [TRK_W-1:0] rechain_pred;
 
@@ -461,13 +487,21 @@ module kl_trk_entry #(
       .run(run),
       .retiring(retiring),
       .res_en(res_en),
-      .res_kind(res_kind),
-      .res_act(res_act),
       .res_data_op(res_data_op),
-      .res_snp_mask(res_snp_mask),
-      .res_vic_valid(res_vic_valid),
-      .res_vic_evb(res_vic_evb),
-      .res_vic_mask(res_vic_mask),
+      .start_ack_open(start_ack_open),
+      .start_drsp(start_drsp),
+      .start_drsp_op(start_drsp_op),
+      .start_snp(start_snp),
+      .start_snp_mask(start_snp_mask),
+      .start_backinv(start_backinv),
+      .start_udat_open(start_udat_open),
+      .start_udat_evb(start_udat_evb),
+      .start_ar(start_ar),
+      .start_ar_partial(start_ar_partial),
+      .start_ealloc(start_ealloc),
+      .start_vic_pend(start_vic_pend),
+      .start_srd(start_srd),
+      .start_merge_full(start_merge_full),
       .act(act),
       .own(own),
       .entry(entry),

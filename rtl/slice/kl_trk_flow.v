@@ -12,13 +12,21 @@ module kl_trk_flow #(
     run,
     retiring,
     res_en,
-    res_kind,
-    res_act,
     res_data_op,
-    res_snp_mask,
-    res_vic_valid,
-    res_vic_evb,
-    res_vic_mask,
+    start_ack_open,
+    start_drsp,
+    start_drsp_op,
+    start_snp,
+    start_snp_mask,
+    start_backinv,
+    start_udat_open,
+    start_udat_evb,
+    start_ar,
+    start_ar_partial,
+    start_ealloc,
+    start_vic_pend,
+    start_srd,
+    start_merge_full,
     act,
     own,
     entry,
@@ -114,13 +122,23 @@ module kl_trk_flow #(
 
   // Lookup result
   input wire res_en;
-  input wire [RES_W-1:0] res_kind;
-  input wire [ACT_W-1:0] res_act;
   input wire [DDAT_OP_W-1:0] res_data_op;
-  input wire [NUM_CORES-1:0] res_snp_mask;
-  input wire res_vic_valid;
-  input wire res_vic_evb;
-  input wire [NUM_CORES-1:0] res_vic_mask;
+
+  // Flow start, decoded once for every tracker
+  input wire start_ack_open;
+  input wire start_drsp;
+  input wire [DRSP_OP_W-1:0] start_drsp_op;
+  input wire start_snp;
+  input wire [NUM_CORES-1:0] start_snp_mask;
+  input wire start_backinv;
+  input wire start_udat_open;
+  input wire start_udat_evb;
+  input wire start_ar;
+  input wire start_ar_partial;
+  input wire start_ealloc;
+  input wire start_vic_pend;
+  input wire start_srd;
+  input wire start_merge_full;
 
   // Request and result record
   input wire [ACT_W-1:0] act;
@@ -291,10 +309,7 @@ module kl_trk_flow #(
       .run(run),
       .retiring(retiring),
       .res_en(res_en),
-      .res_act(res_act),
-      .res_snp_mask(res_snp_mask),
-      .res_vic_valid(res_vic_valid),
-      .res_vic_evb(res_vic_evb),
+      .start_merge_full(start_merge_full),
       .act(act),
       .own(own),
       .full(full),
@@ -497,91 +512,19 @@ module kl_trk_flow #(
       crd_wait <= 1'b0;
     end else if (res_en) begin
       // Start the flow chosen at P4
-      case (res_act)
-        ACT_DATA:  ack_open <= 1'b1;
-        ACT_COMP: begin
-          f_drsp  <= 1'b1;
-          drsp_op <= DRSP_COMP;
-        end
-        ACT_SNP_SHARED, ACT_SNP_INV: begin
-          f_snp <= 1'b1;
-          snp_mask <= res_snp_mask;
-          snp_backinv <= 1'b0;
-          udat_open <= 1'b1;
-          udat_mask <= res_snp_mask;
-          udat_evb <= 1'b0;
-        end
-        ACT_FILL: begin
-          f_ar <= 1'b1;
-          f_ealloc <= res_vic_valid & res_vic_evb;
-          vic_pend <= res_vic_valid & res_vic_evb;
-          f_snp <= res_vic_valid & (|res_vic_mask);
-          snp_mask <= res_vic_mask;
-          snp_backinv <= 1'b1;
-          udat_open <= res_vic_valid & res_vic_evb & (|res_vic_mask);
-          udat_mask <= res_vic_mask;
-          udat_evb <= 1'b1;
-        end
-        ACT_SCRUB: f_srd <= 1'b1;
-        ACT_MNT_CLEAN, ACT_MNT_INV: begin
-          f_snp <= |res_snp_mask;
-          snp_mask <= res_snp_mask;
-          snp_backinv <= 1'b0;
-          udat_open <= |res_snp_mask;
-          udat_mask <= res_snp_mask;
-          udat_evb <= 1'b0;
-        end
-        ACT_MNT_FLUSH: begin
-          f_ealloc <= res_vic_evb;
-          vic_pend <= res_vic_evb;
-          f_snp <= |res_snp_mask;
-          snp_mask <= res_snp_mask;
-          snp_backinv <= 1'b0;
-          udat_open <= |res_snp_mask;
-          udat_mask <= res_snp_mask;
-          udat_evb <= res_vic_evb;
-        end
-        ACT_WB_GO: begin
-          f_drsp  <= 1'b1;
-          drsp_op <= DRSP_WB_GO;
-        end
-        ACT_WB_STALE: begin
-          f_drsp  <= 1'b1;
-          drsp_op <= DRSP_WB_STALE;
-        end
-
-        // Stash line operations
-        ACT_DEV_RD: begin
-          f_ar <= res_kind != RES_HIT;
-          f_snp <= |res_snp_mask;
-          snp_mask <= res_snp_mask;
-          snp_backinv <= 1'b0;
-          udat_open <= |res_snp_mask;
-          udat_mask <= res_snp_mask;
-          udat_evb <= 1'b0;
-        end
-        ACT_DEV_MEM: f_ealloc <= 1'b1;
-        ACT_STASH_HIT: begin
-          f_snp <= |res_snp_mask;
-          snp_mask <= res_snp_mask;
-          snp_backinv <= 1'b0;
-          udat_open <= |res_snp_mask;
-          udat_mask <= res_snp_mask;
-          udat_evb <= 1'b0;
-        end
-        ACT_STASH_FILL: begin
-          f_ar <= ~full;
-          f_ealloc <= res_vic_valid & res_vic_evb;
-          vic_pend <= res_vic_valid & res_vic_evb;
-          f_snp <= res_vic_valid & (|res_vic_mask);
-          snp_mask <= res_vic_mask;
-          snp_backinv <= 1'b1;
-          udat_open <= res_vic_valid & res_vic_evb & (|res_vic_mask);
-          udat_mask <= res_vic_mask;
-          udat_evb <= 1'b1;
-        end
-        default: f_drsp <= 1'b0;
-      endcase
+      ack_open <= start_ack_open;
+      f_drsp <= start_drsp;
+      drsp_op <= start_drsp_op;
+      f_snp <= start_snp;
+      snp_mask <= start_snp_mask;
+      snp_backinv <= start_backinv;
+      udat_open <= start_udat_open;
+      udat_mask <= start_snp_mask;
+      udat_evb <= start_udat_evb;
+      f_ar <= start_ar | (start_ar_partial & ~full);
+      f_ealloc <= start_ealloc;
+      vic_pend <= start_vic_pend;
+      f_srd <= start_srd;
     end else begin
       // Outgoing messages
       if (gnt_drsp) begin

@@ -12,10 +12,7 @@ module kl_trk_step #(
     run,
     retiring,
     res_en,
-    res_act,
-    res_snp_mask,
-    res_vic_valid,
-    res_vic_evb,
+    start_merge_full,
     act,
     own,
     full,
@@ -69,10 +66,7 @@ module kl_trk_step #(
   input wire run;
   input wire retiring;
   input wire res_en;
-  input wire [ACT_W-1:0] res_act;
-  input wire [NUM_CORES-1:0] res_snp_mask;
-  input wire res_vic_valid;
-  input wire res_vic_evb;
+  input wire start_merge_full;
   input wire [ACT_W-1:0] act;
   input wire own;
   input wire full;
@@ -344,21 +338,9 @@ module kl_trk_step #(
       ms_done <= 1'b0;
 
       // A whole line with nothing to wait for goes straight to the array
-      case (res_act)
-        ACT_STASH_HIT:
-        if (full & ~(|res_snp_mask)) begin
-          f_sdat <= 1'b1;
-          sdat_to_evb <= 1'b0;
-          ss_step <= SS_MERGE;
-        end
-        ACT_STASH_FILL:
-        if (full & ~(res_vic_valid & res_vic_evb)) begin
-          f_sdat <= 1'b1;
-          sdat_to_evb <= 1'b0;
-          ss_step <= SS_MERGE;
-        end
-        default: ;
-      endcase
+      f_sdat <= full & start_merge_full;
+      sdat_to_evb <= 1'b0;
+      if (full & start_merge_full) ss_step <= SS_MERGE;
     end else begin
       hs_step <= hs_next;
       ss_step <= ss_next;

@@ -355,6 +355,50 @@ module kl_trk_table #(
   wire retire_own = own_valid[trk_retire_idx];
   wire [SET_W-1:0] retire_set = set_all[trk_retire_idx*SET_W+:SET_W];
 
+  // Flow start of the lookup result, decoded once for every tracker
+  wire start_ack_open;
+  wire start_drsp;
+  wire [DRSP_OP_W-1:0] start_drsp_op;
+  wire start_snp;
+  wire [NUM_CORES-1:0] start_snp_mask;
+  wire start_backinv;
+  wire start_udat_open;
+  wire start_udat_evb;
+  wire start_ar;
+  wire start_ar_partial;
+  wire start_ealloc;
+  wire start_vic_pend;
+  wire start_srd;
+  wire start_merge_full;
+
+  kl_trk_start #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_start (
+      .res_kind(pipe_res_kind_p4),
+      .res_act(pipe_res_act_p4),
+      .res_snp_mask(pipe_res_snp_mask_p4),
+      .res_vic_valid(pipe_res_vic_valid_p4),
+      .res_vic_evb(pipe_res_vic_evb_p4),
+      .res_vic_mask(pipe_res_vic_mask_p4),
+      .start_ack_open(start_ack_open),
+      .start_drsp(start_drsp),
+      .start_drsp_op(start_drsp_op),
+      .start_snp(start_snp),
+      .start_snp_mask(start_snp_mask),
+      .start_backinv(start_backinv),
+      .start_udat_open(start_udat_open),
+      .start_udat_evb(start_udat_evb),
+      .start_ar(start_ar),
+      .start_ar_partial(start_ar_partial),
+      .start_ealloc(start_ealloc),
+      .start_vic_pend(start_vic_pend),
+      .start_srd(start_srd),
+      .start_merge_full(start_merge_full)
+  );
+
   // Tracker entries
   genvar t;
   generate
@@ -385,14 +429,26 @@ module kl_trk_table #(
           .res_way(pipe_res_way_p4),
           .res_entry(pipe_res_entry_p4),
           .res_data_op(pipe_res_data_op_p4),
-          .res_snp_mask(pipe_res_snp_mask_p4),
           .res_vic_valid(pipe_res_vic_valid_p4),
           .res_vic_line(pipe_res_vic_line_p4),
           .res_vic_dirty(pipe_res_vic_dirty_p4),
           .res_vic_evb(pipe_res_vic_evb_p4),
-          .res_vic_mask(pipe_res_vic_mask_p4),
           .res_pred(pipe_res_pred_p4),
           .res_evb(pipe_res_evb_p4),
+          .start_ack_open(start_ack_open),
+          .start_drsp(start_drsp),
+          .start_drsp_op(start_drsp_op),
+          .start_snp(start_snp),
+          .start_snp_mask(start_snp_mask),
+          .start_backinv(start_backinv),
+          .start_udat_open(start_udat_open),
+          .start_udat_evb(start_udat_evb),
+          .start_ar(start_ar),
+          .start_ar_partial(start_ar_partial),
+          .start_ealloc(start_ealloc),
+          .start_vic_pend(start_vic_pend),
+          .start_srd(start_srd),
+          .start_merge_full(start_merge_full),
           .rechain(rechain[t]),
           .rechain_pred(rechain_trk),
           .retire_valid(trk_retire_valid),

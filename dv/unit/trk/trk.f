@@ -4,6 +4,7 @@
 ../../../rtl/slice/kl_trk_fin.v
 ../../../rtl/slice/kl_trk_flow.v
 ../../../rtl/slice/kl_trk_step.v
+../../../rtl/slice/kl_trk_start.v
 ../../../rtl/slice/kl_trk_err.v
 ../../../rtl/slice/kl_trk_req.v
 ../../../rtl/slice/kl_trk_table.v
