@@ -31,6 +31,7 @@ module kl_trk_chain #(
     ing_alloc_pool,
     ing_alloc_cls,
     alloc_bit,
+    offer_bit,
     trk_free_valid,
     trk_free_idx,
     trk_cls_full,
@@ -102,6 +103,7 @@ module kl_trk_chain #(
   input wire [POOL_W-1:0] ing_alloc_pool;
   input wire [CLS_W-1:0] ing_alloc_cls;
   output wire [TRK_NUM-1:0] alloc_bit;
+  output wire [TRK_NUM-1:0] offer_bit;
   output reg [2:0] trk_free_valid;
   output reg [3*TRK_W-1:0] trk_free_idx;
   output reg [NUM_CLASSES-1:0] trk_cls_full;
@@ -179,6 +181,7 @@ module kl_trk_chain #(
   assign pool_take[POOL_GEN] = ing_alloc_valid & (ing_alloc_pool == POOL_GEN);
   assign pool_take[POOL_WB] = ing_alloc_valid & (ing_alloc_pool == POOL_WB);
   assign pool_take[POOL_SNP] = ing_alloc_valid & (ing_alloc_pool == POOL_SNP);
+  assign offer_bit = free_onehot;
   assign alloc_bit = free_onehot & (({TRK_NUM{pool_take[POOL_GEN]}} & GEN_MASK) |
                                     ({TRK_NUM{pool_take[POOL_WB]}} & WB_MASK) |
                                     ({TRK_NUM{pool_take[POOL_SNP]}} & SNP_MASK));
@@ -264,30 +267,31 @@ module kl_trk_chain #(
   reg [CNT_W-1:0] cls_quota;
   reg cls_inc;
   reg cls_dec;
+  reg [CNT_W-1:0] cls_stay;
+  reg [CNT_W-1:0] cls_take;
+  reg cls_full_stay;
+  reg cls_full_take;
 
   wire alloc_gen = pool_take[POOL_GEN];
   wire retire_gen = retire_valid & (retire_idx < TRK_GEN_NUM);
   wire [CLS_W-1:0] retire_cls = cls_all[retire_idx*CLS_W+:CLS_W];
 
-  // Form each class's steps and quota compares from the count alone, so
-  // that this cycle's allocation and retirement only select one
+  // Form each class's count and full flag with and without an allocation
+  // of the class, from the count and the registered retirement alone. The
+  // allocation, which arrives last, only selects one.
   always @* begin
     for (i = 0; i < NUM_CLASSES; i = i + 1) begin
       cls_up = cls_count[i] + 1'b1;
       cls_down = cls_count[i] - 1'b1;
       cls_quota = cfg_quota[i*QUOTA_W+:QUOTA_W];
-      cls_inc = alloc_gen & ({28'd0, ing_alloc_cls} == i);
       cls_dec = retire_gen & ({28'd0, retire_cls} == i);
-      if (cls_inc & ~cls_dec) begin
-        cls_next[i] = cls_up;
-        cls_full_next[i] = cls_up >= cls_quota;
-      end else if (cls_dec & ~cls_inc) begin
-        cls_next[i] = cls_down;
-        cls_full_next[i] = cls_down >= cls_quota;
-      end else begin
-        cls_next[i] = cls_count[i];
-        cls_full_next[i] = cls_count[i] >= cls_quota;
-      end
+      cls_stay = cls_dec ? cls_down : cls_count[i];
+      cls_full_stay = cls_dec ? (cls_down >= cls_quota) : (cls_count[i] >= cls_quota);
+      cls_take = cls_dec ? cls_count[i] : cls_up;
+      cls_full_take = cls_dec ? (cls_count[i] >= cls_quota) : (cls_up >= cls_quota);
+      cls_inc = alloc_gen & ({28'd0, ing_alloc_cls} == i);
+      cls_next[i] = cls_inc ? cls_take : cls_stay;
+      cls_full_next[i] = cls_inc ? cls_full_take : cls_full_stay;
     end
   end
 
@@ -428,7 +432,13 @@ module kl_trk_chain #(
   // Tail flags
   wire res_fresh = |(res_bit & fresh);
   wire res_chain = pipe_res_kind_p4 == RES_CHAIN;
-  wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit);
+  // A set and way operation has no line until its result hands it one, so
+  // it becomes a tail only then and never for the line it was admitted with
+  wire [OP_W-1:0] res_op = op_all[pipe_res_trk_p4*OP_W+:OP_W];
+  wire res_sw = (res_op == OP_SW_CLEAN) | (res_op == OP_SW_INV) | (res_op == OP_SW_CLEAN_INV) |
+      (res_op == OP_SCRUB);
+  wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit) &
+      (~res_sw | (pipe_res_kind_p4 == RES_MNT));
   wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
       {TRK_NUM{1'b0}};
   wire vic_new = pipe_res_valid_p4 & ((pipe_res_kind_p4 == RES_MISS) | (pipe_res_kind_p4 == RES_MNT)) &
@@ -489,13 +499,16 @@ module kl_trk_chain #(
       tail_vic <= {TRK_NUM{1'b0}};
     end else begin
       tail_req <= (tail_req & ~(cmp_vic_p4 ? {TRK_NUM{1'b0}} : pred_bit) |
-                   (res_tail ? res_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
+                   (res_tail ? res_bit : {TRK_NUM{1'b0}})) & ~retiring;
       tail_vic <= (tail_vic & ~(cmp_vic_p4 ? pred_bit : {TRK_NUM{1'b0}}) |
-                   (vic_tail ? vic_bit : {TRK_NUM{1'b0}})) & ~alloc_bit & ~retiring;
+                   (vic_tail ? vic_bit : {TRK_NUM{1'b0}})) & ~retiring;
     end
   end
 
-  // Allocation order for oldest-first re-entry
+  // Allocation order for oldest-first re-entry. An offered tracker is idle,
+  // so its row is loaded in every cycle and holds the trackers that were
+  // active when it was allocated. Idle trackers leave every row, so the late
+  // allocation strobe reaches none of these flops.
   reg [TRK_NUM-1:0] older[0:TRK_NUM-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -503,8 +516,8 @@ module kl_trk_chain #(
       for (i = 0; i < TRK_NUM; i = i + 1) older[i] <= {TRK_NUM{1'b0}};
     end else begin
       for (i = 0; i < TRK_NUM; i = i + 1) begin
-        if (alloc_bit[i]) older[i] <= active & ~retiring;
-        else older[i] <= older[i] & ~alloc_bit;
+        if (free_onehot[i]) older[i] <= active & ~retiring;
+        else older[i] <= older[i] & active;
       end
     end
   end
