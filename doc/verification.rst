@@ -2191,11 +2191,14 @@ bound into the top-level tests, ``tb-mnt-reset`` fails on
 ``a_apb_global_no_wait``. Its start in the first cycle after reset is
 answered after two wait states, which the specification allows before the
 synchronized reset is released, but the property does not. The test's own
-checks pass. The flush figures are unchanged.
-``tb-mnt-all-random`` admitted 382, 395 and 290 core requests in slice 0
-during its three operations. In ``tb-tag-lookup`` the reads over the
-single-bit error and over the stuck bit each gave one ``REPLAY`` and then a
-hit, and the double-bit error a miss. In both tag tests the double-bit error
+checks pass. With the walker that forms its operation and next line in
+registers, ``tb-mnt-flush-cycles`` measured 25,875 cycles for all lines and
+for the range, and 163 for one dirty line, one cycle less than before, with
+4 line operations at the peak. ``tb-mnt-all-random`` admitted 382, 382
+and 340 core requests in slice 0 during its three operations. In
+``tb-tag-lookup`` the reads over the single-bit error and over the stuck
+bit each gave one ``REPLAY`` and then a hit, and the double-bit error a
+miss. In both tag tests the double-bit error
 was logged with a nonzero syndrome, with bit 7 set for the dirty entry of
 ``tb-scrub-tag`` and clear for the clean entry of ``tb-tag-lookup``. These
 runs were made in the simulator only. The Verilator build of the testbench
