@@ -1149,3 +1149,46 @@ input budget of any port, so the rebuild must either take the line from a
 register or move to P3. The next groups are the walker's range compare into
 ingress and the P4 range compares, as the maintenance notes of the README
 expect. These paths have not been worked on yet.
+
+Tracker allocation and lookup results
+-------------------------------------
+
+The tracker endpoints of the maintenance run were loaded through the
+allocation of the cycle, which comes late from the ingress arbiter, and
+through the flow decodes of the P4 result, repeated in every entry. Each of
+them now meets only a final select. A tracker that its pool offers is idle,
+so it takes the request fields in every cycle, keeps its flow flags clear
+and holds the values that an allocation starts from, and the allocation
+strobe only sets its lookup state. The stash queue head is written into the
+offered general tracker in every cycle for the same reason. The flow start
+of a result is decoded once for all 64 trackers in ``kl_trk_start``, and
+each tracker only selects it. The run and active flags are registered
+beside the lookup state, and each class count is formed with and without an
+allocation of its class. No cycle at the tracker ports changed, and the
+unloaded read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``).
+
+The run below holds these tracker changes and the pipeline changes of the
+same period, which take the P4 lines from registers and register the slice
+number, but not the credited stash bus that was merged beside them. It has
+no failing endpoint in the trackers. All but one of its failing endpoints
+are the P3 tag compare of ``kl_pipe``, from the P2 set register, and the
+last is the P4 range flag of ``kl_pipe``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - ``make synth-slice``
+     - Cells
+     - Registers
+     - Worst slack, estimate (ps)
+     - Worst slack, report (ps)
+     - Failing endpoints
+     - Run time
+   * - Tracker and pipeline changes, before the credited stash bus
+     - 453,728
+     - 86,377
+     - +31
+     - -79
+     - 102
+     - 1,046 s, 2 threads
