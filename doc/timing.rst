@@ -1167,12 +1167,16 @@ beside the lookup state, and each class count is formed with and without an
 allocation of its class. No cycle at the tracker ports changed, and the
 unloaded read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``).
 
-The run below holds these tracker changes and the pipeline changes of the
-same period, which take the P4 lines from registers and register the slice
-number, but not the credited stash bus that was merged beside them. It has
-no failing endpoint in the trackers. All but one of its failing endpoints
-are the P3 tag compare of ``kl_pipe``, from the P2 set register, and the
-last is the P4 range flag of ``kl_pipe``.
+The run below was taken on the merged RTL, with the pipeline changes of
+the same period, which take the P4 lines from registers and register the
+slice number, and the credited stash bus. Every failing endpoint starts at
+the escape masks of ``kl_repl_epoch`` (P4 victim choice). 247 of them are
+the occupancy counters of ``kl_qos`` (-254 ps) and 42 the request register
+of ``kl_mnt_walk`` (-55 ps). The other 64 are the response flags
+``f_drsp`` of the trackers (-72 ps), which the P4 action starts, and that
+action still depends on the victim choice in ``kl_pipe``. A run of the
+tracker changes with the pipeline changes alone, before the stash bus was
+merged, had no failing endpoint outside ``kl_pipe``.
 
 .. list-table::
    :header-rows: 1
@@ -1185,10 +1189,10 @@ last is the P4 range flag of ``kl_pipe``.
      - Worst slack, report (ps)
      - Failing endpoints
      - Run time
-   * - Tracker and pipeline changes, before the credited stash bus
-     - 453,728
-     - 86,377
-     - +31
-     - -79
-     - 102
-     - 1,046 s, 2 threads
+   * - Tracker, pipeline and stash bus changes merged
+     - 452,811
+     - 87,642
+     - +15
+     - -254
+     - 353
+     - 1,466 s, 2 threads
