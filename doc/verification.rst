@@ -1672,9 +1672,9 @@ burst that would write a line that another ID is writing with the same
 hint, because such writes look alike where a slice admits them. Writes of
 two IDs with different hints, and any number of reads, can be in flight on
 one line together. The random tests send 30% of their bursts to the first
-two lines of the pool (``c_hot``), so that IDs meet on them. A write there
-takes the hint from the parity of its ID, so that two IDs of different
-parity can write such a line at once. ``tb-stash-mem-error`` also draws
+line of the pool (``c_hot``), and ``tb-stash-backpressure`` half of them,
+so that IDs meet on it. A write there takes the hint from the parity of its
+ID, so that two IDs of different parity can write the line at once. ``tb-stash-mem-error`` also draws
 bursts on lines that only the device writes (``c_cold``).
 
 .. list-table::
@@ -1845,7 +1845,7 @@ value that neither read had.
    * - ``tb-stash-backpressure``
      - 109
      - 82 s
-     - passes, 352 line operations and 290 R beats checked
+     - passes, 327 line operations and 296 R beats checked
    * - ``tb-stash-reset``
      - 110
      - 48 s
@@ -1853,15 +1853,15 @@ value that neither read had.
    * - ``tb-stash-random-s1``, ``-s2``, ``-s4``, ``-s8``
      - 111 to 114
      - 38 s, 53 s, 87 s, 115 s
-     - pass, 644 to 726 line operations each. Writes admitted while another
-       ID wrote their line: 10, 2, 7 and 11. Reads admitted while another
-       read of their line was in the slices: 13, 10, 18 and 33. No read
+     - pass, 677 to 747 line operations each. Writes admitted while another
+       ID wrote their line: 11, 13, 9 and 10. Reads admitted while another
+       read of their line was in the slices: 25, 8, 20 and 27. No read
        result was swapped
    * - ``tb-stash-mem-error``
      - 116
      - 97 s
-     - passes, 51 bursts on the device-only lines, 10 failed merge reads
-       and 28 R beats with ``SLVERR``
+     - passes, 44 bursts on the device-only lines, 15 failed merge
+       reads, two ``BRESP`` and 14 R beats with ``SLVERR``
    * - ``tb-stash-hol``, ``tb-stash-hol-s4``
      - 117, 118
      - 24 s

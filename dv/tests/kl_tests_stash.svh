@@ -691,7 +691,7 @@ class kl_test_stash_random extends kl_test_stash_base;
     set_stash_class($urandom_range(3));
     seq = new(env);
     device_pool(seq.lines);
-    seq.hot_lines = 2;
+    seq.hot_lines = 1;
     seq.hot_pct = 30;
     configure_device();
     seq.draw(bursts);
@@ -728,6 +728,7 @@ class kl_test_stash_backpressure extends kl_test_stash_random;
     env.dev.cfg.rready_pct = 25;
     env.dev.cfg.hold_max = 30;
     seq.write_pct = 50;
+    seq.hot_pct = 50;
     foreach (env.mems[s]) begin
       env.mems[s].seq.set_backpressure(60);
       env.mems[s].cfg.rd_latency = 40;
@@ -763,7 +764,7 @@ class kl_test_stash_mem_error extends kl_test_stash_random;
       if (i / env.num_slices % 2 == 0)
         env.mems[slice].cfg.rd_err_line[line] = (slice % 2) ? AXI_DECERR : AXI_SLVERR;
     end
-    note($sformatf("%0d device-only lines from pool index %0d, %0d%% of bursts write them",
+    note($sformatf("%0d device-only lines from pool index %0d, %0d%% of bursts go to them",
                    seq.lines.size() - seq.cold_first, seq.cold_first, seq.cold_pct));
   endfunction
 
