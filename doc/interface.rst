@@ -930,10 +930,11 @@ and in ``sw/include/kl_llc_regs.h`` for software.
 APB transfers
 -------------
 
-Global registers answer with no wait state once the block's synchronized
-reset has been released, at the second rising edge of ``clk`` after
-``rst_n`` rises. A transfer that starts before then waits, with
-``apb_pready`` low, until the release. A register in a slice window
+Global registers answer with no wait state to a transfer whose setup phase
+is at or after the third rising edge of ``clk`` at which ``rst_n`` is
+sampled high, when the block's synchronized reset has been released. A
+transfer whose setup phase comes earlier waits, with ``apb_pready`` low, and
+answers within 16 cycles of its access phase. A register in a slice window
 answers after the slice has been reached over the internal register bus, with
 ``apb_pready`` low for at most 16 cycles of the access phase. ``apb_pslverr``
 is asserted with ``apb_pready`` in these cases, and the write then changes
