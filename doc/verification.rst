@@ -1830,7 +1830,8 @@ bursts on lines that only the device writes (``c_cold``).
        both
 
 Every stash test has a Verilator target (``vl-tb-stash-flag`` and so on)
-in ``make tb-vl``. They were built and run only in the simulator so far.
+in ``make tb-vl``. Of these, ``vl-tb-stash-slice`` was built and run, and it
+passes. The others were run in the simulator only.
 
 The model's own stash cases run in ``test-model`` as the case ``stash``. A
 clean flow of a hinted write over a line held in M, a partial miss, two
