@@ -1195,4 +1195,4 @@ merged, had no failing endpoint outside ``kl_pipe``.
      - +15
      - -254
      - 353
-     - 1,466 s, 2 threads
+     - 148 s, 2 threads
