@@ -30,6 +30,8 @@ module kl_mnt_walk #(
     pipe_mnt_way_p4,
     trk_mnt_active,
     evb_busy,
+    evb_free_valid,
+    evb_free_idx,
     mnt_range_valid,
     mnt_range_first,
     mnt_range_last,
@@ -101,6 +103,8 @@ module kl_mnt_walk #(
   // Completion
   input wire trk_mnt_active;
   input wire [EVB_NUM-1:0] evb_busy;
+  input wire evb_free_valid;
+  input wire [EVB_W-1:0] evb_free_idx;
   output wire mnt_range_valid;
   output wire [LINE_W-1:0] mnt_range_first;
   output wire [LINE_W-1:0] mnt_range_last;
@@ -192,6 +196,11 @@ module kl_mnt_walk #(
   wire advance = (phase_q == PH_WALK) & ~walk_end_q & (take_probe | cursor_skip);
   wire result_here = pipe_mnt_valid_p4 & (pipe_mnt_src_p4 == SRC_MNT);
   wire push_retry = result_here & pipe_mnt_retry_p4;
+
+  // Count an entry as free in the cycle of its free pulse, a cycle before its
+  // busy flag drops, to keep done close to the last write response
+  wire [EVB_NUM-1:0] evb_freeing = evb_free_valid ?
+      ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << evb_free_idx) : {EVB_NUM{1'b0}};
 
   // Range walks over every set and way act only inside the range
   assign mnt_range_valid = (phase_q != PH_IDLE) & (mode_q == MODE_WAYS) &
@@ -320,7 +329,7 @@ module kl_mnt_walk #(
           end
         end
         default: begin
-          if ((evb_wait_q & evb_busy) == {EVB_NUM{1'b0}}) begin
+          if ((evb_wait_q & evb_busy & ~evb_freeing) == {EVB_NUM{1'b0}}) begin
             phase_q <= PH_IDLE;
             slice_mnt_done <= 1'b1;
           end

@@ -511,6 +511,8 @@ module kl_slice #(
       .pipe_mnt_way_p4(pipe_mnt_way_p4),
       .trk_mnt_active(trk_mnt_active),
       .evb_busy(evb_busy),
+      .evb_free_valid(evb_free_valid),
+      .evb_free_idx(evb_free_idx),
       .mnt_range_valid(mnt_range_valid),
       .mnt_range_first(mnt_range_first),
       .mnt_range_last(mnt_range_last),
