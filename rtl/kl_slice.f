@@ -7,6 +7,10 @@ slice/kl_evb.v
 slice/kl_ingress.v
 slice/kl_mnt_walk.v
 slice/kl_pipe.v
+slice/kl_pipe_hit.v
+slice/kl_pipe_line.v
+slice/kl_pipe_mnt.v
+slice/kl_pipe_res.v
 slice/kl_pipe_way.v
 slice/kl_qos.v
 slice/kl_repl.v
