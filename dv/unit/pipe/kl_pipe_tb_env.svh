@@ -15,6 +15,21 @@ class pipe_env;
   line_t drop_prev_line;
   int rid_next[NUM_CORES];
 
+  // Line operations for the aux slot, and the range of a set/way walk
+  aux_t auxq[$];
+  bit aux_urgent;
+  bit turn_known;
+  bit last_aux;
+  bit p1_probe;
+  int p1_way;
+  bit range_v;
+  line_t range_first;
+  line_t range_last;
+  bit walker_retries;
+  int probe_retries;
+  int probe_writes;
+  int out_of_range;
+
   // Ingress model
   int rr_ptr;
   int age;
@@ -111,6 +126,18 @@ class pipe_env;
     mutate_pct = 0;
     busy_probe = 0;
     busy_probe_hits = 0;
+    aux_urgent = 0;
+    turn_known = 0;
+    last_aux = 0;
+    p1_probe = 0;
+    p1_way = 0;
+    range_v = 0;
+    range_first = '0;
+    range_last = '0;
+    walker_retries = 1;
+    probe_retries = 0;
+    probe_writes = 0;
+    out_of_range = 0;
     admits_window = 0;
     count_admits = 0;
     compute_drives();
@@ -168,6 +195,19 @@ class pipe_env;
       trk_own_set[i*SET_W+:SET_W] = drv_own_set[i][SET_W-1:0];
       trk_own_way[i*WAY_W+:WAY_W] = drv_own_way[i][WAY_W-1:0];
     end
+    aux_req_valid = auxq.size() > 0 && rst_n;
+    if (auxq.size() > 0) begin
+      aux_req_src = auxq[0].src[SRC_W-1:0];
+      aux_req_op = auxq[0].op[OP_W-1:0];
+      aux_req_line = auxq[0].line;
+      aux_req_cls = auxq[0].cls[CLS_W-1:0];
+      aux_req_way = auxq[0].way[WAY_W-1:0];
+      aux_req_probe = auxq[0].probe;
+    end
+    aux_req_urgent = aux_urgent;
+    mnt_range_valid = range_v;
+    mnt_range_first = range_first;
+    mnt_range_last = range_last;
     dout_rb_avail = drv_rb_avail;
     dat_bubble_req = drv_bubble;
     tag_init_done = drv_init;
@@ -185,7 +225,7 @@ class pipe_env;
       trk_reent_cls = r.cls[CLS_W-1:0];
       trk_reent_core = r.core[CORE_W-1:0];
       trk_reent_rid = r.rid[MSG_RID_W-1:0];
-      trk_reent_way = '0;
+      trk_reent_way = r.way[WAY_W-1:0];
       trk_reent_replay = drv_reent_replay;
     end
     tb_tag_data_p2 = nx_tag_data;
@@ -319,10 +359,14 @@ class pipe_env;
     E.ev_miss = 0;
     E.ev_fill = 0;
     E.ev_evict = 0;
+    E.chk_snp = (L.src != SRC_CORE);
+    E.chk_vic_mask = 1;
+    E.probe = L.probe;
+    E.retry = 0;
 
-    if (!L.reent && L.chain) begin
+    if (!L.reent && L.chain && !L.sw) begin
       E.kind = RES_CHAIN;
-    end else if (L.evb) begin
+    end else if (L.evb && !L.sw) begin
       E.kind = RES_EVB_WAIT;
     end else if (!L.replay && any_single) begin
       E.kind = RES_REPLAY;
@@ -337,7 +381,11 @@ class pipe_env;
     end else begin
       E.chk_entry = 1;
       E.chk_way   = 1;
-      if (demand && !hit) begin
+      if (L.src == SRC_STASH) begin
+        stash_result(L, E, hit, hw, ones);
+      end else if (L.src == SRC_MNT || L.src == SRC_SCRUB) begin
+        mnt_result(L, E, hit, hw, ones);
+      end else if (demand && !hit) begin
         if (L.vic_valid) begin
           vw = L.vic_way;
           E.kind = RES_MISS;
@@ -460,9 +508,176 @@ class pipe_env;
       end
     end
 
+    // A probe that needs a tracker changes nothing and goes back to its walker
+    if (L.probe) begin
+      E.retry = !(E.kind == RES_NOALLOC_MISS || (E.kind == RES_MNT && E.act == ACT_NONE));
+      if (E.retry && E.kind != RES_REPLAY) begin
+        E.wr = 0;
+        E.occ_dec = 0;
+      end
+    end
+
     E.rb_release = demand && !(E.act == ACT_DATA || E.act == ACT_SNP_SHARED ||
                                E.act == ACT_SNP_INV);
+    if (L.src == SRC_STASH && L.op == OP_DEV_RD) begin
+      E.rb_release = !(E.act == ACT_DEV_RD && E.kind == RES_HIT);
+    end
     return E;
+  endfunction
+
+  // Device operations, from the stash path of the architecture: a write
+  // that hits invalidates every holder, a hinted write that misses allocates
+  // like a demand miss in its class, a plain write that misses goes to
+  // memory, and a read snoops an E or M holder and never allocates
+  function void stash_result(look_t L, ref exp_t E, input bit hit, input int hw,
+                             input int ones[NUM_WAYS]);
+    entry_t e;
+    cv_t cv;
+    int vw;
+    e  = L.data[hw];
+    cv = e_cv(e);
+    if (L.op == OP_DEV_RD) begin
+      E.act = ACT_DEV_RD;
+      E.chk_way = hit;
+      if (hit && e[TE_EXCL_BIT]) E.snp = cv;
+    end else if (hit) begin
+      E.act = ACT_STASH_HIT;
+      E.snp = cv;
+    end else if (L.op == OP_STASH_WR) begin
+      if (L.vic_valid) begin
+        vw = L.vic_way;
+        E.kind = RES_MISS;
+        E.act = ACT_STASH_FILL;
+        E.way = vw;
+        E.wr = 1;
+        E.wr_way = vw;
+        E.wr_entry = mk_entry(line_tag(L.line), ST_PENDING, 0, 0, L.cls, '0);
+        E.commit = 1;
+        E.occ_inc = 1;
+        E.ev_fill = 1;
+        E.vic_valid = (e_state(L.data[vw]) == ST_VALID) && (ones[vw] != 2);
+        if (E.vic_valid) begin
+          E.vic_line = L.lines[vw];
+          E.vic_dirty = L.data[vw][TE_DIRTY_BIT];
+          E.vic_mask = e_cv(L.data[vw]);
+          E.vic_evb = E.vic_dirty || (L.data[vw][TE_EXCL_BIT] && E.vic_mask != 0);
+          E.vic_cls = e_cls(L.data[vw]);
+          E.occ_dec = 1;
+          E.occ_dec_cls = E.vic_cls;
+          E.ev_evict = 1;
+        end
+      end else begin
+        E.kind = RES_NO_WAY;
+        E.act = ACT_WAIT;
+        E.chk_way = 0;
+      end
+    end else begin
+      E.act = ACT_DEV_MEM;
+      E.chk_way = 0;
+    end
+  endfunction
+
+  // Maintenance and scrub, from the maintenance chapters of the
+  // specification and the architecture: a set/way operation takes its named
+  // way, one by address the way it hits. An owned way is waited for, an
+  // invalid way or a line outside the walk's range is left alone, work for a
+  // snoop or a write goes to the tracker with the line as its victim line,
+  // and an invalidation that needs neither rewrites the tag at once.
+  function void mnt_result(look_t L, ref exp_t E, input bit hit, input int hw,
+                           input int ones[NUM_WAYS]);
+    int mw;
+    entry_t me;
+    bit found;
+    bit busy;
+    bit in_range;
+    line_t ml;
+    cv_t cv;
+    bit dirty;
+    bit holder_excl;
+    bit clean;
+    bit inv;
+    bit drop;
+    int act;
+    cv_t mask;
+    bit evb;
+
+    if (L.sw) begin
+      mw = L.way;
+      me = L.data[mw];
+      found = (e_state(me) == ST_VALID) && (ones[mw] != 2);
+      busy = L.busy[mw];
+    end else begin
+      mw = hw;
+      me = L.data[hw];
+      found = hit;
+      busy = hit && L.busy[hw];
+    end
+    ml = L.lines[mw];
+    in_range = !(L.src == SRC_MNT && L.sw && range_v) || (ml >= range_first && ml <= range_last);
+    cv = e_cv(me);
+    dirty = me[TE_DIRTY_BIT];
+    holder_excl = me[TE_EXCL_BIT] && (cv != 0);
+    clean = (L.op == OP_MNT_CLEAN) || (L.op == OP_SW_CLEAN);
+    inv = (L.op == OP_MNT_INV) || (L.op == OP_SW_INV);
+
+    E.kind = RES_NOALLOC_MISS;
+    E.act = ACT_NONE;
+    E.chk_way = 0;
+    E.chk_entry = 0;
+    if (busy) begin
+      E.kind = RES_NO_WAY;
+      E.act  = ACT_WAIT;
+      return;
+    end
+    if (!found) return;
+    if (!in_range) begin
+      out_of_range++;
+      return;
+    end
+
+    mask = cv;
+    evb  = 0;
+    drop = !clean;
+    if (L.src == SRC_SCRUB) begin
+      act  = ACT_SCRUB;
+      mask = '0;
+      drop = 0;
+    end else if (clean) begin
+      act  = (holder_excl || dirty) ? ACT_MNT_CLEAN : ACT_NONE;
+      mask = holder_excl ? cv : '0;
+    end else if (inv) begin
+      act = (cv != 0) ? ACT_MNT_INV : ACT_NONE;
+    end else begin
+      act = (cv != 0 || dirty) ? ACT_MNT_FLUSH : ACT_NONE;
+      evb = dirty || holder_excl;
+    end
+
+    if (act != ACT_NONE) begin
+      E.kind = RES_MNT;
+      E.act = act;
+      E.snp = mask;
+      E.chk_way = 1;
+      E.way = mw;
+      E.chk_entry = 1;
+      E.entry = me;
+      E.vic_valid = 1;
+      E.vic_line = ml;
+      E.vic_dirty = dirty;
+      E.vic_evb = evb;
+      E.vic_cls = e_cls(me);
+      E.chk_vic_mask = 0;
+    end else if (drop) begin
+      E.kind = RES_MNT;
+      E.chk_way = 1;
+      E.way = mw;
+      E.wr = 1;
+      E.wr_way = mw;
+      E.wr_entry = '0;
+    end
+    if (drop) begin
+      E.occ_dec = 1;
+      E.occ_dec_cls = e_cls(me);
+    end
   endfunction
 
   // P1: snapshot what the lookup reads, answer the tag read and the compares
@@ -481,10 +696,15 @@ class pipe_env;
     L.rid = ing_rid_p1;
     L.reent = ing_reent_p1;
     L.replay = ing_replay_p1;
+    L.way = ing_way_p1;
+    L.probe = ing_probe_p1;
+    L.sw = op_set_way(L.op);
     L.set = line_set(L.line);
+    check_eq("probe flag", ing_probe_p1, p1_probe);
+    if (!L.reent) check_eq("lookup way", ing_way_p1, p1_way);
     check_eq("tag read valid", pipe_tag_rd_valid_p1, 1);
     check_eq("tag read set", pipe_tag_rd_set_p1, L.set);
-    check_eq("compare valid", pipe_cmp_valid_p1, 1);
+    check_eq("compare valid", pipe_cmp_valid_p1, !L.sw);
     check_eq("compare line", pipe_cmp_line_p1, L.line);
     check_eq("compare tracker", pipe_cmp_trk_p1, L.trk);
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -501,11 +721,11 @@ class pipe_env;
       if (drv_own_valid[i] && drv_own_set[i] == L.set) L.busy[drv_own_way[i]] = 1'b1;
     end
     L.mask = cfg_way_mask[L.cls*NUM_WAYS+:NUM_WAYS];
-    trks.compare(L.line, L.trk, h, p);
-    L.chain = h;
+    trks.compare(L.line, L.probe ? -1 : L.trk, h, p);
+    L.chain = h && !L.sw;
     L.pred  = p;
     trks.evb_compare(L.line, h, p);
-    L.evb = h;
+    L.evb = h && !L.sw;
     L.evb_idx = p;
     nx_cmp_hit = L.chain;
     nx_cmp_pred = L.pred;
@@ -562,36 +782,51 @@ class pipe_env;
     look_t L;
     exp_t E;
     logic [DTAG_W-1:0] dtag;
-    check_eq("result valid", pipe_res_valid_p4, rec_v[4]);
     exp5_v = 0;
-    if (!rec_v[4]) return;
+    if (!rec_v[4]) begin
+      check_eq("result valid", pipe_res_valid_p4, 0);
+      check_eq("probe result valid", pipe_mnt_valid_p4, 0);
+      return;
+    end
     L = rec[4];
     E = expect_result(L);
+    check_eq("result valid", pipe_res_valid_p4, !L.probe);
+    check_eq("probe result valid", pipe_mnt_valid_p4, L.probe);
     lookups++;
     seen_kind[E.kind]++;
     seen_act[E.act]++;
     if (E.err) seen_err[E.err_type]++;
 
-    check_eq("result tracker", pipe_res_trk_p4, L.trk);
-    check_eq($sformatf("result kind (trk %0d op %0d)", L.trk, L.op), pipe_res_kind_p4, E.kind);
-    check_eq($sformatf("result action (trk %0d op %0d kind %0d)", L.trk, L.op, E.kind),
-             pipe_res_act_p4, E.act);
-    if (E.chk_way) check_eq("result way", pipe_res_way_p4, E.way);
-    if (E.chk_entry) check_eq("result entry", pipe_res_entry_p4, E.entry);
-    if (E.chk_data_op) check_eq("result data op", pipe_res_data_op_p4, E.data_op);
-    if (E.act == ACT_SNP_SHARED || E.act == ACT_SNP_INV) begin
-      check_eq("snoop mask", pipe_res_snp_mask_p4, E.snp);
+    if (L.probe) begin
+      check_eq("probe retry", pipe_mnt_retry_p4, E.retry);
+      check_eq("probe source", pipe_mnt_src_p4, L.src);
+      check_eq("probe line", pipe_mnt_line_p4, L.line);
+      check_eq("probe way", pipe_mnt_way_p4, L.way);
     end
-    check_eq("victim valid", pipe_res_vic_valid_p4, E.vic_valid);
-    if (E.vic_valid) begin
-      check_eq("victim line", pipe_res_vic_line_p4, E.vic_line);
-      check_eq("victim dirty", pipe_res_vic_dirty_p4, E.vic_dirty);
-      check_eq("victim needs evb", pipe_res_vic_evb_p4, E.vic_evb);
-      check_eq("victim holders", pipe_res_vic_mask_p4, E.vic_mask);
-      check_eq("victim class", pipe_res_vic_cls_p4, E.vic_cls);
+    // The result fields are defined only for a lookup with a tracker
+    if (!L.probe) begin
+      check_eq("result tracker", pipe_res_trk_p4, L.trk);
+      check_eq($sformatf("result kind (trk %0d src %0d op %0d)", L.trk, L.src, L.op),
+               pipe_res_kind_p4, E.kind);
+      check_eq($sformatf("result action (trk %0d op %0d kind %0d)", L.trk, L.op, E.kind),
+               pipe_res_act_p4, E.act);
+      if (E.chk_way) check_eq("result way", pipe_res_way_p4, E.way);
+      if (E.chk_entry) check_eq("result entry", pipe_res_entry_p4, E.entry);
+      if (E.chk_data_op) check_eq("result data op", pipe_res_data_op_p4, E.data_op);
+      if (E.act == ACT_SNP_SHARED || E.act == ACT_SNP_INV || (E.chk_snp && E.act != ACT_NONE && E.act != ACT_WAIT)) begin
+        check_eq("snoop mask", pipe_res_snp_mask_p4, E.snp);
+      end
+      check_eq("victim valid", pipe_res_vic_valid_p4, E.vic_valid);
+      if (E.vic_valid) begin
+        check_eq("victim line", pipe_res_vic_line_p4, E.vic_line);
+        check_eq("victim dirty", pipe_res_vic_dirty_p4, E.vic_dirty);
+        check_eq("victim needs evb", pipe_res_vic_evb_p4, E.vic_evb);
+        if (E.chk_vic_mask) check_eq("victim holders", pipe_res_vic_mask_p4, E.vic_mask);
+        check_eq("victim class", pipe_res_vic_cls_p4, E.vic_cls);
+      end
+      if (E.kind == RES_CHAIN) check_eq("chain predecessor", pipe_res_pred_p4, L.pred);
+      if (E.kind == RES_EVB_WAIT) check_eq("evb entry", pipe_res_evb_p4, L.evb_idx);
     end
-    if (E.kind == RES_CHAIN) check_eq("chain predecessor", pipe_res_pred_p4, L.pred);
-    if (E.kind == RES_EVB_WAIT) check_eq("evb entry", pipe_res_evb_p4, L.evb_idx);
     check_eq("return buffer release", pipe_rb_release_p4, E.rb_release);
     check_eq("replacement commit", pipe_rp_commit_p4, E.commit);
     check_eq("tag write", pipe_tag_wr_valid_p4, E.wr);
@@ -631,7 +866,11 @@ class pipe_env;
     if (E.occ_dec) occ[E.occ_dec_cls]--;
     if (E.rb_release) trks.rb_count--;
     if (E.act == ACT_DATA) trks.rb_free_at.push_back(now + 6);
-    trk_result(L, E);
+    if (L.probe) begin
+      walker_result(L, E);
+    end else begin
+      trk_result(L, E);
+    end
     exp5 = E;
     exp5.vic_cls = L.cls;
     exp5_v = 1;
@@ -694,18 +933,36 @@ class pipe_env;
               now + trks.min_work + ($urandom % (trks.max_work - trks.min_work + 1));
           trks.t[i].own = (E.kind == RES_MISS) || (E.kind == RES_HIT && (E.act == ACT_DATA ||
               E.act == ACT_COMP || E.act == ACT_SNP_SHARED || E.act == ACT_SNP_INV ||
-              E.act == ACT_WB_GO));
+              E.act == ACT_WB_GO || E.act == ACT_STASH_HIT || E.act == ACT_DEV_RD)) ||
+              (E.kind == RES_MNT && E.act != ACT_NONE);
           trks.t[i].own_set = L.set;
           trks.t[i].own_way = E.way;
           trks.t[i].has_vic = E.vic_valid;
           trks.t[i].vic_line = E.vic_line;
           trks.t[i].snp = E.snp;
-          trks.t[i].holds_rb = (E.act == ACT_SNP_SHARED || E.act == ACT_SNP_INV);
+          trks.t[i].holds_rb = (E.act == ACT_SNP_SHARED || E.act == ACT_SNP_INV) ||
+              (E.act == ACT_DEV_RD && E.kind == RES_HIT);
           trks.t[i].fill_fails = (E.kind == RES_MISS) && (($urandom % 100) < trks.fill_fail_pct);
           if (E.vic_evb) void'(trks.evb_alloc(E.vic_line, now + 5 + ($urandom % 40)));
         end
       end
     endcase
+  endfunction
+
+  // Walker stand-in: a probe that needs a tracker comes back as a line
+  // operation with one
+  function void walker_result(look_t L, exp_t E);
+    aux_t a;
+    if (E.retry) probe_retries++;
+    if (!E.retry && E.wr) probe_writes++;
+    if (!E.retry || !walker_retries) return;
+    a.src = L.src;
+    a.op = L.op;
+    a.line = L.line;
+    a.cls = L.cls;
+    a.way = L.way;
+    a.probe = 0;
+    auxq.push_back(a);
   endfunction
 
   // Finish write, retirement and wake-ups
@@ -721,9 +978,21 @@ class pipe_env;
         rbit = cv_t'(1) << r.core;
         needs_write = 1;
         e = tags.data[r.own_set][r.own_way];
-        if (r.kind == RES_MISS) begin
+        if (r.kind == RES_MISS && r.src == SRC_STASH) begin
+          e = mk_entry(line_tag(r.line), ST_VALID, 1, 0, r.cls, '0);
+          if (r.fill_fails) e = '0;
+        end else if (r.kind == RES_MISS) begin
           e = mk_entry(line_tag(r.line), r.fill_fails ? ST_INVALID : ST_VALID, 0, 1, r.cls, rbit);
           if (r.fill_fails) e = '0;
+        end else if (r.act == ACT_STASH_HIT) begin
+          e = mk_entry(e_tag(e), ST_VALID, 1, 0, e_cls(e), '0);
+        end else if (r.act == ACT_DEV_RD && r.kind == RES_HIT) begin
+          e = mk_entry(e_tag(e), e_state(e), e[TE_DIRTY_BIT] | ($urandom % 2), 0, e_cls(e),
+                       e_cv(e));
+        end else if (r.act == ACT_MNT_CLEAN) begin
+          e = mk_entry(e_tag(e), e_state(e), 0, 0, e_cls(e), e_cv(e));
+        end else if (r.act == ACT_MNT_INV || r.act == ACT_MNT_FLUSH) begin
+          e = '0;
         end else if (r.act == ACT_SNP_SHARED) begin
           e = mk_entry(e_tag(e), e_state(e), e[TE_DIRTY_BIT] | ($urandom % 2), 0, e_cls(e),
                        r.snp | rbit);
@@ -790,6 +1059,9 @@ class pipe_env;
     int drop;
     bit exp_reent;
     bit exp_core;
+    bit exp_aux;
+    bit aux_ok;
+    bit aux_low;
     int exp_set;
 
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -801,7 +1073,7 @@ class pipe_env;
       trk_t r;
       r = trks.t[drv_reent_trk];
       reent_ok = !in_flight(line_set(r.line)) && drv_bank_ok[line_set(r.line)%TAG_BANKS] &&
-          (!(r.src == SRC_CORE && op_read(r.op)) || drv_rb_avail);
+          (!takes_rb(r.src, r.op) || drv_rb_avail);
     end
     any_core = 0;
     drop = -1;
@@ -831,12 +1103,41 @@ class pipe_env;
       if (win < 0 && core_ok[c]) win = c;
     end
     core_first = (age >= 64) && any_core;
-    exp_reent  = open && reent_ok && !core_first;
-    exp_core   = open && any_core && !exp_reent;
+    exp_reent = open && reent_ok && !core_first;
+
+    // The aux slot: stash takes a general tracker under its class quota,
+    // maintenance and scrub a snoop-driven one, and a probe none
+    aux_ok = 0;
+    aux_low = 0;
+    if (auxq.size() > 0) begin
+      aux_t a;
+      int   set;
+      bit   trk_ok;
+      a = auxq[0];
+      set = line_set(a.line);
+      trk_ok = a.probe || ((a.src == SRC_STASH) ? (drv_free_v[POOL_GEN] && !drv_cls_full[a.cls]) :
+          drv_free_v[POOL_SNP]);
+      aux_ok = trk_ok && (!takes_rb(a.src, a.op) || drv_rb_avail) && !in_flight(set) &&
+          drv_bank_ok[set%TAG_BANKS] && !(drv_block_v && drv_block_set == set);
+      aux_low = (a.src == SRC_SCRUB) && !aux_urgent;
+    end
+
+    // Aux and core heads take turns when both can go, the side admitted last
+    // yielding; scrub yields to any core unless it is urgent. After reset the
+    // first contest may go either way.
+    exp_aux = 0;
+    if (open && aux_ok && !exp_reent && !core_first) begin
+      if (!any_core) exp_aux = 1;
+      else if (aux_low) exp_aux = 0;
+      else if (!turn_known) exp_aux = ing_aux_ready;
+      else exp_aux = !last_aux;
+    end
+    exp_core = open && any_core && !exp_reent && !exp_aux;
 
     check_eq("re-entry taken", ing_reent_take, exp_reent);
-    check_eq("allocation", ing_alloc_valid, exp_core);
-    check_eq("admission", ing_adm_valid_p0, exp_reent || exp_core);
+    check_eq("aux taken", ing_aux_ready, exp_aux);
+    check_eq("allocation", ing_alloc_valid, exp_core || (exp_aux && !auxq[0].probe));
+    check_eq("admission", ing_adm_valid_p0, exp_reent || exp_core || exp_aux);
     check_eq("protocol error", ing_err_valid, drop_prev >= 0);
     if (drop_prev >= 0) begin
       check_eq("protocol error type", ing_err_type, ERR_PROTOCOL);
@@ -860,17 +1161,34 @@ class pipe_env;
       check_eq("return buffer reserve", ing_rb_reserve, op_read(h.op));
       exp_set = line_set(h.line);
     end
+    if (exp_aux) begin
+      aux_t a;
+      int   pool;
+      a = auxq[0];
+      pool = (a.src == SRC_STASH) ? POOL_GEN : POOL_SNP;
+      if (!a.probe) begin
+        check_eq("aux allocation pool", ing_alloc_pool, pool);
+        check_eq("aux allocated tracker", ing_alloc_trk, drv_free_i[pool]);
+        check_eq("aux allocation op", ing_alloc_op, a.op);
+        check_eq("aux allocation source", ing_alloc_src, a.src);
+        check_eq("aux allocation line", ing_alloc_line, a.line);
+        check_eq("aux allocation class", ing_alloc_cls, a.cls);
+        check_eq("aux allocation way", ing_alloc_way, a.way);
+      end
+      check_eq("return buffer reserve", ing_rb_reserve, takes_rb(a.src, a.op));
+      exp_set = line_set(a.line);
+    end
     if (exp_reent) begin
       trk_t r;
       r = trks.t[drv_reent_trk];
-      check_eq("return buffer reserve", ing_rb_reserve, r.src == SRC_CORE && op_read(r.op));
+      check_eq("return buffer reserve", ing_rb_reserve, takes_rb(r.src, r.op));
       exp_set = line_set(r.line);
     end
-    if (!exp_reent && !exp_core) check_eq("return buffer reserve", ing_rb_reserve, 0);
-    if (exp_reent || exp_core) check_eq("admitted set", ing_adm_set_p0, exp_set);
+    if (!exp_reent && !exp_core && !exp_aux) check_eq("return buffer reserve", ing_rb_reserve, 0);
+    if (exp_reent || exp_core || exp_aux) check_eq("admitted set", ing_adm_set_p0, exp_set);
 
     // Follow the design's choice from here so one mismatch does not cascade
-    if (ing_alloc_valid) begin
+    if (ing_alloc_valid && !ing_aux_ready) begin
       int   i;
       int   c;
       req_t h;
@@ -889,6 +1207,7 @@ class pipe_env;
         trks.t[i].cls = h.cls;
         trks.t[i].core = c;
         trks.t[i].rid = h.rid;
+        trks.t[i].way = 0;
         trks.t[i].seq = ++trks.seq;
         trks.t[i].tries = 0;
         trks.t[i].own = 0;
@@ -898,8 +1217,46 @@ class pipe_env;
       end
       rr_ptr = (c + 1) % NUM_CORES;
       age = 0;
-    end else if (any_core && ing_reent_take && age < 64) begin
+    end else if (any_core && (ing_reent_take || ing_aux_ready) && age < 64) begin
       age++;
+    end
+
+    // The next P1 carries the probe flag and way of what was admitted
+    p1_probe = 0;
+    p1_way   = 0;
+    if (ing_aux_ready) begin
+      aux_t a;
+      if (auxq.size() == 0) begin
+        fail("aux slot taken with nothing offered");
+      end else begin
+        a = auxq.pop_front();
+        p1_probe = a.probe;
+        p1_way = a.way;
+        if (!a.probe) begin
+          int i;
+          i = ing_alloc_trk;
+          if (trks.active(i)) fail($sformatf("tracker %0d allocated while busy", i));
+          trks.t[i].st = T_LOOKUP;
+          trks.t[i].pool = ing_alloc_pool;
+          trks.t[i].op = a.op;
+          trks.t[i].src = a.src;
+          trks.t[i].line = a.line;
+          trks.t[i].cls = a.cls;
+          trks.t[i].core = 0;
+          trks.t[i].rid = 0;
+          trks.t[i].way = a.way;
+          trks.t[i].seq = ++trks.seq;
+          trks.t[i].tries = 0;
+          trks.t[i].own = 0;
+          trks.t[i].has_vic = 0;
+          trks.t[i].holds_rb = 0;
+        end
+      end
+      last_aux   = 1;
+      turn_known = 1;
+    end else if (ing_alloc_valid) begin
+      last_aux   = 0;
+      turn_known = 1;
     end
     if (ing_reent_take) begin
       int i;
@@ -1035,6 +1392,7 @@ class pipe_env;
   endfunction
 
   function bit idle();
+    if (auxq.size() > 0) return 0;
     for (int c = 0; c < NUM_CORES; c++) if (stim[c].size() > 0 || bufm[c].size() > 0) return 0;
     for (int i = 0; i < TRK_NUM; i++) if (trks.active(i)) return 0;
     return 1;
@@ -1070,6 +1428,17 @@ class pipe_env;
     repl_victim_valid_p4 = 0;
     repl_victim_way_p4 = '0;
     cfg_slice_id = 3'(SLICE_ID % NUM_SLICES);
+    aux_req_valid = 1'b0;
+    aux_req_src = SRC_MNT;
+    aux_req_op = '0;
+    aux_req_line = '0;
+    aux_req_cls = '0;
+    aux_req_way = '0;
+    aux_req_probe = 1'b0;
+    aux_req_urgent = 1'b0;
+    mnt_range_valid = 1'b0;
+    mnt_range_first = '0;
+    mnt_range_last = '0;
     nx_init = 0;
     compute_drives();
     drive();
@@ -1414,6 +1783,284 @@ class pipe_env;
     drain(4000);
   endtask
 
+  // Offer a line operation to the aux slot
+  function void offer(int src, int op, line_t line, int cls, int way, bit probe);
+    aux_t a;
+    a.src = src;
+    a.op = op;
+    a.line = line;
+    a.cls = cls;
+    a.way = way;
+    a.probe = probe;
+    auxq.push_back(a);
+  endfunction
+
+  // Way of a valid line in the model, or -1
+  function int way_of(line_t line);
+    int set;
+    set = line_set(line);
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      entry_t e;
+      e = tags.data[set][k];
+      if (e_state(e) == ST_VALID && e_tag(e) == line_tag(line)) return k;
+    end
+    return -1;
+  endfunction
+
+  // Fill a line through a core miss, then give it the holders, exclusive
+  // and dirty flags of a case
+  task place_line(line_t line, int cvk, bit ex, bit d, output int way);
+    cv_t rbit;
+    cv_t other;
+    cv_t cv;
+    rbit = cv_t'(1) << 0;
+    other = cv_t'(1) << (1 % NUM_CORES);
+    cv = (cvk == 0) ? '0 : (cvk == 1) ? rbit : (cvk == 2) ? other : (rbit | other);
+    send(0, REQ_RD_UNIQUE, line, 1);
+    drain(300);
+    way = way_of(line);
+    if (way < 0) fail("setup: line not filled");
+    else tags.data[line_set(line)][way] = mk_entry(line_tag(line), ST_VALID, d, ex, 1, cv);
+  endtask
+
+  task test_stash();
+    int set;
+    int way;
+    int ops [3];
+    ops[0] = OP_DEV_RD;
+    ops[1] = OP_DEV_WR;
+    ops[2] = OP_STASH_WR;
+    set_masks_all();
+    trks.min_work = 1;
+    trks.max_work = 4;
+    start();
+    set = 11;
+
+    // Every device operation on a resident line, with every holder case
+    for (int k = 0; k < 3; k++) begin
+      for (int cvk = 0; cvk < 4; cvk++) begin
+        for (int ex = 0; ex < 2; ex++) begin
+          for (int d = 0; d < 2; d++) begin
+            line_t line;
+            line = make_line(set, 100 + k);
+            place_line(line, cvk, ex, d, way);
+            offer(SRC_STASH, ops[k], line, 2, 0, 0);
+            drain(300);
+          end
+        end
+      end
+      // The same operation on a line that is not resident
+      offer(SRC_STASH, ops[k], make_line(set + 1, 200 + k), 2, 0, 0);
+      drain(300);
+    end
+
+    // Hinted writes that allocate in a full set of their class, so they take
+    // valid and dirty victims
+    for (int n = 0; n < NUM_WAYS + 4; n++) begin
+      offer(SRC_STASH, OP_STASH_WR, make_line(set + 2, 300 + n), 2, 0, 0);
+      if (n % 3 == 0) send(n % NUM_CORES, REQ_RD_UNIQUE, make_line(set + 2, 400 + n), 2);
+      drain(400);
+    end
+
+    // A hinted write whose class has its only way held waits for a way
+    cfg_way_mask[3*NUM_WAYS+:NUM_WAYS] = NUM_WAYS'(1);
+    trks.min_work = 60;
+    trks.max_work = 60;
+    send(0, REQ_RD_UNIQUE, make_line(set + 3, 500), 3);
+    run_cycles(10);
+    offer(SRC_STASH, OP_STASH_WR, make_line(set + 3, 501), 3, 0, 0);
+    drain(1000);
+
+    // Device operations among core requests, under class quotas and a small
+    // return buffer
+    set_masks_random();
+    for (int c = 0; c < 4; c++) trks.quota[c] = 2 + ($urandom % 12);
+    trks.min_work = 2;
+    trks.max_work = 30;
+    trks.rb_limit = 6;
+    mutate_pct = 25;
+    bubble_pct = 3;
+    for (int n = 0; n < 3000; n++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (stim[c].size() < 2 && ($urandom % 100) < 30) random_request(c, 8, NUM_WAYS + 3);
+      end
+      if (auxq.size() < 2 && ($urandom % 100) < 30) begin
+        offer(SRC_STASH, ops[$urandom%3], make_line(pool_set(), 1 + ($urandom % (NUM_WAYS + 3))),
+              $urandom % 4, 0, 0);
+      end
+      cycle();
+    end
+    mutate_pct = 0;
+    bubble_pct = 0;
+    drain(4000);
+    report_seen();
+    if (seen_act[ACT_DEV_RD] == 0 || seen_act[ACT_DEV_MEM] == 0 || seen_act[ACT_STASH_HIT] == 0 ||
+        seen_act[ACT_STASH_FILL] == 0 || seen_kind[RES_NO_WAY] == 0) begin
+      fail("stash test did not reach every device action");
+    end
+  endtask
+
+  task test_mnt();
+    int set;
+    int way;
+    int ops [7];
+    int srcs[7];
+    ops[0] = OP_SW_CLEAN;
+    ops[1] = OP_SW_INV;
+    ops[2] = OP_SW_CLEAN_INV;
+    ops[3] = OP_MNT_CLEAN;
+    ops[4] = OP_MNT_INV;
+    ops[5] = OP_MNT_CLEAN_INV;
+    ops[6] = OP_SCRUB;
+    for (int k = 0; k < 7; k++) srcs[k] = (k == 6) ? SRC_SCRUB : SRC_MNT;
+    set_masks_all();
+    trks.min_work = 1;
+    trks.max_work = 4;
+    start();
+    set = 13;
+
+    // Every operation, as a probe and with a tracker, on every holder case
+    for (int k = 0; k < 7; k++) begin
+      for (int probe = 0; probe < 2; probe++) begin
+        for (int cvk = 0; cvk < 4; cvk++) begin
+          for (int ex = 0; ex < 2; ex++) begin
+            for (int d = 0; d < 2; d++) begin
+              line_t line;
+              line = make_line(set, 100 + k);
+              place_line(line, cvk, ex, d, way);
+              if (op_set_way(ops[k])) offer(srcs[k], ops[k], set_line(set), 0, way, probe);
+              else offer(srcs[k], ops[k], line, 0, 0, probe);
+              drain(300);
+            end
+          end
+        end
+        // An invalid way and a line that is not resident
+        if (op_set_way(ops[k])) begin
+          for (int w = 0; w < NUM_WAYS; w++) begin
+            if (e_state(tags.data[set+1][w]) != ST_VALID) begin
+              offer(srcs[k], ops[k], set_line(set + 1), 0, w, probe);
+              break;
+            end
+          end
+        end else begin
+          offer(srcs[k], ops[k], make_line(set + 1, 300 + k), 0, 0, probe);
+        end
+        drain(300);
+      end
+    end
+
+    // A way that a tracker owns is waited for; a probe of it comes back
+    trks.hold_work = 1;
+    send(0, REQ_RD_UNIQUE, make_line(set + 2, 400), 1);
+    run_cycles(12);
+    trks.hold_work = 0;
+    way = -1;
+    for (int i = 0; i < TRK_NUM; i++)
+      if (trks.t[i].own && trks.t[i].own_set == set + 2) way = trks.t[i].own_way;
+    if (way < 0) fail("setup: no owned way");
+    offer(SRC_MNT, OP_SW_CLEAN_INV, set_line(set + 2), 0, way, 1);
+    offer(SRC_SCRUB, OP_SCRUB, set_line(set + 2), 0, way, 0);
+    run_cycles(30);
+    for (int i = 0; i < TRK_NUM; i++) if (trks.t[i].st == T_WORK) trks.t[i].retire_at = now;
+    drain(1000);
+
+    // A line operation by address meets a tracker of its line and chains
+    trks.min_work = 30;
+    trks.max_work = 30;
+    send(1 % NUM_CORES, REQ_RD_UNIQUE, make_line(set + 3, 500), 1);
+    run_cycles(6);
+    offer(SRC_MNT, OP_MNT_CLEAN_INV, make_line(set + 3, 500), 0, 0, 0);
+    offer(SRC_MNT, OP_MNT_INV, make_line(set + 3, 500), 0, 0, 1);
+    drain(1000);
+
+    // A walk over every set and way of a range acts only inside it
+    trks.min_work = 1;
+    trks.max_work = 4;
+    for (int n = 0; n < NUM_WAYS; n++) begin
+      send(n % NUM_CORES, REQ_RD_UNIQUE, make_line(set + 4, 600 + n), 1);
+    end
+    drain(1000);
+    range_v = 1;
+    range_first = make_line(set + 4, 600 + NUM_WAYS / 4);
+    range_last = make_line(set + 4, 600 + NUM_WAYS / 2);
+    for (int w = 0; w < NUM_WAYS; w++)
+      offer(SRC_MNT, OP_SW_CLEAN_INV, set_line(set + 4), 0, w, w % 2);
+    drain(2000);
+    range_v = 0;
+    report_seen();
+    $display("[tb_kl_pipe] probes back %0d, probes that wrote their tag %0d, out of range %0d",
+             probe_retries, probe_writes, out_of_range);
+    if (seen_act[ACT_MNT_CLEAN] == 0 || seen_act[ACT_MNT_INV] == 0 || seen_act[ACT_MNT_FLUSH] == 0 ||
+        seen_act[ACT_SCRUB] == 0 || seen_kind[RES_MNT] == 0 || seen_kind[RES_NO_WAY] == 0 ||
+        seen_kind[RES_CHAIN] == 0 || probe_retries == 0 || probe_writes == 0 || out_of_range == 0) begin
+      fail("maintenance test did not reach every case");
+    end
+  endtask
+
+  // Random aux operation on the line pool: stash, maintenance by address or
+  // by set and way, probes and scrub
+  function void random_aux();
+    int r;
+    int set;
+    line_t line;
+    set = pool_set();
+    line = make_line(set, 1 + ($urandom % (NUM_WAYS + 3)));
+    r = $urandom % 100;
+    if (r < 25) begin
+      int op;
+      op = (r < 8) ? OP_DEV_RD : (r < 16) ? OP_DEV_WR : OP_STASH_WR;
+      offer(SRC_STASH, op, line, $urandom % 4, 0, 0);
+    end else if (r < 55) begin
+      offer(SRC_MNT, OP_SW_CLEAN + ($urandom % 3), set_line(set), 0, $urandom % NUM_WAYS,
+            ($urandom % 100) < 70);
+    end else if (r < 80) begin
+      offer(SRC_MNT, OP_MNT_CLEAN + ($urandom % 3), line, 0, 0, ($urandom % 100) < 70);
+    end else begin
+      offer(SRC_SCRUB, OP_SCRUB, set_line(set), 0, $urandom % NUM_WAYS, ($urandom % 100) < 70);
+    end
+  endfunction
+
+  task test_aux_random(int cycles);
+    set_masks_random();
+    for (int c = 0; c < 4; c++) trks.quota[c] = 2 + ($urandom % 12);
+    bubble_pct = 3;
+    mutate_pct = 25;
+    trks.fill_fail_pct = 5;
+    trks.rb_limit = 6;
+    trks.max_work = 30;
+    busy_probe = 1;
+    start();
+    range_v = 1;
+    range_first = make_line(pool_set(), 3);
+    range_last = make_line(pool_set(), NUM_WAYS);
+    if (range_last < range_first) begin
+      line_t t;
+      t = range_first;
+      range_first = range_last;
+      range_last = t;
+    end
+    for (int n = 0; n < cycles; n++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (stim[c].size() < 2 && ($urandom % 100) < 30) random_request(c, 8, NUM_WAYS + 3);
+      end
+      if (auxq.size() < 3 && ($urandom % 100) < 35) random_aux();
+      aux_urgent = ($urandom % 100) < 20;
+      cycle();
+    end
+    bubble_pct = 0;
+    mutate_pct = 0;
+    aux_urgent = 0;
+    drain(6000);
+    range_v = 0;
+    report_seen();
+    $display("[tb_kl_pipe] probes back %0d, probes that wrote their tag %0d, out of range %0d",
+             probe_retries, probe_writes, out_of_range);
+    if (seen_kind[RES_MNT] == 0 || seen_kind[RES_MISS] == 0 || seen_kind[RES_CHAIN] == 0 ||
+        seen_act[ACT_STASH_FILL] == 0 || seen_act[ACT_SCRUB] == 0 || probe_retries == 0) begin
+      fail("random aux traffic did not reach every common case");
+    end
+  endtask
+
   // Reset in mid-traffic: the models restart with the design, requests stay queued
   task reset_mid_traffic();
     @(posedge clk);
@@ -1421,6 +2068,10 @@ class pipe_env;
     tags = new();
     trks = new();
     for (int c = 0; c < NUM_CORES; c++) bufm[c].delete();
+    auxq.delete();
+    turn_known = 0;
+    p1_probe = 0;
+    p1_way = 0;
     for (int c = 0; c < NUM_CLASSES; c++) occ[c] = 0;
     for (int s = 0; s < STAGES; s++) hist_v[s] = 0;
     for (int s = 0; s < 5; s++) rec_v[s] = 0;
@@ -1493,6 +2144,9 @@ class pipe_env;
       "rr": test_rr();
       "age": test_age();
       "reset_mid": test_reset_mid();
+      "stash": test_stash();
+      "mnt": test_mnt();
+      "aux_random": test_aux_random(5000);
       default: begin
         fail($sformatf("unknown test %s", name));
         ok = 0;

@@ -69,6 +69,20 @@ function automatic bit op_read(int op);
   return (op == OP_RD_SHARED) || (op == OP_RD_UNIQUE) || (op == OP_UPGRADE);
 endfunction
 
+// Set/way operations name their way and carry only their set as line
+function automatic bit op_set_way(int op);
+  return (op == OP_SW_CLEAN) || (op == OP_SW_INV) || (op == OP_SW_CLEAN_INV) || (op == OP_SCRUB);
+endfunction
+
+function automatic line_t set_line(int set);
+  return line_t'(set) << SLICE_BITS;
+endfunction
+
+// Core reads and device reads reserve a return-buffer entry
+function automatic bit takes_rb(int src, int op);
+  return ((src == SRC_CORE) && op_read(op)) || ((src == SRC_STASH) && (op == OP_DEV_RD));
+endfunction
+
 // Tag and replacement-state array with per-bank write queues
 class tag_model;
   entry_t data[NUM_SETS][NUM_WAYS];

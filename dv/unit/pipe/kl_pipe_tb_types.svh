@@ -4,6 +4,16 @@ typedef logic [TE_DATA_W-1:0] entry_t;
 typedef logic [LINE_W-1:0] line_t;
 typedef logic [NUM_CORES-1:0] cv_t;
 
+// One line operation offered to the aux slot of ingress
+typedef struct {
+  int src;
+  int op;
+  line_t line;
+  int cls;
+  int way;
+  bit probe;
+} aux_t;
+
 // One request as a core sends it
 typedef struct {
   int op;
@@ -23,6 +33,9 @@ typedef struct {
   int rid;
   bit reent;
   bit replay;
+  int way;
+  bit probe;
+  bit sw;
   int set;
   entry_t data[NUM_WAYS];
   logic [TE_W-1:0] flip[NUM_WAYS];
@@ -72,6 +85,10 @@ typedef struct {
   bit ev_miss;
   bit ev_fill;
   bit ev_evict;
+  bit chk_snp;
+  bit chk_vic_mask;
+  bit probe;
+  bit retry;
   bit chk_p3;
   bit hit;
   int hit_way;
@@ -98,6 +115,7 @@ typedef struct {
   int cls;
   int core;
   int rid;
+  int way;
   longint seq;
   int pred;
   int evb_idx;

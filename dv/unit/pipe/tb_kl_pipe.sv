@@ -37,7 +37,20 @@ module tb_kl_pipe;
   logic [NUM_CORES-1:0] fab_req_valid;
   logic [NUM_CORES*REQ_W-1:0] fab_req_flit;
   logic [NUM_CORES-1:0] ing_req_ready;
+  logic aux_req_valid;
+  logic [SRC_W-1:0] aux_req_src;
+  logic [OP_W-1:0] aux_req_op;
+  logic [LINE_W-1:0] aux_req_line;
+  logic [CLS_W-1:0] aux_req_cls;
+  logic [WAY_W-1:0] aux_req_way;
+  logic aux_req_probe;
+  logic aux_req_urgent;
   logic ing_aux_ready;
+  logic mnt_range_valid;
+  logic [LINE_W-1:0] mnt_range_first;
+  logic [LINE_W-1:0] mnt_range_last;
+  logic [1:0] pipe_mnt_act_p4;
+  logic [WAY_W-1:0] pipe_mnt_res_way_p4;
   logic ing_probe_p1;
   logic pipe_mnt_valid_p4;
   logic pipe_mnt_retry_p4;
@@ -205,14 +218,14 @@ module tb_kl_pipe;
       .fab_req_valid(fab_req_valid),
       .fab_req_flit(fab_req_flit),
       .ing_req_ready(ing_req_ready),
-      .aux_req_valid(1'b0),
-      .aux_req_src(SRC_MNT),
-      .aux_req_op(OP_SCRUB),
-      .aux_req_line({LINE_W{1'b0}}),
-      .aux_req_cls({CLS_W{1'b0}}),
-      .aux_req_way({WAY_W{1'b0}}),
-      .aux_req_probe(1'b0),
-      .aux_req_urgent(1'b0),
+      .aux_req_valid(aux_req_valid),
+      .aux_req_src(aux_req_src),
+      .aux_req_op(aux_req_op),
+      .aux_req_line(aux_req_line),
+      .aux_req_cls(aux_req_cls),
+      .aux_req_way(aux_req_way),
+      .aux_req_probe(aux_req_probe),
+      .aux_req_urgent(aux_req_urgent),
       .ing_aux_ready(ing_aux_ready),
       .tag_init_done(tag_init_done),
       .tag_bank_ok(tag_bank_ok),
@@ -292,9 +305,9 @@ module tb_kl_pipe;
       .ing_reent_p1(ing_reent_p1),
       .ing_replay_p1(ing_replay_p1),
       .ing_probe_p1(ing_probe_p1),
-      .mnt_range_valid(1'b0),
-      .mnt_range_first({LINE_W{1'b0}}),
-      .mnt_range_last({LINE_W{1'b0}}),
+      .mnt_range_valid(mnt_range_valid),
+      .mnt_range_first(mnt_range_first),
+      .mnt_range_last(mnt_range_last),
       .pipe_stage_valid(pipe_stage_valid),
       .pipe_stage_set(pipe_stage_set),
       .pipe_tag_rd_valid_p1(pipe_tag_rd_valid_p1),
@@ -369,7 +382,9 @@ module tb_kl_pipe;
       .pipe_mnt_retry_p4(pipe_mnt_retry_p4),
       .pipe_mnt_src_p4(pipe_mnt_src_p4),
       .pipe_mnt_line_p4(pipe_mnt_line_p4),
-      .pipe_mnt_way_p4(pipe_mnt_way_p4)
+      .pipe_mnt_way_p4(pipe_mnt_way_p4),
+      .pipe_mnt_act_p4(pipe_mnt_act_p4),
+      .pipe_mnt_res_way_p4(pipe_mnt_res_way_p4)
   );
 
   kl_qos #(
