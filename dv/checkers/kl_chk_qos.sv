@@ -23,7 +23,8 @@ module kl_chk_qos #(
   `include "kl_err_defs.vh"
   `include "kl_slice_defs.vh"
 
-  // Never take a class below zero lines
+  // Never take a class below zero lines. The events are the ones the unit
+  // has registered, which it counts in this cycle.
   genvar c;
   generate
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin : g_cls
@@ -63,11 +64,11 @@ bind kl_qos kl_chk_qos #(
 ) u_chk_qos (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .pipe_occ_inc_valid_p4(pipe_occ_inc_valid_p4),
-    .pipe_occ_inc_cls_p4  (pipe_occ_inc_cls_p4),
-    .pipe_occ_dec_valid_p4(pipe_occ_dec_valid_p4),
-    .pipe_occ_dec_cls_p4  (pipe_occ_dec_cls_p4),
-    .trk_occ_dec_valid    (trk_occ_dec_valid),
-    .trk_occ_dec_cls      (trk_occ_dec_cls),
+    .pipe_occ_inc_valid_p4(inc_valid_q),
+    .pipe_occ_inc_cls_p4  (inc_cls_q),
+    .pipe_occ_dec_valid_p4(dec_pipe_valid_q),
+    .pipe_occ_dec_cls_p4  (dec_pipe_cls_q),
+    .trk_occ_dec_valid    (dec_trk_valid_q),
+    .trk_occ_dec_cls      (dec_trk_cls_q),
     .qos_occ_count        (qos_occ_count)
 );

@@ -46,8 +46,9 @@ class pipe_env;
   int rs_wr_bank_p5;
   bit rd_bank_now[TAG_BANKS];
 
-  // Occupancy model
+  // Occupancy model, and its value a cycle earlier
   int occ[NUM_CLASSES];
+  int occ_lag[NUM_CLASSES];
 
   // Values driven in the next cycle
   bit nx_bubble;
@@ -109,7 +110,10 @@ class pipe_env;
     for (int s = 0; s < 5; s++) rec_v[s] = 0;
     exp5_v   = 0;
     rs_wr_p5 = 0;
-    for (int c = 0; c < NUM_CLASSES; c++) occ[c] = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      occ[c] = 0;
+      occ_lag[c] = 0;
+    end
     for (int c = 0; c < NUM_CORES; c++) begin
       rid_next[c] = 0;
       admits_core[c] = 0;
@@ -1302,9 +1306,11 @@ class pipe_env;
   endtask
 
   function void update();
-    // Occupancy counters reflect every event before this cycle
+    // Occupancy counters reflect every event before the last cycle, because
+    // the unit registers its events before it counts them
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      check_eq($sformatf("occupancy of class %0d", c), qos_occ_count[c*OCC_W+:OCC_W], occ[c]);
+      check_eq($sformatf("occupancy of class %0d", c), qos_occ_count[c*OCC_W+:OCC_W], occ_lag[c]);
+      occ_lag[c] = occ[c];
     end
     if (trk_occ_dec_valid) occ[trk_occ_dec_cls]--;
     for (int b = 0; b < TAG_BANKS; b++) rd_bank_now[b] = 0;
@@ -2072,7 +2078,10 @@ class pipe_env;
     turn_known = 0;
     p1_probe = 0;
     p1_way = 0;
-    for (int c = 0; c < NUM_CLASSES; c++) occ[c] = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      occ[c] = 0;
+      occ_lag[c] = 0;
+    end
     for (int s = 0; s < STAGES; s++) hist_v[s] = 0;
     for (int s = 0; s < 5; s++) rec_v[s] = 0;
     exp5_v = 0;
