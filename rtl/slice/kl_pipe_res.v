@@ -511,8 +511,15 @@ module kl_pipe_res #(
 
   assign pipe_res_valid_p4 = p4_valid & ~p4_probe;
   assign pipe_mnt_valid_p4 = p4_valid & p4_probe;
-  assign pipe_mnt_retry_p4 = (pipe_res_kind_p4 != RES_NOALLOC_MISS) &
-      ~(mnt_stand_p4 & (pipe_res_act_p4 == ACT_NONE));
+  // Form a probe's retry from registered state alone. It equals a result
+  // other than a miss or a plain tag write, but stays off the victim choice,
+  // which a maintenance lookup never uses.
+  wire m_plain_wr_p4 = p4_m_found & ~p4_m_busy & p4_m_in_range & (p4_m_act == ACT_NONE) & p4_m_drop;
+  wire m_replay_p4 = ~p4_replay & (p4_single |
+      (p4_double & m_plain_wr_p4 & (p4_m_way != p4_double_way)));
+
+  assign pipe_mnt_retry_p4 = p4_chain | p4_evb | m_replay_p4 | p4_m_busy |
+      (p4_m_found & p4_m_in_range & (p4_m_act != ACT_NONE));
   assign pipe_mnt_src_p4 = p4_src;
   assign pipe_mnt_line_p4 = p4_req_line;
   assign pipe_mnt_way_p4 = p4_req_way;
