@@ -154,6 +154,7 @@ module kl_mnt_walk #(
   // Retry queue
   reg [RQ_DEPTH*RQ_ENTRY_W-1:0] rq_data_q;
   reg [RQ_W-1:0] rq_count_q;
+  reg probe_room_q;
 
   // Operation codes of this walk
   reg [OP_W-1:0] sw_op;
@@ -181,7 +182,7 @@ module kl_mnt_walk #(
   // Offer a retry when a snoop-pool tracker is free, else the next probe
   wire rq_head_valid = rq_count_q != {RQ_W{1'b0}};
   wire [RQ_ENTRY_W-1:0] rq_head = rq_data_q[0+:RQ_ENTRY_W];
-  wire probe_room = ({{(RQ_W - 3) {1'b0}}, inflight_q} + rq_count_q) < (RQ_DEPTH - 1);
+  wire probe_room = probe_room_q;
   wire offer_retry = rq_head_valid & snp_free;
   wire offer_probe = (phase_q == PH_WALK) & ~walk_end_q & ~cursor_skip & probe_room & ~offer_retry;
 
@@ -347,6 +348,28 @@ module kl_mnt_walk #(
     end else begin
       inflight_q <= inflight_q + {2'd0, take_probe} - {2'd0, result_here};
       accept_q   <= take_probe | take_retry;
+    end
+  end
+
+  // Keep the room test of the next cycle in a register, so that the offer
+  // does not wait for an adder. Probes in flight and queued retries move by at
+  // most one in a cycle, so the test is formed for each move and chosen by the
+  // take signals, which settle late.
+  localparam [RQ_W:0] ROOM_UP = RQ_DEPTH - 2;
+  localparam [RQ_W:0] ROOM_SAME = RQ_DEPTH - 1;
+  localparam [RQ_W:0] ROOM_DOWN = RQ_DEPTH;
+  wire [RQ_W:0] room_base = {{(RQ_W - 2) {1'b0}}, inflight_q} + {1'b0, rq_count_q} -
+      {{RQ_W{1'b0}}, result_here & ~push_retry};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_room_q <= 1'b1;
+    end else if (take_probe) begin
+      probe_room_q <= room_base < ROOM_UP;
+    end else if (take_retry) begin
+      probe_room_q <= room_base < ROOM_DOWN;
+    end else begin
+      probe_room_q <= room_base < ROOM_SAME;
     end
   end
 
