@@ -534,7 +534,8 @@ module kl_pipe_res #(
   assign pipe_res_snp_mask_p4 = p4_mnt ? p4_m_mask : res_snp_p4;
 
   // A maintenance line is handed over as the tracker's victim line, so the
-  // chains treat it like a line being evicted
+  // chains treat it like a line being evicted. Its lookup holds that line in
+  // every way, so the select by the victim way needs no second level.
   assign pipe_res_vic_valid_p4 = (fill_p4 & vic_ok_p4) | mnt_vic_p4;
   assign pipe_res_vic_line_p4 = p4_vic_line[repl_victim_way_p4*LINE_W+:LINE_W];
   assign pipe_res_vic_dirty_p4 = p4_mnt ? p4_m_entry[TE_DIRTY_BIT] :
