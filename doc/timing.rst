@@ -1148,4 +1148,68 @@ identifier is a constant of the build, but the slice constraints give it the
 input budget of any port, so the rebuild must either take the line from a
 register or move to P3. The next groups are the walker's range compare into
 ingress and the P4 range compares, as the maintenance notes of the README
-expect. These paths have not been worked on yet.
+expect.
+
+Lines of P4 from registers
+--------------------------
+
+The pipeline now keeps its own register of the slice number and rebuilds
+the line of every way at P3, so the victim line at P4 is a select among
+registers by the victim way, and a maintenance lookup puts its line in every
+way. The range check of a set/way walk is made at P3. The walker forms its
+operation, its next line, the range check of its first and last group and
+the room for another probe a cycle ahead, the request buffers of ingress
+write their tail on every push, and ``kl_qos`` registers the occupancy events
+before it counts them. No output of ``kl_pipe`` moved to another cycle, and
+the read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - ``make synth-slice``
+     - Cells
+     - Registers
+     - Worst slack, estimate (ps)
+     - Worst slack, report (ps)
+     - Failing endpoints
+     - CPU time
+   * - Registered P4 lines
+     - 454,881
+     - 86,176
+     - +28
+     - -212
+     - 2
+     - 205 s
+   * - Walker registers
+     - 449,361
+     - 86,215
+     - +2
+     - -264
+     - 994
+     - 200 s
+   * - Occupancy events registered, probe retry from P4 registers
+     - 449,318
+     - 86,281
+     - +4
+     - -84
+     - 338
+     - 193 s
+   * - Probe room registered, with the tracker split merged
+     - 451,032
+     - 87,659
+     - +18
+     - -160
+     - 830
+     - 187 s
+
+In the last run 768 of the failing endpoints lie in ``kl_trk``. With them,
+29 selector counters of ``kl_repl`` (up to -160 ps) start at its epoch flag
+and run through victim choice and the allocation commit of the pipeline,
+and 33 retry-queue entries of ``kl_mnt_walk`` (-31 ps) start at the P3 set
+and run through the admission decision of ingress into the queue's shift.
+No endpoint of ``kl_pipe``, ``kl_ingress``, ``kl_qos`` or ``kl_tag`` fails.
+The report moves by about 100 ps between runs while other paths fail, so
+the third run had no failing endpoint outside ``kl_trk`` and the second had
+784 tracker endpoints from the P4 set, which synthesis shares between the
+victim line and every other use of the set.
