@@ -1150,6 +1150,49 @@ register or move to P3. The next groups are the walker's range compare into
 ingress and the P4 range compares, as the maintenance notes of the README
 expect.
 
+Tracker allocation and lookup results
+-------------------------------------
+
+The tracker endpoints of the maintenance run were loaded through the
+allocation of the cycle, which comes late from the ingress arbiter, and
+through the flow decodes of the P4 result, repeated in every entry. Each of
+them now meets only a final select. A tracker that its pool offers is idle,
+so it takes the request fields in every cycle, keeps its flow flags clear
+and holds the values that an allocation starts from, and the allocation
+strobe only sets its lookup state. The stash queue head is written into the
+offered general tracker in every cycle for the same reason. The flow start
+of a result is decoded once for all 64 trackers in ``kl_trk_start``, and
+each tracker only selects it. The run and active flags are registered
+beside the lookup state, and each class count is formed with and without an
+allocation of its class. No cycle at the tracker ports changed, and the
+unloaded read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``).
+
+The run below holds these tracker changes and the pipeline changes of the
+same period, which take the P4 lines from registers and register the slice
+number, but not the credited stash bus that was merged beside them. It has
+no failing endpoint in the trackers. All but one of its failing endpoints
+are the P3 tag compare of ``kl_pipe``, from the P2 set register, and the
+last is the P4 range flag of ``kl_pipe``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - ``make synth-slice``
+     - Cells
+     - Registers
+     - Worst slack, estimate (ps)
+     - Worst slack, report (ps)
+     - Failing endpoints
+     - Run time
+   * - Tracker and pipeline changes, before the credited stash bus
+     - 453,728
+     - 86,377
+     - +31
+     - -79
+     - 102
+     - 1,046 s, 2 threads
+
 Lines of P4 from registers
 --------------------------
 
@@ -1208,8 +1251,12 @@ In the last run 768 of the failing endpoints lie in ``kl_trk``. With them,
 and run through victim choice and the allocation commit of the pipeline,
 and 33 retry-queue entries of ``kl_mnt_walk`` (-31 ps) start at the P3 set
 and run through the admission decision of ingress into the queue's shift.
-No endpoint of ``kl_pipe``, ``kl_ingress``, ``kl_qos`` or ``kl_tag`` fails.
-The report moves by about 100 ps between runs while other paths fail, so
-the third run had no failing endpoint outside ``kl_trk`` and the second had
-784 tracker endpoints from the P4 set, which synthesis shares between the
-victim line and every other use of the set.
+No endpoint of ``kl_pipe``, ``kl_ingress``, ``kl_qos`` or ``kl_tag`` fails
+in this run. The report moves by about 100 ps between runs while other
+paths fail. The third run had no failing endpoint outside ``kl_trk``, the
+second had 784 tracker endpoints from the P4 set, which synthesis shares
+between the victim line and every other use of the set, and the run of the
+tracker changes above failed at the P3 tag compare of ``kl_pipe`` and its
+P4 range flag instead. The slice therefore does not meet the report yet,
+and the selector counters, the retry queue and the P2 set path into the tag
+compare are the pipeline's part of what is left.
