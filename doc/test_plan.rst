@@ -328,6 +328,11 @@ name is the checker that holds its properties.
        ends, each freed buffer's credit back within 2 cycles, every flit
        delivered once and in order
      - ``formal-fab-req-s1``, ``-s2`` (unbounded), ``kl_fv_fab_req``
+   * - RSP up and DAT up: the same credit and delivery rules, every flit to
+       the slice it names, and delivery within twice (RSP up) or four times
+       (DAT up, once a whole line waits) ``NUM_CORES`` cycles
+     - ``formal-fab-ursp-b1``, ``-b2``, ``formal-fab-udat-b1``, ``-b2``
+       (15 cycles from reset), ``kl_fv_fab_up``
    * - APB quiet in reset, error only with ready, no wait state for global
        registers, at most 16 for slice windows
      - ``formal-apb`` (unbounded), ``kl_fv_apb``

@@ -2288,6 +2288,19 @@ Proofs
        is offered to one slice at a time (``kl_fv_fab_req``,
        ``kl_fv_credit``)
      - PDR, unbounded
+   * - ``formal-fab-ursp-b1``, ``-b2``
+     - ``kl_fab_ursp`` with 4 cores and 1 or 2 slices
+     - As for REQ up, with ``CREDITS_URSP``, and in addition every flit
+       reaches the slice it names, one flit of a core per cycle, and a
+       waiting flit is delivered within 8 cycles (twice ``NUM_CORES``)
+       (``kl_fv_fab_up``)
+     - BMC, 15 cycles from reset
+   * - ``formal-fab-udat-b1``, ``-b2``
+     - ``kl_fab_udat`` with 4 cores and 1 or 2 slices
+     - As for RSP up, with ``CREDITS_UDAT``. A core's flits are delivered
+       within 16 cycles (four times ``NUM_CORES``) once a whole line of it
+       waits, which 15 cycles cannot reach
+     - BMC, 15 cycles from reset
    * - ``formal-apb``
      - ``kl_regs`` joined to one ``kl_sregs``, 1 slice, 64 sets, 8 ways,
        4 cores
@@ -2331,6 +2344,11 @@ module) and constrains only what the unit's users must keep to.
      - A core sends only while it holds a credit, by the credit rules of the
        specification (``kl_fv_core_env``). The sweep ends once and stays
        ended. Flit contents and slice readiness are free
+   * - RSP up, DAT up
+     - As for REQ up, and every flit names a slice of the build
+       (``kl_fv_slice_env``). On DAT up a core sends beat 0 and then beat 1
+       of a line with the same slice and tracker (``kl_fv_beat_env``), with
+       any gap between them
    * - APB
      - The master keeps to APB: one setup cycle before every access phase,
        and select, address, direction and data held until ``apb_pready``.
@@ -2377,7 +2395,9 @@ Simulation of the properties
 ``dv/formal/kl_fv_bind.sv`` binds the checkers into every top-level test
 through ``kl_tb.f``: ``kl_fv_fifo`` into every ``kl_lib_fifo``,
 ``kl_fv_rr_arb`` into every ``kl_lib_rr_arb``, ``kl_fv_fab_req`` into
-``kl_fab_req`` comparing whole flits, ``kl_fv_apb`` into ``kl_regs``,
+``kl_fab_req`` and ``kl_fv_fab_up`` into ``kl_fab_ursp`` and ``kl_fab_udat``,
+comparing whole flits and with delivery bounds of twice and four times
+``NUM_CORES``, ``kl_fv_apb`` into ``kl_regs``,
 ``kl_fv_own`` four times into ``kl_llc``, and ``kl_fv_stash_map`` into
 ``kl_stash``. The last one tells which ID each write line belongs to from
 the accepted AW bursts and their line ranges, and passes it to the same
@@ -2397,11 +2417,19 @@ What is not proved
   covers the first lines of both IDs and the first second line of one ID,
   and nothing later.
 * Bits of the data that the proofs do not compare. The FIFO proofs use
-  2-bit entries and the REQ up proof compares the low four bits of each
-  flit (the opcode and one bit of the request ID). Simulation compares
-  whole entries and flits.
-* The RSP up, DAT up and down channels of the fabric, the slice units,
-  the ingress arbitration with its age count and the tracker retirement
-  bound.
+  2-bit entries, and the fabric proofs compare the low four bits of each
+  flit (the opcode and one bit of the request ID on REQ up, the opcode or
+  beat and the slice on RSP up and DAT up). Simulation compares whole
+  entries and flits.
+* The fabric proofs of RSP up and DAT up make the constant ``x`` bits
+  that synthesis leaves in ``kl_lib_ffs`` free inputs, because the proof
+  format has no ``x``. This allows more behaviour than the RTL has, so a
+  pass still holds for the RTL.
+* RSP up and DAT up beyond 15 cycles from reset. PDR did not finish in 300
+  seconds on either, and BMC did not finish a 17th cycle. Within 15 cycles
+  the DAT up delivery bound cannot be reached, so it is checked in
+  simulation only.
+* The down channels of the fabric, the slice units, the ingress
+  arbitration with its age count and the tracker retirement bound.
 * The APB proof joins ``kl_sregs`` to ``kl_regs`` directly, without the
   slice's reset synchronizer, and with one slice.

@@ -2,6 +2,7 @@ kl_fv_fifo.sv
 kl_fv_rr_arb.sv
 kl_fv_credit.sv
 kl_fv_fab_req.sv
+kl_fv_fab_up.sv
 kl_fv_apb.sv
 kl_fv_stash.sv
 kl_fv_stash_map.sv

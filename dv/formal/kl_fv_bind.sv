@@ -42,6 +42,47 @@ bind kl_fab_req kl_fv_fab_req #(
     .slice_req_ready(slice_req_ready)
 );
 
+bind kl_fab_ursp kl_fv_fab_up #(
+    .NUM_SLICES   (NUM_SLICES),
+    .NUM_CORES    (NUM_CORES),
+    .FLIT_W       (12),
+    .SLICE_LSB    (1),
+    .TAG_W        (12),
+    .CREDITS      (4),
+    .DELIVER_BOUND(2 * NUM_CORES)
+) u_fv_fab_up (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fab_init_done(fab_init_done),
+    .core_valid   (core_ursp_valid),
+    .core_flit    (core_ursp_flit),
+    .core_credit  (core_ursp_credit),
+    .fab_valid    (fab_ursp_valid),
+    .fab_flit     (fab_ursp_flit),
+    .fab_core     (fab_ursp_core)
+);
+
+bind kl_fab_udat kl_fv_fab_up #(
+    .NUM_SLICES   (NUM_SLICES),
+    .NUM_CORES    (NUM_CORES),
+    .FLIT_W       (266),
+    .SLICE_LSB    (1),
+    .TAG_W        (266),
+    .CREDITS      (8),
+    .DELIVER_BOUND(4 * NUM_CORES),
+    .DELIVER_MIN  (2)
+) u_fv_fab_up (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fab_init_done(fab_init_done),
+    .core_valid   (core_udat_valid),
+    .core_flit    (core_udat_flit),
+    .core_credit  (core_udat_credit),
+    .fab_valid    (fab_udat_valid),
+    .fab_flit     (fab_udat_flit),
+    .fab_core     (fab_udat_core)
+);
+
 bind kl_regs kl_fv_apb #(
     .NUM_SLICES(NUM_SLICES)
 ) u_fv_apb (

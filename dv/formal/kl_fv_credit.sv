@@ -4,8 +4,10 @@ module kl_fv_credit #(
     parameter NUM_CORES    = 4,
     parameter FLIT_W       = 50,
     parameter TAG_W        = 50,
-    parameter CREDITS      = 4,
-    parameter RETURN_BOUND = 2
+    parameter CREDITS       = 4,
+    parameter RETURN_BOUND  = 2,
+    parameter DELIVER_BOUND = 0,
+    parameter DELIVER_MIN   = 1
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -19,6 +21,7 @@ module kl_fv_credit #(
 
   localparam CNT_W = $clog2(2 * CREDITS + 2);
   localparam WAIT_W = $clog2(RETURN_BOUND + 2);
+  localparam HOLD_W = $clog2(DELIVER_BOUND + 2);
 
   logic init_seen;
 
@@ -38,6 +41,7 @@ module kl_fv_credit #(
     logic [ CNT_W-1:0] inflight;
     logic [ CNT_W-1:0] owed;
     logic [WAIT_W-1:0] wait_cycles;
+    logic [HOLD_W-1:0] hold_cycles;
     logic [CREDITS-1:0][TAG_W-1:0] shadow;
     logic              take_out;
     logic [TAG_W-1:0]  head_tag;
@@ -73,6 +77,19 @@ module kl_fv_credit #(
       if (!rst_n) wait_cycles <= '0;
       else if (owed == '0 || credit[c]) wait_cycles <= '0;
       else if (wait_cycles != WAIT_W'(RETURN_BOUND + 1)) wait_cycles <= wait_cycles + 1'b1;
+    end
+
+    // Count cycles in which enough flits wait and none is delivered
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) hold_cycles <= '0;
+      else if (inflight < CNT_W'(DELIVER_MIN) || take_out) hold_cycles <= '0;
+      else if (hold_cycles != HOLD_W'(DELIVER_BOUND + 1)) hold_cycles <= hold_cycles + 1'b1;
+    end
+
+    // Deliver a waiting flit within the bound, where the channel always sinks
+    if (DELIVER_BOUND > 0) begin : g_deliver
+      a_deliver_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) hold_cycles <= HOLD_W'(DELIVER_BOUND));
     end
 
     // Never grant more credits than the buffers that are free

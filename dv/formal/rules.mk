@@ -12,6 +12,10 @@ FORMAL_PROOFS := \
   arb-n16:arb_bound.sby:n16 \
   fab-req-s1:fab_req.sby:s1 \
   fab-req-s2:fab_req.sby:s2 \
+  fab-ursp-b1:fab_ursp.sby:b1 \
+  fab-ursp-b2:fab_ursp.sby:b2 \
+  fab-udat-b1:fab_udat.sby:b1 \
+  fab-udat-b2:fab_udat.sby:b2 \
   apb:apb.sby: \
   stash-bmc:stash_order.sby:bmc \
   stash-reach:stash_order.sby:reach
