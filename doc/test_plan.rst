@@ -160,6 +160,10 @@ Functions
      - ``tb-stash-reset``
    * - Random core and device traffic at 1, 2, 4 and 8 slices
      - ``tb-stash-random-s1``, ``-s2``, ``-s4`` and ``-s8``
+   * - Writes of two IDs to one line, and two reads of one line, in the
+       slices at once
+     - The random stash tests, which fail unless both occur, and the
+       shared-line flow of ``test-model`` (case ``stash``)
    * - Memory read and write errors under random stash traffic, failed
        merge reads among them
      - ``tb-stash-mem-error``
@@ -179,6 +183,9 @@ Functions
        bits corrected once and logged, a double-bit error in a dirty entry
        logged with its mark, the way invalidated and the class occupancy
        lowered
+   * - Tag errors met by core requests: replay of a corrected lookup, a
+       stuck bit, a double-bit error
+     - ``tb-tag-lookup``
    * - Memory read and write errors logged with the memory's response code
      - ``tb-errlog-resp``
    * - Maintenance engine and patrol scrub
@@ -192,7 +199,8 @@ Functions
        retirement, not waiting for later writes, and within 4 cycles of the
        finish
      - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim`` and the model's done
-       check for the lower side. ``tb-mnt-late-victim`` for later writes,
+       check for the lower side. ``tb-mnt-late-victim`` and
+       ``tb-mnt-late-victim-s2`` for later writes,
        and ``tb-mnt-done-bound`` for the 4 cycles, where the finish is a
        write response at the port. The model does not check the upper side,
        because the specification sets the finish by events inside the block
@@ -271,9 +279,8 @@ Design-review findings
        waiting for writes that start after the last line operation retired
        is caught by ``tb-mnt-late-victim``
    * - Stuck tag bit and endless replay
-     - Not covered. The testbench can flip a tag bit in the RAM
-       (``kl_tag_fault``), but no test holds a bit stuck or places a tag
-       error in the way of a core request
+     - ``tb-tag-lookup`` holds a tag bit stuck under a core read, which
+       must replay once, log ``ERR_TAG_CE`` and ``ERR_TAG_HARD`` and hit
    * - Fill ``SLVERR`` followed by another core's ``RD_UNIQUE``
      - ``tb-fill-error``
    * - Dirty or exclusively held victims and the tracker's line buffer
@@ -379,7 +386,8 @@ requires of it, because the point then shows a hole in the test.
      - ``tb-fill-error``
    * - ``memory read error``, ``memory write error``, an error flag at a core
      - ``tb-mem-error``
+   * - ``result REPLAY``
+     - ``tb-tag-lookup``
 
-The other points (``result NOALLOC_MISS``, ``result REPLAY``, snoops of each
-type in each core state) are printed for information. ``result REPLAY`` needs
-a tag error in the way of a core request, which no test places.
+The other points (``result NOALLOC_MISS``, snoops of each type in each core
+state) are printed for information.
