@@ -17,6 +17,7 @@ module kl_fv_apb #(
   localparam WAIT_LIMIT = 16;
 
   logic       access;
+  logic       set_up;
   logic       global_register;
   logic       slice_window;
   logic [4:0] wait_cycles;
@@ -38,6 +39,14 @@ module kl_fv_apb #(
   assign slice_window = apb_paddr >= REG_SLICE_BASE
       && apb_paddr < REG_SLICE_BASE + 16'(NUM_SLICES) * REG_SLICE_STRIDE;
 
+  // Note a transfer whose setup phase the block saw out of reset. One that
+  // starts before the synchronized reset is released may wait until then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set_up <= 1'b0;
+    else if (apb_psel && !apb_penable) set_up <= 1'b1;
+    else if (access && apb_pready) set_up <= 1'b0;
+  end
+
   // Count the wait states of the access phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wait_cycles <= '0;
@@ -55,11 +64,12 @@ module kl_fv_apb #(
 
   // Answer a global register with no wait state
   a_apb_global_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) !(access && global_register) || apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(access && global_register && set_up) || apb_pready);
 
-  // Answer a slice window within the limit of wait states
+  // Answer a slice window, or a transfer begun in reset, within the limit
   a_apb_slice_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(access && slice_window) || apb_pready || wait_cycles < 5'(WAIT_LIMIT));
+      !(access && (slice_window || !set_up)) || apb_pready || wait_cycles < 5'(WAIT_LIMIT));
 
 endmodule

@@ -111,7 +111,6 @@ bind kl_stash kl_fv_stash_map #(
     .stash_bid      (stash_bid),
     .stq_valid      (stq_valid),
     .stq_flit       (stq_flit),
-    .slice_stq_ready(slice_stq_ready),
     .slice_stc_valid(slice_stc_valid),
     .slice_stc_flit (slice_stc_flit)
 );

@@ -16,7 +16,6 @@ module kl_fv_stash_map #(
     input logic [             7:0] stash_bid,
     input logic [  NUM_SLICES-1:0] stq_valid,
     input logic [           628:0] stq_flit,
-    input logic [  NUM_SLICES-1:0] slice_stq_ready,
     input logic [  NUM_SLICES-1:0] slice_stc_valid,
     input logic [NUM_SLICES*8-1:0] slice_stc_flit
 );
@@ -51,10 +50,10 @@ module kl_fv_stash_map #(
   assign aw_last   = (stash_awburst == BURST_WRAP) ? 38'((wrap_base + span - 44'd1) >> 6)
                                                    : 38'((beat_addr + span - 44'd32) >> 6);
 
-  // Find the ID of a write line leaving toward a slice
+  // Find the ID of a write line leaving toward a slice, which always takes it
   assign issue_op   = stq_flit[STQ_OP_LSB+:OP_W];
   assign issue_line = stq_flit[STQ_LINE_LSB+:MSG_LINE_W];
-  assign issue      = |(stq_valid & slice_stq_ready) && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR);
+  assign issue      = |stq_valid && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR);
 
   always_comb begin
     issue_known = 1'b0;
