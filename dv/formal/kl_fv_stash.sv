@@ -10,6 +10,7 @@ module kl_fv_stash #(
     input logic [           5:0] issue_handle,
     input logic [      ID_W-1:0] issue_id,
     input logic                  issue_known,
+    input logic                  issue_sure,
     input logic [NUM_SLICES-1:0] done,
     input logic [NUM_SLICES*8-1:0] done_flit
 );
@@ -19,6 +20,7 @@ module kl_fv_stash #(
 
   logic [NUM_HANDLES-1:0]           handle_busy;
   logic [NUM_HANDLES-1:0][ID_W-1:0] handle_id;
+  logic [NUM_HANDLES-1:0]           handle_sure;
   logic [NUM_HANDLES-1:0]           handle_done;
   logic [    NUM_IDS-1:0]           id_busy;
   logic [    NUM_IDS-1:0]           id_done;
@@ -31,7 +33,7 @@ module kl_fv_stash #(
     end
     id_done = '0;
     for (int h = 0; h < NUM_HANDLES; h++) begin
-      if (handle_done[h] && handle_busy[h]) id_done[handle_id[h]] = 1'b1;
+      if (handle_done[h] && handle_busy[h] && handle_sure[h]) id_done[handle_id[h]] = 1'b1;
     end
   end
 
@@ -43,15 +45,17 @@ module kl_fv_stash #(
     end else begin
       handle_busy <= handle_busy & ~handle_done;
       id_busy     <= id_busy & ~id_done;
-      if (issue) begin
-        handle_busy[issue_handle] <= 1'b1;
-        id_busy[issue_id]         <= 1'b1;
-      end
+      if (issue) handle_busy[issue_handle] <= 1'b1;
+      if (issue && issue_sure) id_busy[issue_id] <= 1'b1;
     end
   end
 
+  // Follow an ID only where its line tells it for certain
   always_ff @(posedge clk) begin
-    if (issue) handle_id[issue_handle] <= issue_id;
+    if (issue) begin
+      handle_id[issue_handle]   <= issue_id;
+      handle_sure[issue_handle] <= issue_sure;
+    end
   end
 
   // Issue a line only for an accepted burst
@@ -60,7 +64,8 @@ module kl_fv_stash #(
 
   // Issue the next line of an ID only once the previous one is performed
   a_stash_one_per_id :
-  assert property (@(posedge clk) disable iff (!rst_n) !issue || !id_busy[issue_id] || id_done[issue_id]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(issue && issue_sure) || !id_busy[issue_id] || id_done[issue_id]);
 
   // Reuse a handle only once its line is performed
   a_stash_handle_free :

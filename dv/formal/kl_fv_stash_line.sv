@@ -25,6 +25,7 @@ module kl_fv_stash_line (
       .issue_handle(stq_flit[STQ_HANDLE_LSB+:STQ_HANDLE_W]),
       .issue_id    (stq_flit[STQ_LINE_LSB+8]),
       .issue_known (stq_flit[STQ_LINE_LSB+9+:29] == '0),
+      .issue_sure  (1'b1),
       .done        (slice_stc_valid),
       .done_flit   (slice_stc_flit)
   );

@@ -38,6 +38,7 @@ module kl_fv_stash_map #(
   logic [      37:0]       issue_line;
   logic                    issue;
   logic                    issue_known;
+  logic                    issue_sure;
   logic [       7:0]       issue_id;
   logic [BURSTS-1:0]       removed;
   logic [BURSTS-1:0]       kept;
@@ -55,13 +56,21 @@ module kl_fv_stash_map #(
   assign issue_line = stq_flit[STQ_LINE_LSB+:MSG_LINE_W];
   assign issue      = |stq_valid && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR);
 
+  // A line that bursts of two IDs cover belongs to neither for certain
   always_comb begin
     issue_known = 1'b0;
+    issue_sure  = 1'b1;
     issue_id    = '0;
     for (int i = BURSTS - 1; i >= 0; i--) begin
       if (entry_valid[i] && issue_line >= entry_first[i] && issue_line <= entry_last[i]) begin
         issue_known = 1'b1;
         issue_id    = entry_id[i];
+      end
+    end
+    for (int i = 0; i < BURSTS; i++) begin
+      if (entry_valid[i] && issue_line >= entry_first[i] && issue_line <= entry_last[i]
+          && entry_id[i] != issue_id) begin
+        issue_sure = 1'b0;
       end
     end
   end
@@ -114,6 +123,7 @@ module kl_fv_stash_map #(
       .issue_handle(stq_flit[STQ_HANDLE_LSB+:STQ_HANDLE_W]),
       .issue_id    (issue_id),
       .issue_known (issue_known),
+      .issue_sure  (issue_sure),
       .done        (slice_stc_valid),
       .done_flit   (slice_stc_flit)
   );
