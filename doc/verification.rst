@@ -1038,6 +1038,52 @@ performing their 240 lines in 969 cycles (0.248 lines per cycle, with the
 device offering each burst as soon as it has four AW transfers or fewer
 queued), and in 997 cycles at two slices.
 
+Tracker directed testbench
+--------------------------
+
+``tb_kl_trk_directed`` (``dv/unit/trk``) drives ``kl_trk`` with ``kl_snp``
+through flows that the random tracker testbench does not generate.
+``make test-trk-stash`` runs 14 device line operations, one at a
+time. The testbench plays ingress, the pipeline, the cores, memory, the data
+array with its merge slot and the eviction buffer. It allocates a general
+tracker with the handle, strobes and data of the operation and gives the P4
+result that the pipeline decides for it. Every expected value is worked
+from the Stash slave section of the specification: which cores are snooped
+and with which snoop, the line after the merge (the device bytes over the
+core's dirty data, the array line or the memory line), the finish entry,
+the completion and its response, and the destination and RID of a read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operations
+     - Cases
+   * - Hinted writes that miss (``ACT_STASH_FILL``)
+     - Whole line into an invalid way, partial line over a dirty victim,
+       whole line over a victim held M, partial line whose memory read
+       fails with memory answering the device bytes ``OKAY`` and
+       ``SLVERR``
+   * - Writes that hit (``ACT_STASH_HIT``)
+     - Partial line held M by a core, whole line shared by two cores,
+       partial line dirty in the array
+   * - Plain write that misses (``ACT_DEV_MEM``)
+     - Partial line into the eviction buffer with its strobes
+   * - Device reads (``ACT_DEV_RD``)
+     - Hits on a line held M, held E and shared, a miss, and a miss whose
+       memory read fails
+
+Three faults planted by hand in a copy of the RTL were each reported: an
+``OKAY`` completion after a failed write of the device bytes, a clean
+finish entry after a write hit, and a partial write hit that skips storing
+the holder's dirty data before the merge.
+
+``make test-trk-sw-wait`` lets a set/way invalidate wait for the read miss
+that owns its way. A read of the line that the operation was admitted with
+must then find no tracker, because the operation has no line until its tag
+entry gives it one, and a read of the owner's line must chain behind the
+owner.
+
 Mutation testing
 ----------------
 
@@ -2191,11 +2237,14 @@ bound into the top-level tests, ``tb-mnt-reset`` fails on
 ``a_apb_global_no_wait``. Its start in the first cycle after reset is
 answered after two wait states, which the specification allows before the
 synchronized reset is released, but the property does not. The test's own
-checks pass. The flush figures are unchanged.
-``tb-mnt-all-random`` admitted 382, 395 and 290 core requests in slice 0
-during its three operations. In ``tb-tag-lookup`` the reads over the
-single-bit error and over the stuck bit each gave one ``REPLAY`` and then a
-hit, and the double-bit error a miss. In both tag tests the double-bit error
+checks pass. With the walker that forms its operation and next line in
+registers, ``tb-mnt-flush-cycles`` measured 25,875 cycles for all lines and
+for the range, and 163 for one dirty line, one cycle less than before, with
+4 line operations at the peak. ``tb-mnt-all-random`` admitted 382, 382
+and 340 core requests in slice 0 during its three operations. In
+``tb-tag-lookup`` the reads over the single-bit error and over the stuck
+bit each gave one ``REPLAY`` and then a hit, and the double-bit error a
+miss. In both tag tests the double-bit error
 was logged with a nonzero syndrome, with bit 7 set for the dirty entry of
 ``tb-scrub-tag`` and clear for the clean entry of ``tb-tag-lookup``. These
 runs were made in the simulator only. The Verilator build of the testbench
