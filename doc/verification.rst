@@ -2393,7 +2393,10 @@ Running the proofs
 
 ``make formal`` runs every proof with a limit of 300 seconds (the proof's
 own ``timeout``, with a wall-clock guard of 330 seconds) and at most two at
-a time (``FORMAL_JOBS``). The log of a proof is
+a time (``FORMAL_JOBS``). The two stash proofs have 600 seconds (guard 630),
+because they need about 100 seconds of processor time, of which more than
+half goes into building the proof model, and on a loaded machine that took
+over 150 seconds of wall time before the solver started. The log of a proof is
 ``build/formal/<name>.log`` and its work folder ``build/formal/<name>``.
 The target prints one line per proof and a closing line
 ``N proved, N failed``, and it fails unless every proof ends in ``PASS``. A
@@ -2450,8 +2453,9 @@ Proofs
        4 cores
      - ``apb_pready`` and ``apb_pslverr`` are low in reset,
        ``apb_pslverr`` comes only with ``apb_pready``, a global register
-       answers with no wait state and a slice window within 16 wait states
-       (``kl_fv_apb``)
+       answers with no wait state when ``kl_regs`` saw the setup phase out
+       of its synchronized reset, and a slice window, or a transfer begun
+       before the release, within 16 wait states (``kl_fv_apb``)
      - PDR, unbounded
    * - ``formal-stash-bmc``
      - ``kl_stash``, 1 slice, two IDs
@@ -2504,7 +2508,11 @@ module) and constrains only what the unit's users must keep to.
        consecutive lines with the ID in address bit 14, AW and W held until
        taken, no reads, and a completion only for a write line that is in
        the slice, with ``OKAY`` or ``SLVERR`` (``kl_fv_stash_env``). The
-       slice's readiness is free
+       slice grants a credit for each free entry of its stash queue
+       (``STQ_DEPTH``) after its sweep and drains the queue at any pace.
+       Because no read burst is sent, the read path is replaced by an idle
+       stand-in (``kl_fv_stash_rd_idle.sv``) that takes no burst and offers
+       no line
 
 Ownership at the core ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2545,8 +2553,10 @@ comparing whole flits and with delivery bounds of twice and four times
 ``kl_fv_own`` four times into ``kl_llc``, and ``kl_fv_stash_map`` into
 ``kl_stash``. The last one tells which ID each write line belongs to from
 the accepted AW bursts and their line ranges, and passes it to the same
-``kl_fv_stash`` that the proof uses. It relies on no two IDs writing one
-line at the same time, which the stash tests keep to. The environment
+``kl_fv_stash`` that the proof uses. Where write bursts of two IDs cover
+the same line at the same time, the line does not tell its ID, so the
+per-ID check is skipped for that line and only its handle is followed.
+``tb-stash-random-s2`` has such lines. The environment
 modules are not bound in simulation, because there the testbench models
 are the environment.
 

@@ -1,6 +1,6 @@
 # Formal proofs
 
-# Each entry is name:proof file:task
+# Each entry is name:proof file:task:wall-clock limit in seconds
 FORMAL_PROOFS := \
   fifo-d1:fifo_order.sby:d1 \
   fifo-d2:fifo_order.sby:d2 \
@@ -17,8 +17,8 @@ FORMAL_PROOFS := \
   fab-udat-b1:fab_udat.sby:b1 \
   fab-udat-b2:fab_udat.sby:b2 \
   apb:apb.sby: \
-  stash-bmc:stash_order.sby:bmc \
-  stash-reach:stash_order.sby:reach
+  stash-bmc:stash_order.sby:bmc:630 \
+  stash-reach:stash_order.sby:reach:630
 
 FORMAL_JOBS ?= 2
 
@@ -26,7 +26,8 @@ formal_field = $(word $(2),$(subst :, ,$(1)))
 FORMAL_TARGETS := $(foreach p,$(FORMAL_PROOFS),formal-$(call formal_field,$(p),1))
 
 $(foreach p,$(FORMAL_PROOFS),$(eval formal-$(call formal_field,$(p),1): ; \
-  @dv/formal/run.sh $(call formal_field,$(p),1) $(call formal_field,$(p),2) '$(call formal_field,$(p),3)' $(BUILD)))
+  @FORMAL_LIMIT=$(or $(call formal_field,$(p),4),330) \
+  dv/formal/run.sh $(call formal_field,$(p),1) $(call formal_field,$(p),2) '$(call formal_field,$(p),3)' $(BUILD)))
 
 .PHONY: formal $(FORMAL_TARGETS)
 
