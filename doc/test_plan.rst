@@ -341,7 +341,8 @@ name is the checker that holds its properties.
      - ``formal-fab-ursp-b1``, ``-b2``, ``formal-fab-udat-b1``, ``-b2``
        (15 cycles from reset), ``kl_fv_fab_up``
    * - APB quiet in reset, error only with ready, no wait state for global
-       registers, at most 16 for slice windows
+       registers once the synchronized reset is released, at most 16 for
+       slice windows and for a transfer begun before the release
      - ``formal-apb`` (unbounded), ``kl_fv_apb``
    * - The next write line of an ``AWID`` leaves only after the previous one
        is performed, and handles are never reused early

@@ -2468,8 +2468,47 @@ Proofs
      - the same
      - Cover: a second line of one ID leaves for the slice, which shows that
        the bounded proof reaches the case it checks. It is first reached in
-       cycle 13
+       cycle 14
      - Cover, 16 cycles
+
+The last run of every proof, two at a time on a shared machine with a load
+average of 22 to 38, took these wall-clock times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Target
+     - Result
+     - Run time
+   * - ``formal-fifo-d1``, ``-d2``, ``-d3``, ``-d5``, ``-d8``
+     - pass
+     - 2, 2, 3, 12 and 42 s
+   * - ``formal-arb-n2``, ``-n5``, ``-n16``
+     - pass
+     - 3, 2 and 15 s
+   * - ``formal-fab-req-s1``, ``-s2``
+     - pass
+     - 103 and 179 s
+   * - ``formal-fab-ursp-b1``, ``-b2``
+     - pass
+     - 83 and 73 s
+   * - ``formal-fab-udat-b1``, ``-b2``
+     - pass
+     - 86 and 90 s
+   * - ``formal-apb``
+     - pass
+     - 19 s
+   * - ``formal-stash-bmc``
+     - pass
+     - 97 s
+   * - ``formal-stash-reach``
+     - pass, reached in cycle 14
+     - 276 s
+
+Each proof was checked to be able to fail where that was in doubt: the
+arbiter proof fails with a bound of N - 2, and the APB proof finds a slice
+access with more than two wait states when asked to show none.
 
 Environments
 ~~~~~~~~~~~~
@@ -2567,17 +2606,18 @@ What is not proved
   invariants and the dirty-data invariant. They are checked only by the
   scoreboard, ``kl_fv_own`` and the protocol models.
 * The stash order beyond 16 cycles from reset. PDR did not finish in 300
-  seconds and BMC did not finish a 17th cycle in that time, so the proof
-  covers the first lines of both IDs and the first second line of one ID,
-  and nothing later.
+  seconds and BMC did not finish a 17th cycle in that time (both tried
+  before the stash bus was credited), so the proof
+  covers the first lines of both IDs and the first second line of one ID
+  (from cycle 14), and nothing later.
 * Bits of the data that the proofs do not compare. The FIFO proofs use
   2-bit entries, and the fabric proofs compare the low four bits of each
   flit (the opcode and one bit of the request ID on REQ up, the opcode or
   beat and the slice on RSP up and DAT up). Simulation compares whole
   entries and flits.
 * The fabric proofs of RSP up and DAT up make the constant ``x`` bits
-  that synthesis leaves in ``kl_lib_ffs`` free inputs, because the proof
-  format has no ``x``. This allows more behaviour than the RTL has, so a
+  that the formal front end leaves in ``kl_lib_ffs`` with four requesters
+  free inputs, because the AIGER format has no ``x``. This allows more behaviour than the RTL has, so a
   pass still holds for the RTL.
 * RSP up and DAT up beyond 15 cycles from reset. PDR did not finish in 300
   seconds on either, and BMC did not finish a 17th cycle. Within 15 cycles
