@@ -2394,7 +2394,10 @@ Running the proofs
 
 ``make formal`` runs every proof with a limit of 300 seconds (the proof's
 own ``timeout``, with a wall-clock guard of 330 seconds) and at most two at
-a time (``FORMAL_JOBS``). The log of a proof is
+a time (``FORMAL_JOBS``). The two stash proofs have 600 seconds (guard 630),
+because they need about 100 seconds of processor time, of which more than
+half goes into building the proof model, and on a loaded machine that took
+over 150 seconds of wall time before the solver started. The log of a proof is
 ``build/formal/<name>.log`` and its work folder ``build/formal/<name>``.
 The target prints one line per proof and a closing line
 ``N proved, N failed``, and it fails unless every proof ends in ``PASS``. A
@@ -2433,13 +2436,27 @@ Proofs
        is offered to one slice at a time (``kl_fv_fab_req``,
        ``kl_fv_credit``)
      - PDR, unbounded
+   * - ``formal-fab-ursp-b1``, ``-b2``
+     - ``kl_fab_ursp`` with 4 cores and 1 or 2 slices
+     - As for REQ up, with ``CREDITS_URSP``, and in addition every flit
+       reaches the slice it names, one flit of a core per cycle, and a
+       waiting flit is delivered within 8 cycles (twice ``NUM_CORES``)
+       (``kl_fv_fab_up``)
+     - BMC, 15 cycles from reset
+   * - ``formal-fab-udat-b1``, ``-b2``
+     - ``kl_fab_udat`` with 4 cores and 1 or 2 slices
+     - As for RSP up, with ``CREDITS_UDAT``. A core's flits are delivered
+       within 16 cycles (four times ``NUM_CORES``) once a whole line of it
+       waits, which 15 cycles cannot reach
+     - BMC, 15 cycles from reset
    * - ``formal-apb``
      - ``kl_regs`` joined to one ``kl_sregs``, 1 slice, 64 sets, 8 ways,
        4 cores
      - ``apb_pready`` and ``apb_pslverr`` are low in reset,
        ``apb_pslverr`` comes only with ``apb_pready``, a global register
-       answers with no wait state and a slice window within 16 wait states
-       (``kl_fv_apb``)
+       answers with no wait state when ``kl_regs`` saw the setup phase out
+       of its synchronized reset, and a slice window, or a transfer begun
+       before the release, within 16 wait states (``kl_fv_apb``)
      - PDR, unbounded
    * - ``formal-stash-bmc``
      - ``kl_stash``, 1 slice, two IDs
@@ -2452,8 +2469,47 @@ Proofs
      - the same
      - Cover: a second line of one ID leaves for the slice, which shows that
        the bounded proof reaches the case it checks. It is first reached in
-       cycle 13
+       cycle 14
      - Cover, 16 cycles
+
+The last run of every proof, two at a time on a shared machine with a load
+average of 22 to 38, took these wall-clock times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Target
+     - Result
+     - Run time
+   * - ``formal-fifo-d1``, ``-d2``, ``-d3``, ``-d5``, ``-d8``
+     - pass
+     - 2, 2, 3, 12 and 42 s
+   * - ``formal-arb-n2``, ``-n5``, ``-n16``
+     - pass
+     - 3, 2 and 15 s
+   * - ``formal-fab-req-s1``, ``-s2``
+     - pass
+     - 103 and 179 s
+   * - ``formal-fab-ursp-b1``, ``-b2``
+     - pass
+     - 83 and 73 s
+   * - ``formal-fab-udat-b1``, ``-b2``
+     - pass
+     - 86 and 90 s
+   * - ``formal-apb``
+     - pass
+     - 19 s
+   * - ``formal-stash-bmc``
+     - pass
+     - 97 s
+   * - ``formal-stash-reach``
+     - pass, reached in cycle 14
+     - 276 s
+
+Each proof was checked to be able to fail where that was in doubt: the
+arbiter proof fails with a bound of N - 2, and the APB proof finds a slice
+access with more than two wait states when asked to show none.
 
 Environments
 ~~~~~~~~~~~~
@@ -2476,6 +2532,11 @@ module) and constrains only what the unit's users must keep to.
      - A core sends only while it holds a credit, by the credit rules of the
        specification (``kl_fv_core_env``). The sweep ends once and stays
        ended. Flit contents and slice readiness are free
+   * - RSP up, DAT up
+     - As for REQ up, and every flit names a slice of the build
+       (``kl_fv_slice_env``). On DAT up a core sends beat 0 and then beat 1
+       of a line with the same slice and tracker (``kl_fv_beat_env``), with
+       any gap between them
    * - APB
      - The master keeps to APB: one setup cycle before every access phase,
        and select, address, direction and data held until ``apb_pready``.
@@ -2487,7 +2548,11 @@ module) and constrains only what the unit's users must keep to.
        consecutive lines with the ID in address bit 14, AW and W held until
        taken, no reads, and a completion only for a write line that is in
        the slice, with ``OKAY`` or ``SLVERR`` (``kl_fv_stash_env``). The
-       slice's readiness is free
+       slice grants a credit for each free entry of its stash queue
+       (``STQ_DEPTH``) after its sweep and drains the queue at any pace.
+       Because no read burst is sent, the read path is replaced by an idle
+       stand-in (``kl_fv_stash_rd_idle.sv``) that takes no burst and offers
+       no line
 
 Ownership at the core ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2522,12 +2587,16 @@ Simulation of the properties
 ``dv/formal/kl_fv_bind.sv`` binds the checkers into every top-level test
 through ``kl_tb.f``: ``kl_fv_fifo`` into every ``kl_lib_fifo``,
 ``kl_fv_rr_arb`` into every ``kl_lib_rr_arb``, ``kl_fv_fab_req`` into
-``kl_fab_req`` comparing whole flits, ``kl_fv_apb`` into ``kl_regs``,
+``kl_fab_req`` and ``kl_fv_fab_up`` into ``kl_fab_ursp`` and ``kl_fab_udat``,
+comparing whole flits and with delivery bounds of twice and four times
+``NUM_CORES``, ``kl_fv_apb`` into ``kl_regs``,
 ``kl_fv_own`` four times into ``kl_llc``, and ``kl_fv_stash_map`` into
 ``kl_stash``. The last one tells which ID each write line belongs to from
 the accepted AW bursts and their line ranges, and passes it to the same
-``kl_fv_stash`` that the proof uses. It relies on no two IDs writing one
-line at the same time, which the stash tests keep to. The environment
+``kl_fv_stash`` that the proof uses. Where write bursts of two IDs cover
+the same line at the same time, the line does not tell its ID, so the
+per-ID check is skipped for that line and only its handle is followed.
+``tb-stash-random-s2`` has such lines. The environment
 modules are not bound in simulation, because there the testbench models
 are the environment.
 
@@ -2538,15 +2607,24 @@ What is not proved
   invariants and the dirty-data invariant. They are checked only by the
   scoreboard, ``kl_fv_own`` and the protocol models.
 * The stash order beyond 16 cycles from reset. PDR did not finish in 300
-  seconds and BMC did not finish a 17th cycle in that time, so the proof
-  covers the first lines of both IDs and the first second line of one ID,
-  and nothing later.
+  seconds and BMC did not finish a 17th cycle in that time (both tried
+  before the stash bus was credited), so the proof
+  covers the first lines of both IDs and the first second line of one ID
+  (from cycle 14), and nothing later.
 * Bits of the data that the proofs do not compare. The FIFO proofs use
-  2-bit entries and the REQ up proof compares the low four bits of each
-  flit (the opcode and one bit of the request ID). Simulation compares
-  whole entries and flits.
-* The RSP up, DAT up and down channels of the fabric, the slice units,
-  the ingress arbitration with its age count and the tracker retirement
-  bound.
+  2-bit entries, and the fabric proofs compare the low four bits of each
+  flit (the opcode and one bit of the request ID on REQ up, the opcode or
+  beat and the slice on RSP up and DAT up). Simulation compares whole
+  entries and flits.
+* The fabric proofs of RSP up and DAT up make the constant ``x`` bits
+  that the formal front end leaves in ``kl_lib_ffs`` with four requesters
+  free inputs, because the AIGER format has no ``x``. This allows more behaviour than the RTL has, so a
+  pass still holds for the RTL.
+* RSP up and DAT up beyond 15 cycles from reset. PDR did not finish in 300
+  seconds on either, and BMC did not finish a 17th cycle. Within 15 cycles
+  the DAT up delivery bound cannot be reached, so it is checked in
+  simulation only.
+* The down channels of the fabric, the slice units, the ingress
+  arbitration with its age count and the tracker retirement bound.
 * The APB proof joins ``kl_sregs`` to ``kl_regs`` directly, without the
   slice's reset synchronizer, and with one slice.
