@@ -27,3 +27,4 @@ VL_TEST_TARGETS += vl-stash
 vl-stash:
 	$(call vl_run,vl-stash-mixed,$(STASH_TB_F),tb_kl_stash,43,+test=mixed)
 	$(call vl_run,vl-stash-errors,$(STASH_TB_F),tb_kl_stash,44,+test=errors)
+	$(call vl_run,vl-stash-stall,$(STASH_TB_F),tb_kl_stash,53,+test=stall)
