@@ -262,19 +262,20 @@ two beats of ``DATA_*`` toward the stash destination of the data-out switch.
 The flit's RID field carries the handle and the error flag of each beat tells
 the unit to answer that beat with ``SLVERR``. A read gets no completion flit.
 
-Inside the unit, accepted write bursts take one of 16 burst entries, and their
-W beats are assembled line by line into 32 write slots, each with a line of
-data and strobes in a register-file RAM. A slot becomes its ID's tail when it
-is filled and records the previous tail as its predecessor, so the slots of
-one ID form a chain that is issued one at a time: a slot is offered only when
-its predecessor has completed. Burst entries are chained by ID in the same
-way, so B responses of one ID keep their order. Completions are taken as the
-slices send them, from the slices' registers, and a slot whose predecessor
-completed is offered in the next cycle. Each slot records the home slice of
-its line in the cycle after it is filled, to keep the hash off the beat
-address adder, and is not offered before then. Read bursts wait in a four-deep queue and are
-split into 32 read slots kept as a ring in acceptance order, and each read
-slot also keeps its line and home slice until it is issued.
+Inside the unit, accepted write bursts take one of 16 burst entries, and
+their W beats are assembled line by line into 32 write slots, each with a
+line of data and strobes in a register-file RAM. A slot becomes its ID's
+tail when it is filled and records the previous tail as its predecessor, so
+the slots of one ID form a chain that is issued one at a time: a slot is
+offered only when its predecessor has completed. Burst entries are chained
+by ID in the same way, so B responses of one ID keep their order.
+Completions are taken as the slices send them, from the slices' registers,
+and a slot whose predecessor completed is offered in the next cycle. Each
+slot records the home slice of its line in the cycle after it is filled, to
+keep the hash off the beat address adder, and is not offered before then.
+Read bursts wait in a four-deep queue and are split into 32 read slots kept
+as a ring in acceptance order, and each read slot also keeps its line and
+home slice until it is issued.
 
 The issue stage (``kl_stash_issue``) counts the credits of every slice. A
 slice has room while it has a credit beyond the operation staged for it. A
@@ -317,18 +318,18 @@ every beat it takes.
      - out
      - Handle and response of the completed write
 
-Inside the slice, ``kl_stq`` holds four operations (``STQ_DEPTH``), the
-head in a register of its own so that ingress reads it from flops and the
-others in a FIFO behind it. It offers its head to ``kl_aux_arb`` as the stash source, which passes it to
-the aux slot of ingress in turn with maintenance. It grants its four credits
-one per cycle after the tag sweep, and returns each later credit in the cycle
-after ingress takes an operation. A credit therefore comes back to the unit
-five cycles after it was used at best, and four credits let a slice take up
-to 0.8 operations per cycle. When
-ingress admits the head, the tracker it allocates takes the handle and
-whole-line flag, and ``kl_trk_stash`` writes the strobes and data into a RAM
-of one line per tracker at the tracker's index. The tracker then runs one of
-four flows that the pipeline chooses at P4.
+Inside the slice, ``kl_stq`` holds four operations (``STQ_DEPTH``), the head
+in a register of its own so that ingress reads it from flops and the others
+in a FIFO behind it. It offers its head to ``kl_aux_arb`` as the stash
+source, which passes it to the aux slot of ingress in turn with maintenance.
+It grants its four credits one per cycle after the tag sweep, and returns
+each later credit in the cycle after ingress takes an operation. A credit
+therefore comes back to the unit five cycles after it was used at best, and
+four credits let a slice take up to 0.8 operations per cycle. When ingress
+admits the head, the tracker it allocates takes the handle and whole-line
+flag, and ``kl_trk_stash`` writes the strobes and data into a RAM of one
+line per tracker at the tracker's index. The tracker then runs one of four
+flows that the pipeline chooses at P4.
 
 .. list-table::
    :header-rows: 1
