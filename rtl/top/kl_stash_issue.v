@@ -41,13 +41,13 @@ module kl_stash_issue #(
   `include "kl_stash_defs.vh"
 
   localparam CREDIT_W = $clog2(STQ_DEPTH + 1);
-  localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
 
   integer                  s;
 
   reg                      prefer_read_q;
   reg     [  CREDIT_W-1:0] credit_q      [0:NUM_SLICES-1];
   reg     [NUM_SLICES-1:0] staged;
+  reg     [NUM_SLICES-1:0] taken;
 
   // Operation taken in the cycle before, waiting for its RAM data
   reg                      stage_valid_q;
@@ -72,11 +72,14 @@ module kl_stash_issue #(
     end
   end
 
-  // Count the free entries of every slice queue. A slice returns its
-  // initial credits after its sweep, so the counts start at zero.
+  // Count the free entries of every slice queue, using a credit as an
+  // operation is taken. A slice returns its initial credits after its
+  // sweep, so the counts start at zero.
   always @(*) begin
     for (s = 0; s < NUM_SLICES; s = s + 1) begin
       staged[s] = stage_valid_q && (stage_slice_q == s[SLICE_W-1:0]);
+      taken[s] = (sti_wr_take && (stw_cand_slice[SLICE_W-1:0] == s[SLICE_W-1:0])) ||
+          (sti_rd_take && (str_cand_slice[SLICE_W-1:0] == s[SLICE_W-1:0]));
     end
   end
 
@@ -88,15 +91,15 @@ module kl_stash_issue #(
     end else begin
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
         credit_q[s] <= credit_q[s] + {{(CREDIT_W - 1) {1'b0}}, slice_stq_credit[s]} -
-            {{(CREDIT_W - 1) {1'b0}}, staged[s]};
+            {{(CREDIT_W - 1) {1'b0}}, taken[s]};
       end
     end
   end
 
-  // Offer a slice only while a credit is left beyond the staged operation
+  // Offer a slice only while it has a credit, straight from the counts
   always @(*) begin
     for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      sti_room[s] = staged[s] ? (credit_q[s] > CREDIT_ONE) : (credit_q[s] != {CREDIT_W{1'b0}});
+      sti_room[s] = credit_q[s] != {CREDIT_W{1'b0}};
     end
   end
 

@@ -69,7 +69,10 @@ module kl_stash_rd #(
   wire                       split_final;
   wire                       split_go;
   wire    [      LINE_W-1:0] split_line;
-  wire    [ MSG_SLICE_W-1:0] split_slice;
+  reg                        hash_pend_q;
+  reg     [  STR_SLOT_W-1:0] hash_slot_q;
+  reg     [      LINE_W-1:0] hash_line_q;
+  wire    [ MSG_SLICE_W-1:0] hash_slice;
 
   // Slot ring, oldest at the head
   reg     [  STR_SLOT_W-1:0] head_q;
@@ -150,11 +153,31 @@ module kl_stash_rd #(
   assign split_go = !rq_empty && (count_q != COUNT_FULL);
   assign split_line = split_addr[BEAT_ADDR_W-1:1];
 
+  // Hash each split line to its home slice in the next cycle, off the
+  // beat address adder. The line read is offered from then on.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hash_pend_q <= 1'b0;
+      hash_slot_q <= {STR_SLOT_W{1'b0}};
+    end else begin
+      hash_pend_q <= split_go && !rq_refused;
+      if (split_go) begin
+        hash_slot_q <= tail_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (split_go) begin
+      hash_line_q <= split_line;
+    end
+  end
+
   kl_hash #(
       .NUM_SLICES(NUM_SLICES)
   ) u_home (
-      .line (split_line),
-      .slice(split_slice)
+      .line (hash_line_q),
+      .slice(hash_slice)
   );
 
 
@@ -203,20 +226,22 @@ module kl_stash_rd #(
     end
   end
 
-  // Mark a line read pending as it is split and clear it as it is issued
+  // Mark a line read pending once it is hashed and clear it as it is issued
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_pend_q <= {STR_SLOT_NUM{1'b0}};
     end else begin
       ent_pend_q <= (ent_pend_q & ~(cand_onehot & {STR_SLOT_NUM{sti_rd_take}})) |
-          ({{(STR_SLOT_NUM - 1) {1'b0}}, split_go && !rq_refused} << tail_q);
+          ({{(STR_SLOT_NUM - 1) {1'b0}}, hash_pend_q} << hash_slot_q);
     end
   end
 
   always @(posedge clk) begin
     if (split_go) begin
-      ent_line_q[tail_q]  <= split_line;
-      ent_slice_q[tail_q] <= split_slice[SLICE_W-1:0];
+      ent_line_q[tail_q] <= split_line;
+    end
+    if (hash_pend_q) begin
+      ent_slice_q[hash_slot_q] <= hash_slice[SLICE_W-1:0];
     end
   end
 
@@ -357,7 +382,7 @@ module kl_stash_rd #(
   // Ignore the data-flit fields the unit has no use for
   wire unused_rd = ^{
     stash_araddr[4:0],
-    split_slice,
+    hash_slice,
     stash_ddat_flit[DDAT_DATA_LSB-1:DDAT_RID_LSB+STR_SLOT_W],
     stash_ddat_flit[DDAT_OP_LSB+:DDAT_OP_W]
   };
