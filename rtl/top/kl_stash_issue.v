@@ -41,13 +41,14 @@ module kl_stash_issue #(
   `include "kl_stash_defs.vh"
 
   localparam CREDIT_W = $clog2(STQ_DEPTH + 1);
+  localparam [CREDIT_W-1:0] CREDIT_TWO = 2;
 
   integer                  s;
 
   reg                      prefer_read_q;
   reg     [  CREDIT_W-1:0] credit_q      [0:NUM_SLICES-1];
+  reg     [  CREDIT_W-1:0] credit_next   [0:NUM_SLICES-1];
   reg     [NUM_SLICES-1:0] staged;
-  reg     [NUM_SLICES-1:0] taken;
 
   // Operation taken in the cycle before, waiting for its RAM data
   reg                      stage_valid_q;
@@ -73,13 +74,13 @@ module kl_stash_issue #(
   end
 
   // Count the free entries of every slice queue, using a credit as an
-  // operation is taken. A slice returns its initial credits after its
+  // operation is staged. A slice returns its initial credits after its
   // sweep, so the counts start at zero.
   always @(*) begin
     for (s = 0; s < NUM_SLICES; s = s + 1) begin
       staged[s] = stage_valid_q && (stage_slice_q == s[SLICE_W-1:0]);
-      taken[s] = (sti_wr_take && (stw_cand_slice[SLICE_W-1:0] == s[SLICE_W-1:0])) ||
-          (sti_rd_take && (str_cand_slice[SLICE_W-1:0] == s[SLICE_W-1:0]));
+      credit_next[s] = credit_q[s] + {{(CREDIT_W - 1) {1'b0}}, slice_stq_credit[s]} -
+          {{(CREDIT_W - 1) {1'b0}}, staged[s]};
     end
   end
 
@@ -90,16 +91,22 @@ module kl_stash_issue #(
       end
     end else begin
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        credit_q[s] <= credit_q[s] + {{(CREDIT_W - 1) {1'b0}}, slice_stq_credit[s]} -
-            {{(CREDIT_W - 1) {1'b0}}, taken[s]};
+        credit_q[s] <= credit_next[s];
       end
     end
   end
 
-  // Offer a slice only while it has a credit, straight from the counts
-  always @(*) begin
-    for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      sti_room[s] = credit_q[s] != {CREDIT_W{1'b0}};
+  // Offer a slice from a register while it has two credits left. One of
+  // them may go to an operation taken in the same cycle, which is counted
+  // only once it is staged, so the last credit of a slice stays unused and
+  // the pick never waits on the count.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sti_room <= {NUM_SLICES{1'b0}};
+    end else begin
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        sti_room[s] <= credit_next[s] >= CREDIT_TWO;
+      end
     end
   end
 
