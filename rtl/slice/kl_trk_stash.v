@@ -94,20 +94,42 @@ module kl_trk_stash #(
 
   // Handles in flops, strobes and data in a RAM
   reg [STQ_HANDLE_W-1:0] handle_q[0:TRK_NUM-1];
+  reg adm_pend_q;
+  reg [TRK_W-1:0] adm_trk_q;
+  reg [STQ_HANDLE_W-1:0] adm_handle_q;
   integer i;
+
+  // Write a handle a cycle after admission, and pass it on from the holding
+  // register in between. The admission decision comes late in the cycle, too
+  // late for the decode of every handle register.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_pend_q <= 1'b0;
+      adm_trk_q <= {TRK_W{1'b0}};
+      adm_handle_q <= {STQ_HANDLE_W{1'b0}};
+    end else begin
+      adm_pend_q <= adm_valid;
+      if (adm_valid) begin
+        adm_trk_q <= adm_trk;
+        adm_handle_q <= adm_handle;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < TRK_NUM; i = i + 1) handle_q[i] <= {STQ_HANDLE_W{1'b0}};
-    end else if (adm_valid) begin
-      handle_q[adm_trk] <= adm_handle;
+    end else if (adm_pend_q) begin
+      handle_q[adm_trk_q] <= adm_handle_q;
     end
   end
 
   genvar t;
   generate
     for (t = 0; t < TRK_NUM; t = t + 1) begin : g_pay
-      assign handle_all[t*STQ_HANDLE_W+:STQ_HANDLE_W] = handle_q[t];
+      localparam [TRK_W-1:0] TRK_ID = t;
+      assign handle_all[t*STQ_HANDLE_W+:STQ_HANDLE_W] =
+          (adm_pend_q && (adm_trk_q == TRK_ID)) ? adm_handle_q : handle_q[t];
     end
   endgenerate
 
