@@ -279,8 +279,11 @@ home slice until it is issued. A line read is offered from the cycle after
 it is split, once its slice is known.
 
 The issue stage (``kl_stash_issue``) counts the credits of every slice and
-uses one as it takes an operation, so a slice has room while its count is
-above zero. A round-robin arbiter in each path picks among the offered slots
+uses one as an operation is staged. A slice has room, from a register, while
+at least two of its credits are free, because an operation taken in the same
+cycle is counted only once it is staged. The last free credit of a slice
+therefore stays unused, and at most three operations are on their way to one
+slice. A round-robin arbiter in each path picks among the offered slots
 whose slice has room, and the issue stage takes the write or the read pick,
 in turn when both are there, into a stage register. The write path reads the
 line from its RAM at its pick, so the data is on the RAM output while the
@@ -326,11 +329,11 @@ source, which passes it to the aux slot of ingress in turn with maintenance.
 It grants its four credits one per cycle after the tag sweep, and returns
 each later credit in the cycle after ingress takes an operation. A credit
 therefore comes back to the unit five cycles after it was used at best, and
-four credits let a slice take up to 0.8 operations per cycle. When ingress
-admits the head, the tracker it allocates takes the handle and whole-line
-flag, and ``kl_trk_stash`` writes the strobes and data into a RAM of one
-line per tracker at the tracker's index. The tracker then runs one of four
-flows that the pipeline chooses at P4.
+three credits in use let a slice take up to 0.6 operations per cycle. When
+ingress admits the head, the tracker it allocates takes the handle and
+whole-line flag, and ``kl_trk_stash`` writes the strobes and data into a RAM
+of one line per tracker at the tracker's index. The tracker then runs one of
+four flows that the pipeline chooses at P4.
 
 .. list-table::
    :header-rows: 1
