@@ -14,20 +14,20 @@ function burst_refused;
   end
 endfunction
 
-// Address of one beat in 32-byte units; a WRAP burst only turns its low
-// four bits, because its length is at most 16 beats
-function [BEAT_ADDR_W-1:0] beat_address;
-  input [BEAT_ADDR_W-1:0] start;
+// Address of the next beat, one or two beats on, in 32-byte units; a WRAP
+// burst only turns its low four bits, because its length is at most 16 beats
+function [BEAT_ADDR_W-1:0] beat_step;
+  input [BEAT_ADDR_W-1:0] addr;
   input [3:0] wrap_mask;
   input wrap;
-  input [AXI_LEN_W-1:0] beat;
+  input two;
   reg [3:0] turned;
   begin
-    turned = start[3:0] + beat[3:0];
+    turned = addr[3:0] + {2'b00, two, !two};
     if (wrap) begin
-      beat_address = {start[BEAT_ADDR_W-1:4], (start[3:0] & ~wrap_mask) | (turned & wrap_mask)};
+      beat_step = {addr[BEAT_ADDR_W-1:4], (addr[3:0] & ~wrap_mask) | (turned & wrap_mask)};
     end else begin
-      beat_address = start + {{(BEAT_ADDR_W - AXI_LEN_W) {1'b0}}, beat};
+      beat_step = addr + {{(BEAT_ADDR_W - 2) {1'b0}}, two, !two};
     end
   end
 endfunction

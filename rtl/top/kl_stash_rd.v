@@ -65,6 +65,7 @@ module kl_stash_rd #(
   wire                       rq_refused;
   reg     [   AXI_LEN_W-1:0] split_beat_q;
   wire    [ BEAT_ADDR_W-1:0] split_addr;
+  reg     [ BEAT_ADDR_W-1:0] split_next_q;
   wire                       split_two;
   wire                       split_final;
   wire                       split_go;
@@ -147,7 +148,7 @@ module kl_stash_rd #(
   assign {rq_id, rq_start, rq_len, rq_wrap, rq_refused} = rq_head;
 
   // Split the head burst one line at a time into the ring
-  assign split_addr = beat_address(rq_start, rq_len[3:0], rq_wrap, split_beat_q);
+  assign split_addr = (split_beat_q == {AXI_LEN_W{1'b0}}) ? rq_start : split_next_q;
   assign split_two = !split_addr[0] && (split_beat_q != rq_len);
   assign split_final = split_two ? (split_beat_q + 1'b1 == rq_len) : (split_beat_q == rq_len);
   assign split_go = !rq_empty && (count_q != COUNT_FULL);
@@ -190,6 +191,14 @@ module kl_stash_rd #(
       end else begin
         split_beat_q <= split_beat_q + (split_two ? 8'd2 : 8'd1);
       end
+    end
+  end
+
+  // Step the beat address in a register, so that only the first line of a
+  // burst reads its start
+  always @(posedge clk) begin
+    if (split_go) begin
+      split_next_q <= beat_step(split_addr, rq_len[3:0], rq_wrap, split_two);
     end
   end
 

@@ -107,6 +107,7 @@ module kl_stash_wr #(
   wire                        wq_refused;
   reg     [    AXI_LEN_W-1:0] w_beat_q;
   wire    [  BEAT_ADDR_W-1:0] w_beat_addr;
+  reg     [  BEAT_ADDR_W-1:0] w_next_q;
   wire                        w_fire;
   wire                        w_last;
   wire                        w_seg_end;
@@ -223,7 +224,7 @@ module kl_stash_wr #(
   // Take a beat while a line slot is free, or drop it for a refused burst
   assign stash_wready = stash_open && !wq_empty && (wq_refused || slot_free_found);
   assign w_fire = stash_wvalid && stash_wready;
-  assign w_beat_addr = beat_address(wq_start, wq_len[3:0], wq_wrap, w_beat_q);
+  assign w_beat_addr = (w_beat_q == {AXI_LEN_W{1'b0}}) ? wq_start : w_next_q;
   assign w_last = (w_beat_q == wq_len);
   assign w_seg_end = w_last || w_beat_addr[0];
   assign w_alloc = w_fire && w_seg_end && !wq_refused;
@@ -233,6 +234,14 @@ module kl_stash_wr #(
       w_beat_q <= {AXI_LEN_W{1'b0}};
     end else if (w_fire) begin
       w_beat_q <= w_last ? {AXI_LEN_W{1'b0}} : w_beat_q + 1'b1;
+    end
+  end
+
+  // Step the beat address in a register, so that only the first beat of a
+  // burst reads its start and no adder lies between the beat and the slots
+  always @(posedge clk) begin
+    if (w_fire) begin
+      w_next_q <= beat_step(w_beat_addr, wq_len[3:0], wq_wrap, 1'b0);
     end
   end
 
