@@ -59,7 +59,7 @@ module kl_stash #(
   reg                   init_seen_q;
   reg                   stash_open_q;
 
-  wire [NUM_SLICES-1:0] sti_room;
+  wire [NUM_SLICES-1:0] sti_room_next;
   wire                  stw_cand_valid;
   wire [           4:0] stw_cand_slot;
   wire [          37:0] stw_cand_line;
@@ -110,7 +110,7 @@ module kl_stash #(
       .stash_bready   (stash_bready),
       .stash_bid      (stash_bid),
       .stash_bresp    (stash_bresp),
-      .sti_room       (sti_room),
+      .sti_room_next  (sti_room_next),
       .stw_cand_valid (stw_cand_valid),
       .stw_cand_slot  (stw_cand_slot),
       .stw_cand_line  (stw_cand_line),
@@ -145,7 +145,7 @@ module kl_stash #(
       .stash_rdata      (stash_rdata),
       .stash_rresp      (stash_rresp),
       .stash_rlast      (stash_rlast),
-      .sti_room         (sti_room),
+      .sti_room_next    (sti_room_next),
       .str_cand_valid   (str_cand_valid),
       .str_cand_slot    (str_cand_slot),
       .str_cand_line    (str_cand_line),
@@ -165,7 +165,7 @@ module kl_stash #(
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_stash_class (cfg_stash_class),
-      .sti_room        (sti_room),
+      .sti_room_next   (sti_room_next),
       .stw_cand_valid  (stw_cand_valid),
       .stw_cand_slot   (stw_cand_slot),
       .stw_cand_line   (stw_cand_line),

@@ -10,8 +10,8 @@ module kl_stash_issue #(
     input wire       rst_n,
     input wire [3:0] cfg_stash_class,
 
-    // Slices with room for one more operation
-    output reg [NUM_SLICES-1:0] sti_room,
+    // Slices with room for one more operation in the next cycle
+    output reg [NUM_SLICES-1:0] sti_room_next,
 
     // Write line offered by the write path, with its data a cycle after the take
     input  wire         stw_cand_valid,
@@ -96,17 +96,14 @@ module kl_stash_issue #(
     end
   end
 
-  // Offer a slice from a register while it has two credits left. One of
-  // them may go to an operation taken in the same cycle, which is counted
-  // only once it is staged, so the last credit of a slice stays unused and
-  // the pick never waits on the count.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sti_room <= {NUM_SLICES{1'b0}};
-    end else begin
-      for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        sti_room[s] <= credit_next[s] >= CREDIT_TWO;
-      end
+  // Give a slice room for the next cycle while it will have two credits
+  // left. One of them may go to an operation taken in that cycle, which is
+  // counted only once it is staged, so the last credit of a slice stays
+  // unused. The paths register the room of every slot, so that the pick
+  // never waits on the count.
+  always @(*) begin
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      sti_room_next[s] = credit_next[s] >= CREDIT_TWO;
     end
   end
 

@@ -26,7 +26,7 @@ module kl_stash_rd #(
     output reg          stash_rlast,
 
     // Line read offered to the issue stage, for a slice with room
-    input  wire [NUM_SLICES-1:0] sti_room,
+    input  wire [NUM_SLICES-1:0] sti_room_next,
     output wire                  str_cand_valid,
     output wire [           4:0] str_cand_slot,
     output reg  [          37:0] str_cand_line,
@@ -94,7 +94,9 @@ module kl_stash_rd #(
   reg     [STR_SLOT_NUM-1:0] ent_pend_q;
   reg     [      LINE_W-1:0] ent_line_q      [0:STR_SLOT_NUM-1];
   reg     [     SLICE_W-1:0] ent_slice_q     [0:STR_SLOT_NUM-1];
-  reg     [STR_SLOT_NUM-1:0] ent_room;
+  reg     [STR_SLOT_NUM-1:0] ent_room_q;
+  reg     [STR_SLOT_NUM-1:0] ent_room_next;
+  reg     [     SLICE_W-1:0] ent_slice_next  [0:STR_SLOT_NUM-1];
   wire    [STR_SLOT_NUM-1:0] cand_onehot;
 
   // Incoming data
@@ -203,13 +205,25 @@ module kl_stash_rd #(
   end
 
   // Offer split line reads in any order, leaving out slices with no room,
-  // so that a slice that holds its queue full never blocks the others
+  // so that a slice that holds its queue full never blocks the others. The
+  // room of every slot is registered, taking the slice being hashed into it.
   always @(*) begin
     for (i = 0; i < STR_SLOT_NUM; i = i + 1) begin
-      ent_room[i] = 1'b0;
+      ent_slice_next[i] = (hash_pend_q && (hash_slot_q == i[STR_SLOT_W-1:0])) ?
+          hash_slice[SLICE_W-1:0] : ent_slice_q[i];
+      ent_room_next[i] = 1'b0;
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        ent_room[i] = ent_room[i] | (sti_room[s] && (ent_slice_q[i] == s[SLICE_W-1:0]));
+        ent_room_next[i] = ent_room_next[i] |
+            (sti_room_next[s] && (ent_slice_next[i] == s[SLICE_W-1:0]));
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_room_q <= {STR_SLOT_NUM{1'b0}};
+    end else begin
+      ent_room_q <= ent_room_next;
     end
   end
 
@@ -218,7 +232,7 @@ module kl_stash_rd #(
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (ent_pend_q & ent_room),
+      .req        (ent_pend_q & ent_room_q),
       .advance    (sti_rd_take),
       .grant      (cand_onehot),
       .grant_idx  (str_cand_slot),

@@ -29,7 +29,7 @@ module kl_stash_wr #(
     output reg  [  1:0] stash_bresp,
 
     // Line operation offered to the issue stage, for a slice with room
-    input  wire [NUM_SLICES-1:0] sti_room,
+    input  wire [NUM_SLICES-1:0] sti_room_next,
     output wire                  stw_cand_valid,
     output wire [           4:0] stw_cand_slot,
     output reg  [          37:0] stw_cand_line,
@@ -143,7 +143,9 @@ module kl_stash_wr #(
   wire    [ STW_SLOT_NUM-1:0] slot_offer;
   wire    [ STW_SLOT_NUM-1:0] slot_skip;
   wire    [ STW_SLOT_NUM-1:0] slot_done;
-  reg     [ STW_SLOT_NUM-1:0] slot_room;
+  reg     [ STW_SLOT_NUM-1:0] slot_room_q;
+  reg     [ STW_SLOT_NUM-1:0] slot_room_next;
+  reg     [      SLICE_W-1:0] slot_slice_next          [ 0:STW_SLOT_NUM-1];
   wire    [ STW_SLOT_NUM-1:0] cand_onehot;
   wire    [   STW_SLOT_W-1:0] cand_idx;
 
@@ -387,13 +389,25 @@ module kl_stash_wr #(
   assign slot_done  = (cmp_done & slot_issued_q) | slot_skip;
 
   // Leave out lines whose slice has no room, so that a slice that holds its
-  // queue full never blocks the lines of the others
+  // queue full never blocks the lines of the others. The room of every slot
+  // is registered, taking the slice that is being hashed into it.
   always @(*) begin
     for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
-      slot_room[i] = 1'b0;
+      slot_slice_next[i] = (hash_pend_q && (hash_slot_q == i[STW_SLOT_W-1:0])) ?
+          hash_slice[SLICE_W-1:0] : slot_slice_q[i];
+      slot_room_next[i] = 1'b0;
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        slot_room[i] = slot_room[i] | (sti_room[s] && (slot_slice_q[i] == s[SLICE_W-1:0]));
+        slot_room_next[i] = slot_room_next[i] |
+            (sti_room_next[s] && (slot_slice_next[i] == s[SLICE_W-1:0]));
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_room_q <= {STW_SLOT_NUM{1'b0}};
+    end else begin
+      slot_room_q <= slot_room_next;
     end
   end
 
@@ -402,7 +416,7 @@ module kl_stash_wr #(
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (slot_offer & slot_room),
+      .req        (slot_offer & slot_room_q),
       .advance    (sti_wr_take),
       .grant      (cand_onehot),
       .grant_idx  (cand_idx),
