@@ -279,22 +279,22 @@ home slice until it is issued. A line read is offered from the cycle after
 it is split, once its slice is known.
 
 The issue stage (``kl_stash_issue``) counts the credits of every slice and
-uses one as an operation is staged. A slice has room, from a register, while
-at least two of its credits are free, because an operation taken in the same
-cycle is counted only once it is staged. The last free credit of a slice
-therefore stays unused, and at most three operations are on their way to one
-slice. A round-robin arbiter in each path picks among the offered slots
-whose slice has room, and the issue stage takes the write or the read pick,
-in turn when both are there, into a stage register. The write path reads the
-line from its RAM at its pick, so the data is on the RAM output while the
-operation is staged, and the bus register is loaded from the stage in the
-next cycle. The unit thus puts the next line of an ID on the bus three
-cycles after the cycle in which the completion of the previous one arrives.
-Line reads are issued in the order of the picks, which can differ from the
-order of acceptance, and data beats are written into a second RAM by handle
-and beat. R is returned from the head of the ring once both beats of its
-line are in. The unit gives the data-out switch eight beat credits after the
-sweep and returns one for every beat it takes.
+uses one as an operation is staged. Every slot keeps a registered room flag,
+set while its slice has at least two free credits, because an operation
+taken in the same cycle is counted only once it is staged. The last free
+credit of a slice therefore stays unused, and at most three operations are
+on their way to one slice. A round-robin arbiter in each path picks among
+the offered slots whose slice has room, and the issue stage takes the write
+or the read pick, in turn when both are there, into a stage register. The
+write path reads the line from its RAM at its pick, so the data is on the
+RAM output while the operation is staged, and the bus register is loaded
+from the stage in the next cycle. The unit thus puts the next line of an ID
+on the bus three cycles after the cycle in which the completion of the
+previous one arrives. Line reads are issued in the order of the picks, which
+can differ from the order of acceptance, and data beats are written into a
+second RAM by handle and beat. R is returned from the head of the ring once
+both beats of its line are in. The unit gives the data-out switch eight beat
+credits after the sweep and returns one for every beat it takes.
 
 .. list-table:: Slice ports of the stash path
    :header-rows: 1
