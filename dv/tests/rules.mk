@@ -91,7 +91,7 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Done comes 7 cycles after the write response that finishes a clean, where
+# Done comes 6 cycles after the write response that finishes a clean, where
 # the specification allows 4
 KNOWN_FAIL_TARGETS += tb-mnt-done-bound
 
@@ -145,12 +145,14 @@ MNT_TESTS := \
   tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
   tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
   tb-mnt-late-victim:mnt_late_victim:1:64:8:4:1 \
+  tb-mnt-late-victim-s2:mnt_late_victim:2:64:8:4:2 \
   tb-mnt-done-bound:mnt_done_bound:1:64:8:4:1 \
   tb-mnt-reset:mnt_reset:2:64:8:4:1 \
   tb-mnt-ded-flush:mnt_ded_flush:1:64:8:4:1 \
   tb-scrub-ecc:scrub_ecc:1:64:8:4:1 \
   tb-scrub-owned:scrub_owned:1:64:8:4:1 \
   tb-scrub-tag:scrub_tag:1:64:8:4:1 \
+  tb-tag-lookup:tag_lookup:1:64:8:4:1 \
   tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
