@@ -2524,9 +2524,10 @@ through ``kl_tb.f``: ``kl_fv_fifo`` into every ``kl_lib_fifo``,
 ``kl_fab_req`` comparing whole flits, ``kl_fv_apb`` into ``kl_regs``,
 ``kl_fv_own`` four times into ``kl_llc``, and ``kl_fv_stash_map`` into
 ``kl_stash``. The last one tells which ID each write line belongs to from
-the accepted AW bursts and their line ranges, and passes it to the same
-``kl_fv_stash`` that the proof uses. It relies on no two IDs writing one
-line at the same time, which the stash tests keep to. The environment
+the accepted AW bursts, their line ranges and their stash hint, and passes
+it to the same ``kl_fv_stash`` that the proof uses. It relies on no two IDs
+writing one line with the same hint at the same time, which the stash tests
+keep to. The environment
 modules are not bound in simulation, because there the testbench models
 are the environment.
 

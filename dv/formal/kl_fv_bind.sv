@@ -65,12 +65,12 @@ bind kl_stash kl_fv_stash_map #(
     .stash_awaddr   (stash_awaddr),
     .stash_awlen    (stash_awlen),
     .stash_awburst  (stash_awburst),
+    .stash_awuser   (stash_awuser),
     .stash_bvalid   (stash_bvalid),
     .stash_bready   (stash_bready),
     .stash_bid      (stash_bid),
     .stq_valid      (stq_valid),
     .stq_flit       (stq_flit),
-    .slice_stq_ready(slice_stq_ready),
     .slice_stc_valid(slice_stc_valid),
     .slice_stc_flit (slice_stc_flit)
 );

@@ -18,7 +18,7 @@ module kl_fv_stash_env (
     input logic         stash_arvalid,
     input logic         stq_valid,
     input logic [628:0] stq_flit,
-    input logic         slice_stq_ready,
+    input logic         slice_stq_credit,
     input logic         slice_stc_valid,
     input logic [  7:0] slice_stc_flit,
     input logic         stash_ddat_valid
@@ -42,6 +42,7 @@ module kl_fv_stash_env (
   logic [     63:0] handle_busy;
   logic [OP_W-1:0]  issue_op;
   logic             issue;
+  logic [      2:0] credits_out;
 
   // Start in reset, then let every input run free
   always_ff @(posedge clk) begin
@@ -112,9 +113,19 @@ module kl_fv_stash_env (
   m_no_reads :
   assume property (@(posedge clk) !stash_arvalid && !stash_ddat_valid);
 
+  // Grant a queue credit only while fewer than four are unused, as a slice
+  // that takes its operations at once would
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credits_out <= '0;
+    else credits_out <= credits_out + 3'(slice_stq_credit) - 3'(stq_valid);
+  end
+
+  m_credit_room :
+  assume property (@(posedge clk) !slice_stq_credit || (rst_n && credits_out < 3'd4));
+
   // Complete only a write that is in the slice
   assign issue_op = stq_flit[STQ_OP_LSB+:OP_W];
-  assign issue = stq_valid && slice_stq_ready && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR);
+  assign issue = stq_valid && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

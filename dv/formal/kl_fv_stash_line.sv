@@ -5,7 +5,6 @@ module kl_fv_stash_line (
     input logic         rst_n,
     input logic         stq_valid,
     input logic [628:0] stq_flit,
-    input logic         slice_stq_ready,
     input logic         slice_stc_valid,
     input logic [  7:0] slice_stc_flit
 );
@@ -22,7 +21,7 @@ module kl_fv_stash_line (
   ) u_order (
       .clk         (clk),
       .rst_n       (rst_n),
-      .issue       (stq_valid && slice_stq_ready && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR)),
+      .issue       (stq_valid && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR)),
       .issue_handle(stq_flit[STQ_HANDLE_LSB+:STQ_HANDLE_W]),
       .issue_id    (stq_flit[STQ_LINE_LSB+8]),
       .issue_known (stq_flit[STQ_LINE_LSB+9+:29] == '0),

@@ -11,12 +11,12 @@ module kl_fv_stash_map #(
     input logic [            43:0] stash_awaddr,
     input logic [             7:0] stash_awlen,
     input logic [             1:0] stash_awburst,
+    input logic                    stash_awuser,
     input logic                    stash_bvalid,
     input logic                    stash_bready,
     input logic [             7:0] stash_bid,
     input logic [  NUM_SLICES-1:0] stq_valid,
     input logic [           628:0] stq_flit,
-    input logic [  NUM_SLICES-1:0] slice_stq_ready,
     input logic [  NUM_SLICES-1:0] slice_stc_valid,
     input logic [NUM_SLICES*8-1:0] slice_stc_flit
 );
@@ -30,6 +30,7 @@ module kl_fv_stash_map #(
   logic [BURSTS-1:0][ 7:0] entry_id;
   logic [BURSTS-1:0][37:0] entry_first;
   logic [BURSTS-1:0][37:0] entry_last;
+  logic [BURSTS-1:0]       entry_hint;
   logic [      43:0]       beat_addr;
   logic [      43:0]       span;
   logic [      43:0]       wrap_base;
@@ -54,13 +55,14 @@ module kl_fv_stash_map #(
   // Find the ID of a write line leaving toward a slice
   assign issue_op   = stq_flit[STQ_OP_LSB+:OP_W];
   assign issue_line = stq_flit[STQ_LINE_LSB+:MSG_LINE_W];
-  assign issue      = |(stq_valid & slice_stq_ready) && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR);
+  assign issue      = |stq_valid && (issue_op == OP_DEV_WR || issue_op == OP_STASH_WR);
 
   always_comb begin
     issue_known = 1'b0;
     issue_id    = '0;
     for (int i = BURSTS - 1; i >= 0; i--) begin
-      if (entry_valid[i] && issue_line >= entry_first[i] && issue_line <= entry_last[i]) begin
+      if (entry_valid[i] && issue_line >= entry_first[i] && issue_line <= entry_last[i]
+          && entry_hint[i] == (issue_op == OP_STASH_WR)) begin
         issue_known = 1'b1;
         issue_id    = entry_id[i];
       end
@@ -93,12 +95,14 @@ module kl_fv_stash_map #(
           entry_id[slot]    <= entry_id[i];
           entry_first[slot] <= entry_first[i];
           entry_last[slot]  <= entry_last[i];
+          entry_hint[slot]  <= entry_hint[i];
           slot++;
         end
       end
       if (stash_awvalid && stash_awready && slot < BURSTS) begin
         entry_valid[slot] <= 1'b1;
         entry_id[slot]    <= stash_awid;
+        entry_hint[slot]  <= stash_awuser;
         entry_first[slot] <= aw_first;
         entry_last[slot]  <= aw_last;
       end

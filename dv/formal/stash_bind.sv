@@ -5,7 +5,6 @@ bind kl_stash kl_fv_stash_line u_fv_stash (
     .rst_n          (rst_n),
     .stq_valid      (stq_valid),
     .stq_flit       (stq_flit),
-    .slice_stq_ready(slice_stq_ready),
     .slice_stc_valid(slice_stc_valid),
     .slice_stc_flit (slice_stc_flit)
 );
@@ -28,7 +27,7 @@ bind kl_stash kl_fv_stash_env u_fv_env (
     .stash_arvalid   (stash_arvalid),
     .stq_valid       (stq_valid),
     .stq_flit        (stq_flit),
-    .slice_stq_ready (slice_stq_ready),
+    .slice_stq_credit(slice_stq_credit),
     .slice_stc_valid (slice_stc_valid),
     .slice_stc_flit  (slice_stc_flit),
     .stash_ddat_valid(stash_ddat_valid)

@@ -284,16 +284,13 @@ module kl_stash_wr #(
       hash_slot_q <= {STW_SLOT_W{1'b0}};
     end else begin
       hash_pend_q <= w_alloc;
-      if (w_alloc) begin
-        hash_slot_q <= slot_free_idx;
-      end
+      hash_slot_q <= slot_free_idx;
     end
   end
 
+  // Load the line every cycle, which keeps it off the W handshake
   always @(posedge clk) begin
-    if (w_alloc) begin
-      hash_line_q <= line_addr;
-    end
+    hash_line_q <= line_addr;
   end
 
   kl_hash #(
