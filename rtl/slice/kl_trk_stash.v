@@ -109,10 +109,8 @@ module kl_trk_stash #(
       adm_handle_q <= {STQ_HANDLE_W{1'b0}};
     end else begin
       adm_pend_q <= adm_valid;
-      if (adm_valid) begin
-        adm_trk_q <= adm_trk;
-        adm_handle_q <= adm_handle;
-      end
+      adm_trk_q <= adm_trk;
+      adm_handle_q <= adm_handle;
     end
   end
 
