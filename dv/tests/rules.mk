@@ -95,6 +95,11 @@ KNOWN_FAIL_TARGETS += tb-miss-throughput
 # the specification allows 4
 KNOWN_FAIL_TARGETS += tb-mnt-done-bound
 
+# Fails its own coverage check on a known issue listed in the README: with
+# the stash unit's issue timing its traffic admits no write of a line beside
+# a write of another ID
+KNOWN_FAIL_TARGETS += tb-stash-mem-error
+
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \
