@@ -10,8 +10,8 @@ module kl_stash_issue #(
     input wire       rst_n,
     input wire [3:0] cfg_stash_class,
 
-    // Slices with room for one more operation
-    output reg [NUM_SLICES-1:0] sti_room,
+    // Slices with room for one more operation in the next cycle
+    output reg [NUM_SLICES-1:0] sti_room_next,
 
     // Write line offered by the write path, with its data a cycle after the take
     input  wire         stw_cand_valid,
@@ -41,12 +41,13 @@ module kl_stash_issue #(
   `include "kl_stash_defs.vh"
 
   localparam CREDIT_W = $clog2(STQ_DEPTH + 1);
-  localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
+  localparam [CREDIT_W-1:0] CREDIT_TWO = 2;
 
   integer                  s;
 
   reg                      prefer_read_q;
   reg     [  CREDIT_W-1:0] credit_q      [0:NUM_SLICES-1];
+  reg     [  CREDIT_W-1:0] credit_next   [0:NUM_SLICES-1];
   reg     [NUM_SLICES-1:0] staged;
 
   // Operation taken in the cycle before, waiting for its RAM data
@@ -72,11 +73,14 @@ module kl_stash_issue #(
     end
   end
 
-  // Count the free entries of every slice queue. A slice returns its
-  // initial credits after its sweep, so the counts start at zero.
+  // Count the free entries of every slice queue, using a credit as an
+  // operation is staged. A slice returns its initial credits after its
+  // sweep, so the counts start at zero.
   always @(*) begin
     for (s = 0; s < NUM_SLICES; s = s + 1) begin
       staged[s] = stage_valid_q && (stage_slice_q == s[SLICE_W-1:0]);
+      credit_next[s] = credit_q[s] + {{(CREDIT_W - 1) {1'b0}}, slice_stq_credit[s]} -
+          {{(CREDIT_W - 1) {1'b0}}, staged[s]};
     end
   end
 
@@ -87,16 +91,19 @@ module kl_stash_issue #(
       end
     end else begin
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        credit_q[s] <= credit_q[s] + {{(CREDIT_W - 1) {1'b0}}, slice_stq_credit[s]} -
-            {{(CREDIT_W - 1) {1'b0}}, staged[s]};
+        credit_q[s] <= credit_next[s];
       end
     end
   end
 
-  // Offer a slice only while a credit is left beyond the staged operation
+  // Give a slice room for the next cycle while it will have two credits
+  // left. One of them may go to an operation taken in that cycle, which is
+  // counted only once it is staged, so the last credit of a slice stays
+  // unused. The paths register the room of every slot, so that the pick
+  // never waits on the count.
   always @(*) begin
     for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      sti_room[s] = staged[s] ? (credit_q[s] > CREDIT_ONE) : (credit_q[s] != {CREDIT_W{1'b0}});
+      sti_room_next[s] = credit_next[s] >= CREDIT_TWO;
     end
   end
 
