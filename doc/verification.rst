@@ -1256,15 +1256,15 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the test of the row
-     - 35
-     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40, M44,
-       M45, M47
+     - 34
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M39, M40, M44, M45,
+       M47
    * - Killed by a new test
      - 3
      - M30, M41, M42
    * - Equivalent
-     - 3
-     - M38, M43, M46
+     - 4
+     - M38, M43, M46, M48
    * - Waived
      - 1
      - M29
@@ -1338,6 +1338,17 @@ before the stage becomes valid, and the data array takes the set only with
 is never valid without such a load since reset, and it fails when the
 shadow flag counts only loads made while the stage is valid. The table now
 has 42 rows.
+
+M37 was removed when the credited stash bus replaced its line in the issue
+stage (commit ``b958c20``), and a draw with the seed ``kithara-mutants-7``
+took one datapath line from the stash group in its place, M48. It sets the
+tail flag of a finished write slot instead of clearing it, and
+``test-stash`` does not see it. The flag is read only together with the
+slot's valid flag, and a slot that becomes valid has its tail flag written
+to 1, so the value that a finished slot leaves is never read.
+``dv/mutants/proofs/stash_slot_tail.sby`` proves with PDR that every slot
+that becomes valid holds its tail flag, and it fails when the assertion asks
+for the flag clear instead. The table still has 42 rows.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
