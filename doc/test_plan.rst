@@ -160,6 +160,10 @@ Functions
      - ``tb-stash-reset``
    * - Random core and device traffic at 1, 2, 4 and 8 slices
      - ``tb-stash-random-s1``, ``-s2``, ``-s4`` and ``-s8``
+   * - Writes of two IDs to one line, and two reads of one line, in the
+       slices at once
+     - The random stash tests, which fail unless both occur, and the
+       shared-line flow of ``test-model`` (case ``stash``)
    * - Memory read and write errors under random stash traffic, failed
        merge reads among them
      - ``tb-stash-mem-error``
@@ -195,7 +199,8 @@ Functions
        retirement, not waiting for later writes, and within 4 cycles of the
        finish
      - ``tb-mnt-done-wait``, ``tb-mnt-evb-victim`` and the model's done
-       check for the lower side. ``tb-mnt-late-victim`` for later writes,
+       check for the lower side. ``tb-mnt-late-victim`` and
+       ``tb-mnt-late-victim-s2`` for later writes,
        and ``tb-mnt-done-bound`` for the 4 cycles, where the finish is a
        write response at the port. The model does not check the upper side,
        because the specification sets the finish by events inside the block
