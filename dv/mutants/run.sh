@@ -161,21 +161,22 @@ run_base() {
 }
 
 # Prove the mutants that the table calls equivalent
+run_proof() {
+  local name=$1
+  if (cd dv/mutants/proofs && timeout "$limit" sby -f -d "$out/proofs/$name" "$name.sby" \
+    > "$out/proofs/$name.log" 2>&1); then
+    echo "[mutant] proof $name: pass"
+  else
+    echo "[mutant] proof $name: FAILED, see $out/proofs/$name.log"
+    return 1
+  fi
+}
+
 run_proofs() {
-  local proof name status=0
   command -v sby >/dev/null || { echo "[mutant] sby not found, equivalence proofs cannot run"; return 1; }
-  for proof in dv/mutants/proofs/*.sby; do
-    name=$(basename "$proof" .sby)
-    mkdir -p "$out/proofs"
-    if (cd dv/mutants/proofs && timeout "$limit" sby -f -d "$out/proofs/$name" "$name.sby" \
-      > "$out/proofs/$name.log" 2>&1); then
-      echo "[mutant] proof $name: pass"
-    else
-      echo "[mutant] proof $name: FAILED, see $out/proofs/$name.log"
-      status=1
-    fi
-  done
-  return $status
+  mkdir -p "$out/proofs"
+  ls dv/mutants/proofs/*.sby | xargs -n 1 basename | sed 's/\.sby$//' \
+    | xargs -P "$jobs" -I{} bash -c 'run_proof "$1"' _ {}
 }
 
 # Judge every row: survivors need an equivalence proof or a waiver in the table
@@ -216,8 +217,8 @@ summary() {
 }
 
 [ $# -ge 1 ] || usage
-export -f run_row run_base passed_by_test copy_tree copy_make record judge_failure
-export root table out results limit tool passed groups
+export -f run_row run_base run_proof passed_by_test copy_tree copy_make record judge_failure
+export root table out results limit tool passed groups jobs
 
 case "$1" in
   --base)

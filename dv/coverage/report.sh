@@ -1,0 +1,175 @@
+#!/bin/bash
+# Coverage merge and report
+
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+dir=${1:?usage: report.sh COVERAGE_DIR LIMIT RUN...}
+limit=${2:?usage: report.sh COVERAGE_DIR LIMIT RUN...}
+shift 2
+runs=("$@")
+merge=${VL_COVERAGE:-verilator_coverage}
+lcov=${LCOV:-lcov}
+report=$dir/report.txt
+work=$dir/merge
+
+fail() {
+  echo "[coverage] $1" >&2
+  exit 1
+}
+
+# Units and the RTL files of each
+units=(
+  "ingress, pipeline, QoS|rtl/slice/kl_ingress.v rtl/slice/kl_pipe.v rtl/slice/kl_pipe_way.v rtl/slice/kl_qos.v"
+  "tag array|rtl/slice/kl_tag.v rtl/slice/kl_tag_bank.v"
+  "data array|rtl/slice/kl_data.v"
+  "trackers|rtl/slice/kl_trk.v rtl/slice/kl_trk_*.v"
+  "snoop engine|rtl/slice/kl_snp.v"
+  "replacement|rtl/slice/kl_repl*.v"
+  "eviction buffer, AXI master|rtl/slice/kl_evb.v rtl/slice/kl_axim.v"
+  "data out|rtl/slice/kl_dout.v"
+  "stash|rtl/top/kl_stash*.v rtl/slice/kl_stq.v"
+  "maintenance, scrub|rtl/top/kl_mnt.v rtl/slice/kl_mnt_walk.v rtl/slice/kl_aux_arb.v rtl/slice/kl_scrub.v"
+  "fabric, hash|rtl/top/kl_fab*.v rtl/top/kl_hash.v"
+  "registers|rtl/top/kl_regs.v rtl/slice/kl_sregs.v"
+  "slice, top|rtl/slice/kl_slice.v rtl/top/kl_llc.v"
+  "library|rtl/lib/kl_lib_*.v rtl/include/*.vh"
+)
+
+command -v "$merge" >/dev/null || fail "$merge not found"
+command -v "$lcov" >/dev/null || fail "$lcov not found"
+[ ${#runs[@]} -gt 0 ] || fail "no runs given"
+rm -rf "$work"
+mkdir -p "$work"
+
+# Collect the data of every run, which must all be there. Each testbench
+# reaches the RTL through its own relative path, so every source is named
+# from the project root first, and the merge then joins the points of one
+# file from every build.
+data=()
+mkdir -p "$work/runs"
+for run in "${runs[@]}"; do
+  [ -s "$dir/run/$run/coverage.dat" ] || fail "no coverage data from $run"
+  sed -E 's#\x01f\x02[^\x01]*/(rtl/[^/\x01]+/)#\x01f\x02\1#g' "$dir/run/$run/coverage.dat" \
+    > "$work/runs/$run.dat" || fail "data of $run could not be read"
+  data+=("$work/runs/$run.dat")
+done
+echo "[coverage] merging ${#data[@]} runs"
+
+# Merge, then write lines of every point and the branch points alone
+"$merge" --write "$work/merged.dat" "${data[@]}" > "$work/merge.log" 2>&1 \
+  || fail "merge failed, see $work/merge.log"
+"$merge" --write-info "$work/lines.raw" "$work/merged.dat" >> "$work/merge.log" 2>&1 \
+  || fail "line data could not be written, see $work/merge.log"
+"$merge" --filter-type branch --write-info "$work/branches.raw" "$work/merged.dat" \
+  >> "$work/merge.log" 2>&1 || fail "branch data could not be written, see $work/merge.log"
+
+# Check that only the RTL is in the data
+for kind in lines branches; do
+  cp "$work/$kind.raw" "$work/$kind.info"
+  if grep '^SF:' "$work/$kind.info" | grep -vq '^SF:rtl/'; then
+    grep '^SF:' "$work/$kind.info" | grep -v '^SF:rtl/' | head -n 5 >&2
+    fail "$kind data holds sources outside rtl/, which the exclusion file should leave out"
+  fi
+done
+
+# Read lines or branches, found and hit, from a summary
+summary_field() {
+  local info=$1 field=$2 text
+  text=$("$lcov" --summary "$info" --branch-coverage 2>&1) || { echo "$text" > "$work/lcov.err"; return 1; }
+  sed -nE "s/^ *$field\\.+: [0-9.]+% \\(([0-9]+) of ([0-9]+) $field\\)$/\\1 \\2/p" <<< "$text" | grep . \
+    || { echo "$text" > "$work/lcov.err"; return 1; }
+}
+
+percent() {
+  awk -v hit="$1" -v all="$2" 'BEGIN { if (all == 0) print "-"; else printf "%.1f", 100 * hit / all }'
+}
+
+# Figures per unit and in total
+{
+  printf "%-28s %20s %20s\n" "Unit" "Lines" "Branches"
+  for entry in "${units[@]}"; do
+    name=${entry%%|*}
+    read -r -a patterns <<< "${entry#*|}"
+    info=$work/unit.info
+    binfo=$work/unit-branches.info
+    if ! "$lcov" --extract "$work/lines.info" "${patterns[@]}" -o "$info" --branch-coverage \
+      --ignore-errors unused > /dev/null 2>&1; then
+      printf "%-28s %20s\n" "$name" "no data"
+      continue
+    fi
+    "$lcov" --extract "$work/branches.info" "${patterns[@]}" -o "$binfo" --branch-coverage \
+      --ignore-errors empty,unused > /dev/null 2>&1 || fail "no branch data for unit '$name'"
+    figures=$(summary_field "$info" lines) \
+      || fail "line summary of unit '$name' could not be read, see $work/lcov.err"
+    read -r line_hit line_all <<< "$figures"
+    branch=$(summary_field "$binfo" branches) || branch="0 0"
+    read -r branch_hit branch_all <<< "$branch"
+    printf "%-28s %8s/%-6s %5s%% %8s/%-6s %5s%%\n" "$name" "$line_hit" "$line_all" \
+      "$(percent "$line_hit" "$line_all")" "$branch_hit" "$branch_all" \
+      "$(percent "$branch_hit" "$branch_all")"
+  done
+} > "$report"
+
+total=$(summary_field "$work/lines.info" lines) \
+  || fail "total line summary could not be read, see $work/lcov.err"
+read -r line_hit line_all <<< "$total"
+total=$(summary_field "$work/branches.info" branches) \
+  || fail "total branch summary could not be read, see $work/lcov.err"
+read -r branch_hit branch_all <<< "$total"
+line_pct=$(percent "$line_hit" "$line_all")
+branch_pct=$(percent "$branch_hit" "$branch_all")
+printf "%-28s %8s/%-6s %5s%% %8s/%-6s %5s%%\n" "total" "$line_hit" "$line_all" "$line_pct" \
+  "$branch_hit" "$branch_all" "$branch_pct" >> "$report"
+sed 's/^/[coverage] /' "$report"
+
+# Files of the RTL that no build holds, which the totals would leave out.
+# A file of continuous assignments alone has no coverage points.
+missing=0
+for file in rtl/slice/*.v rtl/top/*.v rtl/lib/kl_lib_*.v; do
+  grep -Eq '\b(always|initial)\b' "$file" || continue
+  if ! grep -qx "SF:$file" "$work/lines.info"; then
+    echo "no data for $file" >> "$report"
+    echo "[coverage] no data for $file"
+    missing=$((missing + 1))
+  fi
+done
+
+# Cover points of the test plan, summed over the top-level runs
+points=$(awk '/^Cover points$/ { on = 1 } on && /^The other points/ { on = 0 } on' doc/test_plan.rst \
+  | awk '/^   \* - / { first = 1 } /^     - / { first = 0 } first' | grep -o '``[^`]*``' | tr -d '`' | sort -u)
+[ -n "$points" ] || fail "no cover points found in the test plan"
+logs=()
+for run in "${runs[@]}"; do
+  grep -q '^\[COVER\] ' "$dir/run/$run/run.log" && logs+=("$dir/run/$run/run.log")
+done
+if [ ${#logs[@]} -eq 0 ]; then
+  fail "no run printed a cover point"
+fi
+echo "Cover points of the test plan over ${#logs[@]} top-level runs" >> "$report"
+while read -r point; do
+  count=$(grep -h "^\[COVER\] $point: " "${logs[@]}" | awk -F': ' '{ n += $NF } END { print n + 0 }')
+  if [ "$count" -gt 0 ]; then
+    printf "  %-40s reached %s times\n" "$point" "$count"
+  else
+    printf "  %-40s not reached\n" "$point"
+  fi
+done <<< "$points" | tee -a "$report" | sed 's/^/[coverage] /'
+
+# Gate on the totals
+status=0
+for pair in "lines $line_hit $line_all" "branches $branch_hit $branch_all"; do
+  read -r kind hit all <<< "$pair"
+  if [ "$all" -eq 0 ] || [ $((hit * 100)) -lt $((all * limit)) ]; then
+    echo "[coverage] FAIL: $kind at $(percent "$hit" "$all")%, below $limit%"
+    status=1
+  else
+    echo "[coverage] $kind at $(percent "$hit" "$all")%, at least $limit%"
+  fi
+done
+if [ $missing -gt 0 ]; then
+  echo "[coverage] FAIL: $missing RTL files have no data, so the totals leave them out"
+  status=1
+fi
+echo "[coverage] report in $report, line data in $work/lines.info"
+exit $status
