@@ -120,7 +120,7 @@ cov_top_run = $(if $(call cov_build_for,$(call cov_test_size,$(1))), \
 COV_TOP_RUNS := $(strip $(foreach t,$(TB_TESTS) $(STASH_TB_TESTS) $(MNT_TESTS), \
   $(if $(filter $(call cov_field,$(t),1),$(KNOWN_FAIL_TARGETS)),,$(call cov_top_run,$(t)))))
 
-COV_RUNS := $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
+COV_RUNS := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 COV_RUN_NAMES := $(foreach r,$(COV_RUNS),$(call cov_field,$(r),1))
 
 # A build is made again only when a source, the exclusions or these rules
