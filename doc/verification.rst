@@ -1188,6 +1188,8 @@ removed only when its mutant does not build or its line is gone from the RTL.
 ``python3 dv/mutants/mutants.py lines --table dv/mutants/mutants.tsv --tree .``
 lists the rows whose line has moved or is gone, and with ``--write`` it moves
 each row to the new line of its text.
+The line column therefore gives the line where the text stands at the
+commit named last in the table header, not always the line as drawn.
 
 Running mutants
 ~~~~~~~~~~~~~~~
@@ -1235,10 +1237,24 @@ folder, with no file under ``rtl``, ``dv`` (outside ``dv/mutants``),
 ``tools`` or the Makefile changed since, counts as passing unchanged without
 a second run, which is how CI runs it after ``make test``. Rows whose target
 fails unchanged are reported and not run. It then
-runs the remaining rows and the equivalence proofs in
-``dv/mutants/proofs``. It fails when a row survives without ``equivalent``
-or ``waived`` in its outcome column, when a row does not build or times out,
-or when a proof fails.
+runs the remaining rows, and then the equivalence proofs in
+``dv/mutants/proofs``, ``MUTANT_JOBS`` at a time. It fails when a row
+survives without ``equivalent`` or ``waived`` in its outcome column, when a
+row does not build or times out, or when a proof fails.
+
+Most of the time of a mutant run used to go into the unchanged runs. On a
+shared machine at a load average above 30, the whole table of 38 rows took
+537 s of wall time and 547 s of CPU time with two jobs, and the unchanged
+runs of its 16 targets, one at a time, took 593 s, 163 s of it in
+``test-pipe`` and 167 s in ``test-fab-dout``. The unchanged run of
+``tb-stash-flows`` took another 287 s. After ``make test`` these runs are
+now skipped. A killed row stops at its first failing test, mostly within
+15 s, and a surviving row runs its whole target, so the rows that cost most
+are the survivors: M46 (``tb-stash-flows``, 242 s on the same machine),
+M29 (``test-trk``, 25 s), M38, M43 and M48 (12 s to 19 s each). The rows of
+the present table added up to about 690 s in those runs, and the five
+proofs took 78 s of wall time with three at a time. A whole ``make mutants``
+after ``make test`` has not been timed on a CI machine.
 
 A surviving mutant is resolved in one of three ways:
 
