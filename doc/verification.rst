@@ -1419,6 +1419,195 @@ bits 3 to 0, core in bits 7 to 4, set, way and line 0). The RTL of the first
 draw failed that test, and the snoop engine was changed to the interface
 format, which removed the drawn line.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` measures line and branch coverage of the RTL in Verilator.
+It builds each testbench once with coverage on, runs the tests of that
+testbench on the build, merges the data of every run that passed with
+``verilator_coverage``, and reads the figures per unit and in total with
+``lcov``. The report goes to ``coverage/report.txt`` of the build folder,
+and the merged data to ``coverage/merge``, where ``lines.info`` can be given
+to ``genhtml`` for annotated sources.
+
+.. code-block:: sh
+
+   make -j2 coverage                      # build, run, merge and report
+   make -j2 coverage COV_TOP="top-1x64x8x4 top-2x64x8x4"
+   make coverage-report                   # report the last runs again
+
+A line is a source line inside a block that Verilator instruments: the
+statements of an ``always`` block and of each arm of an ``if`` or ``case``.
+Continuous assignments have no block and are not counted, so a file of
+assignments alone (``kl_pipe_way``, ``kl_lib_secded_enc``,
+``kl_lib_secded_dec`` and the macro wrappers) has no figures. A branch is
+each outcome of an ``if`` and of a conditional operator inside a block. A
+line or branch counts as covered when any run reaches it in any instance of
+its module, whatever the parameters of the build.
+
+The target fails when the total of lines or of branches is below 90%, when a
+build or a run fails (the data of such a run is left out, and the figures of
+the others are still reported), when an RTL file with an ``always`` block
+has no data, and when a merge or a summary cannot be read. A build is made
+again only when a source, the exclusion file or the coverage rules are newer
+than its binary. The generated C++ is compiled with ``-O1`` for the
+evaluation code and ``-O0`` for the rest, which halves the build time
+against Verilator's default and still runs faster.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions stand in two files. ``dv/coverage/exclusions.vlt`` is a
+Verilator configuration file that every coverage build reads, and each
+``coverage_off`` line, or each group of them, must follow a comment that
+gives the reason, or ``make coverage`` stops before building. The functions
+of an included file keep their coverage points whatever that file says, so
+such files are listed in ``dv/coverage/exclusions.txt``, one a line with its
+reason after a tab, and the report leaves them out of the figures. The
+report stops when a line there has no reason or names a file that does not
+exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Excluded
+     - Reason
+   * - Every ``.sv`` and ``.svh`` file
+     - The testbench, the checkers and the model are not RTL
+   * - ``rtl/lib/sim``
+     - Models of the PDK's SRAM macros for simulation
+   * - ``kl_lib_ram_pick.vh``, ``kl_lib_ram_regfile_kinds.vh`` and
+       ``kl_lib_secded_fn.vh`` (in ``exclusions.txt``), and lines 23 to 54
+       of ``kl_lib_ram_sp.v``
+     - Constant functions that run while the design elaborates, never in
+       simulation. The line range must be checked when the wrapper changes
+
+Runs
+~~~~
+
+A top-level build of ``kl_tb`` at one slice took 743 s, against about
+180 s for the tracker testbench on the same loaded machine, and larger
+builds take longer, so the run set is a subset chosen to stay near 20
+minutes of two jobs:
+
+* every unit testbench at its default parameters with the tests of its
+  ``test-`` target, and the RAM wrappers at the sizes of ``vl-lib``
+  (58 runs on 19 builds);
+* every top-level test at 1 slice, 64 sets, 8 ways and 4 cores
+  (``COV_TOP=top-1x64x8x4``), apart from the known failures (31 runs on one
+  build).
+
+The top-level tests at other sizes (among them ``tb-random``, the 2-slice
+races and stash tests, ``tb-backpressure``, ``tb-mem-error``, the 8-slice
+and throughput tests and ``tb-loop-trace``), the pipeline tests at the big
+and full builds, and the unit tests at other parameters are left out.
+``COV_TOP`` names further top-level builds from ``COV_TOP_SIZES`` in
+``dv/coverage/rules.mk`` when you have the time.
+
+Results
+~~~~~~~
+
+``make -j2 coverage`` was run once at commit ``c6d48a6`` on a shared 8-core
+machine at a load average near 45. It took 1,943 s of wall time and 2,090 s
+of CPU time, 743 s of it in the wall time of the top-level build. 79 of the
+89 runs passed. Ten top-level runs failed in the Verilator build and their
+data is left out, so the target failed on them as well as on the branch
+figure:
+
+* ``tb-stash-slice``, ``tb-stash-poison`` and ``tb-stash-random-s1`` stop on
+  ``a_stash_done_known`` of the stash formal checker, which fails the same
+  way in the simulator;
+* ``tb-mnt-smoke``, ``tb-mnt-range-inflight`` and ``tb-mnt-late-victim``
+  stop on the scoreboard ("probe of set 0 way 0 decided 2, expected 0
+  because the way is invalid"), and ``tb-scrub-smoke``, ``tb-scrub-ecc``,
+  ``tb-scrub-tag`` and ``tb-tag-lookup`` on their own checks of the error
+  log, the lookup counter and the tag errors. These pass in the simulator,
+  and the Verilator build starts every flop and RAM word from a random
+  value, which the cause may lie in. It has not been found.
+
+In that run the three include files were still listed in
+``exclusions.vlt``, where they had no effect. They were then moved to
+``exclusions.txt`` and the report step alone was run again on the data of
+the same 79 runs, which gives the figures below. (``make coverage-report``
+does the same for a run in which every test passed.)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Ingress, pipeline, QoS
+     - 476 of 487 (97.7%)
+     - 546 of 618 (88.3%)
+   * - Tag array
+     - 132 of 141 (93.6%)
+     - 242 of 242 (100.0%)
+   * - Data array
+     - 184 of 194 (94.8%)
+     - 210 of 262 (80.2%)
+   * - Trackers
+     - 946 of 1,089 (86.9%)
+     - 1,307 of 1,724 (75.8%)
+   * - Snoop engine
+     - 93 of 93 (100.0%)
+     - 160 of 160 (100.0%)
+   * - Replacement
+     - 181 of 184 (98.4%)
+     - 261 of 298 (87.6%)
+   * - Eviction buffer, AXI master
+     - 169 of 169 (100.0%)
+     - 289 of 296 (97.6%)
+   * - Data out
+     - 100 of 100 (100.0%)
+     - 160 of 162 (98.8%)
+   * - Stash
+     - 367 of 367 (100.0%)
+     - 410 of 559 (73.3%)
+   * - Maintenance, scrub
+     - 197 of 208 (94.7%)
+     - 130 of 142 (91.5%)
+   * - Fabric, hash
+     - 85 of 85 (100.0%)
+     - 269 of 280 (96.1%)
+   * - Registers
+     - 292 of 293 (99.7%)
+     - 297 of 314 (94.6%)
+   * - Library
+     - 74 of 74 (100.0%)
+     - 802 of 916 (87.6%)
+   * - Total
+     - 3,296 of 3,484 (94.6%)
+     - 5,083 of 5,973 (85.1%)
+
+Lines meet the 90% of the requirements and branches do not. The stash
+unit, the trackers and the data array are furthest below, and the runs
+left out above and the top-level tests outside the subset are among the
+reasons. ``kl_slice`` and ``kl_llc`` hold no ``always`` block and so no
+figures. Note that the line figure is the more generous one: a line counts
+as covered when any block whose span holds it has run, and the span of an
+``always`` block holds the lines of its inner branches, so a unit can reach
+100% of lines (the stash unit) while a quarter of its branches was never
+taken.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are counters that the environment keeps
+and prints as ``[COVER]`` lines at the end of every top-level test, and
+``must_cover()`` fails the test that the plan names when its point stays at
+zero. None of them has a covergroup or a cover property: ``dv`` and ``rtl``
+hold no covergroup, and their only cover property belongs to the formal
+environment of the stash unit, which is not a point of the plan.
+``make coverage`` lists every point of the plan's table with its count over
+the top-level runs of the set. In the run above, 17 of the 19 named points
+were reached. ``WB_STALE`` and ``snoop meets write-back buffer`` were not,
+because ``tb-same-set-race``, the test that must reach them, runs at two
+slices and is outside the subset. The point "an error flag at a core" has no
+name of its own and is not listed.
+
 Replacement target at the top level
 -----------------------------------
 

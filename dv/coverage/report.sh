@@ -12,6 +12,7 @@ merge=${VL_COVERAGE:-verilator_coverage}
 lcov=${LCOV:-lcov}
 report=$dir/report.txt
 work=$dir/merge
+excluded=dv/coverage/exclusions.txt
 
 fail() {
   echo "[coverage] $1" >&2
@@ -64,9 +65,24 @@ echo "[coverage] merging ${#data[@]} runs"
 "$merge" --filter-type branch --write-info "$work/branches.raw" "$work/merged.dat" \
   >> "$work/merge.log" 2>&1 || fail "branch data could not be written, see $work/merge.log"
 
+# Leave out the excluded files, each of which must give its reason
+removed=()
+while IFS=$'\t' read -r file reason; do
+  case "$file" in ""|"#"*) continue ;; esac
+  [ -n "$reason" ] || fail "exclusion of $file has no reason in $excluded"
+  [ -f "$file" ] || fail "excluded file $file does not exist"
+  removed+=("$file")
+done < "$excluded"
+
 # Check that only the RTL is in the data
 for kind in lines branches; do
-  cp "$work/$kind.raw" "$work/$kind.info"
+  if [ ${#removed[@]} -gt 0 ]; then
+    "$lcov" --remove "$work/$kind.raw" "${removed[@]}" -o "$work/$kind.info" --branch-coverage \
+      --ignore-errors unused,empty > "$work/remove.log" 2>&1 \
+      || fail "excluded files could not be removed from the $kind data, see $work/remove.log"
+  else
+    cp "$work/$kind.raw" "$work/$kind.info"
+  fi
   if grep '^SF:' "$work/$kind.info" | grep -vq '^SF:rtl/'; then
     grep '^SF:' "$work/$kind.info" | grep -v '^SF:rtl/' | head -n 5 >&2
     fail "$kind data holds sources outside rtl/, which the exclusion file should leave out"
@@ -127,7 +143,7 @@ sed 's/^/[coverage] /' "$report"
 # A file of continuous assignments alone has no coverage points.
 missing=0
 for file in rtl/slice/*.v rtl/top/*.v rtl/lib/kl_lib_*.v; do
-  grep -Eq '\b(always|initial)\b' "$file" || continue
+  sed 's#//.*##' "$file" | grep -Eq '\b(always|initial)\b' || continue
   if ! grep -qx "SF:$file" "$work/lines.info"; then
     echo "no data for $file" >> "$report"
     echo "[coverage] no data for $file"
