@@ -1330,9 +1330,8 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the test of the row
-     - 34
-     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M39, M40, M44, M45,
-       M47
+     - 33
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M39, M40, M44, M47
    * - Killed by a new test
      - 3
      - M30, M41, M42
@@ -1342,6 +1341,9 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
    * - Waived
      - 1
      - M29
+   * - Not run yet
+     - 1
+     - M49
 
 When every branch was merged, the whole ``make mutants`` run found two rows
 that no longer held. M28's line in ``kl_pipe`` is gone, because the
@@ -1423,6 +1425,19 @@ to 1, so the value that a finished slot leaves is never read.
 ``dv/mutants/proofs/stash_slot_tail.sby`` proves with PDR that every slot
 that becomes valid holds its tail flag, and it fails when the assertion asks
 for the flag clear instead. The table still has 42 rows.
+
+The split of the tracker file moved the lines of M05 and M14 into
+``kl_trk_table.v`` and ``kl_trk_flow.v``, and the rows now name those files.
+``test-trk`` still kills both, and M17. M45 was removed when the flow start
+of the lookup result came to be decoded once for every tracker (commit
+``fd6fed4``), and a draw with the seed ``kithara-mutants-8`` took one control
+line of the sstash group in its place, M49 (``ack_open <= ~stash;`` in
+``kl_trk_flow.v`` without the inversion). M49 has not been run, because
+``tb-stash-flows`` does not pass unchanged at present: every top-level stash
+test stops on ``a_stash_done_known`` of the stash formal checker. A single
+row run does not check that its test passes unchanged, so a run now would
+count that failure as a kill. ``make mutants`` reports the sstash rows as
+not run until the tests pass again.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
