@@ -86,14 +86,9 @@ TEST_TARGETS += $(TB_TARGETS)
 .PHONY: tb-vl $(VL_TB_TARGETS) tb-rand-init tb-random-default
 tb-vl: $(VL_TB_TARGETS)
 
-
 # Below the requirements' one miss every two cycles per slice: 52 general
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
-
-# Done comes 6 cycles after the write response that finishes a clean, where
-# the specification allows 4
-KNOWN_FAIL_TARGETS += tb-mnt-done-bound
 
 # Fails its own coverage check on a known issue listed in the README: with
 # the stash unit's issue timing its traffic admits no write of a line beside
