@@ -2464,12 +2464,10 @@ shorter.
 With the tag and completion tests added and the smoke tests under the
 scoreboard, every target of the table and of the smoke tests passes at its
 seed except ``tb-mnt-done-bound``, which runs as a known failure, and
-``test-model-mnt`` passes. Since the APB properties of the formal proofs are
-bound into the top-level tests, ``tb-mnt-reset`` fails on
-``a_apb_global_no_wait``. Its start in the first cycle after reset is
-answered after two wait states, which the specification allows before the
-synchronized reset is released, but the property does not. The test's own
-checks pass. With the walker that forms its operation and next line in
+``test-model-mnt`` passes. The start of ``tb-mnt-reset`` in the first
+cycle after reset is answered after wait states, which the specification
+allows before the synchronized reset is released, and the APB property of
+the formal proofs, bound into the test, allows them too. With the walker that forms its operation and next line in
 registers, ``tb-mnt-flush-cycles`` measured 25,875 cycles for all lines and
 for the range, and 163 for one dirty line, one cycle less than before, with
 4 line operations at the peak. ``tb-mnt-all-random`` admitted 382, 382
@@ -2479,9 +2477,8 @@ bit each gave one ``REPLAY`` and then a hit, and the double-bit error a
 miss. In both tag tests the double-bit error
 was logged with a nonzero syndrome, with bit 7 set for the dirty entry of
 ``tb-scrub-tag`` and clear for the clean entry of ``tb-tag-lookup``. These
-runs were made in the simulator only. The Verilator build of the testbench
-stops at an internal error of Verilator in the stash test file
-``kl_tests_stash_slice.svh``, so no ``vl-`` target was run.
+runs were made in the simulator. In the Verilator build of ``make coverage``
+several maintenance and scrub tests fail, as the README's known issues list.
 
 Completion bound
 ~~~~~~~~~~~~~~~~
