@@ -54,7 +54,9 @@ TB_TESTS := \
   tb-mnt-flush-slice:mnt_flush_slice:1:256:16:16:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
-tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2)
+# Give the trace recipe by its full path, so a build folder anywhere finds it
+TB_RECIPE := +RECIPE=$(ROOT)/dv/tests/cases/nested_loop.recipe
+tb_args = $(call tb_size,$(call tb_field,$(1),3),$(call tb_field,$(1),4),$(call tb_field,$(1),5),$(call tb_field,$(1),6)) +TEST=$(call tb_field,$(1),2) $(TB_RECIPE)
 
 TB_TARGETS := $(foreach t,$(TB_TESTS),$(call tb_field,$(t),1))
 VL_TB_TARGETS := $(addprefix vl-,$(TB_TARGETS))
