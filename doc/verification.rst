@@ -2248,9 +2248,13 @@ bit each gave one ``REPLAY`` and then a hit, and the double-bit error a
 miss. In both tag tests the double-bit error
 was logged with a nonzero syndrome, with bit 7 set for the dirty entry of
 ``tb-scrub-tag`` and clear for the clean entry of ``tb-tag-lookup``. These
-runs were made in the simulator only. The Verilator build of the testbench
-stops at an internal error of Verilator in the stash test file
-``kl_tests_stash_slice.svh``, so no ``vl-`` target was run.
+runs were made in the simulator. In Verilator, ``vl-tb-tag-lookup`` and
+``vl-tb-scrub-tag`` build and run but fail. In the first, the read over a
+single-bit tag error gives a ``REPLAY`` and a hit, as in the simulator, but
+the slice also counts one ``ERR_TAG_HARD``. In the second, scrub logs the
+two corrected errors with set 0, way 0 and line 0. The cause, the Verilator
+build of the fault module or the random start state of the flops in that
+build, has not been found. No other ``vl-`` target of the table was run.
 
 Completion bound
 ~~~~~~~~~~~~~~~~
