@@ -1234,6 +1234,8 @@ removed only when its mutant does not build or its line is gone from the RTL.
 ``python3 dv/mutants/mutants.py lines --table dv/mutants/mutants.tsv --tree .``
 lists the rows whose line has moved or is gone, and with ``--write`` it moves
 each row to the new line of its text.
+The line column therefore gives the line where the text stands at the
+commit named last in the table header, not always the line as drawn.
 
 Running mutants
 ~~~~~~~~~~~~~~~
@@ -1281,10 +1283,24 @@ folder, with no file under ``rtl``, ``dv`` (outside ``dv/mutants``),
 ``tools`` or the Makefile changed since, counts as passing unchanged without
 a second run, which is how CI runs it after ``make test``. Rows whose target
 fails unchanged are reported and not run. It then
-runs the remaining rows and the equivalence proofs in
-``dv/mutants/proofs``. It fails when a row survives without ``equivalent``
-or ``waived`` in its outcome column, when a row does not build or times out,
-or when a proof fails.
+runs the remaining rows, and then the equivalence proofs in
+``dv/mutants/proofs``, ``MUTANT_JOBS`` at a time. It fails when a row
+survives without ``equivalent`` or ``waived`` in its outcome column, when a
+row does not build or times out, or when a proof fails.
+
+Most of the time of a mutant run used to go into the unchanged runs. On a
+shared machine at a load average above 30, the whole table of 38 rows took
+537 s of wall time and 547 s of CPU time with two jobs, and the unchanged
+runs of its 16 targets, one at a time, took 593 s, 163 s of it in
+``test-pipe`` and 167 s in ``test-fab-dout``. The unchanged run of
+``tb-stash-flows`` took another 287 s. After ``make test`` these runs are
+now skipped. A killed row stops at its first failing test, mostly within
+15 s, and a surviving row runs its whole target, so the rows that cost most
+are the survivors: M46 (``tb-stash-flows``, 242 s on the same machine),
+M29 (``test-trk``, 25 s), M38, M43 and M48 (12 s to 19 s each). The rows of
+the present table added up to about 690 s in those runs, and the five
+proofs took 78 s of wall time with three at a time. A whole ``make mutants``
+after ``make test`` has not been timed on a CI machine.
 
 A surviving mutant is resolved in one of three ways:
 
@@ -1314,18 +1330,20 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the test of the row
-     - 35
-     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M37, M39, M40, M44,
-       M45, M47
+     - 33
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M39, M40, M44, M47
    * - Killed by a new test
      - 3
      - M30, M41, M42
    * - Equivalent
-     - 3
-     - M38, M43, M46
+     - 4
+     - M38, M43, M46, M48
    * - Waived
      - 1
      - M29
+   * - Not run yet
+     - 1
+     - M49
 
 When every branch was merged, the whole ``make mutants`` run found two rows
 that no longer held. M28's line in ``kl_pipe`` is gone, because the
@@ -1397,6 +1415,30 @@ is never valid without such a load since reset, and it fails when the
 shadow flag counts only loads made while the stage is valid. The table now
 has 42 rows.
 
+M37 was removed when the credited stash bus replaced its line in the issue
+stage (commit ``b958c20``), and a draw with the seed ``kithara-mutants-7``
+took one datapath line from the stash group in its place, M48. It sets the
+tail flag of a finished write slot instead of clearing it, and
+``test-stash`` does not see it. The flag is read only together with the
+slot's valid flag, and a slot that becomes valid has its tail flag written
+to 1, so the value that a finished slot leaves is never read.
+``dv/mutants/proofs/stash_slot_tail.sby`` proves with PDR that every slot
+that becomes valid holds its tail flag, and it fails when the assertion asks
+for the flag clear instead. The table still has 42 rows.
+
+The split of the tracker file moved the lines of M05 and M14 into
+``kl_trk_table.v`` and ``kl_trk_flow.v``, and the rows now name those files.
+``test-trk`` still kills both, and M17. M45 was removed when the flow start
+of the lookup result came to be decoded once for every tracker (commit
+``fd6fed4``), and a draw with the seed ``kithara-mutants-8`` took one control
+line of the sstash group in its place, M49 (``ack_open <= ~stash;`` in
+``kl_trk_flow.v`` without the inversion). M49 has not been run, because
+``tb-stash-flows`` does not pass unchanged at present: every top-level stash
+test stops on ``a_stash_done_known`` of the stash formal checker. A single
+row run does not check that its test passes unchanged, so a run now would
+count that failure as a kill. ``make mutants`` reports the sstash rows as
+not run until the tests pass again.
+
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
 and the third draw took its replacement from the eviction buffer.
@@ -1437,6 +1479,195 @@ stray ``SNP_RESP`` against the error log format of the interface (kind 3 in
 bits 3 to 0, core in bits 7 to 4, set, way and line 0). The RTL of the first
 draw failed that test, and the snoop engine was changed to the interface
 format, which removed the drawn line.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` measures line and branch coverage of the RTL in Verilator.
+It builds each testbench once with coverage on, runs the tests of that
+testbench on the build, merges the data of every run that passed with
+``verilator_coverage``, and reads the figures per unit and in total with
+``lcov``. The report goes to ``coverage/report.txt`` of the build folder,
+and the merged data to ``coverage/merge``, where ``lines.info`` can be given
+to ``genhtml`` for annotated sources.
+
+.. code-block:: sh
+
+   make -j2 coverage                      # build, run, merge and report
+   make -j2 coverage COV_TOP="top-1x64x8x4 top-2x64x8x4"
+   make coverage-report                   # report the last runs again
+
+A line is a source line inside a block that Verilator instruments: the
+statements of an ``always`` block and of each arm of an ``if`` or ``case``.
+Continuous assignments have no block and are not counted, so a file of
+assignments alone (``kl_pipe_way``, ``kl_lib_secded_enc``,
+``kl_lib_secded_dec`` and the macro wrappers) has no figures. A branch is
+each outcome of an ``if`` and of a conditional operator inside a block. A
+line or branch counts as covered when any run reaches it in any instance of
+its module, whatever the parameters of the build.
+
+The target fails when the total of lines or of branches is below 90%, when a
+build or a run fails (the data of such a run is left out, and the figures of
+the others are still reported), when an RTL file with an ``always`` block
+has no data, and when a merge or a summary cannot be read. A build is made
+again only when a source, the exclusion file or the coverage rules are newer
+than its binary. The generated C++ is compiled with ``-O1`` for the
+evaluation code and ``-O0`` for the rest, which halves the build time
+against Verilator's default and still runs faster.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions stand in two files. ``dv/coverage/exclusions.vlt`` is a
+Verilator configuration file that every coverage build reads, and each
+``coverage_off`` line, or each group of them, must follow a comment that
+gives the reason, or ``make coverage`` stops before building. The functions
+of an included file keep their coverage points whatever that file says, so
+such files are listed in ``dv/coverage/exclusions.txt``, one a line with its
+reason after a tab, and the report leaves them out of the figures. The
+report stops when a line there has no reason or names a file that does not
+exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Excluded
+     - Reason
+   * - Every ``.sv`` and ``.svh`` file
+     - The testbench, the checkers and the model are not RTL
+   * - ``rtl/lib/sim``
+     - Models of the PDK's SRAM macros for simulation
+   * - ``kl_lib_ram_pick.vh``, ``kl_lib_ram_regfile_kinds.vh`` and
+       ``kl_lib_secded_fn.vh`` (in ``exclusions.txt``), and lines 23 to 54
+       of ``kl_lib_ram_sp.v``
+     - Constant functions that run while the design elaborates, never in
+       simulation. The line range must be checked when the wrapper changes
+
+Runs
+~~~~
+
+A top-level build of ``kl_tb`` at one slice took 743 s, against about
+180 s for the tracker testbench on the same loaded machine, and larger
+builds take longer, so the run set is a subset chosen to stay near 20
+minutes of two jobs:
+
+* every unit testbench at its default parameters with the tests of its
+  ``test-`` target, and the RAM wrappers at the sizes of ``vl-lib``
+  (58 runs on 19 builds);
+* every top-level test at 1 slice, 64 sets, 8 ways and 4 cores
+  (``COV_TOP=top-1x64x8x4``), apart from the known failures (31 runs on one
+  build).
+
+The top-level tests at other sizes (among them ``tb-random``, the 2-slice
+races and stash tests, ``tb-backpressure``, ``tb-mem-error``, the 8-slice
+and throughput tests and ``tb-loop-trace``), the pipeline tests at the big
+and full builds, and the unit tests at other parameters are left out.
+``COV_TOP`` names further top-level builds from ``COV_TOP_SIZES`` in
+``dv/coverage/rules.mk`` when you have the time.
+
+Results
+~~~~~~~
+
+``make -j2 coverage`` was run once at commit ``c6d48a6`` on a shared 8-core
+machine at a load average near 45. It took 1,943 s of wall time and 2,090 s
+of CPU time, 743 s of it in the wall time of the top-level build. 79 of the
+89 runs passed. Ten top-level runs failed in the Verilator build and their
+data is left out, so the target failed on them as well as on the branch
+figure:
+
+* ``tb-stash-slice``, ``tb-stash-poison`` and ``tb-stash-random-s1`` stop on
+  ``a_stash_done_known`` of the stash formal checker, which fails the same
+  way in the simulator;
+* ``tb-mnt-smoke``, ``tb-mnt-range-inflight`` and ``tb-mnt-late-victim``
+  stop on the scoreboard ("probe of set 0 way 0 decided 2, expected 0
+  because the way is invalid"), and ``tb-scrub-smoke``, ``tb-scrub-ecc``,
+  ``tb-scrub-tag`` and ``tb-tag-lookup`` on their own checks of the error
+  log, the lookup counter and the tag errors. These pass in the simulator,
+  and the Verilator build starts every flop and RAM word from a random
+  value, which the cause may lie in. It has not been found.
+
+In that run the three include files were still listed in
+``exclusions.vlt``, where they had no effect. They were then moved to
+``exclusions.txt`` and the report step alone was run again on the data of
+the same 79 runs, which gives the figures below. (``make coverage-report``
+does the same for a run in which every test passed.)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Ingress, pipeline, QoS
+     - 476 of 487 (97.7%)
+     - 546 of 618 (88.3%)
+   * - Tag array
+     - 132 of 141 (93.6%)
+     - 242 of 242 (100.0%)
+   * - Data array
+     - 184 of 194 (94.8%)
+     - 210 of 262 (80.2%)
+   * - Trackers
+     - 946 of 1,089 (86.9%)
+     - 1,307 of 1,724 (75.8%)
+   * - Snoop engine
+     - 93 of 93 (100.0%)
+     - 160 of 160 (100.0%)
+   * - Replacement
+     - 181 of 184 (98.4%)
+     - 261 of 298 (87.6%)
+   * - Eviction buffer, AXI master
+     - 169 of 169 (100.0%)
+     - 289 of 296 (97.6%)
+   * - Data out
+     - 100 of 100 (100.0%)
+     - 160 of 162 (98.8%)
+   * - Stash
+     - 367 of 367 (100.0%)
+     - 410 of 559 (73.3%)
+   * - Maintenance, scrub
+     - 197 of 208 (94.7%)
+     - 130 of 142 (91.5%)
+   * - Fabric, hash
+     - 85 of 85 (100.0%)
+     - 269 of 280 (96.1%)
+   * - Registers
+     - 292 of 293 (99.7%)
+     - 297 of 314 (94.6%)
+   * - Library
+     - 74 of 74 (100.0%)
+     - 802 of 916 (87.6%)
+   * - Total
+     - 3,296 of 3,484 (94.6%)
+     - 5,083 of 5,973 (85.1%)
+
+Lines meet the 90% of the requirements and branches do not. The stash
+unit, the trackers and the data array are furthest below, and the runs
+left out above and the top-level tests outside the subset are among the
+reasons. ``kl_slice`` and ``kl_llc`` hold no ``always`` block and so no
+figures. Note that the line figure is the more generous one: a line counts
+as covered when any block whose span holds it has run, and the span of an
+``always`` block holds the lines of its inner branches, so a unit can reach
+100% of lines (the stash unit) while a quarter of its branches was never
+taken.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are counters that the environment keeps
+and prints as ``[COVER]`` lines at the end of every top-level test, and
+``must_cover()`` fails the test that the plan names when its point stays at
+zero. None of them has a covergroup or a cover property: ``dv`` and ``rtl``
+hold no covergroup, and their only cover property belongs to the formal
+environment of the stash unit, which is not a point of the plan.
+``make coverage`` lists every point of the plan's table with its count over
+the top-level runs of the set. In the run above, 17 of the 19 named points
+were reached. ``WB_STALE`` and ``snoop meets write-back buffer`` were not,
+because ``tb-same-set-race``, the test that must reach them, runs at two
+slices and is outside the subset. The point "an error flag at a core" has no
+name of its own and is not listed.
 
 Replacement target at the top level
 -----------------------------------
@@ -2233,12 +2464,10 @@ shorter.
 With the tag and completion tests added and the smoke tests under the
 scoreboard, every target of the table and of the smoke tests passes at its
 seed except ``tb-mnt-done-bound``, which runs as a known failure, and
-``test-model-mnt`` passes. Since the APB properties of the formal proofs are
-bound into the top-level tests, ``tb-mnt-reset`` fails on
-``a_apb_global_no_wait``. Its start in the first cycle after reset is
-answered after two wait states, which the specification allows before the
-synchronized reset is released, but the property does not. The test's own
-checks pass. With the walker that forms its operation and next line in
+``test-model-mnt`` passes. The start of ``tb-mnt-reset`` in the first
+cycle after reset is answered after wait states, which the specification
+allows before the synchronized reset is released, and the APB property of
+the formal proofs, bound into the test, allows them too. With the walker that forms its operation and next line in
 registers, ``tb-mnt-flush-cycles`` measured 25,875 cycles for all lines and
 for the range, and 163 for one dirty line, one cycle less than before, with
 4 line operations at the peak. ``tb-mnt-all-random`` admitted 382, 382
@@ -2248,13 +2477,14 @@ bit each gave one ``REPLAY`` and then a hit, and the double-bit error a
 miss. In both tag tests the double-bit error
 was logged with a nonzero syndrome, with bit 7 set for the dirty entry of
 ``tb-scrub-tag`` and clear for the clean entry of ``tb-tag-lookup``. These
-runs were made in the simulator. In Verilator, ``vl-tb-tag-lookup`` and
-``vl-tb-scrub-tag`` build and run but fail. In the first, the read over a
-single-bit tag error gives a ``REPLAY`` and a hit, as in the simulator, but
-the slice also counts one ``ERR_TAG_HARD``. In the second, scrub logs the
-two corrected errors with set 0, way 0 and line 0. The cause, the Verilator
-build of the fault module or the random start state of the flops in that
-build, has not been found. No other ``vl-`` target of the table was run.
+runs were made in the simulator. In the Verilator build of ``make coverage``
+several maintenance and scrub tests fail, as the README's known issues list.
+Among them, ``vl-tb-tag-lookup`` gives a ``REPLAY`` and a hit for the read
+over a single-bit tag error, as in the simulator, but the slice also counts
+one ``ERR_TAG_HARD``, and ``vl-tb-scrub-tag`` logs the two corrected errors
+with set 0, way 0 and line 0. The cause, the Verilator build of the fault
+module or the random start state of the flops in that build, has not been
+found.
 
 Completion bound
 ~~~~~~~~~~~~~~~~
@@ -2398,7 +2628,10 @@ Running the proofs
 
 ``make formal`` runs every proof with a limit of 300 seconds (the proof's
 own ``timeout``, with a wall-clock guard of 330 seconds) and at most two at
-a time (``FORMAL_JOBS``). The log of a proof is
+a time (``FORMAL_JOBS``). The two stash proofs have 600 seconds (guard 630),
+because they need about 100 seconds of processor time, of which more than
+half goes into building the proof model, and on a loaded machine that took
+over 150 seconds of wall time before the solver started. The log of a proof is
 ``build/formal/<name>.log`` and its work folder ``build/formal/<name>``.
 The target prints one line per proof and a closing line
 ``N proved, N failed``, and it fails unless every proof ends in ``PASS``. A
@@ -2437,13 +2670,27 @@ Proofs
        is offered to one slice at a time (``kl_fv_fab_req``,
        ``kl_fv_credit``)
      - PDR, unbounded
+   * - ``formal-fab-ursp-b1``, ``-b2``
+     - ``kl_fab_ursp`` with 4 cores and 1 or 2 slices
+     - As for REQ up, with ``CREDITS_URSP``, and in addition every flit
+       reaches the slice it names, one flit of a core per cycle, and a
+       waiting flit is delivered within 8 cycles (twice ``NUM_CORES``)
+       (``kl_fv_fab_up``)
+     - BMC, 15 cycles from reset
+   * - ``formal-fab-udat-b1``, ``-b2``
+     - ``kl_fab_udat`` with 4 cores and 1 or 2 slices
+     - As for RSP up, with ``CREDITS_UDAT``. A core's flits are delivered
+       within 16 cycles (four times ``NUM_CORES``) once a whole line of it
+       waits, which 15 cycles cannot reach
+     - BMC, 15 cycles from reset
    * - ``formal-apb``
      - ``kl_regs`` joined to one ``kl_sregs``, 1 slice, 64 sets, 8 ways,
        4 cores
      - ``apb_pready`` and ``apb_pslverr`` are low in reset,
        ``apb_pslverr`` comes only with ``apb_pready``, a global register
-       answers with no wait state and a slice window within 16 wait states
-       (``kl_fv_apb``)
+       answers with no wait state when ``kl_regs`` saw the setup phase out
+       of its synchronized reset, and a slice window, or a transfer begun
+       before the release, within 16 wait states (``kl_fv_apb``)
      - PDR, unbounded
    * - ``formal-stash-bmc``
      - ``kl_stash``, 1 slice, two IDs
@@ -2456,8 +2703,47 @@ Proofs
      - the same
      - Cover: a second line of one ID leaves for the slice, which shows that
        the bounded proof reaches the case it checks. It is first reached in
-       cycle 13
+       cycle 14
      - Cover, 16 cycles
+
+The last run of every proof, two at a time on a shared machine with a load
+average of 22 to 38, took these wall-clock times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Target
+     - Result
+     - Run time
+   * - ``formal-fifo-d1``, ``-d2``, ``-d3``, ``-d5``, ``-d8``
+     - pass
+     - 2, 2, 3, 12 and 42 s
+   * - ``formal-arb-n2``, ``-n5``, ``-n16``
+     - pass
+     - 3, 2 and 15 s
+   * - ``formal-fab-req-s1``, ``-s2``
+     - pass
+     - 103 and 179 s
+   * - ``formal-fab-ursp-b1``, ``-b2``
+     - pass
+     - 83 and 73 s
+   * - ``formal-fab-udat-b1``, ``-b2``
+     - pass
+     - 86 and 90 s
+   * - ``formal-apb``
+     - pass
+     - 19 s
+   * - ``formal-stash-bmc``
+     - pass
+     - 97 s
+   * - ``formal-stash-reach``
+     - pass, reached in cycle 14
+     - 276 s
+
+Each proof was checked to be able to fail where that was in doubt: the
+arbiter proof fails with a bound of N - 2, and the APB proof finds a slice
+access with more than two wait states when asked to show none.
 
 Environments
 ~~~~~~~~~~~~
@@ -2480,6 +2766,11 @@ module) and constrains only what the unit's users must keep to.
      - A core sends only while it holds a credit, by the credit rules of the
        specification (``kl_fv_core_env``). The sweep ends once and stays
        ended. Flit contents and slice readiness are free
+   * - RSP up, DAT up
+     - As for REQ up, and every flit names a slice of the build
+       (``kl_fv_slice_env``). On DAT up a core sends beat 0 and then beat 1
+       of a line with the same slice and tracker (``kl_fv_beat_env``), with
+       any gap between them
    * - APB
      - The master keeps to APB: one setup cycle before every access phase,
        and select, address, direction and data held until ``apb_pready``.
@@ -2491,7 +2782,11 @@ module) and constrains only what the unit's users must keep to.
        consecutive lines with the ID in address bit 14, AW and W held until
        taken, no reads, and a completion only for a write line that is in
        the slice, with ``OKAY`` or ``SLVERR`` (``kl_fv_stash_env``). The
-       slice's readiness is free
+       slice grants a credit for each free entry of its stash queue
+       (``STQ_DEPTH``) after its sweep and drains the queue at any pace.
+       Because no read burst is sent, the read path is replaced by an idle
+       stand-in (``kl_fv_stash_rd_idle.sv``) that takes no burst and offers
+       no line
 
 Ownership at the core ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2526,12 +2821,16 @@ Simulation of the properties
 ``dv/formal/kl_fv_bind.sv`` binds the checkers into every top-level test
 through ``kl_tb.f``: ``kl_fv_fifo`` into every ``kl_lib_fifo``,
 ``kl_fv_rr_arb`` into every ``kl_lib_rr_arb``, ``kl_fv_fab_req`` into
-``kl_fab_req`` comparing whole flits, ``kl_fv_apb`` into ``kl_regs``,
+``kl_fab_req`` and ``kl_fv_fab_up`` into ``kl_fab_ursp`` and ``kl_fab_udat``,
+comparing whole flits and with delivery bounds of twice and four times
+``NUM_CORES``, ``kl_fv_apb`` into ``kl_regs``,
 ``kl_fv_own`` four times into ``kl_llc``, and ``kl_fv_stash_map`` into
 ``kl_stash``. The last one tells which ID each write line belongs to from
 the accepted AW bursts and their line ranges, and passes it to the same
-``kl_fv_stash`` that the proof uses. It relies on no two IDs writing one
-line at the same time, which the stash tests keep to. The environment
+``kl_fv_stash`` that the proof uses. Where write bursts of two IDs cover
+the same line at the same time, the line does not tell its ID, so the
+per-ID check is skipped for that line and only its handle is followed.
+``tb-stash-random-s2`` has such lines. The environment
 modules are not bound in simulation, because there the testbench models
 are the environment.
 
@@ -2542,15 +2841,24 @@ What is not proved
   invariants and the dirty-data invariant. They are checked only by the
   scoreboard, ``kl_fv_own`` and the protocol models.
 * The stash order beyond 16 cycles from reset. PDR did not finish in 300
-  seconds and BMC did not finish a 17th cycle in that time, so the proof
-  covers the first lines of both IDs and the first second line of one ID,
-  and nothing later.
+  seconds and BMC did not finish a 17th cycle in that time (both tried
+  before the stash bus was credited), so the proof
+  covers the first lines of both IDs and the first second line of one ID
+  (from cycle 14), and nothing later.
 * Bits of the data that the proofs do not compare. The FIFO proofs use
-  2-bit entries and the REQ up proof compares the low four bits of each
-  flit (the opcode and one bit of the request ID). Simulation compares
-  whole entries and flits.
-* The RSP up, DAT up and down channels of the fabric, the slice units,
-  the ingress arbitration with its age count and the tracker retirement
-  bound.
+  2-bit entries, and the fabric proofs compare the low four bits of each
+  flit (the opcode and one bit of the request ID on REQ up, the opcode or
+  beat and the slice on RSP up and DAT up). Simulation compares whole
+  entries and flits.
+* The fabric proofs of RSP up and DAT up make the constant ``x`` bits
+  that the formal front end leaves in ``kl_lib_ffs`` with four requesters
+  free inputs, because the AIGER format has no ``x``. This allows more behaviour than the RTL has, so a
+  pass still holds for the RTL.
+* RSP up and DAT up beyond 15 cycles from reset. PDR did not finish in 300
+  seconds on either, and BMC did not finish a 17th cycle. Within 15 cycles
+  the DAT up delivery bound cannot be reached, so it is checked in
+  simulation only.
+* The down channels of the fabric, the slice units, the ingress
+  arbitration with its age count and the tracker retirement bound.
 * The APB proof joins ``kl_sregs`` to ``kl_regs`` directly, without the
   slice's reset synchronizer, and with one slice.
