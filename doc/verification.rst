@@ -2463,8 +2463,7 @@ shorter.
 
 With the tag and completion tests added and the smoke tests under the
 scoreboard, every target of the table and of the smoke tests passes at its
-seed except ``tb-mnt-done-bound``, which runs as a known failure, and
-``test-model-mnt`` passes. The start of ``tb-mnt-reset`` in the first
+seed, ``tb-mnt-done-bound`` included, and ``test-model-mnt`` passes. The start of ``tb-mnt-reset`` in the first
 cycle after reset is answered after wait states, which the specification
 allows before the synchronized reset is released, and the APB property of
 the formal proofs, bound into the test, allows them too. With the walker that forms its operation and next line in
@@ -2526,11 +2525,12 @@ later writes.
        later write of slice 1 held after that slice finished. M41 makes both
        fail in every trial
    * - ``tb-mnt-done-bound``
-     - fails, run as a known failure
-     - ``irq`` high 6 cycles after the finishing response in all four
-       trials (7 before the top-level engine judged done on the finishes of
-       the same cycle), and status reads every 3 cycles first read done 7
-       cycles after it
+     - passes
+     - ``irq`` high 5 cycles after the finishing response in all four
+       trials, and status reads every 3 cycles first read done 7 cycles
+       after it. Before the walker counted an entry free in the cycle of its
+       free pulse and the top-level engine judged done on the finishes of
+       the same cycle, ``irq`` came 7 cycles after it and the test failed
 
 Maintenance smoke tests
 ~~~~~~~~~~~~~~~~~~~~~~~
