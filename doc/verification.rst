@@ -2472,8 +2472,8 @@ Proofs
        cycle 14
      - Cover, 16 cycles
 
-The last run of every proof, two at a time on a shared machine with a load
-average of 22 to 38, took these wall-clock times.
+The last run of every proof, ``make formal`` two at a time on a shared
+machine with a load average of 22 to 27, took these wall-clock times.
 
 .. list-table::
    :header-rows: 1
@@ -2484,28 +2484,30 @@ average of 22 to 38, took these wall-clock times.
      - Run time
    * - ``formal-fifo-d1``, ``-d2``, ``-d3``, ``-d5``, ``-d8``
      - pass
-     - 2, 2, 3, 12 and 42 s
+     - 2, 2, 2, 6 and 23 s
    * - ``formal-arb-n2``, ``-n5``, ``-n16``
      - pass
-     - 3, 2 and 15 s
+     - 1, 1 and 7 s
    * - ``formal-fab-req-s1``, ``-s2``
      - pass
-     - 103 and 179 s
+     - 68 and 118 s
    * - ``formal-fab-ursp-b1``, ``-b2``
      - pass
-     - 83 and 73 s
+     - 31 and 25 s
    * - ``formal-fab-udat-b1``, ``-b2``
      - pass
-     - 86 and 90 s
+     - 45 and 53 s
    * - ``formal-apb``
      - pass
-     - 19 s
+     - 3 s
    * - ``formal-stash-bmc``
      - pass
-     - 97 s
+     - 78 s
    * - ``formal-stash-reach``
      - pass, reached in cycle 14
-     - 276 s
+     - 229 s
+
+The whole run took 7 minutes 7 seconds.
 
 Each proof was checked to be able to fail where that was in doubt: the
 arbiter proof fails with a bound of N - 2, and the APB proof finds a slice
