@@ -22,7 +22,7 @@ module kl_stash_rd #(
     output logic [         255:0] stash_rdata,
     output logic [           1:0] stash_rresp,
     output logic                  stash_rlast,
-    input  logic [NUM_SLICES-1:0] sti_room,
+    input  logic [NUM_SLICES-1:0] sti_room_next,
     output logic                  str_cand_valid,
     output logic [           4:0] str_cand_slot,
     output logic [          37:0] str_cand_line,
