@@ -2733,12 +2733,14 @@ machine with a load average of 22 to 27, took these wall-clock times.
      - 3 s
    * - ``formal-stash-bmc``
      - pass
-     - 78 s
+     - 170 s
    * - ``formal-stash-reach``
      - pass, reached in cycle 14
-     - 229 s
+     - 396 s
 
-The whole run took 7 minutes 7 seconds.
+The whole run took 7 minutes 7 seconds. The two stash proofs were run again
+on their own after the last change to the stash unit, at the same time as
+each other, and the table gives those times.
 
 Each proof was checked to be able to fail where that was in doubt: the
 arbiter proof fails with a bound of N - 2, and the APB proof finds a slice
