@@ -12,7 +12,7 @@ RTL_GLOBS = ("rtl/slice/", "rtl/top/", "rtl/lib/")
 # Unit group and test target of each RTL file, by module name
 UNIT_RULES = [
     (r"kl_(stq|trk_stash)$", "sstash", "tb-stash-flows"),
-    (r"kl_(ingress|pipe|pipe_way|qos)$", "pipe", "test-pipe"),
+    (r"kl_(ingress|pipe(_\w+)?|qos)$", "pipe", "test-pipe"),
     (r"kl_tag(_\w+)?$", "tag", "test-tag"),
     (r"kl_repl(_\w+)?$", "repl", "test-repl"),
     (r"kl_data$", "data", "test-data"),
