@@ -1126,7 +1126,7 @@ lines per group.
      - Files
      - Test target
    * - pipe
-     - ``kl_ingress``, ``kl_pipe``, ``kl_pipe_way``, ``kl_qos``
+     - ``kl_ingress``, ``kl_pipe`` and its submodules, ``kl_qos``
      - ``test-pipe``
    * - tag
      - ``kl_tag``, ``kl_tag_bank``
@@ -1330,8 +1330,9 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the test of the row
-     - 33
-     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M39, M40, M44, M47
+     - 34
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M39, M40, M44, M47,
+       M49
    * - Killed by a new test
      - 3
      - M30, M41, M42
@@ -1341,9 +1342,6 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
    * - Waived
      - 1
      - M29
-   * - Not run yet
-     - 1
-     - M49
 
 When every branch was merged, the whole ``make mutants`` run found two rows
 that no longer held. M28's line in ``kl_pipe`` is gone, because the
@@ -1432,12 +1430,13 @@ The split of the tracker file moved the lines of M05 and M14 into
 of the lookup result came to be decoded once for every tracker (commit
 ``fd6fed4``), and a draw with the seed ``kithara-mutants-8`` took one control
 line of the sstash group in its place, M49 (``ack_open <= ~stash;`` in
-``kl_trk_flow.v`` without the inversion). M49 has not been run, because
-``tb-stash-flows`` does not pass unchanged at present: every top-level stash
-test stops on ``a_stash_done_known`` of the stash formal checker. A single
-row run does not check that its test passes unchanged, so a run now would
-count that failure as a kill. ``make mutants`` reports the sstash rows as
-not run until the tests pass again.
+``kl_trk_flow.v`` without the inversion). It was run once the stash tests
+passed again, after a time in which every top-level stash test stopped on
+``a_stash_done_known`` of the stash formal checker, and the tracker bound
+checker kills it in ``tb-stash-slice``, the first test of
+``tb-stash-flows``. The split of the lookup pipeline then moved the line of
+M19 into ``kl_pipe_res.v``, and ``test-pipe`` still kills M19 and M22. The
+pipe group takes every ``kl_pipe_*`` submodule.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
