@@ -1576,8 +1576,9 @@ data is left out, so the target failed on them as well as on the branch
 figure:
 
 * ``tb-stash-slice``, ``tb-stash-poison`` and ``tb-stash-random-s1`` stop on
-  ``a_stash_done_known`` of the stash formal checker, which fails the same
-  way in the simulator;
+  ``a_stash_done_known`` of the stash formal checker, which failed the same
+  way in the simulator at that commit and passes there since the checker
+  follows the credited stash bus;
 * ``tb-mnt-smoke``, ``tb-mnt-range-inflight`` and ``tb-mnt-late-victim``
   stop on the scoreboard ("probe of set 0 way 0 decided 2, expected 0
   because the way is invalid"), and ``tb-scrub-smoke``, ``tb-scrub-ecc``,
