@@ -1551,9 +1551,11 @@ A top-level build of ``kl_tb`` at one slice took 743 s, against about
 builds take longer, so the run set is a subset chosen to stay near 20
 minutes of two jobs:
 
-* every unit testbench at its default parameters with the tests of its
-  ``test-`` target, and the RAM wrappers at the sizes of ``vl-lib``
-  (58 runs on 19 builds);
+* the unit testbenches at their default parameters with the tests that
+  their ``test-`` targets held when the set was written, and the RAM
+  wrappers at the sizes of ``vl-lib`` (58 runs on 19 builds, listed in
+  ``COV_UNIT_RUNS``). Testbenches and tests added later, such as the
+  tracker stash testbench, are not in it yet;
 * every top-level test at 1 slice, 64 sets, 8 ways and 4 cores
   (``COV_TOP=top-1x64x8x4``), apart from the known failures (31 runs on one
   build).
