@@ -1511,8 +1511,10 @@ the others are still reported), when an RTL file with an ``always`` block
 has no data, and when a merge or a summary cannot be read. A build is made
 again only when a source, the exclusion file or the coverage rules are newer
 than its binary. The generated C++ is compiled with ``-O1`` for the
-evaluation code and ``-O0`` for the rest, which halves the build time
-against Verilator's default and still runs faster.
+evaluation code and ``-O0`` for the rest, to shorten the builds. On the
+tracker testbench without instrumentation this halved the build time against
+Verilator's default, and the run was faster. It was not measured again with
+coverage on.
 
 Exclusions
 ~~~~~~~~~~

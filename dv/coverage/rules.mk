@@ -7,8 +7,7 @@ COV_COMMA := ,
 COV_EMPTY :=
 COV_SPACE := $(COV_EMPTY) $(COV_EMPTY)
 
-# The generated C++ is compiled with light optimization, which halves the
-# build time of a testbench against the default and still runs faster.
+# Compile the generated C++ with light optimization to shorten the builds
 COV_VL_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Top-level builds as name:slices:sets:ways:cores. Every top-level test of a
