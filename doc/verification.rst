@@ -1126,7 +1126,7 @@ lines per group.
      - Files
      - Test target
    * - pipe
-     - ``kl_ingress``, ``kl_pipe``, ``kl_pipe_way``, ``kl_qos``
+     - ``kl_ingress``, ``kl_pipe`` and its submodules, ``kl_qos``
      - ``test-pipe``
    * - tag
      - ``kl_tag``, ``kl_tag_bank``
@@ -1330,8 +1330,9 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
      - Rows
      - Mutants
    * - Killed by the test of the row
-     - 33
-     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M39, M40, M44, M47
+     - 34
+     - M01, M03 to M05, M07 to M27, M31 to M33, M36, M39, M40, M44, M47,
+       M49
    * - Killed by a new test
      - 3
      - M30, M41, M42
@@ -1341,9 +1342,6 @@ datapath line, which ``test-evb`` kills. The test that M02 needed stays in.
    * - Waived
      - 1
      - M29
-   * - Not run yet
-     - 1
-     - M49
 
 When every branch was merged, the whole ``make mutants`` run found two rows
 that no longer held. M28's line in ``kl_pipe`` is gone, because the
@@ -1432,12 +1430,13 @@ The split of the tracker file moved the lines of M05 and M14 into
 of the lookup result came to be decoded once for every tracker (commit
 ``fd6fed4``), and a draw with the seed ``kithara-mutants-8`` took one control
 line of the sstash group in its place, M49 (``ack_open <= ~stash;`` in
-``kl_trk_flow.v`` without the inversion). M49 has not been run, because
-``tb-stash-flows`` does not pass unchanged at present: every top-level stash
-test stops on ``a_stash_done_known`` of the stash formal checker. A single
-row run does not check that its test passes unchanged, so a run now would
-count that failure as a kill. ``make mutants`` reports the sstash rows as
-not run until the tests pass again.
+``kl_trk_flow.v`` without the inversion). It was run once the stash tests
+passed again, after a time in which every top-level stash test stopped on
+``a_stash_done_known`` of the stash formal checker, and the tracker bound
+checker kills it in ``tb-stash-slice``, the first test of
+``tb-stash-flows``. The split of the lookup pipeline then moved the line of
+M19 into ``kl_pipe_res.v``, and ``test-pipe`` still kills M19 and M22. The
+pipe group takes every ``kl_pipe_*`` submodule.
 
 Of the first 30 rows, 15 are control and 15 datapath. Every unit group except
 top and the tag array has at least one. The tag array's only row was M02,
@@ -1512,8 +1511,10 @@ the others are still reported), when an RTL file with an ``always`` block
 has no data, and when a merge or a summary cannot be read. A build is made
 again only when a source, the exclusion file or the coverage rules are newer
 than its binary. The generated C++ is compiled with ``-O1`` for the
-evaluation code and ``-O0`` for the rest, which halves the build time
-against Verilator's default and still runs faster.
+evaluation code and ``-O0`` for the rest, to shorten the builds. On the
+tracker testbench without instrumentation this halved the build time against
+Verilator's default, and the run was faster. It was not measured again with
+coverage on.
 
 Exclusions
 ~~~~~~~~~~
@@ -1552,9 +1553,11 @@ A top-level build of ``kl_tb`` at one slice took 743 s, against about
 builds take longer, so the run set is a subset chosen to stay near 20
 minutes of two jobs:
 
-* every unit testbench at its default parameters with the tests of its
-  ``test-`` target, and the RAM wrappers at the sizes of ``vl-lib``
-  (58 runs on 19 builds);
+* the unit testbenches at their default parameters with the tests that
+  their ``test-`` targets held when the set was written, and the RAM
+  wrappers at the sizes of ``vl-lib`` (58 runs on 19 builds, listed in
+  ``COV_UNIT_RUNS``). Testbenches and tests added later, such as the
+  tracker stash testbench, are not in it yet;
 * every top-level test at 1 slice, 64 sets, 8 ways and 4 cores
   (``COV_TOP=top-1x64x8x4``), apart from the known failures (31 runs on one
   build).
@@ -1577,8 +1580,9 @@ data is left out, so the target failed on them as well as on the branch
 figure:
 
 * ``tb-stash-slice``, ``tb-stash-poison`` and ``tb-stash-random-s1`` stop on
-  ``a_stash_done_known`` of the stash formal checker, which fails the same
-  way in the simulator;
+  ``a_stash_done_known`` of the stash formal checker, which failed the same
+  way in the simulator at that commit and passes there since the checker
+  follows the credited stash bus;
 * ``tb-mnt-smoke``, ``tb-mnt-range-inflight`` and ``tb-mnt-late-victim``
   stop on the scoreboard ("probe of set 0 way 0 decided 2, expected 0
   because the way is invalid"), and ``tb-scrub-smoke``, ``tb-scrub-ecc``,
