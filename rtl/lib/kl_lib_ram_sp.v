@@ -56,8 +56,8 @@ module kl_lib_ram_sp #(
   `include "kl_lib_ram_pick.vh"
 
   // With CTRL_REG the enable, write enable and address are registered here,
-  // one copy for every column of macros, so that no net of the caller drives
-  // a whole row of macro pins. The access then reaches the macros one cycle
+  // one copy for every column of macros, so that no net drives the pins of
+  // more than one column. The access then reaches the macros one cycle
   // after it is given, wdata must follow it by that cycle, and rdata comes
   // two cycles after en.
   generate
@@ -154,35 +154,53 @@ module kl_lib_ram_sp #(
       end
 
       if (CTRL_REG) begin : g_ctrl
-        reg [ROWS*COLS-1:0] tile_en_q;
-        reg [COLS-1:0] col_we_q;
-        reg [COLS*MACRO_ADDR_W-1:0] col_addr_q;
         reg read_q;
         reg [ROW_W-1:0] row_q;
 
-        // Register one copy of the access for each macro
+        // Register the kind and row of the access for the read select
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            tile_en_q <= {(ROWS * COLS) {1'b0}};
-            col_we_q  <= {COLS{1'b0}};
-            read_q    <= 1'b0;
+            read_q <= 1'b0;
           end else begin
-            tile_en_q <= {COLS{row_en}};
-            col_we_q  <= {COLS{we}};
-            read_q    <= en && !we;
+            read_q <= en && !we;
           end
         end
 
         always @(posedge clk) begin
-          col_addr_q <= {COLS{tile_addr}};
-          row_q      <= addr_row;
+          row_q <= addr_row;
         end
 
-        assign tile_en     = tile_en_q;
-        assign col_we      = col_we_q;
-        assign col_addr    = col_addr_q;
         assign access_read = read_q;
         assign access_row  = row_q;
+
+        // Register one copy of the access for each column. The blocks are
+        // kept, because synthesis would otherwise join the equal copies into
+        // one register that drives every macro again.
+        for (col = 0; col < COLS; col = col + 1) begin : g_col_ctrl
+          reg [        ROWS-1:0] en_q;
+          reg                    we_q;
+          reg [MACRO_ADDR_W-1:0] addr_q;
+
+          (* keep *)
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              en_q <= {ROWS{1'b0}};
+              we_q <= 1'b0;
+            end else begin
+              en_q <= row_en;
+              we_q <= we;
+            end
+          end
+
+          (* keep *)
+          always @(posedge clk) begin
+            addr_q <= tile_addr;
+          end
+
+          assign tile_en[col*ROWS+:ROWS] = en_q;
+          assign col_we[col] = we_q;
+          assign col_addr[col*MACRO_ADDR_W+:MACRO_ADDR_W] = addr_q;
+        end
       end else begin : g_direct
         wire unused_rst_n = rst_n;
 
