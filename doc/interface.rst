@@ -930,7 +930,10 @@ and in ``sw/include/kl_llc_regs.h`` for software.
 APB transfers
 -------------
 
-Global registers answer with no wait state. A register in a slice window
+Global registers answer with no wait state once the block's synchronized
+reset has been released, at the second rising edge of ``clk`` after
+``rst_n`` rises. A transfer that starts before then waits, with
+``apb_pready`` low, until the release. A register in a slice window
 answers after the slice has been reached over the internal register bus, with
 ``apb_pready`` low for at most 16 cycles of the access phase. ``apb_pslverr``
 is asserted with ``apb_pready`` in these cases, and the write then changes
@@ -1453,10 +1456,21 @@ Writes with the same ``AWID`` are performed in the order they were accepted,
 and at most one line operation of an ID is in the slices at a time. The next
 line operation of an ID is issued only after the previous one is performed.
 Line operations of different IDs are issued as they become ready, one per
-cycle, and overlap in the slices. ``BRESP`` is sent once every line of the
+cycle, and overlap in the slices. Operations for different slices do not wait
+for each other. A slice that takes no stash operation for a while (because
+its trackers are in use, say) holds back only the line operations whose home
+it is, the later lines of their IDs and, through the R order below, the read
+data behind its reads. The lines that wait for it still count among the 32
+write line operations, so ``WREADY`` falls once all of them are such lines.
+``BRESP`` is sent once every line of the
 burst is performed, and it is ``SLVERR`` when any of its lines had a memory
 error. B responses of one ``AWID`` follow the order of acceptance. B
-responses of different IDs follow the order in which the bursts finish.
+responses of different IDs follow the order in which the bursts finish,
+where a burst finishes in the cycle in which it has all its W beats and all
+its lines are performed. A burst that finishes while an earlier burst of
+its ID is still unanswered is answered after that burst, and then by its
+own finishing cycle among the others. Bursts of different IDs that finish in the same
+cycle are answered in no fixed order.
 
 A write that finds its line resident updates it in place, with or without
 the hint. The line keeps its class, its way and its replacement state. After
@@ -1482,8 +1496,9 @@ line has an uncorrectable error, or whose memory read fails, answers
 ``SLVERR`` for that beat, and ``RDATA`` of that beat has no meaning.
 
 The line operations of every read burst are issued as soon as they are
-split, without waiting for earlier reads, so reads of different bursts and
-IDs overlap in the slices. Read data is returned in the order in which the
+split and their slice can take them, without waiting for earlier reads, so
+reads of different bursts and IDs overlap in the slices and can reach them
+in any order. Read data is returned in the order in which the
 bursts were accepted, across IDs too, and the beats of one burst are
 returned in beat order with no beats of another burst between them. This is
 stricter than AXI requires for different IDs.

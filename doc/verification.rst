@@ -925,8 +925,10 @@ Stash unit testbench
 
 ``tb_kl_stash`` (``dv/unit/stash``) drives ``kl_stash`` alone. A device
 model offers random AW, W and AR transfers and holds each until it is taken,
-and random ``BREADY`` and ``RREADY``. One stand-in per slice takes line
-operations with a random ready, completes each write after a random latency
+and random ``BREADY`` and ``RREADY``. One stand-in per slice models its
+stash queue of four entries: it grants four credits after the sweep, takes
+each operation it is sent into the queue, moves the head on at random and
+returns a credit for it, and completes each write after a random latency
 with ``OKAY``, or ``SLVERR`` on lines picked by a fixed function, and returns
 each read as two beats on the stash destination within the credits the unit
 has granted. The expected values are worked from the specification's burst
@@ -939,12 +941,18 @@ The testbench checks that:
 * write lines match the next expected line of exactly one ID in line, strobes,
   data under the strobes, opcode, class and whole-line flag, so that lines
   of an ID arrive in order and none is split wrongly or lost
-* no ID has two lines in the slices at once, and no handle is reused while
-  its operation is outstanding
+* no ID has two lines in the slices at once, no handle is reused while
+  its operation is outstanding, and no slice is sent an operation while its
+  queue is full
+* every expected line read is issued once, in any order
 * a line with no strobe reaches no slice, and a refused burst sends nothing
 * every B response comes after all lines of its burst have completed, in
   acceptance order per ID, with ``SLVERR`` exactly when a line failed or the
   burst was refused
+* no B response goes ahead of the oldest unanswered burst of another ID
+  that finished more than 8 cycles before it, the margin covering lines
+  with no strobe, which retire inside the unit a cycle after the line
+  before them
 * R beats come in acceptance order over all bursts, in beat order, with the
   right ID, ``RLAST``, ``RRESP`` per beat and data, and zero data for a
   refused burst
@@ -956,13 +964,13 @@ The testbench checks that:
 ``kl_chk_stash`` is bound into ``kl_stash`` in this testbench and in
 ``kl_tb``. It asserts that AXI transfers are held with stable payloads until
 taken, ``WLAST`` marks the beat that ends the burst by its ``AWLEN``, line
-operations are offered to one slice, their home, and held until taken, read
-and write handles stay in their ranges and are never issued twice, every
-completion names an outstanding write, and read beats arrive for issued
-reads, beat 0 first, within the credits granted. ``kl_chk_stash_cq`` checks
-the two-deep candidate queue of the write path: no push while both entries
-are held, no pop of an empty queue, and RAM data awaited by the entry pushed
-in the cycle before only.
+operations are sent to one slice, their home, on a credit of that slice,
+that no slice grants more credits than its queue holds, that read and write
+handles stay in their ranges and are never issued twice, that every
+completion names an outstanding write, and that read beats arrive for issued
+reads, beat 0 first, within the credits granted. ``kl_chk_stq`` asserts in
+each slice that no credit is granted before the tag sweep ends and that no
+operation arrives at a full queue.
 
 .. list-table::
    :header-rows: 1
@@ -985,13 +993,23 @@ in the cycle before only.
    * - ``stash-long``
      - INCR bursts of up to 256 beats and WRAP bursts over three IDs
    * - ``stash-backpressure``
-     - ``BREADY`` and ``RREADY`` high 10% of cycles, slice ready 25%
+     - ``BREADY`` and ``RREADY`` high 10% of cycles, slice queues moved on
+       25% of cycles
    * - ``stash-stream``
      - Whole-line hinted INCR bursts of four beats over 16 IDs taken in
        turn, every ready high, completions after 12 to 20 cycles. Fails under
        0.95 W beats per cycle
    * - ``stash-reset``
      - Reset in mid-traffic, then a new sweep and more traffic
+   * - ``stash-stall``
+     - One slice takes no operation from its queue. IDs 0 to 3 write
+       one-line bursts to it and IDs 4 to 15 write 240 one-line bursts to
+       the other slices, and a read of the held slice goes ahead of reads of
+       the others. Fails unless every write of IDs 4 to 15 is answered and
+       every line read of another slice is issued within 20,000 cycles while
+       the slice is held, and unless IDs 0 to 3 stay unanswered. The slice
+       then takes operations again and random traffic follows. Also at 2
+       slices
 
 Every run ends with a line of counts and the largest number of IDs and
 slices that had work at once. A run fails when different IDs never overlap
@@ -1002,6 +1020,11 @@ length and the stand-ins' latency of that run with ``+STREAM_LEN``,
 ``+LAT_MIN`` and ``+LAT_MAX``. The figure depends on the completion latency: lines of one ID are performed one at a time, so the port
 can take a beat per cycle only while the IDs in use cover twice the latency
 of a line in lines.
+
+With one of eight slices held, ``stash-stall`` measured the other slices
+performing their 240 lines in 969 cycles (0.248 lines per cycle, with the
+device offering each burst as soon as it has four AW transfers or fewer
+queued), and in 997 cycles at two slices.
 
 Mutation testing
 ----------------
@@ -1816,10 +1839,9 @@ reported.
    * - ``tb-stash-hol``, ``tb-stash-hol-s4``
      - 117, 118
      - 24 s
-     - fail (known issue): none of the 24 bursts for the other slices is
-       answered while slice 0 is held. The last of them is answered 464
-       cycles (2 slices) and 208 cycles (4 slices) after the miss in slice
-       0 completes
+     - pass: all 24 bursts for the other slices are answered while slice 0
+       is held, the last 446 cycles (2 slices) and 187 cycles (4 slices)
+       after they were sent
    * - ``tb-stash-throughput``
      - 115
      - 79 s
@@ -1854,7 +1876,11 @@ Tag errors are placed by ``kl_tag_fault`` (``dv/tb``), a module of the
 testbench that flips one bit of a tag entry of slice 0 in the RAM macro
 model, while nothing accesses the set, as a fault in place would. The test
 asks for a flip through ``kl_tag_injector``, which names the set, the way and
-the bit of the code word (data bits from 0, check bits above them). A row of
+the bit of the code word (data bits from 0, check bits above them). A stuck
+bit is held at the inverse of its value when it sticks, and it is written
+again at every falling clock edge, so that it survives the write of the
+corrected entry. Requests pass as counters in ``kl_fault_if``, because
+Verilator does not take an event through a virtual interface. A row of
 a tag bank holds every way of one set, the bank is the set modulo 4 and the
 row the set divided by 4, as in the tag unit testbench. The module reaches
 the macros by hierarchical reference, and it covers builds of up to 256
@@ -1980,6 +2006,14 @@ the error is logged.
        Then exactly one ``ERR_TAG_UE`` with its set and way, a nonzero
        syndrome and bit 7 set for the dirty entry, the occupancy of its
        class one lower, and a read that misses and gets memory's older copy
+   * - ``tb-tag-lookup``
+     - Core reads of clean, unheld lines: one with a flipped tag bit, one
+       with a stuck tag bit, and one with two flipped bits in its tag field
+     - A replay and then a hit for the single-bit error, ``ERR_TAG_CE`` with
+       set, way and line, and no error on the next read. For the stuck bit
+       one replay and a hit, ``ERR_TAG_CE`` recorded with overflow and one
+       ``ERR_TAG_HARD``. For the double-bit error a miss, one ``ERR_TAG_UE``
+       with a nonzero syndrome and bit 7 clear, and memory's data in E
    * - ``tb-scrub-owned``
      - A line with a single-bit error in way 0 of a one-way class, replaced
        by a miss whose fill takes 1,500 cycles, with scrub every cycle
@@ -2113,6 +2147,20 @@ for one line, 4 line operations at the peak). ``tb-mnt-all-random`` admitted
 ``tb-scrub-ecc`` saw 1,272 of 1,278 step gaps at exactly 6 cycles, none
 shorter.
 
+With the tag and completion tests added and the smoke tests under the
+scoreboard, every target of the table and of the smoke tests passes at its
+seed except ``tb-mnt-done-bound``, which runs as a known failure, and
+``test-model-mnt`` passes. The flush figures are unchanged.
+``tb-mnt-all-random`` admitted 382, 395 and 290 core requests in slice 0
+during its three operations. In ``tb-tag-lookup`` the reads over the
+single-bit error and over the stuck bit each gave one ``REPLAY`` and then a
+hit, and the double-bit error a miss. In both tag tests the double-bit error
+was logged with a nonzero syndrome, with bit 7 set for the dirty entry of
+``tb-scrub-tag`` and clear for the clean entry of ``tb-tag-lookup``. These
+runs were made in the simulator only. The Verilator build of the testbench
+stops at an internal error of Verilator in the stash test file
+``kl_tests_stash_slice.svh``, so no ``vl-`` target was run.
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
@@ -2122,7 +2170,9 @@ answered the write of every eviction-buffer entry in use at that moment, and
 completion follows the last finish by at most 4 cycles. The model checks the
 lower side at every done: every line in scope was reached, no line operation
 is active, and memory has answered every write that the slice owed or had in
-flight when its last line operation retired. It does not check the upper
+flight when its last line operation finished. A line operation finishes when
+its tracker retires, or at the decision of a probe that acts on a line in
+scope without a tracker. It does not check the upper
 side, because the finish is set by tracker retirement and eviction-buffer
 use, which the specification states inside the block and the ports do not
 show.
@@ -2133,9 +2183,10 @@ only write owed at that moment is held, and every later write is held too.
 The finish is then the cycle of the first write's response. The status flops
 take their value at the clock edge that closes the cycle in which they are
 set, so ``irq`` (done enabled alone) must be high at most 5 cycles after the
-cycle of that response. The two targets run the same trials.
-``tb-mnt-late-victim`` fails only when done waits for the later writes, and
-``tb-mnt-done-bound`` also fails on the 4-cycle bound.
+cycle of that response. The two targets run the same trials and checks,
+except that only ``tb-mnt-done-bound`` fails on the 4-cycle bound.
+``tb-mnt-late-victim`` prints the distance and fails when done waits for the
+later writes.
 
 .. list-table:: Results with seed 1
    :header-rows: 1
@@ -2150,7 +2201,7 @@ cycle of that response. The two targets run the same trials.
    * - ``tb-mnt-done-bound``
      - fails, run as a known failure
      - ``irq`` high 7 cycles after the finishing response in all four
-       trials, and back-to-back status reads first read done in the same
+       trials, and status reads every 3 cycles first read done in the same
        cycle
 
 Maintenance smoke tests
@@ -2224,3 +2275,184 @@ every slice's finish, that the walker's retry queue cannot overflow and
 that it finishes with nothing in flight, that the arbiter grants one source
 that requests, with scrub last unless urgent, and that scrub runs one
 tracker at a time.
+
+Formal proofs
+-------------
+
+The formal proofs run in SymbiYosys on single units at small sizes. Each
+proof reads the RTL with ``read_slang``, turns the asynchronous resets into
+synchronous ones with ``async2sync`` and starts in reset. After that every
+input of the unit is free, except for the assumptions of the proof's
+environment module. The properties are written in checker modules
+(``dv/formal/kl_fv_*.sv``) that are bound into the unit, both for the proof
+and in every top-level test, so the same ``assert property`` is proved and
+simulated. The formal front end takes a clocked ``assert property`` of one
+expression only, without implications or sequences, so a property that
+depends on history keeps that history in registers of its checker.
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+.. code-block:: sh
+
+   make formal              # every proof, two at a time
+   make formal-fifo-d5      # one proof
+
+``make formal`` runs every proof with a limit of 300 seconds (the proof's
+own ``timeout``, with a wall-clock guard of 330 seconds) and at most two at
+a time (``FORMAL_JOBS``). The log of a proof is
+``build/formal/<name>.log`` and its work folder ``build/formal/<name>``.
+The target prints one line per proof and a closing line
+``N proved, N failed``, and it fails unless every proof ends in ``PASS``. A
+failed assertion, an error, a time-out and an undecided proof are all
+failures. A cover task passes only when every cover statement is reached.
+``make formal`` is not part of the CI command yet.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 38 20
+
+   * - Target
+     - Unit and size
+     - Properties
+     - Method
+   * - ``formal-fifo-d1``, ``-d2``, ``-d3``, ``-d5``, ``-d8``
+     - ``kl_lib_fifo`` with 2-bit entries, depths 1, 2, 3, 5 and 8
+     - Count, full, empty and the head agree with a reference queue, so no
+       entry is lost, duplicated or reordered (``kl_fv_fifo``)
+     - PDR, unbounded
+   * - ``formal-arb-n2``, ``-n5``, ``-n16``
+     - ``kl_lib_rr_arb`` with 2, 5 and 16 requesters
+     - A requester that stays asserted is granted before N - 1 grants have
+       gone to others (``kl_fv_rr_arb``). With N - 2 the proof fails, so
+       the bound is exact
+     - PDR, unbounded
+   * - ``formal-fab-req-s1``, ``-s2``
+     - ``kl_fab_req`` with 4 cores and 1 or 2 slices
+     - The credits a core holds and its flits in the fabric never exceed
+       ``CREDITS_REQ``, no credit is returned before the sweep has ended,
+       the credit of a freed buffer is returned within 2 cycles, every flit
+       reaches a slice exactly once and in the order sent, and a core's head
+       is offered to one slice at a time (``kl_fv_fab_req``,
+       ``kl_fv_credit``)
+     - PDR, unbounded
+   * - ``formal-apb``
+     - ``kl_regs`` joined to one ``kl_sregs``, 1 slice, 64 sets, 8 ways,
+       4 cores
+     - ``apb_pready`` and ``apb_pslverr`` are low in reset,
+       ``apb_pslverr`` comes only with ``apb_pready``, a global register
+       answers with no wait state and a slice window within 16 wait states
+       (``kl_fv_apb``)
+     - PDR, unbounded
+   * - ``formal-stash-bmc``
+     - ``kl_stash``, 1 slice, two IDs
+     - A write line of an ID leaves for the slice only after the previous
+       line of that ID is performed, a handle is reused only after its line
+       is performed, and every line belongs to an accepted burst
+       (``kl_fv_stash``)
+     - BMC, 16 cycles from reset
+   * - ``formal-stash-reach``
+     - the same
+     - Cover: a second line of one ID leaves for the slice, which shows that
+       the bounded proof reaches the case it checks. It is first reached in
+       cycle 13
+     - Cover, 16 cycles
+
+Environments
+~~~~~~~~~~~~
+
+Each proof starts in reset (``kl_fv_start`` or the start of its environment
+module) and constrains only what the unit's users must keep to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Proof
+     - Assumptions
+   * - FIFO
+     - No push while full and no pop while empty, as the unit's checker
+       ``kl_chk_lib_fifo`` demands of every user
+   * - Arbiter
+     - None
+   * - REQ up
+     - A core sends only while it holds a credit, by the credit rules of the
+       specification (``kl_fv_core_env``). The sweep ends once and stays
+       ended. Flit contents and slice readiness are free
+   * - APB
+     - The master keeps to APB: one setup cycle before every access phase,
+       and select, address, direction and data held until ``apb_pready``.
+       The sweep ends once. Maintenance status, counter events and error
+       reports are free (``kl_fv_apb_env``)
+   * - Stash
+     - IDs 0 and 1, write bursts of one or two whole lines (INCR, size 5,
+       line-aligned, every strobe set), each ID writing its own run of
+       consecutive lines with the ID in address bit 14, AW and W held until
+       taken, no reads, and a completion only for a write line that is in
+       the slice, with ``OKAY`` or ``SLVERR`` (``kl_fv_stash_env``). The
+       slice's readiness is free
+
+Ownership at the core ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kl_fv_own`` follows one line at the core ports of ``kl_llc`` with the
+rules of the specification. A core holds the line in E or M from a
+``DATA_E`` without the error flag, or a ``COMP`` for an ``UPGRADE`` of the
+line, until it sends any request for the line or answers a snoop of it. It
+checks that:
+
+* no two cores hold the line in E or M at once
+* ``DATA_S`` is sent only while no other core holds the line in E or M
+* a core has at most one snoop of the line outstanding
+* no snoop of the line reaches a core that owes the ``COMP_ACK`` of its
+  answer
+
+A line is picked by the first request of one core after reset. Every
+top-level test binds four of these checkers, one for the first line
+requested by each of cores 0 to 3. The checker never reports a holder that
+the block could not know of, because a core that drops a line silently
+still counts as a holder until it sends a request or answers a snoop.
+
+These properties are not proved. At the smallest build (1 slice, 64 sets,
+8 ways, 4 cores) the formal front end alone takes 310 seconds to read and
+flatten ``kl_llc`` into 153,512 cells with 146 memories, before any solver
+starts, so no proof of the block fits the five-minute limit. The unit
+proofs above cover the parts of the port that can be proved alone.
+
+Simulation of the properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/kl_fv_bind.sv`` binds the checkers into every top-level test
+through ``kl_tb.f``: ``kl_fv_fifo`` into every ``kl_lib_fifo``,
+``kl_fv_rr_arb`` into every ``kl_lib_rr_arb``, ``kl_fv_fab_req`` into
+``kl_fab_req`` comparing whole flits, ``kl_fv_apb`` into ``kl_regs``,
+``kl_fv_own`` four times into ``kl_llc``, and ``kl_fv_stash_map`` into
+``kl_stash``. The last one tells which ID each write line belongs to from
+the accepted AW bursts and their line ranges, and passes it to the same
+``kl_fv_stash`` that the proof uses. It relies on no two IDs writing one
+line at the same time, which the stash tests keep to. The environment
+modules are not bound in simulation, because there the testbench models
+are the environment.
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+* Ownership and data of a line at the core ports (see above), the directory
+  invariants and the dirty-data invariant. They are checked only by the
+  scoreboard, ``kl_fv_own`` and the protocol models.
+* The stash order beyond 16 cycles from reset. PDR did not finish in 300
+  seconds and BMC did not finish a 17th cycle in that time, so the proof
+  covers the first lines of both IDs and the first second line of one ID,
+  and nothing later.
+* Bits of the data that the proofs do not compare. The FIFO proofs use
+  2-bit entries and the REQ up proof compares the low four bits of each
+  flit (the opcode and one bit of the request ID). Simulation compares
+  whole entries and flits.
+* The RSP up, DAT up and down channels of the fabric, the slice units,
+  the ingress arbitration with its age count and the tracker retirement
+  bound.
+* The APB proof joins ``kl_sregs`` to ``kl_regs`` directly, without the
+  slice's reset synchronizer, and with one slice.

@@ -91,10 +91,6 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Fail on a known issue listed in the README: the stash bus register waits
-# for a slice that holds its stash ready low, which stalls every other slice
-KNOWN_FAIL_TARGETS += tb-stash-hol tb-stash-hol-s4
-
 # Done comes 7 cycles after the write response that finishes a clean, where
 # the specification allows 4
 KNOWN_FAIL_TARGETS += tb-mnt-done-bound
@@ -155,6 +151,7 @@ MNT_TESTS := \
   tb-scrub-ecc:scrub_ecc:1:64:8:4:1 \
   tb-scrub-owned:scrub_owned:1:64:8:4:1 \
   tb-scrub-tag:scrub_tag:1:64:8:4:1 \
+  tb-tag-lookup:tag_lookup:1:64:8:4:1 \
   tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
