@@ -511,9 +511,9 @@ report has two groups of failing endpoints left.
      - 18,480
      - One AND-OR gate per bank drives the pins of the bank's 60 macros
        (326 fF), and the report leaves that net unbuffered. The estimate,
-       which buffers it, meets. Registered copies of the address and
-       enables per macro column inside the RAM wrapper would keep every
-       net to a few macros.
+       which buffers it, meets. The RAM wrappers now register the address
+       and enables with one copy per macro column, as described under
+       `Full size`_.
    * - ``kl_trk_chain`` set-block set
      - ``kl_trk_chain`` re-entry offer registers
      - -38
@@ -1149,3 +1149,51 @@ input budget of any port, so the rebuild must either take the line from a
 register or move to P3. The next groups are the walker's range compare into
 ingress and the P4 range compares, as the maintenance notes of the README
 expect. These paths have not been worked on yet.
+
+Two more ``make synth-slice`` runs were taken after the data macro
+registers of `Full size`_ went in. The first ran on the main line at
+``24009d7`` with those registers, and the second on the main line at
+``cf24783`` with the copies kept apart and the maintenance done one cycle
+sooner. Neither holds the tracker and walker changes that reached the main
+line later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18
+
+   * - Figure
+     - Data macro registers
+     - Copies kept
+   * - Cells
+     - 451,763
+     - 454,015
+   * - Registers
+     - 85,709
+     - 87,078
+   * - Area (um2, macros included)
+     - 222,557
+     - 223,180
+   * - Worst slack, estimate (ps)
+     - +14
+     - +1
+   * - Worst slack, report (ps)
+     - -269
+     - -63
+   * - Total negative slack, report (ps)
+     - -263,679
+     - -18,359
+   * - Failing endpoints
+     - 2,760
+     - 415
+   * - Run time (wall clock, synthesis CPU)
+     - 305 s, 211 s
+     - 673 s, 224 s
+
+``make synth-slice`` fails on both. No failing endpoint lies in
+``kl_data`` or another unit of the data path. In the first run 2,759
+endpoints are tracker entry fields reached from ``cfg_slice_id`` and one
+starts at the P3 set of ``kl_pipe``. In the second, 398 start at
+``cfg_slice_id`` and end in the trackers, and 17 run inside ``kl_pipe``
+from its P3 code registers, at up to -27 ps. The latest path of the second
+estimate runs from ``beat1_q`` of ``kl_dout`` to ``slice_dout_flit``, with
+1 ps to spare.
