@@ -951,147 +951,243 @@ Full size
 ---------
 
 ``make synth`` synthesizes the whole block at the default build (8 slices of
-2,048 sets and 16 ways, 16 cores) with ``syn/kl.sdc``. Both runs below have
-the tag and replacement-state arrays in register-file macros, but not the
-fixes of `Closing the slice at 384 MHz`_, which were merged after them. The
-full-size run of the results table has those fixes with the tags still in
-flops, so no full-size run holds both yet. The second run below also holds
-the slice side of the stash path, merged in between. Both ran with 2 threads on a machine shared with
-other simulation and synthesis jobs, so their run times are only a guide.
+2,048 sets and 16 ways, 16 cores) with ``syn/kl.sdc``. It also writes
+``units.txt`` beside the other reports. That file holds the worst paths into
+and out of the fabric (``u_fab``), the register block (``u_regs``), the
+maintenance engine (``u_mnt``) and the stash unit (``u_stash``), so that you
+can read the margin of the top level while paths inside the slices fail. The
+slice hash sits inside the fabric's request channel and inside the stash
+unit, and is reported with them.
 
-``make synth`` also writes ``units.txt`` beside the other reports. It holds
-the worst paths into and out of the fabric (``u_fab``), the register block
-(``u_regs``) and the stash unit (``u_stash``), so that you can read the
-margin of the top level while paths inside the slices fail. The slice hash
-sits inside the fabric's request channel and inside the stash unit, and is
-reported with them. The first run was taken before this report was added.
+Every run below has the tag and replacement-state arrays in register-file
+macros, and ran with two threads on a machine shared with other simulation
+and synthesis jobs, so the run times are only a guide. The first column is
+the last run before the fixes of `Closing the slice at 384 MHz`_, with the
+slice side of the stash path but without maintenance and scrub. The other
+columns name the RTL by the commit of the main line that the run was taken
+on.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 18 18 18 18
 
    * - Figure
-     - First run
-     - Second run
+     - Before the slice fixes
+     - Main at ``8b61b4b``
+     - Main at ``71abd7d``, data macro registers
+     - Main at ``d5bf2d1``, copies kept
    * - Cells
-     - 3,331,484
      - 3,729,444
+     - 3,960,055
+     - 3,949,191
+     - 4,012,347
    * - Registers
-     - 637,046
      - 711,696
+     - 739,683
+     - 740,171
+     - 762,880
    * - Area (um2, macros included)
-     - 7,600,215
      - 7,673,136
+     - 7,707,573
+     - 7,706,823
+     - 7,719,319
    * - Worst slack, estimate (ps)
-     - +88
      - +82
+     - +36
+     - +12
+     - +30
    * - Worst slack, report (ps)
-     - -148
      - -126
+     - -305
+     - -243
+     - -325
    * - Total negative slack, report (ps)
-     - -2,501,761
      - -2,492,659
+     - -2,612,635
+     - -555,900
+     - -63,419
    * - Failing endpoints
-     - 21,466
      - 21,165
-   * - Run time
-     - 724 s
+     - 23,010
+     - 7,407
+     - 529
+   * - Run time (wall clock, synthesis CPU)
      - 1,284 s
+     - 1,753 s, 859 s
+     - 1,834 s, 905 s
+     - 642 s to the reports, 801 s
    * - Peak memory
-     - 8.3 GB
      - 9.3 GB
+     - 9.3 GB
+     - 9.3 GB
+     - 9.0 GB
 
-The estimate meets 384 MHz in both runs. Its latest path runs inside a
-slice, from the epoch mask of ``kl_repl`` to an occupancy counter of
-``kl_qos``. The netlist report misses the clock, so ``make synth`` fails on
-both runs, and every one of its failing endpoints lies inside a slice. The fabric, the
-register block, the hash and the stash unit have no failing endpoint in
-either run, so no top-level RTL was changed. The fabric path that failed
-by 334 ps in the run before the fixes, from ``kl_dout`` into the grant and
-credit registers of ``kl_fab_ddat``, now passes with the ``kl_dout``
-changes described above.
+The main line at ``8b61b4b`` holds the slice fixes, the stash path,
+maintenance and patrol scrub, and drives the data macros as the first run
+did. The third column adds the data macro registers described below, with
+the slice and top level of ``71abd7d``. The last column is the final RTL of
+this round: the main line at ``d5bf2d1``, which adds the tracker and
+walker timing changes and the stash unit changes, with the copies of the
+data macro registers kept apart and the maintenance done one cycle sooner.
 
-The failing endpoints of the report fall into these slice units. They are
-left to the slice work and are listed here with their worst figure.
+``make synth`` fails on every run. The estimate meets the clock in each,
+but the netlist report does not.
+
+Data macro pins
+~~~~~~~~~~~~~~~
+
+On the main line at ``8b61b4b``, 21,120 of the 23,010 failing endpoints
+were the address, enable and write pins of the 2048x39 data macros, at up
+to -131 ps. Each of the four banks of a slice holds 60 of these macros (4
+rows of 15 columns), and one register per bank drove all of their pins
+through the choice between the read and the write address. ``kl_data`` now
+passes the slot choice of D0 to its RAM wrappers, which register the
+enables, the write enable and the address themselves, with one copy for
+each column of macros (``CTRL_REG`` of ``kl_lib_ram_sp``). Every register
+then drives the 4 macros of one column with no logic in between. The write
+line still comes from ``wr_code_d1``, and every port of ``kl_data`` keeps
+its cycle.
+
+In the run of the third column, synthesis had joined the equal copies into
+one register per bank. The macro pins passed all the same, because no logic
+stood between that register and the pins any more. The copies are now kept
+apart, so that layout does not have to rebuild them as buffer trees.
+
+Failing endpoints
+~~~~~~~~~~~~~~~~~
+
+Every failing endpoint of the three latest runs lies in one of these groups.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 14 14 60
+   :widths: 34 22 22 22
 
-   * - Unit
-     - First run, ends (slack, ps)
-     - Second run, ends (slack, ps)
-     - Worst path
-   * - ``kl_data``
-     - 21,120 (-129)
-     - 21,146 (-126)
-     - ``wr_valid_d1`` to the address pins of every 2048x39 data macro of
-       the slice. One gate drives 60 macro pins, and the report leaves
-       their buffers to layout, which the estimate counts as built. In the
-       second run 26 more run from the ``kl_repl`` valid ways (P4) into the
-       request queue, at up to -21 ps.
-   * - ``kl_trk``
-     - 214 (-148)
-     - 19 (-107)
-     - ``kl_trk_entry`` state through the request decode and the 64-way
-       selection into the data register of a tracker port (the
-       eviction-allocation port ``u_ealloc`` in the first run, the
-       memory-read port ``u_ar`` in the second). In the first run 25 more
-       run from the ``kl_repl`` set state (P4) into the entry fields, at up
-       to -57 ps.
-   * - ``kl_dout``
-     - 132 (-67)
+   * - Group (start to end)
+     - Main at ``8b61b4b``, ends (worst, ps)
+     - Main at ``71abd7d``, data macro registers
+     - Main at ``d5bf2d1``, copies kept
+   * - ``kl_data`` bank registers to the data macro pins
+     - 21,120 (-131)
      - none
-     - ``kl_repl`` set state (P4) to ``rb_avail_q`` (one endpoint), and
-       ``fill_skip_q`` to the beat-1 read register at up to -29 ps.
+     - none
+   * - ``kl_mnt_walk`` operation and group registers to the tracker entries
+       and the tracker stash handles
+     - 1,890 (-305)
+     - 6,111 (-243)
+     - none
+   * - ``kl_repl`` epoch flag to the tracker entries, the ``kl_qos``
+       counters and the room flag of ``kl_dout``
+     - none
+     - 485 (-114)
+     - 1 (-66)
+   * - Stash unit, W queue read pointer to the write slots
+     - none (+5)
+     - 810 (-179)
+     - none
+   * - Inside ``kl_mnt_walk``
+     - none
+     - 1 (-15)
+     - none
+   * - Stash unit, ``stash_wvalid`` input to the write slots
+     - none
+     - none
+     - 183 (-93)
+   * - ``kl_dout`` reservation count to the line chosen for each
+       destination (``head_q``)
+     - none
+     - none
+     - 345 (-325)
 
-The top-level units keep these margins in the second run (report, from
-``units.txt``). The stash unit has the thinnest margin, on the address of
-a line operation that is formed from a burst queue's read pointer.
+The tracker and walker changes of the last column removed their groups,
+and the stash unit's W queue path moved to its W valid input. Note that
+the stash path was at +5 ps in the first of these runs and at -179 ps in
+the second on the same stash RTL, so a path near the edge moves by this
+much between runs.
+
+The worst group of the last run is new and lies in ``kl_dout``. The
+reservation count (``reserved_q``) sets the room for a tracker line
+(``dout_trk_ready``), the tracker write then places its line in the lowest
+empty entry, and that entry joins the candidates of the per-destination
+choice that is registered in ``head_q``. The path ends in nets of up to 253
+pins, which the report leaves unbuffered. It can be cut by registering the
+tracker's ready from the counts of the next cycle, as ``rb_avail_q``
+already is, or by forming ``head_q`` with and without the tracker write and
+letting the write select one. Neither has been done, so this path is open.
+
+Top level
+~~~~~~~~~
+
+The top-level units keep these margins in the netlist report (from
+``units.txt``). Inside means the worst path that ends in the unit, fed the
+worst that starts in it and ends elsewhere.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 34 10 34
+   :widths: 16 21 21 21 21
 
    * - Unit
-     - Inside (ps)
-     - Worst path ending inside
-     - Fed (ps)
-     - Worst path leaving it
+     - ``8b61b4b``, inside (ps)
+     - ``8b61b4b``, fed (ps)
+     - ``d5bf2d1``, inside (ps)
+     - ``d5bf2d1``, fed (ps)
    * - ``u_fab``
-     - +120
-     - ``valid_q`` of ``kl_dout`` in a slice to a grant register of
-       ``kl_fab_ddat``
-     - +186
-     - ``fab_ursp_flit`` register to the snoop job flags of a slice
+     - +612
+     - +138
+     - +560
+     - +147
    * - ``u_regs``
-     - +611
-     - ``apb_paddr`` to ``prdata_q``
-     - +1,355
-     - ``pready_q`` to ``apb_pready``
+     - +478
+     - +964
+     - +643
+     - +880
+   * - ``u_mnt``
+     - not reported
+     - not reported
+     - not reported
+     - not reported
    * - ``u_stash``
-     - +1
-     - Read pointer of the read request queue (``u_rd.u_rq``) to the line
-       field of the completion queue (``u_rd.u_cq``). The write side's
-       ``u_wq`` read pointer reaches a slot's line field at +10 ps.
-     - +1
-     - The same path, since the worst paths that start in the unit also
-       end in it
+     - +5
+     - +5
+     - -93
+     - not reported
 
-Paths that cross between the fabric and a slice keep at least 120 ps in
-both directions, so the port budgets of ``syn/kl_slice.sdc`` do not limit
-the block at full size.
+The last run was stopped by the memory limit of the machine while it wrote
+``units.txt``, after the results, the worst paths and the failing
+endpoints had been written, so ``units.txt`` holds the fabric and the
+register block only and no netlist was written. Its list of failing
+endpoints has none in the maintenance engine, and the stash unit's worst
+endpoint inside is the one of the table above. In the run of the third
+column the maintenance engine kept +316 ps on the paths that end in it and
++1,555 ps on those that leave it. Paths that cross between the fabric and a
+slice keep at least 138 ps in every run, so the port budgets of
+``syn/kl_slice.sdc`` do not limit the block at full size.
 
-After the second run's merge, ``make lint``, ``make elab``,
-``make tb-smoke`` and ``make tb-hit-latency-s8`` pass (the unloaded read-hit
-latency is 10 cycles against the limit of 12). No RTL of the top level
-changed, so the fabric, register and stash unit tests and the mutants were
-not rerun. After the fixes of `Closing the slice at 384 MHz`_ were merged
-too, ``make lint-llc-default``, ``make lint-llc-s1``, ``make lint-llc-s2``,
-``make lint-llc-s4``, ``make lint-kl_lib_ffs``, ``make elab-llc-default``,
-``make elab-kl_lib_ffs``, ``make tb-smoke`` and ``make tb-hit-latency-s8``
-pass, and ``make synth`` was not rerun. Layout has not been run at full
-size.
+Tests and what was not run
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the RTL of the last column, ``make lint`` and ``make elab`` are clean,
+and ``make test-data``, ``make test-evb``, ``make test-mnt``,
+``make test-lib-ram``, ``make tb-smoke``, ``make tb-random-s8``,
+``make tb-ded-hit``, ``make tb-ded-dirty-victim``, ``make tb-mnt-smoke``,
+``make tb-hit-bandwidth`` (lowest slice 96.9% busy) and
+``make tb-hit-latency-s8`` (10 cycles against the limit of 12) pass. Before
+the last merge of the main line, ``make test-data-events``,
+``make test-lib-fifo``, ``make test-lib-arb``, ``make test-lib-secded``,
+``make test-lib-reset-sync``, ``make test-fab``, ``make test-fab-dout``,
+``make test-regs``, ``make test-sregs``, ``make tb-random``,
+``make tb-backpressure`` and the ``tb-mnt-*`` and ``tb-scrub-*`` tests
+passed as well, except ``tb-mnt-done-bound``, a known issue, and
+``tb-mnt-reset``, which trips the bound APB property as the verification
+guide explains. The stash port tests passed with the data macro registers
+before the stash properties were bound into the top-level tests. After
+that merge they fail on a bound property of the stash unit, as they do on
+the main line without these changes.
+``make mutant-M04``, ``M20``, ``M30`` and ``M39`` (``kl_data``) and
+``M07``, ``M31`` and ``M32`` (``kl_evb``) are killed, and
+``make mutant-proofs`` passes. The whole ``make test`` was not run.
+
+Layout has not been run at full size, so neither the clock tree nor real
+wires nor hold timing have been checked there.
 
 Slice with the stash and maintenance paths
 ------------------------------------------
