@@ -1244,7 +1244,7 @@ identifier is a constant of the build, but the slice constraints give it the
 input budget of any port, so the rebuild must either take the line from a
 register or move to P3. The next groups are the walker's range compare into
 ingress and the P4 range compares, as the maintenance notes of the README
-expect. These paths have not been worked on yet.
+expect.
 
 Two more ``make synth-slice`` runs were taken after the data macro
 registers of `Full size`_ went in. The first ran on the main line at
@@ -1311,12 +1311,16 @@ beside the lookup state, and each class count is formed with and without an
 allocation of its class. No cycle at the tracker ports changed, and the
 unloaded read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``).
 
-The run below holds these tracker changes and the pipeline changes of the
-same period, which take the P4 lines from registers and register the slice
-number, but not the credited stash bus that was merged beside them. It has
-no failing endpoint in the trackers. All but one of its failing endpoints
-are the P3 tag compare of ``kl_pipe``, from the P2 set register, and the
-last is the P4 range flag of ``kl_pipe``.
+The run below was taken on the merged RTL, with the pipeline changes of
+the same period, which take the P4 lines from registers and register the
+slice number, and the credited stash bus. Every failing endpoint starts at
+the escape masks of ``kl_repl_epoch`` (P4 victim choice). 247 of them are
+the occupancy counters of ``kl_qos`` (-254 ps) and 42 the request register
+of ``kl_mnt_walk`` (-55 ps). The other 64 are the response flags
+``f_drsp`` of the trackers (-72 ps), which the P4 action starts, and that
+action still depends on the victim choice in ``kl_pipe``. A run of the
+tracker changes with the pipeline changes alone, before the stash bus was
+merged, had no failing endpoint outside ``kl_pipe``.
 
 .. list-table::
    :header-rows: 1
@@ -1329,6 +1333,13 @@ last is the P4 range flag of ``kl_pipe``.
      - Worst slack, report (ps)
      - Failing endpoints
      - Run time
+   * - Tracker, pipeline and stash bus changes merged
+     - 452,811
+     - 87,642
+     - +15
+     - -254
+     - 353
+     - 148 s, 2 threads
    * - Tracker and pipeline changes, before the credited stash bus
      - 453,728
      - 86,377
@@ -1336,3 +1347,71 @@ last is the P4 range flag of ``kl_pipe``.
      - -79
      - 102
      - 1,046 s, 2 threads
+
+Lines of P4 from registers
+--------------------------
+
+The pipeline now keeps its own register of the slice number and rebuilds
+the line of every way at P3, so the victim line at P4 is a select among
+registers by the victim way, and a maintenance lookup puts its line in every
+way. The range check of a set/way walk is made at P3. The walker forms its
+operation, its next line, the range check of its first and last group and
+the room for another probe a cycle ahead, the request buffers of ingress
+write their tail on every push, and ``kl_qos`` registers the occupancy events
+before it counts them. No output of ``kl_pipe`` moved to another cycle, and
+the read-hit latency stays at 10 cycles (``make tb-hit-latency-s8``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - ``make synth-slice``
+     - Cells
+     - Registers
+     - Worst slack, estimate (ps)
+     - Worst slack, report (ps)
+     - Failing endpoints
+     - CPU time
+   * - Registered P4 lines
+     - 454,881
+     - 86,176
+     - +28
+     - -212
+     - 2
+     - 205 s
+   * - Walker registers
+     - 449,361
+     - 86,215
+     - +2
+     - -264
+     - 994
+     - 200 s
+   * - Occupancy events registered, probe retry from P4 registers
+     - 449,318
+     - 86,281
+     - +4
+     - -84
+     - 338
+     - 193 s
+   * - Probe room registered, with the tracker split merged
+     - 451,032
+     - 87,659
+     - +18
+     - -160
+     - 830
+     - 187 s
+
+In the last run 768 of the failing endpoints lie in ``kl_trk``. With them,
+29 selector counters of ``kl_repl`` (up to -160 ps) start at its epoch flag
+and run through victim choice and the allocation commit of the pipeline,
+and 33 retry-queue entries of ``kl_mnt_walk`` (-31 ps) start at the P3 set
+and run through the admission decision of ingress into the queue's shift.
+No endpoint of ``kl_pipe``, ``kl_ingress``, ``kl_qos`` or ``kl_tag`` fails
+in this run. The report moves by about 100 ps between runs while other
+paths fail. The third run had no failing endpoint outside ``kl_trk``, the
+second had 784 tracker endpoints from the P4 set, which synthesis shares
+between the victim line and every other use of the set, and the run of the
+tracker changes above failed at the P3 tag compare of ``kl_pipe`` and its
+P4 range flag instead. The slice therefore does not meet the report yet,
+and the selector counters, the retry queue and the P2 set path into the tag
+compare are the pipeline's part of what is left.

@@ -30,6 +30,8 @@ module kl_mnt_walk #(
     pipe_mnt_way_p4,
     trk_mnt_active,
     evb_busy,
+    evb_free_valid,
+    evb_free_idx,
     mnt_range_valid,
     mnt_range_first,
     mnt_range_last,
@@ -101,6 +103,8 @@ module kl_mnt_walk #(
   // Completion
   input wire trk_mnt_active;
   input wire [EVB_NUM-1:0] evb_busy;
+  input wire evb_free_valid;
+  input wire [EVB_W-1:0] evb_free_idx;
   output wire mnt_range_valid;
   output wire [LINE_W-1:0] mnt_range_first;
   output wire [LINE_W-1:0] mnt_range_last;
@@ -150,6 +154,7 @@ module kl_mnt_walk #(
   // Retry queue
   reg [RQ_DEPTH*RQ_ENTRY_W-1:0] rq_data_q;
   reg [RQ_W-1:0] rq_count_q;
+  reg probe_room_q;
 
   // Operation codes of this walk
   reg [OP_W-1:0] sw_op;
@@ -177,7 +182,7 @@ module kl_mnt_walk #(
   // Offer a retry when a snoop-pool tracker is free, else the next probe
   wire rq_head_valid = rq_count_q != {RQ_W{1'b0}};
   wire [RQ_ENTRY_W-1:0] rq_head = rq_data_q[0+:RQ_ENTRY_W];
-  wire probe_room = ({{(RQ_W - 3) {1'b0}}, inflight_q} + rq_count_q) < (RQ_DEPTH - 1);
+  wire probe_room = probe_room_q;
   wire offer_retry = rq_head_valid & snp_free;
   wire offer_probe = (phase_q == PH_WALK) & ~walk_end_q & ~cursor_skip & probe_room & ~offer_retry;
 
@@ -192,6 +197,11 @@ module kl_mnt_walk #(
   wire advance = (phase_q == PH_WALK) & ~walk_end_q & (take_probe | cursor_skip);
   wire result_here = pipe_mnt_valid_p4 & (pipe_mnt_src_p4 == SRC_MNT);
   wire push_retry = result_here & pipe_mnt_retry_p4;
+
+  // Count an entry as free in the cycle of its free pulse, a cycle before its
+  // busy flag drops, to keep done close to the last write response
+  wire [EVB_NUM-1:0] evb_freeing = evb_free_valid ?
+      ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << evb_free_idx) : {EVB_NUM{1'b0}};
 
   // Range walks over every set and way act only inside the range
   assign mnt_range_valid = (phase_q != PH_IDLE) & (mode_q == MODE_WAYS) &
@@ -320,7 +330,7 @@ module kl_mnt_walk #(
           end
         end
         default: begin
-          if ((evb_wait_q & evb_busy) == {EVB_NUM{1'b0}}) begin
+          if ((evb_wait_q & evb_busy & ~evb_freeing) == {EVB_NUM{1'b0}}) begin
             phase_q <= PH_IDLE;
             slice_mnt_done <= 1'b1;
           end
@@ -338,6 +348,28 @@ module kl_mnt_walk #(
     end else begin
       inflight_q <= inflight_q + {2'd0, take_probe} - {2'd0, result_here};
       accept_q   <= take_probe | take_retry;
+    end
+  end
+
+  // Keep the room test of the next cycle in a register, so that the offer
+  // does not wait for an adder. Probes in flight and queued retries move by at
+  // most one in a cycle, so the test is formed for each move and chosen by the
+  // take signals, which settle late.
+  localparam [RQ_W:0] ROOM_UP = RQ_DEPTH - 2;
+  localparam [RQ_W:0] ROOM_SAME = RQ_DEPTH - 1;
+  localparam [RQ_W:0] ROOM_DOWN = RQ_DEPTH;
+  wire [RQ_W:0] room_base = {{(RQ_W - 2) {1'b0}}, inflight_q} + {1'b0, rq_count_q} -
+      {{RQ_W{1'b0}}, result_here & ~push_retry};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_room_q <= 1'b1;
+    end else if (take_probe) begin
+      probe_room_q <= room_base < ROOM_UP;
+    end else if (take_retry) begin
+      probe_room_q <= room_base < ROOM_DOWN;
+    end else begin
+      probe_room_q <= room_base < ROOM_SAME;
     end
   end
 

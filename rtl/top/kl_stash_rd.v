@@ -26,7 +26,7 @@ module kl_stash_rd #(
     output reg          stash_rlast,
 
     // Line read offered to the issue stage, for a slice with room
-    input  wire [NUM_SLICES-1:0] sti_room,
+    input  wire [NUM_SLICES-1:0] sti_room_next,
     output wire                  str_cand_valid,
     output wire [           4:0] str_cand_slot,
     output reg  [          37:0] str_cand_line,
@@ -65,11 +65,15 @@ module kl_stash_rd #(
   wire                       rq_refused;
   reg     [   AXI_LEN_W-1:0] split_beat_q;
   wire    [ BEAT_ADDR_W-1:0] split_addr;
+  reg     [ BEAT_ADDR_W-1:0] split_next_q;
   wire                       split_two;
   wire                       split_final;
   wire                       split_go;
   wire    [      LINE_W-1:0] split_line;
-  wire    [ MSG_SLICE_W-1:0] split_slice;
+  reg                        hash_pend_q;
+  reg     [  STR_SLOT_W-1:0] hash_slot_q;
+  reg     [      LINE_W-1:0] hash_line_q;
+  wire    [ MSG_SLICE_W-1:0] hash_slice;
 
   // Slot ring, oldest at the head
   reg     [  STR_SLOT_W-1:0] head_q;
@@ -90,7 +94,9 @@ module kl_stash_rd #(
   reg     [STR_SLOT_NUM-1:0] ent_pend_q;
   reg     [      LINE_W-1:0] ent_line_q      [0:STR_SLOT_NUM-1];
   reg     [     SLICE_W-1:0] ent_slice_q     [0:STR_SLOT_NUM-1];
-  reg     [STR_SLOT_NUM-1:0] ent_room;
+  reg     [STR_SLOT_NUM-1:0] ent_room_q;
+  reg     [STR_SLOT_NUM-1:0] ent_room_next;
+  reg     [     SLICE_W-1:0] ent_slice_next  [0:STR_SLOT_NUM-1];
   wire    [STR_SLOT_NUM-1:0] cand_onehot;
 
   // Incoming data
@@ -144,17 +150,37 @@ module kl_stash_rd #(
   assign {rq_id, rq_start, rq_len, rq_wrap, rq_refused} = rq_head;
 
   // Split the head burst one line at a time into the ring
-  assign split_addr = beat_address(rq_start, rq_len[3:0], rq_wrap, split_beat_q);
+  assign split_addr = (split_beat_q == {AXI_LEN_W{1'b0}}) ? rq_start : split_next_q;
   assign split_two = !split_addr[0] && (split_beat_q != rq_len);
   assign split_final = split_two ? (split_beat_q + 1'b1 == rq_len) : (split_beat_q == rq_len);
   assign split_go = !rq_empty && (count_q != COUNT_FULL);
   assign split_line = split_addr[BEAT_ADDR_W-1:1];
 
+  // Hash each split line to its home slice in the next cycle, off the
+  // beat address adder. The line read is offered from then on.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hash_pend_q <= 1'b0;
+      hash_slot_q <= {STR_SLOT_W{1'b0}};
+    end else begin
+      hash_pend_q <= split_go && !rq_refused;
+      if (split_go) begin
+        hash_slot_q <= tail_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (split_go) begin
+      hash_line_q <= split_line;
+    end
+  end
+
   kl_hash #(
       .NUM_SLICES(NUM_SLICES)
   ) u_home (
-      .line (split_line),
-      .slice(split_slice)
+      .line (hash_line_q),
+      .slice(hash_slice)
   );
 
 
@@ -170,14 +196,34 @@ module kl_stash_rd #(
     end
   end
 
+  // Step the beat address in a register, so that only the first line of a
+  // burst reads its start
+  always @(posedge clk) begin
+    if (split_go) begin
+      split_next_q <= beat_step(split_addr, rq_len[3:0], rq_wrap, split_two);
+    end
+  end
+
   // Offer split line reads in any order, leaving out slices with no room,
-  // so that a slice that holds its queue full never blocks the others
+  // so that a slice that holds its queue full never blocks the others. The
+  // room of every slot is registered, taking the slice being hashed into it.
   always @(*) begin
     for (i = 0; i < STR_SLOT_NUM; i = i + 1) begin
-      ent_room[i] = 1'b0;
+      ent_slice_next[i] = (hash_pend_q && (hash_slot_q == i[STR_SLOT_W-1:0])) ?
+          hash_slice[SLICE_W-1:0] : ent_slice_q[i];
+      ent_room_next[i] = 1'b0;
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        ent_room[i] = ent_room[i] | (sti_room[s] && (ent_slice_q[i] == s[SLICE_W-1:0]));
+        ent_room_next[i] = ent_room_next[i] |
+            (sti_room_next[s] && (ent_slice_next[i] == s[SLICE_W-1:0]));
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_room_q <= {STR_SLOT_NUM{1'b0}};
+    end else begin
+      ent_room_q <= ent_room_next;
     end
   end
 
@@ -186,7 +232,7 @@ module kl_stash_rd #(
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (ent_pend_q & ent_room),
+      .req        (ent_pend_q & ent_room_q),
       .advance    (sti_rd_take),
       .grant      (cand_onehot),
       .grant_idx  (str_cand_slot),
@@ -203,20 +249,22 @@ module kl_stash_rd #(
     end
   end
 
-  // Mark a line read pending as it is split and clear it as it is issued
+  // Mark a line read pending once it is hashed and clear it as it is issued
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_pend_q <= {STR_SLOT_NUM{1'b0}};
     end else begin
       ent_pend_q <= (ent_pend_q & ~(cand_onehot & {STR_SLOT_NUM{sti_rd_take}})) |
-          ({{(STR_SLOT_NUM - 1) {1'b0}}, split_go && !rq_refused} << tail_q);
+          ({{(STR_SLOT_NUM - 1) {1'b0}}, hash_pend_q} << hash_slot_q);
     end
   end
 
   always @(posedge clk) begin
     if (split_go) begin
-      ent_line_q[tail_q]  <= split_line;
-      ent_slice_q[tail_q] <= split_slice[SLICE_W-1:0];
+      ent_line_q[tail_q] <= split_line;
+    end
+    if (hash_pend_q) begin
+      ent_slice_q[hash_slot_q] <= hash_slice[SLICE_W-1:0];
     end
   end
 
@@ -357,7 +405,7 @@ module kl_stash_rd #(
   // Ignore the data-flit fields the unit has no use for
   wire unused_rd = ^{
     stash_araddr[4:0],
-    split_slice,
+    hash_slice,
     stash_ddat_flit[DDAT_DATA_LSB-1:DDAT_RID_LSB+STR_SLOT_W],
     stash_ddat_flit[DDAT_OP_LSB+:DDAT_OP_W]
   };

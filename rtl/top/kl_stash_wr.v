@@ -29,7 +29,7 @@ module kl_stash_wr #(
     output reg  [  1:0] stash_bresp,
 
     // Line operation offered to the issue stage, for a slice with room
-    input  wire [NUM_SLICES-1:0] sti_room,
+    input  wire [NUM_SLICES-1:0] sti_room_next,
     output wire                  stw_cand_valid,
     output wire [           4:0] stw_cand_slot,
     output reg  [          37:0] stw_cand_line,
@@ -107,6 +107,7 @@ module kl_stash_wr #(
   wire                        wq_refused;
   reg     [    AXI_LEN_W-1:0] w_beat_q;
   wire    [  BEAT_ADDR_W-1:0] w_beat_addr;
+  reg     [  BEAT_ADDR_W-1:0] w_next_q;
   wire                        w_fire;
   wire                        w_last;
   wire                        w_seg_end;
@@ -142,7 +143,9 @@ module kl_stash_wr #(
   wire    [ STW_SLOT_NUM-1:0] slot_offer;
   wire    [ STW_SLOT_NUM-1:0] slot_skip;
   wire    [ STW_SLOT_NUM-1:0] slot_done;
-  reg     [ STW_SLOT_NUM-1:0] slot_room;
+  reg     [ STW_SLOT_NUM-1:0] slot_room_q;
+  reg     [ STW_SLOT_NUM-1:0] slot_room_next;
+  reg     [      SLICE_W-1:0] slot_slice_next          [ 0:STW_SLOT_NUM-1];
   wire    [ STW_SLOT_NUM-1:0] cand_onehot;
   wire    [   STW_SLOT_W-1:0] cand_idx;
 
@@ -223,7 +226,7 @@ module kl_stash_wr #(
   // Take a beat while a line slot is free, or drop it for a refused burst
   assign stash_wready = stash_open && !wq_empty && (wq_refused || slot_free_found);
   assign w_fire = stash_wvalid && stash_wready;
-  assign w_beat_addr = beat_address(wq_start, wq_len[3:0], wq_wrap, w_beat_q);
+  assign w_beat_addr = (w_beat_q == {AXI_LEN_W{1'b0}}) ? wq_start : w_next_q;
   assign w_last = (w_beat_q == wq_len);
   assign w_seg_end = w_last || w_beat_addr[0];
   assign w_alloc = w_fire && w_seg_end && !wq_refused;
@@ -233,6 +236,14 @@ module kl_stash_wr #(
       w_beat_q <= {AXI_LEN_W{1'b0}};
     end else if (w_fire) begin
       w_beat_q <= w_last ? {AXI_LEN_W{1'b0}} : w_beat_q + 1'b1;
+    end
+  end
+
+  // Step the beat address in a register, so that only the first beat of a
+  // burst reads its start and no adder lies between the beat and the slots
+  always @(posedge clk) begin
+    if (w_fire) begin
+      w_next_q <= beat_step(w_beat_addr, wq_len[3:0], wq_wrap, 1'b0);
     end
   end
 
@@ -273,16 +284,13 @@ module kl_stash_wr #(
       hash_slot_q <= {STW_SLOT_W{1'b0}};
     end else begin
       hash_pend_q <= w_alloc;
-      if (w_alloc) begin
-        hash_slot_q <= slot_free_idx;
-      end
+      hash_slot_q <= slot_free_idx;
     end
   end
 
+  // Load the line every cycle, which keeps it off the W handshake
   always @(posedge clk) begin
-    if (w_alloc) begin
-      hash_line_q <= line_addr;
-    end
+    hash_line_q <= line_addr;
   end
 
   kl_hash #(
@@ -378,13 +386,25 @@ module kl_stash_wr #(
   assign slot_done  = (cmp_done & slot_issued_q) | slot_skip;
 
   // Leave out lines whose slice has no room, so that a slice that holds its
-  // queue full never blocks the lines of the others
+  // queue full never blocks the lines of the others. The room of every slot
+  // is registered, taking the slice that is being hashed into it.
   always @(*) begin
     for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
-      slot_room[i] = 1'b0;
+      slot_slice_next[i] = (hash_pend_q && (hash_slot_q == i[STW_SLOT_W-1:0])) ?
+          hash_slice[SLICE_W-1:0] : slot_slice_q[i];
+      slot_room_next[i] = 1'b0;
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        slot_room[i] = slot_room[i] | (sti_room[s] && (slot_slice_q[i] == s[SLICE_W-1:0]));
+        slot_room_next[i] = slot_room_next[i] |
+            (sti_room_next[s] && (slot_slice_next[i] == s[SLICE_W-1:0]));
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_room_q <= {STW_SLOT_NUM{1'b0}};
+    end else begin
+      slot_room_q <= slot_room_next;
     end
   end
 
@@ -393,7 +413,7 @@ module kl_stash_wr #(
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (slot_offer & slot_room),
+      .req        (slot_offer & slot_room_q),
       .advance    (sti_wr_take),
       .grant      (cand_onehot),
       .grant_idx  (cand_idx),
