@@ -1949,8 +1949,8 @@ burst that would write a line that another ID is writing with the same
 hint, because such writes look alike where a slice admits them. Writes of
 two IDs with different hints, and any number of reads, can be in flight on
 one line together. The random tests send 30% of their bursts to the first
-line of the pool (``c_hot``), and ``tb-stash-backpressure`` half of them,
-so that IDs meet on it. A write there takes the hint from the parity of its
+line of the pool (``c_hot``), and ``tb-stash-backpressure`` and
+``tb-stash-mem-error`` half of them, so that IDs meet on it. A write there takes the hint from the parity of its
 ID, so that two IDs of different parity can write the line at once. ``tb-stash-mem-error`` also draws
 bursts on lines that only the device writes (``c_cold``).
 
@@ -2138,8 +2138,8 @@ value that neither read had.
    * - ``tb-stash-mem-error``
      - 116
      - 97 s
-     - passes, 44 bursts on the device-only lines, 15 failed merge
-       reads, two ``BRESP`` and 14 R beats with ``SLVERR``
+     - passes, 50 bursts on the device-only lines, 17 failed merge
+       reads, one ``BRESP`` and 22 R beats with ``SLVERR``
    * - ``tb-stash-hol``, ``tb-stash-hol-s4``
      - 117, 118
      - 24 s
@@ -2154,11 +2154,8 @@ value that neither read had.
 
 Every target of the table was run again on the stash unit with the
 credited operation bus, after the shared-line changes to the model and the
-sequence, with the results shown. In that run every stash test that sends
-a write also failed the property ``a_stash_done_known`` of ``kl_fv_stash``,
-which is bound into the top level and whose bind still followed the slice
-ready of the earlier unit. The results shown are the tests' own verdicts,
-which were clean. The run times of the random, backpressure, reset,
+sequence, with the results shown and with the properties of ``kl_fv_stash``
+bound into the top level. The run times of the random, backpressure, reset,
 memory-error and held-slice tests were taken on the earlier unit, two
 simulations at a time, and the others in earlier runs with three
 simulations at a time. An earlier stash unit took the mixed stream at

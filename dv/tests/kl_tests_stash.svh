@@ -748,6 +748,7 @@ class kl_test_stash_mem_error extends kl_test_stash_random;
   // Add lines that only the device writes, half of them unreadable in memory
   virtual function void configure_device();
     seq.full_pct = 30;
+    seq.hot_pct = 50;
     seq.cold_first = seq.lines.size();
     seq.cold_pct = 25;
     foreach (env.mems[s]) begin
