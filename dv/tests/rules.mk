@@ -92,11 +92,6 @@ tb-vl: $(VL_TB_TARGETS)
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# Fails its own coverage check on a known issue listed in the README: with
-# the stash unit's issue timing its traffic admits no write of a line beside
-# a write of another ID
-KNOWN_FAIL_TARGETS += tb-stash-mem-error
-
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \
