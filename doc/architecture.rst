@@ -50,7 +50,10 @@ A slice contains these units.
        rules
    * - ``kl_pipe``
      - Lookup pipeline P1 to P5: tracker and eviction-buffer compare, tag
-       compare, error check, hit or miss, action decision, tag writes
+       compare, error check, hit or miss, action decision, tag writes.
+       ``kl_pipe_hit`` and ``kl_pipe_mnt`` form the P3 actions of core and
+       of maintenance lookups, ``kl_pipe_res`` holds the P4 registers and
+       the result, and ``kl_pipe_line`` rebuilds line addresses
    * - ``kl_tag``
      - Tag and directory array, replacement-state array, per-bank write
        queues, initialization sweep
@@ -73,7 +76,11 @@ A slice contains these units.
        array and the eviction buffer, and the completion flits
    * - ``kl_trk``
      - 64 trackers with their line buffers, chains, waits and every
-       transaction flow
+       transaction flow. ``kl_trk_table`` holds the entries and chains,
+       ``kl_trk_start`` decodes the flow start of a result once for all
+       entries, ``kl_trk_flow``, ``kl_trk_step`` and ``kl_trk_fin`` run the
+       flows, ``kl_trk_req`` drives the request ports and ``kl_trk_err``
+       returns occupancy and logs errors
    * - ``kl_snp``
      - Snoop jobs, one snoop per cycle, response collection
    * - ``kl_evb``
