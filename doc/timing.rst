@@ -1415,3 +1415,43 @@ tracker changes above failed at the P3 tag compare of ``kl_pipe`` and its
 P4 range flag instead. The slice therefore does not meet the report yet,
 and the selector counters, the retry queue and the P2 set path into the tag
 compare are the pipeline's part of what is left.
+
+Slice after every merge
+-----------------------
+
+The last ``make synth-slice`` was run on the RTL with the tracker, pipeline,
+data-array, maintenance and credited stash changes all merged. Its estimate
+meets the clock with 10 ps to spare and its netlist report fails by 83 ps,
+so the target fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 452,776
+   * - Registers
+     - 87,776
+   * - Area (um2)
+     - 223,372
+   * - Worst slack, estimate (ps)
+     - +10
+   * - Worst slack, report (ps)
+     - -83
+   * - Total negative slack, report (ps)
+     - -18,292
+   * - Failing endpoints
+     - 433
+   * - CPU time
+     - 177 s, 4 threads, 1.6 GB
+
+432 of the failing endpoints start at the snoop-response input
+``fab_ursp_flit`` and end in the masks of cores to keep of the snoop jobs in
+``kl_snp``. The remaining one runs from the P2 set into the P3 tag compare
+of ``kl_pipe``. None lies in the trackers, ``kl_qos``, ``kl_repl``,
+``kl_mnt_walk`` or ``kl_data``, where the runs above failed, which again
+shows the report moving by about 100 ps between runs. Registering the
+snoop response before its decode in ``kl_snp`` would take the input off
+these paths, at a cycle of snoop latency; it has not been done.
