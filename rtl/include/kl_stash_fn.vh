@@ -31,3 +31,16 @@ function [BEAT_ADDR_W-1:0] beat_step;
     end
   end
 endfunction
+
+// Room flag of the slice that a slot is bound for
+function slice_room;
+  input [NUM_SLICES-1:0] room;
+  input [SLICE_W-1:0] slice;
+  integer n;
+  begin
+    slice_room = 1'b0;
+    for (n = 0; n < NUM_SLICES; n = n + 1) begin
+      slice_room = slice_room | (room[n] && (slice == n[SLICE_W-1:0]));
+    end
+  end
+endfunction

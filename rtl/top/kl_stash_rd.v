@@ -49,7 +49,6 @@ module kl_stash_rd #(
   localparam [COUNT_W-1:0] COUNT_FULL = STR_SLOT_NUM;
 
   integer                    i;
-  integer                    s;
 
   // Read bursts waiting to be split
   wire                       ar_refused;
@@ -211,11 +210,7 @@ module kl_stash_rd #(
     for (i = 0; i < STR_SLOT_NUM; i = i + 1) begin
       ent_slice_next[i] = (hash_pend_q && (hash_slot_q == i[STR_SLOT_W-1:0])) ?
           hash_slice[SLICE_W-1:0] : ent_slice_q[i];
-      ent_room_next[i] = 1'b0;
-      for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        ent_room_next[i] = ent_room_next[i] |
-            (sti_room_next[s] && (ent_slice_next[i] == s[SLICE_W-1:0]));
-      end
+      ent_room_next[i] = slice_room(sti_room_next, ent_slice_next[i]);
     end
   end
 

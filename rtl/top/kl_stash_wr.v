@@ -392,11 +392,7 @@ module kl_stash_wr #(
     for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
       slot_slice_next[i] = (hash_pend_q && (hash_slot_q == i[STW_SLOT_W-1:0])) ?
           hash_slice[SLICE_W-1:0] : slot_slice_q[i];
-      slot_room_next[i] = 1'b0;
-      for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        slot_room_next[i] = slot_room_next[i] |
-            (sti_room_next[s] && (slot_slice_next[i] == s[SLICE_W-1:0]));
-      end
+      slot_room_next[i] = slice_room(sti_room_next, slot_slice_next[i]);
     end
   end
 
