@@ -14,5 +14,6 @@ kl_probe_if.sv
 kl_fault_if.sv
 kl_tb_pkg.sv
 kl_tag_fault.sv
+kl_cov.sv
 ../tests/kl_test_pkg.sv
 kl_tb.sv

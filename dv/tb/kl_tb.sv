@@ -286,6 +286,11 @@ module kl_tb #(
       .irq             (irq)
   );
 
+  // Functional coverage of the test plan
+  kl_cov_pkg::kl_cov cov;
+
+  final if (cov != null) cov.report();
+
   // Build the environment and run the selected test
   initial begin
     kl_env env;
@@ -308,8 +313,17 @@ module kl_tb #(
     end
     $display("[TB] test %s, %0d slices, %0d sets, %0d ways, %0d cores", name, NUM_SLICES, NUM_SETS,
              NUM_WAYS, NUM_CORES);
+    cov = new(env);
+
+    // Sample coverage one unit before the models, so that it sees the
+    // model state from before this cycle's updates
     fork
       env.run();
+      forever begin
+        @(posedge clk);
+        #(SAMPLE_DELAY - 1);
+        cov.sample(env.cyc + 1);
+      end
     join_none
     test.run(env);
     env.finish();
