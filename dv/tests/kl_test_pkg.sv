@@ -23,6 +23,8 @@ package kl_test_pkg;
   `include "kl_tests_mnt.svh"
   `include "kl_tests_stash_slice.svh"
   `include "kl_tests_mnt_smoke.svh"
+  `include "kl_tests_miss.svh"
+  `include "kl_tests_cover.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -114,6 +116,38 @@ package kl_test_pkg;
       end
       "evict_throughput": begin
         kl_test_evict_throughput t = new();
+        test = t;
+      end
+      "dir_states": begin
+        kl_test_dir_states t = new();
+        test = t;
+      end
+      "errlog_kinds": begin
+        kl_test_errlog_kinds t = new();
+        test = t;
+      end
+      "proto_slice_id": begin
+        kl_test_proto_slice_id t = new();
+        test = t;
+      end
+      "miss_fwd_victim": begin
+        kl_test_miss_fwd_victim t = new();
+        test = t;
+      end
+      "miss_retire_gap": begin
+        kl_test_miss_retire_gap t = new();
+        test = t;
+      end
+      "miss_backinv_retire": begin
+        kl_test_miss_backinv_retire t = new();
+        test = t;
+      end
+      "miss_pool_full": begin
+        kl_test_miss_pool_full t = new();
+        test = t;
+      end
+      "miss_fwd_bound": begin
+        kl_test_miss_fwd_bound t = new();
         test = t;
       end
       "loop_trace": begin

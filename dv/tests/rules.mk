@@ -51,7 +51,15 @@ TB_TESTS := \
   tb-mnt-smoke-s4:mnt_smoke:4:64:8:8:2 \
   tb-scrub-smoke:scrub_smoke:1:64:8:4:1 \
   tb-mnt-traffic:mnt_traffic:2:64:8:8:5 \
-  tb-mnt-flush-slice:mnt_flush_slice:1:256:16:16:1
+  tb-mnt-flush-slice:mnt_flush_slice:1:256:16:16:1 \
+  tb-miss-fwd-victim:miss_fwd_victim:1:64:8:4:1 \
+  tb-miss-retire-gap:miss_retire_gap:1:64:8:4:1 \
+  tb-miss-backinv-retire:miss_backinv_retire:1:64:8:4:1 \
+  tb-miss-pool-full:miss_pool_full:1:64:8:4:1 \
+  tb-miss-fwd-bound:miss_fwd_bound:2:64:8:4:1 \
+  tb-dir-states:dir_states:1:64:8:4:1 \
+  tb-errlog-kinds:errlog_kinds:2:64:8:4:1 \
+  tb-proto-slice-id:proto_slice_id:2:64:8:4:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 # Give the trace recipe by its full path, so a build folder anywhere finds it
@@ -91,6 +99,14 @@ tb-vl: $(VL_TB_TARGETS)
 # Below the requirements' one miss every two cycles per slice: 52 general
 # trackers over a miss lifetime of about 158 cycles carry about 0.33
 KNOWN_FAIL_TARGETS += tb-miss-throughput
+
+# The first DATA beat of a fill leaves 12 cycles after its first R beat, over
+# the 4-cycle forwarding bound, until fills are forwarded beat by beat
+KNOWN_FAIL_TARGETS += tb-miss-fwd-bound
+
+# An RSP up flit naming slice NUM_SLICES is logged as an unexpected COMP_ACK
+# (kind 2) instead of a bad slice ID (kind 5)
+KNOWN_FAIL_TARGETS += tb-proto-slice-id
 
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
