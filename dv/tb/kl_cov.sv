@@ -570,7 +570,7 @@ package kl_cov_pkg;
                 "stash write hint %0d partial %0d resident %0d", t.dev.hint, !t.dev.full(), resident
                 ));
         else count($sformatf("stash read resident %0d", resident));
-        if (t.dev.write && !resident && !t.dev.hint) write_origin[s.id][t.line] = WRITE_DEV;
+        if (t.dev.write) write_origin[s.id][t.line] = WRITE_DEV;
         if (t.dev.write && kind == int'(RES_MISS)) begin
           cg_stash_class.sample(t.cls);
           count($sformatf("stash class %s", (t.cls == 0) ? "reset" : "other"));

@@ -126,6 +126,10 @@ package kl_test_pkg;
         kl_test_errlog_kinds t = new();
         test = t;
       end
+      "quota_classes": begin
+        kl_test_quota_classes t = new();
+        test = t;
+      end
       "proto_slice_id": begin
         kl_test_proto_slice_id t = new();
         test = t;

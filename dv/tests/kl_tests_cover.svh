@@ -277,3 +277,63 @@ class kl_test_proto_slice_id extends kl_test_errlog_kinds;
     check_served();
   endtask
 endclass
+
+// Every class at its tracker quota, and a quota lowered below the trackers in use
+class kl_test_quota_classes extends kl_test_base;
+  virtual task run(kl_env env);
+    longint lines[$];
+    int peak;
+    int in_use;
+    longint start_cyc;
+    super.run(env);
+    env.sb.set_env_limits(400, 64, 16);
+    foreach (env.mems[s]) env.mems[s].cfg.rd_latency = 200;
+    for (int cls = 0; cls < KL_NUM_CLASSES; cls++) begin
+      lines.delete();
+      for (int i = 0; i < 4; i++)
+      lines.push_back(env.amap.make_line(0, (4 * cls + i) % env.num_sets, 'hC00 + 4 * cls + i));
+      set_quota(cls, 2);
+      note($sformatf("class %0d sends four misses under a quota of 2", cls));
+      foreach (lines[i]) env.cores[0].issue(REQ_RD_SHARED, lines[i], cls);
+
+      // Two trackers in flight, then the quota drops to 1 for every fourth class
+      peak = 0;
+      start_cyc = env.cyc;
+      while (!env.hung && env.cyc - start_cyc < 150) begin
+        in_use = class_in_use(cls);
+        if (in_use > peak) peak = in_use;
+        if (peak == 2) break;
+        env.wait_cycles(1);
+      end
+      if (peak != 2) fail($sformatf("class %0d never held 2 general trackers", cls));
+      if (cls % 4 == 3) begin
+        set_quota(cls, 1);
+        if (class_in_use(cls) != 2)
+          fail($sformatf("class %0d lost a tracker when its quota was lowered", cls));
+      end
+
+      // The quota holds until every miss is served
+      start_cyc = env.cyc;
+      while (!env.hung && !env.cores[0].idle()) begin
+        in_use = class_in_use(cls);
+        if (in_use > 2)
+          fail($sformatf("class %0d holds %0d trackers under a quota of 2", cls, in_use));
+        if (env.cyc - start_cyc > 5000) begin
+          fail($sformatf("misses of class %0d not served within 5000 cycles", cls));
+          break;
+        end
+        env.wait_cycles(1);
+      end
+      set_quota(cls, QUOTA_RESET);
+      foreach (lines[i]) env.cores[0].drop(lines[i]);
+    end
+  endtask
+
+  function int class_in_use(int cls);
+    int n;
+    n = 0;
+    for (int t = 0; t < TRK_GEN_NUM; t++)
+    if (env.sb.slices[0].trk[t].state != KL_TS_IDLE && env.sb.slices[0].trk[t].cls == cls) n++;
+    return n;
+  endfunction
+endclass

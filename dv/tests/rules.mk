@@ -59,7 +59,8 @@ TB_TESTS := \
   tb-miss-fwd-bound:miss_fwd_bound:2:64:8:4:1 \
   tb-dir-states:dir_states:1:64:8:4:1 \
   tb-errlog-kinds:errlog_kinds:2:64:8:4:1 \
-  tb-proto-slice-id:proto_slice_id:2:64:8:4:1
+  tb-proto-slice-id:proto_slice_id:2:64:8:4:1 \
+  tb-quota-classes:quota_classes:1:64:8:4:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 # Give the trace recipe by its full path, so a build folder anywhere finds it
