@@ -195,6 +195,41 @@ Functions
        dirty-victim traffic), ``tb-scrub-smoke`` (correction and logging)
        and ``tb-mnt-flush-slice`` (its own flush figure), each with its own
        checks and the scoreboard
+   * - A fill forwarded to its requester while the write of its dirty
+       victim (dirty in the array or held M by a core) still waits for its
+       response
+     - ``tb-miss-fwd-victim``, which holds the victim's write response and
+       fails unless all four fills reach their cores before it is released
+   * - A request for a line in the cycles right after its tracker's
+       ``COMP_ACK``, while the tracker's final directory write may still be
+       queued: reads and ``RD_UNIQUE`` from another core, and a
+       ``WRITEBACK`` or ``EVICT`` from the same core
+     - ``tb-miss-retire-gap`` sweeps the second request from 0 to 8 cycles
+       after the ``COMP_ACK`` and fails unless one lookup is admitted in the
+       cycle after the first tracker retires
+   * - A back-invalidation of a line whose own tracker is retiring, the line
+       held E or M
+     - ``tb-miss-backinv-retire`` (gaps of 0 to 5 cycles after the
+       ``COMP_ACK``)
+   * - Write-backs and a range clean complete while all 52 general
+       trackers hold misses
+     - ``tb-miss-pool-full``, which fails unless the write-backs and the
+       clean finish while the general pool is still full
+   * - First ``DATA`` beat of a fill at most 4 cycles after its first R beat
+       at the slice's memory port, with data-out idle
+     - ``tb-miss-fwd-bound`` (16 misses over 2 slices, the worst case is
+       printed). A known failure until fills are forwarded beat by beat
+   * - Every class held at its tracker quota, and a quota lowered below the
+       trackers a class has in use
+     - ``tb-quota-classes``
+   * - Unexpected core messages of every kind logged as ``ERR_PROTOCOL``
+       with their kind and core, dropped with their credits returned, and a
+       clean and invalidate whose memory write is refused
+     - ``tb-errlog-kinds``, and ``tb-proto-slice-id`` for a flit that names
+       a slice outside the build (a known failure)
+   * - Reads, an upgrade and an evict that find the requester alone in the
+       core-valid vector
+     - ``tb-dir-states``
    * - Maintenance completion: done after every write owed at the last
        retirement, not waiting for later writes, and within 4 cycles of the
        finish
@@ -392,3 +427,113 @@ requires of it, because the point then shows a hole in the test.
 
 The other points (``result NOALLOC_MISS``, snoops of each type in each core
 state) are printed for information.
+
+Covergroups
+~~~~~~~~~~~
+
+The cover points below are covergroups of the class ``kl_cov``
+(``dv/tb/kl_cov.sv``), which every top-level test samples once per cycle,
+one time unit before the models. A sample therefore sees the reference
+model as it stood when the block judged the event. The class reads only the
+probe interfaces, the core, memory, APB and stash ports, the core models and
+the scoreboard. Build with ``--coverage-user`` (``COVERAGE=1``) to get the
+bins in Verilator's coverage database. Both simulators also print a
+``[CG]`` line per bin reached at the end of a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Covergroup
+     - Bins
+     - Reached by
+   * - ``cg_dir``
+     - Core opcode against the directory state of its line when the lookup
+       result is judged: not resident, in the eviction buffer, held by
+       another tracker, valid with no holder (clean or dirty), the requester
+       as the only sharer, other sharers, the requester exclusive, another
+       core exclusive. 37 pairs, listed below
+     - ``tb-random``, ``tb-mem-error``, ``tb-backpressure`` and
+       ``tb-random-s1`` for most pairs, with the exceptions listed below
+   * - ``cg_race``
+     - One bin per case of Same-address and same-resource outcomes in the
+       specification: several cores on one line, lines of one set, answers
+       out of request order, snoops of several lines at one core,
+       ``WRITEBACK`` or ``EVICT`` crossing a snoop, an ``UPGRADE`` that lost
+       its copy, a back-invalidation meeting an ``UPGRADE``, a line in the
+       eviction buffer, a stash write or device read meeting core copies,
+       maintenance meeting an in-flight tracker, set/way maintenance or
+       scrub of an owned way, a hit outside a shrunk mask, a quota lowered
+       below the trackers in use, an epoch end during a fill, no candidate
+       way, a counter read while trackers work
+     - ``tb-random`` and ``tb-backpressure`` for the core races,
+       ``tb-stash-random-s2`` for the stash races, ``tb-mnt-inv-dirty`` and
+       ``tb-mnt-flush-cycles`` for maintenance, ``tb-narrow-random`` and
+       ``tb-mask-shrink`` for masks, ``tb-quota-classes`` for the lowered
+       quota, ``tb-apb`` for the counter read
+   * - ``cg_corner``
+     - The five corner cases of the requirements
+     - ``tb-backinv-upgrade`` and ``tb-narrow-random``, ``tb-random`` and
+       ``tb-mem-error`` (epoch end while a leader set waits for its fill),
+       ``tb-mask-shrink``, ``tb-ded-dirty-victim``,
+       ``tb-mnt-range-inflight``
+   * - ``cg_error``
+     - Error types 1 to 8 as a rise of their counter in the log, and where
+       the error was met: fill, merge and device reads, victim, maintenance
+       and device writes, hits by cores and by the device, dirty victims,
+       maintenance flushes, replayed tag lookups and scrub
+     - ``tb-tag-lookup``, ``tb-scrub-tag``, ``tb-scrub-ecc``,
+       ``tb-ded-hit``, ``tb-ded-dirty-victim``, ``tb-mnt-ded-flush``,
+       ``tb-stash-poison``, ``tb-mem-error``, ``tb-stash-mem-error``,
+       ``tb-stash-merge-fail``, ``tb-errlog-kinds``
+   * - ``cg_protocol``
+     - The five kinds of unexpected core message, from ``SREG_ERR_INFO``
+     - ``tb-errlog-kinds`` for kinds 1 to 4. Kind 5 (slice ID) is reached
+       only by ``tb-proto-slice-id``, a known failure
+   * - ``cg_mnt``
+     - Each operation against each scope, as accepted starts
+     - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-ded-flush``,
+       ``tb-mnt-all-random``, ``tb-mnt-range-inflight``
+   * - ``cg_scrub``
+     - A scrub step that reads a valid line without a planted error, a
+       corrected line and a double-bit error
+     - ``tb-scrub-tag`` (clean), ``tb-scrub-ecc``
+   * - ``cg_stash``, ``cg_stash_class``
+     - Writes with and without the hint, whole and partial, resident and
+       not, device reads that hit and miss, and allocations into class 0 and
+       into another class
+     - ``tb-stash-random-s2``, ``tb-stash-noalloc``, ``tb-stash-hol``,
+       ``tb-stash-one-way``, ``tb-stash-bad-burst`` (class 0)
+   * - ``cg_pool``, ``cg_quota``
+     - General, write-back and snoop-driven pool full in one slice. Each of
+       the 16 classes at its quota, at the reset quota and at a lowered one
+     - ``tb-miss-pool-full``, ``tb-evict-throughput``,
+       ``tb-mnt-flush-cycles``, ``tb-mnt-all-random``,
+       ``tb-quota-classes``
+
+The pairs of ``cg_dir`` are the nine states for ``RD_SHARED`` and
+``RD_UNIQUE``, and these for the other opcodes:
+
+* ``UPGRADE``: not resident, busy, dirty with no holder, the requester as
+  the only sharer, other sharers, another core exclusive
+* ``WRITEBACK``: not resident, in the eviction buffer, busy, other sharers,
+  the requester exclusive, another core exclusive
+* ``EVICT``: not resident, busy, dirty with no holder, the requester as the
+  only sharer, other sharers, the requester exclusive, another core
+  exclusive
+
+The requester alone in the vector is reached by ``tb-dir-states`` for
+reads, dirty lines with no holder by ``tb-stash-random-s2`` for
+``UPGRADE`` and ``EVICT``. The other pairs have no bin. An ``UPGRADE`` is
+sent from S, so the directory never records its requester as exclusive,
+and a ``WRITEBACK`` is sent from M, so its requester is never the only
+sharer. An ``UPGRADE`` or ``EVICT`` meeting a line in the eviction buffer,
+an ``UPGRADE`` or ``EVICT`` finding a clean line with no holder, and a
+``WRITEBACK`` finding no holder need a snoop, a victim or a device read to
+cross the request in a window of a few cycles. The random tests reached
+some of them a few times, which a change of timing can undo, and no test
+aims at them.
+
+A parity error in the replacement state (type 9) cannot be planted through
+the ports, so it has no bin here. The unit test ``repl-w8-parity`` plants
+it.

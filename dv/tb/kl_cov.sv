@@ -469,7 +469,10 @@ package kl_cov_pkg;
         op = walk_op[slice].pop_front();
         set = walk_set[slice].pop_front();
         index = set * num_ways + vif.walk_res_way;
-        if (vif.walk_res_act == 2'd2 && is_mnt_line_op(op)) hit_race(RACE_MNT_INFLIGHT);
+        if (vif.walk_res_act == 2'd2 && op != int'(OP_SCRUB) && (is_mnt_line_op(
+                op
+            ) || mnt_scope == MNT_SCOPE_RANGE))
+          hit_race(RACE_MNT_INFLIGHT);
         else if (vif.walk_res_act == 2'd2) hit_race(RACE_SETWAY_OWNED);
         else if (op == int'(OP_SCRUB) && s.dir_state[index] == int'(ST_VALID) &&
                  !sb.poisoned.exists(
