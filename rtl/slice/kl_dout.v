@@ -80,8 +80,6 @@ module kl_dout #(
   // Counts and entry state
   reg     [      CNT_W-1:0] reserved_q;
   reg     [      CNT_W-1:0] used_q;
-  reg                       trk_wait_q;
-  reg                       d4_core_next_q;
   reg     [     RB_NUM-1:0] valid_q;
   reg     [     RB_NUM-1:0] hit_q;
   reg     [DOUT_DEST_W-1:0] dest_q           [  0:RB_NUM-1];
@@ -101,12 +99,13 @@ module kl_dout #(
   reg     [      TRK_W-1:0] cur_trk_q;
   reg     [FILL_SKIP_W-1:0] fill_skip_q;
 
-  wire    [      CNT_W-1:0] free_cnt;
   wire    [      CNT_W-1:0] reserved_next;
   wire    [      CNT_W-1:0] used_next;
   wire                      trk_wait_next;
   wire    [      CNT_W-1:0] free_next;
   reg                       rb_avail_q;
+  reg                       trk_ready_q;
+  wire                      trk_ready_next;
   wire                      d4_core;
   wire                      trk_write;
   wire                      write;
@@ -133,15 +132,16 @@ module kl_dout #(
   wire                      pre_core;
   wire    [DOUT_DEST_W-1:0] pre_dest;
   wire    [     RB_NUM-1:0] dest_match       [0:NUM_DEST-1];
-  wire    [     RB_NUM-1:0] next_match       [0:NUM_DEST-1];
   wire                      unused_tags;
   wire    [   NUM_DEST-1:0] req_next;
   reg     [     RB_NUM-1:0] sel_first;
-  wire    [     RB_NUM-1:0] wr_here;
-  wire    [     RB_NUM-1:0] valid_stay;
-  wire    [     RB_NUM-1:0] pref_stay;
-  wire    [     RB_NUM-1:0] older_stay       [  0:RB_NUM-1];
-  wire    [DOUT_DEST_W-1:0] dest_stay        [  0:RB_NUM-1];
+  wire    [DOUT_DEST_W-1:0] wr_dest;
+  wire                      wr_pref;
+  wire    [     RB_NUM-1:0] pref_old;
+  wire    [   NUM_DEST-1:0] wr_to_dest;
+  wire    [   NUM_DEST-1:0] has_pref;
+  wire    [   NUM_DEST-1:0] head_take_wr;
+  wire    [     RB_NUM-1:0] head_old         [0:NUM_DEST-1];
   wire    [   NUM_DEST-1:0] has_line_next;
   wire    [   NUM_DEST-1:0] has_pref_next;
   wire    [     RB_NUM-1:0] head_next        [0:NUM_DEST-1];
@@ -159,9 +159,6 @@ module kl_dout #(
   integer                   k;
   integer                   n;
 
-  // Count entries neither reserved nor holding a line
-  assign free_cnt = RB_SIZE - reserved_q - used_q;
-
   // Hold off new reads while a tracker line waits for room. The flag is
   // formed from the counts of the next cycle and registered, because
   // ingress and the tracker arbiters read it early in their cycle.
@@ -173,9 +170,12 @@ module kl_dout #(
   assign free_next = RB_SIZE - reserved_next - used_next;
   assign dout_rb_avail = rb_avail_q;
 
-  // Take a tracker line only into an unreserved entry and a free write port
-  assign dout_trk_ready = !d4_core_next_q &&
-      ((free_cnt >= CNT_TWO) || ((free_cnt >= CNT_ONE) && trk_wait_q));
+  // Take a tracker line only into an unreserved entry and a free write port.
+  // The ready is formed from the counts of the next cycle and registered,
+  // because the tracker write selects the line choice of every destination.
+  assign trk_ready_next = !pre_core &&
+      ((free_next >= CNT_TWO) || ((free_next >= CNT_ONE) && trk_wait_next));
+  assign dout_trk_ready = trk_ready_q;
 
   assign d4_core = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
   assign trk_write = trk_dout_valid && dout_trk_ready;
@@ -218,6 +218,10 @@ module kl_dout #(
   // Prefer hit lines, or fill lines once they have waited long enough
   assign fill_mode = (fill_skip_q == FILL_LIMIT);
 
+  assign wr_dest   = wr_tag[DT_DEST_LSB+:DOUT_DEST_W];
+  assign wr_pref   = fill_mode ^ wr_tag[DT_HIT_BIT];
+  assign pref_old  = {RB_NUM{fill_mode}} ^ hit_q;
+
   genvar d;
   genvar e;
 
@@ -225,14 +229,14 @@ module kl_dout #(
     for (d = 0; d < NUM_DEST; d = d + 1) begin : g_dest
       for (e = 0; e < RB_NUM; e = e + 1) begin : g_entry
         assign dest_match[d][e] = valid_q[e] && (dest_q[e] == d);
-        assign next_match[d][e] = write && wr_onehot[e] ? (wr_tag[DT_DEST_LSB+:DOUT_DEST_W] == d) :
-            (valid_next[e] && (dest_q[e] == d));
       end
 
       assign has_line[d] = |dest_match[d];
+      assign wr_to_dest[d] = write && (wr_dest == d);
 
       // Post a request a cycle ahead of a D4 line, so the grant meets it
-      assign req_next[d] = (|next_match[d]) || (pre_core && (pre_dest == d));
+      assign req_next[d] = (|(dest_match[d] & ~free_onehot)) || wr_to_dest[d] ||
+          (pre_core && (pre_dest == d));
     end
   endgenerate
 
@@ -240,27 +244,26 @@ module kl_dout #(
   // they will stand when no line leaves this cycle. A line leaving now puts
   // beat 1 on the port next cycle, when no grant is taken, so the choice is
   // never used stale, and the grant only picks among registered choices.
+  //
+  // The choice is made among the waiting lines alone, and the line written
+  // this cycle only replaces it. The new line is the youngest, so it heads
+  // its destination only when it is the sole line there, or the sole
+  // preferred one. This keeps the late write strobe off the age compares.
   generate
-    for (e = 0; e < RB_NUM; e = e + 1) begin : g_stay
-      assign wr_here[e] = write && wr_onehot[e];
-      assign valid_stay[e] = valid_q[e] || wr_here[e];
-      assign dest_stay[e] = wr_here[e] ? wr_tag[DT_DEST_LSB+:DOUT_DEST_W] : dest_q[e];
-      assign pref_stay[e] = fill_mode ^ (wr_here[e] ? wr_tag[DT_HIT_BIT] : hit_q[e]);
-      assign older_stay[e] = wr_here[e] ? valid_q : (older_q[e] & ~(write ? wr_onehot : {RB_NUM{1'b0}}));
-    end
-
     for (d = 0; d < NUM_DEST; d = d + 1) begin : g_head
-      wire [RB_NUM-1:0] stay_match;
       wire [RB_NUM-1:0] head_cand;
 
       for (e = 0; e < RB_NUM; e = e + 1) begin : g_entry
-        assign stay_match[e]   = valid_stay[e] && (dest_stay[e] == d);
-        assign head_next[d][e] = head_cand[e] && !(|(head_cand & older_stay[e]));
+        assign head_old[d][e] = head_cand[e] && !(|(head_cand & older_q[e]));
       end
 
-      assign has_line_next[d] = |stay_match;
-      assign has_pref_next[d] = |(stay_match & pref_stay);
-      assign head_cand = stay_match & (has_pref_next[d] ? pref_stay : {RB_NUM{1'b1}});
+      assign has_pref[d] = |(dest_match[d] & pref_old);
+      assign head_cand = dest_match[d] & (has_pref[d] ? pref_old : {RB_NUM{1'b1}});
+
+      assign head_take_wr[d] = wr_to_dest[d] && (!has_line[d] || (!has_pref[d] && wr_pref));
+      assign head_next[d] = head_take_wr[d] ? wr_onehot : head_old[d];
+      assign has_line_next[d] = has_line[d] || wr_to_dest[d];
+      assign has_pref_next[d] = has_pref[d] || (wr_to_dest[d] && wr_pref);
     end
   endgenerate
 
@@ -351,9 +354,8 @@ module kl_dout #(
     if (!rst_n) begin
       reserved_q <= {CNT_W{1'b0}};
       used_q <= {CNT_W{1'b0}};
-      trk_wait_q <= 1'b0;
       rb_avail_q <= 1'b1;
-      d4_core_next_q <= 1'b0;
+      trk_ready_q <= 1'b1;
       valid_q <= {RB_NUM{1'b0}};
       beat1_q <= 1'b0;
       fill_skip_q <= {FILL_SKIP_W{1'b0}};
@@ -364,9 +366,8 @@ module kl_dout #(
     end else begin
       reserved_q <= reserved_next;
       used_q <= used_next;
-      trk_wait_q <= trk_wait_next;
       rb_avail_q <= (free_next >= CNT_ONE) && !trk_wait_next;
-      d4_core_next_q <= pre_core;
+      trk_ready_q <= trk_ready_next;
       valid_q <= valid_next;
       beat1_q <= accept;
       if (accept) begin
