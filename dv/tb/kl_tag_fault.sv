@@ -36,19 +36,31 @@ module kl_tag_fault #(
   generate
     for (gb = 0; gb < TAG_BANKS; gb++) begin : g_bank
       for (gc = 0; gc < TAG_COLS; gc++) begin : g_col
+        // Act only on a request number not yet served. Verilator runs a
+        // block under a change control once at time 0 with no change, which
+        // would stick bit 0 of set 0 way 0 for the whole test.
+        int flip_done = 0;
+        int stick_done = 0;
+
         if (ROWS <= 32) begin : g_tile32
           always @(fault.flip_req)
-          if (fault.bank == gb && fault.pos / TILE_W == gc) begin
-            kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W] ^= 1'b1;
-            fault.flipped++;
+          if (fault.flip_req != flip_done) begin
+            flip_done = fault.flip_req;
+            if (fault.bank == gb && fault.pos / TILE_W == gc) begin
+              kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W] ^= 1'b1;
+              fault.flipped++;
+            end
           end
 
           // A stuck bit holds the inverse of the value it had when it stuck
           always @(fault.stick_req)
-          if (fault.bank == gb && fault.pos / TILE_W == gc) begin
-            fault.stuck_value = ~kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W];
-            fault.stuck = 1;
-            fault.flipped++;
+          if (fault.stick_req != stick_done) begin
+            stick_done = fault.stick_req;
+            if (fault.bank == gb && fault.pos / TILE_W == gc) begin
+              fault.stuck_value = ~kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W];
+              fault.stuck = 1;
+              fault.flipped++;
+            end
           end
 
           // Force it between edges, after any write of the row
@@ -57,17 +69,23 @@ module kl_tag_fault #(
             kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_32x46.u_macro.mem[fault.row][fault.pos % TILE_W] = fault.stuck_value;
         end else if (ROWS <= 64) begin : g_tile64
           always @(fault.flip_req)
-          if (fault.bank == gb && fault.pos / TILE_W == gc) begin
-            kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[fault.row][fault.pos % TILE_W] ^= 1'b1;
-            fault.flipped++;
+          if (fault.flip_req != flip_done) begin
+            flip_done = fault.flip_req;
+            if (fault.bank == gb && fault.pos / TILE_W == gc) begin
+              kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[fault.row][fault.pos % TILE_W] ^= 1'b1;
+              fault.flipped++;
+            end
           end
 
           // A stuck bit holds the inverse of the value it had when it stuck
           always @(fault.stick_req)
-          if (fault.bank == gb && fault.pos / TILE_W == gc) begin
-            fault.stuck_value = ~kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[fault.row][fault.pos % TILE_W];
-            fault.stuck = 1;
-            fault.flipped++;
+          if (fault.stick_req != stick_done) begin
+            stick_done = fault.stick_req;
+            if (fault.bank == gb && fault.pos / TILE_W == gc) begin
+              fault.stuck_value = ~kl_tb.dut.g_slice[0].u_slice.u_tag.g_bank[gb].u_bank.u_tag_ram.g_one_row.g_col[gc].u_tile.g_64x64.u_macro.mem[fault.row][fault.pos % TILE_W];
+              fault.stuck = 1;
+              fault.flipped++;
+            end
           end
 
           // Force it between edges, after any write of the row
