@@ -23,4 +23,5 @@
 ../../checkers/kl_chk_snp.sv
 kl_trk_tb_if.sv
 kl_trk_tb_pkg.sv
+kl_trk_tb_dut.sv
 tb_kl_trk.sv
