@@ -261,6 +261,7 @@ endclass
 // its COMP_ACK, while the tracker's directory write may still be queued
 class kl_test_miss_retire_gap extends kl_test_miss_base;
   int offsets[int];
+  int retire_delays[int];
 
   virtual task run(kl_env env);
     int scenario;
@@ -276,6 +277,9 @@ class kl_test_miss_retire_gap extends kl_test_miss_base;
     foreach (offsets[o])
       note($sformatf(
            "second request admitted %0d cycles after the retirement: %0d times", o, offsets[o]));
+    foreach (retire_delays[d])
+      note($sformatf(
+           "first tracker retired %0d cycles after its COMP_ACK: %0d times", d, retire_delays[d]));
     if (!offsets.exists(1)) fail("no request was admitted in the cycle after the retirement");
   endtask
 
@@ -335,7 +339,12 @@ class kl_test_miss_retire_gap extends kl_test_miss_base;
     if (first != null) retired = miss_log.next_of(MISS_RETIRE, 0, first.trk, first.cyc);
     if (first == null || second == null || retired == null)
       fail($sformatf("lookups of line %h not seen at the probes", line));
-    else offsets[int'(second.cyc-retired.cyc)]++;
+    else begin
+      kl_miss_event ack;
+      offsets[int'(second.cyc-retired.cyc)]++;
+      ack = miss_log.next_of(MISS_COMP_ACK, 0, first.trk, first.cyc);
+      if (ack != null && ack.cyc <= retired.cyc) retire_delays[int'(retired.cyc-ack.cyc)]++;
+    end
 
     // Drop every copy for the next scenario
     for (int c = 0; c < env.num_cores; c++) begin
