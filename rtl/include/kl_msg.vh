@@ -4,6 +4,7 @@
 // serves every size. Fields are listed LSB first.
 
 localparam MSG_SLICE_W = 3;
+localparam MSG_CORE_W = 4;
 localparam MSG_TRK_W = 6;
 localparam MSG_RID_W = 5;
 localparam MSG_LINE_W = 38;

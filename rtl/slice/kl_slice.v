@@ -6,107 +6,87 @@ module kl_slice #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [2:0] cfg_slice_id,
-
-    // Configuration broadcast by the register block
-    input wire [16*NUM_WAYS-1:0] cfg_way_mask,
-    input wire [16*7-1:0] cfg_quota,
-    input wire [4:0] cfg_epoch_log2,
-    input wire cfg_scrub_enable,
-    input wire [15:0] cfg_scrub_interval,
-
-    // Maintenance operation from the top-level engine
-    input wire mnt_req_valid,
-    input wire [1:0] mnt_req_op,
-    input wire [1:0] mnt_req_scope,
-    input wire [$clog2(NUM_SETS)-1:0] mnt_req_set,
-    input wire [$clog2(NUM_WAYS)-1:0] mnt_req_way,
-    input wire [37:0] mnt_req_first,
-    input wire [37:0] mnt_req_last,
-    output wire slice_mnt_done,
-
-    // Requests from the fabric, one buffer per core
-    input wire [NUM_CORES-1:0] fab_req_valid,
-    input wire [NUM_CORES*50-1:0] fab_req_flit,
-    output wire [NUM_CORES-1:0] slice_req_ready,
-
-    // RSP up and DAT up, always accepted
-    input wire fab_ursp_valid,
-    input wire [11:0] fab_ursp_flit,
-    input wire [3:0] fab_ursp_core,
-    input wire fab_udat_valid,
-    input wire [265:0] fab_udat_flit,
-    input wire [3:0] fab_udat_core,
-
-    // Stash line operations (STQ_W and STC_W wide) and completions
-    input wire stq_valid,
-    input wire [628:0] stq_flit,
-    output wire slice_stq_credit,
-    output wire slice_stc_valid,
-    output wire [7:0] slice_stc_flit,
-
-    // SNP down
-    output wire slice_snp_valid,
-    output wire [3:0] slice_snp_core,
-    output wire [47:0] slice_snp_flit,
-    input wire fab_snp_ready,
-
-    // RSP down
-    output wire slice_drsp_valid,
-    output wire [3:0] slice_drsp_core,
-    output wire [15:0] slice_drsp_flit,
-    input wire fab_drsp_ready,
-
-    // DAT down request-grant
-    output wire [NUM_CORES:0] slice_dout_req,
-    input wire [NUM_CORES:0] fab_dout_gnt,
-    output wire slice_dout_valid,
-    output wire [4:0] slice_dout_dest,
-    output wire [272:0] slice_dout_flit,
-
-    // Register bus
-    input wire regs_req_valid,
-    input wire regs_req_write,
-    input wire [7:0] regs_req_addr,
-    input wire [31:0] regs_req_wdata,
-    output wire slice_regs_ack,
-    output wire [31:0] slice_regs_rdata,
-    output wire slice_regs_err,
-    output wire slice_init_done,
-    output wire slice_err_event,
-
-    // Memory master
-    output wire mem_arvalid,
-    input wire mem_arready,
-    output wire [5:0] mem_arid,
-    output wire [43:0] mem_araddr,
-    output wire [7:0] mem_arlen,
-    output wire [2:0] mem_arsize,
-    output wire [1:0] mem_arburst,
-    input wire mem_rvalid,
-    output wire mem_rready,
-    input wire [5:0] mem_rid,
-    input wire [255:0] mem_rdata,
-    input wire [1:0] mem_rresp,
-    input wire mem_rlast,
-    output wire mem_awvalid,
-    input wire mem_awready,
-    output wire [5:0] mem_awid,
-    output wire [43:0] mem_awaddr,
-    output wire [7:0] mem_awlen,
-    output wire [2:0] mem_awsize,
-    output wire [1:0] mem_awburst,
-    output wire mem_wvalid,
-    input wire mem_wready,
-    output wire [255:0] mem_wdata,
-    output wire [31:0] mem_wstrb,
-    output wire mem_wlast,
-    input wire mem_bvalid,
-    output wire mem_bready,
-    input wire [5:0] mem_bid,
-    input wire [1:0] mem_bresp
+    clk,
+    rst_n,
+    cfg_slice_id,
+    cfg_way_mask,
+    cfg_quota,
+    cfg_epoch_log2,
+    cfg_scrub_enable,
+    cfg_scrub_interval,
+    mnt_req_valid,
+    mnt_req_op,
+    mnt_req_scope,
+    mnt_req_set,
+    mnt_req_way,
+    mnt_req_first,
+    mnt_req_last,
+    slice_mnt_done,
+    fab_req_valid,
+    fab_req_flit,
+    slice_req_ready,
+    fab_ursp_valid,
+    fab_ursp_flit,
+    fab_ursp_core,
+    fab_udat_valid,
+    fab_udat_flit,
+    fab_udat_core,
+    stq_valid,
+    stq_flit,
+    slice_stq_credit,
+    slice_stc_valid,
+    slice_stc_flit,
+    slice_snp_valid,
+    slice_snp_core,
+    slice_snp_flit,
+    fab_snp_ready,
+    slice_drsp_valid,
+    slice_drsp_core,
+    slice_drsp_flit,
+    fab_drsp_ready,
+    slice_dout_req,
+    fab_dout_gnt,
+    slice_dout_valid,
+    slice_dout_dest,
+    slice_dout_flit,
+    regs_req_valid,
+    regs_req_write,
+    regs_req_addr,
+    regs_req_wdata,
+    slice_regs_ack,
+    slice_regs_rdata,
+    slice_regs_err,
+    slice_init_done,
+    slice_err_event,
+    mem_arvalid,
+    mem_arready,
+    mem_arid,
+    mem_araddr,
+    mem_arlen,
+    mem_arsize,
+    mem_arburst,
+    mem_rvalid,
+    mem_rready,
+    mem_rid,
+    mem_rdata,
+    mem_rresp,
+    mem_rlast,
+    mem_awvalid,
+    mem_awready,
+    mem_awid,
+    mem_awaddr,
+    mem_awlen,
+    mem_awsize,
+    mem_awburst,
+    mem_wvalid,
+    mem_wready,
+    mem_wdata,
+    mem_wstrb,
+    mem_wlast,
+    mem_bvalid,
+    mem_bready,
+    mem_bid,
+    mem_bresp
 );
 
   `include "kl_params.vh"
@@ -114,6 +94,109 @@ module kl_slice #(
   `include "kl_tag_defs.vh"
   `include "kl_err_defs.vh"
   `include "kl_slice_defs.vh"
+  `include "kl_regmap.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MSG_SLICE_W-1:0] cfg_slice_id;
+
+  // Configuration broadcast by the register block
+  input wire [NUM_CLASSES*NUM_WAYS-1:0] cfg_way_mask;
+  input wire [NUM_CLASSES*QUOTA_W-1:0] cfg_quota;
+  input wire [EPOCH_LOG2_W-1:0] cfg_epoch_log2;
+  input wire cfg_scrub_enable;
+  input wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
+
+  // Maintenance operation from the top-level engine
+  input wire mnt_req_valid;
+  input wire [MNT_OP_W-1:0] mnt_req_op;
+  input wire [MNT_SCOPE_W-1:0] mnt_req_scope;
+  input wire [SET_W-1:0] mnt_req_set;
+  input wire [WAY_W-1:0] mnt_req_way;
+  input wire [LINE_W-1:0] mnt_req_first;
+  input wire [LINE_W-1:0] mnt_req_last;
+  output wire slice_mnt_done;
+
+  // Requests from the fabric, one buffer per core
+  input wire [NUM_CORES-1:0] fab_req_valid;
+  input wire [NUM_CORES*REQ_W-1:0] fab_req_flit;
+  output wire [NUM_CORES-1:0] slice_req_ready;
+
+  // RSP up and DAT up, always accepted
+  input wire fab_ursp_valid;
+  input wire [URSP_W-1:0] fab_ursp_flit;
+  input wire [MSG_CORE_W-1:0] fab_ursp_core;
+  input wire fab_udat_valid;
+  input wire [UDAT_W-1:0] fab_udat_flit;
+  input wire [MSG_CORE_W-1:0] fab_udat_core;
+
+  // Stash line operations (STQ_W and STC_W wide) and completions
+  input wire stq_valid;
+  input wire [STQ_W-1:0] stq_flit;
+  output wire slice_stq_credit;
+  output wire slice_stc_valid;
+  output wire [STC_W-1:0] slice_stc_flit;
+
+  // SNP down
+  output wire slice_snp_valid;
+  output wire [MSG_CORE_W-1:0] slice_snp_core;
+  output wire [SNP_W-1:0] slice_snp_flit;
+  input wire fab_snp_ready;
+
+  // RSP down
+  output wire slice_drsp_valid;
+  output wire [MSG_CORE_W-1:0] slice_drsp_core;
+  output wire [DRSP_W-1:0] slice_drsp_flit;
+  input wire fab_drsp_ready;
+
+  // DAT down request-grant
+  output wire [NUM_DEST-1:0] slice_dout_req;
+  input wire [NUM_DEST-1:0] fab_dout_gnt;
+  output wire slice_dout_valid;
+  output wire [DOUT_DEST_W-1:0] slice_dout_dest;
+  output wire [DDAT_W-1:0] slice_dout_flit;
+
+  // Register bus
+  input wire regs_req_valid;
+  input wire regs_req_write;
+  input wire [REGS_SLICE_AW-1:0] regs_req_addr;
+  input wire [31:0] regs_req_wdata;
+  output wire slice_regs_ack;
+  output wire [31:0] slice_regs_rdata;
+  output wire slice_regs_err;
+  output wire slice_init_done;
+  output wire slice_err_event;
+
+  // Memory master
+  output wire mem_arvalid;
+  input wire mem_arready;
+  output wire [TRK_W-1:0] mem_arid;
+  output wire [ADDR_W-1:0] mem_araddr;
+  output wire [7:0] mem_arlen;
+  output wire [2:0] mem_arsize;
+  output wire [1:0] mem_arburst;
+  input wire mem_rvalid;
+  output wire mem_rready;
+  input wire [TRK_W-1:0] mem_rid;
+  input wire [BEAT_BITS-1:0] mem_rdata;
+  input wire [1:0] mem_rresp;
+  input wire mem_rlast;
+  output wire mem_awvalid;
+  input wire mem_awready;
+  output wire [EVB_W-1:0] mem_awid;
+  output wire [ADDR_W-1:0] mem_awaddr;
+  output wire [7:0] mem_awlen;
+  output wire [2:0] mem_awsize;
+  output wire [1:0] mem_awburst;
+  output wire mem_wvalid;
+  input wire mem_wready;
+  output wire [BEAT_BITS-1:0] mem_wdata;
+  output wire [BEAT_BYTES-1:0] mem_wstrb;
+  output wire mem_wlast;
+  input wire mem_bvalid;
+  output wire mem_bready;
+  input wire [EVB_W-1:0] mem_bid;
+  input wire [1:0] mem_bresp;
 
   // Synchronized reset
   wire slice_rst_n;
