@@ -9,6 +9,7 @@ seed=${MUTANT_SEED:-kithara-mutants-1}
 control=${MUTANT_CONTROL:-15}
 datapath=${MUTANT_DATAPATH:-15}
 unit=${MUTANT_UNIT:-}
+files=${MUTANT_FILES:-}
 table=dv/mutants/mutants.tsv
 work=$(realpath -m "${MUTANT_OUT:-build/mutants}")/draw
 
@@ -30,7 +31,7 @@ echo "[draw] $total candidates"
 # Shuffle and pick
 shuf --random-source=<(random_source) "$work/candidates.tsv" > "$work/shuffled.tsv"
 python3 dv/mutants/mutants.py pick --table "$table" --control "$control" --datapath "$datapath" \
-  --unit "$unit" \
-  --note "# Draw at commit $commit, seed $seed, $total candidate lines${unit:+, group $unit only}" \
+  --unit "$unit" --files "$files" \
+  --note "# Draw at commit $commit, seed $seed, $total candidate lines${unit:+, group $unit only}${files:+, files matching $files only}" \
   < "$work/shuffled.tsv"
 echo "[draw] table written to $table"

@@ -552,9 +552,17 @@ def write_table(path, header, rows):
 def cmd_pick(args):
     header, rows = read_table(args.table)
     taken = {(r["file"], r["line"]) for r in rows}
+    files = re.compile(args.files) if args.files else None
+
+    # A draw over named files counts its cap over those files alone
+    def group_of(row):
+        return "files" if files else row["unit"]
+
     group_count = {}
     for r in rows:
-        group_count[r["unit"]] = group_count.get(r["unit"], 0) + 1
+        if files and not files.search(r["file"]):
+            continue
+        group_count[group_of(r)] = group_count.get(group_of(r), 0) + 1
     kind_count = {"control": 0, "datapath": 0}
     quota = {"control": args.control, "datapath": args.datapath}
     shuffled = []
@@ -567,6 +575,8 @@ def cmd_pick(args):
             continue
         if args.unit and unit != args.unit:
             continue
+        if files and not files.search(path):
+            continue
         shuffled.append(dict(file=path, line=number, unit=unit, kind=kind, operator=op, test=test,
                              outcome="not run", old=old, new=new))
     picked = []
@@ -574,7 +584,7 @@ def cmd_pick(args):
     def take(cand):
         picked.append(cand)
         taken.add((cand["file"], cand["line"]))
-        group_count[cand["unit"]] = group_count.get(cand["unit"], 0) + 1
+        group_count[group_of(cand)] = group_count.get(group_of(cand), 0) + 1
         kind_count[cand["kind"]] += 1
 
     # One row per required group, alternating the kind asked for
@@ -601,7 +611,7 @@ def cmd_pick(args):
             continue
         if kind_count[cand["kind"]] >= quota[cand["kind"]]:
             continue
-        if group_count.get(cand["unit"], 0) >= GROUP_CAP:
+        if group_count.get(group_of(cand), 0) >= GROUP_CAP:
             continue
         take(cand)
 
@@ -729,6 +739,7 @@ def main():
     p.add_argument("--datapath", type=int, default=15)
     p.add_argument("--note", action="append", default=[])
     p.add_argument("--unit", default="", help="draw only from this unit group")
+    p.add_argument("--files", default="", help="draw only from files whose path matches")
     p.set_defaults(func=cmd_pick)
     p = sub.add_parser("row")
     p.add_argument("--table", required=True)
