@@ -2,9 +2,9 @@
 
 interface kl_trk_tb_if #(
     parameter NUM_SLICES = 2,
-    parameter NUM_SETS = 64,
-    parameter NUM_WAYS = 8,
-    parameter NUM_CORES = 4
+    parameter NUM_SETS   = 64,
+    parameter NUM_WAYS   = 8,
+    parameter NUM_CORES  = 4
 ) (
     input logic clk
 );
@@ -166,5 +166,72 @@ interface kl_trk_tb_if #(
   logic [ERR_TYPE_W-1:0] snp_err_type;
   logic [ERR_SYN_W-1:0] snp_err_syn;
   logic [LINE_W-1:0] snp_err_line;
+
+  // Hold every input of the units quiet, with the readies of the neighbours
+  // at the given value
+  function automatic void quiet_inputs(bit ready);
+    rst_n = 0;
+    cfg_quota = {16{7'd52}};
+    ing_alloc_valid = 0;
+    ing_alloc_trk = '0;
+    ing_alloc_pool = '0;
+    ing_alloc_op = '0;
+    ing_alloc_src = '0;
+    ing_alloc_line = '0;
+    ing_alloc_cls = '0;
+    ing_alloc_core = '0;
+    ing_alloc_rid = '0;
+    ing_alloc_way = '0;
+    ing_reent_take = 0;
+    pipe_cmp_valid_p1 = 0;
+    pipe_cmp_line_p1 = '0;
+    pipe_cmp_trk_p1 = '0;
+    pipe_res_valid_p4 = 0;
+    pipe_res_trk_p4 = '0;
+    pipe_res_kind_p4 = '0;
+    pipe_res_act_p4 = '0;
+    pipe_res_way_p4 = '0;
+    pipe_res_entry_p4 = '0;
+    pipe_res_data_op_p4 = '0;
+    pipe_res_snp_mask_p4 = '0;
+    pipe_res_vic_valid_p4 = 0;
+    pipe_res_vic_line_p4 = '0;
+    pipe_res_vic_dirty_p4 = 0;
+    pipe_res_vic_evb_p4 = 0;
+    pipe_res_vic_mask_p4 = '0;
+    pipe_res_vic_cls_p4 = '0;
+    pipe_res_pred_p4 = '0;
+    pipe_res_evb_p4 = '0;
+    fab_ursp_valid = 0;
+    fab_ursp_flit = '0;
+    fab_ursp_core = '0;
+    fab_udat_valid = 0;
+    fab_udat_flit = '0;
+    fab_udat_core = '0;
+    fab_drsp_ready = ready;
+    fab_snp_ready = ready;
+    tag_trk_wr_ready = ready;
+    dat_trk_rd_ready = ready;
+    dat_trk_wr_ready = ready;
+    dat_wr_done_valid = 0;
+    dat_wr_done_trk = '0;
+    dat_rsp_valid_d4 = 0;
+    dat_rsp_tag_d4 = '0;
+    dat_rsp_data_d4 = '0;
+    dat_rsp_ue_d4 = 0;
+    dout_trk_ready = ready;
+    axim_ar_ready = ready;
+    axim_r_valid = 0;
+    axim_r_id = '0;
+    axim_r_beat = 0;
+    axim_r_data = '0;
+    axim_r_err = 0;
+    axim_r_resp = 0;
+    evb_alloc_ready = ready;
+    evb_alloc_idx = '0;
+    evb_trk_wr_ready = ready;
+    evb_free_valid = 0;
+    evb_free_idx = '0;
+  endfunction
 
 endinterface
