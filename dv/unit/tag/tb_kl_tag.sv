@@ -14,6 +14,7 @@ module tb_kl_tag;
   `include "kl_tag_defs.vh"
 
   localparam ROWS = NUM_SETS / TAG_BANKS;
+  localparam WATCHDOG_CYCLES = 10 * CYCLES + 100000;
   localparam HAM_W = TE_ECC_W - 1;
 
   logic                     clk;
@@ -294,6 +295,11 @@ module tb_kl_tag;
 
     @(negedge clk);
     cycle++;
+
+    // Stop a test that no longer advances, such as a sweep that never finds
+    // its bank open
+    if (cycle > WATCHDOG_CYCLES)
+      $fatal(1, "[tag] watchdog: no end of test after %0d cycles", WATCHDOG_CYCLES);
     check_read();
 
     // Shift the stages: index 0 is P1 after the shift
