@@ -12,6 +12,8 @@ set incdirs {}
 set filelists {}
 set params {}
 set units {}
+set keep {}
+set stages_dir ""
 
 set index 0
 while {$index < [llength $argv]} {
@@ -29,6 +31,8 @@ while {$index < [llength $argv]} {
     -filelist { lappend filelists $value }
     -param { lappend params $value }
     -unit { lappend units $value }
+    -keep { lappend keep $value }
+    -stages { set stages_dir $value }
     default { error "synth.tcl: unknown option $key" }
   }
   incr index 2
@@ -78,6 +82,9 @@ set_thread_count $threads
 foreach lib $libs { read_liberty $lib }
 if {[llength $dont_use] > 0} { set_dont_use -quiet $dont_use }
 
+# Kept module boundaries, with their ports as written
+if {[llength $keep] > 0} { set_keep_hierarchy -ports {*}$keep }
+
 # Sources and design rules
 set rtl_options [list -top $top]
 foreach dir $incdirs { lappend rtl_options -include $dir }
@@ -86,7 +93,11 @@ read_rtl {*}$rtl_options $sources
 set_design_rules -same_polarity
 
 read_sdc $sdc
-synthesize
+if {$stages_dir ne ""} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 # Reports for the timing summary
 file mkdir $out_dir

@@ -191,3 +191,6 @@ $(SYNTH) tools/synth.tcl -top $(3) -out $(BUILD)/synth/$(1) -sdc $(5) \
 echo "[synth] $(1): finished in $$(( $$(date +%s) - start )) s"; \
 sh tools/synth_check.sh $(1) $(BUILD)/synth/$(1) $(SYNTH_REPORT_UNITS)
 endef
+
+# Netlist simulation
+include tools/gate.mk
