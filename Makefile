@@ -27,6 +27,9 @@ build_params = $(addprefix -G,$(join NUM_SLICES= NUM_SETS= NUM_WAYS= NUM_CORES=,
 # Coverage runs, which read the test tables above
 include dv/coverage/rules.mk
 
+# Netlist simulation, outside CI
+include dv/gate/rules.mk
+
 LIB_MODULES := $(sort $(basename $(notdir $(wildcard rtl/lib/kl_lib_*.v))))
 HAVE_LLC := $(wildcard rtl/top/kl_llc.v)
 HAVE_SLICE := $(wildcard rtl/slice/kl_slice.v)

@@ -31,6 +31,11 @@ module kl_tag_fault #(
     fault.stick_req = 0;
   end
 
+  // A netlist has no named tag tiles, so a request there fails the test
+`ifdef KL_GATE
+  always @(fault.flip_req or fault.stick_req)
+    $error("[TB] tag array bits cannot be flipped in a netlist");
+`else
   genvar gb;
   genvar gc;
   generate
@@ -78,4 +83,5 @@ module kl_tag_fault #(
       end
     end
   endgenerate
+`endif
 endmodule

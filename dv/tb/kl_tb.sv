@@ -142,31 +142,46 @@ module kl_tb #(
     assign mem_bid[s*6+:6] = u_mem_if.bid;
     assign mem_bresp[s*2+:2] = u_mem_if.bresp;
 
-    // Observation points inside the slice
-    assign u_probe_if.adm_valid = dut.g_slice[s].u_slice.u_mon_slice.adm_valid;
-    assign u_probe_if.adm_trk = dut.g_slice[s].u_slice.u_mon_slice.adm_trk;
-    assign u_probe_if.adm_op = dut.g_slice[s].u_slice.u_mon_slice.adm_op;
-    assign u_probe_if.adm_line = dut.g_slice[s].u_slice.u_mon_slice.adm_line;
-    assign u_probe_if.adm_cls = dut.g_slice[s].u_slice.u_mon_slice.adm_cls;
-    assign u_probe_if.adm_core = dut.g_slice[s].u_slice.u_mon_slice.adm_core;
-    assign u_probe_if.adm_rid = dut.g_slice[s].u_slice.u_mon_slice.adm_rid;
-    assign u_probe_if.adm_reent = dut.g_slice[s].u_slice.u_mon_slice.adm_reent;
-    assign u_probe_if.res_valid = dut.g_slice[s].u_slice.u_mon_slice.res_valid;
-    assign u_probe_if.res_trk = dut.g_slice[s].u_slice.u_mon_slice.res_trk;
-    assign u_probe_if.res_kind = dut.g_slice[s].u_slice.u_mon_slice.res_kind;
-    assign u_probe_if.res_way = dut.g_slice[s].u_slice.u_mon_slice.res_way;
-    assign u_probe_if.res_vic_valid = dut.g_slice[s].u_slice.u_mon_slice.res_vic_valid;
-    assign u_probe_if.res_vic_line = dut.g_slice[s].u_slice.u_mon_slice.res_vic_line;
-    assign u_probe_if.retire_valid = dut.g_slice[s].u_slice.u_mon_slice.retire_valid;
-    assign u_probe_if.retire_trk = dut.g_slice[s].u_slice.u_mon_slice.retire_trk;
+    // Observation points inside the slice. A netlist keeps only the ports of
+    // the probed units, which a monitor of its own reads.
+`ifdef KL_GATE
+    kl_gate_mon #(
+        .NUM_SLICES(NUM_SLICES),
+        .NUM_SETS  (NUM_SETS),
+        .NUM_WAYS  (NUM_WAYS),
+        .NUM_CORES (NUM_CORES)
+    ) u_gate_mon (
+        .clk(clk)
+    );
+    `define KL_MON u_gate_mon.u_mon_slice
+`else
+    `define KL_MON dut.g_slice[s].u_slice.u_mon_slice
+`endif
+    assign u_probe_if.adm_valid = `KL_MON.adm_valid;
+    assign u_probe_if.adm_trk = `KL_MON.adm_trk;
+    assign u_probe_if.adm_op = `KL_MON.adm_op;
+    assign u_probe_if.adm_line = `KL_MON.adm_line;
+    assign u_probe_if.adm_cls = `KL_MON.adm_cls;
+    assign u_probe_if.adm_core = `KL_MON.adm_core;
+    assign u_probe_if.adm_rid = `KL_MON.adm_rid;
+    assign u_probe_if.adm_reent = `KL_MON.adm_reent;
+    assign u_probe_if.res_valid = `KL_MON.res_valid;
+    assign u_probe_if.res_trk = `KL_MON.res_trk;
+    assign u_probe_if.res_kind = `KL_MON.res_kind;
+    assign u_probe_if.res_way = `KL_MON.res_way;
+    assign u_probe_if.res_vic_valid = `KL_MON.res_vic_valid;
+    assign u_probe_if.res_vic_line = `KL_MON.res_vic_line;
+    assign u_probe_if.retire_valid = `KL_MON.retire_valid;
+    assign u_probe_if.retire_trk = `KL_MON.retire_trk;
 
     // Maintenance probes
-    assign u_probe_if.walk_adm_valid = dut.g_slice[s].u_slice.u_mon_slice.walk_adm_valid;
-    assign u_probe_if.walk_adm_op = dut.g_slice[s].u_slice.u_mon_slice.walk_adm_op;
-    assign u_probe_if.walk_adm_line = dut.g_slice[s].u_slice.u_mon_slice.walk_adm_line;
-    assign u_probe_if.walk_res_valid = dut.g_slice[s].u_slice.u_mon_slice.walk_res_valid;
-    assign u_probe_if.walk_res_way = dut.g_slice[s].u_slice.u_mon_slice.walk_res_way;
-    assign u_probe_if.walk_res_act = dut.g_slice[s].u_slice.u_mon_slice.walk_res_act;
+    assign u_probe_if.walk_adm_valid = `KL_MON.walk_adm_valid;
+    assign u_probe_if.walk_adm_op = `KL_MON.walk_adm_op;
+    assign u_probe_if.walk_adm_line = `KL_MON.walk_adm_line;
+    assign u_probe_if.walk_res_valid = `KL_MON.walk_res_valid;
+    assign u_probe_if.walk_res_way = `KL_MON.walk_res_way;
+    assign u_probe_if.walk_res_act = `KL_MON.walk_res_act;
+    `undef KL_MON
 
     initial begin
       mem_vifs[s]   = u_mem_if;
@@ -188,12 +203,14 @@ module kl_tb #(
       .fault(u_fault_if)
   );
 
-  kl_llc #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS  (NUM_SETS),
-      .NUM_WAYS  (NUM_WAYS),
-      .NUM_CORES (NUM_CORES)
-  ) dut (
+  // A netlist is built at one size and takes no parameters
+`ifdef KL_GATE
+  `define KL_DUT_PARAMETERS
+`else
+  `define KL_DUT_PARAMETERS \
+      .NUM_SLICES(NUM_SLICES), .NUM_SETS(NUM_SETS), .NUM_WAYS(NUM_WAYS), .NUM_CORES(NUM_CORES)
+`endif
+  kl_llc #(`KL_DUT_PARAMETERS) dut (
       .clk             (clk),
       .rst_n           (u_sys_if.rst_n),
       .core_req_valid  (core_req_valid),
@@ -285,6 +302,7 @@ module kl_tb #(
       .apb_pslverr     (u_apb_if.pslverr),
       .irq             (irq)
   );
+  `undef KL_DUT_PARAMETERS
 
   // Build the environment and run the selected test
   initial begin

@@ -58,6 +58,11 @@ class kl_ded_injector;
     bank = set & (DATA_BANKS - 1);
     start = env.cyc;
     chosen = 0;
+`ifdef KL_GATE
+    // A netlist has no named array write stage to flip bits in
+    $error("[TEST] data array bits cannot be flipped in a netlist");
+    armed = 0;
+`else
     while (armed) begin
       @(posedge env.sys.clk);
       #(DRIVE_DELAY);
@@ -88,6 +93,7 @@ class kl_ded_injector;
       fired_way = int'(addr & ((1 << way_bits) - 1));
       chosen = 1;
     end
+`endif
   endtask
 endclass
 
