@@ -192,5 +192,6 @@ echo "[synth] $(1): finished in $$(( $$(date +%s) - start )) s"; \
 sh tools/synth_check.sh $(1) $(BUILD)/synth/$(1) $(SYNTH_REPORT_UNITS)
 endef
 
-# Netlist simulation
+# Netlist simulation and equivalence
 include tools/gate.mk
+include tools/equiv.mk
