@@ -27,8 +27,9 @@ build_params = $(addprefix -G,$(join NUM_SLICES= NUM_SETS= NUM_WAYS= NUM_CORES=,
 # Coverage runs, which read the test tables above
 include dv/coverage/rules.mk
 
-# Netlist simulation, outside CI
+# Netlist simulation and equivalence, outside CI
 include dv/gate/rules.mk
+include syn/equiv.mk
 
 LIB_MODULES := $(sort $(basename $(notdir $(wildcard rtl/lib/kl_lib_*.v))))
 HAVE_LLC := $(wildcard rtl/top/kl_llc.v)

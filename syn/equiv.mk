@@ -1,0 +1,33 @@
+# Equivalence of the unit netlists of the layout against their RTL
+
+# Units of the layout, defined by its rules
+EQUIV_UNITS = $(PNR_UNITS)
+EQUIV_CLOCKS := clk
+
+# Netlist of a unit: routed by default, or from synth-unit-UNIT with
+# EQUIV_SOURCE=synth. EQUIV_NETLIST names any other file for one unit.
+EQUIV_SOURCE ?= pnr
+EQUIV_NETLIST ?=
+equiv_pnr_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+equiv_synth_netlist = $(BUILD)/synth/unit-$(1)/$(1).v
+equiv_netlist = $(if $(EQUIV_NETLIST),$(EQUIV_NETLIST),$(call equiv_$(EQUIV_SOURCE)_netlist,$(1)))
+
+.PHONY: equiv
+
+# Synthesize a missing unit netlist first. Its run may miss the clock, which
+# does not matter to the proof.
+equiv-%:
+	@[ "$(EQUIV_SOURCE)" != synth ] || [ -n "$(EQUIV_NETLIST)" ] || [ -s $(call equiv_synth_netlist,$*) ] \
+	  || $(MAKE) --no-print-directory synth-unit-$* || true
+	$(call equiv_run,$*,rtl/kl_slice.f,$*,$(call build_params,$(SLICE_BUILD)),$(SLICE_SDC),$(call equiv_netlist,$*),$(EQUIV_CLOCKS))
+
+# Prove every unit, one at a time, and count those that are not proved
+equiv:
+	@[ -n "$(strip $(EQUIV_UNITS))" ] || { echo "[equiv] no units: the layout rules define PNR_UNITS"; exit 1; }
+	@pass=0; fail=0; failed=; \
+	for unit in $(EQUIV_UNITS); do \
+	  if $(MAKE) --no-print-directory equiv-$$unit; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); failed="$$failed $$unit"; fi; \
+	done; \
+	echo "[equiv] $$pass units equivalent, $$fail not proved$${failed:+:$$failed}"; \
+	[ $$fail -eq 0 ]
