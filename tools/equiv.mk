@@ -44,26 +44,22 @@ $(SYNTH) ref --top $(3) $(foreach l,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib
   $(foreach d,$(INCDIRS),+incdir+$(d)) $(foreach f,$(2),-F $(f)) $(subst -G,-G ,$(4)) \
   > $$work/ref.log 2>&1 \
   || { tail -n 20 $$work/ref.log; echo "[equiv] $(1): no reference written"; exit 1; }; \
-open=$$(awk '$(foreach k,$(EQUIV_OPEN_KINDS),$$1 == "$(k)" ||) 0' $$in/findings.txt | wc -l); \
-if [ $$open -gt 0 ]; then settings="free dont_care"; else settings=free; fi; \
+open=$$(awk '$(foreach k,$(EQUIV_OPEN_KINDS),$$1 == "$(k)" ||) 0' $$in/findings.txt); \
+if [ -n "$$open" ]; then golden_x=dont_care; \
+  echo "[equiv] $(1): the reference leaves values open, so golden_x is dont_care:"; \
+  echo "$$open" | head -n 5 | sed 's/^/[equiv]   /'; \
+else golden_x=free; fi; \
 cp $(6) $$in/net.v; \
 physical=$$(grep -oE '^ *($(equiv_cell_pattern))[A-Za-z0-9_]*' $$in/net.v \
   | tr -d ' ' | sort -u | sed "s/.*/'&'/" | paste -sd, -); \
-[ -z "$$physical" ] || echo "[equiv] $(1): cells without logic left out: $$physical"; \
-for golden_x in $$settings; do \
-  sed -e "s|@TOP@|$(3)|g" -e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
-    -e "s|@GOLDEN_X@|$$golden_x|" -e "s|@CLOCKS@|$(call equiv_quote,$(7))|" \
-    -e "s|@LIBS@|$(call equiv_quote,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))|" \
-    $(EQUIV_JOB) > $$work/job.yaml; \
-  [ -z "$$physical" ] || echo "ignored_cells: [$$physical]" >> $$work/job.yaml; \
-  echo "[equiv] $(1): proving $(6) against the RTL with golden_x $$golden_x within $(EQUIV_WALL) s"; \
-  cd $$work && { $(EQUIV) --config job.yaml > eqcheck.log 2>&1; rc=$$?; }; cd $(ROOT); \
-  [ $$rc -eq 1 ] || [ $$rc -eq 2 ] || break; \
-  if [ $$golden_x = free ] && [ $$open -gt 0 ]; then \
-    mv $$work/eqcheck.log $$work/eqcheck.free.log; \
-    echo "[equiv] $(1): no proof with golden_x free (exit $$rc), and $$open reference findings leave values open"; \
-  fi; \
-done; \
+sed -e "s|@TOP@|$(3)|g" -e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
+  -e "s|@GOLDEN_X@|$$golden_x|" -e "s|@CLOCKS@|$(call equiv_quote,$(7))|" \
+  -e "s|@LIBS@|$(call equiv_quote,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))|" \
+  $(EQUIV_JOB) > $$work/job.yaml; \
+if [ -n "$$physical" ]; then echo "ignored_cells: [$$physical]" >> $$work/job.yaml; \
+  echo "[equiv] $(1): cells without logic left out: $$physical"; fi; \
+echo "[equiv] $(1): proving $(6) against the RTL within $(EQUIV_WALL) s"; \
+cd $$work && { $(EQUIV) --config job.yaml > eqcheck.log 2>&1; rc=$$?; }; cd $(ROOT); \
 seconds=$$(( $$(date +%s) - start )); echo "$$rc $$seconds $$golden_x" > $$work/result.txt; \
 case $$rc in \
   0) verdict="equivalent";; \
