@@ -26,7 +26,7 @@ gate-smoke: $(GATE_NETLIST)
 # Random traffic from every core, with victims, snoops and write-backs
 gate-random: $(GATE_NETLIST)
 	@$(gate_need_models)
-	$(call sim_run,$@,$(GATE_LIST),kl_tb,7,$(GATE_ARGS) +TEST=random +CYCLES=4000)
+	$(call sim_run,$@,$(GATE_LIST),kl_tb,7,$(GATE_ARGS) +TEST=random)
 
 # The smoke run with the interrupt forced to X, which the check must catch
 gate-xprop-fail: $(GATE_NETLIST)
