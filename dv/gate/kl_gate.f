@@ -11,6 +11,7 @@
 ../tb/kl_fault_if.sv
 ../tb/kl_tb_pkg.sv
 ../tb/kl_tag_fault.sv
+../tb/kl_cov.sv
 ../tests/kl_test_pkg.sv
 ../checkers/kl_mon_slice.sv
 kl_gate_mon.sv

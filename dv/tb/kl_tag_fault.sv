@@ -34,6 +34,7 @@ module kl_tag_fault #(
   // A netlist has no named tag tiles, so a request there fails the test
 `ifdef KL_GATE
   always @(fault.flip_req or fault.stick_req)
+  if (fault.flip_req != 0 || fault.stick_req != 0)
     $error("[TB] tag array bits cannot be flipped in a netlist");
 `else
   genvar gb;
