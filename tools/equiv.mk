@@ -20,14 +20,15 @@ equiv_cell_pattern := $(subst $(equiv_space),|,$(strip $(subst %,,$(EQUIV_PHYSIC
 # Prove a unit netlist equal to its RTL:
 # $(call equiv_run,NAME,FILELIST,TOP,PARAMS,SDC,NETLIST,CLOCKS)
 # The unit is synthesized again with its stages written, which leaves the
-# netlist unchanged, so that the stages can guide the search. The checker
+# netlist unchanged, so that the stages can guide the search. A NETLIST in
+# in/synth is the netlist of this synthesis. The checker
 # refuses inputs in its working folder and paths through links, so the inputs
 # are copied into in/ below it. Exit 0 alone is a pass.
 define equiv_run
 @$(call need_tool,$(SYNTH)); $(call need_tool,$(EQUIV)); \
 [ -n "$(FLOW_HOME)" ] || { echo "[equiv] FLOW_HOME is not set, the ASAP7 libraries are needed"; exit 1; }; \
-[ -s $(6) ] || { echo "[equiv] $(1): no netlist $(6)"; exit 1; }; \
 work=$(BUILD)/equiv/$(1); in=$$work/in; \
+case $(6) in $$in/*) ;; *) [ -s $(6) ] || { echo "[equiv] $(1): no netlist $(6)"; exit 1; };; esac; \
 rm -rf $$work; mkdir -p $$in; start=$$(date +%s); \
 echo "[equiv] $(1): synthesizing $(3) $(4) with its stages"; \
 $(SYNTH) tools/synth.tcl -top $(3) -out $$in/synth -sdc $(5) -stages $$in/stages \
@@ -49,6 +50,7 @@ if [ -n "$$open" ]; then golden_x=dont_care; \
   echo "[equiv] $(1): the reference leaves values open, so golden_x is dont_care:"; \
   echo "$$open" | head -n 5 | sed 's/^/[equiv]   /'; \
 else golden_x=free; fi; \
+[ -s $(6) ] || { echo "[equiv] $(1): no netlist $(6)"; exit 1; }; \
 cp $(6) $$in/net.v; \
 physical=$$(grep -oE '^ *($(equiv_cell_pattern))[A-Za-z0-9_]*' $$in/net.v \
   | tr -d ' ' | sort -u | sed "s/.*/'&'/" | paste -sd, -); \
