@@ -4,21 +4,18 @@
 EQUIV_UNITS = $(PNR_UNITS)
 EQUIV_CLOCKS := clk
 
-# Netlist of a unit: routed by default, or from synth-unit-UNIT with
-# EQUIV_SOURCE=synth. EQUIV_NETLIST names any other file for one unit.
+# Netlist of a unit: routed by default, or with EQUIV_SOURCE=synth the one
+# that the proof's own synthesis writes, as synth-unit-UNIT does.
+# EQUIV_NETLIST names any other file for one unit.
 EQUIV_SOURCE ?= pnr
 EQUIV_NETLIST ?=
 equiv_pnr_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
-equiv_synth_netlist = $(BUILD)/synth/unit-$(1)/$(1).v
+equiv_synth_netlist = $(BUILD)/equiv/$(1)/in/synth/$(1).v
 equiv_netlist = $(if $(EQUIV_NETLIST),$(EQUIV_NETLIST),$(call equiv_$(EQUIV_SOURCE)_netlist,$(1)))
 
 .PHONY: equiv
 
-# Synthesize a missing unit netlist first. Its run may miss the clock, which
-# does not matter to the proof.
 equiv-%:
-	@[ "$(EQUIV_SOURCE)" != synth ] || [ -n "$(EQUIV_NETLIST)" ] || [ -s $(call equiv_synth_netlist,$*) ] \
-	  || $(MAKE) --no-print-directory synth-unit-$* || true
 	$(call equiv_run,$*,rtl/kl_slice.f,$*,$(call build_params,$(SLICE_BUILD)),$(SLICE_SDC),$(call equiv_netlist,$*),$(EQUIV_CLOCKS))
 
 # Prove every unit, one at a time, and count those that are not proved
