@@ -1,7 +1,6 @@
 # Netlist runs of the smallest build, outside CI
 
-GATE_SIZE := 1 64 8 4
-GATE_PARAMS := $(call tb_size,$(word 1,$(GATE_SIZE)),$(word 2,$(GATE_SIZE)),$(word 3,$(GATE_SIZE)),$(word 4,$(GATE_SIZE)))
+GATE_PARAMS := $(call build_params,$(filter s1:%,$(BUILDS)))
 GATE_NETLIST := $(BUILD)/synth/gate-s1/kl_llc.v
 GATE_LIST := dv/gate/kl_gate.f
 GATE_RTL := $(wildcard rtl/include/*.vh rtl/lib/*.v rtl/slice/*.v rtl/top/*.v)
