@@ -31,6 +31,12 @@ module kl_tag_fault #(
     fault.stick_req = 0;
   end
 
+  // A netlist has no named tag tiles, so a request there fails the test
+`ifdef KL_GATE
+  always @(fault.flip_req or fault.stick_req)
+  if (fault.flip_req != 0 || fault.stick_req != 0)
+    $error("[TB] tag array bits cannot be flipped in a netlist");
+`else
   genvar gb;
   genvar gc;
   generate
@@ -96,4 +102,5 @@ module kl_tag_fault #(
       end
     end
   endgenerate
+`endif
 endmodule
