@@ -7,4 +7,6 @@ kl_fv_apb.sv
 kl_fv_stash.sv
 kl_fv_stash_map.sv
 kl_fv_own.sv
+kl_fv_dir.sv
+kl_fv_fin.sv
 kl_fv_bind.sv

@@ -191,3 +191,44 @@ bind kl_llc kl_fv_own #(
     .core_ddat_valid(core_ddat_valid),
     .core_ddat_flit (core_ddat_flit)
 );
+
+bind kl_pipe_res kl_fv_dir #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES)
+) u_fv_dir (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .core_p3             (core_p3),
+    .pipe_res_valid_p4   (pipe_res_valid_p4),
+    .pipe_res_kind_p4    (pipe_res_kind_p4),
+    .pipe_res_act_p4     (pipe_res_act_p4),
+    .pipe_res_way_p4     (pipe_res_way_p4),
+    .pipe_res_entry_p4   (pipe_res_entry_p4),
+    .pipe_res_data_op_p4 (pipe_res_data_op_p4),
+    .pipe_res_snp_mask_p4(pipe_res_snp_mask_p4),
+    .pipe_tag_wr_valid_p4(pipe_tag_wr_valid_p4),
+    .pipe_tag_wr_way_p4  (pipe_tag_wr_way_p4),
+    .pipe_tag_wr_entry_p4(pipe_tag_wr_entry_p4)
+);
+
+// Check the finish entry of every tracker when its tag write is granted
+bind kl_trk_flow kl_fv_fin #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES)
+) u_fv_fin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .check    (gnt_tag),
+    .act      (u_fin.act),
+    .entry    (u_fin.entry),
+    .core     (u_fin.core),
+    .r_err    (u_fin.r_err),
+    .snp_keep (u_fin.snp_keep),
+    .snp_mask (u_fin.snp_mask),
+    .data_bad (u_fin.data_bad),
+    .fin_entry(u_fin.fin_entry)
+);
