@@ -9,4 +9,7 @@ kl_fv_stash_map.sv
 kl_fv_own.sv
 kl_fv_dir.sv
 kl_fv_fin.sv
+kl_fv_evb.sv
+kl_fv_trk.sv
+kl_fv_pool.sv
 kl_fv_bind.sv

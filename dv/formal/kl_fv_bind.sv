@@ -232,3 +232,82 @@ bind kl_trk_flow kl_fv_fin #(
     .data_bad (u_fin.data_bad),
     .fin_entry(u_fin.fin_entry)
 );
+
+bind kl_evb kl_fv_evb #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES)
+) u_fv_evb (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .trk_evb_alloc_valid (trk_evb_alloc_valid),
+    .evb_alloc_ready     (evb_alloc_ready),
+    .evb_alloc_idx       (evb_alloc_idx),
+    .trk_evb_wr_valid    (trk_evb_wr_valid),
+    .trk_evb_wr_idx      (trk_evb_wr_idx),
+    .evb_trk_wr_ready    (evb_trk_wr_ready),
+    .dat_rsp_valid_d4    (dat_rsp_valid_d4),
+    .dat_rsp_tag_d4      (dat_rsp_tag_d4),
+    .trk_evb_commit_valid(trk_evb_commit_valid),
+    .trk_evb_commit_idx  (trk_evb_commit_idx),
+    .trk_evb_commit_drop (trk_evb_commit_drop),
+    .evb_free_valid      (evb_free_valid),
+    .evb_free_idx        (evb_free_idx),
+    .evb_aw_valid        (evb_aw_valid),
+    .evb_aw_idx          (evb_aw_idx),
+    .axim_aw_ready       (axim_aw_ready),
+    .axim_b_valid        (axim_b_valid),
+    .axim_b_id           (axim_b_id),
+    .own                 (),
+    .data                (),
+    .commit              (),
+    .drop                (),
+    .sent                (),
+    .resp                ()
+);
+
+bind kl_trk kl_fv_trk #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES)
+) u_fv_trk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .trk_free_valid   (trk_free_valid),
+    .trk_free_idx     (trk_free_idx),
+    .ing_alloc_valid  (ing_alloc_valid),
+    .ing_alloc_trk    (ing_alloc_trk),
+    .ing_alloc_pool   (ing_alloc_pool),
+    .pipe_cmp_valid_p1(pipe_cmp_valid_p1),
+    .pipe_cmp_trk_p1  (pipe_cmp_trk_p1),
+    .trk_cmp_hit_p2   (trk_cmp_hit_p2),
+    .trk_cmp_pred_p2  (trk_cmp_pred_p2),
+    .pipe_res_valid_p4(pipe_res_valid_p4),
+    .pipe_res_trk_p4  (pipe_res_trk_p4),
+    .pipe_res_kind_p4 (pipe_res_kind_p4),
+    .trk_reent_valid  (trk_reent_valid),
+    .trk_reent_trk    (trk_reent_trk),
+    .ing_reent_take   (ing_reent_take),
+    .trk_retire_valid (trk_retire_valid),
+    .trk_retire_idx   (trk_retire_idx),
+    .busy             (),
+    .wait_pred        ()
+);
+
+bind kl_trk_chain kl_fv_pool #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES)
+) u_fv_pool (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .active         (active),
+    .ing_alloc_valid(ing_alloc_valid),
+    .ing_alloc_pool (ing_alloc_pool),
+    .alloc_bit      (alloc_bit),
+    .trk_free_valid (trk_free_valid),
+    .trk_free_idx   (trk_free_idx)
+);

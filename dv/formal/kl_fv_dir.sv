@@ -136,6 +136,7 @@ module kl_fv_dir #(
 
   c_dir_snoop_inv :
   cover property (@(posedge clk) disable iff (!rst_n)
-      snoop && pipe_res_act_p4 == ACT_SNP_INV && (pipe_res_snp_mask_p4 & (pipe_res_snp_mask_p4 - 1'b1)) != '0);
+      snoop && pipe_res_act_p4 == ACT_SNP_INV &&
+      (pipe_res_snp_mask_p4 & (pipe_res_snp_mask_p4 - 1'b1)) != '0);
 
 endmodule

@@ -1,33 +1,41 @@
 # Formal proofs
 
-# Each entry is name:proof file:task:wall-clock limit in seconds
+# Each entry is name:proof file:task:wall-clock limit in seconds. The long
+# proofs come first so that two jobs share the run evenly.
 FORMAL_PROOFS := \
-  fifo-d1:fifo_order.sby:d1 \
-  fifo-d2:fifo_order.sby:d2 \
-  fifo-d3:fifo_order.sby:d3 \
-  fifo-d5:fifo_order.sby:d5 \
-  fifo-d8:fifo_order.sby:d8 \
-  arb-n2:arb_bound.sby:n2 \
-  arb-n5:arb_bound.sby:n5 \
-  arb-n16:arb_bound.sby:n16 \
-  fab-req-s1:fab_req.sby:s1 \
-  fab-req-s2:fab_req.sby:s2 \
-  fab-ursp-b1:fab_ursp.sby:b1 \
-  fab-ursp-b2:fab_ursp.sby:b2 \
-  fab-udat-b1:fab_udat.sby:b1 \
-  fab-udat-b2:fab_udat.sby:b2 \
-  apb:apb.sby: \
   stash-bmc:stash_order.sby:bmc:630 \
-  stash-reach:stash_order.sby:reach:630
+  stash-reach:stash_order.sby:reach:630 \
+  evb-bmc:evb_once.sby:bmc:420 \
+  evb-reach:evb_once.sby:reach:420 \
+  trk-pool:trk_pool.sby::330 \
+  dir-pipe:dir_pipe.sby:prove:150 \
+  dir-reach:dir_pipe.sby:reach:150 \
+  dir-fin:dir_fin.sby::150 \
+  fifo-d1:fifo_order.sby:d1:330 \
+  fifo-d2:fifo_order.sby:d2:330 \
+  fifo-d3:fifo_order.sby:d3:330 \
+  fifo-d5:fifo_order.sby:d5:330 \
+  fifo-d8:fifo_order.sby:d8:330 \
+  arb-n2:arb_bound.sby:n2:330 \
+  arb-n5:arb_bound.sby:n5:330 \
+  arb-n16:arb_bound.sby:n16:330 \
+  fab-req-s1:fab_req.sby:s1:330 \
+  fab-req-s2:fab_req.sby:s2:330 \
+  fab-ursp-b1:fab_ursp.sby:b1:330 \
+  fab-ursp-b2:fab_ursp.sby:b2:330 \
+  fab-udat-b1:fab_udat.sby:b1:330 \
+  fab-udat-b2:fab_udat.sby:b2:330 \
+  apb:apb.sby::330
 
 FORMAL_JOBS ?= 2
 
-formal_field = $(word $(2),$(subst :, ,$(1)))
+# An empty task field stands as '-', so the later fields keep their place
+formal_field = $(word $(2),$(subst :, ,$(subst ::,:-:,$(1))))
 FORMAL_TARGETS := $(foreach p,$(FORMAL_PROOFS),formal-$(call formal_field,$(p),1))
 
 $(foreach p,$(FORMAL_PROOFS),$(eval formal-$(call formal_field,$(p),1): ; \
   @FORMAL_LIMIT=$(or $(call formal_field,$(p),4),330) \
-  dv/formal/run.sh $(call formal_field,$(p),1) $(call formal_field,$(p),2) '$(call formal_field,$(p),3)' $(BUILD)))
+  dv/formal/run.sh $(call formal_field,$(p),1) $(call formal_field,$(p),2) '$(filter-out -,$(call formal_field,$(p),3))' $(BUILD)))
 
 .PHONY: formal $(FORMAL_TARGETS)
 
