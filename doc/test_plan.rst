@@ -349,10 +349,38 @@ name is the checker that holds its properties.
      - ``formal-stash-bmc`` (16 cycles from reset) with the cover
        ``formal-stash-reach``, ``kl_fv_stash`` through ``kl_fv_stash_map``
        in simulation
+   * - The lookup result grants E or M only to a core that is then the
+       line's sole holder, grants S only beside S holders and adds the
+       requester, snoops exactly the other holders, and writes no exclusive
+       entry with two holders
+     - ``formal-dir-pipe`` (unbounded) with the cover ``formal-dir-reach``,
+       ``kl_fv_dir`` in every top-level test
+   * - A tracker's finish write leaves no other holder after a fill or an
+       invalidating snoop, records the requester of every good grant, and
+       keeps every core that was not snooped or kept its copy
+     - ``formal-dir-fin`` (unbounded), ``kl_fv_fin`` at every tag write
+       grant in every top-level test
+   * - Every admitted request takes exactly the offered tracker of its pool,
+       and that tracker is idle
+     - ``formal-trk-pool`` (unbounded), ``kl_fv_pool`` in every top-level
+       test
+   * - Every allocated tracker retires exactly once, and a chained request
+       looks up again only after its predecessor has retired
+     - Not proved. ``kl_fv_trk`` in every top-level test
+   * - An eviction-buffer entry is offered only when free, sent to memory
+       once and only after its commit and its line, and freed only after its
+       write response or a dropped commit
+     - ``formal-evb-bmc`` (13 cycles from reset) with the cover
+       ``formal-evb-reach``, ``kl_fv_evb`` in every top-level test
+   * - Every tracker retires within the bound of the interface
+       specification
+     - Not proved. ``kl_chk_trk`` checks 4,000 cycles in every top-level
+       test
    * - At most one core holds a line in E or M, ``DATA_S`` only after the
        E or M holder is snooped, one snoop of a line per core, none before
        ``COMP_ACK``
-     - Not proved. ``kl_fv_own`` checks four lines in every top-level test
+     - Not proved at the core ports. ``kl_fv_own`` checks four lines in
+       every top-level test
 
 Cover points
 ------------

@@ -4,9 +4,9 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 13
 reach: mode cover
-reach: depth 10
+reach: depth 13
 timeout 390
 
 [engines]

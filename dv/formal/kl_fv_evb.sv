@@ -67,6 +67,7 @@ module kl_fv_evb #(
 
   logic d4_write;
   logic free_sent;
+  logic [EVB_NUM-1:0] reused;
 
   assign free_sent = evb_free_valid && sent[evb_free_idx];
   assign d4_write  = dat_rsp_valid_d4 && dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB;
@@ -118,6 +119,11 @@ module kl_fv_evb #(
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) reused[e] <= 1'b0;
+      else if (free && sent[e]) reused[e] <= 1'b1;
+    end
+
     // Offer only an entry that is free
     a_evb_take_free :
     assert property (@(posedge clk) disable iff (!rst_n) !take || !own[e]);
@@ -145,8 +151,13 @@ module kl_fv_evb #(
         !free || (own[e] && (drop[e] || (commit[e] && sent[e] && resp[e]))));
   end
 
-  // Show that a line is written back and its entry freed
+  // Show that a line is written back, its entry freed, and the entry used
+  // for a second line
   c_evb_free_sent :
   cover property (@(posedge clk) disable iff (!rst_n) free_sent);
+
+  c_evb_resend :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      evb_aw_valid && axim_aw_ready && reused[evb_aw_idx]);
 
 endmodule
