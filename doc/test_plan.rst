@@ -399,9 +399,14 @@ name is the checker that holds its properties.
        and that tracker is idle
      - ``formal-trk-pool`` (unbounded), ``kl_fv_pool`` in every top-level
        test
+   * - Every tracker request port, the retirement port among them, grants
+       one tracker at a time, only one that has requested since its last
+       grant, and names it on its output
+     - ``formal-trk-port-s0``, ``-s1`` (unbounded), ``kl_fv_trk_port`` in
+       every tracker port
    * - Every allocated tracker retires exactly once, and a chained request
        looks up again only after its predecessor has retired
-     - Not proved. ``kl_fv_trk`` in every top-level test
+     - Not proved as a whole. ``kl_fv_trk`` in every top-level test
    * - An eviction-buffer entry is offered only when free, sent to memory
        once and only after its commit and its line, and freed only after its
        write response or a dropped commit

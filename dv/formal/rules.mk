@@ -8,6 +8,8 @@ FORMAL_PROOFS := \
   evb-bmc:evb_once.sby:bmc:420 \
   evb-reach:evb_once.sby:reach:420 \
   trk-pool:trk_pool.sby::330 \
+  trk-port-s0:trk_port.sby:s0:330 \
+  trk-port-s1:trk_port.sby:s1:330 \
   dir-pipe:dir_pipe.sby:prove:150 \
   dir-reach:dir_pipe.sby:reach:150 \
   dir-fin:dir_fin.sby::150 \
