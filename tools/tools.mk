@@ -123,6 +123,9 @@ $(SYNTH) lint --top $(3) $(ELAB_FLAGS) $(foreach m,$(wildcard rtl/lib/sim/*.v),-
 echo "[elab] $(1): clean"
 endef
 
+# Layout
+include tools/pnr.mk
+
 # Tools that lint, test and elab need
 TOOLS_NEEDED := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG)
 
