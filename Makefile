@@ -24,6 +24,9 @@ build_params = $(addprefix -G,$(join NUM_SLICES= NUM_SETS= NUM_WAYS= NUM_CORES=,
 # Test fragments
 -include $(sort $(wildcard dv/unit/*/rules.mk dv/tests/rules.mk dv/protocol/rules.mk dv/mutants/rules.mk dv/formal/rules.mk))
 
+# Layout of the slice units
+-include pnr/rules.mk
+
 # Coverage runs, which read the test tables above
 include dv/coverage/rules.mk
 
@@ -34,7 +37,7 @@ HAVE_SLICE := $(wildcard rtl/slice/kl_slice.v)
 .PHONY: help lint test vl elab model formal coverage synth synth-slice synth-units synth-stash clean filelists $(TEST_TARGETS) $(VL_TEST_TARGETS) $(MODEL_TARGETS)
 
 help:
-	@echo "Targets: lint test vl elab model formal coverage mutants synth synth-slice synth-units synth-stash clean filelists"
+	@echo "Targets: lint test vl elab model formal coverage mutants synth synth-slice synth-units synth-stash pnr pnr-UNIT clean filelists"
 
 # Library modules on their own, at default parameters
 LIB_LINT_TARGETS := $(foreach m,$(LIB_MODULES),lint-$(m))

@@ -1,0 +1,3 @@
+# Time the unit reset from placement on
+
+unset_path_exceptions -from [get_ports rst_n]

@@ -1,0 +1,42 @@
+# Clock and port budgets for the slice units
+
+set clk_period 2604
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Hold is checked on one edge, where jitter does not count, so it keeps a
+# smaller margin than setup.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Drive and load every port like a neighbouring unit
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2 [all_outputs]
+
+# Each side of a port between two units gets 30% of the cycle. The two
+# shares leave 40% of the cycle unclaimed, so a path that runs through two
+# units is timed whole only by the slice synthesis.
+set unit_max [expr {0.3 * $clk_period}]
+set unit_min 20
+set_input_delay -max $unit_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min $unit_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $unit_max -clock clk [all_outputs]
+set_output_delay -min 0 -clock clk [all_outputs]
+
+# Ports on the slice boundary keep the budgets of the slice constraints
+set boundary_max [expr {0.4 * $clk_period}]
+set_input_delay -max $boundary_max -clock clk [get_ports -quiet {fab_* mem_*}]
+set_output_delay -max $boundary_max -clock clk [get_ports -quiet {mem_* slice_*}]
+
+set flop_in [expr {0.15 * $clk_period}]
+set_input_delay -max $flop_in -clock clk [get_ports -quiet {fab_ursp_* fab_udat_* fab_dout_gnt*}]
+set_input_delay -max $flop_in -clock clk [get_ports -quiet {cfg_* regs_req_*}]
+
+set fab_logic [expr {0.25 * $clk_period}]
+set_input_delay -max $fab_logic -clock clk [get_ports -quiet {fab_req_*}]
+set_output_delay -max $fab_logic -clock clk [get_ports -quiet {slice_dout_valid slice_dout_dest* slice_dout_flit*}]
+
+# The unit reset comes straight from the slice reset synchronizer. Its net
+# has no buffer tree before placement, so recovery and removal are left out
+# there and the floorplan hook takes this exception back.
+set_input_delay -max $flop_in -clock clk [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
