@@ -1,0 +1,3 @@
+# Align the port clock with the unit's tree
+
+align_virtual_clocks -follow
