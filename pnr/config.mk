@@ -42,4 +42,5 @@ export SETUP_SLACK_MARGIN ?= 10
 
 # Hooks
 export POST_FLOORPLAN_TCL = $(PNR_SETTINGS)/floorplan_post.tcl
+export POST_CTS_TCL = $(PNR_SETTINGS)/cts_post.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS)/final_post.tcl
