@@ -54,3 +54,7 @@ foreach corner $::env(CORNERS) {
       -slack_max 0 >> $timing_file
   }
 }
+
+# List ports without both delays and endpoints without a check
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
+  > $::env(REPORTS_DIR)/unit_constraints.rpt

@@ -92,6 +92,19 @@ def read_drc(route_log, drc_report):
     return max(int(counts[-1]), listed)
 
 
+def read_constraints(path):
+    """Return the warnings of the constraint check, which is empty when clean."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    warnings = []
+    for line in path.read_text().splitlines():
+        if line.startswith("Warning: "):
+            warnings.append(line[len("Warning: "):])
+        elif not line.startswith("  "):
+            raise ReportError(f"unparsed line in {path.name}: '{line}'")
+    return warnings
+
+
 def judge(build, unit):
     """Read the reports of one unit and return its row and failures."""
     work = build / unit
@@ -100,10 +113,11 @@ def judge(build, unit):
     summary = read_summary(reports / "unit_summary.rpt")
     timing = read_timing(reports / "unit_timing.rpt")
     drc = read_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
+    constraints = read_constraints(reports / "unit_constraints.rpt")
     run_time = work / "run_time.txt"
     minutes = f"{int(run_time.read_text()) / 60:.0f}" if run_time.is_file() else "?"
 
-    failures = []
+    failures = list(constraints)
     if summary["unrouted"] > 0:
         failures.append(f"{summary['unrouted']:.0f} unrouted nets")
     if drc > 0:
