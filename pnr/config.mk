@@ -36,7 +36,12 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
 # Keep a little hold and setup margin for the change from estimated to
-# extracted wires after routing.
+# extracted wires after routing. Units with macros pad more, because the
+# macros ask 50 ps of hold on every input pin and the rows beside their pins
+# have no room left for the repair after global routing.
+ifneq ($(UNIT_MACROS),)
+export HOLD_SLACK_MARGIN ?= 25
+endif
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
 
