@@ -2,14 +2,15 @@
 Timing
 ======
 
-The block runs on one clock, ``clk``, at 384 MHz (2,604 ps). Setup is
-timed at the ASAP7 slow corner and hold at the fast corner, with the RVT
-standard cells and the fakeram and fakeregfile macros of the PDK. The whole
+The block runs on one clock, ``clk``, at 384 MHz (2,604 ps). It is built
+from the ASAP7 RVT standard cells and the fakeram and fakeregfile macros of
+the PDK. Synthesis times the slow corner, and layout times setup and hold
+at both the slow and the fast corner. The whole
 block is synthesized and timed at full size. Layout is run on one slice at
 256 sets, unit by unit from one flow configuration and one SDC, because
 one slice at that size holds about 450,000 cells, too many for a single
-layout run. Failing paths are fixed in the RTL, never by relaxing the clock. The
-tools that run each step and their versions are listed in
+layout run. Failing paths are fixed in the RTL, never by relaxing the
+clock. The tools that run each step and their versions are listed in
 ``tools/README.rst``.
 
 Running synthesis and layout
@@ -28,7 +29,11 @@ Target                 Design                        Output
                        sets, 16 ways, 16 cores,
                        ``syn/kl_slice.sdc``
 ``make synth-unit-U``  Slice unit ``U`` alone at     ``build/synth/unit-U``
-                       256 sets, for layout
+                       256 sets, with
+                       ``syn/kl_slice.sdc``
+``make synth-units``   ``kl_ingress``, ``kl_pipe``,  ``build/synth/unit-U``
+                       ``kl_qos``, ``kl_evb``,
+                       ``kl_axim``, ``kl_dout``
 ``make synth-stash``   ``kl_stash`` at full size,    ``build/synth/stash``
                        ``syn/kl_stash.sdc``
 ``make pnr``           Every slice unit through      ``build/pnr/U``
@@ -63,10 +68,10 @@ not pass.
 Constraints
 -----------
 
-Every SDC gives ``clk`` a period of 2,604 ps with 50 ps of setup
-uncertainty and loads every output with 2 fF. The synthesis SDCs give
-every input and output a minimum delay of 20 ps. The only timing exception is a false path from
-``rst_n``, because the reset is synchronized on deassertion inside the
+Every SDC gives ``clk`` a period of 2,604 ps with 50 ps of uncertainty
+and loads every output with 2 fF. The synthesis SDCs give every input and
+output a minimum delay of 20 ps. The only timing exception is a false path
+from ``rst_n``, because the reset is synchronized on deassertion inside the
 block and only reaches the asynchronous pins of the synchronizer.
 
 Block and stash unit
@@ -97,10 +102,11 @@ Ports                               Delay          Reason
                                                    flops
 ``fab_req_*``                       25%, 651 ps    Head of a fabric queue after
                                                    its slice compare
-``slice_dout_*`` (outputs)          25%, 651 ps    Valid, destination and flit
-                                                   pass an AND-OR of the slices
-                                                   in front of the fabric
-                                                   register
+Data-out beat outputs               25%, 651 ps    ``slice_dout_valid``,
+                                                   ``slice_dout_dest`` and
+                                                   ``slice_dout_flit`` pass an
+                                                   AND-OR of the slices in front
+                                                   of the fabric register
 All other ports                     40%, 1,042 ps  Block boundary
 ==================================  =============  ============================
 
@@ -120,7 +126,7 @@ Between two units                   30%, 781 ps, on each side     20 in, 0 out
 ``fab_*``, ``mem_*`` inputs         40%, 1,042 ps, as the slice   20
 ``mem_*``, ``slice_*`` outputs      40%, 1,042 ps, as the slice   0
 Flop-driven slice inputs            15%, 391 ps, as the slice     20
-``fab_req_*``, ``slice_dout_*``     25%, 651 ps, as the slice     20 in, 0 out
+``fab_req_*``, data-out beat        25%, 651 ps, as the slice     20 in, 0 out
 ``rst_n``                           15%, 391 ps                   20
 ==================================  ============================  =============
 
@@ -149,8 +155,8 @@ fast corner.
 RTL structure for timing
 ------------------------
 
-The slice meets 384 MHz through these measures in the RTL. None of them
-changes the cycle of a signal at the slice ports, and the unloaded read hit
+The RTL takes these measures to keep the slice paths within the cycle.
+None of them changes the cycle of a signal at the slice ports, and the unloaded read hit
 stays at 10 cycles (``make tb-hit-latency-s8``).
 
 * The tag array keeps the 16 entries of a set in one 928-bit word of
@@ -220,15 +226,17 @@ Maintenance (``u_mnt``)           +576                +1,634
 Stash (``u_stash``)               -32                 -32
 ================================  ==================  =========================
 
-Paths between the fabric and a slice keep over 500 ps, so the port budgets
-of ``syn/kl_slice.sdc`` do not limit the block at full size.
+Paths into and out of the fabric keep over 500 ps, so the port budgets of
+``syn/kl_slice.sdc`` do not limit the block at full size.
 
 Layout results
 --------------
 
-``make pnr`` lays out the 16 slice units at 256 sets. WC is the slow corner
-and BC the fast one, and slack is the worst in ps. No unit has a negative
-total slack, an unrouted net or a router DRC violation.
+``make pnr`` synthesizes each of the 16 slice units with
+``make synth-unit-U`` when its netlist is older than the RTL, and lays it
+out. WC is the slow corner and BC the fast one, and slack is the worst in
+ps. No unit has a negative total slack, an unrouted net or a router DRC
+violation.
 
 ===============  ======  ======  ========  =====  =====  =====  =====  ======
 Unit             Cells   Macros  Area µm²  Setup  Setup  Hold   Hold   Result
@@ -252,10 +260,9 @@ Unit             Cells   Macros  Area µm²  Setup  Setup  Hold   Hold   Result
 ===============  ======  ======  ========  =====  =====  =====  =====  ======
 
 ``kl_trk`` has no routed result yet (``make pnr-kl_trk``). Areas are of
-the standard cells and macros placed. The full-size block is
-not laid out, and neither is the top level outside the slices (fabric,
-register block, maintenance engine and stash unit), which only
-``make synth`` times.
+the standard cells and macros placed. The full-size block is not laid out,
+and neither is the top level outside the slices (fabric, register block,
+maintenance engine and stash unit), which only ``make synth`` times.
 
 Open paths
 ----------
