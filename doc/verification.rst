@@ -18,32 +18,20 @@ Every model is a class in ``kl_tb_pkg`` (``dv/tb``), and every test is a
 class in ``kl_test_pkg`` (``dv/tests``). The testbench reaches the block
 through its ports and through the slice monitor ``kl_mon_slice``, which is
 bound into every slice and shows each admission, lookup result and tracker
-retirement on a probe interface.
+retirement on a probe interface. The environment ``kl_env`` owns these
+models:
 
-===========================  ==================================================
-Component                    What it does
-===========================  ==================================================
-Core model                   One per core port (``kl_core_model``). Holds a
-                             MESI state and a copy of every line, a write-back
-                             buffer and its requests by request ID. Sends only
-                             on a credit and answers snoops as the
-                             specification's snoop table says
-Memory model                 One AXI4 slave per slice (``kl_mem_model``) over
-                             one backing store. A line never written reads as
-                             ``kl_mem_init(line)``
-APB master                   ``kl_apb_agent``, one transfer at a time
-Device agent                 ``kl_dev_agent``, the AXI4 master on the stash
-                             port, enabled by the stash tests only
-Probe monitor                One per slice (``kl_probe_mon``). Passes probe
-                             events to the scoreboard
-Throughput monitor           ``kl_perf_mon``. Follows every demand miss from
-                             acceptance to retirement
-Cover collector              ``kl_cov``. Samples the covergroups of the test
-                             plan once per cycle
-Environment                  ``kl_env``. Owns the models and the scoreboard,
-                             resets them together, runs the watchdog and gives
-                             the verdict
-===========================  ==================================================
+* a core model (``kl_core_model``) per core port, with a MESI state and a
+  copy of every line, a write-back buffer and its requests by request ID
+* a memory model (``kl_mem_model``), one AXI4 slave per slice over one
+  backing store, in which a line never written reads as
+  ``kl_mem_init(line)``
+* an APB master (``kl_apb_agent``) and the stash port's AXI4 master
+  (``kl_dev_agent``), which only the stash tests enable
+* a probe monitor per slice (``kl_probe_mon``), which passes the probe
+  events to the scoreboard, and a throughput monitor (``kl_perf_mon``)
+* the cover collector ``kl_cov``, which samples the covergroups of the
+  test plan once per cycle
 
 Every model drives its outputs one time unit after the rising edge of
 ``clk`` and samples the block two units before the next one, so a value
@@ -98,15 +86,12 @@ for stash bursts and the B and R ready rates. Line *i* of a pool lies in
 slice *i* mod ``NUM_SLICES``, so a pool covers every slice evenly. A
 sequence draws a batch of 64 items with one ``randomize()`` call, because
 the call is slow in the Verilator build, and a failed ``randomize()`` fails
-the test.
-
-A test narrows the stimulus by setting the knobs that the constraints read,
-or by installing a subclass that replaces a named constraint. In the
-Verilator build an inline constraint on a field that has a ``dist`` can
-fail, so replace the named constraint instead. Each sequence draws from its
-own generator, seeded by the run. Adding an object changes the seeds of the
-objects made after it, so a change to the testbench can change the stimulus
-of a test on the same seed.
+the test. A test narrows the stimulus through the knobs that the
+constraints read, or with a subclass that replaces a named constraint. In
+the Verilator build an inline constraint on a field that has a ``dist`` can
+fail, so replace the named constraint instead. Adding an object to the
+testbench changes the seeds of the objects made after it, and with them the
+stimulus of a test on the same seed.
 
 Watchdog and end of test
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -167,43 +152,39 @@ one that saw ``EVB_WAIT`` after the write of its line is answered.
 Checks
 ~~~~~~
 
-========================  =====================================================
-Call                      Checked
-========================  =====================================================
-``probe_admit``           The tracker is idle, the line hashes to the slice,
-                          and the request is one its core sent, in order among
-                          that core's requests to the slice. A general tracker
-                          goes to a class only while the class holds fewer
-                          than its quota
-``probe_result``          Kind, hit way, victim way, victim valid flag and
-                          victim line
-``probe_retire``          Every snoop was sent and answered with its data, the
-                          answer was sent, and the ``COMP_ACK``, write-back
-                          data and memory read arrived
-``core_snoop``            The snoop is one the tracker owes and goes to no
-                          core that owes a ``COMP_ACK`` for the line
-``core_snoop_resp``       The answer matches the copy the core holds
-``core_rsp_down``         The answer goes to the requester with its request
-                          ID, is the one the directory calls for, and follows
-                          every snoop response and the fill
-``core_data_down``        As ``core_rsp_down``, and the line is the latest
-                          value. The error flag is set after a failed memory
-                          read and on a hit of a line that a test made
-                          uncorrectable (``corrupt_array``), and clear
-                          otherwise
-``core_data_up``          Write-back and snoop data are the latest value
-``core_store``            Only the exclusive holder stores
-``mem_read``              A read is owed and no write of the line is in
-                          flight
-``mem_write``             A write is owed, carries the latest value under its
-                          strobes, no core holds the line dirty, and its
-                          ``AWID`` is free
-``final_check``           Nothing is outstanding, memory holds the latest
-                          value of every line that nobody holds dirty, every
-                          core copy is in its line's vector, and the array
-                          copy of a line that no core holds in M is its latest
-                          value
-========================  =====================================================
+===================  ==========================================================
+Call                 Checked
+===================  ==========================================================
+``probe_admit``      The tracker is idle, the line hashes to the slice, and the
+                     request is one its core sent, in order among that core's
+                     requests to the slice. A general tracker goes to a class
+                     only while the class holds fewer than its quota
+``probe_result``     Kind, hit way, victim way, victim valid flag and victim
+                     line
+``probe_retire``     Every snoop was sent and answered with its data, the
+                     answer was sent, and the ``COMP_ACK``, write-back data and
+                     memory read arrived
+``core_snoop``       The snoop is one the tracker owes and goes to no core that
+                     owes a ``COMP_ACK`` for the line
+``core_snoop_resp``  The answer matches the copy the core holds
+``core_rsp_down``    The answer goes to the requester with its request ID, is
+                     the one the directory calls for, and follows every snoop
+                     response and the fill
+``core_data_down``   As ``core_rsp_down``, and the line is the latest value.
+                     The error flag is set after a failed memory read and on a
+                     hit of a line that a test made uncorrectable
+                     (``corrupt_array``), and clear otherwise
+``core_data_up``     Write-back and snoop data are the latest value
+``core_store``       Only the exclusive holder stores
+``mem_read``         A read is owed and no write of the line is in flight
+``mem_write``        A write is owed, carries the latest value under its
+                     strobes, no core holds the line dirty, and its ``AWID`` is
+                     free
+``final_check``      Nothing is outstanding, memory holds the latest value of
+                     every line that nobody holds dirty, every core copy is in
+                     its line's vector, and the array copy of a line that no
+                     core holds in M is its latest value
+===================  ==========================================================
 
 After every grant the model checks that at most one core holds the line in
 E or M and that the core-valid vector covers every copy. ``WB_STALE`` to a
@@ -235,30 +216,20 @@ performed read of the line whose burst was accepted earlier. The probe
 shows core and request ID 0 for every device admission, and these fields
 are not checked.
 
-===============================  ==============================================
-Lookup result                    What the model expects
-===============================  ==============================================
-Write, hit                       ``SNP_INV`` to every core in the vector, then
-                                 the device's bytes over the latest value,
-                                 dirty with an empty vector
-Hinted write, miss               Victim choice in the class of
-                                 ``REG_STASH_CLASS``. A whole line is placed at
-                                 once, a partial one merged over memory
-Hinted write, failed merge read  The way returns to invalid and the device's
-                                 bytes go to memory with their own strobes.
-                                 ``BRESP`` is ``SLVERR`` only when that write
-                                 fails
-Write without hint, miss         ``NOALLOC_MISS`` and one memory write with the
-                                 device's strobes
-Read                             ``SNP_SHARED`` to an E or M holder and the
-                                 latest value on a hit, ``NOALLOC_MISS`` and a
-                                 memory read on a miss
-===============================  ==============================================
+The model expects each lookup result to act as the specification's Stash
+slave section gives it. A write that hits invalidates every core in the
+vector and merges the device's bytes over the latest value. A hinted write
+that misses chooses its victim in the class of ``REG_STASH_CLASS`` and
+merges a partial line over its memory read. If that read fails, the way
+returns to invalid and the device's bytes go to memory with their own
+strobes. A write without the hint that misses is one memory write, and a
+read that hits snoops an E or M holder with ``SNP_SHARED``.
 
 ``BRESP`` follows every operation of its burst, in acceptance order per
-``AWID``. R beats come in acceptance order over every ID, with ``SLVERR``
-for a beat that holds a poisoned word (``stash.mark_ue``) or a failed memory
-read, and zero data with ``SLVERR`` for a refused burst.
+``AWID``, and is ``SLVERR`` for a refused burst or a failed memory write of
+the merge path. R beats come in acceptance order over every ID, with
+``SLVERR`` for a beat that holds a poisoned word (``stash.mark_ue``) or a
+failed memory read, and zero data for a refused burst.
 
 Maintenance and scrub
 ~~~~~~~~~~~~~~~~~~~~~
@@ -321,105 +292,74 @@ Top-level tests
 ---------------
 
 The build and seed of every test stand in ``dv/tests/rules.mk``. Builds
-are given here as slices, sets, ways and cores.
+are given here as slices, sets, ways and cores. The test plan maps every
+function of the specification to the tests that check it.
 
 Traffic and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-================================  =============================================
-Target                            What it shows
-================================  =============================================
-``tb-smoke``, ``-s8``             A read misses and returns memory data in E,
-                                  and hits after an ``EVICT``
-``tb-smoke-default``              The smoke test at 8, 2048, 16, 16
-``tb-random``, ``-s8``, ``-s1``   Random requests and stores from every core
-                                  in four classes over crowded sets
-``tb-random-default``             The random test at 8, 2048, 16, 16 for 4,000
-                                  cycles
-``tb-rand-init``                  Random traffic from a random flop state
-``tb-backpressure``               Every memory channel throttled and credits
-                                  delayed. Reads are answered after 60 cycles
-                                  and writes after 150, so reads meet lines
-                                  still in the eviction buffer
-``tb-dirty-victims``              Mostly dirty victims held in M
-``tb-reset-mid``                  Reset under traffic, a read in the first
-                                  cycle after the first credit, then traffic
-``tb-narrow-random``              Classes of one or two ways under traffic
-``tb-narrow-mask``                ``NO_WAY``, a refused zero mask, occupancy
-``tb-mask-shrink``                Lines outside a shrunk mask keep hitting, and
-                                  new fills stay inside it
-``tb-quota-classes``              Every class at its quota, and a quota lowered
-                                  below the trackers a class holds
-``tb-dir-states``                 The requester alone in the core-valid vector
-``tb-apb``, ``tb-apb-s8``         Identification, build parameters, class
-                                  tables and refusals, unmapped addresses and
-                                  counters
-``tb-apb-reset``                  A start and a read in the first cycle after
-                                  reset
-================================  =============================================
+``tb-smoke`` sends one read that misses and returns memory data in E, then
+hits after an ``EVICT``, at 1, 64, 8, 4, at 8 slices (``-s8``) and at the
+default build (``tb-smoke-default``). ``tb-random``, ``tb-random-s8`` and
+``tb-random-s1`` send random requests and stores from every core in four
+classes over crowded sets, and ``tb-random-default`` runs the same test at
+the default build for 4,000 cycles. ``tb-rand-init`` starts every flop of
+the block from a random value. ``tb-backpressure`` throttles every memory
+channel and delays credits, with reads answered after 60 cycles and writes
+after 150, so that reads meet lines still in the eviction buffer.
+``tb-dirty-victims`` makes most victims dirty, and ``tb-reset-mid`` resets
+the block under traffic and sends a read in the first cycle after the first
+credit returns.
+
+``tb-narrow-random``, ``tb-narrow-mask``, ``tb-mask-shrink`` and
+``tb-quota-classes`` check the class tables: classes of one or two ways,
+``NO_WAY``, a refused zero mask, lines outside a shrunk mask that keep
+hitting while new fills stay inside it, every class at its tracker quota
+and a quota lowered below the trackers a class holds. ``tb-dir-states``
+reaches the directory states with the requester alone in the vector.
+``tb-apb``, ``tb-apb-s8`` and ``tb-apb-reset`` read identification and
+build parameters, write the class tables with their refusals, access
+unmapped addresses and counters, and start maintenance and read the status
+in the first cycle after reset.
 
 Races and protocol-model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each counterexample of the protocol models (see the protocol model guide)
-has a directed test at 1, 64, 8, 4. These tests log the probe events and
-read from the log whether a trial reached its case. A test fails when no
-trial reached it, and a trial that has not settled after 5,000 cycles fails
-the test, because a lost wake-up shows as exactly that. The window tests
-sweep the distance between two requests cycle by cycle, correct each
-trial's offset by the distance that resulted, and fail when a distance of
-the range was never reached.
+``tb-same-set-race`` meets a miss whose only candidate is dirty or shared
+with a ``WRITEBACK``, ``UPGRADE`` or read of that line 1 to 4 cycles later.
+In ``tb-upgrade-race`` four cores upgrade one line 0 to 3 cycles apart, and
+exactly one ``COMP`` is sent. ``tb-backinv-upgrade`` meets a
+back-invalidation with an ``UPGRADE`` of the line from the same core, and
+``tb-fill-error`` checks that a failed fill leaves the core in I so that the
+next ``RD_UNIQUE`` snoops nobody.
 
-================================  =============================================
-Target                            Case that must be reached
-================================  =============================================
-``tb-same-set-race``              A miss whose only candidate is dirty or
-                                  shared, met 1 to 4 cycles later by a
-                                  ``WRITEBACK``, ``UPGRADE`` or read of it
-``tb-upgrade-race``               Four cores upgrade one line 0 to 3 cycles
-                                  apart. One ``COMP``, one core ends in M
-``tb-backinv-upgrade``            A back-invalidation meets an ``UPGRADE`` of
-                                  its line from the same core
-``tb-fill-error``                 A failed fill leaves the core in I, and the
-                                  next ``RD_UNIQUE`` snoops nobody
-``tb-cex-chain-after-evict``      A read chains behind an ``EVICT`` of its line
-``tb-cex-two-chains``             Reads of a victim and of the missed line
-                                  chain on one fill
-``tb-cex-victim-while-waiting``   A miss takes the line a chained read waits
-                                  for, and the read re-enters after it retires
-``tb-cex-evict-then-read``        An ``EVICT`` chains behind the fill that
-                                  evicts its line, and a read behind the
-                                  ``EVICT``
-``tb-cex-chain-window``           ``CHAIN`` with the owner retiring 1 to 3
-                                  cycles after the read's P1
-``tb-cex-evb-window``             ``EVB_WAIT`` with the write response 1 to 3
-                                  cycles after the P1
-``tb-cex-noway-window``           ``NO_WAY`` with the owner retiring 1 to 3
-                                  cycles after the P1
-``tb-cex-finish-window``          ``NO_WAY`` or a victim hit, the fill retiring
-                                  0 to 3 cycles after the later acceptance
-================================  =============================================
+Each counterexample of the protocol models (see the protocol model guide)
+has a ``tb-cex-*`` test at 1, 64, 8, 4. These tests log the probe events
+and read from the log whether a trial reached its case, such as a read
+chained behind an ``EVICT``, or a miss that takes the line that a chained
+read waits for. A test fails when no trial reached its case, and a trial
+that has not settled after 5,000 cycles fails the test, because a lost
+wake-up shows as exactly that. The four window tests sweep the distance
+between two requests cycle by cycle and correct each trial's offset by the
+distance that resulted. ``tb-cex-chain-window`` and ``tb-cex-noway-window``
+must see the owner retire 1 to 3 cycles after the later lookup's P1,
+``tb-cex-evb-window`` the write response 1 to 3 cycles after it, and
+``tb-cex-finish-window`` the fill retire 0 to 3 cycles after the later
+acceptance. A test fails when a distance of its range was never reached.
 
 Miss path
 ~~~~~~~~~
 
-These tests run at 1, 64, 8, 4, except ``tb-miss-fwd-bound`` at two slices.
-
-================================  =============================================
-Target                            What it shows
-================================  =============================================
-``tb-miss-fwd-victim``            A fill reaches its core while the write of
-                                  its dirty victim waits for its response
-``tb-miss-retire-gap``            A request right after a tracker's
-                                  ``COMP_ACK``, while its directory write may
-                                  be queued, sees the new entry
-``tb-miss-backinv-retire``        A back-invalidation of a line whose own
-                                  tracker is retiring
-``tb-miss-pool-full``             Write-backs and maintenance progress while
-                                  every general tracker is in use
-``tb-miss-fwd-bound``             The first ``DATA`` beat of a fill reaches the
-                                  core within 4 cycles of its first R beat
-================================  =============================================
+These tests run at 1, 64, 8, 4. ``tb-miss-fwd-victim`` lets a fill reach
+its core while the write of its dirty victim waits for its response.
+``tb-miss-retire-gap`` requests a line in the cycles right after its
+tracker had its ``COMP_ACK``, while the directory write may still be
+queued, and the request must see the new entry. ``tb-miss-backinv-retire``
+back-invalidates a line whose own tracker is retiring, and
+``tb-miss-pool-full`` keeps every general tracker in use while write-backs
+and maintenance progress on their reserved pools. ``tb-miss-fwd-bound``
+(two slices) requires the first ``DATA`` beat of a fill at the core within
+4 cycles of its first R beat.
 
 Errors
 ~~~~~~
@@ -434,66 +374,38 @@ sticks one bit of a tag entry of slice 0 in the macro model while nothing
 accesses the set. It serves builds of up to 256 sets, and a flip that finds
 no macro fails the test.
 
-================================  =============================================
-Target                            What it shows
-================================  =============================================
-``tb-mem-error``                  5% ``SLVERR`` and ``DECERR`` under random
-                                  traffic at 4, 64, 8, 16, and each slice's
-                                  error record with the code its memory gave
-``tb-ded-dirty-victim``           A dirty victim with a double-bit error is
-                                  written once with the flipped bits, logged as
-                                  ``ERR_DATA_UE``, and refilled without the flag
-``tb-ded-hit``                    A double-bit error returns ``DATA_E`` with the
-                                  flag and leaves the core in I, and a
-                                  single-bit error is corrected (``ERR_DATA_CE``)
-``tb-errlog-resp``                ``ERR_MEM_RD`` and ``ERR_MEM_WR`` with the
-                                  response code, set and line
-``tb-errlog-kinds``               Unexpected core messages of every kind but a
-                                  bad slice ID, and a failed maintenance write
-``tb-proto-slice-id``             An RSP up flit naming a slice outside the
-                                  build is logged as a bad slice ID
-``tb-tag-lookup``                 A flipped tag bit gives one ``REPLAY`` and a
-                                  hit, a stuck bit also ``ERR_TAG_HARD``, and a
-                                  double-bit error a miss and ``ERR_TAG_UE``
-================================  =============================================
+``tb-mem-error`` answers 5% of memory bursts with ``SLVERR`` or ``DECERR``
+under random traffic and checks each slice's error record.
+``tb-ded-dirty-victim`` writes a dirty victim with a double-bit error to
+memory exactly once with the flipped bits, and ``tb-ded-hit`` returns
+``DATA_E`` with the error flag for a double-bit error and corrects a
+single-bit one. ``tb-errlog-resp``, ``tb-errlog-kinds`` and
+``tb-proto-slice-id`` check every kind of error-log record, from memory
+errors to unexpected core messages and a flit that names a slice outside
+the build. ``tb-tag-lookup`` checks that a flipped tag bit gives one
+``REPLAY`` and a hit, a stuck bit also ``ERR_TAG_HARD``, and a double-bit
+error a miss and ``ERR_TAG_UE``.
 
 Stash port
 ~~~~~~~~~~
 
 The stash tests enable the device agent and check every burst against the
-stash part of the model. ``make tb-stash-flows`` runs the directed stash
-tests and the random ones at one and two slices, shortest first.
-
-================================  =============================================
-Target                            What it shows
-================================  =============================================
-``tb-stash-slice``, ``-s2``       One burst per slice flow, hinted and plain,
-                                  whole and partial, on resident, held and
-                                  absent lines
-``tb-stash-flag``                 A core polling a flag written after its data
-                                  sees the data
-``tb-stash-partial``              A partial write merges over a holder's line
-``tb-stash-poison``               A write that leaves a poisoned byte answers
-                                  ``SLVERR`` on that beat, and one covering the
-                                  whole word clears it
-``tb-stash-merge-fail``           Failed merge reads, with and without a failed
-                                  memory write
-``tb-stash-bad-burst``            FIXED, odd-size and three-beat WRAP bursts are
-                                  refused with ``SLVERR``
-``tb-stash-noalloc``              Writes without the hint
-``tb-stash-one-way``              Hinted writes into a one-way class with a
-                                  quota of one
-``tb-stash-race``                 A partial write and a core ``RD_UNIQUE`` of
-                                  one line. Both orders must occur
-``tb-stash-random-s*``            200 random bursts over four IDs beside core
-                                  traffic, two IDs writing one line at once
-``tb-stash-backpressure``         B and R ready in a quarter of cycles
-``tb-stash-mem-error``            4% memory errors, lines only the device writes
-``tb-stash-reset``                A write offered inside reset is taken in the
-                                  first ready cycle
-``tb-stash-hol``, ``-s4``         With slice 0 held by a full quota, 24 bursts
-                                  for other slices are all answered
-================================  =============================================
+stash part of the model. ``tb-stash-slice`` sends one burst per slice flow,
+and the directed tests cover a flag written after its data
+(``tb-stash-flag``), partial merges (``tb-stash-partial``), poisoned words
+(``tb-stash-poison``), failed merge reads (``tb-stash-merge-fail``),
+refused bursts (``tb-stash-bad-burst``), writes without the hint
+(``tb-stash-noalloc``) and a one-way class with a quota of one
+(``tb-stash-one-way``). ``tb-stash-race`` offers a partial write and a core
+``RD_UNIQUE`` of one line from 2 cycles before to 10 after each other, and
+both orders must occur. ``tb-stash-random-s1`` to ``-s8`` send 200 random
+bursts over four IDs beside core traffic, with two IDs writing one line at
+once, and ``tb-stash-backpressure``, ``tb-stash-mem-error`` and
+``tb-stash-reset`` add slow B and R, memory errors and a reset. In
+``tb-stash-hol`` and ``-s4`` slice 0 is held by a full quota, and 24 bursts
+for the other slices must all be answered while it is held.
+``make tb-stash-flows`` runs the directed tests and the random ones at one
+and two slices, shortest first.
 
 Maintenance, scrub and error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -501,47 +413,25 @@ Maintenance, scrub and error log
 These tests drive the maintenance registers through ``kl_mnt_seq``, which
 predicts from the fields and its own busy state whether a start must answer
 ``PSLVERR``, takes the first cycle with ``irq`` high as done, and checks the
-status and interrupt bits after it.
+status and interrupt bits after it. ``tb-mnt-smoke`` and ``tb-mnt-regs``
+check every operation, scope and refusal. ``tb-mnt-sw-owned`` and
+``tb-mnt-range-inflight`` make an operation wait for a miss that owns its
+way or line, ``tb-mnt-clean-m`` and ``tb-mnt-inv-dirty`` check the snoops
+and memory writes of a clean and an invalidate, and ``tb-mnt-ded-flush``
+flushes a double-bit error to memory unchanged.
 
-================================  =============================================
-Target                            What it shows
-================================  =============================================
-``tb-mnt-smoke``, ``-s4``         Refused starts change nothing, and every
-                                  operation and scope leaves memory and cores
-                                  as the specification says
-``tb-mnt-regs``                   Register read-back and every refusal
-``tb-mnt-sw-owned``               A set/way operation on an owned way waits for
-                                  the miss to retire
-``tb-mnt-range-inflight``         A range operation waits for a miss in flight
-                                  to its line
-``tb-mnt-clean-m``                A clean snoops only the M holder and writes
-                                  each dirty line once
-``tb-mnt-inv-dirty``              An invalidate writes nothing to memory
-``tb-mnt-done-wait``              Done waits for every held write response
-``tb-mnt-evb-victim``             Done waits for a victim's write in the buffer
-``tb-mnt-late-victim``, ``-s2``   Done does not wait for victims evicted after
-                                  the last line operation retired
-``tb-mnt-done-bound``             ``irq`` rises at most 5 cycles after the
-                                  response that finishes the slice, the
-                                  specification's 4 cycles plus the status flop
-``tb-mnt-all-random``             Flushes under random traffic admit core
-                                  requests
-``tb-mnt-traffic``                A flush under dirty-victim traffic completes
-                                  within 40,000 cycles
-``tb-mnt-reset``                  Starts during the sweep are refused, the
-                                  first start after it completes
-``tb-mnt-ded-flush``              A flushed double-bit error reaches memory
-                                  unchanged
-``tb-scrub-smoke``, ``-ecc``      Scrub corrects single-bit and logs double-bit
-                                  errors, at least 90% of its steps
-                                  max(interval + 1, 6) cycles apart, none closer
-``tb-scrub-tag``                  Scrub of tag errors
-``tb-scrub-owned``                Scrub meeting a way that a fill owns
-``tb-mnt-flush-slice``            Flush of one full slice of 256 sets and 16
-                                  ways under the scoreboard
-``tb-mnt-flush-cycles``           The same flush alone, and a range of 16 times
-                                  the slice, with the cycles printed
-================================  =============================================
+Done must wait for every write the flush owes (``tb-mnt-done-wait``,
+``tb-mnt-evb-victim``) and for none of the victims evicted after the last
+line operation retired (``tb-mnt-late-victim``). ``tb-mnt-done-bound``
+requires ``irq`` at most 5 cycles after the response that finishes the
+slice, the specification's 4 cycles plus the status flop.
+``tb-mnt-all-random`` and ``tb-mnt-traffic`` flush under traffic, and the
+latter must finish within 40,000 cycles. ``tb-mnt-reset`` refuses starts
+during the sweep, and ``tb-mnt-flush-slice`` and ``tb-mnt-flush-cycles``
+flush one full slice of 256 sets and 16 ways. ``tb-scrub-smoke`` and
+``tb-scrub-ecc`` require at least 90% of scrub steps max(interval + 1, 6)
+cycles apart and none closer, and ``tb-scrub-tag`` and ``tb-scrub-owned``
+scrub tag errors and a way that a fill owns.
 
 Measurements
 ~~~~~~~~~~~~
@@ -560,25 +450,18 @@ handshake, the last R beat, the first and second DAT down beats, the
 ``COMP_ACK`` and the retirement. A miss whose points come out of this order
 fails the run.
 
-================================  ==================  =========================
-Target                            Build               What it shows
-================================  ==================  =========================
-``tb-hit-latency``, ``-s8``       2, 64, 8, 4;        Unloaded read hits in
-                                  8, 256, 16, 16      every slice
-``tb-hit-bandwidth``              8, 256, 16, 16      Data-out busy under read
-                                                      hits from every core
-``tb-hit-isolation``              8, 256, 16, 16      Core 0's hit latency while
-                                                      15 cores stream misses in
-                                                      their own classes
-``tb-miss-throughput``            8, 256, 16, 16      Every core streams misses,
-                                                      up to 32 outstanding, at a
-                                                      128-cycle round trip
-``tb-evict-throughput``           8, 64, 16, 16       Every victim dirty and
-                                                      written exactly once
-``tb-stash-stream``               8, 256, 16, 16      Whole-line hinted bursts
-                                                      of four lines over 16 IDs
-``tb-stash-throughput``           8, 256, 16, 16      Bursts of 2, 4 and 8 lines
-================================  ==================  =========================
+``tb-hit-latency`` (2, 64, 8, 4) and ``tb-hit-latency-s8`` measure
+unloaded read hits in every slice. ``tb-hit-bandwidth`` measures data-out
+busy under read hits from every core, and ``tb-hit-isolation`` core 0's
+99th-percentile hit latency while the 15 other cores stream misses in their
+own classes. In ``tb-miss-throughput`` every core streams ``RD_SHARED``
+misses to new lines, up to 32 outstanding, against a 128-cycle memory
+round trip, and the lowest slice must carry 0.5 misses per cycle. In
+``tb-evict-throughput`` (8, 64, 16, 16) every line is dirty, and every
+valid victim must be written to memory exactly once. ``tb-stash-stream``
+and ``tb-stash-throughput`` send whole-line hinted bursts over 16 IDs, and
+W must take a beat in every cycle from the first beat to the last. The
+other measurement tests run at 8, 256, 16, 16.
 
 Replacement target
 ~~~~~~~~~~~~~~~~~~
@@ -611,8 +494,8 @@ Target                                    What it checks
 ========================================  =====================================
 ``test-model``, ``test-model-mnt``        The reference model against
                                           hand-worked cases of the
-                                          specification, and flows with
-                                          planted faults, each of which must be
+                                          specification, and flows with planted
+                                          faults, each of which must be
                                           reported
 ``test-pipe``                             Ingress, lookup pipeline and QoS
 ``test-tag``, ``test-tag-watchdog``       The tag array, the second stopping
@@ -645,41 +528,40 @@ Results
 
 Every row names the make target that measured it.
 
-=========================  ============================  =========  =========
-Make target                Quantity                      Limit      Measured
-=========================  ============================  =========  =========
-``tb-hit-latency-s8``      Unloaded read hit,            12 cycles  10 cycles
-                           acceptance to first beat
-``tb-hit-bandwidth``       Slice data-out busy, read     90%        96.5%
-                           hits from 16 cores                       lowest
-``tb-hit-isolation``       99th-percentile hit latency   20 cycles  11 cycles
-                           of core 0, 15 cores
-                           streaming misses
-``tb-miss-throughput``     Misses per cycle per slice,   0.5        0.41
-                           128-cycle round trip
-``tb-miss-throughput``     Miss lifetime                 none       148 cycles
-``tb-evict-throughput``    Dirty evictions per cycle     none       0.249
-                           per slice, every victim                  lowest
-                           dirty
-``tb-evict-throughput``    Memory write channel busy     none       49.8%
-                                                                    lowest
-``tb-stash-stream``        Stash W beats per cycle,      1          1.000
-                           16 IDs
-``tb-stash-throughput``    Stash lines per cycle,        0.5        0.500
-                           bursts of 2, 4 and 8 lines
-``test-repl-target``       Pseudo-LIFO misses against    85%        63.7%
-                           LRU, nested-loop trace
-``tb-loop-trace``          RTL misses against the        equal      47,045
-                           model, same trace                        both
-``tb-mnt-flush-cycles``    Flush of one full slice,      none       25,875
-                           2,048 lines dirty                        cycles
-=========================  ============================  =========  =========
+=======================  ============================  =========  =============
+Make target              Quantity                      Limit      Measured
+=======================  ============================  =========  =============
+``tb-hit-latency-s8``    Unloaded read hit,            12 cycles  10 cycles
+                         acceptance to first beat
+``tb-hit-bandwidth``     Slice data-out busy, read     90%        96.5% lowest
+                         hits from 16 cores
+``tb-hit-isolation``     99th-percentile hit latency   20 cycles  11 cycles
+                         of core 0, 15 cores
+                         streaming misses
+``tb-miss-throughput``   Misses per cycle per slice,   0.5        0.41
+                         128-cycle round trip
+``tb-miss-throughput``   Miss lifetime                 none       148 cycles
+``tb-evict-throughput``  Dirty evictions per cycle     none       0.249 lowest
+                         per slice, every victim
+                         dirty
+``tb-evict-throughput``  Memory write channel busy     none       49.8% lowest
+``tb-stash-stream``      Stash W beats per cycle, 16   1          1.000
+                         IDs
+``tb-stash-throughput``  Stash lines per cycle,        0.5        0.500
+                         bursts of 2, 4 and 8 lines
+``test-repl-target``     Pseudo-LIFO misses against    85%        63.7%
+                         LRU, nested-loop trace
+``tb-loop-trace``        RTL misses against the        equal      47,045 both
+                         model, same trace
+``tb-mnt-flush-cycles``  Flush of one full slice,      none       25,875 cycles
+                         2,048 lines dirty
+=======================  ============================  =========  =============
 
 The miss rate is set by the general trackers, all 61 of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64
 trackers would carry less than 0.5 misses per cycle at a 128-cycle round
-trip. The flush figure was measured with four snoop-driven trackers, and
-the specification now gives two.
+trip. The flush figure comes from a run with four snoop-driven trackers,
+not the two of the specification.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -727,14 +609,14 @@ the simulation models of the SRAM macros are not RTL, and the constant
 functions of the RAM wrappers and the tag bank run only while the design
 elaborates.
 
-=====================  ==========  ==========  ================================
-Measured               Lines       Branches    Target
-=====================  ==========  ==========  ================================
-Total                  94.6%       85.1%       ``make coverage``
-Trackers               86.9%       75.8%       ``make coverage``
-Stash                  100.0%      73.3%       ``make coverage``
-Data array             94.8%       80.2%       ``make coverage``
-=====================  ==========  ==========  ================================
+==========  ==========  ==========  ===========================================
+Measured    Lines       Branches    Target
+==========  ==========  ==========  ===========================================
+Total       94.6%       85.1%       ``make coverage``
+Trackers    86.9%       75.8%       ``make coverage``
+Stash       100.0%      73.3%       ``make coverage``
+Data array  94.8%       80.2%       ``make coverage``
+==========  ==========  ==========  ===========================================
 
 These are the last figures known, measured on one top-level build before
 the covergroups. Lines meet the 90% of the requirements, and branches do
@@ -765,95 +647,85 @@ all fail, and a cover task passes only when every cover statement is
 reached. PDR proofs are unbounded, and BMC proofs state their depth from
 reset.
 
-===========================  ===================  =============================
-Target                       Unit, method         Properties
-===========================  ===================  =============================
-``formal-fifo-d1`` to        ``kl_lib_fifo``,     Count, full, empty and head
-``-d8``                      PDR                  agree with a reference queue,
-                                                  so nothing is lost,
-                                                  duplicated or reordered
-``formal-arb-n2``, ``-n5``,  ``kl_lib_rr_arb``,   A held request is granted
-``-n16``                     PDR                  before N - 1 grants go to
-                                                  others. The proof fails with
-                                                  N - 2, so the bound is exact
-``formal-fab-req-s1``,       ``kl_fab_req``,      Credits and flits never
-``-s2``                      PDR                  exceed ``CREDITS_REQ``, no
-                                                  credit before the sweep ends,
-                                                  a freed credit back within 2
-                                                  cycles, every flit delivered
-                                                  once and in order
-``formal-fab-ursp-b1``,      ``kl_fab_ursp``,     As for REQ up, every flit at
-``-b2``                      BMC 15               its slice, a waiting flit
-                                                  within 8 cycles
-``formal-fab-udat-b1``,      ``kl_fab_udat``,     As for RSP up, with a whole
-``-b2``                      BMC 15               line within 16 cycles
-``formal-apb``               ``kl_regs`` with     Ready and error low in reset,
-                             ``kl_sregs``, PDR    error only with ready, no
-                                                  wait state for a global
-                                                  register, at most 16 for a
-                                                  slice window
-``formal-stash-bmc``,        ``kl_stash``,        A write line leaves only after
-``-reach``                   BMC 16 and cover     the previous line of its ID is
-                                                  performed, and a handle is
-                                                  reused only after its line.
-                                                  The cover reaches a second
-                                                  line of one ID in cycle 14
-``formal-dir-pipe``,         lookup pipeline,     E or M only to a sole holder,
-``formal-dir-reach``         PDR and cover 4      S only beside S holders, the
-                                                  other holders snooped, no
-                                                  exclusive entry with two
-                                                  holders
-``formal-dir-fin``           ``kl_trk_fin``, PDR  The finish write leaves no
-                                                  other holder after a fill or
-                                                  an invalidating snoop and
-                                                  records every good grant
-``formal-trk-pool``          ``kl_trk_chain``,    An admitted request takes the
-                             PDR                  offered idle tracker of its
-                                                  pool
-``formal-trk-port-s0``,      ``kl_trk_port``,     One tracker granted at a
-``-s1``                      PDR                  time, only one that has
-                                                  requested since its last grant
-``formal-evb-bmc``,          ``kl_evb``,          An entry is offered only when
-``-reach``                   BMC 13 and cover     free, sent once after its
-                                                  commit and line, and freed
-                                                  after its response. The cover
-                                                  reaches a second write-back
-                                                  from one entry
-===========================  ===================  =============================
+======================  ==================  ===================================
+Target                  Unit, method        Properties
+======================  ==================  ===================================
+``formal-fifo-d*``      ``kl_lib_fifo`` of  Count, full, empty and head agree
+                        depth 1, 2, 3, 5    with a reference queue, so nothing
+                        and 8, PDR          is lost, duplicated or reordered
+``formal-arb-n*``       ``kl_lib_rr_arb``   A held request of N requesters is
+                        of 2, 5 and 16,     granted before N - 1 grants go to
+                        PDR                 others. The proof fails with
+                                            N - 2, so the bound is exact
+``formal-fab-req-s*``   ``kl_fab_req``, 1   Credits and flits never exceed
+                        or 2 slices, PDR    ``CREDITS_REQ``, no credit before
+                                            the sweep ends, a freed credit back
+                                            within 2 cycles, every flit
+                                            delivered once and in order
+``formal-fab-ursp-b*``  ``kl_fab_ursp``,    As for REQ up, every flit at its
+                        BMC 15              slice, a waiting flit within 8
+                                            cycles
+``formal-fab-udat-b*``  ``kl_fab_udat``,    As for RSP up, a whole line within
+                        BMC 15              16 cycles
+``formal-apb``          ``kl_regs`` and     Ready and error low in reset, error
+                        ``kl_sregs``, PDR   only with ready, no wait state for
+                                            a global register, at most 16 for a
+                                            slice window
+``formal-stash-bmc``    ``kl_stash``, BMC   A write line leaves only after the
+                        16                  previous line of its ID is
+                                            performed, and a handle is reused
+                                            only after its line
+``formal-stash-reach``  Cover 16            A second line of one ID leaves, in
+                                            cycle 14
+``formal-dir-pipe``     Lookup pipeline,    E or M only to a sole holder, S
+                        PDR                 only beside S holders, the other
+                                            holders snooped, no exclusive entry
+                                            with two holders
+``formal-dir-reach``    Cover 4             The grants above are reached
+``formal-dir-fin``      ``kl_trk_fin``,     The finish write leaves no other
+                        PDR                 holder after a fill or an
+                                            invalidating snoop and records
+                                            every good grant
+``formal-trk-pool``     ``kl_trk_chain``,   An admitted request takes the
+                        PDR                 offered idle tracker of its pool
+``formal-trk-port-s*``  ``kl_trk_port``,    One tracker granted at a time, and
+                        PDR                 only one that has requested since
+                                            its last grant
+``formal-evb-bmc``      ``kl_evb``, BMC 13  An entry is offered only when free,
+                                            sent once after its commit and
+                                            line, and freed after its response
+``formal-evb-reach``    Cover 13            A second write-back from one entry
+======================  ==================  ===================================
 
 All 25 proofs pass in ``make formal``.
 
 Assumptions
 ~~~~~~~~~~~
 
-===================  ==========================================================
-Proof                Assumptions
-===================  ==========================================================
-FIFO                 No push while full, no pop while empty
-Arbiter              None
-Tracker port         None
-REQ up               A core sends only on a credit, and the sweep ends once
-RSP up, DAT up       As for REQ up, every flit names a slice of the build, and
-                     on DAT up beat 1 follows beat 0 of a line with the same
-                     slice and tracker
-APB                  The master keeps to APB, and the sweep ends once.
-                     Maintenance status, counter events and error reports are
-                     free
-Stash                IDs 0 and 1, write bursts of one or two whole lines on
-                     each ID's own run of lines, no reads, and a completion
-                     only for a line in the slice. The slice grants a credit
-                     per free queue entry after its sweep and drains at any
-                     pace
-Directory result     Entries read at P3 keep the directory rule
-Finish write         The entry keeps the directory rule, and the snoop masks
-                     are those of the lookup result
-Tracker pools        An entry becomes active on allocation and idle on
-                     retirement, and a request is admitted only into a pool
-                     with an offer
-Eviction buffer      A reserved entry is written and committed once, dropped
-                     only when never written, and answered once after memory
-                     took it
-===================  ==========================================================
+================  =============================================================
+Proof             Assumptions
+================  =============================================================
+FIFO              No push while full, no pop while empty
+Arbiter           None
+Tracker port      None
+REQ up            A core sends only on a credit, and the sweep ends once
+RSP up, DAT up    As for REQ up, every flit names a slice of the build, and on
+                  DAT up beat 1 follows beat 0 of a line with the same slice
+                  and tracker
+APB               The master keeps to APB, and the sweep ends once. Maintenance
+                  status, counter events and error reports are free
+Stash             IDs 0 and 1, write bursts of one or two whole lines on each
+                  ID's own run of lines, no reads, and a completion only for a
+                  line in the slice. The slice grants a credit per free queue
+                  entry after its sweep and drains at any pace
+Directory result  Entries read at P3 keep the directory rule
+Finish write      The entry keeps the directory rule, and the snoop masks are
+                  those of the lookup result
+Tracker pools     An entry becomes active on allocation and idle on retirement,
+                  and a request is admitted only into a pool with an offer
+Eviction buffer   A reserved entry is written and committed once, dropped only
+                  when never written, and answered once after memory took it
+================  =============================================================
 
 What is not proved
 ~~~~~~~~~~~~~~~~~~
@@ -909,8 +781,8 @@ Order  Operator                                 Change
 3, 4   ``and-to-or``, ``or-to-and``             ``&&`` and ``||`` swap
 5      ``relational``                           ``<`` and ``<=`` swap, as do
                                                 ``>`` and ``>=``
-6      ``step-1-to-2``                          ``+ 1`` becomes ``+ 2``, ``- 1``
-                                                becomes ``- 2``
+6      ``step-1-to-2``                          ``+ 1`` becomes ``+ 2``, and
+                                                ``- 1`` becomes ``- 2``
 7      ``drop-not``                             The first ``~`` or ``!`` goes
 8      ``bitand-to-bitor``                      Binary ``&`` becomes ``|``
 9      ``bitor-to-bitand``                      Binary ``|`` becomes ``&``
@@ -918,12 +790,12 @@ Order  Operator                                 Change
 11     ``flip-bit``                             The first ``1'b0`` or ``1'b1``
                                                 is inverted
 12     ``add-sub-swap``                         Binary ``+`` and ``-`` swap
-13     ``negate-if``                            ``if (c)`` becomes
-                                                ``if (!(c))``
-14     ``swap-arms``                            ``c ? a : b`` becomes
-                                                ``c ? b : a``
-15     ``invert-rhs``                           ``x <= e;`` becomes
-                                                ``x <= ~(e);``
+13     ``negate-if``                            ``if (c)`` becomes ``if
+                                                (!(c))``
+14     ``swap-arms``                            ``c ? a : b`` becomes ``c ? b :
+                                                a``
+15     ``invert-rhs``                           ``x <= e;`` becomes ``x <=
+                                                ~(e);``
 =====  =======================================  ===============================
 
 The table is committed before any of its rows runs, and later draws only
@@ -949,17 +821,16 @@ rows, every target of the table runs on an unchanged copy, unless it passed
 in the last ``make test`` of the same build folder with no source changed
 since. Rows whose target fails unchanged are reported and not run.
 
-===============  ==============================================================
-Verdict          Meaning
-===============  ==============================================================
-killed           The target failed: a check, an assertion, a missing
-                 ``TEST PASSED`` or a testbench cycle watchdog
-survived         The target passed with the mutant in place
-build error      The mutant did not compile. No kill, and the row is retried
-                 once
-timeout          The run passed the wall-clock limit. No kill
-line gone        The old text is no longer in the file, and the row must go
-===============  ==============================================================
+===========  ==================================================================
+Verdict      Meaning
+===========  ==================================================================
+killed       The target failed: a check, an assertion, a missing ``TEST
+             PASSED`` or a testbench cycle watchdog
+survived     The target passed with the mutant in place
+build error  The mutant did not compile. No kill, and the row is retried once
+timeout      The run passed the wall-clock limit. No kill
+line gone    The old text is no longer in the file, and the row must go
+===========  ==================================================================
 
 ``make mutants`` fails when a row survives without ``equivalent`` or
 ``waived`` in its outcome, when a row does not build or times out, or when
@@ -972,41 +843,40 @@ Mutation results
 
 The table holds 55 rows, M01 to M62, and every unit group has at least one.
 
-============================  =====  ==========================================
-Outcome                       Rows   Mutants
-============================  =====  ==========================================
-Killed by the row's test      44     M01, M03 to M05, M07 to M27, M31 to M33,
-                                     M36, M39, M40, M44, M47, M49, M51 to M56,
-                                     M58, M60 to M62
-Killed by a new test          4      M30 (``test-data-events``), M41
-                                     (``tb-mnt-late-victim``), M42
-                                     (``tb-scrub-smoke``), M50 (``test-tag``
-                                     with its cycle watchdog)
-Equivalent                    6      M38, M43, M46, M48, M57, M59
-Waived                        1      M29
-============================  =====  ==========================================
+========================  =====  ==============================================
+Outcome                   Rows   Mutants
+========================  =====  ==============================================
+Killed by the row's test  44     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+                                 M39, M40, M44, M47, M49, M51 to M56, M58, M60
+                                 to M62
+Killed by a new test      4      M30 (``test-data-events``), M41
+                                 (``tb-mnt-late-victim``), M42
+                                 (``tb-scrub-smoke``), M50 (``test-tag`` with
+                                 its cycle watchdog)
+Equivalent                6      M38, M43, M46, M48, M57, M59
+Waived                    1      M29
+========================  =====  ==============================================
 
 Each equivalent row has a PDR proof in ``dv/mutants/proofs`` that fails when
 its assertion is weakened. In every one the changed value is a reset value
 that is never read.
 
-=====  ======================  ================================================
-Row    Proof                   Why the reset value is never read
-=====  ======================  ================================================
-M38    ``stash_r_stage``       The R stage is loaded by a RAM read before it
-                               is valid
-M43    ``mnt_accept``          The walker reads its accept flag only in the
-                               drain phase, never in the first cycle after
-                               reset
-M46    ``stash_merge_stage``   The merge stage is loaded by a store read before
-                               it is valid
-M48    ``stash_slot_tail``     A write slot that becomes valid has its tail
-                               flag written to 1
-M57    ``mnt_scope``           The slices read the scope only with the request
-                               valid that the same start raises
-M59    ``fab_ddat_hold``       The hold flag is set only when the granted slice
-                               sends beat 1, so it never refuses a beat 0
-=====  ======================  ================================================
+===  ======================  ==================================================
+Row  Proof                   Why the reset value is never read
+===  ======================  ==================================================
+M38  ``stash_r_stage``       The R stage is loaded by a RAM read before it is
+                             valid
+M43  ``mnt_accept``          The walker reads its accept flag only in the drain
+                             phase, never in the first cycle after reset
+M46  ``stash_merge_stage``   The merge stage is loaded by a store read before
+                             it is valid
+M48  ``stash_slot_tail``     A write slot that becomes valid has its tail flag
+                             written to 1
+M57  ``mnt_scope``           The slices read the scope only with the request
+                             valid that the same start raises
+M59  ``fab_ddat_hold``       The hold flag is set only when the granted slice
+                             sends beat 1, so it never refuses a beat 0
+===  ======================  ==================================================
 
 ``epoch_range`` proves that ``cfg_epoch_log2`` of ``kl_regs`` stays within
 10 to 16 under any legal APB sequence, which is why the clamp that M13
@@ -1051,15 +921,14 @@ proves the unit netlists of the proof's own synthesis instead, and
 ``make equiv-UNIT EQUIV_NETLIST=FILE`` proves one file. The target counts
 the units that are not proved and fails on any.
 
-========================================  ========  ===========================
-Run                                       Proved    Notes
-========================================  ========  ===========================
-``make equiv EQUIV_SOURCE=synth``         16 of 16  ``kl_trk`` longest, 475 s
-``make equiv``                            14 of 16  ``kl_dout`` was laid out
-                                                    before the last change to
-                                                    data out, and ``kl_trk``
-                                                    had no routed netlist
-========================================  ========  ===========================
+=================================  ========  ==================================
+Run                                Proved    Notes
+=================================  ========  ==================================
+``make equiv EQUIV_SOURCE=synth``  16 of 16  ``kl_trk`` longest, 475 s
+``make equiv``                     14 of 16  ``kl_dout`` was laid out before
+                                             the last change to data out, and
+                                             ``kl_trk`` had no routed netlist
+=================================  ========  ==================================
 
 Eight routed units were proved with the reference's ``x`` values as
 don't-care, because a ``case`` without a default and ``kl_lib_fifo``
