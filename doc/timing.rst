@@ -155,9 +155,9 @@ fast corner.
 RTL structure for timing
 ------------------------
 
-The RTL takes these measures to keep the slice paths within the cycle.
-None of them changes the cycle of a signal at the slice ports, and the unloaded read hit
-stays at 10 cycles (``make tb-hit-latency-s8``).
+The RTL takes these measures to keep the slice paths within the cycle. None
+of them changes the cycle of a signal at the slice ports, and the unloaded
+read hit stays at 10 cycles (``make tb-hit-latency-s8``).
 
 * The tag array keeps the 16 entries of a set in one 928-bit word of
   ``fakeregfile_64x64`` macros (76 per slice at 256 sets), written by way

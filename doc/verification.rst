@@ -770,9 +770,9 @@ assigns a single-bit signal, compares or combines conditions, or assigns a
 valid, ready, enable, state, counter or pointer. Every other line is
 datapath. The first draw took 15 of each, one line from every unit group
 first and then at most four lines per group. A later draw can be limited to
-a unit group (``MUTANT_UNIT``) or a pattern of file paths, which is how
-units without a row get one. Each line gets the first operator of this list
-that applies to its expression.
+a unit group (``MUTANT_UNIT``) or a pattern of file paths
+(``MUTANT_FILES``), which is how units without a row get one. Each line gets
+the first operator of this list that applies to its expression.
 
 =====  =======================================  ===============================
 Order  Operator                                 Change
@@ -815,11 +815,12 @@ Running mutants
    make mutant-proofs       # the equivalence proofs alone
 
 The runner copies the tree into ``build/mutants/<id>/``, checks the old
-text, changes the line and runs the row's target there under a 600 s
-wall-clock limit. ``MUTANT_JOBS`` sets how many rows run at once. Before the
-rows, every target of the table runs on an unchanged copy, unless it passed
-in the last ``make test`` of the same build folder with no source changed
-since. Rows whose target fails unchanged are reported and not run.
+text, changes the line and runs the row's target there under a wall-clock
+limit of 600 s (``MUTANT_TIMEOUT``). ``MUTANT_JOBS`` sets how many rows run
+at once. Before the rows, every target of the table runs on an unchanged
+copy, unless it passed in the last ``make test`` of the same build folder
+with no source changed since. Rows whose target fails unchanged are reported
+and not run.
 
 ===========  ==================================================================
 Verdict      Meaning
@@ -841,7 +842,7 @@ may be waived.
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 55 rows, M01 to M62, and every unit group has at least one.
+The table holds 55 rows, M01 to M62.
 
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
@@ -857,9 +858,9 @@ Equivalent                6      M38, M43, M46, M48, M57, M59
 Waived                    1      M29
 ========================  =====  ==============================================
 
-Each equivalent row has a PDR proof in ``dv/mutants/proofs`` that fails when
-its assertion is weakened. In every one the changed value is a reset value
-that is never read.
+Each equivalent row has a PDR proof in ``dv/mutants/proofs``, which
+``make mutant-proofs`` runs. In every one the changed value is a reset
+value that is never read.
 
 ===  ======================  ==================================================
 Row  Proof                   Why the reset value is never read
