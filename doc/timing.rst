@@ -183,7 +183,7 @@ read hit stays at 10 cycles (``make tb-hit-latency-s8``).
   the release of P4, and the release picks one. Each destination's next line
   is chosen a cycle ahead and registered.
 * Each snoop response is registered before the job lookup of ``kl_snp``,
-  so the ``fab_ursp_flit`` input no longer reaches the 64 job compares.
+  so the ``fab_ursp_flit`` input does not reach the 64 job compares.
 * The tracker ports search their 64 requests in four groups of 16, and
   the RSP down port has a skid register, so ``fab_drsp_ready`` reaches no
   search.

@@ -489,39 +489,30 @@ another recipe with ``+RECIPE=path``.
 Unit testbenches
 ----------------
 
-========================================  =====================================
-Target                                    What it checks
-========================================  =====================================
-``test-model``, ``test-model-mnt``        The reference model against
-                                          hand-worked cases of the
-                                          specification, and flows with planted
-                                          faults, each of which must be
-                                          reported
-``test-pipe``                             Ingress, lookup pipeline and QoS
-``test-tag``, ``test-tag-watchdog``       The tag array, the second stopping
-                                          after 1,000 cycles with neither a
-                                          read nor an accepted tracker write
-``test-data``, ``test-data-events``       The data array, the second failing
-                                          any error event without a read
-                                          response in the same cycle
-``test-repl``                             The replacement engine at 8 and 16
-                                          ways
-``test-trk``, ``test-trk-error-log``      Trackers and snoop engine, and each
-                                          logged stray ``SNP_RESP`` against the
-                                          error-log format
-``test-trk-stash``, ``test-trk-sw-wait``  Directed device and set/way flows
-``test-evb``, ``test-fab``                Eviction buffer with the memory
-                                          master, and fabric with the hash
-``test-fab-dout``                         Data out
-``test-regs``, ``test-sregs``             Register blocks
-``test-mnt``                              Maintenance engine with slice
-                                          stand-ins
-``test-stash``                            The stash unit against stand-ins for
-                                          the slices' stash queues, in ten runs
-                                          from splitting and order to reset and
-                                          a held slice
-``test-lib-*``                            The library cells
-========================================  =====================================
+Each unit testbench drives its unit alone from stand-ins for its
+neighbours and checks it against values worked from the specification.
+
+* ``test-model`` and ``test-model-mnt`` run the reference model on
+  hand-worked cases of the specification (hash, fill stack, histograms,
+  escape points, dueling and victims) and on flows with planted faults,
+  each of which must be reported.
+* ``test-pipe`` covers ingress, the lookup pipeline and QoS, ``test-repl``
+  the replacement engine at 8 and 16 ways, ``test-evb`` the eviction buffer
+  with the memory master, ``test-fab`` the fabric with the hash,
+  ``test-fab-dout`` data out, ``test-regs`` and ``test-sregs`` the register
+  blocks, ``test-mnt`` the maintenance engine and ``test-lib-*`` the
+  library cells.
+* ``test-tag`` and ``test-tag-watchdog`` cover the tag array, the second
+  stopping a run after 1,000 cycles with neither a read nor an accepted
+  tracker write. ``test-data-events`` fails any data-array error event
+  without a read response in the same cycle.
+* ``test-trk`` runs the trackers and the snoop engine under random flows,
+  ``test-trk-error-log`` checks each logged stray ``SNP_RESP`` against the
+  error-log format, and ``test-trk-stash`` and ``test-trk-sw-wait`` drive
+  directed device and set/way flows.
+* ``test-stash`` drives the stash unit against stand-ins for the slices'
+  stash queues in ten runs, from burst splitting and ordering to reset and
+  a held slice.
 
 Results
 -------
@@ -681,7 +672,8 @@ Target                  Unit, method        Properties
                         PDR                 only beside S holders, the other
                                             holders snooped, no exclusive entry
                                             with two holders
-``formal-dir-reach``    Cover 4             The grants above are reached
+``formal-dir-reach``    Cover 4             The grants and snoops above are
+                                            reached
 ``formal-dir-fin``      ``kl_trk_fin``,     The finish write leaves no other
                         PDR                 holder after a fill or an
                                             invalidating snoop and records
@@ -822,16 +814,11 @@ copy, unless it passed in the last ``make test`` of the same build folder
 with no source changed since. Rows whose target fails unchanged are reported
 and not run.
 
-===========  ==================================================================
-Verdict      Meaning
-===========  ==================================================================
-killed       The target failed: a check, an assertion, a missing ``TEST
-             PASSED`` or a testbench cycle watchdog
-survived     The target passed with the mutant in place
-build error  The mutant did not compile. No kill, and the row is retried once
-timeout      The run passed the wall-clock limit. No kill
-line gone    The old text is no longer in the file, and the row must go
-===========  ==================================================================
+A row is killed when its target fails, by a check, an assertion, a
+missing ``TEST PASSED`` or a testbench cycle watchdog, and survives when the
+target passes. A build error or a timeout is no kill. A mutant that does
+not compile is retried once. A row whose old text is no longer in its file
+is reported as line gone and must be removed.
 
 ``make mutants`` fails when a row survives without ``equivalent`` or
 ``waived`` in its outcome, when a row does not build or times out, or when
@@ -908,8 +895,8 @@ Target               Result
 ``gate-random``      Passes, 20,337 cycles and 5,350 requests. The scoreboard
                      checked 7,324 lookup results, 4,558 grants, 4,187 snoops
                      and 152 memory writes with 0 errors
-``gate-xprop-fail``  The smoke test with ``irq`` forced to X, passing only when
-                     the check fires. It does
+``gate-xprop-fail``  Passes. The smoke test runs with ``irq`` forced to X, and
+                     the target passes only when the check fires
 ``gate``             All of the above in 227 s, 130 s of it in synthesis
 ===================  ==========================================================
 
@@ -926,9 +913,10 @@ the units that are not proved and fails on any.
 Run                                Proved    Notes
 =================================  ========  ==================================
 ``make equiv EQUIV_SOURCE=synth``  16 of 16  ``kl_trk`` longest, 475 s
-``make equiv``                     14 of 16  ``kl_dout`` was laid out before
-                                             the last change to data out, and
-                                             ``kl_trk`` had no routed netlist
+``make equiv``                     14 of 16  The routed ``kl_dout`` did not
+                                             hold the data-out RTL of the
+                                             proof, and ``kl_trk`` had no
+                                             routed netlist
 =================================  ========  ==================================
 
 Eight routed units were proved with the reference's ``x`` values as
