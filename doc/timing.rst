@@ -201,7 +201,7 @@ Each row is the last run of its target. Slack is in ps.
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
-``make synth``         4,068,239  764,359    7,720,512   +4      -32     3
+``make synth``         3,941,553  764,360    7,714,084   +2      -25     70
 ``make synth-slice``   451,586    87,866     223,345     +3      -63     63
 ``make synth-stash``   32,133     7,666      6,682       +34     +16     0
 =====================  =========  =========  ==========  ======  ======  ======
@@ -209,24 +209,23 @@ Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
 the macros. ``make synth-stash`` passes. The other two fail on the groups
-listed under Open paths. The total negative slack is -86 ps at full size
-and -1,837 ps for the slice. ``make synth`` took 524 s of CPU time and
-9.2 GB of memory.
+listed under Open paths. The total negative slack is -1,266 ps at full
+size and -1,837 ps for the slice. ``make synth`` took 511 s of CPU time and
+9.6 GB of memory.
 
-The top-level units keep these margins in the full-size netlist report
-(``units.txt``). Inside is the worst path that ends in the unit, fed the
-worst that starts in it and ends elsewhere.
+The top-level units keep these margins, each the worst slack of a path
+that ends in the unit. ``make synth`` lists them in ``units.txt``.
 
-================================  ==================  =========================
-Unit                              Inside (ps)         Fed (ps)
-================================  ==================  =========================
-Fabric (``u_fab``)                +548                +548
-Register block (``u_regs``)       +557                +865
-Maintenance (``u_mnt``)           +576                +1,634
-Stash (``u_stash``)               -32                 -32
-================================  ==================  =========================
+================================  ===========  ================================
+Unit                              Slack (ps)   Target
+================================  ===========  ================================
+Fabric (``u_fab``)                +388         ``make synth``
+Register block (``u_regs``)       +557         ``make synth``
+Maintenance (``u_mnt``)           +576         ``make synth``
+Stash (``u_stash``)               +16          ``make synth-stash``
+================================  ===========  ================================
 
-Paths into and out of the fabric keep over 500 ps, so the port budgets of
+Paths into and out of the fabric keep over 380 ps, so the port budgets of
 ``syn/kl_slice.sdc`` do not limit the block at full size.
 
 Layout results
@@ -272,23 +271,25 @@ These groups hold every failing endpoint of the runs above.
 =======================  ======================================  ====  ======
 Target                   Path                                    Ends  Worst
 =======================  ======================================  ====  ======
-``make synth``           Stash read split count                  3     -32 ps
-                         (``split_beat_q``) through the beat
-                         address step into ``split_next_q``
+``make synth``           Epoch flag of the replacement engine    70    -25 ps
+                         (``epoch_bumped``) into the data-up
+                         and snoop masks of the tracker entries
+                         (``udat_mask``, ``snp_mask``)
 ``make synth-slice``     P4 class register of the lookup         63    -63 ps
                          result (``p4_cls``) into the active
                          flags of the tracker entries
 ``make pnr-kl_trk``      The tracker unit has no routed netlist  none  none
 =======================  ======================================  ====  ======
 
-The stash read split path starts at the beat count and runs through the
-compare that selects the start of the beat address step. The first-line
-flag kept beside the count is there to take that compare off the path, and
-the row gives the last run before it.
+The full-size path starts at the flag that ``kl_repl_epoch`` raises when an
+epoch ends and ends in the snoop and data-up masks that every tracker entry
+loads from the lookup result. All 70 endpoints lie in one slice, and the
+other seven slices meet the clock on the same logic, so the path sits at
+the edge of the cycle rather than far past it.
 
 The slice path runs from the class of the P4 result into the active flag of
-every tracker entry. The full-size run, taken after this one, has no
-failing endpoint in any slice.
+every tracker entry. The full-size run was taken later, and none of its
+endpoints fails on this path.
 
 Until ``kl_trk`` is laid out, ``make pnr`` fails, and the equivalence
 check of the routed tracker netlist cannot run.
