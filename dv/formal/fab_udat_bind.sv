@@ -18,7 +18,8 @@ bind kl_fab_udat kl_fv_fab_up #(
     .core_credit  (core_udat_credit),
     .fab_valid    (fab_udat_valid),
     .fab_flit     (fab_udat_flit),
-    .fab_core     (fab_udat_core)
+    .fab_core     (fab_udat_core),
+    .fab_bad_slice(fab_udat_bad_slice)
 );
 
 bind kl_fab_udat kl_fv_start u_fv_start (

@@ -17,7 +17,8 @@ bind kl_fab_ursp kl_fv_fab_up #(
     .core_credit  (core_ursp_credit),
     .fab_valid    (fab_ursp_valid),
     .fab_flit     (fab_ursp_flit),
-    .fab_core     (fab_ursp_core)
+    .fab_core     (fab_ursp_core),
+    .fab_bad_slice(fab_ursp_bad_slice)
 );
 
 bind kl_fab_ursp kl_fv_start u_fv_start (

@@ -59,7 +59,8 @@ bind kl_fab_ursp kl_fv_fab_up #(
     .core_credit  (core_ursp_credit),
     .fab_valid    (fab_ursp_valid),
     .fab_flit     (fab_ursp_flit),
-    .fab_core     (fab_ursp_core)
+    .fab_core     (fab_ursp_core),
+    .fab_bad_slice(fab_ursp_bad_slice)
 );
 
 bind kl_fab_udat kl_fv_fab_up #(
@@ -80,7 +81,8 @@ bind kl_fab_udat kl_fv_fab_up #(
     .core_credit  (core_udat_credit),
     .fab_valid    (fab_udat_valid),
     .fab_flit     (fab_udat_flit),
-    .fab_core     (fab_udat_core)
+    .fab_core     (fab_udat_core),
+    .fab_bad_slice(fab_udat_bad_slice)
 );
 
 bind kl_regs kl_fv_apb #(

@@ -18,19 +18,20 @@ module kl_fv_fab_up #(
     input logic [          NUM_CORES-1:0] core_credit,
     input logic [         NUM_SLICES-1:0] fab_valid,
     input logic [  NUM_SLICES*FLIT_W-1:0] fab_flit,
-    input logic [       NUM_SLICES*4-1:0] fab_core
+    input logic [       NUM_SLICES*4-1:0] fab_core,
+    input logic [         NUM_SLICES-1:0] fab_bad_slice
 );
 
   logic [       NUM_CORES-1:0] taken;
   logic [NUM_CORES*FLIT_W-1:0] taken_flit;
 
-  // Gather what each slice takes, by the core it names
+  // Gather what each slice takes or drops as an error, by the core it names
   always_comb begin
     taken      = '0;
     taken_flit = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int c = 0; c < NUM_CORES; c++) begin
-        if (fab_valid[s] && fab_core[s*4+:4] == 4'(c)) begin
+        if ((fab_valid[s] || fab_bad_slice[s]) && fab_core[s*4+:4] == 4'(c)) begin
           taken[c] = 1'b1;
           taken_flit[c*FLIT_W+:FLIT_W] = fab_flit[s*FLIT_W+:FLIT_W];
         end
@@ -50,11 +51,18 @@ module kl_fv_fab_up #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !fab_valid[s] || (flit[SLICE_LSB+:3] == 3'(s) && {1'b0, core} < 5'(NUM_CORES)));
 
+    // Flag only at slice 0 a flit whose slice ID is out of range, and never deliver it
+    a_up_bad_slice :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !fab_bad_slice[s] || (s == 0 && !fab_valid[s] &&
+        {1'b0, flit[SLICE_LSB+:3]} >= 4'(NUM_SLICES) && {1'b0, core} < 5'(NUM_CORES)));
+
     // Take one flit of a core per cycle over all slices
     for (genvar t = s + 1; t < NUM_SLICES; t++) begin : g_other
       a_up_one_slice :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(fab_valid[s] && fab_valid[t] && core == fab_core[t*4+:4]));
+          !((fab_valid[s] || fab_bad_slice[s]) && (fab_valid[t] || fab_bad_slice[t]) &&
+          core == fab_core[t*4+:4]));
     end
   end
 

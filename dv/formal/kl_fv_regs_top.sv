@@ -20,12 +20,12 @@ module kl_fv_regs_top (
     input logic [16*16-1:0]  occ_count,
     input logic [      11:0] repl_escape_points,
     input logic [      31:0] repl_winners,
-    input logic [       6:0] err_valid,
-    input logic [      27:0] err_type,
-    input logic [      41:0] err_set,
-    input logic [      20:0] err_way,
-    input logic [     265:0] err_line,
-    input logic [      55:0] err_syn
+    input logic [       8:0] err_valid,
+    input logic [      35:0] err_type,
+    input logic [      53:0] err_set,
+    input logic [      26:0] err_way,
+    input logic [     341:0] err_line,
+    input logic [      71:0] err_syn
 );
 
   logic        apb_pready;

@@ -55,7 +55,7 @@ localparam DT_HIT_BIT = DT_EVB_LSB + EVB_W;
 localparam DTAG_W = DT_HIT_BIT + 1;
 
 // Error event sources into the slice's log
-localparam ERR_SRC_NUM = 7;
+localparam ERR_SRC_NUM = 9;
 localparam ERR_SRC_PIPE = 0;
 localparam ERR_SRC_REPL = 1;
 localparam ERR_SRC_DATA = 2;

@@ -28,9 +28,11 @@ module kl_slice #(
     fab_ursp_valid,
     fab_ursp_flit,
     fab_ursp_core,
+    fab_ursp_bad_slice,
     fab_udat_valid,
     fab_udat_flit,
     fab_udat_core,
+    fab_udat_bad_slice,
     stq_valid,
     stq_flit,
     slice_stq_credit,
@@ -129,6 +131,10 @@ module kl_slice #(
   input wire fab_udat_valid;
   input wire [UDAT_W-1:0] fab_udat_flit;
   input wire [MSG_CORE_W-1:0] fab_udat_core;
+
+  // Flits whose slice ID is out of range, already dropped by the fabric
+  input wire fab_ursp_bad_slice;
+  input wire fab_udat_bad_slice;
 
   // Stash line operations (STQ_W and STC_W wide) and completions
   input wire stq_valid;
@@ -1327,6 +1333,11 @@ module kl_slice #(
       .slice_dout_flit(slice_dout_flit)
   );
 
+  // Log a slice ID out of range with the core that sent it
+  localparam [3:0] PROTO_SLICE_ID = 4'd5;
+  wire [ERR_SYN_W-1:0] ursp_slice_err_syn = {fab_ursp_core, PROTO_SLICE_ID};
+  wire [ERR_SYN_W-1:0] udat_slice_err_syn = {fab_udat_core, PROTO_SLICE_ID};
+
   // Counters and error log
   kl_sregs #(
       .NUM_SLICES(NUM_SLICES),
@@ -1357,6 +1368,8 @@ module kl_slice #(
       .repl_escape_points(repl_escape_points),
       .repl_winners(repl_winners),
       .err_valid({
+        fab_udat_bad_slice,
+        fab_ursp_bad_slice,
         ing_err_valid,
         evb_err_valid,
         snp_err_valid,
@@ -1366,6 +1379,8 @@ module kl_slice #(
         pipe_err_valid
       }),
       .err_type({
+        ERR_PROTOCOL,
+        ERR_PROTOCOL,
         ing_err_type,
         evb_err_type,
         snp_err_type,
@@ -1375,12 +1390,27 @@ module kl_slice #(
         pipe_err_type
       }),
       .err_set({
-        ing_err_set, evb_err_set, snp_err_set, trk_err_set, dat_err_set, repl_err_set, pipe_err_set
+        {(2 * SET_W) {1'b0}},
+        ing_err_set,
+        evb_err_set,
+        snp_err_set,
+        trk_err_set,
+        dat_err_set,
+        repl_err_set,
+        pipe_err_set
       }),
       .err_way({
-        ing_err_way, evb_err_way, snp_err_way, trk_err_way, dat_err_way, repl_err_way, pipe_err_way
+        {(2 * WAY_W) {1'b0}},
+        ing_err_way,
+        evb_err_way,
+        snp_err_way,
+        trk_err_way,
+        dat_err_way,
+        repl_err_way,
+        pipe_err_way
       }),
       .err_line({
+        {(2 * LINE_W) {1'b0}},
         ing_err_line,
         evb_err_line,
         snp_err_line,
@@ -1390,7 +1420,15 @@ module kl_slice #(
         pipe_err_line
       }),
       .err_syn({
-        ing_err_syn, evb_err_syn, snp_err_syn, trk_err_syn, dat_err_syn, repl_err_syn, pipe_err_syn
+        udat_slice_err_syn,
+        ursp_slice_err_syn,
+        ing_err_syn,
+        evb_err_syn,
+        snp_err_syn,
+        trk_err_syn,
+        dat_err_syn,
+        repl_err_syn,
+        pipe_err_syn
       }),
       .slice_err_event(slice_err_event)
   );

@@ -28,12 +28,12 @@ module kl_sregs #(
     input  wire [             16*16-1:0] occ_count,
     input  wire [               3*4-1:0] repl_escape_points,
     input  wire [              16*2-1:0] repl_winners,
-    input  wire [                   6:0] err_valid,
-    input  wire [               7*4-1:0] err_type,
-    input  wire [7*$clog2(NUM_SETS)-1:0] err_set,
-    input  wire [7*$clog2(NUM_WAYS)-1:0] err_way,
-    input  wire [              7*38-1:0] err_line,
-    input  wire [               7*8-1:0] err_syn,
+    input  wire [                   8:0] err_valid,
+    input  wire [               9*4-1:0] err_type,
+    input  wire [9*$clog2(NUM_SETS)-1:0] err_set,
+    input  wire [9*$clog2(NUM_WAYS)-1:0] err_way,
+    input  wire [              9*38-1:0] err_line,
+    input  wire [               9*8-1:0] err_syn,
     output reg                           slice_err_event
 );
 
@@ -47,7 +47,7 @@ module kl_sregs #(
   localparam CNT_W = 32;
   localparam NUM_SRC = ERR_SRC_NUM;
   localparam NUM_ERR_TYPES = SREG_ERR_CNT_NUM;
-  localparam SRC_CNT_W = 3;
+  localparam SRC_CNT_W = 4;
   localparam ERR_IDX_W = 4;
   localparam ERR_CNT_SLOTS = 1 << ERR_IDX_W;
   localparam [ERR_IDX_W-1:0] ERR_CNT_FIRST = SREG_ERR_CNT_BASE[ERR_IDX_W-1:0];

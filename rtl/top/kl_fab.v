@@ -42,9 +42,11 @@ module kl_fab #(
     output wire [              NUM_SLICES-1:0] fab_ursp_valid,
     output wire [           NUM_SLICES*12-1:0] fab_ursp_flit,
     output wire [            NUM_SLICES*4-1:0] fab_ursp_core,
+    output wire [              NUM_SLICES-1:0] fab_ursp_bad_slice,
     output wire [              NUM_SLICES-1:0] fab_udat_valid,
     output wire [          NUM_SLICES*266-1:0] fab_udat_flit,
     output wire [            NUM_SLICES*4-1:0] fab_udat_core,
+    output wire [              NUM_SLICES-1:0] fab_udat_bad_slice,
     input  wire [              NUM_SLICES-1:0] slice_snp_valid,
     input  wire [            NUM_SLICES*4-1:0] slice_snp_core,
     input  wire [           NUM_SLICES*48-1:0] slice_snp_flit,
@@ -98,15 +100,16 @@ module kl_fab #(
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) u_ursp (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fab_init_done   (fab_init_done_q),
-      .core_ursp_valid (core_ursp_valid),
-      .core_ursp_flit  (core_ursp_flit),
-      .core_ursp_credit(core_ursp_credit),
-      .fab_ursp_valid  (fab_ursp_valid),
-      .fab_ursp_flit   (fab_ursp_flit),
-      .fab_ursp_core   (fab_ursp_core)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fab_init_done     (fab_init_done_q),
+      .core_ursp_valid   (core_ursp_valid),
+      .core_ursp_flit    (core_ursp_flit),
+      .core_ursp_credit  (core_ursp_credit),
+      .fab_ursp_valid    (fab_ursp_valid),
+      .fab_ursp_flit     (fab_ursp_flit),
+      .fab_ursp_core     (fab_ursp_core),
+      .fab_ursp_bad_slice(fab_ursp_bad_slice)
   );
 
   kl_fab_udat #(
@@ -115,15 +118,16 @@ module kl_fab #(
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) u_udat (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fab_init_done   (fab_init_done_q),
-      .core_udat_valid (core_udat_valid),
-      .core_udat_flit  (core_udat_flit),
-      .core_udat_credit(core_udat_credit),
-      .fab_udat_valid  (fab_udat_valid),
-      .fab_udat_flit   (fab_udat_flit),
-      .fab_udat_core   (fab_udat_core)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fab_init_done     (fab_init_done_q),
+      .core_udat_valid   (core_udat_valid),
+      .core_udat_flit    (core_udat_flit),
+      .core_udat_credit  (core_udat_credit),
+      .fab_udat_valid    (fab_udat_valid),
+      .fab_udat_flit     (fab_udat_flit),
+      .fab_udat_core     (fab_udat_core),
+      .fab_udat_bad_slice(fab_udat_bad_slice)
   );
 
   // Channels toward the cores

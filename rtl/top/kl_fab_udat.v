@@ -16,7 +16,8 @@ module kl_fab_udat #(
 
     output reg [    NUM_SLICES-1:0] fab_udat_valid,
     output reg [NUM_SLICES*266-1:0] fab_udat_flit,
-    output reg [  NUM_SLICES*4-1:0] fab_udat_core
+    output reg [  NUM_SLICES*4-1:0] fab_udat_core,
+    output reg [    NUM_SLICES-1:0] fab_udat_bad_slice
 );
 
   `include "kl_params.vh"
@@ -125,18 +126,29 @@ module kl_fab_udat #(
         core_idx[ARB_W-1:0] = send_idx;
       end
 
+      // Pass a beat whose slice ID is out of range to slice 0 as an error only
+      wire [NUM_CORES-1:0] out_of_range;
+      wire send_out_of_range = out_of_range[send_idx];
+
+      for (c = 0; c < NUM_CORES; c = c + 1) begin : g_range
+        assign out_of_range[c] = (s == 0) &&
+            ({1'b0, head_flit[c*UDAT_W+UDAT_SLICE_LSB+:MSG_SLICE_W]} >= SLICE_LIMIT);
+      end
+
       // Hold the slice for the second beat of a line
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           second_q[s] <= 1'b0;
           second_core_q[s*ARB_W+:ARB_W] <= {ARB_W{1'b0}};
           fab_udat_valid[s] <= 1'b0;
+          fab_udat_bad_slice[s] <= 1'b0;
         end else begin
           second_q[s] <= slice_grant_valid[s] && first_beat;
           if (slice_grant_valid[s]) begin
             second_core_q[s*ARB_W+:ARB_W] <= slice_grant_idx[s*ARB_W+:ARB_W];
           end
-          fab_udat_valid[s] <= slice_grant_valid[s] || second_q[s];
+          fab_udat_valid[s] <= (slice_grant_valid[s] || second_q[s]) && !send_out_of_range;
+          fab_udat_bad_slice[s] <= (slice_grant_valid[s] || second_q[s]) && send_out_of_range;
         end
       end
 

@@ -16,7 +16,8 @@ module kl_fab_ursp #(
 
     output reg  [   NUM_SLICES-1:0] fab_ursp_valid,
     output reg  [NUM_SLICES*12-1:0] fab_ursp_flit,
-    output reg  [ NUM_SLICES*4-1:0] fab_ursp_core
+    output reg  [ NUM_SLICES*4-1:0] fab_ursp_core,
+    output reg  [   NUM_SLICES-1:0] fab_ursp_bad_slice
 );
 
   `include "kl_params.vh"
@@ -103,11 +104,22 @@ module kl_fab_ursp #(
           .grant_valid(slice_grant_valid[s])
       );
 
+      // Pass a flit whose slice ID is out of range to slice 0 as an error only
+      wire [NUM_CORES-1:0] out_of_range;
+      wire grant_out_of_range = |(slice_grant[s*NUM_CORES+:NUM_CORES] & out_of_range);
+
+      for (c = 0; c < NUM_CORES; c = c + 1) begin : g_range
+        assign out_of_range[c] = (s == 0) &&
+            ({1'b0, head_flit[c*URSP_W+URSP_SLICE_LSB+:MSG_SLICE_W]} >= SLICE_LIMIT);
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fab_ursp_valid[s] <= 1'b0;
+          fab_ursp_bad_slice[s] <= 1'b0;
         end else begin
-          fab_ursp_valid[s] <= slice_grant_valid[s];
+          fab_ursp_valid[s] <= slice_grant_valid[s] && !grant_out_of_range;
+          fab_ursp_bad_slice[s] <= slice_grant_valid[s] && grant_out_of_range;
         end
       end
 

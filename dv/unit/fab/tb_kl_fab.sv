@@ -48,9 +48,11 @@ module tb_kl_fab;
   logic [          NUM_SLICES-1:0] fab_ursp_valid;
   logic [   NUM_SLICES*URSP_W-1:0] fab_ursp_flit;
   logic [        NUM_SLICES*4-1:0] fab_ursp_core;
+  logic [          NUM_SLICES-1:0] fab_ursp_bad_slice;
   logic [          NUM_SLICES-1:0] fab_udat_valid;
   logic [   NUM_SLICES*UDAT_W-1:0] fab_udat_flit;
   logic [        NUM_SLICES*4-1:0] fab_udat_core;
+  logic [          NUM_SLICES-1:0] fab_udat_bad_slice;
   logic [          NUM_SLICES-1:0] slice_snp_valid;
   logic [        NUM_SLICES*4-1:0] slice_snp_core;
   logic [    NUM_SLICES*SNP_W-1:0] slice_snp_flit;
@@ -71,52 +73,54 @@ module tb_kl_fab;
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .slice_init_done  (slice_init_done),
-      .core_req_valid   (core_req_valid),
-      .core_req_flit    (core_req_flit),
-      .core_req_credit  (core_req_credit),
-      .core_ursp_valid  (core_ursp_valid),
-      .core_ursp_flit   (core_ursp_flit),
-      .core_ursp_credit (core_ursp_credit),
-      .core_udat_valid  (core_udat_valid),
-      .core_udat_flit   (core_udat_flit),
-      .core_udat_credit (core_udat_credit),
-      .core_snp_valid   (core_snp_valid),
-      .core_snp_flit    (core_snp_flit),
-      .core_snp_credit  (core_snp_credit),
-      .core_drsp_valid  (core_drsp_valid),
-      .core_drsp_flit   (core_drsp_flit),
-      .core_drsp_credit (core_drsp_credit),
-      .core_ddat_valid  (core_ddat_valid),
-      .core_ddat_flit   (core_ddat_flit),
-      .core_ddat_credit (core_ddat_credit),
-      .stash_ddat_valid (stash_ddat_valid),
-      .stash_ddat_flit  (stash_ddat_flit),
-      .stash_ddat_credit(stash_ddat_credit),
-      .fab_req_valid    (fab_req_valid),
-      .fab_req_flit     (fab_req_flit),
-      .slice_req_ready  (slice_req_ready),
-      .fab_ursp_valid   (fab_ursp_valid),
-      .fab_ursp_flit    (fab_ursp_flit),
-      .fab_ursp_core    (fab_ursp_core),
-      .fab_udat_valid   (fab_udat_valid),
-      .fab_udat_flit    (fab_udat_flit),
-      .fab_udat_core    (fab_udat_core),
-      .slice_snp_valid  (slice_snp_valid),
-      .slice_snp_core   (slice_snp_core),
-      .slice_snp_flit   (slice_snp_flit),
-      .fab_snp_ready    (fab_snp_ready),
-      .slice_drsp_valid (slice_drsp_valid),
-      .slice_drsp_core  (slice_drsp_core),
-      .slice_drsp_flit  (slice_drsp_flit),
-      .fab_drsp_ready   (fab_drsp_ready),
-      .slice_dout_req   (slice_dout_req),
-      .fab_dout_gnt     (fab_dout_gnt),
-      .slice_dout_valid (slice_dout_valid),
-      .slice_dout_dest  (slice_dout_dest),
-      .slice_dout_flit  (slice_dout_flit)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slice_init_done   (slice_init_done),
+      .core_req_valid    (core_req_valid),
+      .core_req_flit     (core_req_flit),
+      .core_req_credit   (core_req_credit),
+      .core_ursp_valid   (core_ursp_valid),
+      .core_ursp_flit    (core_ursp_flit),
+      .core_ursp_credit  (core_ursp_credit),
+      .core_udat_valid   (core_udat_valid),
+      .core_udat_flit    (core_udat_flit),
+      .core_udat_credit  (core_udat_credit),
+      .core_snp_valid    (core_snp_valid),
+      .core_snp_flit     (core_snp_flit),
+      .core_snp_credit   (core_snp_credit),
+      .core_drsp_valid   (core_drsp_valid),
+      .core_drsp_flit    (core_drsp_flit),
+      .core_drsp_credit  (core_drsp_credit),
+      .core_ddat_valid   (core_ddat_valid),
+      .core_ddat_flit    (core_ddat_flit),
+      .core_ddat_credit  (core_ddat_credit),
+      .stash_ddat_valid  (stash_ddat_valid),
+      .stash_ddat_flit   (stash_ddat_flit),
+      .stash_ddat_credit (stash_ddat_credit),
+      .fab_req_valid     (fab_req_valid),
+      .fab_req_flit      (fab_req_flit),
+      .slice_req_ready   (slice_req_ready),
+      .fab_ursp_valid    (fab_ursp_valid),
+      .fab_ursp_flit     (fab_ursp_flit),
+      .fab_ursp_core     (fab_ursp_core),
+      .fab_ursp_bad_slice(fab_ursp_bad_slice),
+      .fab_udat_valid    (fab_udat_valid),
+      .fab_udat_flit     (fab_udat_flit),
+      .fab_udat_core     (fab_udat_core),
+      .fab_udat_bad_slice(fab_udat_bad_slice),
+      .slice_snp_valid   (slice_snp_valid),
+      .slice_snp_core    (slice_snp_core),
+      .slice_snp_flit    (slice_snp_flit),
+      .fab_snp_ready     (fab_snp_ready),
+      .slice_drsp_valid  (slice_drsp_valid),
+      .slice_drsp_core   (slice_drsp_core),
+      .slice_drsp_flit   (slice_drsp_flit),
+      .fab_drsp_ready    (fab_drsp_ready),
+      .slice_dout_req    (slice_dout_req),
+      .fab_dout_gnt      (fab_dout_gnt),
+      .slice_dout_valid  (slice_dout_valid),
+      .slice_dout_dest   (slice_dout_dest),
+      .slice_dout_flit   (slice_dout_flit)
   );
 
   initial clk = 1'b0;
@@ -229,11 +233,15 @@ module tb_kl_fab;
       void'(req_slice_exp[c].pop_front());
     endfunction
 
-    function void ursp_seen(int s, int c, logic [URSP_W-1:0] flit);
+    function void ursp_seen(int s, int c, logic [URSP_W-1:0] flit, bit bad_slice);
       checks++;
       if (ursp_exp[c].size() == 0) begin
         fail($sformatf("RSP up from core %0d at slice %0d not expected", c, s));
         return;
+      end
+      if (bad_slice != (int'(ursp_exp[c][0][URSP_SLICE_LSB+:MSG_SLICE_W]) >= NUM_SLICES)) begin
+        fail($sformatf("RSP up from core %0d at slice %0d: slice ID error flag %0d", c, s, bad_slice
+             ));
       end
       if (ursp_exp[c][0] !== flit || ursp_slice_exp[c][0] != s) begin
         fail($sformatf(
@@ -249,11 +257,15 @@ module tb_kl_fab;
       void'(ursp_slice_exp[c].pop_front());
     endfunction
 
-    function void udat_seen(int s, int c, logic [UDAT_W-1:0] flit);
+    function void udat_seen(int s, int c, logic [UDAT_W-1:0] flit, bit bad_slice);
       checks++;
       if (udat_exp[c].size() == 0) begin
         fail($sformatf("DAT up from core %0d at slice %0d not expected", c, s));
         return;
+      end
+      if (bad_slice != (int'(udat_exp[c][0][UDAT_SLICE_LSB+:MSG_SLICE_W]) >= NUM_SLICES)) begin
+        fail($sformatf("DAT up from core %0d at slice %0d: slice ID error flag %0d", c, s, bad_slice
+             ));
       end
       if (udat_exp[c][0] !== flit || udat_slice_exp[c][0] != s) begin
         fail($sformatf(
@@ -435,25 +447,32 @@ module tb_kl_fab;
   // Check what the slices receive this cycle
   task automatic observe_slices();
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (fab_ursp_valid[s]) begin
+      // A flit is delivered or flagged as a slice ID error, never both
+      if (fab_ursp_valid[s] && fab_ursp_bad_slice[s])
+        sb.fail($sformatf("slice %0d: RSP up both delivered and flagged", s));
+      if (fab_udat_valid[s] && fab_udat_bad_slice[s])
+        sb.fail($sformatf("slice %0d: DAT up both delivered and flagged", s));
+
+      if (fab_ursp_valid[s] || fab_ursp_bad_slice[s]) begin
         int c;
         c = int'(fab_ursp_core[s*4+:4]);
-        sb.ursp_seen(s, c, fab_ursp_flit[s*URSP_W+:URSP_W]);
+        sb.ursp_seen(s, c, fab_ursp_flit[s*URSP_W+:URSP_W], fab_ursp_bad_slice[s]);
         cores[c].ursp_seen_total++;
       end
 
       // Beat 1 of a line must follow beat 0 at once, from the same core
       if (slices[s].udat_expect_core >= 0) begin
-        if (!fab_udat_valid[s] || int'(fab_udat_core[s*4+:4]) != slices[s].udat_expect_core ||
+        if (!(fab_udat_valid[s] || fab_udat_bad_slice[s]) ||
+            int'(fab_udat_core[s*4+:4]) != slices[s].udat_expect_core ||
             !fab_udat_flit[s*UDAT_W+UDAT_BEAT_BIT]) begin
           sb.fail($sformatf("slice %0d: DAT up beat 1 did not follow beat 0", s));
         end
       end
       slices[s].udat_expect_core = -1;
-      if (fab_udat_valid[s]) begin
+      if (fab_udat_valid[s] || fab_udat_bad_slice[s]) begin
         int c;
         c = int'(fab_udat_core[s*4+:4]);
-        sb.udat_seen(s, c, fab_udat_flit[s*UDAT_W+:UDAT_W]);
+        sb.udat_seen(s, c, fab_udat_flit[s*UDAT_W+:UDAT_W], fab_udat_bad_slice[s]);
         cores[c].udat_seen_total++;
         if (!fab_udat_flit[s*UDAT_W+UDAT_BEAT_BIT]) slices[s].udat_expect_core = c;
       end
