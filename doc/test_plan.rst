@@ -225,8 +225,8 @@ Functions
    * - Unexpected core messages of every kind logged as ``ERR_PROTOCOL``
        with their kind and core, dropped with their credits returned, and a
        clean and invalidate whose memory write is refused
-     - ``tb-errlog-kinds``, and ``tb-proto-slice-id`` for a flit that names
-       a slice outside the build (a known failure)
+     - ``tb-errlog-kinds``, and ``tb-proto-slice-id`` for RSP up and DAT up
+       flits that name a slice outside the build
    * - Reads, an upgrade and an evict that find the requester alone in the
        core-valid vector
      - ``tb-dir-states``
@@ -521,8 +521,8 @@ bins in Verilator's coverage database. Both simulators also print a
        ``tb-stash-merge-fail``, ``tb-errlog-kinds``
    * - ``cg_protocol``
      - The five kinds of unexpected core message, from ``SREG_ERR_INFO``
-     - ``tb-errlog-kinds`` for kinds 1 to 4. Kind 5 (slice ID) is reached
-       only by ``tb-proto-slice-id``, a known failure
+     - ``tb-errlog-kinds`` for kinds 1 to 4, and ``tb-proto-slice-id`` for
+       kind 5 (slice ID)
    * - ``cg_mnt``
      - Each operation against each scope, as accepted starts
      - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-ded-flush``,

@@ -261,11 +261,14 @@ class kl_test_errlog_kinds extends kl_test_base;
   endtask
 endclass
 
-// An RSP up flit that names a slice outside the build
+// RSP up and DAT up flits that name a slice outside the build
 class kl_test_proto_slice_id extends kl_test_errlog_kinds;
   virtual task run(kl_env env);
     kl_ursp_msg_t rsp;
+    kl_udat_msg_t beat;
     start_test(env);
+
+    // COMP_ACK and SNP_RESP, logged by slice 0
     rsp.op = URSP_COMP_ACK;
     rsp.slice = env.num_slices;
     rsp.trk = 0;
@@ -274,6 +277,20 @@ class kl_test_proto_slice_id extends kl_test_errlog_kinds;
     clear_log();
     drive_ursp(2, kl_pack_ursp(rsp));
     check_log(0, PERR_SLICE_ID, 2, 0);
+    rsp.op  = URSP_SNP_RESP;
+    rsp.trk = 1;
+    clear_log();
+    drive_ursp(1, kl_pack_ursp(rsp));
+    check_log(0, PERR_SLICE_ID, 1, 0);
+
+    // Lone second data beat, logged by slice 0 as a slice ID and not a stray beat
+    beat.beat  = 1;
+    beat.slice = env.num_slices;
+    beat.trk   = 0;
+    beat.data  = '1;
+    clear_log();
+    drive_udat(3, kl_pack_udat(beat));
+    check_log(0, PERR_SLICE_ID, 3, 0);
     check_served();
   endtask
 endclass

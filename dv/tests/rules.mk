@@ -105,10 +105,6 @@ KNOWN_FAIL_TARGETS += tb-miss-throughput
 # the 4-cycle forwarding bound, until fills are forwarded beat by beat
 KNOWN_FAIL_TARGETS += tb-miss-fwd-bound
 
-# An RSP up flit naming slice NUM_SLICES is logged as an unexpected COMP_ACK
-# (kind 2) instead of a bad slice ID (kind 5)
-KNOWN_FAIL_TARGETS += tb-proto-slice-id
-
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \
