@@ -281,11 +281,12 @@ module kl_data #(
   // Give the write slot to the oldest write whose bank the read leaves
   // free. Merge writes go first, then scrub corrections, then the tracker
   // queue. A whole line that finds its bank free is written as it arrives.
-  // The merge bank takes no other tracker write from its read to its write.
+  // The merge bank takes no other write from its read to its write.
   assign mrg_direct = trk_mrg_valid & trk_mrg_full & (mrg_state == MS_IDLE) &
       ~(read_any & (read_bank == trk_mrg_set[DATA_BANK_W-1:0]));
   assign mrg_write = (mrg_state == MS_WRITE) & ~(read_any & (read_bank == mrg_bank));
-  assign write_fix = fix_valid & ~(read_any & (read_bank == fix_bank)) & ~mrg_write & ~mrg_direct;
+  assign write_fix = fix_valid & ~(read_any & (read_bank == fix_bank)) & ~mrg_write & ~mrg_direct &
+      ~(mrg_hold & (fix_bank == mrg_bank));
   assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank)) &
       ~mrg_write & ~mrg_direct & ~fix_valid & ~(mrg_hold & (head_bank == mrg_bank));
   assign write_second = second_valid & second_write & ~head_write & bypass_ok &
