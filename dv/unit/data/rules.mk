@@ -13,6 +13,7 @@ test-data:
 	$(call sim_run,data-reset,$(DATA_TB_F),tb_kl_data,6,+TEST=reset)
 	$(call sim_run,data-merge,$(DATA_TB_F),tb_kl_data,7,+TEST=merge)
 	$(call sim_run,data-poison,$(DATA_TB_F),tb_kl_data,8,+TEST=poison)
+	$(call sim_run,data-scrub,$(DATA_TB_F),tb_kl_data,9,+TEST=scrub)
 
 VL_TEST_TARGETS += vl-data
 

@@ -21,6 +21,10 @@ module tb_kl_data;
   localparam TILE_W = 256;
   localparam WAIT_LIMIT = 64;
 
+  // Scrub reads carry this tracker number, which tracker writes never use,
+  // so the write of a scrub correction is told apart from theirs
+  localparam SCRUB_TRK = TRK_NUM - 1;
+
   logic                  clk;
   logic                  rst_n;
   logic                  pipe_dat_rd_valid_p4;
@@ -144,6 +148,7 @@ module tb_kl_data;
   // A read waiting for its D4 response
   typedef struct {
     bit pipe;
+    bit scrub;
     int set;
     int way;
     int issue_cycle;
@@ -213,6 +218,52 @@ module tb_kl_data;
   int mrg_err_events = 0;
   logic [LINE_BYTES-1:0] mrg_strb;
   logic [LINE_BITS-1:0] mrg_data;
+
+  // Scrub reads: one at a time, on a way that nothing else touches until
+  // its response, and its correction if one is due, are done
+  int scrub_pct = 0;
+  bit scrub_busy = 1'b0;
+  bit fix_due = 1'b0;
+  int scrub_set;
+  int scrub_way;
+  int fix_wait = 0;
+  int scrubs = 0;
+  int fixes = 0;
+  int scrub_ue = 0;
+
+  // Read outcomes by source, and merges by what they found in the old line
+  localparam READ_HIT = 0;
+  localparam READ_TRACKER = 1;
+  localparam READ_SCRUB = 2;
+  localparam OLD_CLEAN = 0;
+  localparam OLD_CORRECTED = 1;
+  localparam OLD_POISONED = 2;
+  localparam OLD_OVERWRITTEN = 3;
+
+  covergroup cg_read with function sample (int source, bit ce, bit ue);
+    cp_source: coverpoint source {
+      bins hit = {READ_HIT}; bins tracker = {READ_TRACKER}; bins scrub = {READ_SCRUB};
+    }
+    cp_outcome: coverpoint {
+      ue, ce
+    } {
+      bins clean = {2'b00}; bins corrected = {2'b01}; bins uncorrectable = {2'b10, 2'b11};
+    }
+    cx_source_outcome: cross cp_source, cp_outcome;
+  endgroup
+
+  covergroup cg_merge with function sample (bit whole, int old);
+    cp_kind: coverpoint whole {bins partial = {0}; bins whole = {1};}
+    cp_old: coverpoint old {
+      bins clean = {OLD_CLEAN};
+      bins corrected = {OLD_CORRECTED};
+      bins poisoned = {OLD_POISONED};
+      bins overwritten = {OLD_OVERWRITTEN};
+    }
+  endgroup
+
+  cg_read read_cov = new;
+  cg_merge merge_cov = new;
 
   // Bit flips in the macro model, one tile at a time
   event flip_ev;
@@ -324,6 +375,20 @@ module tb_kl_data;
            ));
     if (dat_rsp_ce_d4) ce_seen++;
     if (dat_rsp_ue_d4) ue_seen++;
+    read_cov.sample(item.pipe ? READ_HIT : item.scrub ? READ_SCRUB : READ_TRACKER, dat_rsp_ce_d4,
+                    dat_rsp_ue_d4);
+
+    // A scrub read with single-bit errors alone writes its line back
+    if (item.scrub) begin
+      scrubs++;
+      if (item.double != 0) scrub_ue++;
+      if (item.single != 0 && item.double == 0) begin
+        fix_due  = 1'b1;
+        fix_wait = 0;
+      end else begin
+        scrub_busy = 1'b0;
+      end
+    end
 
     // Error event with the syndrome of the first failing word of its kind
     if (dat_err_valid !== ((item.single | item.double) != 0)) begin
@@ -353,7 +418,7 @@ module tb_kl_data;
   // A merge may start on a way with no write queued, no read in flight and
   // no hit read planned
   function automatic bit way_quiet(int s, int w);
-    if (writes_queued[s][w] != 0) return 1'b0;
+    if (writes_queued[s][w] != 0 || scrub_blocks(s, w)) return 1'b0;
     if (trk_dat_rd_valid && trk_dat_rd_set == s && trk_dat_rd_way == w) return 1'b0;
     foreach (reads[n]) if (reads[n].set == s && reads[n].way == w) return 1'b0;
     foreach (pipe_at[c]) if (pipe_set[c] == s && pipe_way[c] == w) return 1'b0;
@@ -362,6 +427,10 @@ module tb_kl_data;
 
   function automatic bit mrg_blocks(int s, int w);
     return (mrg_pending || trk_mrg_valid) && mrg_set == s && mrg_way == w;
+  endfunction
+
+  function automatic bit scrub_blocks(int s, int w);
+    return scrub_busy && scrub_set == s && scrub_way == w;
   endfunction
 
   function automatic logic [LINE_BYTES-1:0] random_strb();
@@ -380,6 +449,7 @@ module tb_kl_data;
   // The merged line as the array must hold it, with poisoned words marked
   // as two flipped check bits
   task automatic merge_done();
+    int old = OLD_CLEAN;
     for (int k = 0; k < WORDS; k++) begin
       logic [71:0] stored = encode(
           line_done[mrg_set][mrg_way][k*64+:64]
@@ -394,11 +464,15 @@ module tb_kl_data;
       if (flips == 2 && !covered) begin
         flip_mask[mrg_set][mrg_way][k] = 72'h3 << 64;
         poisoned++;
+        old = OLD_POISONED;
       end else begin
         if (flips != 0) cleaned++;
+        if (flips == 2 && old != OLD_POISONED) old = OLD_OVERWRITTEN;
+        if (flips == 1 && old == OLD_CLEAN) old = OLD_CORRECTED;
         flip_mask[mrg_set][mrg_way][k] = '0;
       end
     end
+    merge_cov.sample(&mrg_strb, old);
     line_taken[mrg_set][mrg_way] = line_done[mrg_set][mrg_way];
     mrg_pending = 1'b0;
     merges++;
@@ -414,8 +488,18 @@ module tb_kl_data;
     @(negedge clk);
     cycle++;
 
-    // Writes done last cycle edge are in the array from now on
-    if (dat_wr_done_valid) begin
+    // Writes done last cycle edge are in the array from now on. A scrub
+    // correction goes ahead of every tracker write queued behind it.
+    if (dat_wr_done_valid && fix_due) begin
+      if (dat_wr_done_trk != TRK_W'(SCRUB_TRK)) begin
+        fail($sformatf("write of tracker %0d done ahead of a scrub correction", dat_wr_done_trk));
+      end else begin
+        for (int k = 0; k < WORDS; k++) flip_mask[scrub_set][scrub_way][k] = '0;
+        fix_due = 1'b0;
+        scrub_busy = 1'b0;
+        fixes++;
+      end
+    end else if (dat_wr_done_valid) begin
       if (writes.size() == 0 || writes[0].trk != dat_wr_done_trk) begin
         fail($sformatf("write of tracker %0d done out of order", dat_wr_done_trk));
       end else begin
@@ -451,6 +535,11 @@ module tb_kl_data;
       fail("merge starved");
       mrg_wait = 0;
     end
+    if (fix_due) fix_wait++;
+    if (fix_wait > WAIT_LIMIT) begin
+      fail("scrub correction never written");
+      fix_wait = 0;
+    end
 
     check_response();
     if (dat_pre_valid_d3 && !reads.exists(dat_pre_tag_d3[DT_TRK_LSB+:SERIAL_W]))
@@ -462,6 +551,7 @@ module tb_kl_data;
       int number = serial++;
       read_t item;
       item.pipe = 1'b1;
+      item.scrub = 1'b0;
       item.set = pipe_set[cycle];
       item.way = pipe_way[cycle];
       item.issue_cycle = cycle;
@@ -496,7 +586,18 @@ module tb_kl_data;
       trk_dat_rd_tag   = make_tag(serial, 1'b0);
       serial++;
       rd_wait = 0;
-      if (mrg_blocks(trk_dat_rd_set, trk_dat_rd_way)) trk_dat_rd_valid = 1'b0;
+      if (mrg_blocks(
+              trk_dat_rd_set, trk_dat_rd_way
+          ) || scrub_blocks(
+              trk_dat_rd_set, trk_dat_rd_way
+          ))
+        trk_dat_rd_valid = 1'b0;
+      else if (!scrub_busy && $urandom_range(
+              99
+          ) < scrub_pct && writes_queued[trk_dat_rd_set][trk_dat_rd_way] == 0 &&
+              !(trk_dat_wr_valid && trk_dat_wr_set == trk_dat_rd_set &&
+                trk_dat_wr_way == trk_dat_rd_way))
+        start_scrub();
     end
     if (!trk_dat_wr_valid && (filling ? fill_next < NUM_SETS * NUM_WAYS :
                                         traffic_on && $urandom_range(
@@ -515,9 +616,9 @@ module tb_kl_data;
       trk_dat_wr_way = WAY_W'(w);
       trk_dat_wr_trk = TRK_W'(next_trk);
       trk_dat_wr_data = random_line();
-      next_trk = (next_trk + 1) % TRK_NUM;
+      next_trk = (next_trk + 1) % SCRUB_TRK;
       wr_wait = 0;
-      if (mrg_blocks(s, w)) begin
+      if (mrg_blocks(s, w) || scrub_blocks(s, w)) begin
         trk_dat_wr_valid = 1'b0;
         if (filling) fill_next--;
       end
@@ -565,6 +666,7 @@ module tb_kl_data;
           writes_queued[trk_dat_rd_set][trk_dat_rd_way] != 0
       );
       item.pipe = 1'b0;
+      item.scrub = trk_dat_rd_tag[DT_KIND_LSB+:DK_W] == DK_SCRUB;
       item.issue_cycle = cycle;
       reads[number] = item;
       trk_reads++;
@@ -592,6 +694,17 @@ module tb_kl_data;
     if (mrg_pending) trk_mrg_valid = 1'b0;
   endtask
 
+  // Turn the tracker read just offered into a scrub read of its way
+  task automatic start_scrub();
+    int number = serial | SCRUB_TRK;
+    serial = number + 1;
+    trk_dat_rd_tag = make_tag(number, 1'b0);
+    trk_dat_rd_tag[DT_KIND_LSB+:DK_W] = DK_SCRUB;
+    scrub_busy = 1'b1;
+    scrub_set = trk_dat_rd_set;
+    scrub_way = trk_dat_rd_way;
+  endtask
+
   task automatic run(int cycles);
     repeat (cycles) step();
   endtask
@@ -606,6 +719,8 @@ module tb_kl_data;
     trk_dat_wr_valid = 1'b0;
     trk_mrg_valid = 1'b0;
     mrg_pending = 1'b0;
+    scrub_busy = 1'b0;
+    fix_due = 1'b0;
     reads.delete();
     pending_d1.delete();
     pipe_at.delete();
@@ -636,7 +751,7 @@ module tb_kl_data;
     trk_dat_wr_way = WAY_W'($urandom_range(NUM_WAYS - 1));
     trk_dat_wr_trk = TRK_W'(next_trk);
     trk_dat_wr_data = random_line();
-    next_trk = (next_trk + 1) % TRK_NUM;
+    next_trk = (next_trk + 1) % SCRUB_TRK;
     rd_wait = 0;
     wr_wait = 0;
     step();
@@ -646,7 +761,7 @@ module tb_kl_data;
   task automatic drain();
     bit was_on = traffic_on;
     traffic_on = 1'b0;
-    while (trk_dat_rd_valid || trk_dat_wr_valid || trk_mrg_valid || mrg_pending ||
+    while (trk_dat_rd_valid || trk_dat_wr_valid || trk_mrg_valid || mrg_pending || scrub_busy ||
            writes.size() > 0 || reads.size() > 0) begin
       step();
       if (cycle > 10 * CYCLES) begin
@@ -664,7 +779,7 @@ module tb_kl_data;
       int w = $urandom_range(NUM_WAYS - 1);
       int k = $urandom_range(WORDS - 1);
       int first = $urandom_range(71);
-      if (writes_queued[s][w] != 0 || flip_mask[s][w][k] != '0) continue;
+      if (writes_queued[s][w] != 0 || flip_mask[s][w][k] != '0 || scrub_blocks(s, w)) continue;
       flip_bank = s % DATA_BANKS;
       flip_addr = (s / DATA_BANKS) * NUM_WAYS + w;
       flip_bit  = k * 72 + first;
@@ -776,6 +891,20 @@ module tb_kl_data;
         if (mrg_err_events == 0) fail("no merge read reported its error");
         if (ue_seen == 0) fail("no read saw a poisoned word");
       end
+      "scrub": begin
+        // Scrub reads among merges and tracker traffic over injected errors
+        scrub_pct = 40;
+        mrg_pct   = 10;
+        set_pool  = 4;
+        for (int round = 0; round < 60; round++) begin
+          run(150);
+          drain();
+          inject(16);
+        end
+        run(2000);
+        if (fixes == 0) fail("no scrub read wrote a correction back");
+        if (scrub_ue == 0) fail("no scrub read met a double-bit error");
+      end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
@@ -785,6 +914,8 @@ module tb_kl_data;
 
     $display("[data] %0d hit reads, %0d tracker reads, %0d tracker writes, %0d responses",
              pipe_reads, trk_reads, trk_writes, responses);
+    $display("[data] %0d scrub reads, %0d corrections written, %0d double-bit errors scrubbed",
+             scrubs, fixes, scrub_ue);
     $display(
         "[data] %0d empty slots asked, longest tracker read %0d cycles, %0d ce and %0d ue reads",
         bubbles, wait_max, ce_seen, ue_seen);
