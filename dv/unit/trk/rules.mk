@@ -36,15 +36,19 @@ TEST_TARGETS += test-trk-error-log
 test-trk-error-log:
 	$(call sim_run,trk-error-log,$(TRK_LOG_F),tb_kl_trk,41,+test=proto)
 
-# Directed flows: device line operations and a waiting set and way operation
+# Directed flows: device line operations, a waiting set and way operation and
+# maintenance line operations
 TRK_DIR_F := dv/unit/trk/trk_directed.f
 
-TEST_TARGETS += test-trk-stash test-trk-sw-wait
+TEST_TARGETS += test-trk-stash test-trk-sw-wait test-trk-mnt
 
-.PHONY: test-trk-stash test-trk-sw-wait
+.PHONY: test-trk-stash test-trk-sw-wait test-trk-mnt
 
 test-trk-stash:
 	$(call sim_run,trk-stash,$(TRK_DIR_F),tb_kl_trk_directed,42,+test=stash)
 
 test-trk-sw-wait:
 	$(call sim_run,trk-sw-wait,$(TRK_DIR_F),tb_kl_trk_directed,43,+test=sw_wait)
+
+test-trk-mnt:
+	$(call sim_run,trk-mnt,$(TRK_DIR_F),tb_kl_trk_directed,44,+test=mnt)

@@ -285,6 +285,8 @@ module tb_kl_trk_directed;
     // Memory answers
     bit mem_err;
     bit evb_err;
+    // A maintenance line operation, which the tracker takes as its victim
+    bit mnt;
   } op_t;
 
   int errors;
@@ -341,6 +343,7 @@ module tb_kl_trk_directed;
   bit got_err;
   bit got_occ;
   int occ_cls;
+  line_data_t evb_read_line;
   bit retired;
 
   // Scheduled neighbour events
@@ -572,7 +575,14 @@ module tb_kl_trk_directed;
       logic [DTAG_W-1:0] tag = tif.trk_dat_rd_tag;
       check(tif.trk_dat_rd_set == line_set(o.line) && tif.trk_dat_rd_way == o.way, $sformatf(
             "%s: array read of set %0d way %0d", o.name, tif.trk_dat_rd_set, tif.trk_dat_rd_way));
-      if (tag[DT_KIND_LSB+:DK_W] == DK_EVB) begin
+      if (tag[DT_KIND_LSB+:DK_W] == DK_EVB && o.mnt) begin
+        check(evb_own >= 0 && tag[DT_EVB_LSB+:EVB_W] == evb_own, $sformatf(
+              "%s: line read into entry %0d", o.name, tag[DT_EVB_LSB+:EVB_W]));
+        vic_read = 1;
+        evb_read_line = arr_line;
+        d4_tag = tag;
+        d4_at = cycle + 4;
+      end else if (tag[DT_KIND_LSB+:DK_W] == DK_EVB) begin
         check(tag[DT_EVB_LSB+:EVB_W] == evb_vic, $sformatf(
               "%s: victim read into entry %0d", o.name, tag[DT_EVB_LSB+:EVB_W]));
         vic_read = 1;
@@ -757,7 +767,8 @@ module tb_kl_trk_directed;
     if (d4_at >= 0 && d4_at <= cycle) begin
       tif.dat_rsp_valid_d4 = 1;
       tif.dat_rsp_tag_d4 = d4_tag;
-      tif.dat_rsp_data_d4 = (d4_tag[DT_KIND_LSB+:DK_W] == DK_EVB) ? vic_arr_line : arr_line;
+      tif.dat_rsp_data_d4 = (d4_tag[DT_KIND_LSB+:DK_W] == DK_EVB && !o.mnt) ? vic_arr_line :
+          arr_line;
       d4_at = -1;
     end
     tif.evb_free_valid = 0;
@@ -1021,8 +1032,168 @@ module tb_kl_trk_directed;
     o.vic_holder_state = CS_I;
     o.mem_err = 0;
     o.evb_err = 0;
+    o.mnt = 0;
     return o;
   endfunction
+
+  // A maintenance line operation on a resident line of way 2
+  function automatic op_t new_mnt(string name, int op, int set, int tag, bit dirty, bit excl,
+                                  bit [NUM_CORES-1:0] cv, int holder_state);
+    op_t o = new_op(name, op, set, tag, 0);
+    o.mnt = 1;
+    o.hit = 1;
+    o.dirty = dirty;
+    o.excl = excl;
+    o.cv = cv;
+    o.holder_state = holder_state;
+    return o;
+  endfunction
+
+  // Run one maintenance line operation and check it against the table of
+  // maintenance effects: what is snooped, what reaches memory and what the
+  // tag entry holds afterwards
+  task automatic run_mnt(op_t o);
+    int t;
+    int act;
+    bit clean;
+    bit inv;
+    bit holder_excl;
+    bit [NUM_CORES-1:0] snp_mask;
+    bit core_dirty;
+    bit to_memory;
+    line_data_t exp_data;
+    logic [TE_DATA_W-1:0] exp_entry;
+    bit [NUM_CORES-1:0] kept;
+    int limit;
+
+    clear_record();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      state_of[c] = o.cv[c] ? o.holder_state : CS_I;
+      vic_state_of[c] = CS_I;
+    end
+    mem_line = pattern(o.line, 1);
+    core_line = pattern(o.line, 2);
+    arr_line = o.dirty ? pattern(o.line, 3) : mem_line;
+
+    // Decide the action as the lookup does
+    clean = (o.op == OP_MNT_CLEAN) || (o.op == OP_SW_CLEAN);
+    inv = (o.op == OP_MNT_INV) || (o.op == OP_SW_INV);
+    holder_excl = o.excl && o.cv != 0;
+    if (clean) begin
+      act = ACT_MNT_CLEAN;
+      snp_mask = holder_excl ? o.cv : '0;
+    end else if (inv) begin
+      act = ACT_MNT_INV;
+      snp_mask = o.cv;
+    end else begin
+      act = ACT_MNT_FLUSH;
+      snp_mask = o.cv;
+    end
+
+    // Allocate from the snoop pool
+    @(negedge clk);
+    cycle++;
+    check(tif.trk_free_valid[POOL_SNP], $sformatf("%s: no snoop-pool tracker offered", o.name));
+    t = tif.trk_free_idx[POOL_SNP*TRK_W+:TRK_W];
+    trk = t;
+    tif.ing_alloc_valid = 1;
+    tif.ing_alloc_trk = t;
+    tif.ing_alloc_pool = POOL_SNP;
+    tif.ing_alloc_op = o.op;
+    tif.ing_alloc_src = SRC_MNT;
+    tif.ing_alloc_line = o.line;
+    tif.ing_alloc_cls = '0;
+    tif.ing_alloc_core = '0;
+    tif.ing_alloc_rid = '0;
+    tif.ing_alloc_way = o.way;
+    @(negedge clk);
+    cycle++;
+    tif.ing_alloc_valid = 0;
+    repeat (3) @(negedge clk);
+    cycle += 3;
+
+    // The line goes to the tracker as its victim
+    tif.pipe_res_valid_p4 = 1;
+    tif.pipe_res_trk_p4 = t;
+    tif.pipe_res_kind_p4 = RES_MNT;
+    tif.pipe_res_act_p4 = act;
+    tif.pipe_res_way_p4 = o.way;
+    tif.pipe_res_entry_p4 = entry_of(o.line, ST_VALID, o.dirty, o.excl, o.line_cls, o.cv);
+    tif.pipe_res_data_op_p4 = DDAT_DATA_E;
+    tif.pipe_res_snp_mask_p4 = snp_mask;
+    tif.pipe_res_vic_valid_p4 = 1;
+    tif.pipe_res_vic_line_p4 = o.line;
+    tif.pipe_res_vic_dirty_p4 = o.dirty;
+    tif.pipe_res_vic_evb_p4 = (act == ACT_MNT_FLUSH) && (o.dirty || holder_excl);
+    tif.pipe_res_vic_mask_p4 = snp_mask;
+    tif.pipe_res_vic_cls_p4 = o.line_cls;
+    tif.pipe_res_pred_p4 = '0;
+    tif.pipe_res_evb_p4 = '0;
+    $display("[tb] %s: tracker %0d, action %0d", o.name, t, act);
+    step(o);
+    tif.pipe_res_valid_p4 = 0;
+
+    limit = 0;
+    while (!retired && limit < 2000) begin
+      step(o);
+      limit++;
+    end
+    check(retired, $sformatf("%s: tracker %0d never retired", o.name, t));
+    repeat (12) step(o);
+
+    // Holders recorded in E or M for a clean, every holder otherwise
+    check(snooped == snp_mask, $sformatf("%s: snooped %b, expected %b", o.name, snooped, snp_mask));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (snooped[c])
+        check(snoop_op[c] == (clean ? SNP_SHARED : SNP_INV), $sformatf(
+              "%s: snoop kind %0d to core %0d", o.name, snoop_op[c], c));
+    end
+
+    // Dirty data reaches memory unless the line is only invalidated
+    core_dirty = holder_excl && o.holder_state == CS_M;
+    to_memory  = !inv && (o.dirty || core_dirty);
+    exp_data   = core_dirty ? core_line : pattern(o.line, 3);
+    // The entry is filled by the tracker with data a holder returned, or
+    // by the array read of the line
+    if (to_memory)
+      check(
+          evb_own_committed && !evb_own_drop &&
+            ((evb_own_written && evb_own_data == exp_data) ||
+             (vic_read && evb_read_line == exp_data)),
+          $sformatf(
+          "%s: dirty line not written to memory (written %0b read %0b committed %0b drop %0b)",
+          o.name,
+          evb_own_written,
+          vic_read,
+          evb_own_committed,
+          evb_own_drop
+          ));
+    else
+      check(!evb_own_committed || evb_own_drop, $sformatf(
+            "%s: memory written for a line that needs no write", o.name));
+
+    // A clean leaves the line valid and clean with the holders that kept it,
+    // and writes data returned by a holder into the array
+    if (clean) begin
+      kept = o.cv;
+      if (snp_mask != 0) begin
+        kept = '0;
+        for (int c = 0; c < NUM_CORES; c++) if (state_of[c] == CS_S) kept[c] = 1;
+      end
+      exp_entry = entry_of(o.line, ST_VALID, 0, (snp_mask != 0) ? 1'b0 : o.excl, o.line_cls, kept);
+      check(got_tag && tag_entry == exp_entry, $sformatf(
+            "%s: finish entry %h, expected %h", o.name, tag_entry, exp_entry));
+      check(arr_written == core_dirty && (!core_dirty || arr_written_data == core_line), $sformatf(
+            "%s: returned dirty data not written to the array", o.name));
+    end else begin
+      check(got_tag && tag_entry[TE_STATE_LSB+:ST_W] == ST_INVALID, $sformatf(
+            "%s: line not invalidated, finish entry %h", o.name, tag_entry));
+      check(!arr_written, $sformatf("%s: invalidated line written to the array", o.name));
+    end
+    // The lookup lowers the occupancy of an invalidated line, not the tracker
+    check(!got_ar && !got_dout && !got_stc && !got_merge && !got_err && !got_occ, $sformatf(
+          "%s: memory read, line out, completion, merge, error or occupancy change", o.name));
+  endtask
 
   function automatic logic [LINE_BYTES-1:0] partial_strb(int seed);
     logic [LINE_BYTES-1:0] s;
@@ -1134,6 +1305,22 @@ module tb_kl_trk_directed;
 
   endtask
 
+  // Maintenance line operations, one at a time
+  task automatic test_mnt();
+    run_mnt(new_mnt("clean of a dirty line", OP_MNT_CLEAN, 30, 1, 1, 0, '0, CS_I));
+    run_mnt(new_mnt("clean of a line in M", OP_SW_CLEAN, 31, 2, 0, 1, 4'b0010, CS_M));
+    run_mnt(new_mnt("clean of a dirty line in M", OP_MNT_CLEAN, 32, 3, 1, 1, 4'b1000, CS_M));
+    run_mnt(new_mnt("clean of a line in E", OP_MNT_CLEAN, 33, 4, 0, 1, 4'b0100, CS_E));
+    run_mnt(new_mnt("clean of a shared dirty line", OP_SW_CLEAN, 34, 5, 1, 0, 4'b1001, CS_S));
+    run_mnt(new_mnt("invalidate of a shared dirty line", OP_MNT_INV, 35, 6, 1, 0, 4'b0101, CS_S));
+    run_mnt(new_mnt("invalidate of a line in M", OP_SW_INV, 36, 7, 0, 1, 4'b1000, CS_M));
+    run_mnt(new_mnt("flush of a dirty line", OP_MNT_CLEAN_INV, 37, 8, 1, 0, '0, CS_I));
+    run_mnt(new_mnt("flush of a line in M", OP_SW_CLEAN_INV, 38, 9, 0, 1, 4'b0010, CS_M));
+    run_mnt(new_mnt("flush of a line in E", OP_MNT_CLEAN_INV, 39, 10, 0, 1, 4'b0001, CS_E));
+    run_mnt(new_mnt("flush of a shared line", OP_SW_CLEAN_INV, 40, 11, 0, 0, 4'b0110, CS_S));
+    run_mnt(new_mnt("flush of a shared dirty line", OP_MNT_CLEAN_INV, 41, 12, 1, 0, 4'b0011, CS_S));
+  endtask
+
   // Allocate a tracker and hold its lookup until the result is given
   task automatic allocate(int t, int pool, int op, int src, line_t l, int cls, int core);
     @(negedge clk);
@@ -1242,6 +1429,7 @@ module tb_kl_trk_directed;
     case (test)
       "stash":   test_stash();
       "sw_wait": test_sw_wait();
+      "mnt":     test_mnt();
       default:   fail($sformatf("unknown test %s", test));
     endcase
     $display("[tb] %0d checks", checks);
