@@ -21,7 +21,7 @@ fail() {
 
 # Units and the RTL files of each
 units=(
-  "ingress, pipeline, QoS|rtl/slice/kl_ingress.v rtl/slice/kl_pipe.v rtl/slice/kl_pipe_way.v rtl/slice/kl_qos.v"
+  "ingress, pipeline, QoS|rtl/slice/kl_ingress.v rtl/slice/kl_pipe*.v rtl/slice/kl_qos.v"
   "tag array|rtl/slice/kl_tag.v rtl/slice/kl_tag_bank.v"
   "data array|rtl/slice/kl_data.v"
   "trackers|rtl/slice/kl_trk.v rtl/slice/kl_trk_*.v"
@@ -45,24 +45,33 @@ mkdir -p "$work"
 
 # Collect the data of every run, which must all be there. Each testbench
 # reaches the RTL through its own relative path, so every source is named
-# from the project root first, and the merge then joins the points of one
-# file from every build.
+# from the project root first. A line or branch point is then keyed by its
+# module, file, line and column alone, without the parameter set in the
+# page name or the instance path, so that the merge joins the points of
+# one source construct from every build and instance.
 data=()
 mkdir -p "$work/runs"
 for run in "${runs[@]}"; do
   [ -s "$dir/run/$run/coverage.dat" ] || fail "no coverage data from $run"
-  sed -E 's#\x01f\x02[^\x01]*/(rtl/[^/\x01]+/)#\x01f\x02\1#g' "$dir/run/$run/coverage.dat" \
+  sed -E -e 's#\x01f\x02[^\x01]*/(rtl/[^/\x01]+/)#\x01f\x02\1#g' \
+    -e '/\x01t\x02(line|branch)\x01/ {
+          s#(\x01page\x02v_[a-z]+/([^_\x01]|_[^_\x01])*)__[^\x01]*#\1#
+          s#\x01h\x02[^\x01\x27]*#\x01h\x02rtl#
+        }' "$dir/run/$run/coverage.dat" \
     > "$work/runs/$run.dat" || fail "data of $run could not be read"
   data+=("$work/runs/$run.dat")
 done
 echo "[coverage] merging ${#data[@]} runs"
 
-# Merge, then write lines of every point and the branch points alone
+# Merge, then write lines of the line and branch points and the branch
+# points alone, which leaves the cover points of the testbenches out
 "$merge" --write "$work/merged.dat" "${data[@]}" > "$work/merge.log" 2>&1 \
   || fail "merge failed, see $work/merge.log"
-"$merge" --write-info "$work/lines.raw" "$work/merged.dat" >> "$work/merge.log" 2>&1 \
+grep -av $'\001t\002\\(covergroup\\|user\\)\001' "$work/merged.dat" > "$work/rtl.dat" \
+  || fail "no line or branch points in the merged data"
+"$merge" --write-info "$work/lines.raw" "$work/rtl.dat" >> "$work/merge.log" 2>&1 \
   || fail "line data could not be written, see $work/merge.log"
-"$merge" --filter-type branch --write-info "$work/branches.raw" "$work/merged.dat" \
+"$merge" --filter-type branch --write-info "$work/branches.raw" "$work/rtl.dat" \
   >> "$work/merge.log" 2>&1 || fail "branch data could not be written, see $work/merge.log"
 
 # Leave out the excluded files, each of which must give its reason
@@ -89,11 +98,16 @@ for kind in lines branches; do
   fi
 done
 
-# Read lines or branches, found and hit, from a summary
+# Read lines or branches, hit and found, from a summary. A summary without
+# any of them gives zero of zero, and any other line fails.
 summary_field() {
   local info=$1 field=$2 text
   text=$("$lcov" --summary "$info" --branch-coverage 2>&1) || { echo "$text" > "$work/lcov.err"; return 1; }
-  sed -nE "s/^ *$field\\.+: [0-9.]+% \\(([0-9]+) of ([0-9]+) $field\\)$/\\1 \\2/p" <<< "$text" | grep . \
+  if grep -Eq "^ *$field\\.+: no data found$" <<< "$text"; then
+    echo "0 0"
+    return 0
+  fi
+  sed -nE "s/^ *$field\\.+: [0-9.]+% \\(([0-9]+) of ([0-9]+) ${field%s}s?\\)$/\\1 \\2/p" <<< "$text" | grep . \
     || { echo "$text" > "$work/lcov.err"; return 1; }
 }
 
@@ -119,7 +133,8 @@ percent() {
     figures=$(summary_field "$info" lines) \
       || fail "line summary of unit '$name' could not be read, see $work/lcov.err"
     read -r line_hit line_all <<< "$figures"
-    branch=$(summary_field "$binfo" branches) || branch="0 0"
+    branch=$(summary_field "$binfo" branches) \
+      || fail "branch summary of unit '$name' could not be read, see $work/lcov.err"
     read -r branch_hit branch_all <<< "$branch"
     printf "%-28s %8s/%-6s %5s%% %8s/%-6s %5s%%\n" "$name" "$line_hit" "$line_all" \
       "$(percent "$line_hit" "$line_all")" "$branch_hit" "$branch_all" \
@@ -139,6 +154,21 @@ printf "%-28s %8s/%-6s %5s%% %8s/%-6s %5s%%\n" "total" "$line_hit" "$line_all" "
   "$branch_hit" "$branch_all" "$branch_pct" >> "$report"
 sed 's/^/[coverage] /' "$report"
 
+# Files with data that no unit names, which the unit table would leave out
+unlisted=0
+while read -r file; do
+  listed=0
+  for entry in "${units[@]}"; do
+    for pattern in ${entry#*|}; do
+      [[ $file == $pattern ]] && listed=1
+    done
+  done
+  if [ $listed -eq 0 ]; then
+    echo "no unit names $file" | tee -a "$report" | sed 's/^/[coverage] /'
+    unlisted=$((unlisted + 1))
+  fi
+done < <(sed -n 's/^SF://p' "$work/lines.info")
+
 # Files of the RTL that no build holds, which the totals would leave out.
 # A file of continuous assignments alone has no coverage points.
 missing=0
@@ -151,26 +181,73 @@ for file in rtl/slice/*.v rtl/top/*.v rtl/lib/kl_lib_*.v; do
   fi
 done
 
-# Cover points of the test plan, summed over the top-level runs
-points=$(awk '/^Cover points$/ { on = 1 } on && /^The other points/ { on = 0 } on' doc/test_plan.rst \
-  | awk '/^   \* - / { first = 1 } /^     - / { first = 0 } first' | grep -o '``[^`]*``' | tr -d '`' | sort -u)
-[ -n "$points" ] || fail "no cover points found in the test plan"
-logs=()
-for run in "${runs[@]}"; do
-  grep -q '^\[COVER\] ' "$dir/run/$run/run.log" && logs+=("$dir/run/$run/run.log")
-done
-if [ ${#logs[@]} -eq 0 ]; then
-  fail "no run printed a cover point"
-fi
-echo "Cover points of the test plan over ${#logs[@]} top-level runs" >> "$report"
-while read -r point; do
-  count=$(grep -h "^\[COVER\] $point: " "${logs[@]}" | awk -F': ' '{ n += $NF } END { print n + 0 }')
-  if [ "$count" -gt 0 ]; then
-    printf "  %-40s reached %s times\n" "$point" "$count"
-  else
-    printf "  %-40s not reached\n" "$point"
-  fi
-done <<< "$points" | tee -a "$report" | sed 's/^/[coverage] /'
+# User cover points from the merged data: every covergroup bin and every
+# cover property of the testbenches, with its hits over all runs. A bin
+# counts under its source file and covergroup, so the builds of one
+# testbench at different sizes add up.
+awk -v user="$work/points.txt" '
+  /^#/ || /^$/ { next }
+  !/^C \047[^\047]*\047 [0-9]+$/ { print "unparsed line " FNR ": " $0; bad = 1; next }
+  {
+    count = $NF
+    key = $0
+    sub(/^C \047/, "", key)
+    sub(/\047 [0-9]+$/, "", key)
+    n = split(key, part, "\001")
+    delete field
+    for (i = 2; i <= n; i++) {
+      at = index(part[i], "\002")
+      if (at == 0) { print "unparsed field in line " FNR ": " part[i]; bad = 1; next }
+      field[substr(part[i], 1, at - 1)] = substr(part[i], at + 1)
+    }
+    if (field["t"] == "covergroup") {
+      name = field["h"]
+      sub(/^__vlAnonCG_/, "", name)
+      kind = ("bin_type" in field) ? field["bin_type"] : "bin"
+    } else if (field["t"] == "user") {
+      name = "cover property at line " field["l"] " of " field["h"]
+      kind = "bin"
+    } else {
+      next
+    }
+    file = field["f"]
+    sub(/^.*\/dv\//, "dv/", file)
+    if (name == "" || file == "" || (kind != "bin" && kind != "ignore" && kind != "illegal")) {
+      print "unparsed cover point in line " FNR ": " key
+      bad = 1
+      next
+    }
+    id = file " " name
+    if (!(id in hits)) { order[++points] = id; type[id] = kind }
+    hits[id] += count
+  }
+  END {
+    for (i = 1; i <= points; i++) print type[order[i]] "\t" hits[order[i]] "\t" order[i] > user
+    exit bad
+  }' "$work/merged.dat" > "$work/points.err" \
+  || { cat "$work/points.err" >&2; fail "cover points could not be read from the merged data"; }
+[ -s "$work/points.txt" ] || fail "the merged data holds no cover points"
+
+{
+  echo "Cover points over ${#runs[@]} runs"
+  while IFS=$'\t' read -r kind count id; do
+    case "$kind" in
+      bin)
+        if [ "$count" -gt 0 ]; then
+          printf "  %10s  %s\n" "$count" "$id"
+        else
+          printf "  %10s  %s\n" "NOT HIT" "$id"
+        fi
+        ;;
+      ignore) printf "  %10s  %s (ignored bin)\n" "$count" "$id" ;;
+      illegal) printf "  %10s  %s (illegal bin)\n" "$count" "$id" ;;
+    esac
+  done < "$work/points.txt"
+} >> "$report"
+unhit=$(awk -F'\t' '$1 == "bin" && $2 == 0' "$work/points.txt" | wc -l)
+illegal=$(awk -F'\t' '$1 == "illegal" && $2 > 0' "$work/points.txt" | wc -l)
+bins=$(awk -F'\t' '$1 == "bin"' "$work/points.txt" | wc -l)
+sed -n '/^Cover points over/,$p' "$report" | sed 's/^/[coverage] /'
 
 # Gate on the totals
 status=0
@@ -183,6 +260,20 @@ for pair in "lines $line_hit $line_all" "branches $branch_hit $branch_all"; do
     echo "[coverage] $kind at $(percent "$hit" "$all")%, at least $limit%"
   fi
 done
+if [ "$unhit" -gt 0 ]; then
+  echo "[coverage] FAIL: $unhit of $bins cover points were never hit"
+  status=1
+else
+  echo "[coverage] all $bins cover points hit"
+fi
+if [ "$illegal" -gt 0 ]; then
+  echo "[coverage] FAIL: $illegal illegal bins were hit"
+  status=1
+fi
+if [ $unlisted -gt 0 ]; then
+  echo "[coverage] FAIL: $unlisted RTL files belong to no unit of the report"
+  status=1
+fi
 if [ $missing -gt 0 ]; then
   echo "[coverage] FAIL: $missing RTL files have no data, so the totals leave them out"
   status=1
