@@ -10,9 +10,13 @@ coverage_off -file "*.svh"
 // synthesis takes the macros from their Liberty files instead.
 coverage_off -file "*/rtl/lib/sim/*"
 
-// The macro depth and width tables of the single-port RAM wrapper, which are
-// constant functions too. Check these lines whenever the wrapper changes.
+// The macro depth and width tables of the single-port RAM wrapper, constant
+// functions that only run while the design elaborates.
 coverage_off -file "*/rtl/lib/kl_lib_ram_sp.v" -lines 23-54
+
+// The reset state of a set in the tag bank, a constant function that only
+// sets a localparam while the design elaborates.
+coverage_off -file "*/rtl/slice/kl_tag_bank.v" -lines 47-59
 
 // Functions of included files keep their points here whatever this file
 // says, so those files are left out by dv/coverage/exclusions.txt instead.

@@ -11,38 +11,44 @@ COV_SPACE := $(COV_EMPTY) $(COV_EMPTY)
 COV_VL_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Top-level builds as name:slices:sets:ways:cores. Every top-level test of a
-# chosen build's size runs on it, apart from the known failures. A top-level
-# build takes about seven times as long as the tracker testbench, so only the
-# one-slice build is chosen unless COV_TOP is given.
+# chosen build's size runs on it, apart from the known failures. The chosen
+# builds take the smallest and the largest slice, way and core counts that
+# the tests use, and the two-slice size of most directed tests. COV_TOP can
+# name others.
 COV_TOP_SIZES := \
   top-1x64x8x4:1:64:8:4 \
   top-2x64x8x4:2:64:8:4 \
   top-2x64x8x8:2:64:8:8 \
-  top-4x128x8x16:4:128:8:16
-COV_TOP ?= top-1x64x8x4
+  top-4x128x8x16:4:128:8:16 \
+  top-8x64x16x16:8:64:16:16
+COV_TOP ?= top-1x64x8x4 top-2x64x8x4 top-8x64x16x16
 COV_TOP_BUILDS := $(foreach n,$(COV_TOP),$(filter $(n):%,$(COV_TOP_SIZES)))
 
-# Unit builds as name:filelist:top:parameters, parameters joined by commas
+# Tests of other sizes that run on a chosen build instead, as target:build,
+# because they reach cover points that no test of the chosen sizes reaches
+COV_TOP_MOVED := \
+  tb-mnt-all-random:top-2x64x8x4 \
+  tb-apb:top-8x64x16x16 \
+  tb-stash-mem-error:top-8x64x16x16 \
+  tb-mask-shrink:top-8x64x16x16
+
+# Unit builds as name:filelist:top:parameters, parameters joined by commas.
+# A unit testbench whose lines and branches the top-level runs reach in full
+# is left out of the set, which shortens the run by its build (the event
+# buffer, tag array and maintenance engine, and the library tests apart from
+# the masked RAM). Those testbenches still run in make test.
 COV_UNIT_BUILDS := \
   data:dv/unit/data/data.f:tb_kl_data: \
-  evb:dv/unit/evb/evb.f:tb_kl_evb: \
   fab:dv/unit/fab/fab.f:tb_kl_fab: \
   fab-dout:dv/unit/fab/fab_dout.f:tb_kl_fab_dout: \
-  lib-fifo:dv/unit/lib/lib.f:tb_kl_lib_fifo: \
-  lib-arb:dv/unit/lib/lib.f:tb_kl_lib_arb: \
-  lib-secded:dv/unit/lib/lib.f:tb_kl_lib_secded: \
-  lib-ram-sp:dv/unit/lib/lib.f:tb_kl_lib_ram:-GDEPTH=512,-GWIDTH=880 \
-  lib-ram-1r1w:dv/unit/lib/lib.f:tb_kl_lib_ram:-GDUAL=1,-GDEPTH=64,-GWIDTH=512 \
   lib-ram-masked:dv/unit/lib/lib.f:tb_kl_lib_ram:-GMASKED=1,-GDEPTH=512,-GWIDTH=880 \
-  lib-reset-sync:dv/unit/lib/lib.f:tb_kl_lib_reset_sync: \
-  mnt:dv/unit/mnt/mnt.f:tb_kl_mnt: \
   pipe:dv/unit/pipe/pipe.f:tb_kl_pipe: \
   regs:dv/unit/regs/regs.f:tb_kl_regs: \
   sregs:dv/unit/regs/regs.f:tb_kl_sregs: \
   repl:dv/unit/repl/repl.f:tb_kl_repl: \
   stash:dv/unit/stash/stash.f:tb_kl_stash: \
-  tag:dv/unit/tag/tag.f:tb_kl_tag: \
-  trk:dv/unit/trk/trk.f:tb_kl_trk:
+  trk:dv/unit/trk/trk.f:tb_kl_trk: \
+  trk-directed:dv/unit/trk/trk_directed.f:tb_kl_trk_directed:
 
 # Unit runs as name:build:seed:plusargs, plusargs joined by commas
 COV_UNIT_RUNS := \
@@ -53,22 +59,14 @@ COV_UNIT_RUNS := \
   data-reset:data:6:+TEST=reset \
   data-merge:data:7:+TEST=merge \
   data-poison:data:8:+TEST=poison \
-  evb-random:evb:1:+test=random \
-  evb-stream:evb:2:+test=stream \
+  data-scrub:data:9:+TEST=scrub \
   fab-random:fab:1:+test=random \
   fab-saturate:fab:2:+test=saturate \
   fab-dout-latency:fab-dout:11:+test=latency \
   fab-dout-saturate:fab-dout:12:+test=saturate \
   fab-dout-random:fab-dout:13:+test=random \
   fab-dout-mixed:fab-dout:14:+test=mixed \
-  lib-fifo:lib-fifo:1:+test=random \
-  lib-arb:lib-arb:11: \
-  lib-secded:lib-secded:21: \
-  lib-ram-sp:lib-ram-sp:32: \
-  lib-ram-1r1w:lib-ram-1r1w:37: \
   lib-ram-masked:lib-ram-masked:43: \
-  lib-reset-sync:lib-reset-sync:51: \
-  mnt-rules:mnt:1: \
   pipe-random:pipe:1:+test=random,+seed=1 \
   pipe-table:pipe:6:+test=table,+seed=6 \
   pipe-chain-evb:pipe:8:+test=chain_evb,+seed=8 \
@@ -91,11 +89,6 @@ COV_UNIT_RUNS := \
   stash-order:stash:45:+test=order \
   stash-backpressure:stash:46:+test=backpressure \
   stash-reset:stash:48:+test=reset \
-  tag-init:tag:1:+TEST=init \
-  tag-random:tag:2:+TEST=random \
-  tag-bank:tag:4:+TEST=bank \
-  tag-ecc:tag:6:+TEST=ecc \
-  tag-reset:tag:8:+TEST=reset \
   trk-random:trk:31:+test=random \
   trk-chain:trk:32:+test=chain \
   trk-pools:trk:33:+test=pools \
@@ -103,7 +96,10 @@ COV_UNIT_RUNS := \
   trk-sink:trk:35:+test=sink \
   trk-bound:trk:36:+test=bound \
   trk-proto:trk:37:+test=proto \
-  trk-reset:trk:38:+test=reset
+  trk-reset:trk:38:+test=reset \
+  trk-stash:trk-directed:42:+test=stash \
+  trk-sw-wait:trk-directed:43:+test=sw_wait \
+  trk-mnt:trk-directed:44:+test=mnt
 
 cov_field = $(word $(2),$(subst :, ,$(1)))
 cov_list = $(subst $(COV_COMMA),$(COV_SPACE),$(1))
@@ -114,8 +110,10 @@ cov_test_size = $(call cov_join,$(wordlist 3,6,$(subst :, ,$(1))))
 cov_build_size = $(call cov_join,$(wordlist 2,5,$(subst :, ,$(1))))
 cov_build_for = $(firstword $(foreach b,$(COV_TOP_BUILDS), \
   $(if $(filter $(1),$(call cov_build_size,$(b))),$(call cov_field,$(b),1))))
-cov_top_run = $(if $(call cov_build_for,$(call cov_test_size,$(1))), \
-  $(call cov_field,$(1),1):$(call cov_build_for,$(call cov_test_size,$(1))):$(call cov_field,$(1),7):+TEST=$(call cov_field,$(1),2))
+cov_moved_to = $(filter $(COV_TOP),$(call cov_field,$(filter $(call cov_field,$(1),1):%,$(COV_TOP_MOVED)),2))
+cov_top_build = $(or $(call cov_moved_to,$(1)),$(call cov_build_for,$(call cov_test_size,$(1))))
+cov_top_run = $(if $(call cov_top_build,$(1)), \
+  $(call cov_field,$(1),1):$(call cov_top_build,$(1)):$(call cov_field,$(1),7):+TEST=$(call cov_field,$(1),2))
 COV_TOP_RUNS := $(strip $(foreach t,$(TB_TESTS) $(STASH_TB_TESTS) $(MNT_TESTS), \
   $(if $(filter $(call cov_field,$(t),1),$(KNOWN_FAIL_TARGETS)),,$(call cov_top_run,$(t)))))
 
@@ -184,9 +182,19 @@ cov_check_exclusions = awk '/^coverage_off/ { if (prev !~ /^\/\/ ./ && !(prev ~ 
   print FILENAME ":" FNR ": exclusion without a reason"; bad = 1; good = 0 } else good = 1 } \
   { prev = $$0 } END { exit bad }' $(COV_CONFIG)
 
+# A range of lines excluded must still hold one whole constant function,
+# from its function line to its endfunction line
+cov_check_ranges = sed -nE 's/^coverage_off -file "\*\/([^"]*)" -lines ([0-9]+)-([0-9]+)$$/\1 \2 \3/p' \
+  $(COV_CONFIG) | while read -r file first last; do \
+  sed -n "$${first}p" $$file | grep -Eq '^\s*function\b' \
+  && sed -n "$${last}p" $$file | grep -Eq '^\s*endfunction\b' \
+  || { echo "[coverage] lines $$first-$$last of $$file no longer hold one constant function"; exit 1; }; \
+  done
+
 coverage:
 	@$(call need_tool,$(VERILATOR)); $(call need_tool,$(VL_COVERAGE)); $(call need_tool,$(LCOV))
 	@$(cov_check_exclusions) || { echo "[coverage] every exclusion needs a reason"; exit 1; }
+	@$(cov_check_ranges)
 	@rm -rf $(COV_DIR)/run; mkdir -p $(COV_DIR)
 	@echo "[coverage] $(words $(COV_BUILD_TARGETS)) builds, $(words $(COV_RUNS)) runs"
 	@start=$$(date +%s); status=0; \
