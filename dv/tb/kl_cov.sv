@@ -469,7 +469,10 @@ package kl_cov_pkg;
         op = walk_op[slice].pop_front();
         set = walk_set[slice].pop_front();
         index = set * num_ways + vif.walk_res_way;
-        if (vif.walk_res_act == 2'd2 && is_mnt_line_op(op)) hit_race(RACE_MNT_INFLIGHT);
+        if (vif.walk_res_act == 2'd2 && op != int'(OP_SCRUB) && (is_mnt_line_op(
+                op
+            ) || mnt_scope == MNT_SCOPE_RANGE))
+          hit_race(RACE_MNT_INFLIGHT);
         else if (vif.walk_res_act == 2'd2) hit_race(RACE_SETWAY_OWNED);
         else if (op == int'(OP_SCRUB) && s.dir_state[index] == int'(ST_VALID) &&
                  !sb.poisoned.exists(
@@ -570,7 +573,7 @@ package kl_cov_pkg;
                 "stash write hint %0d partial %0d resident %0d", t.dev.hint, !t.dev.full(), resident
                 ));
         else count($sformatf("stash read resident %0d", resident));
-        if (t.dev.write && !resident && !t.dev.hint) write_origin[s.id][t.line] = WRITE_DEV;
+        if (t.dev.write) write_origin[s.id][t.line] = WRITE_DEV;
         if (t.dev.write && kind == int'(RES_MISS)) begin
           cg_stash_class.sample(t.cls);
           count($sformatf("stash class %s", (t.cls == 0) ? "reset" : "other"));
