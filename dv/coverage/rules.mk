@@ -11,26 +11,48 @@ COV_SPACE := $(COV_EMPTY) $(COV_EMPTY)
 COV_VL_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Top-level builds as name:slices:sets:ways:cores. Every top-level test of a
-# chosen build's size runs on it, apart from the known failures. The chosen
-# builds take the smallest and the largest slice, way and core counts that
-# the tests use, and the two-slice size of most directed tests. COV_TOP can
-# name others.
+# chosen build's size runs on it, apart from the known failures. The two
+# chosen builds take the smallest and the largest slice, way and core counts
+# that the tests use. COV_TOP can name others.
 COV_TOP_SIZES := \
   top-1x64x8x4:1:64:8:4 \
   top-2x64x8x4:2:64:8:4 \
   top-2x64x8x8:2:64:8:8 \
   top-4x128x8x16:4:128:8:16 \
   top-8x64x16x16:8:64:16:16
-COV_TOP ?= top-1x64x8x4 top-2x64x8x4 top-8x64x16x16
+COV_TOP ?= top-1x64x8x4 top-8x64x16x16
 COV_TOP_BUILDS := $(foreach n,$(COV_TOP),$(filter $(n):%,$(COV_TOP_SIZES)))
 
-# Tests of other sizes that run on a chosen build instead, as target:build,
-# because they reach cover points that no test of the chosen sizes reaches
+# Tests of other sizes that run on a chosen build instead, as target:build.
+# Most reach cover points that no test of the chosen sizes reaches, and each
+# was seen to pass at its new size in the simulator.
 COV_TOP_MOVED := \
-  tb-mnt-all-random:top-2x64x8x4 \
+  tb-random-s1:top-1x64x8x4 \
   tb-apb:top-8x64x16x16 \
+  tb-backpressure:top-8x64x16x16 \
+  tb-dirty-victims:top-8x64x16x16 \
+  tb-errlog-kinds:top-8x64x16x16 \
+  tb-fill-error:top-8x64x16x16 \
+  tb-hit-latency:top-8x64x16x16 \
+  tb-mask-shrink:top-8x64x16x16 \
+  tb-mem-error:top-8x64x16x16 \
+  tb-mnt-all-random:top-8x64x16x16 \
+  tb-mnt-flush-cycles:top-8x64x16x16 \
+  tb-narrow-random:top-8x64x16x16 \
+  tb-reset-mid:top-8x64x16x16 \
+  tb-same-set-race:top-8x64x16x16 \
+  tb-stash-bad-burst:top-8x64x16x16 \
+  tb-stash-flag:top-8x64x16x16 \
+  tb-stash-hol:top-8x64x16x16 \
   tb-stash-mem-error:top-8x64x16x16 \
-  tb-mask-shrink:top-8x64x16x16
+  tb-stash-merge-fail:top-8x64x16x16 \
+  tb-stash-noalloc:top-8x64x16x16 \
+  tb-stash-one-way:top-8x64x16x16 \
+  tb-stash-partial:top-8x64x16x16 \
+  tb-stash-race:top-8x64x16x16 \
+  tb-stash-random-s2:top-8x64x16x16 \
+  tb-stash-reset:top-8x64x16x16 \
+  tb-upgrade-race:top-8x64x16x16
 
 # Unit builds as name:filelist:top:parameters, parameters joined by commas.
 # A unit testbench whose lines and branches the top-level runs reach in full
