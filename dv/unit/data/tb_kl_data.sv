@@ -252,9 +252,9 @@ module tb_kl_data;
     cx_source_outcome: cross cp_source, cp_outcome;
   endgroup
 
-  covergroup cg_merge with function sample (bit whole, int old);
+  covergroup cg_merge with function sample (bit whole, int found);
     cp_kind: coverpoint whole {bins partial = {0}; bins whole = {1};}
-    cp_old: coverpoint old {
+    cp_old: coverpoint found {
       bins clean = {OLD_CLEAN};
       bins corrected = {OLD_CORRECTED};
       bins poisoned = {OLD_POISONED};
@@ -449,7 +449,7 @@ module tb_kl_data;
   // The merged line as the array must hold it, with poisoned words marked
   // as two flipped check bits
   task automatic merge_done();
-    int old = OLD_CLEAN;
+    int found = OLD_CLEAN;
     for (int k = 0; k < WORDS; k++) begin
       logic [71:0] stored = encode(
           line_done[mrg_set][mrg_way][k*64+:64]
@@ -464,15 +464,15 @@ module tb_kl_data;
       if (flips == 2 && !covered) begin
         flip_mask[mrg_set][mrg_way][k] = 72'h3 << 64;
         poisoned++;
-        old = OLD_POISONED;
+        found = OLD_POISONED;
       end else begin
         if (flips != 0) cleaned++;
-        if (flips == 2 && old != OLD_POISONED) old = OLD_OVERWRITTEN;
-        if (flips == 1 && old == OLD_CLEAN) old = OLD_CORRECTED;
+        if (flips == 2 && found != OLD_POISONED) found = OLD_OVERWRITTEN;
+        if (flips == 1 && found == OLD_CLEAN) found = OLD_CORRECTED;
         flip_mask[mrg_set][mrg_way][k] = '0;
       end
     end
-    merge_cov.sample(&mrg_strb, old);
+    merge_cov.sample(&mrg_strb, found);
     line_taken[mrg_set][mrg_way] = line_done[mrg_set][mrg_way];
     mrg_pending = 1'b0;
     merges++;
