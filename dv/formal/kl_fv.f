@@ -7,4 +7,10 @@ kl_fv_apb.sv
 kl_fv_stash.sv
 kl_fv_stash_map.sv
 kl_fv_own.sv
+kl_fv_dir.sv
+kl_fv_fin.sv
+kl_fv_evb.sv
+kl_fv_trk.sv
+kl_fv_pool.sv
+kl_fv_trk_port.sv
 kl_fv_bind.sv
