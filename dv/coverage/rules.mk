@@ -28,6 +28,7 @@ COV_TOP_BUILDS := $(foreach n,$(COV_TOP),$(filter $(n):%,$(COV_TOP_SIZES)))
 # was seen to pass at its new size in the simulator.
 COV_TOP_MOVED := \
   tb-random-s1:top-1x64x8x4 \
+  tb-proto-slice-id:top-1x64x8x4 \
   tb-apb:top-8x64x16x16 \
   tb-backpressure:top-8x64x16x16 \
   tb-dirty-victims:top-8x64x16x16 \
