@@ -31,7 +31,6 @@ COV_TOP_MOVED := \
   tb-proto-slice-id:top-1x64x8x4 \
   tb-apb:top-8x64x16x16 \
   tb-backpressure:top-8x64x16x16 \
-  tb-dirty-victims:top-8x64x16x16 \
   tb-errlog-kinds:top-8x64x16x16 \
   tb-fill-error:top-8x64x16x16 \
   tb-hit-latency:top-8x64x16x16 \
