@@ -32,7 +32,7 @@ VL_JOBS ?= 2
 VL_FLAGS ?= --binary --timing --assert -j $(VL_JOBS) --timescale 1ns/1ps \
   -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
 VL_COVERAGE_FLAGS := --coverage-line --coverage-user
-VL_RUN_FLAGS ?=
+VL_RUN_FLAGS ?= +verilator+rand+reset+2
 
 # Lint options
 VL_LINT_FLAGS ?= --lint-only -Wall --timescale 1ns/1ps
