@@ -18,7 +18,13 @@ module kl_tb #(
   always #(CLK_PERIOD / 2) clk = ~clk;
 
   kl_sys_if u_sys_if (.clk(clk));
-  initial u_sys_if.rst_n = 1'b0;
+  // Enter reset through a falling edge before the first clock edge. A reset
+  // that starts low has no edge, and the flops behind it would keep their
+  // random start values until the first clock edge.
+  initial begin
+    u_sys_if.rst_n = 1'b1;
+    #(CLK_PERIOD / 4) u_sys_if.rst_n = 1'b0;
+  end
 
   // Flattened core ports
   logic [       NUM_CORES-1:0] core_req_valid;

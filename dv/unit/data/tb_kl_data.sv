@@ -690,7 +690,9 @@ module tb_kl_data;
         for (int k = 0; k < WORDS; k++) flip_mask[s][w][k] = '0;
       end
     end
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     pipe_dat_rd_valid_p4 = 1'b0;
     pipe_dat_rd_set_p4 = '0;
     pipe_dat_rd_way_p4 = '0;

@@ -728,7 +728,9 @@ module tb_kl_fab;
 
     build(saturate);
     sb.errors += check_hash_examples();
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     running = 1'b0;
     traffic_on = 1'b0;
     cyc = 0;

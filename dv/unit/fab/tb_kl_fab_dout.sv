@@ -524,7 +524,9 @@ module tb_kl_fab_dout;
     cyc = 0;
     running = 1'b0;
     traffic_on = 1'b0;
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     core_ddat_credit = '0;
     ing_rb_reserve = '0;
     pipe_rb_release_p4 = '0;

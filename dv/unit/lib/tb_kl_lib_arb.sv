@@ -90,7 +90,9 @@ module tb_kl_lib_arb;
   initial begin
     model = new();
     $display("tb_kl_lib_arb: %0d requesters", N);
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     req = '0;
     advance = 1'b0;
     repeat (2) @(posedge clk);

@@ -96,7 +96,9 @@ module tb_kl_lib_fifo;
     model = new();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     $display("tb_kl_lib_fifo: test %s, width %0d, depth %0d", test_name, WIDTH, DEPTH);
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     push = 1'b0;
     pop = 1'b0;
     push_data = '0;

@@ -148,7 +148,9 @@ module tb_kl_lib_ram;
     $display("tb_kl_lib_ram: test %s, %0s%0s, depth %0d, width %0d", test_name,
              MASKED ? "masked 1r1w" : DUAL ? "1r1w" : "single port",
              CTRL_REG ? " with registered control" : "", DEPTH, WIDTH);
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     en = 1'b0;
     next_en = 1'b0;
     next_we = 1'b0;

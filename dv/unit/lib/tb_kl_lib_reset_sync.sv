@@ -24,7 +24,9 @@ module tb_kl_lib_reset_sync;
     int hold;
     int offset;
     $display("tb_kl_lib_reset_sync: %0d reset rounds", ROUNDS);
-    rst_n_in = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n_in = 1'b1;
+    #0.5 rst_n_in = 1'b0;
     repeat (3) @(posedge clk);
 
     for (int round = 0; round < ROUNDS; round++) begin

@@ -252,7 +252,9 @@ module tb_kl_mnt;
     apb.penable = 1'b0;
     slice_init_done = '0;
     for (int s = 0; s < NUM_SLICES; s++) finish_delay[s] = 0;
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 

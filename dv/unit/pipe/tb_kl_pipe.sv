@@ -418,6 +418,10 @@ pipe_env env;
     $display("[tb_kl_pipe] test %s, %0d slices, %0d sets, %0d ways, %0d cores", test, NUM_SLICES,
              NUM_SETS, NUM_WAYS, NUM_CORES);
     env = new(seed);
+
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5;
     env.run_test(test);
     if (env.errors == 0 && env.checks > 0) begin
       $display("[tb_kl_pipe] %0d checks, %0d lookups, %0d errors", env.checks, env.lookups,

@@ -555,7 +555,8 @@ module tb_kl_regs;
     slice_regs_rdata = '0;
     slice_init_done = '0;
     slice_err_event = '0;
-    rst_n = 1'b0;
+    // Start high so that apply_reset gives asynchronous resets an edge from any start state
+    rst_n = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     $display("tb_kl_regs: test %s, %0d slices, %0d ways", test_name, NUM_SLICES, NUM_WAYS);
     apply_reset(4);

@@ -414,7 +414,9 @@ module tb_kl_sregs;
     repl_escape_points = '0;
     repl_winners = '0;
     err_valid = '0;
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 

@@ -531,7 +531,9 @@ module tb_kl_repl;
     end
     at_p4 = '{valid: 1'b0, set: -1, default: 0};
     want_p5 = '{valid: 1'b0, set: 0, data: '0, err: 1'b0, bad_way: 0};
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     pipe_rp_commit_p4 = 1'b0;
     drive_idle();
     repeat (4) @(negedge clk);

@@ -1000,7 +1000,9 @@ module tb_kl_stash;
     max_busy_ids = 0;
     max_busy_slices = 0;
     in_reset = 1'b1;
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     slice_init_done = '0;
     cfg_stash_class = 4'($urandom_range(0, 15));
     slice_stq_credit = '0;

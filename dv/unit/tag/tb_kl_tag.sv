@@ -522,7 +522,9 @@ module tb_kl_tag;
     $display("[tag] test %s: %0d ways, %0d sets, entry %0d bits", test_name, NUM_WAYS, NUM_SETS,
              TE_W);
     clear_reference();
-    rst_n = 1'b0;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     ing_adm_valid_p0 = 1'b0;
     ing_adm_set_p0 = '0;
     pipe_tag_rd_valid_p1 = 1'b0;

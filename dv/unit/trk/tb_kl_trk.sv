@@ -220,6 +220,9 @@ module tb_kl_trk;
   endtask
 
   initial begin
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    tif.rst_n = 1;
+    #0.5;
     reset_inputs();
     if (!$value$plusargs("test=%s", test)) test = "random";
     env = new(tif, test);

@@ -973,6 +973,9 @@ module tb_kl_trk_directed;
 
   initial begin
     string test;
+    // Fall after time 0 so that asynchronous resets see an edge from any start state
+    tif.rst_n = 1;
+    #0.5;
     reset_inputs();
     if (!$value$plusargs("test=%s", test)) test = "stash";
     repeat (5) @(negedge clk);
