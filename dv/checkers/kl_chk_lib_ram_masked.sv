@@ -12,22 +12,29 @@ module kl_chk_lib_ram_masked #(
     input logic [                            WIDTH-1:0] wr_mask
 );
 
+  logic clocked;
+
+  // Skip the first clock edge. The control in front of the RAM may take its
+  // reset only at that edge, when its synchronized reset starts low.
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   // Refuse a read and a write of one address in one cycle
   a_no_same_addr :
-  assert property (@(posedge clk) (rd_en && wr_en) |-> (rd_addr != wr_addr))
+  assert property (@(posedge clk) (clocked && rd_en && wr_en) |-> (rd_addr != wr_addr))
   else $error("kl_chk_lib_ram_masked: read and write of address %0d together in %m", rd_addr);
 
   // Keep addresses and the mask known and in range
   a_rd_addr_known :
-  assert property (@(posedge clk) rd_en |-> (!$isunknown(rd_addr) && (rd_addr < DEPTH)))
+  assert property (@(posedge clk) clocked && rd_en |-> (!$isunknown(rd_addr) && (rd_addr < DEPTH)))
   else $error("kl_chk_lib_ram_masked: bad read address in %m");
 
   a_wr_addr_known :
-  assert property (@(posedge clk) wr_en |-> (!$isunknown(wr_addr) && (wr_addr < DEPTH)))
+  assert property (@(posedge clk) clocked && wr_en |-> (!$isunknown(wr_addr) && (wr_addr < DEPTH)))
   else $error("kl_chk_lib_ram_masked: bad write address in %m");
 
   a_wr_mask_known :
-  assert property (@(posedge clk) wr_en |-> !$isunknown(wr_mask))
+  assert property (@(posedge clk) clocked && wr_en |-> !$isunknown(wr_mask))
   else $error("kl_chk_lib_ram_masked: unknown write mask in %m");
 
 endmodule

@@ -21,6 +21,7 @@ module kl_fv_apb #(
   logic       global_register;
   logic       slice_window;
   logic [4:0] wait_cycles;
+  logic       reset_seen;
 
   assign access = apb_psel && apb_penable;
 
@@ -54,9 +55,18 @@ module kl_fv_apb #(
     else if (wait_cycles != 5'd31) wait_cycles <= wait_cycles + 1'b1;
   end
 
+  // Note that the block has taken its reset. A synchronized reset that starts
+  // low has no falling edge, so the registers behind it are reset only at the
+  // first clock edge, and the outputs before that edge are not judged.
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    else reset_seen <= reset_seen;
+  end
+
   // Stay quiet in reset
   a_apb_reset_quiet :
-  assert property (@(posedge clk) rst_n || (!apb_pready && !apb_pslverr));
+  assert property (@(posedge clk) rst_n || !reset_seen || (!apb_pready && !apb_pslverr));
 
   // Give an error only with ready
   a_apb_error_with_ready :
