@@ -76,9 +76,17 @@ $(foreach t,$(TB_TESTS),$(eval $(call tb_field,$(t),1): ; \
 $(foreach t,$(TB_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
   $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
 
-# Random start state of the block's flops
-tb-rand-init:
-	$(call sim_run,$@,$(TB_LIST),kl_tb,71,$(call tb_size,2,64,8,8) +TEST=random $(call sim_random_init,kl_llc,71))
+# Random start state of the block's flops, as target:slices:sets:ways:cores:seed
+RAND_INIT_TESTS := \
+  tb-rand-init:2:64:8:8:71 \
+  tb-rand-init-s1:1:64:16:4:2 \
+  tb-rand-init-s4:4:128:8:16:3 \
+  tb-rand-init-s8:8:64:16:16:4
+
+RAND_INIT_TARGETS := $(foreach t,$(RAND_INIT_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(RAND_INIT_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),6),$(call tb_size,$(call tb_field,$(t),2),$(call tb_field,$(t),3),$(call tb_field,$(t),4),$(call tb_field,$(t),5)) +TEST=random $(call sim_random_init,kl_llc,$(call tb_field,$(t),6)))))
 
 # Short random run at the default build
 DEFAULT_RANDOM_ARGS := $(call tb_size,8,2048,16,16) +TEST=random +CYCLES=4000
@@ -89,12 +97,12 @@ tb-random-default:
 vl-tb-random-default:
 	$(call vl_run,$@,$(TB_LIST),kl_tb,14,$(DEFAULT_RANDOM_ARGS))
 
-TB_TARGETS += tb-rand-init tb-random-default
+TB_TARGETS += $(RAND_INIT_TARGETS) tb-random-default
 VL_TB_TARGETS += vl-tb-random-default
 TEST_TARGETS += $(TB_TARGETS)
 
 # The same tests in Verilator, for coverage
-.PHONY: tb-vl $(VL_TB_TARGETS) tb-rand-init tb-random-default
+.PHONY: tb-vl $(VL_TB_TARGETS) $(RAND_INIT_TARGETS) tb-random-default
 tb-vl: $(VL_TB_TARGETS)
 
 # Below the requirements' one miss every two cycles per slice: 52 general
