@@ -185,14 +185,39 @@ module kl_snp #(
     end
   end
 
-  // Responses are matched against the cores still owing one
-  wire [TRK_W-1:0] rsp_trk = ursp_flit[URSP_TRK_LSB+:MSG_TRK_W];
-  wire [NUM_CORES-1:0] rsp_bit = CORE_ONE << ursp_core;
-  wire rsp_ok = ursp_snp_valid & job_busy[rsp_trk] & |(job_left[rsp_trk] & rsp_bit);
-  wire rsp_bad = ursp_snp_valid & ~rsp_ok;
-  wire rsp_last = rsp_ok & ((job_left[rsp_trk] & ~rsp_bit) == {NUM_CORES{1'b0}});
-  wire rsp_data = ursp_flit[URSP_DATA_BIT];
-  wire rsp_shared = ursp_flit[URSP_SHARED_BIT];
+  // Register each response before the job lookup, which costs a cycle of
+  // snoop latency but keeps the fabric input off the 64-job match. A job is
+  // busy until its last response has been taken, so no job is taken for the
+  // tracker of a response held here.
+  reg rsp_valid_q;
+  reg [TRK_W-1:0] rsp_trk_q;
+  reg [CORE_W-1:0] rsp_core_q;
+  reg [NUM_CORES-1:0] rsp_bit_q;
+  reg rsp_data_q;
+  reg rsp_shared_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q  <= 1'b0;
+      rsp_trk_q    <= {TRK_W{1'b0}};
+      rsp_core_q   <= {CORE_W{1'b0}};
+      rsp_bit_q    <= {NUM_CORES{1'b0}};
+      rsp_data_q   <= 1'b0;
+      rsp_shared_q <= 1'b0;
+    end else begin
+      rsp_valid_q  <= ursp_snp_valid;
+      rsp_trk_q    <= ursp_flit[URSP_TRK_LSB+:MSG_TRK_W];
+      rsp_core_q   <= ursp_core;
+      rsp_bit_q    <= CORE_ONE << ursp_core;
+      rsp_data_q   <= ursp_flit[URSP_DATA_BIT];
+      rsp_shared_q <= ursp_flit[URSP_SHARED_BIT];
+    end
+  end
+
+  // Match responses against the cores still owing one
+  wire rsp_ok = rsp_valid_q & job_busy[rsp_trk_q] & |(job_left[rsp_trk_q] & rsp_bit_q);
+  wire rsp_bad = rsp_valid_q & ~rsp_ok;
+  wire rsp_last = rsp_ok & ((job_left[rsp_trk_q] & ~rsp_bit_q) == {NUM_CORES{1'b0}});
 
   // A job without cores completes when no response completes one
   wire empty_found;
@@ -254,10 +279,10 @@ module kl_snp #(
         job_empty[trk_snp_job_trk] <= job_none;
       end
       if (rsp_ok) begin
-        job_left[rsp_trk] <= job_left[rsp_trk] & ~rsp_bit;
-        if (rsp_shared) job_keep[rsp_trk] <= job_keep[rsp_trk] | rsp_bit;
-        if (rsp_data) job_data[rsp_trk] <= 1'b1;
-        if (rsp_last) job_busy[rsp_trk] <= 1'b0;
+        job_left[rsp_trk_q] <= job_left[rsp_trk_q] & ~rsp_bit_q;
+        if (rsp_shared_q) job_keep[rsp_trk_q] <= job_keep[rsp_trk_q] | rsp_bit_q;
+        if (rsp_data_q) job_data[rsp_trk_q] <= 1'b1;
+        if (rsp_last) job_busy[rsp_trk_q] <= 1'b0;
       end
     end
   end
@@ -272,9 +297,9 @@ module kl_snp #(
     end else begin
       snp_done_valid <= rsp_last | empty_done;
       if (rsp_last) begin
-        snp_done_trk  <= rsp_trk;
-        snp_done_data <= job_data[rsp_trk] | rsp_data;
-        snp_done_keep <= job_keep[rsp_trk] | (rsp_shared ? rsp_bit : {NUM_CORES{1'b0}});
+        snp_done_trk  <= rsp_trk_q;
+        snp_done_data <= job_data[rsp_trk_q] | rsp_data_q;
+        snp_done_keep <= job_keep[rsp_trk_q] | (rsp_shared_q ? rsp_bit_q : {NUM_CORES{1'b0}});
       end else begin
         snp_done_trk  <= empty_idx;
         snp_done_data <= 1'b0;
@@ -300,7 +325,7 @@ module kl_snp #(
       snp_err_set   <= {SET_W{1'b0}};
       snp_err_way   <= {WAY_W{1'b0}};
       snp_err_line  <= {LINE_W{1'b0}};
-      snp_err_syn   <= {{(4 - CORE_W) {1'b0}}, ursp_core, PROTO_SNP_RESP};
+      snp_err_syn   <= {{(4 - CORE_W) {1'b0}}, rsp_core_q, PROTO_SNP_RESP};
     end
   end
 

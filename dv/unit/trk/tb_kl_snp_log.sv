@@ -21,13 +21,18 @@ module kl_snp_log_mon #(
   // Protocol error kind of a stray SNP_RESP in the error log
   localparam [3:0] KIND_SNP_RESP = 4'd3;
 
+  // The engine registers each response and logs it in the cycle after
+  reg [CORE_W-1:0] held_core;
   reg [CORE_W-1:0] last_core;
+  reg held_valid = 1'b0;
   reg last_valid = 1'b0;
   int logged = 0;
 
   always @(posedge clk) begin
-    last_valid <= ursp_snp_valid;
-    last_core  <= ursp_core;
+    held_valid <= ursp_snp_valid;
+    held_core  <= ursp_core;
+    last_valid <= held_valid;
+    last_core  <= held_core;
   end
 
   // Compare each logged stray response with the error log format
@@ -35,7 +40,7 @@ module kl_snp_log_mon #(
     if (rst_n && snp_err_valid) begin
       logged <= logged + 1;
       if (!last_valid) begin
-        $error("[snp log] protocol error logged with no response the cycle before");
+        $error("[snp log] protocol error logged with no response two cycles before");
       end else if (snp_err_syn !== {4'(last_core), KIND_SNP_RESP}) begin
         $error("[snp log] syndrome %02x for a stray SNP_RESP of core %0d, expected %02x",
                snp_err_syn, last_core, {4'(last_core), KIND_SNP_RESP});
