@@ -102,7 +102,10 @@ module kl_dout #(
   wire    [      CNT_W-1:0] reserved_next;
   wire    [      CNT_W-1:0] used_next;
   wire                      trk_wait_next;
-  wire    [      CNT_W-1:0] free_next;
+  wire    [      CNT_W-1:0] reserved_hold;
+  wire    [      CNT_W-1:0] free_hold;
+  wire    [      CNT_W-1:0] free_rel;
+  wire                      rb_avail_next;
   reg                       rb_avail_q;
   reg                       trk_ready_q;
   wire                      trk_ready_next;
@@ -162,19 +165,26 @@ module kl_dout #(
   // Hold off new reads while a tracker line waits for room. The flag is
   // formed from the counts of the next cycle and registered, because
   // ingress and the tracker arbiters read it early in their cycle.
-  assign reserved_next = reserved_q + {{(CNT_W - 1) {1'b0}}, ing_rb_reserve} -
-      {{(CNT_W - 1) {1'b0}}, pipe_rb_release_p4} - {{(CNT_W - 1) {1'b0}}, trk_rb_release} -
-      {{(CNT_W - 1) {1'b0}}, d4_core};
+  assign reserved_hold = reserved_q + {{(CNT_W - 1) {1'b0}}, ing_rb_reserve} -
+      {{(CNT_W - 1) {1'b0}}, trk_rb_release} - {{(CNT_W - 1) {1'b0}}, d4_core};
+  assign reserved_next = reserved_hold - {{(CNT_W - 1) {1'b0}}, pipe_rb_release_p4};
   assign used_next = used_q + {{(CNT_W - 1) {1'b0}}, write} - {{(CNT_W - 1) {1'b0}}, accept};
   assign trk_wait_next = trk_dout_valid && !dout_trk_ready;
-  assign free_next = RB_SIZE - reserved_next - used_next;
   assign dout_rb_avail = rb_avail_q;
 
+  // Form the free count with and without the release of P4, which comes
+  // late from the victim choice, and let the release pick the flags
+  assign free_hold = RB_SIZE - reserved_hold - used_next;
+  assign free_rel = free_hold + CNT_ONE;
+  assign rb_avail_next = pipe_rb_release_p4 ? ((free_rel >= CNT_ONE) && !trk_wait_next) :
+      ((free_hold >= CNT_ONE) && !trk_wait_next);
+
   // Take a tracker line only into an unreserved entry and a free write port.
-  // The ready is formed from the counts of the next cycle and registered,
-  // because the tracker write selects the line choice of every destination.
-  assign trk_ready_next = !pre_core &&
-      ((free_next >= CNT_TWO) || ((free_next >= CNT_ONE) && trk_wait_next));
+  // The ready is registered as well, because the tracker write selects the
+  // line choice of every destination.
+  assign trk_ready_next = !pre_core && (pipe_rb_release_p4 ?
+      ((free_rel >= CNT_TWO) || ((free_rel >= CNT_ONE) && trk_wait_next)) :
+      ((free_hold >= CNT_TWO) || ((free_hold >= CNT_ONE) && trk_wait_next)));
   assign dout_trk_ready = trk_ready_q;
 
   assign d4_core = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
@@ -366,7 +376,7 @@ module kl_dout #(
     end else begin
       reserved_q <= reserved_next;
       used_q <= used_next;
-      rb_avail_q <= (free_next >= CNT_ONE) && !trk_wait_next;
+      rb_avail_q <= rb_avail_next;
       trk_ready_q <= trk_ready_next;
       valid_q <= valid_next;
       beat1_q <= accept;
