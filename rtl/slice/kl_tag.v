@@ -100,7 +100,6 @@ module kl_tag #(
 
   // Read registered into P2
   reg [TAG_BANK_W-1:0] rd_bank_p2;
-  reg [ROW_W-1:0] rd_row_p2;
 
   wire [TAG_BANKS*NUM_WAYS*TE_W-1:0] bank_entry;
   wire [TAG_BANKS*RS_SET_W-1:0] bank_rs;
@@ -196,7 +195,6 @@ module kl_tag #(
   // Register the read for P2
   always @(posedge clk) begin
     rd_bank_p2 <= rd_bank_p1;
-    rd_row_p2  <= pipe_tag_rd_set_p1[SET_W-1:TAG_BANK_W];
   end
 
   // Build the banks
@@ -276,7 +274,6 @@ module kl_tag #(
           .rd_next(adm_here),
           .rd_en(pipe_tag_rd_valid_p1 && rd_bank_p1 == BANK),
           .rd_row(pipe_tag_rd_set_p1[SET_W-1:TAG_BANK_W]),
-          .fwd_row(rd_row_p2),
           .tag_push_a(trk_stage_valid && trk_stage_set[TAG_BANK_W-1:0] == BANK),
           .tag_push_a_row(trk_stage_set[SET_W-1:TAG_BANK_W]),
           .tag_push_a_way(trk_stage_way),

@@ -15,7 +15,6 @@ module kl_tag_bank #(
     rd_next,
     rd_en,
     rd_row,
-    fwd_row,
     tag_push_a,
     tag_push_a_row,
     tag_push_a_way,
@@ -69,7 +68,6 @@ module kl_tag_bank #(
   input wire rd_next;
   input wire rd_en;
   input wire [ROW_W-1:0] rd_row;
-  input wire [ROW_W-1:0] fwd_row;
   input wire tag_push_a;
   input wire [ROW_W-1:0] tag_push_a_row;
   input wire [WAY_W-1:0] tag_push_a_way;
@@ -144,6 +142,14 @@ module kl_tag_bank #(
   // row would leave the queue before that read could take it by forwarding.
   wire tag_drain_next = ~rd_next & ~init_next & (tag_count_next != {TQ_W{1'b0}});
   wire rs_drain_next = ~rd_next & ~init_next & (rs_count_next != {RQ_W{1'b0}});
+
+  // Queue entries that hold the row read in this cycle, compared a cycle
+  // ahead against the queue as it will stand, so that the forward at P2
+  // starts from flops and no row compare lies before the P3 tag compare
+  reg [TAG_QUEUE-1:0] tq_fwd_next;
+  reg [RS_QUEUE-1:0] rq_fwd_next;
+  reg [TAG_QUEUE-1:0] tq_fwd;
+  reg [RS_QUEUE-1:0] rq_fwd;
 
   wire [NUM_WAYS*TE_W-1:0] ram_entry;
   wire [RS_SET_W-1:0] ram_rs;
@@ -268,11 +274,42 @@ module kl_tag_bank #(
     end
   endgenerate
 
+  // Match the read row against each queue entry of the next cycle
+  always @(*) begin
+    for (i = 0; i < TAG_QUEUE; i = i + 1) begin
+      if (tag_push_a && tag_base == i[TQ_W-1:0]) begin
+        tq_fwd_next[i] = tag_push_a_row == rd_row;
+      end else if (tag_push_b && tag_base_b == i[TQ_W-1:0]) begin
+        tq_fwd_next[i] = tag_push_b_row == rd_row;
+      end else if (tag_drain) begin
+        tq_fwd_next[i] = tq_row_up[i*ROW_W+:ROW_W] == rd_row;
+      end else begin
+        tq_fwd_next[i] = tq_row[i*ROW_W+:ROW_W] == rd_row;
+      end
+      tq_fwd_next[i] = tq_fwd_next[i] && (i < tag_count_next);
+    end
+    for (i = 0; i < RS_QUEUE; i = i + 1) begin
+      if (rs_push && rs_base == i[RQ_W-1:0]) begin
+        rq_fwd_next[i] = rs_push_row == rd_row;
+      end else if (rs_drain) begin
+        rq_fwd_next[i] = rq_row_up[i*ROW_W+:ROW_W] == rd_row;
+      end else begin
+        rq_fwd_next[i] = rq_row[i*ROW_W+:ROW_W] == rd_row;
+      end
+      rq_fwd_next[i] = rq_fwd_next[i] && (i < rs_count_next);
+    end
+  end
+
+  always @(posedge clk) begin
+    tq_fwd <= tq_fwd_next;
+    rq_fwd <= rq_fwd_next;
+  end
+
   // Forward queued writes into the read result, newest last so it wins
   always @(*) begin
     rd_entry = ram_entry;
     for (i = 0; i < TAG_QUEUE; i = i + 1) begin
-      if (i < tag_count && tq_row[i*ROW_W+:ROW_W] == fwd_row) begin
+      if (tq_fwd[i]) begin
         rd_entry[tq_way[i*WAY_W+:WAY_W]*TE_W+:TE_W] = tq_word[i*TE_W+:TE_W];
       end
     end
@@ -281,7 +318,7 @@ module kl_tag_bank #(
   always @(*) begin
     rd_rs = ram_rs;
     for (i = 0; i < RS_QUEUE; i = i + 1) begin
-      if (i < rs_count && rq_row[i*ROW_W+:ROW_W] == fwd_row) begin
+      if (rq_fwd[i]) begin
         rd_rs = rq_word[i*RS_SET_W+:RS_SET_W];
       end
     end
