@@ -277,9 +277,12 @@ the slots of one ID form a chain that is issued one at a time: a slot is
 offered only when its predecessor has completed. Burst entries are chained
 by ID in the same way, so B responses of one ID keep their order.
 Completions are taken as the slices send them, from the slices' registers,
-and a slot whose predecessor completed is offered in the next cycle. Each
-slot records the home slice of its line in the cycle after it is filled, to
-keep the hash off the beat address adder, and is not offered before then.
+and a slot whose predecessor completed is offered in the next cycle. Each W
+beat is registered before it is placed in a slot, so the W handshake
+reaches only the beat counter, the burst queue and the valid flags of that
+register. A slot is filled from the register one cycle after its beat is
+accepted, records the home slice of its line in the same cycle, hashed from
+the registered line address, and can be offered in the next cycle.
 Read bursts wait in a four-deep queue and are split into 32 read slots kept
 as a ring in acceptance order, and each read slot also keeps its line and
 home slice until it is issued. A line read is offered from the cycle after

@@ -116,21 +116,23 @@ module kl_stash_issue #(
     end
   end
 
+  // Load the stage in every cycle, because it is read only while valid. The
+  // late pick then drives one select per bit and no hold.
   always @(posedge clk) begin
-    if (sti_wr_take) begin
-      stage_write_q <= 1'b1;
-      stage_slot_q  <= stw_cand_slot;
-      stage_line_q  <= stw_cand_line;
-      stage_slice_q <= stw_cand_slice[SLICE_W-1:0];
-      stage_hint_q  <= stw_cand_hint;
-      stage_full_q  <= stw_cand_full;
-    end else if (sti_rd_take) begin
+    if (sti_rd_take) begin
       stage_write_q <= 1'b0;
       stage_slot_q  <= str_cand_slot;
       stage_line_q  <= str_cand_line;
       stage_slice_q <= str_cand_slice[SLICE_W-1:0];
       stage_hint_q  <= 1'b0;
       stage_full_q  <= 1'b0;
+    end else begin
+      stage_write_q <= 1'b1;
+      stage_slot_q  <= stw_cand_slot;
+      stage_line_q  <= stw_cand_line;
+      stage_slice_q <= stw_cand_slice[SLICE_W-1:0];
+      stage_hint_q  <= stw_cand_hint;
+      stage_full_q  <= stw_cand_full;
     end
   end
 

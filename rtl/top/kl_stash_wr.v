@@ -61,8 +61,8 @@ module kl_stash_wr #(
   reg     [STW_BURST_NUM-1:0] bst_wdone_q;
   reg     [STW_BURST_NUM-1:0] bst_err_q;
   reg     [STW_BURST_NUM-1:0] bst_pred_valid_q;
-  reg     [  STW_BURST_W-1:0] bst_pred_q               [0:STW_BURST_NUM-1];
-  reg     [     AXI_ID_W-1:0] bst_id_q                 [0:STW_BURST_NUM-1];
+  reg     [  STW_BURST_W-1:0] bst_pred_q             [0:STW_BURST_NUM-1];
+  reg     [     AXI_ID_W-1:0] bst_id_q               [0:STW_BURST_NUM-1];
 
   // Line slots
   reg     [ STW_SLOT_NUM-1:0] slot_valid_q;
@@ -72,11 +72,11 @@ module kl_stash_wr #(
   reg     [ STW_SLOT_NUM-1:0] slot_empty_q;
   reg     [ STW_SLOT_NUM-1:0] slot_full_q;
   reg     [ STW_SLOT_NUM-1:0] slot_hint_q;
-  reg     [   STW_SLOT_W-1:0] slot_pred_q              [ 0:STW_SLOT_NUM-1];
-  reg     [     AXI_ID_W-1:0] slot_id_q                [ 0:STW_SLOT_NUM-1];
-  reg     [  STW_BURST_W-1:0] slot_burst_q             [ 0:STW_SLOT_NUM-1];
-  reg     [       LINE_W-1:0] slot_line_q              [ 0:STW_SLOT_NUM-1];
-  reg     [      SLICE_W-1:0] slot_slice_q             [ 0:STW_SLOT_NUM-1];
+  reg     [   STW_SLOT_W-1:0] slot_pred_q            [ 0:STW_SLOT_NUM-1];
+  reg     [     AXI_ID_W-1:0] slot_id_q              [ 0:STW_SLOT_NUM-1];
+  reg     [  STW_BURST_W-1:0] slot_burst_q           [ 0:STW_SLOT_NUM-1];
+  reg     [       LINE_W-1:0] slot_line_q            [ 0:STW_SLOT_NUM-1];
+  reg     [      SLICE_W-1:0] slot_slice_q           [ 0:STW_SLOT_NUM-1];
 
   // Completions
   reg     [ STW_SLOT_NUM-1:0] cmp_done;
@@ -112,28 +112,40 @@ module kl_stash_wr #(
   wire                        w_last;
   wire                        w_seg_end;
   wire                        w_alloc;
+
+  // Beat register
+  reg                         wb_valid_q;
+  reg                         wb_alloc_q;
+  reg     [    BEAT_BITS-1:0] wb_data_q;
+  reg     [  BEAT_STRB_W-1:0] wb_strb_q;
+  reg                         wb_high_q;
+  reg                         wb_seg_end_q;
+  reg                         wb_last_q;
+  reg                         wb_refused_q;
+  reg     [       LINE_W-1:0] wb_line_q;
+  reg     [  STW_BURST_W-1:0] wb_burst_q;
+  reg     [     AXI_ID_W-1:0] wb_id_q;
+  reg                         wb_hint_q;
+
+  // Line assembly
   reg                         asm_valid_q;
   reg     [    BEAT_BITS-1:0] asm_data_q;
   reg     [  BEAT_STRB_W-1:0] asm_strb_q;
   reg     [    LINE_BITS-1:0] line_data;
   reg     [  LINE_STRB_W-1:0] line_strb;
-  wire    [       LINE_W-1:0] line_addr;
-  reg                         hash_pend_q;
-  reg     [   STW_SLOT_W-1:0] hash_slot_q;
-  reg     [       LINE_W-1:0] hash_line_q;
   wire    [  MSG_SLICE_W-1:0] hash_slice;
-  wire    [ STW_SLOT_NUM-1:0] hash_hold;
 
   // Slot allocation
+  wire                        slot_room;
   reg                         slot_free_found;
   reg     [   STW_SLOT_W-1:0] slot_free_idx;
   wire                        free_found_any;
   wire    [   STW_SLOT_W-1:0] free_idx_any;
-  wire    [ STW_SLOT_NUM-1:0] unused_free_onehot_any;
+  wire    [ STW_SLOT_NUM-1:0] free_onehot_any;
   wire                        free_found_other;
   wire    [   STW_SLOT_W-1:0] free_idx_other;
-  wire    [ STW_SLOT_NUM-1:0] unused_free_onehot_other;
-  wire    [ STW_SLOT_NUM-1:0] alloc_onehot;
+  wire    [ STW_SLOT_NUM-1:0] free_onehot_other;
+  reg     [ STW_SLOT_NUM-1:0] alloc_onehot;
   reg     [ STW_SLOT_NUM-1:0] slot_match;
   wire                        slot_match_found;
   reg     [   STW_SLOT_W-1:0] slot_match_idx;
@@ -145,7 +157,7 @@ module kl_stash_wr #(
   wire    [ STW_SLOT_NUM-1:0] slot_done;
   reg     [ STW_SLOT_NUM-1:0] slot_room_q;
   reg     [ STW_SLOT_NUM-1:0] slot_room_next;
-  reg     [      SLICE_W-1:0] slot_slice_next          [ 0:STW_SLOT_NUM-1];
+  reg     [      SLICE_W-1:0] slot_slice_next        [ 0:STW_SLOT_NUM-1];
   wire    [ STW_SLOT_NUM-1:0] cand_onehot;
   wire    [   STW_SLOT_W-1:0] cand_idx;
 
@@ -155,8 +167,8 @@ module kl_stash_wr #(
   wire    [STW_BURST_NUM-1:0] bst_done;
   wire    [STW_BURST_NUM-1:0] bst_ready;
   reg     [STW_BURST_NUM-1:0] bst_seen_q;
-  reg     [STW_BURST_NUM-1:0] bst_before_q             [0:STW_BURST_NUM-1];
-  reg     [STW_BURST_NUM-1:0] bst_before               [0:STW_BURST_NUM-1];
+  reg     [STW_BURST_NUM-1:0] bst_before_q           [0:STW_BURST_NUM-1];
+  reg     [STW_BURST_NUM-1:0] bst_before             [0:STW_BURST_NUM-1];
   reg                         b_beaten;
   reg     [STW_BURST_NUM-1:0] b_onehot;
   reg     [  STW_BURST_W-1:0] b_idx;
@@ -223,8 +235,10 @@ module kl_stash_wr #(
 
   assign {wq_burst, wq_id, wq_start, wq_len, wq_wrap, wq_hint, wq_refused} = wq_head;
 
-  // Take a beat while a line slot is free, or drop it for a refused burst
-  assign stash_wready = stash_open && !wq_empty && (wq_refused || slot_free_found);
+  // Take a beat while a line slot is free, or drop it for a refused burst.
+  // A slot taken by the beat register in this cycle is not free.
+  assign slot_room = wb_alloc_q ? free_found_other : slot_free_found;
+  assign stash_wready = stash_open && !wq_empty && (wq_refused || slot_room);
   assign w_fire = stash_wvalid && stash_wready;
   assign w_beat_addr = (w_beat_q == {AXI_LEN_W{1'b0}}) ? wq_start : w_next_q;
   assign w_last = (w_beat_q == wq_len);
@@ -247,74 +261,78 @@ module kl_stash_wr #(
     end
   end
 
-  // Hold the low half of a line until its high half arrives
+  // Register each beat before slot allocation, so that the W handshake
+  // reaches only the beat counter, the burst queue and these flags. The
+  // data and fields are loaded in every cycle and read only with the flags.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_valid_q <= 1'b0;
-    end else if (w_fire && !wq_refused) begin
-      asm_valid_q <= !w_seg_end;
+      wb_valid_q <= 1'b0;
+      wb_alloc_q <= 1'b0;
+    end else begin
+      wb_valid_q <= w_fire;
+      wb_alloc_q <= w_alloc;
     end
   end
 
   always @(posedge clk) begin
-    if (w_fire && !w_seg_end) begin
-      asm_data_q <= stash_wdata;
-      asm_strb_q <= stash_wstrb;
+    wb_data_q    <= stash_wdata;
+    wb_strb_q    <= stash_wstrb;
+    wb_high_q    <= w_beat_addr[0];
+    wb_seg_end_q <= w_seg_end;
+    wb_last_q    <= w_last;
+    wb_refused_q <= wq_refused;
+    wb_line_q    <= w_beat_addr[BEAT_ADDR_W-1:1];
+    wb_burst_q   <= wq_burst;
+    wb_id_q      <= wq_id;
+    wb_hint_q    <= wq_hint;
+  end
+
+  // Hold the low half of a line until its high half arrives
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asm_valid_q <= 1'b0;
+    end else if (wb_valid_q && !wb_refused_q) begin
+      asm_valid_q <= !wb_seg_end_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_valid_q && !wb_seg_end_q) begin
+      asm_data_q <= wb_data_q;
+      asm_strb_q <= wb_strb_q;
     end
   end
 
   // Place the beat in its half of the line
   always @(*) begin
-    if (w_beat_addr[0]) begin
-      line_data = {stash_wdata, asm_valid_q ? asm_data_q : {BEAT_BITS{1'b0}}};
-      line_strb = {stash_wstrb, asm_valid_q ? asm_strb_q : {BEAT_STRB_W{1'b0}}};
+    if (wb_high_q) begin
+      line_data = {wb_data_q, asm_valid_q ? asm_data_q : {BEAT_BITS{1'b0}}};
+      line_strb = {wb_strb_q, asm_valid_q ? asm_strb_q : {BEAT_STRB_W{1'b0}}};
     end else begin
-      line_data = {{BEAT_BITS{1'b0}}, stash_wdata};
-      line_strb = {{BEAT_STRB_W{1'b0}}, stash_wstrb};
+      line_data = {{BEAT_BITS{1'b0}}, wb_data_q};
+      line_strb = {{BEAT_STRB_W{1'b0}}, wb_strb_q};
     end
   end
 
-  assign line_addr = w_beat_addr[BEAT_ADDR_W-1:1];
-
-  // Hash each stored line to its home slice in the next cycle, off the
-  // beat address adder. The slot is not offered before its slice is known.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hash_pend_q <= 1'b0;
-      hash_slot_q <= {STW_SLOT_W{1'b0}};
-    end else begin
-      hash_pend_q <= w_alloc;
-      hash_slot_q <= slot_free_idx;
-    end
-  end
-
-  // Load the line every cycle, which keeps it off the W handshake
-  always @(posedge clk) begin
-    hash_line_q <= line_addr;
-  end
-
+  // Hash the line to its home slice from the beat register, in the cycle
+  // its slot is written
   kl_hash #(
       .NUM_SLICES(NUM_SLICES)
   ) u_home (
-      .line (hash_line_q),
+      .line (wb_line_q),
       .slice(hash_slice)
   );
 
-  assign hash_hold = {{(STW_SLOT_NUM - 1) {1'b0}}, hash_pend_q} << hash_slot_q;
-
-  // Keep the next free slot in a register. Both searches start from
-  // registers and the beat only picks one at the end, which keeps the W
-  // handshake off the search. A slot freed in this cycle is seen one cycle
-  // later.
-  assign alloc_onehot = {{(STW_SLOT_NUM - 1) {1'b0}}, 1'b1} << slot_free_idx;
-
+  // Keep the next free slot in a register, also one-hot, so that WREADY
+  // sees the second free slot through an OR of flops. A slot freed in this
+  // cycle is seen one cycle later.
   kl_lib_ffs #(
       .N(STW_SLOT_NUM)
   ) u_slot_free (
       .req   (~slot_valid_q),
       .found (free_found_any),
       .idx   (free_idx_any),
-      .onehot(unused_free_onehot_any)
+      .onehot(free_onehot_any)
   );
 
   kl_lib_ffs #(
@@ -323,19 +341,22 @@ module kl_stash_wr #(
       .req   (~slot_valid_q & ~alloc_onehot),
       .found (free_found_other),
       .idx   (free_idx_other),
-      .onehot(unused_free_onehot_other)
+      .onehot(free_onehot_other)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_free_found <= 1'b0;
       slot_free_idx   <= {STW_SLOT_W{1'b0}};
-    end else if (w_alloc) begin
+      alloc_onehot    <= {{(STW_SLOT_NUM - 1) {1'b0}}, 1'b1};
+    end else if (wb_alloc_q) begin
       slot_free_found <= free_found_other;
       slot_free_idx   <= free_idx_other;
+      alloc_onehot    <= free_onehot_other;
     end else if (!slot_free_found) begin
       slot_free_found <= free_found_any;
       slot_free_idx   <= free_idx_any;
+      alloc_onehot    <= free_onehot_any;
     end
   end
 
@@ -343,7 +364,7 @@ module kl_stash_wr #(
   always @(*) begin
     slot_match_idx = {STW_SLOT_W{1'b0}};
     for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
-      slot_match[i]  = slot_valid_q[i] && slot_tail_q[i] && (slot_id_q[i] == wq_id);
+      slot_match[i]  = slot_valid_q[i] && slot_tail_q[i] && (slot_id_q[i] == wb_id_q);
       slot_match_idx = slot_match_idx | ({STW_SLOT_W{slot_match[i]}} & i[STW_SLOT_W-1:0]);
     end
   end
@@ -359,7 +380,7 @@ module kl_stash_wr #(
       .rd_en  (stw_cand_valid),
       .rd_addr(cand_idx),
       .rd_data(stw_line_data),
-      .wr_en  (w_alloc),
+      .wr_en  (wb_alloc_q),
       .wr_addr(slot_free_idx),
       .wr_data({line_strb, line_data})
   );
@@ -381,16 +402,16 @@ module kl_stash_wr #(
 
   // Offer the head line of each ID; a line with no strobe retires here
   assign slot_ready = slot_valid_q & ~slot_issued_q & ~slot_pred_valid_q;
-  assign slot_offer = slot_ready & ~slot_empty_q & ~hash_hold;
+  assign slot_offer = slot_ready & ~slot_empty_q;
   assign slot_skip  = slot_ready & slot_empty_q;
   assign slot_done  = (cmp_done & slot_issued_q) | slot_skip;
 
   // Leave out lines whose slice has no room, so that a slice that holds its
   // queue full never blocks the lines of the others. The room of every slot
-  // is registered, taking the slice that is being hashed into it.
+  // is registered, taking the slice of a slot being written.
   always @(*) begin
     for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
-      slot_slice_next[i] = (hash_pend_q && (hash_slot_q == i[STW_SLOT_W-1:0])) ?
+      slot_slice_next[i] = (wb_alloc_q && alloc_onehot[i]) ?
           hash_slice[SLICE_W-1:0] : slot_slice_q[i];
       slot_room_next[i] = slice_room(sti_room_next, slot_slice_next[i]);
     end
@@ -459,7 +480,7 @@ module kl_stash_wr #(
         slot_issued_q[cand_idx] <= 1'b1;
       end
 
-      if (w_alloc) begin
+      if (wb_alloc_q) begin
         if (slot_match_found) begin
           slot_tail_q[slot_match_idx] <= 1'b0;
         end
@@ -467,7 +488,7 @@ module kl_stash_wr #(
         slot_tail_q[slot_free_idx] <= 1'b1;
         slot_pred_valid_q[slot_free_idx] <= slot_match_found && !(|(slot_match & slot_done));
         slot_pred_q[slot_free_idx] <= slot_match_idx;
-        slot_burst_q[slot_free_idx] <= wq_burst;
+        slot_burst_q[slot_free_idx] <= wb_burst_q;
       end
     end
   end
@@ -477,20 +498,18 @@ module kl_stash_wr #(
       slot_empty_q <= {STW_SLOT_NUM{1'b0}};
       slot_full_q  <= {STW_SLOT_NUM{1'b0}};
       slot_hint_q  <= {STW_SLOT_NUM{1'b0}};
-    end else if (w_alloc) begin
+    end else if (wb_alloc_q) begin
       slot_empty_q[slot_free_idx] <= ~|line_strb;
       slot_full_q[slot_free_idx]  <= &line_strb;
-      slot_hint_q[slot_free_idx]  <= wq_hint;
+      slot_hint_q[slot_free_idx]  <= wb_hint_q;
     end
   end
 
   always @(posedge clk) begin
-    if (w_alloc) begin
-      slot_id_q[slot_free_idx]   <= wq_id;
-      slot_line_q[slot_free_idx] <= line_addr;
-    end
-    if (hash_pend_q) begin
-      slot_slice_q[hash_slot_q] <= hash_slice[SLICE_W-1:0];
+    if (wb_alloc_q) begin
+      slot_id_q[slot_free_idx]    <= wb_id_q;
+      slot_line_q[slot_free_idx]  <= wb_line_q;
+      slot_slice_q[slot_free_idx] <= hash_slice[SLICE_W-1:0];
     end
   end
 
@@ -596,8 +615,8 @@ module kl_stash_wr #(
         end
       end
 
-      if (w_fire && w_last) begin
-        bst_wdone_q[wq_burst] <= 1'b1;
+      if (wb_valid_q && wb_last_q) begin
+        bst_wdone_q[wb_burst_q] <= 1'b1;
       end
 
       if (aw_fire) begin

@@ -244,7 +244,9 @@ module tb_kl_stash;
   bit          wb_refused  [$];
   int          wb_w_end    [$];
   int          wb_line_end [$];
+  bit          wb_empty    [$];
   int          b_exp       [256][$];
+  int          id_prev_end [256];
   bit          id_busy     [256];
   int          id_of_handle[64];
   bit          handle_busy [64];
@@ -340,6 +342,7 @@ module tb_kl_stash;
     wb_count = 0;
     bidx = wb_ops.size();
     seg_open = 1'b0;
+    wb_empty.push_back(1'b0);
     for (int i = 0; i < nbeats; i++) begin
       w_t w;
       logic [43:0] pa;
@@ -366,6 +369,7 @@ module tb_kl_stash;
       seg_data[half*256+:256] = w.data;
       if (pa[5] || w.last) begin
         seg_open = 1'b0;
+        if (seg_strb == '0) wb_empty[bidx] = 1'b1;
         if (seg_strb != '0) begin
           wop_t op;
           op.burst = bidx;
@@ -439,6 +443,7 @@ module tb_kl_stash;
       wop_exp[i].delete();
       b_exp[i].delete();
       id_busy[i] = 1'b0;
+      id_prev_end[i] = 0;
     end
     for (int h = 0; h < 64; h++) handle_busy[h] = 1'b0;
     wb_ops.delete();
@@ -447,6 +452,7 @@ module tb_kl_stash;
     wb_refused.delete();
     wb_w_end.delete();
     wb_line_end.delete();
+    wb_empty.delete();
     rop_exp.delete();
     r_exp.delete();
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -536,26 +542,31 @@ module tb_kl_stash;
   endtask
 
   // Cycle in which a burst had all its W beats and all its lines performed.
-  // Lines with no strobe retire inside the unit a cycle after the line
-  // before them, which B_MARGIN covers.
+  // A line with no strobe is performed in its place in the order of its ID,
+  // so not before the bursts of its ID answered ahead of it finished. It
+  // retires inside the unit a cycle after the line before it, which
+  // B_MARGIN covers.
   localparam B_MARGIN = 8;
 
-  function automatic int finish_of(int bi);
+  function automatic int finish_of(int bi, int id);
+    int finish;
     if (wb_w_end[bi] < 0 || wb_done[bi] != wb_ops[bi]) return -1;
-    return (wb_w_end[bi] > wb_line_end[bi]) ? wb_w_end[bi] : wb_line_end[bi];
+    finish = (wb_w_end[bi] > wb_line_end[bi]) ? wb_w_end[bi] : wb_line_end[bi];
+    if (wb_empty[bi] && id_prev_end[id] > finish) finish = id_prev_end[id];
+    return finish;
   endfunction
 
   // B of different IDs in the order the bursts finished: no burst at the
   // head of another ID may have finished clearly before this one
   task automatic check_b_order(int id, int bi);
     int mine;
-    mine = finish_of(bi);
+    mine = finish_of(bi, id);
     for (int other = 0; other < 256; other++) begin
       int head;
       int theirs;
       if (other == id || b_exp[other].size() == 0) continue;
       head = b_exp[other][0];
-      theirs = finish_of(head);
+      theirs = finish_of(head, other);
       if (theirs >= 0 && theirs + B_MARGIN < mine)
         fail($sformatf("B for ID %0d (finished at %0d) before ID %0d (finished at %0d)", id,
                        mine, other, theirs));
@@ -640,6 +651,7 @@ module tb_kl_stash;
           if (bresp != ((wb_err[bi] || wb_refused[bi]) ? SLVERR : OKAY))
             fail($sformatf("BRESP %0d for ID %0d, burst %0d", bresp, bid, bi));
           check_b_order(bid, bi);
+          if (finish_of(bi, bid) > id_prev_end[bid]) id_prev_end[bid] = finish_of(bi, bid);
         end
       end
 
