@@ -64,6 +64,8 @@ module kl_stash_rd #(
   wire                       rq_refused;
   reg     [   AXI_LEN_W-1:0] split_beat_q;
   wire    [ BEAT_ADDR_W-1:0] split_addr;
+  reg                        split_first;
+  wire                       split_more;
   reg     [ BEAT_ADDR_W-1:0] split_next_q;
   wire                       split_two;
   wire                       split_final;
@@ -149,8 +151,9 @@ module kl_stash_rd #(
   assign {rq_id, rq_start, rq_len, rq_wrap, rq_refused} = rq_head;
 
   // Split the head burst one line at a time into the ring
-  assign split_addr = (split_beat_q == {AXI_LEN_W{1'b0}}) ? rq_start : split_next_q;
-  assign split_two = !split_addr[0] && (split_beat_q != rq_len);
+  assign split_more = (split_beat_q != rq_len);
+  assign split_addr = split_first ? rq_start : split_next_q;
+  assign split_two = !split_addr[0] && split_more;
   assign split_final = split_two ? (split_beat_q + 1'b1 == rq_len) : (split_beat_q == rq_len);
   assign split_go = !rq_empty && (count_q != COUNT_FULL);
   assign split_line = split_addr[BEAT_ADDR_W-1:1];
@@ -183,10 +186,14 @@ module kl_stash_rd #(
   );
 
 
+  // Keep a flag of the first line of a burst beside the beat count, so that
+  // the start select does not wait on a compare of the count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       split_beat_q <= {AXI_LEN_W{1'b0}};
+      split_first  <= 1'b1;
     end else if (split_go) begin
+      split_first <= split_final;
       if (split_final) begin
         split_beat_q <= {AXI_LEN_W{1'b0}};
       end else begin
