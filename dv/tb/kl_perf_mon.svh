@@ -76,6 +76,12 @@ class kl_perf_mon;
   longint lives;
   longint incomplete;
 
+  // Tracker hold of core WRITEBACK and EVICT requests accepted in the window
+  longint wb_hold_sum;
+  longint wb_holds;
+  longint evict_hold_sum;
+  longint evict_holds;
+
   function new(int num_slices, int num_cores);
     this.num_slices = num_slices;
     this.num_cores = num_cores;
@@ -122,6 +128,10 @@ class kl_perf_mon;
     foreach (part_sum[p]) part_sum[p] = 0;
     lives = 0;
     incomplete = 0;
+    wb_hold_sum = 0;
+    wb_holds = 0;
+    evict_hold_sum = 0;
+    evict_holds = 0;
   endfunction
 
   function void fail(string msg);
@@ -252,6 +262,14 @@ class kl_perf_mon;
   // Add a retired miss of the window to the lifetime parts
   function void retire(kl_miss_life item, int s);
     longint stamps[PART_COUNT+1];
+    if (item.in_window && item.op == OP_WRITEBACK) begin
+      wb_hold_sum += cyc - item.accept;
+      wb_holds++;
+    end
+    if (item.in_window && item.op == OP_EVICT) begin
+      evict_hold_sum += cyc - item.accept;
+      evict_holds++;
+    end
     if (!item.miss || !item.in_window) return;
     stamps = '{
         item.accept,
@@ -276,6 +294,16 @@ class kl_perf_mon;
   function real part_mean(int part);
     if (lives == 0) return 0.0;
     return real'(part_sum[part]) / real'(lives);
+  endfunction
+
+  function real wb_hold_mean();
+    if (wb_holds == 0) return 0.0;
+    return real'(wb_hold_sum) / real'(wb_holds);
+  endfunction
+
+  function real evict_hold_mean();
+    if (evict_holds == 0) return 0.0;
+    return real'(evict_hold_sum) / real'(evict_holds);
   endfunction
 
   function real lifetime_mean();

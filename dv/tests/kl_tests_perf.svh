@@ -239,6 +239,9 @@ class kl_test_throughput_base extends kl_test_perf_base;
              env.perf.lifetime_mean());
     for (int p = 0; p < PART_COUNT; p++)
     $display("[TEST]   %-12s %6.1f cycles", names[p], env.perf.part_mean(p));
+    $display("[TEST] tracker hold, acceptance to retirement: WRITEBACK %0.1f cycles over %0d, EVICT %0.1f cycles over %0d",
+             env.perf.wb_hold_mean(), env.perf.wb_holds, env.perf.evict_hold_mean(),
+             env.perf.evict_holds);
     if (env.perf.lives == 0) fail("no miss of the window was traced from acceptance to retirement");
     if (env.perf.incomplete != 0)
       fail($sformatf("%0d misses of the window missed a step of their lifetime", env.perf.incomplete

@@ -384,6 +384,7 @@ module kl_trk #(
   wire [TRK_NUM-1:0] udat_expect;
   wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all;
   wire [TRK_NUM-1:0] udat_evb;
+  wire [TRK_NUM-1:0] udat_arr;
   wire [TRK_NUM*STQ_HANDLE_W-1:0] handle_all;
   wire [TRK_NUM-1:0] rq_sdat;
   wire [TRK_NUM-1:0] sdat_to_evb;
@@ -437,7 +438,10 @@ module kl_trk #(
   wire buf_wr_err;
   wire evb_wr_done_valid;
   wire [TRK_W-1:0] evb_wr_done_trk;
+  wire wq_take_valid;
+  wire [TRK_W-1:0] wq_take_trk;
   wire out_release_valid;
+  wire [TRK_W-1:0] out_release_trk;
   wire dout_acc_valid;
 
   kl_trk_table #(
@@ -526,9 +530,11 @@ module kl_trk #(
       .buf_wr_err(buf_wr_err),
       .evb_wr_done_valid(evb_wr_done_valid),
       .evb_wr_done_trk(evb_wr_done_trk),
+      .wq_take_valid(wq_take_valid),
+      .wq_take_trk(wq_take_trk),
       .out_release_valid(out_release_valid),
       .dout_acc_valid(dout_acc_valid),
-      .dat_wr_trk(trk_dat_wr_trk),
+      .dat_wr_trk(out_release_trk),
       .gnt_drsp(gnt_drsp),
       .gnt_snp(gnt_snp),
       .gnt_ar(gnt_ar),
@@ -559,6 +565,7 @@ module kl_trk #(
       .udat_expect(udat_expect),
       .udat_mask_all(udat_mask_all),
       .udat_evb(udat_evb),
+      .udat_arr(udat_arr),
       .rq_drsp(rq_drsp),
       .rq_snp(rq_snp),
       .rq_ar(rq_ar),
@@ -777,7 +784,10 @@ module kl_trk #(
       .udat_expect(udat_expect),
       .udat_mask_all(udat_mask_all),
       .udat_evb(udat_evb),
+      .udat_arr(udat_arr),
       .evb_idx_all(evb_idx_all),
+      .set_all(set_all),
+      .own_way_all(own_way_all),
       .buf_wr_valid(buf_wr_valid),
       .buf_wr_trk(buf_wr_trk),
       .buf_wr_r(buf_wr_r),
@@ -794,6 +804,8 @@ module kl_trk #(
       .evb_trk_wr_ready(evb_trk_wr_ready),
       .evb_wr_done_valid(evb_wr_done_valid),
       .evb_wr_done_trk(evb_wr_done_trk),
+      .wq_take_valid(wq_take_valid),
+      .wq_take_trk(wq_take_trk),
       .evb_fifo_busy(evb_fifo_busy),
       .rd_valid(buf_rd_valid),
       .rd_trk(buf_rd_trk),
@@ -816,6 +828,7 @@ module kl_trk #(
       .trk_dout_err(trk_dout_err),
       .dout_trk_ready(dout_trk_ready),
       .out_release_valid(out_release_valid),
+      .out_release_trk(out_release_trk),
       .dout_acc_valid(dout_acc_valid)
   );
 

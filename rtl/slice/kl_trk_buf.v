@@ -20,7 +20,10 @@ module kl_trk_buf #(
     udat_expect,
     udat_mask_all,
     udat_evb,
+    udat_arr,
     evb_idx_all,
+    set_all,
+    own_way_all,
     buf_wr_valid,
     buf_wr_trk,
     buf_wr_r,
@@ -37,6 +40,8 @@ module kl_trk_buf #(
     evb_trk_wr_ready,
     evb_wr_done_valid,
     evb_wr_done_trk,
+    wq_take_valid,
+    wq_take_trk,
     evb_fifo_busy,
     rd_valid,
     rd_trk,
@@ -59,6 +64,7 @@ module kl_trk_buf #(
     trk_dout_err,
     dout_trk_ready,
     out_release_valid,
+    out_release_trk,
     dout_acc_valid
 );
 
@@ -84,7 +90,10 @@ module kl_trk_buf #(
   input wire [TRK_NUM-1:0] udat_expect;
   input wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all;
   input wire [TRK_NUM-1:0] udat_evb;
+  input wire [TRK_NUM-1:0] udat_arr;
   input wire [TRK_NUM*EVB_W-1:0] evb_idx_all;
+  input wire [TRK_NUM*SET_W-1:0] set_all;
+  input wire [TRK_NUM*WAY_W-1:0] own_way_all;
 
   // Line arrivals
   output reg buf_wr_valid;
@@ -105,6 +114,8 @@ module kl_trk_buf #(
   input wire evb_trk_wr_ready;
   output wire evb_wr_done_valid;
   output wire [TRK_W-1:0] evb_wr_done_trk;
+  output reg wq_take_valid;
+  output reg [TRK_W-1:0] wq_take_trk;
   output reg evb_fifo_busy;
 
   // Buffer read
@@ -120,9 +131,9 @@ module kl_trk_buf #(
 
   // Line out to the array and data out
   output wire trk_dat_wr_valid;
-  output reg [SET_W-1:0] trk_dat_wr_set;
-  output reg [WAY_W-1:0] trk_dat_wr_way;
-  output reg [TRK_W-1:0] trk_dat_wr_trk;
+  output wire [SET_W-1:0] trk_dat_wr_set;
+  output wire [WAY_W-1:0] trk_dat_wr_way;
+  output wire [TRK_W-1:0] trk_dat_wr_trk;
   output wire [LINE_BITS-1:0] trk_dat_wr_data;
   input wire dat_trk_wr_ready;
   output wire trk_dout_valid;
@@ -131,10 +142,13 @@ module kl_trk_buf #(
   output reg trk_dout_err;
   input wire dout_trk_ready;
   output wire out_release_valid;
+  output wire [TRK_W-1:0] out_release_trk;
   output wire dout_acc_valid;
 
   localparam VQ_W = EVB_W + TRK_W + LINE_BITS;
   localparam VQ_DEPTH = 4;
+  localparam WQ_W = SET_W + WAY_W + TRK_W + LINE_BITS;
+  localparam WQ_DEPTH = 2;
 
   // Assemble memory read beats
   reg [BEAT_BITS-1:0] r_low;
@@ -192,6 +206,9 @@ module kl_trk_buf #(
   reg [LINE_BITS-1:0] u_line;
   reg u_line_evb;
   reg [EVB_W-1:0] u_line_idx;
+  reg u_line_arr;
+  reg [SET_W-1:0] u_line_set;
+  reg [WAY_W-1:0] u_line_way;
 
   wire u_first = fab_udat_valid & ~udat_beat & udat_ok;
   wire u_second = fab_udat_valid & udat_beat & u_half & (udat_trk == u_trk) &
@@ -209,6 +226,9 @@ module kl_trk_buf #(
       u_line <= {LINE_BITS{1'b0}};
       u_line_evb <= 1'b0;
       u_line_idx <= {EVB_W{1'b0}};
+      u_line_arr <= 1'b0;
+      u_line_set <= {SET_W{1'b0}};
+      u_line_way <= {WAY_W{1'b0}};
       udat_err_valid <= 1'b0;
       udat_err_trk <= {TRK_W{1'b0}};
       udat_err_core <= {CORE_W{1'b0}};
@@ -230,7 +250,26 @@ module kl_trk_buf #(
         u_line <= {udat_data, u_low};
         u_line_evb <= udat_evb[u_trk];
         u_line_idx <= evb_idx_all[u_trk*EVB_W+:EVB_W];
+        u_line_arr <= udat_arr[u_trk];
+        u_line_set <= set_all[u_trk*SET_W+:SET_W];
+        u_line_way <= own_way_all[u_trk*WAY_W+:WAY_W];
       end
+    end
+  end
+
+  // Write-back lines go to the array through their own queue, and only a
+  // line that finds the queue full takes the buffer and a buffer read
+  wire wq_full;
+  wire wq_empty;
+  wire wq_push = u_line_valid & u_line_arr & ~u_line_evb & ~wq_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_take_valid <= 1'b0;
+      wq_take_trk   <= {TRK_W{1'b0}};
+    end else begin
+      wq_take_valid <= wq_push;
+      wq_take_trk   <= u_line_trk;
     end
   end
 
@@ -241,7 +280,7 @@ module kl_trk_buf #(
   reg [TRK_W-1:0] skid_trk;
   reg [LINE_BITS-1:0] skid_line;
 
-  wire u_to_buf = u_line_valid & ~u_line_evb;
+  wire u_to_buf = u_line_valid & ~u_line_evb & ~wq_push;
   wire u_waits = u_to_buf & (r_line_valid | skid_valid);
   wire wr_en = r_line_valid | skid_valid | u_to_buf;
   reg [TRK_W-1:0] wr_trk;
@@ -358,19 +397,52 @@ module kl_trk_buf #(
 
   reg out_valid;
   reg [LINE_BITS-1:0] out_line;
+  reg [SET_W-1:0] out_set;
+  reg [WAY_W-1:0] out_way;
+  reg [TRK_W-1:0] out_trk;
   reg out_arr_left;
   reg out_dout_left;
 
-  wire arr_fire = trk_dat_wr_valid & dat_trk_wr_ready;
+  // The buffer line goes to the array first, a queued write-back line when
+  // the buffer has none
+  wire out_arr = out_valid & out_arr_left;
+  wire [WQ_W-1:0] wq_head;
+  wire [$clog2(WQ_DEPTH+1)-1:0] wq_count;
+  wire wq_pop = ~wq_empty & ~out_arr & dat_trk_wr_ready;
+  wire arr_fire = out_arr & dat_trk_wr_ready;
   wire dout_fire = trk_dout_valid & dout_trk_ready;
   wire out_ends = out_valid & (~out_arr_left | arr_fire) & (~out_dout_left | dout_fire);
 
+  kl_lib_fifo #(
+      .WIDTH(WQ_W),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(wq_push),
+      .push_data({u_line_set, u_line_way, u_line_trk, u_line}),
+      .pop(wq_pop),
+      .pop_data(wq_head),
+      .full(wq_full),
+      .empty(wq_empty),
+      .count(wq_count)
+  );
+
+  // Only the full and empty flags of the write-back queue are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_wq_count = ^wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign rd_ready = ~rd_pend & (~out_valid | out_ends);
-  assign trk_dat_wr_valid = out_valid & out_arr_left;
-  assign trk_dat_wr_data = out_line;
+  assign trk_dat_wr_valid = out_arr | ~wq_empty;
+  assign trk_dat_wr_set = out_arr ? out_set : wq_head[WAY_W+TRK_W+LINE_BITS+:SET_W];
+  assign trk_dat_wr_way = out_arr ? out_way : wq_head[TRK_W+LINE_BITS+:WAY_W];
+  assign trk_dat_wr_trk = out_arr ? out_trk : wq_head[LINE_BITS+:TRK_W];
+  assign trk_dat_wr_data = out_arr ? out_line : wq_head[LINE_BITS-1:0];
   assign trk_dout_valid = out_valid & out_dout_left;
   assign trk_dout_data = out_line;
   assign out_release_valid = out_ends;
+  assign out_release_trk = out_trk;
   assign dout_acc_valid = dout_fire;
 
   always @(posedge clk or negedge rst_n) begin
@@ -403,9 +475,9 @@ module kl_trk_buf #(
       out_line <= {LINE_BITS{1'b0}};
       out_arr_left <= 1'b0;
       out_dout_left <= 1'b0;
-      trk_dat_wr_set <= {SET_W{1'b0}};
-      trk_dat_wr_way <= {WAY_W{1'b0}};
-      trk_dat_wr_trk <= {TRK_W{1'b0}};
+      out_set <= {SET_W{1'b0}};
+      out_way <= {WAY_W{1'b0}};
+      out_trk <= {TRK_W{1'b0}};
       trk_dout_tag <= {DTAG_W{1'b0}};
       trk_dout_err <= 1'b0;
     end else if (rd_pend) begin
@@ -413,9 +485,9 @@ module kl_trk_buf #(
       out_line <= ram_rd_data;
       out_arr_left <= rd_pend_arr;
       out_dout_left <= rd_pend_dout;
-      trk_dat_wr_set <= rd_pend_set;
-      trk_dat_wr_way <= rd_pend_way;
-      trk_dat_wr_trk <= rd_pend_trk;
+      out_set <= rd_pend_set;
+      out_way <= rd_pend_way;
+      out_trk <= rd_pend_trk;
       trk_dout_tag <= rd_pend_dtag;
       trk_dout_err <= rd_pend_err;
     end else begin

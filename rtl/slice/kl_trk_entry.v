@@ -73,6 +73,7 @@ module kl_trk_entry #(
     buf_wr_r,
     buf_wr_err,
     evb_wr_en,
+    wq_take_en,
     buf_release,
     dout_acc,
     wr_done_en,
@@ -129,6 +130,7 @@ module kl_trk_entry #(
     udat_expect,
     udat_mask,
     udat_evb,
+    udat_arr,
     ack_expect,
     evb_line,
     rq_sdat,
@@ -221,6 +223,7 @@ module kl_trk_entry #(
   input wire buf_wr_r;
   input wire buf_wr_err;
   input wire evb_wr_en;
+  input wire wq_take_en;
   input wire buf_release;
   input wire dout_acc;
   input wire wr_done_en;
@@ -285,6 +288,7 @@ module kl_trk_entry #(
   output wire udat_expect;
   output wire [NUM_CORES-1:0] udat_mask;
   output wire udat_evb;
+  output wire udat_arr;
   output wire ack_expect;
 
   // Stash requests
@@ -537,6 +541,7 @@ module kl_trk_entry #(
       .buf_wr_r(buf_wr_r),
       .buf_wr_err(buf_wr_err),
       .evb_wr_en(evb_wr_en),
+      .wq_take_en(wq_take_en),
       .buf_release(buf_release),
       .dout_acc(dout_acc),
       .wr_done_en(wr_done_en),
@@ -574,6 +579,7 @@ module kl_trk_entry #(
       .udat_expect(udat_expect),
       .udat_mask(udat_mask),
       .udat_evb(udat_evb),
+      .udat_arr(udat_arr),
       .ack_expect(ack_expect),
       .evb_line(evb_line),
       .rq_sdat(rq_sdat),

@@ -62,6 +62,7 @@ module kl_trk_flow #(
     buf_wr_r,
     buf_wr_err,
     evb_wr_en,
+    wq_take_en,
     buf_release,
     dout_acc,
     wr_done_en,
@@ -99,6 +100,7 @@ module kl_trk_flow #(
     udat_expect,
     udat_mask,
     udat_evb,
+    udat_arr,
     ack_expect,
     evb_line,
     rq_sdat,
@@ -180,6 +182,7 @@ module kl_trk_flow #(
   input wire buf_wr_r;
   input wire buf_wr_err;
   input wire evb_wr_en;
+  input wire wq_take_en;
   input wire buf_release;
   input wire dout_acc;
   input wire wr_done_en;
@@ -223,6 +226,7 @@ module kl_trk_flow #(
   output wire udat_expect;
   output reg [NUM_CORES-1:0] udat_mask;
   output reg udat_evb;
+  output wire udat_arr;
   output wire ack_expect;
 
   // Stash requests
@@ -398,6 +402,7 @@ module kl_trk_flow #(
   assign rq_tag = run & f_tag;
   assign rq_rbrel = run & f_rbrel;
   assign udat_expect = active & udat_open & ~udat_got;
+  assign udat_arr = act == ACT_WB_GO;
   assign ack_expect = active & ack_open & ~ack_got;
   assign evb_line = ((act == ACT_DEV_MEM) | st_fail) ? line : vic_line;
   assign rq_sdat = run & f_sdat;
@@ -583,10 +588,11 @@ module kl_trk_flow #(
         r_got <= 1'b1;
         r_err <= buf_wr_err;
       end
-      if ((buf_wr_en & ~buf_wr_r) | evb_wr_en) begin
+      if ((buf_wr_en & ~buf_wr_r) | evb_wr_en | wq_take_en) begin
         udat_got  <= 1'b1;
         udat_open <= 1'b0;
       end
+      if (wq_take_en) buf_issued <= 1'b1;
       if (buf_release) buf_busy <= 1'b0;
       if (dout_acc & ~stash) ack_open <= 1'b1;
       if (dout_acc & stash) ack_got <= 1'b1;

@@ -86,6 +86,8 @@ module kl_trk_table #(
     buf_wr_err,
     evb_wr_done_valid,
     evb_wr_done_trk,
+    wq_take_valid,
+    wq_take_trk,
     out_release_valid,
     dout_acc_valid,
     dat_wr_trk,
@@ -119,6 +121,7 @@ module kl_trk_table #(
     udat_expect,
     udat_mask_all,
     udat_evb,
+    udat_arr,
     rq_drsp,
     rq_snp,
     rq_ar,
@@ -233,6 +236,8 @@ module kl_trk_table #(
   input wire buf_wr_err;
   input wire evb_wr_done_valid;
   input wire [TRK_W-1:0] evb_wr_done_trk;
+  input wire wq_take_valid;
+  input wire [TRK_W-1:0] wq_take_trk;
   input wire out_release_valid;
   input wire dout_acc_valid;
   input wire [TRK_W-1:0] dat_wr_trk;
@@ -266,6 +271,7 @@ module kl_trk_table #(
   output wire [TRK_NUM-1:0] udat_expect;
   output wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all;
   output wire [TRK_NUM-1:0] udat_evb;
+  output wire [TRK_NUM-1:0] udat_arr;
   output wire [TRK_NUM-1:0] rq_drsp;
   output wire [TRK_NUM-1:0] rq_snp;
   output wire [TRK_NUM-1:0] rq_ar;
@@ -346,6 +352,7 @@ module kl_trk_table #(
 
   wire [TRK_NUM-1:0] buf_wr_bit = buf_wr_valid ? (ONE << buf_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] evb_wr_bit = evb_wr_done_valid ? (ONE << evb_wr_done_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] wq_take_bit = wq_take_valid ? (ONE << wq_take_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] release_bit = out_release_valid ? (ONE << dat_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] dout_acc_bit = dout_acc_valid ? (ONE << dat_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] alloc_bit;
@@ -476,6 +483,7 @@ module kl_trk_table #(
           .buf_wr_r(buf_wr_r),
           .buf_wr_err(buf_wr_err),
           .evb_wr_en(evb_wr_bit[t]),
+          .wq_take_en(wq_take_bit[t]),
           .buf_release(release_bit[t]),
           .dout_acc(dout_acc_bit[t]),
           .wr_done_en(wr_done_bit[t]),
@@ -532,6 +540,7 @@ module kl_trk_table #(
           .udat_expect(udat_expect[t]),
           .udat_mask(udat_mask_all[t*NUM_CORES+:NUM_CORES]),
           .udat_evb(udat_evb[t]),
+          .udat_arr(udat_arr[t]),
           .ack_expect(ack_expect[t]),
           .evb_line(evb_line_all[t*LINE_W+:LINE_W]),
           .rq_sdat(rq_sdat[t]),
