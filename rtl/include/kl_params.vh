@@ -27,9 +27,9 @@ localparam CLS_W = 4;
 // Trackers and their pools
 localparam TRK_NUM = 64;
 localparam TRK_W = 6;
-localparam TRK_GEN_NUM = 52;
-localparam TRK_WB_NUM = 8;
-localparam TRK_SNP_NUM = 4;
+localparam TRK_GEN_NUM = 61;
+localparam TRK_WB_NUM = 1;
+localparam TRK_SNP_NUM = 2;
 localparam TRK_GEN_BASE = 0;
 localparam TRK_WB_BASE = TRK_GEN_BASE + TRK_GEN_NUM;
 localparam TRK_SNP_BASE = TRK_WB_BASE + TRK_WB_NUM;

@@ -54,8 +54,8 @@ localparam IRQ_W = 3;
 
 // Configuration ranges and reset values
 localparam QUOTA_MIN = 1;
-localparam QUOTA_MAX = 52;
-localparam QUOTA_RESET = 52;
+localparam QUOTA_MAX = 61;
+localparam QUOTA_RESET = 61;
 localparam EPOCH_LOG2_MIN = 10;
 localparam EPOCH_LOG2_MAX = 16;
 localparam EPOCH_LOG2_RESET = 12;

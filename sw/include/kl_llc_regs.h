@@ -58,8 +58,8 @@
 
 /* Configuration ranges and reset values */
 #define KL_QUOTA_MIN                1u
-#define KL_QUOTA_MAX                52u
-#define KL_QUOTA_RESET              52u
+#define KL_QUOTA_MAX                61u
+#define KL_QUOTA_RESET              61u
 #define KL_EPOCH_LOG2_MIN           10u
 #define KL_EPOCH_LOG2_MAX           16u
 #define KL_EPOCH_LOG2_RESET         12u

@@ -217,7 +217,7 @@ module tb_kl_regs;
 
     function void reset();
       foreach (way_mask[c]) way_mask[c] = '1;
-      foreach (quota[c]) quota[c] = 52;
+      foreach (quota[c]) quota[c] = 61;
       stash_class = 0;
       epoch_log2 = 12;
       scrub_enable = 0;
@@ -253,7 +253,7 @@ module tb_kl_regs;
       end
       if (addr >= 16'h0080 && addr < 16'h00C0) begin
         rdata = 32'(quota[cls]);
-        err   = write && (wdata[6:0] < 1 || wdata[6:0] > 52);
+        err   = write && (wdata[6:0] < 1 || wdata[6:0] > 61);
         if (write && !err) quota[cls] = wdata[6:0];
         return 1;
       end
