@@ -81,6 +81,10 @@ class kl_test_same_set_race extends kl_test_base;
     end
     stored = env.cores[0].get_data(victim);
 
+    // Let the trackers of the setup retire first, so that the miss takes the
+    // way at its first lookup and the racing request meets the miss
+    env.wait_cycles(16);
+
     // The miss, then the racing request
     env.cores[3].issue(REQ_RD_SHARED, missed, 2);
     env.wait_cycles(gap);

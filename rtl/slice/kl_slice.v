@@ -349,6 +349,11 @@ module kl_slice #(
   wire [DTAG_W-1:0] trk_dout_tag;
   wire [LINE_BITS-1:0] trk_dout_data;
   wire trk_dout_err;
+  wire trk_fwd_valid;
+  wire [DTAG_W-1:0] trk_fwd_tag;
+  wire [LINE_BITS-1:0] trk_fwd_data;
+  wire trk_fwd_err;
+  wire dout_fwd_take;
   wire trk_rb_release;
   wire trk_snp_job_valid;
   wire [TRK_W-1:0] trk_snp_job_trk;
@@ -1004,6 +1009,11 @@ module kl_slice #(
       .trk_dout_data(trk_dout_data),
       .trk_dout_err(trk_dout_err),
       .dout_trk_ready(dout_trk_ready),
+      .trk_fwd_valid(trk_fwd_valid),
+      .trk_fwd_tag(trk_fwd_tag),
+      .trk_fwd_data(trk_fwd_data),
+      .trk_fwd_err(trk_fwd_err),
+      .dout_fwd_take(dout_fwd_take),
       .trk_rb_release(trk_rb_release),
       .trk_snp_job_valid(trk_snp_job_valid),
       .trk_snp_job_trk(trk_snp_job_trk),
@@ -1212,6 +1222,12 @@ module kl_slice #(
       .mem_bid(mem_bid),
       .mem_bresp(mem_bresp)
   );
+
+  // Data out takes no forwarded fill line yet
+  assign dout_fwd_take = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_fwd = ^{trk_fwd_valid, trk_fwd_tag, trk_fwd_data, trk_fwd_err};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kl_dout #(
       .NUM_SLICES(NUM_SLICES),

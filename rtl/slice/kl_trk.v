@@ -111,6 +111,11 @@ module kl_trk #(
     trk_dout_data,
     trk_dout_err,
     dout_trk_ready,
+    trk_fwd_valid,
+    trk_fwd_tag,
+    trk_fwd_data,
+    trk_fwd_err,
+    dout_fwd_take,
     trk_rb_release,
     trk_snp_job_valid,
     trk_snp_job_trk,
@@ -293,6 +298,11 @@ module kl_trk #(
   output wire [LINE_BITS-1:0] trk_dout_data;
   output wire trk_dout_err;
   input wire dout_trk_ready;
+  output wire trk_fwd_valid;
+  output wire [DTAG_W-1:0] trk_fwd_tag;
+  output wire [LINE_BITS-1:0] trk_fwd_data;
+  output wire trk_fwd_err;
+  input wire dout_fwd_take;
   output wire trk_rb_release;
 
   // Snoop engine
@@ -435,6 +445,11 @@ module kl_trk #(
   wire buf_wr_valid;
   wire [TRK_W-1:0] buf_wr_trk;
   wire buf_wr_r;
+  wire buf_wr_fwd;
+  wire buf_wr_arr;
+  wire [TRK_NUM-1:0] arr_ok_all;
+  wire [TRK_NUM-1:0] fwd_ok_all;
+  wire [TRK_NUM*DTAG_W-1:0] dout_tag_all;
   wire buf_wr_err;
   wire evb_wr_done_valid;
   wire [TRK_W-1:0] evb_wr_done_trk;
@@ -527,6 +542,8 @@ module kl_trk #(
       .buf_wr_valid(buf_wr_valid),
       .buf_wr_trk(buf_wr_trk),
       .buf_wr_r(buf_wr_r),
+      .buf_wr_fwd(buf_wr_fwd),
+      .buf_wr_arr(buf_wr_arr),
       .buf_wr_err(buf_wr_err),
       .evb_wr_done_valid(evb_wr_done_valid),
       .evb_wr_done_trk(evb_wr_done_trk),
@@ -590,6 +607,8 @@ module kl_trk #(
       .buf_to_arr_all(buf_to_arr_all),
       .buf_to_dout_all(buf_to_dout_all),
       .r_err_all(r_err_all),
+      .fwd_ok_all(fwd_ok_all),
+      .arr_ok_all(arr_ok_all),
       .fin_all(fin_all),
       .sdat_to_evb(sdat_to_evb),
       .stc_resp_all(stc_resp_all)
@@ -691,7 +710,8 @@ module kl_trk #(
       .tag_trk_wr_ready(tag_trk_wr_ready),
       .trk_retire_valid(trk_retire_valid),
       .trk_retire_idx(trk_retire_idx),
-      .trk_rb_release(trk_rb_release)
+      .trk_rb_release(trk_rb_release),
+      .dout_tag_all(dout_tag_all)
   );
 
   // Stash store, device line reads and completions. Stash operations take
@@ -778,6 +798,14 @@ module kl_trk #(
       .axim_r_data(axim_r_data),
       .axim_r_err(axim_r_err),
       .axim_r_resp(axim_r_resp),
+      .fwd_ok_all(fwd_ok_all),
+      .arr_ok_all(arr_ok_all),
+      .dout_tag_all(dout_tag_all),
+      .trk_fwd_valid(trk_fwd_valid),
+      .trk_fwd_tag(trk_fwd_tag),
+      .trk_fwd_data(trk_fwd_data),
+      .trk_fwd_err(trk_fwd_err),
+      .dout_fwd_take(dout_fwd_take),
       .fab_udat_valid(fab_udat_valid),
       .fab_udat_flit(fab_udat_flit),
       .fab_udat_core(fab_udat_core),
@@ -791,6 +819,8 @@ module kl_trk #(
       .buf_wr_valid(buf_wr_valid),
       .buf_wr_trk(buf_wr_trk),
       .buf_wr_r(buf_wr_r),
+      .buf_wr_fwd(buf_wr_fwd),
+      .buf_wr_arr(buf_wr_arr),
       .buf_wr_err(buf_wr_err),
       .mem_err_valid(mem_err_valid),
       .mem_err_trk(mem_err_trk),

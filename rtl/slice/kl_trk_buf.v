@@ -14,6 +14,14 @@ module kl_trk_buf #(
     axim_r_data,
     axim_r_err,
     axim_r_resp,
+    fwd_ok_all,
+    arr_ok_all,
+    dout_tag_all,
+    trk_fwd_valid,
+    trk_fwd_tag,
+    trk_fwd_data,
+    trk_fwd_err,
+    dout_fwd_take,
     fab_udat_valid,
     fab_udat_flit,
     fab_udat_core,
@@ -27,6 +35,8 @@ module kl_trk_buf #(
     buf_wr_valid,
     buf_wr_trk,
     buf_wr_r,
+    buf_wr_fwd,
+    buf_wr_arr,
     buf_wr_err,
     mem_err_valid,
     mem_err_trk,
@@ -83,6 +93,16 @@ module kl_trk_buf #(
   input wire axim_r_err;
   input wire [1:0] axim_r_resp;
 
+  // Fill lines forwarded to data out
+  input wire [TRK_NUM-1:0] fwd_ok_all;
+  input wire [TRK_NUM-1:0] arr_ok_all;
+  input wire [TRK_NUM*DTAG_W-1:0] dout_tag_all;
+  output wire trk_fwd_valid;
+  output wire [DTAG_W-1:0] trk_fwd_tag;
+  output wire [LINE_BITS-1:0] trk_fwd_data;
+  output wire trk_fwd_err;
+  input wire dout_fwd_take;
+
   // DAT up
   input wire fab_udat_valid;
   input wire [UDAT_W-1:0] fab_udat_flit;
@@ -99,6 +119,8 @@ module kl_trk_buf #(
   output reg buf_wr_valid;
   output reg [TRK_W-1:0] buf_wr_trk;
   output reg buf_wr_r;
+  output reg buf_wr_fwd;
+  output reg buf_wr_arr;
   output reg buf_wr_err;
   output reg mem_err_valid;
   output reg [TRK_W-1:0] mem_err_trk;
@@ -158,6 +180,10 @@ module kl_trk_buf #(
   reg [TRK_W-1:0] r_line_trk;
   reg [LINE_BITS-1:0] r_line;
   reg r_line_err;
+  reg r_line_fwd;
+  reg r_line_arr;
+  reg [SET_W-1:0] r_line_set;
+  reg [WAY_W-1:0] r_line_way;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,6 +194,10 @@ module kl_trk_buf #(
       r_line_trk <= {TRK_W{1'b0}};
       r_line <= {LINE_BITS{1'b0}};
       r_line_err <= 1'b0;
+      r_line_fwd <= 1'b0;
+      r_line_arr <= 1'b0;
+      r_line_set <= {SET_W{1'b0}};
+      r_line_way <= {WAY_W{1'b0}};
       mem_err_valid <= 1'b0;
       mem_err_trk <= {TRK_W{1'b0}};
       mem_err_resp <= 2'd0;
@@ -184,12 +214,24 @@ module kl_trk_buf #(
         r_line_trk <= axim_r_id;
         r_line <= {axim_r_data, r_low};
         r_line_err <= axim_r_err | r_low_err;
+        r_line_fwd <= dout_fwd_take;
+        r_line_arr <= arr_ok_all[axim_r_id] & ~axim_r_err & ~r_low_err;
+        r_line_set <= set_all[axim_r_id*SET_W+:SET_W];
+        r_line_way <= own_way_all[axim_r_id*WAY_W+:WAY_W];
         mem_err_valid <= axim_r_err | r_low_err;
         mem_err_trk <= axim_r_id;
         mem_err_resp <= r_low_err ? r_low_resp : axim_r_resp;
       end
     end
   end
+
+  // Offer a fill line to data out in the cycle its last beat arrives. Data
+  // out takes it when it has room, and the line then goes to the buffer for
+  // the array write alone.
+  assign trk_fwd_valid = axim_r_valid & axim_r_beat & fwd_ok_all[axim_r_id];
+  assign trk_fwd_tag   = dout_tag_all[axim_r_id*DTAG_W+:DTAG_W];
+  assign trk_fwd_data  = {axim_r_data, r_low};
+  assign trk_fwd_err   = axim_r_err | r_low_err;
 
   // Assemble DAT up beats
   wire udat_beat = fab_udat_flit[UDAT_BEAT_BIT];
@@ -257,18 +299,21 @@ module kl_trk_buf #(
     end
   end
 
-  // Write-back lines go to the array through their own queue, and only a
-  // line that finds the queue full takes the buffer and a buffer read
+  // Write-back lines, and fill lines whose victim is out of the way, go to
+  // the array through their own queue. A line that finds the queue full, or
+  // taken by the other source, uses the buffer and a buffer read instead.
   wire wq_full;
   wire wq_empty;
-  wire wq_push = u_line_valid & u_line_arr & ~u_line_evb & ~wq_full;
+  wire wq_push_r = r_line_valid & r_line_arr & ~wq_full;
+  wire wq_push_u = u_line_valid & u_line_arr & ~u_line_evb & ~wq_full & ~wq_push_r;
+  wire wq_push = wq_push_r | wq_push_u;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_take_valid <= 1'b0;
       wq_take_trk   <= {TRK_W{1'b0}};
     end else begin
-      wq_take_valid <= wq_push;
+      wq_take_valid <= wq_push_u;
       wq_take_trk   <= u_line_trk;
     end
   end
@@ -280,7 +325,7 @@ module kl_trk_buf #(
   reg [TRK_W-1:0] skid_trk;
   reg [LINE_BITS-1:0] skid_line;
 
-  wire u_to_buf = u_line_valid & ~u_line_evb & ~wq_push;
+  wire u_to_buf = u_line_valid & ~u_line_evb & ~wq_push_u;
   wire u_waits = u_to_buf & (r_line_valid | skid_valid);
   wire wr_en = r_line_valid | skid_valid | u_to_buf;
   reg [TRK_W-1:0] wr_trk;
@@ -318,11 +363,15 @@ module kl_trk_buf #(
       buf_wr_valid <= 1'b0;
       buf_wr_trk <= {TRK_W{1'b0}};
       buf_wr_r <= 1'b0;
+      buf_wr_fwd <= 1'b0;
+      buf_wr_arr <= 1'b0;
       buf_wr_err <= 1'b0;
     end else begin
       buf_wr_valid <= wr_en;
       buf_wr_trk <= wr_trk;
       buf_wr_r <= r_line_valid;
+      buf_wr_fwd <= r_line_valid & r_line_fwd;
+      buf_wr_arr <= wq_push_r;
       buf_wr_err <= r_line_valid & r_line_err;
     end
   end
@@ -420,7 +469,8 @@ module kl_trk_buf #(
       .clk(clk),
       .rst_n(rst_n),
       .push(wq_push),
-      .push_data({u_line_set, u_line_way, u_line_trk, u_line}),
+      .push_data(wq_push_r ? {r_line_set, r_line_way, r_line_trk, r_line} :
+                 {u_line_set, u_line_way, u_line_trk, u_line}),
       .pop(wq_pop),
       .pop_data(wq_head),
       .full(wq_full),

@@ -71,6 +71,8 @@ module kl_trk_entry #(
     ack_en,
     buf_wr_en,
     buf_wr_r,
+    buf_wr_fwd,
+    buf_wr_arr,
     buf_wr_err,
     evb_wr_en,
     wq_take_en,
@@ -123,6 +125,8 @@ module kl_trk_entry #(
     buf_to_arr,
     buf_to_dout,
     r_err,
+    fwd_ok,
+    arr_ok,
     rq_tag,
     fin_entry,
     rq_retire,
@@ -221,6 +225,8 @@ module kl_trk_entry #(
   input wire ack_en;
   input wire buf_wr_en;
   input wire buf_wr_r;
+  input wire buf_wr_fwd;
+  input wire buf_wr_arr;
   input wire buf_wr_err;
   input wire evb_wr_en;
   input wire wq_take_en;
@@ -279,6 +285,8 @@ module kl_trk_entry #(
   output wire buf_to_arr;
   output wire buf_to_dout;
   output wire r_err;
+  output wire fwd_ok;
+  output wire arr_ok;
   output wire rq_tag;
   output wire [TE_DATA_W-1:0] fin_entry;
   output wire rq_retire;
@@ -539,6 +547,8 @@ module kl_trk_entry #(
       .ack_en(ack_en),
       .buf_wr_en(buf_wr_en),
       .buf_wr_r(buf_wr_r),
+      .buf_wr_fwd(buf_wr_fwd),
+      .buf_wr_arr(buf_wr_arr),
       .buf_wr_err(buf_wr_err),
       .evb_wr_en(evb_wr_en),
       .wq_take_en(wq_take_en),
@@ -573,6 +583,8 @@ module kl_trk_entry #(
       .buf_to_arr(buf_to_arr),
       .buf_to_dout(buf_to_dout),
       .r_err(r_err),
+      .fwd_ok(fwd_ok),
+      .arr_ok(arr_ok),
       .rq_tag(rq_tag),
       .fin_entry(fin_entry),
       .rq_rbrel(rq_rbrel),

@@ -60,6 +60,8 @@ module kl_trk_flow #(
     ack_en,
     buf_wr_en,
     buf_wr_r,
+    buf_wr_fwd,
+    buf_wr_arr,
     buf_wr_err,
     evb_wr_en,
     wq_take_en,
@@ -94,6 +96,8 @@ module kl_trk_flow #(
     buf_to_arr,
     buf_to_dout,
     r_err,
+    fwd_ok,
+    arr_ok,
     rq_tag,
     fin_entry,
     rq_rbrel,
@@ -180,6 +184,8 @@ module kl_trk_flow #(
   input wire ack_en;
   input wire buf_wr_en;
   input wire buf_wr_r;
+  input wire buf_wr_fwd;
+  input wire buf_wr_arr;
   input wire buf_wr_err;
   input wire evb_wr_en;
   input wire wq_take_en;
@@ -218,6 +224,8 @@ module kl_trk_flow #(
   output reg buf_to_arr;
   output reg buf_to_dout;
   output reg r_err;
+  output wire fwd_ok;
+  output wire arr_ok;
   output wire rq_tag;
   output wire [TE_DATA_W-1:0] fin_entry;
   output wire rq_rbrel;
@@ -256,6 +264,8 @@ module kl_trk_flow #(
   reg [NUM_CORES-1:0] snp_keep;
   reg f_ar;
   reg r_got;
+  reg fwd_sent;
+  reg arr_sent;
   reg f_ealloc;
   reg evb_have;
   reg vic_pend;
@@ -359,18 +369,22 @@ module kl_trk_flow #(
   wire kept_other = |(snp_keep & ~core_bit);
   assign data_op = ((act == ACT_SNP_SHARED) & ~kept_other) ? DDAT_DATA_E : res_op;
 
-  reg flow_done;
+  // Count a COMP_ACK in its own cycle, so that the tracker is done one
+  // cycle after the last message it is owed
+  wire ack_now = ack_got | ack_en;
+  wire fill_done = buf_issued & buf_quiet & (r_err | arr_done) & vic_quiet & snp_quiet;
+
+  reg  flow_done;
   always @* begin
     case (act)
-      ACT_DATA: flow_done = ack_got;
-      ACT_COMP: flow_done = ~f_drsp & ack_got;
-      ACT_SNP_SHARED, ACT_SNP_INV: flow_done = hs_ack & ~f_drsp & ~f_crd & ~f_rbrel & ack_got;
-      ACT_FILL:
-      flow_done = buf_issued & buf_quiet & (r_err | arr_done) & ack_got & vic_quiet & snp_quiet;
+      ACT_DATA: flow_done = ack_now;
+      ACT_COMP: flow_done = ~f_drsp & ack_now;
+      ACT_SNP_SHARED, ACT_SNP_INV: flow_done = hs_ack & ~f_drsp & ~f_crd & ~f_rbrel & ack_now;
+      ACT_FILL: flow_done = fill_done & ack_now;
       ACT_WB_GO: flow_done = buf_issued & buf_quiet & arr_done;
       ACT_WB_STALE: flow_done = ~f_drsp;
       ACT_DEV_RD:
-      flow_done = own ? (hs_ack & ~f_crd & ack_got) : (buf_issued & buf_quiet & ack_got);
+      flow_done = own ? (hs_ack & ~f_crd & ack_now) : (buf_issued & buf_quiet & ack_now);
       ACT_DEV_MEM: flow_done = ss_end & ~f_stc & ~f_commit;
       ACT_STASH_HIT, ACT_STASH_FILL:
       flow_done = ss_end & ~f_stc & buf_quiet & vic_quiet & snp_quiet;
@@ -385,6 +399,18 @@ module kl_trk_flow #(
   wire needs_fin = is_fill | is_snoop | is_mnt | (act == ACT_WB_GO) |
       ((act == ACT_DATA) & data_bad) | stash_wr | dev_rd_hit;
   assign finished = flow_done & (~needs_fin | tag_done);
+
+  // Issue the finish write as soon as its entry is final. It does not wait
+  // for the array write or the COMP_ACK, because the tracker still holds the
+  // line and its way against every lookup until it retires.
+  reg fin_ready;
+  always @* begin
+    case (act)
+      ACT_FILL:  fin_ready = r_got & vic_quiet & snp_quiet;
+      ACT_WB_GO: fin_ready = udat_got;
+      default:   fin_ready = flow_done;
+    endcase
+  end
 
   // Requests
   assign rq_drsp = run & f_drsp;
@@ -403,6 +429,11 @@ module kl_trk_flow #(
   assign rq_rbrel = run & f_rbrel;
   assign udat_expect = active & udat_open & ~udat_got;
   assign udat_arr = act == ACT_WB_GO;
+
+  // A memory line for the requester can go to data out as it arrives
+  assign fwd_ok = run & ~r_got & (is_fill | ((act == ACT_DEV_RD) & ~own));
+  assign arr_ok = run & ~r_got & is_fill & vic_clear;
+  wire line_out = dout_acc | (buf_wr_en & buf_wr_r & buf_wr_fwd);
   assign ack_expect = active & ack_open & ~ack_got;
   assign evb_line = ((act == ACT_DEV_MEM) | st_fail) ? line : vic_line;
   assign rq_sdat = run & f_sdat;
@@ -452,6 +483,8 @@ module kl_trk_flow #(
       snp_keep <= {NUM_CORES{1'b0}};
       f_ar <= 1'b0;
       r_got <= 1'b0;
+      fwd_sent <= 1'b0;
+      arr_sent <= 1'b0;
       r_err <= 1'b0;
       f_ealloc <= 1'b0;
       evb_have <= 1'b0;
@@ -490,6 +523,8 @@ module kl_trk_flow #(
       snp_data <= 1'b0;
       f_ar <= 1'b0;
       r_got <= 1'b0;
+      fwd_sent <= 1'b0;
+      arr_sent <= 1'b0;
       r_err <= 1'b0;
       f_ealloc <= 1'b0;
       evb_have <= 1'b0;
@@ -586,6 +621,8 @@ module kl_trk_flow #(
       if (ack_en) ack_got <= 1'b1;
       if (buf_wr_en & buf_wr_r) begin
         r_got <= 1'b1;
+        fwd_sent <= buf_wr_fwd;
+        arr_sent <= buf_wr_arr;
         r_err <= buf_wr_err;
       end
       if ((buf_wr_en & ~buf_wr_r) | evb_wr_en | wq_take_en) begin
@@ -594,8 +631,8 @@ module kl_trk_flow #(
       end
       if (wq_take_en) buf_issued <= 1'b1;
       if (buf_release) buf_busy <= 1'b0;
-      if (dout_acc & ~stash) ack_open <= 1'b1;
-      if (dout_acc & stash) ack_got <= 1'b1;
+      if (line_out & ~stash) ack_open <= 1'b1;
+      if (line_out & stash) ack_got <= 1'b1;
       if (d4_core_en & crd_wait) begin
         crd_wait <= 1'b0;
         ack_got  <= 1'b1;
@@ -626,12 +663,13 @@ module kl_trk_flow #(
         end
       end
 
-      // Fill line to the array and the requester
+      // Fill line from the buffer to the array and the requester, where it
+      // did not go to them as it arrived
       if (run & is_fill & r_got & vic_clear & ~buf_issued) begin
-        f_buf <= 1'b1;
+        f_buf <= (~r_err & ~arr_sent) | ~fwd_sent;
         buf_issued <= 1'b1;
-        buf_to_arr <= ~r_err;
-        buf_to_dout <= 1'b1;
+        buf_to_arr <= ~r_err & ~arr_sent;
+        buf_to_dout <= ~fwd_sent;
       end
 
       // Write-back data to the array
@@ -644,7 +682,7 @@ module kl_trk_flow #(
 
       // Device read miss: memory line straight to the device
       if (run & (act == ACT_DEV_RD) & ~own & r_got & ~buf_issued) begin
-        f_buf <= 1'b1;
+        f_buf <= ~fwd_sent;
         buf_issued <= 1'b1;
         buf_to_arr <= 1'b0;
         buf_to_dout <= 1'b1;
@@ -673,8 +711,8 @@ module kl_trk_flow #(
       if (crd_go) f_crd <= 1'b1;
       if (vrd_go) f_vrd <= 1'b1;
 
-      // Finish write once the flow is complete
-      if (run & flow_done & needs_fin & ~tag_done & ~f_tag & ~gnt_tag) f_tag <= 1'b1;
+      // Finish write once its entry is final
+      if (run & fin_ready & needs_fin & ~tag_done & ~f_tag & ~gnt_tag) f_tag <= 1'b1;
     end
   end
 

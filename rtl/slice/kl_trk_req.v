@@ -89,7 +89,8 @@ module kl_trk_req #(
     tag_trk_wr_ready,
     trk_retire_valid,
     trk_retire_idx,
-    trk_rb_release
+    trk_rb_release,
+    dout_tag_all
 );
 
   `include "kl_params.vh"
@@ -210,6 +211,7 @@ module kl_trk_req #(
   output wire trk_retire_valid;
   output wire [TRK_W-1:0] trk_retire_idx;
   output wire trk_rb_release;
+  output wire [TRK_NUM*DTAG_W-1:0] dout_tag_all;
 
   wire [TRK_NUM*DRSP_PW-1:0] drsp_pay;
   wire [TRK_NUM*SNP_PW-1:0] snp_pay;
@@ -280,6 +282,7 @@ module kl_trk_req #(
         buf_to_dout_all[t],
         buf_to_arr_all[t]
       };
+      assign dout_tag_all[t*DTAG_W+:DTAG_W] = e_dout_tag;
       assign tag_pay[t*TAG_PW+:TAG_PW] = {
         fin_all[t*TE_DATA_W+:TE_DATA_W], own_way_all[t*WAY_W+:WAY_W], set_all[t*SET_W+:SET_W]
       };

@@ -83,6 +83,8 @@ module kl_trk_table #(
     buf_wr_valid,
     buf_wr_trk,
     buf_wr_r,
+    buf_wr_fwd,
+    buf_wr_arr,
     buf_wr_err,
     evb_wr_done_valid,
     evb_wr_done_trk,
@@ -146,6 +148,8 @@ module kl_trk_table #(
     buf_to_arr_all,
     buf_to_dout_all,
     r_err_all,
+    fwd_ok_all,
+    arr_ok_all,
     fin_all,
     sdat_to_evb,
     stc_resp_all
@@ -233,6 +237,8 @@ module kl_trk_table #(
   input wire buf_wr_valid;
   input wire [TRK_W-1:0] buf_wr_trk;
   input wire buf_wr_r;
+  input wire buf_wr_fwd;
+  input wire buf_wr_arr;
   input wire buf_wr_err;
   input wire evb_wr_done_valid;
   input wire [TRK_W-1:0] evb_wr_done_trk;
@@ -296,6 +302,8 @@ module kl_trk_table #(
   output wire [TRK_NUM-1:0] buf_to_arr_all;
   output wire [TRK_NUM-1:0] buf_to_dout_all;
   output wire [TRK_NUM-1:0] r_err_all;
+  output wire [TRK_NUM-1:0] fwd_ok_all;
+  output wire [TRK_NUM-1:0] arr_ok_all;
   output wire [TRK_NUM*TE_DATA_W-1:0] fin_all;
   output wire [TRK_NUM-1:0] sdat_to_evb;
   output wire [TRK_NUM*2-1:0] stc_resp_all;
@@ -481,6 +489,8 @@ module kl_trk_table #(
           .ack_en(ack_bit[t]),
           .buf_wr_en(buf_wr_bit[t]),
           .buf_wr_r(buf_wr_r),
+          .buf_wr_fwd(buf_wr_fwd),
+          .buf_wr_arr(buf_wr_arr),
           .buf_wr_err(buf_wr_err),
           .evb_wr_en(evb_wr_bit[t]),
           .wq_take_en(wq_take_bit[t]),
@@ -533,6 +543,8 @@ module kl_trk_table #(
           .buf_to_arr(buf_to_arr_all[t]),
           .buf_to_dout(buf_to_dout_all[t]),
           .r_err(r_err_all[t]),
+          .fwd_ok(fwd_ok_all[t]),
+          .arr_ok(arr_ok_all[t]),
           .rq_tag(rq_tag[t]),
           .fin_entry(fin_all[t*TE_DATA_W+:TE_DATA_W]),
           .rq_retire(rq_retire[t]),

@@ -119,6 +119,16 @@ interface kl_trk_tb_if #(
   logic [LINE_BITS-1:0] trk_dout_data;
   logic trk_dout_err;
   logic dout_trk_ready;
+  logic trk_fwd_valid;
+  logic [DTAG_W-1:0] trk_fwd_tag;
+  logic [LINE_BITS-1:0] trk_fwd_data;
+  logic trk_fwd_err;
+  logic fwd_ready;
+  logic dout_fwd_take;
+  logic fwd_seen;
+  logic [DTAG_W-1:0] fwd_seen_tag;
+  logic [LINE_BITS-1:0] fwd_seen_data;
+  logic fwd_seen_err;
   logic trk_rb_release;
 
   // Memory

@@ -162,6 +162,7 @@ package kl_trk_tb_pkg;
     bit got_ack;
     bit got_tag;
     bit mem_err;
+    line_data_t mem_data;
     bit got_occ;
     bit got_err;
     bit got_rbrel;
@@ -962,7 +963,9 @@ package kl_trk_tb_pkg;
         int w = vif.trk_dat_wr_way;
         if (s != line_set(tm[t].line) || w != tm[t].way)
           fail($sformatf("tracker %0d array write of the wrong way", t));
-        if (vif.trk_dat_wr_data !== gold(tm[t].line))
+        // A fill writes what memory returned. The requester may already have
+        // stored to its forwarded copy, which the line's newest value shows.
+        if (vif.trk_dat_wr_data !== (tm[t].act == ACT_FILL ? tm[t].mem_data : gold(tm[t].line)))
           fail($sformatf("tracker %0d array write data differs from the line", t));
         if (tm[t].act == ACT_FILL && tm[t].vic_dirty && !tm[t].snp_data && !tm[t].vic_read)
           fail($sformatf("tracker %0d fill written before the victim was read", t));
@@ -990,26 +993,10 @@ package kl_trk_tb_pkg;
       end
 
       // Data out
-      if (vif.trk_dout_valid && vif.dout_trk_ready) begin
-        logic [DTAG_W-1:0] tag = vif.trk_dout_tag;
-        int t = tag[DT_TRK_LSB+:TRK_W];
-        core_msg msg = new();
-        if (tm[t].act != ACT_FILL || tm[t].got_dout) fail($sformatf("tracker %0d extra line out", t));
-        if (vif.trk_dout_err != tm[t].mem_err) fail($sformatf("tracker %0d error flag", t));
-        if (tm[t].vic_dirty && !tm[t].snp_data && !tm[t].vic_read)
-          fail($sformatf("tracker %0d sent the fill before reading the victim", t));
-        tm[t].got_dout = 1;
-        msg.at = cycle + 2;
-        msg.kind = 0;
-        msg.core = tag[DT_DEST_LSB+:DOUT_DEST_W];
-        msg.op = tag[DT_OP_BIT];
-        msg.rid = tag[DT_RID_LSB+:MSG_RID_W];
-        msg.trk = t;
-        msg.err = vif.trk_dout_err;
-        msg.line = tm[t].line;
-        msg.data = vif.trk_dout_data;
-        down_q.push_back(msg);
-      end
+      // Data out, from the buffer or forwarded as memory returns the line
+      if (vif.trk_dout_valid && vif.dout_trk_ready)
+        line_out(vif.trk_dout_tag, vif.trk_dout_data, vif.trk_dout_err);
+      if (vif.fwd_seen) line_out(vif.fwd_seen_tag, vif.fwd_seen_data, vif.fwd_seen_err);
       // Releases carry no tracker: count them against the upgrades that owe one
       if (vif.trk_rb_release) begin
         int owing = 0;
@@ -1254,6 +1241,25 @@ package kl_trk_tb_pkg;
       dat_q.push_back(u);
     endfunction
 
+    // Check a fill line toward the requester and queue its delivery
+    function void line_out(logic [DTAG_W-1:0] tag, logic [LINE_BITS-1:0] data, logic err);
+      int t = tag[DT_TRK_LSB+:TRK_W];
+      core_msg msg = new();
+      if (tm[t].act != ACT_FILL || tm[t].got_dout) fail($sformatf("tracker %0d extra line out", t));
+      if (err != tm[t].mem_err) fail($sformatf("tracker %0d error flag", t));
+      tm[t].got_dout = 1;
+      msg.at = cycle + 2;
+      msg.kind = 0;
+      msg.core = tag[DT_DEST_LSB+:DOUT_DEST_W];
+      msg.op = tag[DT_OP_BIT];
+      msg.rid = tag[DT_RID_LSB+:MSG_RID_W];
+      msg.trk = t;
+      msg.err = err;
+      msg.line = tm[t].line;
+      msg.data = data;
+      down_q.push_back(msg);
+    endfunction
+
     // Ready signals apply to this cycle's requests, so they are chosen first
     function void drive_readies();
       vif.fab_drsp_ready = coin(ready_pct);
@@ -1262,6 +1268,7 @@ package kl_trk_tb_pkg;
       vif.dat_trk_rd_ready = coin(ready_pct);
       vif.dat_trk_wr_ready = coin(ready_pct);
       vif.dout_trk_ready = coin(ready_pct);
+      vif.fwd_ready = coin(ready_pct);
       vif.axim_ar_ready = coin(ready_pct);
       vif.evb_trk_wr_ready = coin(ready_pct);
       vif.evb_alloc_ready = 0;
@@ -1411,6 +1418,7 @@ package kl_trk_tb_pkg;
         vif.axim_r_err = r_err[0];
         vif.axim_r_resp = r_err[0] ? 2'b10 : 2'b00;
         if (r_beat == 1) begin
+          tm[t].mem_data = d;
           if (vif.fab_udat_valid && vif.fab_udat_flit[UDAT_BEAT_BIT]) cov_sink_same++;
           if (r_err[0]) begin
             tm[t].mem_err = 1;

@@ -55,6 +55,19 @@ module tb_kl_trk_directed;
   wire ursp_ack_valid = tif.fab_ursp_valid & ursp_is_ack;
   wire ursp_snp_valid = tif.fab_ursp_valid & ~ursp_is_ack;
 
+  // Data out takes a forwarded line only in a cycle without a buffered one
+  assign tif.dout_fwd_take = tif.trk_fwd_valid & tif.fwd_ready &
+      ~(tif.trk_dout_valid & tif.dout_trk_ready);
+
+  // The forwarded line depends on the memory inputs of this cycle, so it is
+  // recorded at the edge that takes it and checked at the next falling edge
+  always @(posedge clk) begin
+    tif.fwd_seen <= tif.dout_fwd_take;
+    tif.fwd_seen_tag <= tif.trk_fwd_tag;
+    tif.fwd_seen_data <= tif.trk_fwd_data;
+    tif.fwd_seen_err <= tif.trk_fwd_err;
+  end
+
   kl_trk #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -166,6 +179,11 @@ module tb_kl_trk_directed;
       .trk_dout_data        (tif.trk_dout_data),
       .trk_dout_err         (tif.trk_dout_err),
       .dout_trk_ready       (tif.dout_trk_ready),
+      .trk_fwd_valid        (tif.trk_fwd_valid),
+      .trk_fwd_tag          (tif.trk_fwd_tag),
+      .trk_fwd_data         (tif.trk_fwd_data),
+      .trk_fwd_err          (tif.trk_fwd_err),
+      .dout_fwd_take        (tif.dout_fwd_take),
       .trk_rb_release       (tif.trk_rb_release),
       .trk_snp_job_valid    (trk_snp_job_valid),
       .trk_snp_job_trk      (trk_snp_job_trk),
@@ -401,7 +419,7 @@ module tb_kl_trk_directed;
   // Quiet inputs before and during reset
   task automatic reset_inputs();
     tif.rst_n = 0;
-    tif.cfg_quota = {16{7'd52}};
+    tif.cfg_quota = {16{7'd61}};
     tif.ing_alloc_valid = 0;
     tif.ing_alloc_trk = '0;
     tif.ing_alloc_pool = '0;
@@ -450,6 +468,7 @@ module tb_kl_trk_directed;
     tif.dat_rsp_data_d4 = '0;
     tif.dat_rsp_ue_d4 = 0;
     tif.dout_trk_ready = 1;
+    tif.fwd_ready = 1;
     tif.axim_ar_ready = 1;
     tif.axim_r_valid = 0;
     tif.axim_r_id = '0;
@@ -670,6 +689,13 @@ module tb_kl_trk_directed;
       dout_tag  = tif.trk_dout_tag;
       dout_data = tif.trk_dout_data;
       dout_err  = tif.trk_dout_err;
+    end
+    if (tif.fwd_seen) begin
+      check(!got_dout, $sformatf("%s: second line out", o.name));
+      got_dout  = 1;
+      dout_tag  = tif.fwd_seen_tag;
+      dout_data = tif.fwd_seen_data;
+      dout_err  = tif.fwd_seen_err;
     end
     if (slice_stc_valid) begin
       check(!got_stc, $sformatf("%s: second completion", o.name));
