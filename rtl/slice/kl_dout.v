@@ -24,6 +24,12 @@ module kl_dout #(
     trk_dout_data,
     trk_dout_err,
     dout_trk_ready,
+    trk_fwd_pre,
+    trk_fwd_valid,
+    trk_fwd_tag,
+    trk_fwd_data,
+    trk_fwd_err,
+    dout_fwd_take,
     slice_dout_req,
     fab_dout_gnt,
     slice_dout_valid,
@@ -59,6 +65,12 @@ module kl_dout #(
   input wire [LINE_BITS-1:0] trk_dout_data;
   input wire trk_dout_err;
   output wire dout_trk_ready;
+  input wire trk_fwd_pre;
+  input wire trk_fwd_valid;
+  input wire [DTAG_W-1:0] trk_fwd_tag;
+  input wire [LINE_BITS-1:0] trk_fwd_data;
+  input wire trk_fwd_err;
+  output wire dout_fwd_take;
 
   // Request and grant with the fabric
   output reg [NUM_DEST-1:0] slice_dout_req;
@@ -130,6 +142,7 @@ module kl_dout #(
   wire    [     RB_NUM-1:0] valid_next;
   wire    [  BEAT_BITS-1:0] beat1_data;
   wire                      pre_core;
+  wire    [DOUT_DEST_W-1:0] fwd_pre_dest;
   wire    [DOUT_DEST_W-1:0] pre_dest;
   wire    [     RB_NUM-1:0] dest_match       [0:NUM_DEST-1];
   wire                      unused_tags;
@@ -179,12 +192,20 @@ module kl_dout #(
 
   assign d4_core = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
   assign trk_write = trk_dout_valid && dout_trk_ready;
-  assign write = d4_core || trk_write;
-  assign wr_tag = d4_core ? dat_rsp_tag_d4 : trk_dout_tag;
-  assign wr_data = d4_core ? dat_rsp_data_d4 : trk_dout_data;
-  assign wr_err = d4_core ? dat_rsp_ue_d4 : trk_dout_err;
+  assign write = d4_core || trk_write || dout_fwd_take;
+  assign wr_tag = d4_core ? dat_rsp_tag_d4 : (trk_write ? trk_dout_tag : trk_fwd_tag);
+  assign wr_data = d4_core ? dat_rsp_data_d4 : (trk_write ? trk_dout_data : trk_fwd_data);
+  assign wr_err = d4_core ? dat_rsp_ue_d4 : (trk_write ? trk_dout_err : trk_fwd_err);
+
+  // Take a forwarded fill line on the tracker terms, when no buffered
+  // tracker line is written in the same cycle
+  assign dout_fwd_take = trk_fwd_valid && dout_trk_ready && !trk_write;
 
   assign pre_core = dat_pre_valid_d3 && (dat_pre_tag_d3[DT_KIND_LSB+:DK_W] == DK_CORE);
+
+  // A fill line's first R beat posts the request too, so the grant meets the
+  // line written with its last beat. A grant that finds no line is lost.
+  assign fwd_pre_dest = trk_fwd_tag[DT_DEST_LSB+:DOUT_DEST_W];
   assign pre_dest = dat_pre_tag_d3[DT_DEST_LSB+:DOUT_DEST_W];
 
   assign unused_tags = ^{dat_pre_tag_d3[DTAG_W-1:DT_DEST_LSB+DOUT_DEST_W],
@@ -236,7 +257,7 @@ module kl_dout #(
 
       // Post a request a cycle ahead of a D4 line, so the grant meets it
       assign req_next[d] = (|(dest_match[d] & ~free_onehot)) || wr_to_dest[d] ||
-          (pre_core && (pre_dest == d));
+          (pre_core && (pre_dest == d)) || (trk_fwd_pre && (fwd_pre_dest == d));
     end
   endgenerate
 

@@ -349,6 +349,7 @@ module kl_slice #(
   wire [DTAG_W-1:0] trk_dout_tag;
   wire [LINE_BITS-1:0] trk_dout_data;
   wire trk_dout_err;
+  wire trk_fwd_pre;
   wire trk_fwd_valid;
   wire [DTAG_W-1:0] trk_fwd_tag;
   wire [LINE_BITS-1:0] trk_fwd_data;
@@ -1009,6 +1010,7 @@ module kl_slice #(
       .trk_dout_data(trk_dout_data),
       .trk_dout_err(trk_dout_err),
       .dout_trk_ready(dout_trk_ready),
+      .trk_fwd_pre(trk_fwd_pre),
       .trk_fwd_valid(trk_fwd_valid),
       .trk_fwd_tag(trk_fwd_tag),
       .trk_fwd_data(trk_fwd_data),
@@ -1223,12 +1225,6 @@ module kl_slice #(
       .mem_bresp(mem_bresp)
   );
 
-  // Data out takes no forwarded fill line yet
-  assign dout_fwd_take = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_fwd = ^{trk_fwd_valid, trk_fwd_tag, trk_fwd_data, trk_fwd_err};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   kl_dout #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -1253,6 +1249,12 @@ module kl_slice #(
       .trk_dout_data(trk_dout_data),
       .trk_dout_err(trk_dout_err),
       .dout_trk_ready(dout_trk_ready),
+      .trk_fwd_pre(trk_fwd_pre),
+      .trk_fwd_valid(trk_fwd_valid),
+      .trk_fwd_tag(trk_fwd_tag),
+      .trk_fwd_data(trk_fwd_data),
+      .trk_fwd_err(trk_fwd_err),
+      .dout_fwd_take(dout_fwd_take),
       .slice_dout_req(slice_dout_req),
       .fab_dout_gnt(fab_dout_gnt),
       .slice_dout_valid(slice_dout_valid),

@@ -111,6 +111,7 @@ module kl_trk #(
     trk_dout_data,
     trk_dout_err,
     dout_trk_ready,
+    trk_fwd_pre,
     trk_fwd_valid,
     trk_fwd_tag,
     trk_fwd_data,
@@ -298,6 +299,7 @@ module kl_trk #(
   output wire [LINE_BITS-1:0] trk_dout_data;
   output wire trk_dout_err;
   input wire dout_trk_ready;
+  output wire trk_fwd_pre;
   output wire trk_fwd_valid;
   output wire [DTAG_W-1:0] trk_fwd_tag;
   output wire [LINE_BITS-1:0] trk_fwd_data;
@@ -801,6 +803,7 @@ module kl_trk #(
       .fwd_ok_all(fwd_ok_all),
       .arr_ok_all(arr_ok_all),
       .dout_tag_all(dout_tag_all),
+      .trk_fwd_pre(trk_fwd_pre),
       .trk_fwd_valid(trk_fwd_valid),
       .trk_fwd_tag(trk_fwd_tag),
       .trk_fwd_data(trk_fwd_data),

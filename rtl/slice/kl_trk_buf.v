@@ -17,6 +17,7 @@ module kl_trk_buf #(
     fwd_ok_all,
     arr_ok_all,
     dout_tag_all,
+    trk_fwd_pre,
     trk_fwd_valid,
     trk_fwd_tag,
     trk_fwd_data,
@@ -97,6 +98,7 @@ module kl_trk_buf #(
   input wire [TRK_NUM-1:0] fwd_ok_all;
   input wire [TRK_NUM-1:0] arr_ok_all;
   input wire [TRK_NUM*DTAG_W-1:0] dout_tag_all;
+  output wire trk_fwd_pre;
   output wire trk_fwd_valid;
   output wire [DTAG_W-1:0] trk_fwd_tag;
   output wire [LINE_BITS-1:0] trk_fwd_data;
@@ -228,6 +230,7 @@ module kl_trk_buf #(
   // Offer a fill line to data out in the cycle its last beat arrives. Data
   // out takes it when it has room, and the line then goes to the buffer for
   // the array write alone.
+  assign trk_fwd_pre   = axim_r_valid & ~axim_r_beat & fwd_ok_all[axim_r_id];
   assign trk_fwd_valid = axim_r_valid & axim_r_beat & fwd_ok_all[axim_r_id];
   assign trk_fwd_tag   = dout_tag_all[axim_r_id*DTAG_W+:DTAG_W];
   assign trk_fwd_data  = {axim_r_data, r_low};

@@ -170,6 +170,7 @@ module kl_trk_tb_dut
       .trk_dout_data        (tif.trk_dout_data),
       .trk_dout_err         (tif.trk_dout_err),
       .dout_trk_ready       (tif.dout_trk_ready),
+      .trk_fwd_pre          (),
       .trk_fwd_valid        (tif.trk_fwd_valid),
       .trk_fwd_tag          (tif.trk_fwd_tag),
       .trk_fwd_data         (tif.trk_fwd_data),
