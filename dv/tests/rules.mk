@@ -97,13 +97,10 @@ TEST_TARGETS += $(TB_TARGETS)
 .PHONY: tb-vl $(VL_TB_TARGETS) tb-rand-init tb-random-default
 tb-vl: $(VL_TB_TARGETS)
 
-# Below the requirements' one miss every two cycles per slice: 52 general
-# trackers over a miss lifetime of about 158 cycles carry about 0.33
+# Below the requirements' one miss every two cycles per slice: 61 general
+# trackers over a miss lifetime of about 148 cycles carry about 0.41, and the
+# 129-cycle memory round trip alone holds 64 trackers below 0.5
 KNOWN_FAIL_TARGETS += tb-miss-throughput
-
-# The first DATA beat of a fill leaves 12 cycles after its first R beat, over
-# the 4-cycle forwarding bound, until fills are forwarded beat by beat
-KNOWN_FAIL_TARGETS += tb-miss-fwd-bound
 
 # An RSP up flit naming slice NUM_SLICES is logged as an unexpected COMP_ACK
 # (kind 2) instead of a bad slice ID (kind 5)
