@@ -13,6 +13,9 @@ const
   -- Set to true to also answer hits with error-flagged data, which takes
   -- the run past five minutes
   HIT_DATA_ERRORS: false;
+  -- Set to true to let write-backs and evicts take a general tracker when
+  -- the write-back trackers are in use, as the slice does
+  WB_FALLBACK: false;
 
 type
   Core: scalarset(NUM_CORES);
@@ -788,7 +791,8 @@ endruleset;
 ruleset c: Core; t: Trk do
   rule "slice admits a request"
     req_count[c] > 0 & trk[t].state = T_IDLE &
-    ((req[c][0].op = WRITEBACK | req[c][0].op = EVICT) = !is_general(t))
+    (((req[c][0].op = WRITEBACK | req[c][0].op = EVICT) & (!is_general(t) | WB_FALLBACK)) |
+     (req[c][0].op != WRITEBACK & req[c][0].op != EVICT & is_general(t)))
   ==>
   begin
     for u: Trk do

@@ -6,7 +6,7 @@ MODEL_CC ?= cc
 MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
-MODEL_NAMES := kl_protocol kl_pipeline
+MODEL_NAMES := kl_protocol kl_protocol_pools kl_pipeline
 
 MODEL_TARGETS += $(addprefix model-,$(MODEL_NAMES))
 
@@ -16,6 +16,19 @@ $(MODEL_DIR)/%: dv/protocol/%.m
 	@echo "[model] generating the verifier for $*"
 	@$(RUMUR) --quiet --threads $(MODEL_THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
 	@echo "[model] compiling $*"
+	@$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $@.c -lpthread
+
+# The message model with one general tracker beside the write-back reserve,
+# so that reads use up the general pool and write-backs fall back into it
+$(MODEL_DIR)/kl_protocol_pools.m: dv/protocol/kl_protocol.m
+	@mkdir -p $(MODEL_DIR)
+	@sed -e 's/^  NUM_GEN: .*/  NUM_GEN: 1;/' -e 's/^  NUM_TRK: .*/  NUM_TRK: 2;/' \
+	  -e 's/^  WB_FALLBACK: .*/  WB_FALLBACK: true;/' $< > $@
+
+$(MODEL_DIR)/kl_protocol_pools: $(MODEL_DIR)/kl_protocol_pools.m
+	@echo "[model] generating the verifier for kl_protocol_pools"
+	@$(RUMUR) --quiet --threads $(MODEL_THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
+	@echo "[model] compiling kl_protocol_pools"
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $@.c -lpthread
 
 # Run a verifier, keep its log and fail on any error or on the time limit
