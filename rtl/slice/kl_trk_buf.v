@@ -455,13 +455,24 @@ module kl_trk_buf #(
   reg out_arr_left;
   reg out_dout_left;
 
-  // The buffer line goes to the array first, a queued write-back line when
-  // the buffer has none
+  // The buffer line goes to the array first, a queued line when the buffer
+  // has none. A queued line offered and not taken keeps the port, so the
+  // offer never changes before it is taken.
   wire out_arr = out_valid & out_arr_left;
   wire [WQ_W-1:0] wq_head;
   wire [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-  wire wq_pop = ~wq_empty & ~out_arr & dat_trk_wr_ready;
-  wire arr_fire = out_arr & dat_trk_wr_ready;
+  reg wq_hold;
+  wire wq_sel = ~wq_empty & (wq_hold | ~out_arr);
+  wire wq_pop = wq_sel & dat_trk_wr_ready;
+  wire arr_fire = out_arr & ~wq_sel & dat_trk_wr_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_hold <= 1'b0;
+    end else begin
+      wq_hold <= wq_sel & ~dat_trk_wr_ready;
+    end
+  end
   wire dout_fire = trk_dout_valid & dout_trk_ready;
   wire out_ends = out_valid & (~out_arr_left | arr_fire) & (~out_dout_left | dout_fire);
 
@@ -481,17 +492,17 @@ module kl_trk_buf #(
       .count(wq_count)
   );
 
-  // Only the full and empty flags of the write-back queue are used
+  // Only the full and empty flags of the array-write queue are used
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_wq_count = ^wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_ready = ~rd_pend & (~out_valid | out_ends);
   assign trk_dat_wr_valid = out_arr | ~wq_empty;
-  assign trk_dat_wr_set = out_arr ? out_set : wq_head[WAY_W+TRK_W+LINE_BITS+:SET_W];
-  assign trk_dat_wr_way = out_arr ? out_way : wq_head[TRK_W+LINE_BITS+:WAY_W];
-  assign trk_dat_wr_trk = out_arr ? out_trk : wq_head[LINE_BITS+:TRK_W];
-  assign trk_dat_wr_data = out_arr ? out_line : wq_head[LINE_BITS-1:0];
+  assign trk_dat_wr_set = wq_sel ? wq_head[WAY_W+TRK_W+LINE_BITS+:SET_W] : out_set;
+  assign trk_dat_wr_way = wq_sel ? wq_head[TRK_W+LINE_BITS+:WAY_W] : out_way;
+  assign trk_dat_wr_trk = wq_sel ? wq_head[LINE_BITS+:TRK_W] : out_trk;
+  assign trk_dat_wr_data = wq_sel ? wq_head[LINE_BITS-1:0] : out_line;
   assign trk_dout_valid = out_valid & out_dout_left;
   assign trk_dout_data = out_line;
   assign out_release_valid = out_ends;
