@@ -628,10 +628,10 @@ class kl_test_stash_race extends kl_test_stash_base;
     core_first   = 0;
     device_first = 0;
     // The device path to the slice is a few cycles longer than the core's, so
-    // the sweep runs past zero until the read wins
-    for (int skew = -2; skew <= 10 && !env.hung; skew++) begin
+    // the sweep starts well before zero and runs past it until the read wins
+    for (int skew = -8; skew <= 10 && !env.hung; skew++) begin
       kl_dev_burst b;
-      line = env.amap.make_line((skew + 4) % env.num_slices, 30 + skew, 'hC00);
+      line = env.amap.make_line((skew + 8) % env.num_slices, 40 + skew, 'hC00);
       request(1, REQ_RD_SHARED, line);
       old_value = env.cores[1].get_data(line);
       request(1, REQ_EVICT, line);
