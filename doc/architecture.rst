@@ -400,7 +400,7 @@ holder and no dirty data). Its result goes back to the walker. A probe that
 finds work for a tracker (a snoop, a write to memory), a way that a tracker
 owns, or an active tracker for its line changes nothing and is queued in
 the walker's retry queue. Retries go out as normal line operations in the
-snoop-driven pool, which run their flows in parallel, up to four at a time.
+snoop-driven pool, which run their flows in parallel, up to two at a time.
 One probe can be admitted per cycle, and the walk steps through sets before
 ways, so neighbouring lookups never meet the set interlock.
 
@@ -554,14 +554,14 @@ The 64 trackers of a slice form three pools.
      - Trackers
      - Used by
    * - General
-     - 52
+     - 61
      - Core reads and stash operations, under per-class quotas
    * - Write-back
-     - 8
+     - 1
      - Core ``WRITEBACK`` and ``EVICT`` (they fall back to the general pool
-       when these are in use)
+       when it is in use)
    * - Snoop-driven
-     - 4
+     - 2
      - Maintenance and scrub operations
 
 A tracker holds its request, the chosen way, the victim line and its
@@ -572,12 +572,35 @@ memory reads, data-array reads and writes, lines toward the core, and the
 final directory write. A tracker retires when the last message it is owed
 has arrived.
 
+The reserves are the smallest that keep the requirements' reserved entries
+and the maintenance engine's two line operations in flight. The message
+model shows them free of deadlock, and the interface specification gives
+the reason for each.
+
+A fill's line goes to data out in the cycle its last R beat leaves the
+memory master (``kl_trk_buf`` offers it, and ``kl_dout`` takes it when it
+has an unreserved entry and no buffered tracker line is written in that
+cycle). The first R beat already posts the fabric request, so the grant
+meets the line when the beats come back to back. The line is also written to the tracker buffer. When the victim
+read has already been accepted, the line goes to the data array through the
+array-write queue of ``kl_trk_buf`` at once, else through a buffer read once
+the victim read is accepted. A fill line that data out could not take is
+sent from the buffer with that read. Write-back lines from DAT up use the
+same array-write queue, so they never wait behind a buffer read that is
+held by data out. A line that finds the queue full, or taken by the other
+source in that cycle, takes the buffer path.
+
+A fill or write-back issues its final directory write as soon as the entry
+is known, in parallel with the array write and the ``COMP_ACK``. The
+tracker counts a ``COMP_ACK`` in the cycle it arrives, so it is done one
+cycle later and retires in the next.
+
 A victim that is dirty, or that has an exclusive holder, gets an
 eviction-buffer entry reserved before its back-invalidation is sent. The
 victim's snoop data or its array read goes into that entry, never into the
 tracker buffer, which belongs to the fill. The fill is written to the array
 only after the victim read has been accepted by the data array, which keeps
-requests to one set in order.
+requests to one set in order. The fill's data out does not wait for it.
 
 Tracker retirement bound
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -610,9 +633,10 @@ Budgets
    * - Saturating read hits, slice data-out busy
      - two beats per hit at one hit every two cycles; target at least 90%
    * - Miss throughput per slice
-     - 52 general trackers over a miss lifetime of about 150 cycles carry
-       about 0.35 misses per cycle, against the 0.5 the requirements size
-       64 trackers for at a 128-cycle round trip
+     - 61 general trackers over a miss lifetime of about 146 cycles carry
+       about 0.42 misses per cycle, against the 0.5 the requirements size
+       64 trackers for at a 128-cycle round trip. The memory round trip of
+       129 cycles at the master alone bounds 64 trackers to 0.496
    * - Dirty evictions per slice
      - 64 buffer lines over about 160 cycles from reservation to write
        response, about 0.4 per cycle

@@ -113,12 +113,14 @@ First review
        misses per cycle, not 0.5; a latency probe's hits also need general
        trackers.
      - high
-     - The requirements' 64 trackers and reserved pools are kept; miss
-       throughput is measured and reported, and the specification states the
-       quotas under which the latency target holds.
+     - The requirements' 64 trackers and reserved pools are kept. The
+       reserves were later cut to one write-back and two snoop-driven
+       trackers, fills are forwarded as they arrive and trackers retire on
+       their last message. Miss throughput is measured and reported, and the
+       specification states the quotas under which the latency target holds.
      - ``tb-hit-isolation`` for the latency under the stated quotas;
-       ``tb-miss-throughput`` measures 0.33 misses per cycle per slice with
-       all 52 general trackers in use over a 158-cycle miss lifetime (a
+       ``tb-miss-throughput`` measures 0.41 misses per cycle per slice with
+       all 61 general trackers in use over a 148-cycle miss lifetime (a
        known failure against the requirements' 0.5)
    * - 10
      - 32 eviction-buffer lines carry 0.25 dirty evictions per cycle, half

@@ -943,7 +943,7 @@ nothing:
 * an unmapped address, including a slice window above ``NUM_SLICES - 1`` and
   an unused word inside a window
 * a way-mask write whose bits ``[NUM_WAYS-1:0]`` are all zero
-* a quota write outside 1 to 52
+* a quota write outside 1 to 61
 * an epoch-size write outside 10 to 16
 * a maintenance start while maintenance cannot be started (see
   `Maintenance registers`_)
@@ -1028,8 +1028,8 @@ Global registers
    * - 0x080 + 4\ *c*
      - ``REG_QUOTA``\ (*c*)
      - RW
-     - 52
-     - General-tracker quota of class *c* in ``[6:0]``, 1 to 52
+     - 61
+     - General-tracker quota of class *c* in ``[6:0]``, 1 to 61
    * - 0x100
      - ``REG_MNT_CTRL``
      - RW
@@ -2011,8 +2011,60 @@ of acceptance. Under saturating read hits from every core, each slice sends
 data toward the cores in at least 90% of cycles. A core's read-hit latency
 at the 99th percentile stays within twice its unloaded value while the other
 cores stream misses in other classes, provided the quotas of the other
-classes add up to at most 52 minus the number of requests the measured core
+classes add up to at most 61 minus the number of requests the measured core
 keeps outstanding in one slice.
+
+A read miss delivers its first ``DATA`` beat at the core port at most 4
+cycles after the first R beat of its line at the memory master, or after
+the second R beat when the two are not in consecutive cycles, provided the
+DAT down channel toward that core is free. The data does not wait for the
+array write of the line, for the read of its victim or for the
+back-invalidation of the victim's holders.
+
+Trackers
+========
+
+Each slice has 64 trackers in three pools. A request holds one tracker from
+its admission to its retirement and is not admitted while its pool has no
+free tracker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Pool
+     - Trackers
+     - Used by
+   * - General
+     - 61
+     - Core reads and upgrades, stash operations, and write-backs and evicts
+       when the write-back pool is in use. Class quotas apply here
+   * - Write-back
+     - 1
+     - Core ``WRITEBACK`` and ``EVICT``
+   * - Snoop-driven
+     - 2
+     - Maintenance line operations and patrol scrub
+
+The write-back reserve keeps a tracker that no read can take, so a core can
+give up a dirty line while every general tracker is held, also when its
+class is at its quota. The snoop-driven reserve lets maintenance and scrub
+progress under any load of core requests. It holds
+two trackers, so a flush keeps two line operations in flight. The message
+model of the core port shows the pools free of deadlock with one
+write-back tracker, and also with none.
+
+A tracker whose last owed message is a ``COMP_ACK`` retires at most 2 cycles
+after the later of the ``COMP_ACK`` arriving at the slice and its array and
+final directory writes being taken. A write-back tracker retires at most 2
+cycles after its line is written to the array. These trackers issue their
+final directory write as soon as the entry is known, before the
+``COMP_ACK`` or the array write, so for a miss without a victim both writes
+are normally taken before the ``COMP_ACK`` arrives. Every tracker keeps
+each request for its line chained until the tag array has taken its final
+directory write. Other trackers issue that write after their last message
+and retire once it is taken. A request for the line admitted after a
+retirement therefore always sees the new entry.
 
 Tracker retirement bound
 ========================
