@@ -73,7 +73,7 @@ class kl_test_mnt_base extends kl_test_ded_base;
       kl_cex_event e;
       e = log.events[i];
       if ((e.kind == CEX_ADMIT || e.kind == CEX_REENTRY) && e.cyc >= after &&
-          e.trk >= TRK_GEN_NUM + 8 && e.op > int'(OP_EVICT))
+          e.trk >= TRK_SNP_BASE && e.op > int'(OP_EVICT))
         if (set < 0 || env.amap.set_of(e.line) == set) count++;
     end
     return count;
@@ -451,7 +451,7 @@ class kl_test_mnt_range_inflight extends kl_test_mnt_base;
       chained = 0;
       foreach (log.events[i])
       if (log.events[i].kind == CEX_RESULT && log.events[i].cyc > started &&
-          log.events[i].cyc < log.retire_cyc(admit) && log.events[i].trk >= TRK_GEN_NUM + 8 &&
+          log.events[i].cyc < log.retire_cyc(admit) && log.events[i].trk >= TRK_SNP_BASE &&
           (log.events[i].res == KIND_CHAIN || log.events[i].res == KIND_NO_WAY))
         chained = 1;
       if (!chained) fail("no line operation waited behind the in-flight miss");
