@@ -32,12 +32,21 @@ the time limit.
      - ``kl_protocol.m``
      - 4,471,358
      - 134 s
+   * - Message protocol, pool run
+     - ``kl_protocol.m`` with 1 general tracker and write-back fallback
+     - 569,805
+     - 35 s
    * - Slice pipeline
      - ``kl_pipeline.m``
      - 3,585,348
      - 189 s
 
-Run times were measured with two threads.
+Run times were measured with two threads. ``make model`` makes the pool run
+from the message model by setting its pool constants. With a single tracker
+for every request, and so no write-back reserve, the message model also
+finds no deadlock (203,885 states in 25 s), so the write-back reserve of one
+tracker is set by the requirements' reserved entries rather than by a
+deadlock.
 
 Message model
 =============
@@ -57,7 +66,9 @@ back-invalidates its holders.
    * - Lines
      - 2, both in set 0 of a one-way slice
    * - Trackers
-     - 2 general, 1 for write-backs and evicts
+     - 2 general, 1 for write-backs and evicts. The pool run has 1 general
+       tracker beside the write-back tracker, and write-backs and evicts
+       take the general tracker when theirs is in use, as in the slice
    * - Eviction buffer
      - 1 entry
    * - REQ up
@@ -178,6 +189,13 @@ The model follows these rules of the plan, cycle by cycle:
 * The queue drains one write in a cycle in which the RAM is not read.
 * A tracker queues its finish write before it retires. Retirement releases
   chained and waiting trackers.
+
+The model hands a read's line to the requester together with the finish
+write. The slice forwards a fill to the requester as it arrives, before the
+finish write. A version of the model with the line delivered in a rule of
+its own, before or after the finish write, explored more than five million
+states and had not finished its liveness check after ten minutes, so the
+model leaves that order out.
 
 A request is either a read, which takes the line in E, or a write-back of a
 line in M. Shared copies are left to the message model.

@@ -82,7 +82,6 @@ type
     fill: boolean;
     final: Entry;
     buf_dirty: boolean;
-    delivered: boolean;
   end;
 
   CoreLine: record
@@ -160,7 +159,6 @@ begin
   trk[t].fill := false;
   clear_entry(trk[t].final);
   trk[t].buf_dirty := false;
-  trk[t].delivered := false;
 end;
 
 function active(t: Trk): boolean;
@@ -771,10 +769,9 @@ ruleset t: Trk do
     trk[t].state := T_FINISH;
   end;
 
-  -- Finish: data to the requester and the directory write, in either
-  -- order, because a fill is forwarded to the requester as it arrives
-  rule "requester receives its line"
-    (trk[t].state = T_FINISH | trk[t].state = T_RETIRE) & trk[t].op = RD & !trk[t].delivered
+  -- Finish: the directory write, then data to the requester
+  rule "tracker queues its finish write"
+    trk[t].state = T_FINISH & wq_count < WQ_DEPTH
   ==>
   var
     c: Core;
@@ -782,20 +779,13 @@ ruleset t: Trk do
   begin
     c := trk[t].core;
     l := trk[t].line;
-    assert trk[t].data_value = latest[l] "requester got a stale value";
-    cores[c][l].state := CE;
-    cores[c][l].value := trk[t].data_value;
-    cores[c][l].outstanding := false;
-    trk[t].delivered := true;
-  end;
-
-  rule "tracker queues its finish write"
-    trk[t].state = T_FINISH & wq_count < WQ_DEPTH
-  ==>
-  begin
     if trk[t].op = RD then
       trk[t].final.has_holder := true;
-      trk[t].final.holder := trk[t].core;
+      trk[t].final.holder := c;
+      assert trk[t].data_value = latest[l] "requester got a stale value";
+      cores[c][l].state := CE;
+      cores[c][l].value := trk[t].data_value;
+      cores[c][l].outstanding := false;
     endif;
     queue_write(trk[t].way, trk[t].final, t);
     trk[t].buf_dirty := false;
@@ -803,7 +793,7 @@ ruleset t: Trk do
   end;
 
   rule "tracker retires"
-    trk[t].state = T_RETIRE & (trk[t].op != RD | trk[t].delivered)
+    trk[t].state = T_RETIRE
   ==>
   begin
     retire(t);
