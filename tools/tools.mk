@@ -123,6 +123,9 @@ $(SYNTH) lint --top $(3) $(ELAB_FLAGS) $(foreach m,$(wildcard rtl/lib/sim/*.v),-
 echo "[elab] $(1): clean"
 endef
 
+# Layout
+include tools/pnr.mk
+
 # Tools that lint, test and elab need
 TOOLS_NEEDED := $(SIM) $(SYNTH) $(VERILATOR) $(SLANG)
 
@@ -191,3 +194,7 @@ $(SYNTH) tools/synth.tcl -top $(3) -out $(BUILD)/synth/$(1) -sdc $(5) \
 echo "[synth] $(1): finished in $$(( $$(date +%s) - start )) s"; \
 sh tools/synth_check.sh $(1) $(BUILD)/synth/$(1) $(SYNTH_REPORT_UNITS)
 endef
+
+# Netlist simulation and equivalence
+include tools/gate.mk
+include tools/equiv.mk
