@@ -102,10 +102,6 @@ tb-vl: $(VL_TB_TARGETS)
 # 129-cycle memory round trip alone holds 64 trackers below 0.5
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# An RSP up flit naming slice NUM_SLICES is logged as an unexpected COMP_ACK
-# (kind 2) instead of a bad slice ID (kind 5)
-KNOWN_FAIL_TARGETS += tb-proto-slice-id
-
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \
