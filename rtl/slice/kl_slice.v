@@ -438,6 +438,12 @@ module kl_slice #(
   wire [DTAG_W-1:0] trk_dout_tag;
   wire [LINE_BITS-1:0] trk_dout_data;
   wire trk_dout_err;
+  wire trk_fwd_pre;
+  wire trk_fwd_valid;
+  wire [DTAG_W-1:0] trk_fwd_tag;
+  wire [LINE_BITS-1:0] trk_fwd_data;
+  wire trk_fwd_err;
+  wire dout_fwd_take;
   wire trk_rb_release;
   wire trk_snp_job_valid;
   wire [TRK_W-1:0] trk_snp_job_trk;
@@ -1093,6 +1099,12 @@ module kl_slice #(
       .trk_dout_data(trk_dout_data),
       .trk_dout_err(trk_dout_err),
       .dout_trk_ready(dout_trk_ready),
+      .trk_fwd_pre(trk_fwd_pre),
+      .trk_fwd_valid(trk_fwd_valid),
+      .trk_fwd_tag(trk_fwd_tag),
+      .trk_fwd_data(trk_fwd_data),
+      .trk_fwd_err(trk_fwd_err),
+      .dout_fwd_take(dout_fwd_take),
       .trk_rb_release(trk_rb_release),
       .trk_snp_job_valid(trk_snp_job_valid),
       .trk_snp_job_trk(trk_snp_job_trk),
@@ -1326,6 +1338,12 @@ module kl_slice #(
       .trk_dout_data(trk_dout_data),
       .trk_dout_err(trk_dout_err),
       .dout_trk_ready(dout_trk_ready),
+      .trk_fwd_pre(trk_fwd_pre),
+      .trk_fwd_valid(trk_fwd_valid),
+      .trk_fwd_tag(trk_fwd_tag),
+      .trk_fwd_data(trk_fwd_data),
+      .trk_fwd_err(trk_fwd_err),
+      .dout_fwd_take(dout_fwd_take),
       .slice_dout_req(slice_dout_req),
       .fab_dout_gnt(fab_dout_gnt),
       .slice_dout_valid(slice_dout_valid),

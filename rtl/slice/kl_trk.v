@@ -111,6 +111,12 @@ module kl_trk #(
     trk_dout_data,
     trk_dout_err,
     dout_trk_ready,
+    trk_fwd_pre,
+    trk_fwd_valid,
+    trk_fwd_tag,
+    trk_fwd_data,
+    trk_fwd_err,
+    dout_fwd_take,
     trk_rb_release,
     trk_snp_job_valid,
     trk_snp_job_trk,
@@ -293,6 +299,12 @@ module kl_trk #(
   output wire [LINE_BITS-1:0] trk_dout_data;
   output wire trk_dout_err;
   input wire dout_trk_ready;
+  output wire trk_fwd_pre;
+  output wire trk_fwd_valid;
+  output wire [DTAG_W-1:0] trk_fwd_tag;
+  output wire [LINE_BITS-1:0] trk_fwd_data;
+  output wire trk_fwd_err;
+  input wire dout_fwd_take;
   output wire trk_rb_release;
 
   // Snoop engine
@@ -384,6 +396,7 @@ module kl_trk #(
   wire [TRK_NUM-1:0] udat_expect;
   wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all;
   wire [TRK_NUM-1:0] udat_evb;
+  wire [TRK_NUM-1:0] udat_arr;
   wire [TRK_NUM*STQ_HANDLE_W-1:0] handle_all;
   wire [TRK_NUM-1:0] rq_sdat;
   wire [TRK_NUM-1:0] sdat_to_evb;
@@ -434,10 +447,18 @@ module kl_trk #(
   wire buf_wr_valid;
   wire [TRK_W-1:0] buf_wr_trk;
   wire buf_wr_r;
+  wire buf_wr_fwd;
+  wire buf_wr_arr;
+  wire [TRK_NUM-1:0] arr_ok_all;
+  wire [TRK_NUM-1:0] fwd_ok_all;
+  wire [TRK_NUM*DTAG_W-1:0] dout_tag_all;
   wire buf_wr_err;
   wire evb_wr_done_valid;
   wire [TRK_W-1:0] evb_wr_done_trk;
+  wire wq_take_valid;
+  wire [TRK_W-1:0] wq_take_trk;
   wire out_release_valid;
+  wire [TRK_W-1:0] out_release_trk;
   wire dout_acc_valid;
 
   kl_trk_table #(
@@ -523,12 +544,16 @@ module kl_trk #(
       .buf_wr_valid(buf_wr_valid),
       .buf_wr_trk(buf_wr_trk),
       .buf_wr_r(buf_wr_r),
+      .buf_wr_fwd(buf_wr_fwd),
+      .buf_wr_arr(buf_wr_arr),
       .buf_wr_err(buf_wr_err),
       .evb_wr_done_valid(evb_wr_done_valid),
       .evb_wr_done_trk(evb_wr_done_trk),
+      .wq_take_valid(wq_take_valid),
+      .wq_take_trk(wq_take_trk),
       .out_release_valid(out_release_valid),
       .dout_acc_valid(dout_acc_valid),
-      .dat_wr_trk(trk_dat_wr_trk),
+      .dat_wr_trk(out_release_trk),
       .gnt_drsp(gnt_drsp),
       .gnt_snp(gnt_snp),
       .gnt_ar(gnt_ar),
@@ -559,6 +584,7 @@ module kl_trk #(
       .udat_expect(udat_expect),
       .udat_mask_all(udat_mask_all),
       .udat_evb(udat_evb),
+      .udat_arr(udat_arr),
       .rq_drsp(rq_drsp),
       .rq_snp(rq_snp),
       .rq_ar(rq_ar),
@@ -583,6 +609,8 @@ module kl_trk #(
       .buf_to_arr_all(buf_to_arr_all),
       .buf_to_dout_all(buf_to_dout_all),
       .r_err_all(r_err_all),
+      .fwd_ok_all(fwd_ok_all),
+      .arr_ok_all(arr_ok_all),
       .fin_all(fin_all),
       .sdat_to_evb(sdat_to_evb),
       .stc_resp_all(stc_resp_all)
@@ -684,7 +712,8 @@ module kl_trk #(
       .tag_trk_wr_ready(tag_trk_wr_ready),
       .trk_retire_valid(trk_retire_valid),
       .trk_retire_idx(trk_retire_idx),
-      .trk_rb_release(trk_rb_release)
+      .trk_rb_release(trk_rb_release),
+      .dout_tag_all(dout_tag_all)
   );
 
   // Stash store, device line reads and completions. Stash operations take
@@ -771,16 +800,30 @@ module kl_trk #(
       .axim_r_data(axim_r_data),
       .axim_r_err(axim_r_err),
       .axim_r_resp(axim_r_resp),
+      .fwd_ok_all(fwd_ok_all),
+      .arr_ok_all(arr_ok_all),
+      .dout_tag_all(dout_tag_all),
+      .trk_fwd_pre(trk_fwd_pre),
+      .trk_fwd_valid(trk_fwd_valid),
+      .trk_fwd_tag(trk_fwd_tag),
+      .trk_fwd_data(trk_fwd_data),
+      .trk_fwd_err(trk_fwd_err),
+      .dout_fwd_take(dout_fwd_take),
       .fab_udat_valid(fab_udat_valid),
       .fab_udat_flit(fab_udat_flit),
       .fab_udat_core(fab_udat_core),
       .udat_expect(udat_expect),
       .udat_mask_all(udat_mask_all),
       .udat_evb(udat_evb),
+      .udat_arr(udat_arr),
       .evb_idx_all(evb_idx_all),
+      .set_all(set_all),
+      .own_way_all(own_way_all),
       .buf_wr_valid(buf_wr_valid),
       .buf_wr_trk(buf_wr_trk),
       .buf_wr_r(buf_wr_r),
+      .buf_wr_fwd(buf_wr_fwd),
+      .buf_wr_arr(buf_wr_arr),
       .buf_wr_err(buf_wr_err),
       .mem_err_valid(mem_err_valid),
       .mem_err_trk(mem_err_trk),
@@ -794,6 +837,8 @@ module kl_trk #(
       .evb_trk_wr_ready(evb_trk_wr_ready),
       .evb_wr_done_valid(evb_wr_done_valid),
       .evb_wr_done_trk(evb_wr_done_trk),
+      .wq_take_valid(wq_take_valid),
+      .wq_take_trk(wq_take_trk),
       .evb_fifo_busy(evb_fifo_busy),
       .rd_valid(buf_rd_valid),
       .rd_trk(buf_rd_trk),
@@ -816,6 +861,7 @@ module kl_trk #(
       .trk_dout_err(trk_dout_err),
       .dout_trk_ready(dout_trk_ready),
       .out_release_valid(out_release_valid),
+      .out_release_trk(out_release_trk),
       .dout_acc_valid(dout_acc_valid)
   );
 

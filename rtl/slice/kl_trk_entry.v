@@ -71,8 +71,11 @@ module kl_trk_entry #(
     ack_en,
     buf_wr_en,
     buf_wr_r,
+    buf_wr_fwd,
+    buf_wr_arr,
     buf_wr_err,
     evb_wr_en,
+    wq_take_en,
     buf_release,
     dout_acc,
     wr_done_en,
@@ -122,6 +125,8 @@ module kl_trk_entry #(
     buf_to_arr,
     buf_to_dout,
     r_err,
+    fwd_ok,
+    arr_ok,
     rq_tag,
     fin_entry,
     rq_retire,
@@ -129,6 +134,7 @@ module kl_trk_entry #(
     udat_expect,
     udat_mask,
     udat_evb,
+    udat_arr,
     ack_expect,
     evb_line,
     rq_sdat,
@@ -219,8 +225,11 @@ module kl_trk_entry #(
   input wire ack_en;
   input wire buf_wr_en;
   input wire buf_wr_r;
+  input wire buf_wr_fwd;
+  input wire buf_wr_arr;
   input wire buf_wr_err;
   input wire evb_wr_en;
+  input wire wq_take_en;
   input wire buf_release;
   input wire dout_acc;
   input wire wr_done_en;
@@ -276,6 +285,8 @@ module kl_trk_entry #(
   output wire buf_to_arr;
   output wire buf_to_dout;
   output wire r_err;
+  output wire fwd_ok;
+  output wire arr_ok;
   output wire rq_tag;
   output wire [TE_DATA_W-1:0] fin_entry;
   output wire rq_retire;
@@ -285,6 +296,7 @@ module kl_trk_entry #(
   output wire udat_expect;
   output wire [NUM_CORES-1:0] udat_mask;
   output wire udat_evb;
+  output wire udat_arr;
   output wire ack_expect;
 
   // Stash requests
@@ -535,8 +547,11 @@ module kl_trk_entry #(
       .ack_en(ack_en),
       .buf_wr_en(buf_wr_en),
       .buf_wr_r(buf_wr_r),
+      .buf_wr_fwd(buf_wr_fwd),
+      .buf_wr_arr(buf_wr_arr),
       .buf_wr_err(buf_wr_err),
       .evb_wr_en(evb_wr_en),
+      .wq_take_en(wq_take_en),
       .buf_release(buf_release),
       .dout_acc(dout_acc),
       .wr_done_en(wr_done_en),
@@ -568,12 +583,15 @@ module kl_trk_entry #(
       .buf_to_arr(buf_to_arr),
       .buf_to_dout(buf_to_dout),
       .r_err(r_err),
+      .fwd_ok(fwd_ok),
+      .arr_ok(arr_ok),
       .rq_tag(rq_tag),
       .fin_entry(fin_entry),
       .rq_rbrel(rq_rbrel),
       .udat_expect(udat_expect),
       .udat_mask(udat_mask),
       .udat_evb(udat_evb),
+      .udat_arr(udat_arr),
       .ack_expect(ack_expect),
       .evb_line(evb_line),
       .rq_sdat(rq_sdat),

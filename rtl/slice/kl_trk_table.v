@@ -83,9 +83,13 @@ module kl_trk_table #(
     buf_wr_valid,
     buf_wr_trk,
     buf_wr_r,
+    buf_wr_fwd,
+    buf_wr_arr,
     buf_wr_err,
     evb_wr_done_valid,
     evb_wr_done_trk,
+    wq_take_valid,
+    wq_take_trk,
     out_release_valid,
     dout_acc_valid,
     dat_wr_trk,
@@ -119,6 +123,7 @@ module kl_trk_table #(
     udat_expect,
     udat_mask_all,
     udat_evb,
+    udat_arr,
     rq_drsp,
     rq_snp,
     rq_ar,
@@ -143,6 +148,8 @@ module kl_trk_table #(
     buf_to_arr_all,
     buf_to_dout_all,
     r_err_all,
+    fwd_ok_all,
+    arr_ok_all,
     fin_all,
     sdat_to_evb,
     stc_resp_all
@@ -230,9 +237,13 @@ module kl_trk_table #(
   input wire buf_wr_valid;
   input wire [TRK_W-1:0] buf_wr_trk;
   input wire buf_wr_r;
+  input wire buf_wr_fwd;
+  input wire buf_wr_arr;
   input wire buf_wr_err;
   input wire evb_wr_done_valid;
   input wire [TRK_W-1:0] evb_wr_done_trk;
+  input wire wq_take_valid;
+  input wire [TRK_W-1:0] wq_take_trk;
   input wire out_release_valid;
   input wire dout_acc_valid;
   input wire [TRK_W-1:0] dat_wr_trk;
@@ -266,6 +277,7 @@ module kl_trk_table #(
   output wire [TRK_NUM-1:0] udat_expect;
   output wire [TRK_NUM*NUM_CORES-1:0] udat_mask_all;
   output wire [TRK_NUM-1:0] udat_evb;
+  output wire [TRK_NUM-1:0] udat_arr;
   output wire [TRK_NUM-1:0] rq_drsp;
   output wire [TRK_NUM-1:0] rq_snp;
   output wire [TRK_NUM-1:0] rq_ar;
@@ -290,6 +302,8 @@ module kl_trk_table #(
   output wire [TRK_NUM-1:0] buf_to_arr_all;
   output wire [TRK_NUM-1:0] buf_to_dout_all;
   output wire [TRK_NUM-1:0] r_err_all;
+  output wire [TRK_NUM-1:0] fwd_ok_all;
+  output wire [TRK_NUM-1:0] arr_ok_all;
   output wire [TRK_NUM*TE_DATA_W-1:0] fin_all;
   output wire [TRK_NUM-1:0] sdat_to_evb;
   output wire [TRK_NUM*2-1:0] stc_resp_all;
@@ -346,6 +360,7 @@ module kl_trk_table #(
 
   wire [TRK_NUM-1:0] buf_wr_bit = buf_wr_valid ? (ONE << buf_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] evb_wr_bit = evb_wr_done_valid ? (ONE << evb_wr_done_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] wq_take_bit = wq_take_valid ? (ONE << wq_take_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] release_bit = out_release_valid ? (ONE << dat_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] dout_acc_bit = dout_acc_valid ? (ONE << dat_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] alloc_bit;
@@ -474,8 +489,11 @@ module kl_trk_table #(
           .ack_en(ack_bit[t]),
           .buf_wr_en(buf_wr_bit[t]),
           .buf_wr_r(buf_wr_r),
+          .buf_wr_fwd(buf_wr_fwd),
+          .buf_wr_arr(buf_wr_arr),
           .buf_wr_err(buf_wr_err),
           .evb_wr_en(evb_wr_bit[t]),
+          .wq_take_en(wq_take_bit[t]),
           .buf_release(release_bit[t]),
           .dout_acc(dout_acc_bit[t]),
           .wr_done_en(wr_done_bit[t]),
@@ -525,6 +543,8 @@ module kl_trk_table #(
           .buf_to_arr(buf_to_arr_all[t]),
           .buf_to_dout(buf_to_dout_all[t]),
           .r_err(r_err_all[t]),
+          .fwd_ok(fwd_ok_all[t]),
+          .arr_ok(arr_ok_all[t]),
           .rq_tag(rq_tag[t]),
           .fin_entry(fin_all[t*TE_DATA_W+:TE_DATA_W]),
           .rq_retire(rq_retire[t]),
@@ -532,6 +552,7 @@ module kl_trk_table #(
           .udat_expect(udat_expect[t]),
           .udat_mask(udat_mask_all[t*NUM_CORES+:NUM_CORES]),
           .udat_evb(udat_evb[t]),
+          .udat_arr(udat_arr[t]),
           .ack_expect(ack_expect[t]),
           .evb_line(evb_line_all[t*LINE_W+:LINE_W]),
           .rq_sdat(rq_sdat[t]),

@@ -119,6 +119,16 @@ interface kl_trk_tb_if #(
   logic [LINE_BITS-1:0] trk_dout_data;
   logic trk_dout_err;
   logic dout_trk_ready;
+  logic trk_fwd_valid;
+  logic [DTAG_W-1:0] trk_fwd_tag;
+  logic [LINE_BITS-1:0] trk_fwd_data;
+  logic trk_fwd_err;
+  logic fwd_ready;
+  logic dout_fwd_take;
+  logic fwd_seen;
+  logic [DTAG_W-1:0] fwd_seen_tag;
+  logic [LINE_BITS-1:0] fwd_seen_data;
+  logic fwd_seen_err;
   logic trk_rb_release;
 
   // Memory
@@ -171,7 +181,7 @@ interface kl_trk_tb_if #(
   // at the given value
   function automatic void quiet_inputs(bit ready);
     rst_n = 0;
-    cfg_quota = {16{7'd52}};
+    cfg_quota = {16{7'd61}};
     ing_alloc_valid = 0;
     ing_alloc_trk = '0;
     ing_alloc_pool = '0;
@@ -220,6 +230,7 @@ interface kl_trk_tb_if #(
     dat_rsp_data_d4 = '0;
     dat_rsp_ue_d4 = 0;
     dout_trk_ready = ready;
+    fwd_ready = ready;
     axim_ar_ready = ready;
     axim_r_valid = 0;
     axim_r_id = '0;

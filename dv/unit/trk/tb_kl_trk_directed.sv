@@ -421,6 +421,13 @@ module tb_kl_trk_directed;
       dout_data = tif.trk_dout_data;
       dout_err  = tif.trk_dout_err;
     end
+    if (tif.fwd_seen) begin
+      check(!got_dout, $sformatf("%s: second line out", o.name));
+      got_dout  = 1;
+      dout_tag  = tif.fwd_seen_tag;
+      dout_data = tif.fwd_seen_data;
+      dout_err  = tif.fwd_seen_err;
+    end
     if (slice_stc_valid) begin
       check(!got_stc, $sformatf("%s: second completion", o.name));
       got_stc   = 1;
