@@ -285,8 +285,17 @@ when no check of the scoreboard, a model, a monitor or the test has failed,
 and ``TEST FAILED`` with the error count otherwise. ``make test`` fails on
 any failure outside the known failures (``KNOWN_FAIL_TARGETS``), which it
 reports apart. Every top-level test has a ``vl-`` target that builds it in
-Verilator, which starts every flop from a random value. ``tb-rand-init``
-gives the same random start in the simulator.
+Verilator. A Verilator run starts every flop and RAM word from a random
+value (``+verilator+rand+reset+2``, seeded by the run's seed), and
+``tb-rand-init`` with its siblings ``-s1``, ``-s4`` and ``-s8`` give a
+random start in the simulator at four seeds and sizes. Every testbench
+enters reset through a falling edge of ``rst_n`` a quarter cycle after
+time 0, so every asynchronous reset is taken before the first clock edge.
+A register behind a reset synchronizer that starts at 0 still keeps its
+random value until the first clock edge, because two-state simulation only
+models the edge of an asynchronous reset. The checkers that judge outputs
+during reset (``a_apb_reset_quiet``) and the RAM checkers therefore skip
+only the samples before the block has taken its reset.
 
 Top-level tests
 ---------------
@@ -557,13 +566,8 @@ not the two of the specification.
 Known failures
 ~~~~~~~~~~~~~~
 
-``make test`` runs these targets and reports them apart:
-
-* ``tb-miss-throughput``, below 0.5 misses per cycle per slice as given
-  above
-* ``tb-proto-slice-id``, because an RSP up flit that names slice
-  ``NUM_SLICES`` is logged as an unexpected ``COMP_ACK`` (kind 2) instead
-  of a bad slice ID (kind 5)
+``make test`` runs ``tb-miss-throughput``, below 0.5 misses per cycle per
+slice as given above, and reports it apart.
 
 Line and branch coverage
 ------------------------
@@ -572,7 +576,8 @@ Line and branch coverage
 its tests, merges the data of every passing run and reports lines, branches
 and every covergroup bin per unit and in total in
 ``build/coverage/report.txt``. ``lines.info`` in ``build/coverage/merge``
-can be given to ``genhtml`` for annotated sources. CI runs it.
+can be given to ``genhtml`` for annotated sources. CI does not run it yet,
+because its set overruns the time budget (see below).
 
 .. code-block:: sh
 
@@ -600,18 +605,30 @@ the simulation models of the SRAM macros are not RTL, and the constant
 functions of the RAM wrappers and the tag bank run only while the design
 elaborates.
 
+Branch points are merged by file, line and column over every build and
+instance, so a branch counts once however many parameter sets reach it.
+The set has not been run to the end. On a loaded machine the eight-slice
+build took 47 minutes and the tracker directed build did not finish within
+an hour, and two eight-slice runs took about 12 minutes each. The figures
+below come from 88 passing runs of a tree before the last merges, with 4 of
+the 28 eight-slice runs and none of the tracker directed runs.
+
 ==========  ==========  ==========  ===========================================
 Measured    Lines       Branches    Target
 ==========  ==========  ==========  ===========================================
-Total       94.6%       85.1%       ``make coverage``
-Trackers    86.9%       75.8%       ``make coverage``
-Stash       100.0%      73.3%       ``make coverage``
-Data array  94.8%       80.2%       ``make coverage``
+Total       99.9%       99.3%       ``make coverage``
+Trackers    100%        99.4%       ``make coverage``
+Stash       100%        100%        ``make coverage``
+Data array  100%        100%        ``make coverage``
 ==========  ==========  ==========  ===========================================
 
-These are the last figures known, measured on one top-level build before
-the covergroups. Lines meet the 90% of the requirements, and branches do
-not.
+In those runs 16 of the 180 cover-point bins were not hit (among them the
+leader-set fill at an epoch end, the five protocol error kinds, device and
+maintenance memory traffic, a hit outside a shrunk mask and a counter
+read). The simulator runs of the top-level tests hit all 133 bins of the
+top-level covergroups over 59 runs, and ``doc/test_plan.rst`` names the
+test that reaches each one. Counted per parameter set, as before the merge
+by file, line and column, the same data gives 86.7% of branches.
 
 Formal proofs
 -------------
