@@ -584,19 +584,29 @@ A fill's line goes to data out in the cycle its last R beat leaves the
 memory master (``kl_trk_buf`` offers it, and ``kl_dout`` takes it when it
 has an unreserved entry and no buffered tracker line is written in that
 cycle). The first R beat already posts the fabric request, so the grant
-meets the line when the beats come back to back. The line is also written to the tracker buffer. When the victim
-read has already been accepted, the line goes to the data array through the
-array-write queue of ``kl_trk_buf`` at once, else through a buffer read once
-the victim read is accepted. A fill line that data out could not take is
-sent from the buffer with that read. Write-back lines from DAT up use the
+meets the line when the beats come back to back. The line is also written
+to the tracker buffer. When the victim read has already been accepted, or
+the victim needs none, the line goes to the data array through the
+array-write queue of ``kl_trk_buf`` at once. From that point on, the
+tracker makes one buffer read for whatever the line still lacks: the
+array write, if the line did not enter the queue, and data out, if data
+out did not take the line as it arrived. A refused line therefore always
+reaches data out, also when its array write went through the queue. Write-back lines from DAT up use the
 same array-write queue, so they never wait behind a buffer read that is
 held by data out. A line that finds the queue full, or taken by the other
 source in that cycle, takes the buffer path.
 
-A fill or write-back issues its final directory write as soon as the entry
-is known, in parallel with the array write and the ``COMP_ACK``. The
-tracker counts a ``COMP_ACK`` in the cycle it arrives, so it is done one
-cycle later and retires in the next.
+A fill issues its final directory write once the buffer has both R beats
+of its line and their responses, and its victim and snoops are done. An
+error on either beat makes that write the invalidating one, and the fill
+then makes no array write. A write-back issues its final directory write
+when its line arrives. Either write runs in parallel with the array write
+and the ``COMP_ACK``. An array write is done when the data array sends it
+from its queue to the RAM (``dat_wr_done_valid``), and a fill or
+write-back does not retire before that, so no hit read after the
+retirement can reach the way ahead of the write. The tracker counts a
+``COMP_ACK`` in the cycle it arrives, so it is done one cycle later and
+retires in the next.
 
 A victim that is dirty, or that has an exclusive holder, gets an
 eviction-buffer entry reserved before its back-invalidation is sent. The

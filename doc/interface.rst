@@ -2055,16 +2055,23 @@ model of the core port shows the pools free of deadlock with one
 write-back tracker, and also with none.
 
 A tracker whose last owed message is a ``COMP_ACK`` retires at most 2 cycles
-after the later of the ``COMP_ACK`` arriving at the slice and its array and
-final directory writes being taken. A write-back tracker retires at most 2
-cycles after its line is written to the array. These trackers issue their
-final directory write as soon as the entry is known, before the
-``COMP_ACK`` or the array write, so for a miss without a victim both writes
-are normally taken before the ``COMP_ACK`` arrives. Every tracker keeps
-each request for its line chained until the tag array has taken its final
-directory write. Other trackers issue that write after their last message
-and retire once it is taken. A request for the line admitted after a
-retirement therefore always sees the new entry.
+after the later of the ``COMP_ACK`` arriving at the slice, its line being
+written to the data array (where it writes one) and its final directory
+write being taken by the tag array. A write-back tracker retires at most 2 cycles after its line is
+written to the data array. A line counts as written when the data array
+sends it to the RAM, not when it enters a write queue, so a hit that reads
+the way after the retirement gets the new line.
+
+A fill issues its final directory write once both R beats of its line have
+arrived and its victim and snoops are done. The write waits for neither the
+``COMP_ACK`` nor the array write, so for a miss without a victim both writes
+are normally done before the ``COMP_ACK`` arrives. When either beat carries
+an error, this write returns the way to invalid without the requester, and
+no array write is made. A write-back issues its final directory write when
+its line arrives. Other trackers issue that write after their last message
+and retire once it is taken. Every tracker keeps each request for its line
+chained until the tag array has taken its final directory write, so a
+request for the line admitted after a retirement always sees the new entry.
 
 Tracker retirement bound
 ========================
