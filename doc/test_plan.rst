@@ -219,6 +219,29 @@ Functions
        at the slice's memory port, with data-out idle
      - ``tb-miss-fwd-bound`` (16 misses over 2 slices, the worst case is
        printed). A known failure until fills are forwarded beat by beat
+   * - A fill whose first R beat is ``OKAY`` and whose last is ``SLVERR``,
+       with a second core's read of the line chained behind it, into an
+       invalid way, over a clean victim and over a dirty victim, the second
+       read sent 0 to 40 cycles after the first
+     - ``tb-fill-beat-error``, ``tb-fill-beat-error-s2`` and
+       ``tb-fill-beat-error-seed3``, which fail when a reader gets data that
+       is not memory's without the error flag, when a third read after the
+       error does not return memory's data, or when fewer than all but three
+       second readers arrive before the first reader's data
+   * - A fill or a core ``WRITEBACK`` of a line, with a chained read from
+       another core, while three cores hit the other sets of the line's data
+       bank (sets equal modulo 4)
+     - ``tb-fill-bank-busy`` and ``tb-fill-bank-busy-s2``, which fail when
+       the chained read does not return memory's data or the written-back
+       line, or when the bank is looked up in fewer than a third of the
+       cycles. Data out carries one line every two cycles, so read hits
+       cannot take the bank in every cycle
+   * - Misses into invalid ways mixed with misses over dirty victims, each
+       core's misses among three read hits, so that forwards are refused
+     - ``tb-fill-fwd-refused`` and ``tb-fill-fwd-refused-s2``, which fail
+       when a read is not answered, on the watchdogs and the tracker
+       retirement bound, and when no fill into an invalid way misses its
+       forward
    * - Every class held at its tracker quota, and a quota lowered below the
        trackers a class has in use
      - ``tb-quota-classes``

@@ -29,6 +29,9 @@ class kl_mem_cfg;
   int rd_err_line[longint];
   int wr_err_line[longint];
 
+  // Read errors on the last beat only, after an OKAY first beat
+  int rd_err_last_line[longint];
+
   // Lines whose write responses are held back while others pass
   bit hold_b_line[longint];
 endclass
@@ -38,6 +41,7 @@ class kl_axi_burst;
   longint addr;
   int len;
   int resp;
+  int first_resp;
   int beat;
   longint due;
   bit [LINE_BITS-1:0] data;
@@ -184,8 +188,16 @@ class kl_mem_model;
     b.beat = 0;
     check_burst("read", b.addr, vif.arlen, vif.arsize, vif.arburst);
     b.resp = pick_resp(b.addr >> 6, 0);
+    b.first_resp = b.resp;
     if (b.resp == AXI_OKAY) b.data = store.read(b.addr >> 6);
     else b.data = seq.junk;
+
+    // Send good data on the first beat and fail the last one
+    if (cfg.rd_err_last_line.exists(b.addr >> 6)) begin
+      b.resp = cfg.rd_err_last_line[b.addr>>6];
+      b.first_resp = AXI_OKAY;
+      b.data = store.read(b.addr >> 6);
+    end
     b.due = cyc + cfg.rd_latency;
     rd_q.push_back(b);
     reads++;
@@ -307,7 +319,7 @@ class kl_mem_model;
       offset = (b.addr[5] + b.beat) & 1;
       vif.rid = b.id;
       vif.rdata = b.data[offset*MSG_DATA_W+:MSG_DATA_W];
-      vif.rresp = b.resp;
+      vif.rresp = (b.beat == b.len) ? b.resp : b.first_resp;
       vif.rlast = b.beat == b.len;
     end else begin
       vif.rid   = '0;

@@ -24,6 +24,7 @@ package kl_test_pkg;
   `include "kl_tests_stash_slice.svh"
   `include "kl_tests_mnt_smoke.svh"
   `include "kl_tests_miss.svh"
+  `include "kl_tests_fill.svh"
   `include "kl_tests_cover.svh"
 
   // Test selection by name
@@ -148,6 +149,18 @@ package kl_test_pkg;
       end
       "miss_pool_full": begin
         kl_test_miss_pool_full t = new();
+        test = t;
+      end
+      "fill_beat_error": begin
+        kl_test_fill_beat_error t = new();
+        test = t;
+      end
+      "fill_bank_busy": begin
+        kl_test_fill_bank_busy t = new();
+        test = t;
+      end
+      "fill_fwd_refused": begin
+        kl_test_fill_fwd_refused t = new();
         test = t;
       end
       "miss_fwd_bound": begin

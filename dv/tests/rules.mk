@@ -57,6 +57,13 @@ TB_TESTS := \
   tb-miss-backinv-retire:miss_backinv_retire:1:64:8:4:1 \
   tb-miss-pool-full:miss_pool_full:1:64:8:4:1 \
   tb-miss-fwd-bound:miss_fwd_bound:2:64:8:4:1 \
+  tb-fill-beat-error:fill_beat_error:1:64:8:4:1 \
+  tb-fill-beat-error-s2:fill_beat_error:2:64:8:4:2 \
+  tb-fill-beat-error-seed3:fill_beat_error:1:64:8:4:3 \
+  tb-fill-bank-busy:fill_bank_busy:1:64:8:4:1 \
+  tb-fill-bank-busy-s2:fill_bank_busy:2:64:8:4:2 \
+  tb-fill-fwd-refused:fill_fwd_refused:1:64:8:4:1 \
+  tb-fill-fwd-refused-s2:fill_fwd_refused:2:64:8:4:2 \
   tb-dir-states:dir_states:1:64:8:4:1 \
   tb-errlog-kinds:errlog_kinds:2:64:8:4:1 \
   tb-proto-slice-id:proto_slice_id:2:64:8:4:1 \
