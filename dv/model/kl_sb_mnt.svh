@@ -578,7 +578,11 @@
       way = s.where[line] % num_ways;
     end
     index = set * num_ways + way;
-    expect_act = probe_expected(s, set, way, busy, why);
+
+    // A set/way probe waits only for the owner of the way. A request chained
+    // on the line owns no way until it re-enters, so it does not hold the
+    // probe back.
+    expect_act = probe_expected(s, set, way, busy, why, !is_set_way(op));
     note($sformatf(
          "%0d: slice %0d probe op %0d set %0d way %0d line %h decided %0d, model %0d (%s)",
          cyc,
