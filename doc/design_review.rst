@@ -273,3 +273,79 @@ Each is described with its rule in the protocol-model guide.
      - Waits check for wake-ups since P1.
      - ``tb-cex-chain-window``, ``tb-cex-evb-window``,
        ``tb-cex-noway-window``
+
+Miss-path review
+----------------
+
+The miss-path change (pools of 61, 1 and 2 trackers, fills forwarded to
+data out, early final directory writes, retirement a cycle after the last
+message, and the write-back queue to the data array) was reviewed in the
+same way, on the plan alone. Cases 24 to 26 were checked against the RTL,
+which already handles them, so only the plan's wording was wrong and has
+been fixed. Each has a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 24
+     - A fill into an invalid way has its forward refused by data out in a
+       cycle in which another tracker's line is written there. If the
+       refused line only went to the array, no DATA would reach the core
+       and the tracker would never retire.
+     - high
+     - None needed in the RTL: a refused forward always gets its own buffer
+       read toward data out once the victim is out of the way. The plan now
+       says so.
+     - ``tb-fill-fwd-refused``, ``tb-fill-fwd-refused-s2``
+   * - 25
+     - A fill's final directory write goes out early, and the second R beat
+       then returns an error. A request chained behind the fill would hit a
+       way that was never written.
+     - high
+     - None needed in the RTL: the final write of a fill waits for both R
+       beats, its victim and its snoops, and a failed fill writes the way
+       invalid. The plan now says so.
+     - ``tb-fill-beat-error``, ``-s2`` and ``-seed3``
+   * - 26
+     - A tracker retires once its array write is queued, and a chained read
+       re-enters and hits the way at P4 ahead of the queued write.
+     - high
+     - None needed in the RTL: a line counts as written only when the data
+       array sends it to the RAM. The plan now says so.
+     - ``tb-fill-bank-busy``, ``-s2`` (which cannot hold the bank busy on
+       every cycle, because hits reach a bank at most every other cycle)
+   * - 27
+     - The 4-cycle bound from an R beat to the first DATA beat also needs a
+       free data-out entry, and under saturating hits every entry is
+       reserved. It is not stated whether the data-out grant posted at beat
+       0 is held when the R beats are not back to back.
+     - medium
+     - Open. The specification gives the bound with data out free.
+     - ``tb-miss-fwd-bound`` (unloaded only)
+   * - 28
+     - For a fill with a victim whose last snoop response arrives after
+       ``COMP_ACK``, the retirement rules of the plan conflicted.
+     - low
+     - None needed in the RTL: the final write waits for the victim and its
+       snoops, and retirement needs both. The plan's fill wording covers it.
+     - ``tb-miss-fwd-victim``, ``tb-dirty-victims``
+   * - 29
+     - The two snoop-driven trackers are shared with patrol scrub, so a
+       flush can have only one line operation in flight while scrub holds
+       one.
+     - low
+     - Open. No deadlock follows from it.
+     - ``tb-mnt-flush-cycles`` (scrub off)
+   * - 30
+     - The pipeline model does not hold the early final write, retirement
+       with an array write pending, DATA before the final write or the data
+       array queue, and the message model leaves out the snoop-driven pool.
+     - medium
+     - Open. The protocol-model guide lists what each model leaves out.
+     - none
