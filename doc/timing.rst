@@ -202,15 +202,17 @@ Each row is the last run of its target. Slack is in ps.
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
 ``make synth``         3,941,553  764,360    7,714,084   +2      -25     70
-``make synth-slice``   451,586    87,866     223,345     +3      -63     63
+``make synth-slice``   456,100    89,096     224,413     +9      -142    12
 ``make synth-stash``   32,133     7,666      6,682       +34     +16     0
 =====================  =========  =========  ==========  ======  ======  ======
 
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
 the macros. ``make synth-stash`` passes. The other two fail on the groups
-listed under Open paths. The total negative slack is -1,266 ps at full
-size and -1,837 ps for the slice. ``make synth`` took 511 s of CPU time and
+listed under Open paths. The slice row was taken on the present RTL. The
+full-size row was taken before the miss-path change of the trackers and
+data out, and has not been repeated since. The total negative slack is
+-1,266 ps at full size and -394 ps for the slice. ``make synth`` took 511 s of CPU time and
 9.6 GB of memory.
 
 The top-level units keep these margins, each the worst slack of a path
@@ -275,21 +277,33 @@ Target                   Path                                    Ends  Worst
                          (``epoch_bumped``) into the data-up
                          and snoop masks of the tracker entries
                          (``udat_mask``, ``snp_mask``)
-``make synth-slice``     P4 class register of the lookup         63    -63 ps
-                         result (``p4_cls``) into the active
-                         flags of the tracker entries
-``make pnr-kl_trk``      The tracker unit has no routed netlist  none  none
+``make synth-slice``     Pool offer of the trackers              12    -142 ps
+                         (``trk_free_valid``) into the tracker
+                         ready and room flags of ``kl_dout``
+                         and the request register of
+                         ``kl_mnt_walk``
+``make pnr-kl_trk``      Fast-corner hold at the tracker         44    -113 ps
+                         outputs (``trk_d4_line``) after
+                         global routing
 =======================  ======================================  ====  ======
 
 The full-size path starts at the flag that ``kl_repl_epoch`` raises when an
 epoch ends and ends in the snoop and data-up masks that every tracker entry
-loads from the lookup result. All 70 endpoints lie in one slice, and the
-other seven slices meet the clock on the same logic, so the path sits at
-the edge of the cycle rather than far past it.
+loads from the lookup result. All 70 endpoints lie in one slice. Before the
+miss-path change the slice failed on the same kind of path, from the class
+of the P4 result (``p4_cls``) into the active flag of every tracker entry,
+by 63 ps on 63 endpoints.
 
-The slice path runs from the class of the P4 result into the active flag of
-every tracker entry. The full-size run was taken later, and none of its
-endpoints fails on this path.
+The slice path of the present RTL starts at the pool offer, which the
+miss-path change also sends to data out, so that a fill can be forwarded
+to a line that data out has room for. Registering the offer before data
+out, or forming the ready and room flags from registered pool counts, would
+take it off the path.
 
-Until ``kl_trk`` is laid out, ``make pnr`` fails, and the equivalence
-check of the routed tracker netlist cannot run.
+The tracker layout was run twice. The first run was stopped in clock-tree
+synthesis after 17 minutes, with hold repair past 49,000 buffers. The
+second, on 4 cores and on the RTL before the last timing and miss-path
+changes, ended global routing with fast-corner hold failing on 44 output
+ports, and was stopped in detailed routing after 34 minutes with about 250
+violations left. Until ``kl_trk`` is laid out, ``make pnr`` fails, and the
+equivalence check of the routed tracker netlist cannot run.

@@ -533,18 +533,18 @@ Make target              Quantity                      Limit      Measured
 =======================  ============================  =========  =============
 ``tb-hit-latency-s8``    Unloaded read hit,            12 cycles  10 cycles
                          acceptance to first beat
-``tb-hit-bandwidth``     Slice data-out busy, read     90%        96.5% lowest
+``tb-hit-bandwidth``     Slice data-out busy, read     90%        97.3% lowest
                          hits from 16 cores
 ``tb-hit-isolation``     99th-percentile hit latency   20 cycles  11 cycles
                          of core 0, 15 cores
                          streaming misses
 ``tb-miss-throughput``   Misses per cycle per slice,   0.5        0.41
                          128-cycle round trip
-``tb-miss-throughput``   Miss lifetime                 none       148 cycles
-``tb-evict-throughput``  Dirty evictions per cycle     none       0.249 lowest
+``tb-miss-throughput``   Miss lifetime                 none       147.5 cycles
+``tb-evict-throughput``  Dirty evictions per cycle     none       0.329 lowest
                          per slice, every victim
                          dirty
-``tb-evict-throughput``  Memory write channel busy     none       49.8% lowest
+``tb-evict-throughput``  Memory write channel busy     none       65.8% lowest
 ``tb-stash-stream``      Stash W beats per cycle, 16   1          1.000
                          IDs
 ``tb-stash-throughput``  Stash lines per cycle,        0.5        0.500
@@ -553,15 +553,16 @@ Make target              Quantity                      Limit      Measured
                          LRU, nested-loop trace
 ``tb-loop-trace``        RTL misses against the        equal      47,045 both
                          model, same trace
-``tb-mnt-flush-cycles``  Flush of one full slice,      none       25,875 cycles
+``tb-mnt-flush-cycles``  Flush of one full slice,      none       52,751 cycles
                          2,048 lines dirty
 =======================  ============================  =========  =============
 
 The miss rate is set by the general trackers, all 61 of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64
 trackers would carry less than 0.5 misses per cycle at a 128-cycle round
-trip. The flush figure comes from a run with four snoop-driven trackers,
-not the two of the specification.
+trip. The flush keeps two line operations in flight, one for each
+snoop-driven tracker. These figures come from the CI run of the present
+RTL.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -939,4 +940,6 @@ Run                                Proved    Notes
 Eight routed units were proved with the reference's ``x`` values as
 don't-care, because a ``case`` without a default and ``kl_lib_fifo``
 reading past its 3-entry array leave ``x`` in the RTL. A ``kl_qos`` netlist
-with one AND2 cell swapped for an OR2 fails the proof, as it must.
+with one AND2 cell swapped for an OR2 fails the proof, as it must. Both
+runs were made before the last timing, miss-path and error-log changes,
+and neither has been repeated on the present RTL.
