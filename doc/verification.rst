@@ -908,14 +908,14 @@ three units. ``make gate`` runs outside CI.
 ===================  ==========================================================
 Target               Result
 ===================  ==========================================================
-``gate-netlist``     440,894 cells
-``gate-smoke``       Passes, 233 cycles
-``gate-random``      Passes, 20,337 cycles and 5,350 requests. The scoreboard
-                     checked 7,324 lookup results, 4,558 grants, 4,187 snoops
-                     and 152 memory writes with 0 errors
+``gate-netlist``     449,599 cells
+``gate-smoke``       Passes, 218 cycles
+``gate-random``      Passes, 20,321 cycles and 5,757 requests. The scoreboard
+                     checked 7,814 lookup results, 4,885 grants, 4,470 snoops
+                     and 179 memory writes with 0 errors
 ``gate-xprop-fail``  Passes. The smoke test runs with ``irq`` forced to X, and
                      the target passes only when the check fires
-``gate``             All of the above in 227 s, 130 s of it in synthesis
+``gate``             All of the above in 265 s on the present RTL
 ===================  ==========================================================
 
 Equivalence
