@@ -293,9 +293,10 @@ enters reset through a falling edge of ``rst_n`` a quarter cycle after
 time 0, so every asynchronous reset is taken before the first clock edge.
 A register behind a reset synchronizer that starts at 0 still keeps its
 random value until the first clock edge, because two-state simulation only
-models the edge of an asynchronous reset. The checkers that judge outputs
-during reset (``a_apb_reset_quiet``) and the RAM checkers therefore skip
-only the samples before the block has taken its reset.
+models the edge of an asynchronous reset. The check that judges outputs
+during reset (``a_apb_reset_quiet``) therefore skips only the samples
+before the block has taken its reset, and the RAM checkers, which have no
+reset, skip only the first clock edge of the run.
 
 Top-level tests
 ---------------
