@@ -71,7 +71,8 @@ bind kl_fab_udat kl_fv_fab_up #(
     .TAG_W        (266),
     .CREDITS      (8),
     .DELIVER_BOUND(4 * NUM_CORES),
-    .DELIVER_MIN  (2)
+    .DELIVER_MIN  (2),
+    .LINE_BEATS   (1)
 ) u_fv_fab_up (
     .clk          (clk),
     .rst_n        (rst_n),

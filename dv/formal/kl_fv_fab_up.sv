@@ -8,7 +8,8 @@ module kl_fv_fab_up #(
     parameter TAG_W         = 12,
     parameter CREDITS       = 4,
     parameter DELIVER_BOUND = 32,
-    parameter DELIVER_MIN   = 1
+    parameter DELIVER_MIN   = 1,
+    parameter LINE_BEATS    = 0
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -51,10 +52,12 @@ module kl_fv_fab_up #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !fab_valid[s] || (flit[SLICE_LSB+:3] == 3'(s) && {1'b0, core} < 5'(NUM_CORES)));
 
-    // Flag only at slice 0 a flit whose slice ID is out of range, and never deliver it
+    // Flag a flit whose slice ID is out of range, and never deliver it. Only
+    // slice 0 flags it, except beat 1 of a line (bit 0 set), which the slice
+    // of its beat 0 flags.
     a_up_bad_slice :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !fab_bad_slice[s] || (s == 0 && !fab_valid[s] &&
+        !fab_bad_slice[s] || ((s == 0 || (LINE_BEATS != 0 && flit[0])) && !fab_valid[s] &&
         {1'b0, flit[SLICE_LSB+:3]} >= 4'(NUM_SLICES) && {1'b0, core} < 5'(NUM_CORES)));
 
     // Take one flit of a core per cycle over all slices

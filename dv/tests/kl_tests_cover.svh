@@ -187,7 +187,7 @@ class kl_test_errlog_kinds extends kl_test_base;
     env.cores[core].udat_credits--;
     env.cores[core].vif.udat_valid = 1;
     env.cores[core].vif.udat_flit  = flit;
-    note($sformatf("core %0d sends DAT up beat 1 alone", core));
+    note($sformatf("core %0d sends DAT up flit %h", core, flit));
   endtask
 
   // Step in after the model has driven its idle channel for this cycle
@@ -291,7 +291,45 @@ class kl_test_proto_slice_id extends kl_test_errlog_kinds;
     clear_log();
     drive_udat(3, kl_pack_udat(beat));
     check_log(0, PERR_SLICE_ID, 3, 0);
+
+    // A line whose beat 0 names slice 1 and whose beat 1 names no slice. No
+    // tracker expects beat 0, so slice 1 logs it as a DAT up beat, and beat 1
+    // as a slice ID, instead of a second stray beat.
+    if (env.num_slices > 1) begin
+      beat.beat  = 0;
+      beat.slice = 1;
+      beat.trk   = 2;
+      clear_log();
+      drive_udat(3, kl_pack_udat(beat));
+      beat.beat  = 1;
+      beat.slice = env.num_slices;
+      drive_udat(3, kl_pack_udat(beat));
+      check_split_line(1, 3);
+    end
     check_served();
+  endtask
+
+  // Two protocol errors in the slice of beat 0, the slice ID one among them
+  task check_split_line(int slice, int core);
+    bit [31:0] value;
+    env.wait_cycles(20);
+    for (int s = 0; s < env.num_slices; s++) begin
+      read_slice_reg(s, SREG_ERR_CNT_BASE + ERR_PROTOCOL - 1, value);
+      if (value != ((s == slice) ? 2 : 0))
+        fail($sformatf("slice %0d counts %0d protocol errors after the split line", s, value));
+    end
+    read_slice_reg(slice, SREG_ERR_INFO, value);
+    note($sformatf("slice %0d error info %h after the split line", slice, value));
+    if (value[SREG_ERR_TYPE_LSB+:4] != ERR_PROTOCOL || !value[SREG_ERR_OVERFLOW_BIT] ||
+        value[SREG_ERR_SYN_LSB+PERR_KIND_LSB+:4] != PERR_SLICE_ID ||
+        value[SREG_ERR_SYN_LSB+PERR_CORE_LSB+:4] != core)
+      fail($sformatf(
+           "slice %0d error info %h, expected kind %0d of core %0d first, with overflow",
+           slice,
+           value,
+           PERR_SLICE_ID,
+           core
+           ));
   endtask
 endclass
 

@@ -126,12 +126,14 @@ module kl_fab_udat #(
         core_idx[ARB_W-1:0] = send_idx;
       end
 
-      // Pass a beat whose slice ID is out of range to slice 0 as an error only
+      // Pass a beat whose slice ID is out of range as an error only. Beat 0
+      // of such a line reaches slice 0 alone, and beat 1 is checked at the
+      // slice that took beat 0.
       wire [NUM_CORES-1:0] out_of_range;
       wire send_out_of_range = out_of_range[send_idx];
 
       for (c = 0; c < NUM_CORES; c = c + 1) begin : g_range
-        assign out_of_range[c] = (s == 0) &&
+        assign out_of_range[c] =
             ({1'b0, head_flit[c*UDAT_W+UDAT_SLICE_LSB+:MSG_SLICE_W]} >= SLICE_LIMIT);
       end
 
