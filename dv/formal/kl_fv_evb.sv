@@ -2,9 +2,10 @@
 
 module kl_fv_evb #(
     parameter NUM_SLICES = 8,
-    parameter NUM_SETS   = 2048,
-    parameter NUM_WAYS   = 16,
-    parameter NUM_CORES  = 16
+    parameter NUM_SETS = 2048,
+    parameter NUM_WAYS = 16,
+    parameter NUM_CORES = 16,
+    parameter STRAY_WRITES = 0
 ) (
     clk,
     rst_n,
@@ -84,7 +85,8 @@ module kl_fv_evb #(
     logic free;
 
     assign take = trk_evb_alloc_valid && evb_alloc_ready && evb_alloc_idx == EVB_W'(e);
-    assign write_trk = trk_evb_wr_valid && evb_trk_wr_ready && trk_evb_wr_idx == EVB_W'(e);
+    assign write_trk = trk_evb_wr_valid && evb_trk_wr_ready && trk_evb_wr_idx == EVB_W'(e) &&
+        !(STRAY_WRITES != 0 && drop[e]);
     assign write_d4 = d4_write && dat_rsp_tag_d4[DT_EVB_LSB+:EVB_W] == EVB_W'(e);
     assign write = write_trk || write_d4;
     assign push = trk_evb_commit_valid && !trk_evb_commit_drop && trk_evb_commit_idx == EVB_W'(e);
@@ -133,8 +135,8 @@ module kl_fv_evb #(
     assert property (@(posedge clk) disable iff (!rst_n) !aw || (commit[e] && !sent[e] && data[e]));
 
     // Write each reserved entry once, and drop only an entry that holds no
-    // line. A second line or a dropped one can still be parked for the RAM
-    // port when the entry is freed, and would then land in its next owner.
+    // line. With STRAY_WRITES the environment may also write an entry after
+    // dropping it, and such a line does not count as the entry's own.
     a_evb_write_once :
     assert property (@(posedge clk) disable iff (!rst_n)
         !write || (!data[e] && !(write_trk && write_d4)));

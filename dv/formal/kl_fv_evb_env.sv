@@ -10,8 +10,10 @@ module kl_fv_evb_env #(
     rst_n,
     trk_evb_wr_valid,
     trk_evb_wr_idx,
+    trk_evb_wr_data,
     dat_rsp_valid_d4,
     dat_rsp_tag_d4,
+    dat_rsp_data_d4,
     trk_evb_commit_valid,
     trk_evb_commit_idx,
     trk_evb_commit_drop,
@@ -33,8 +35,10 @@ module kl_fv_evb_env #(
   input logic rst_n;
   input logic trk_evb_wr_valid;
   input logic [EVB_W-1:0] trk_evb_wr_idx;
+  input logic [LINE_BITS-1:0] trk_evb_wr_data;
   input logic dat_rsp_valid_d4;
   input logic [DTAG_W-1:0] dat_rsp_tag_d4;
+  input logic [LINE_BITS-1:0] dat_rsp_data_d4;
   input logic trk_evb_commit_valid;
   input logic [EVB_W-1:0] trk_evb_commit_idx;
   input logic trk_evb_commit_drop;
@@ -53,12 +57,20 @@ module kl_fv_evb_env #(
   assign d4_idx   = dat_rsp_tag_d4[DT_EVB_LSB+:EVB_W];
   assign d4_write = dat_rsp_valid_d4 && dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_EVB;
 
-  // Write a reserved entry once, from the trackers or from D4, and only
-  // before it is dropped. Commit it once.
+  // Write a reserved entry once, from the trackers or from D4. A tracker
+  // may also write an entry after it dropped it, until the entry is freed.
+  // Bit 0 of the data tells the entry's own line (1) from such a stray one.
+  // Commit each entry once.
   m_write_own :
   assume property (@(posedge clk) disable iff (!rst_n)
-      !trk_evb_wr_valid ||
-      (own[trk_evb_wr_idx] && !data[trk_evb_wr_idx] && !drop[trk_evb_wr_idx]));
+      !trk_evb_wr_valid || (own[trk_evb_wr_idx] && !data[trk_evb_wr_idx]));
+
+  m_write_mark :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      !trk_evb_wr_valid || (trk_evb_wr_data[0] == !drop[trk_evb_wr_idx]));
+
+  m_d4_mark :
+  assume property (@(posedge clk) disable iff (!rst_n) !d4_write || dat_rsp_data_d4[0]);
 
   m_d4_own :
   assume property (@(posedge clk) disable iff (!rst_n)

@@ -99,10 +99,11 @@ module kl_fv_evb_top #(
   );
 
   kl_fv_evb #(
-      .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS  (NUM_SETS),
-      .NUM_WAYS  (NUM_WAYS),
-      .NUM_CORES (NUM_CORES)
+      .NUM_SLICES  (NUM_SLICES),
+      .NUM_SETS    (NUM_SETS),
+      .NUM_WAYS    (NUM_WAYS),
+      .NUM_CORES   (NUM_CORES),
+      .STRAY_WRITES(1)
   ) u_fv_evb (
       .*
   );
@@ -120,5 +121,32 @@ module kl_fv_evb_top #(
       .clk  (clk),
       .rst_n(rst_n)
   );
+
+  // Send to memory only lines that the owner of the entry wrote, which
+  // carry bit 0 set
+  a_evb_line_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(evb_w_valid && !evb_w_last) || evb_w_data[0]);
+
+  // Remember the last tracker write taken, which the skid holds while the
+  // write port is not ready
+  logic             last_stray;
+  logic [EVB_W-1:0] last_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_stray <= 1'b0;
+      last_idx   <= '0;
+    end else if (trk_evb_wr_valid && evb_trk_wr_ready) begin
+      last_stray <= drop[trk_evb_wr_idx];
+      last_idx   <= trk_evb_wr_idx;
+    end
+  end
+
+  // Show a stray line parked while its entry is reserved again
+  c_evb_stray_reused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !evb_trk_wr_ready && last_stray && trk_evb_alloc_valid && evb_alloc_ready &&
+      evb_alloc_idx == last_idx);
 
 endmodule

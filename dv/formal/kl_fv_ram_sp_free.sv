@@ -1,4 +1,4 @@
-// One-port RAM stand-in with free read data
+// One-port RAM stand-in keeping bit 0 of each word
 
 module kl_lib_ram_sp #(
     parameter DEPTH    = 64,
@@ -14,8 +14,23 @@ module kl_lib_ram_sp #(
     output wire [                            WIDTH-1:0] rdata
 );
 
-  (* anyseq *) reg [WIDTH-1:0] free_data;
+  (* anyseq *)reg [WIDTH-1:0] free_data;
+  reg [DEPTH-1:0] mark_q;
+  reg             rd_mark_q;
 
-  assign rdata = free_data;
+  // Store bit 0 of every write and return it a cycle after a read, with the
+  // other bits free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q    <= {DEPTH{1'b0}};
+      rd_mark_q <= 1'b0;
+    end else if (en && we) begin
+      mark_q[addr] <= wdata[0];
+    end else if (en) begin
+      rd_mark_q <= mark_q[addr];
+    end
+  end
+
+  assign rdata = {free_data[WIDTH-1:1], rd_mark_q};
 
 endmodule

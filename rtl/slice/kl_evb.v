@@ -123,6 +123,7 @@ module kl_evb #(
   reg     [   EVB_NUM-1:0] busy_q;
   reg     [   EVB_NUM-1:0] written_q;
   reg     [   EVB_NUM-1:0] free_pend_q;
+  reg     [   EVB_NUM-1:0] dropped_q;
   reg     [    LINE_W-1:0] line_q              [0:EVB_NUM-1];
   reg     [LINE_BYTES-1:0] strb_q              [0:EVB_NUM-1];
 
@@ -131,6 +132,7 @@ module kl_evb #(
   reg     [     EVB_W-1:0] skid_idx_q;
   reg     [ LINE_BITS-1:0] skid_data_q;
   reg     [LINE_BYTES-1:0] skid_strb_q;
+  reg                      skid_own_q;
 
   // Address and data toward memory
   reg                      aw_valid_q;
@@ -164,6 +166,9 @@ module kl_evb #(
   wire                     issue;
   reg                      trk_write;
   reg                      trk_write_from_skid;
+  reg                      trk_land;
+  wire                     take_own;
+  wire                     skid_lost;
   wire    [   EVB_NUM-1:0] busy_next;
   wire    [   EVB_NUM-1:0] alloc_onehot;
   wire    [   EVB_NUM-1:0] free_onehot;
@@ -192,6 +197,7 @@ module kl_evb #(
   wire                     unused_d4_tag;
   wire    [   EVB_NUM-1:0] written_set;
   wire    [   EVB_NUM-1:0] free_set;
+  wire    [   EVB_NUM-1:0] drop_set;
   wire    [   EVB_NUM-1:0] free_pend_next;
   wire                     free_found_next;
   wire    [     EVB_W-1:0] free_idx_next;
@@ -215,6 +221,15 @@ module kl_evb #(
 
   assign evb_trk_wr_ready = !skid_valid_q;
   assign trk_take = trk_evb_wr_valid && !skid_valid_q;
+
+  // Let a tracker line land only in an entry that is still reserved, not
+  // dropped and not being freed. A line parked in the skid loses its entry
+  // when the entry is dropped or freed before the line reaches the RAM,
+  // because the entry can then be reserved again by another tracker.
+  assign take_own = busy_q[trk_evb_wr_idx] && !dropped_q[trk_evb_wr_idx] &&
+      !free_onehot[trk_evb_wr_idx];
+  assign skid_lost = free_onehot[skid_idx_q] ||
+      (trk_evb_commit_valid && trk_evb_commit_drop && (trk_evb_commit_idx == skid_idx_q));
 
   // Keep committed entries in order
   assign cq_push = trk_evb_commit_valid && !trk_evb_commit_drop;
@@ -246,6 +261,7 @@ module kl_evb #(
   always @(*) begin
     trk_write = 1'b0;
     trk_write_from_skid = 1'b0;
+    trk_land = 1'b0;
     ram_en = 1'b0;
     ram_we = 1'b0;
     ram_addr = cq_head;
@@ -259,14 +275,16 @@ module kl_evb #(
     end else if (skid_valid_q) begin
       trk_write = 1'b1;
       trk_write_from_skid = 1'b1;
-      ram_en = 1'b1;
-      ram_we = 1'b1;
+      trk_land = skid_own_q && !skid_lost;
+      ram_en = trk_land;
+      ram_we = trk_land;
       ram_addr = skid_idx_q;
       ram_wdata = skid_data_q;
     end else if (trk_take) begin
       trk_write = 1'b1;
-      ram_en = 1'b1;
-      ram_we = 1'b1;
+      trk_land = take_own;
+      ram_en = trk_land;
+      ram_we = trk_land;
       ram_addr = trk_evb_wr_idx;
       ram_wdata = trk_evb_wr_data;
     end
@@ -301,6 +319,17 @@ module kl_evb #(
       skid_idx_q  <= trk_evb_wr_idx;
       skid_data_q <= trk_evb_wr_data;
       skid_strb_q <= trk_evb_wr_strb;
+    end
+  end
+
+  // Keep the ownership of the parked line up to date
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_own_q <= 1'b0;
+    end else if (trk_take && !trk_write) begin
+      skid_own_q <= take_own;
+    end else if (skid_valid_q && skid_lost) begin
+      skid_own_q <= 1'b0;
     end
   end
 
@@ -349,20 +378,23 @@ module kl_evb #(
 
   // Track each entry from reservation to its free pulse
   assign written_set = (d4_write ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << d4_idx) : {EVB_NUM{1'b0}}) |
-      (trk_write ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << ram_addr) : {EVB_NUM{1'b0}});
+      (trk_land ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << ram_addr) : {EVB_NUM{1'b0}});
+  assign drop_set = (trk_evb_commit_valid && trk_evb_commit_drop) ?
+      ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << trk_evb_commit_idx) : {EVB_NUM{1'b0}};
   assign free_set = (axim_b_valid ? ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << axim_b_id) :
-      {EVB_NUM{1'b0}}) | ((trk_evb_commit_valid && trk_evb_commit_drop) ?
-      ({{(EVB_NUM - 1) {1'b0}}, 1'b1} << trk_evb_commit_idx) : {EVB_NUM{1'b0}});
+      {EVB_NUM{1'b0}}) | drop_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= {EVB_NUM{1'b0}};
       written_q <= {EVB_NUM{1'b0}};
       free_pend_q <= {EVB_NUM{1'b0}};
+      dropped_q <= {EVB_NUM{1'b0}};
     end else begin
       busy_q <= busy_next;
       written_q <= (written_q | written_set) & ~alloc_onehot;
       free_pend_q <= free_pend_next;
+      dropped_q <= (dropped_q | drop_set) & ~alloc_onehot;
     end
   end
 
@@ -373,7 +405,7 @@ module kl_evb #(
       if (alloc_onehot[i]) begin
         line_q[i] <= trk_evb_alloc_line;
         strb_q[i] <= {LINE_BYTES{1'b1}};
-      end else if (trk_write && (ram_addr == i[EVB_W-1:0])) begin
+      end else if (trk_land && (ram_addr == i[EVB_W-1:0])) begin
         strb_q[i] <= trk_write_from_skid ? skid_strb_q : trk_evb_wr_strb;
       end
     end
