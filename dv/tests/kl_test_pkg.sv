@@ -339,6 +339,10 @@ package kl_test_pkg;
         kl_test_mnt_flush_cycles t = new();
         test = t;
       end
+      "mnt_flush_scrub": begin
+        kl_test_mnt_flush_scrub t = new();
+        test = t;
+      end
       "mnt_smoke": begin
         kl_test_mnt_smoke t = new();
         test = t;

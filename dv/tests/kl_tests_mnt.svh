@@ -1180,6 +1180,86 @@ class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
   endtask
 endclass
 
+// A whole-slice flush while patrol scrub runs at its shortest interval.
+// Scrub takes no snoop-driven tracker while the flush runs, so the flush
+// keeps two line operations in flight, and scrub goes on once it is done.
+class kl_test_mnt_flush_scrub extends kl_test_mnt_flush_cycles;
+  // A scrub lookup offered before the slice sees the start can still be
+  // admitted in the first cycles after the start write, and done follows
+  // the slice's finish by up to 4 cycles
+  localparam int START_SLACK = 4;
+  localparam int DONE_SLACK = 4;
+
+  virtual task run(kl_env env);
+    longint off_cycles;
+    longint on_cycles;
+    longint start;
+    longint done;
+    int off_peak;
+    int on_peak;
+    int during;
+    int warm;
+    int after;
+    start_env(env);
+
+    note("flush of the filled slice with scrub off");
+    fill_slice(0);
+    flush(kl_mnt_seq::SCOPE_ALL, 0, 0, off_cycles, off_peak);
+
+    note("flush of the filled slice with scrub on");
+    fill_slice(0);
+    seq.scrub(1, 0);
+    warm = scrub_trackers(0, env.cyc);
+    while (scrub_trackers(0, env.cyc) < warm + 4 && !env.hung) env.wait_cycles(1);
+    flush(kl_mnt_seq::SCOPE_ALL, 0, 0, on_cycles, on_peak);
+    start = seq.start_cyc;
+    done = seq.done_cyc;
+
+    // Scrub goes on after the flush, over the lines filled again
+    fill_slice(1);
+    after = scrub_trackers(done, env.cyc);
+    seq.scrub(0);
+
+    during = scrub_trackers(start + START_SLACK, done - DONE_SLACK);
+    note($sformatf(
+         "flush of %0d lines: %0d cycles with scrub off (peak %0d), %0d with scrub on (peak %0d), %0d scrub trackers during it, %0d after",
+         env.num_sets * env.num_ways,
+         off_cycles,
+         off_peak,
+         on_cycles,
+         on_peak,
+         during,
+         after
+         ));
+    if (scrub_trackers(0, start) == 0) fail("scrub took no tracker before the flush");
+    if (during != 0)
+      foreach (env.sb.scrub_trk_cyc[0][i])
+      if (env.sb.scrub_trk_cyc[0][i] > start + START_SLACK &&
+          env.sb.scrub_trk_cyc[0][i] <= done - DONE_SLACK)
+        fail($sformatf(
+             "scrub took a tracker at cycle %0d, %0d cycles into the flush",
+             env.sb.scrub_trk_cyc[0][i],
+             env.sb.scrub_trk_cyc[0][i] - start
+             ));
+    if (on_peak < 2) fail("the flush had fewer than two line operations in flight with scrub on");
+    if (after == 0) fail("scrub took no tracker after the flush");
+  endtask
+
+  task start_env(kl_env env);
+    kl_test_mnt_base::run(env);
+  endtask
+
+  // Scrub trackers of slice 0 admitted after the first cycle and up to the last
+  function int scrub_trackers(longint first, longint last);
+    int count;
+    count = 0;
+    if (!env.sb.scrub_trk_cyc.exists(0)) return 0;
+    foreach (env.sb.scrub_trk_cyc[0][i])
+    if (env.sb.scrub_trk_cyc[0][i] > first && env.sb.scrub_trk_cyc[0][i] <= last) count++;
+    return count;
+  endfunction
+endclass
+
 // Done of a clean must not wait for dirty victims evicted after its last
 // line operation retired
 class kl_test_mnt_late_victim extends kl_test_mnt_base;

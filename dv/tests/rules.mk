@@ -175,7 +175,8 @@ MNT_TESTS := \
   tb-scrub-owned:scrub_owned:1:64:8:4:1 \
   tb-scrub-tag:scrub_tag:1:64:8:4:1 \
   tb-tag-lookup:tag_lookup:1:64:8:4:1 \
-  tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
+  tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1 \
+  tb-mnt-flush-scrub:mnt_flush_scrub:1:64:8:4:1
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
 

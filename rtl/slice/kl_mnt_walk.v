@@ -35,6 +35,7 @@ module kl_mnt_walk #(
     mnt_range_valid,
     mnt_range_first,
     mnt_range_last,
+    walk_busy,
     slice_mnt_done
 );
 
@@ -109,6 +110,7 @@ module kl_mnt_walk #(
   output wire [LINE_W-1:0] mnt_range_first;
   output wire [LINE_W-1:0] mnt_range_last;
   output reg slice_mnt_done;
+  output wire walk_busy;
 
   // Place a slice's line of an aligned group, as the slice hash folds it
   function [LINE_W-1:0] group_line;
@@ -175,6 +177,8 @@ module kl_mnt_walk #(
       end
     endcase
   end
+
+  assign walk_busy = phase_q != PH_IDLE;
 
   wire by_line = mode_q == MODE_LINES;
   wire cursor_skip = by_line & group_skip_q;

@@ -18,6 +18,7 @@ module kl_scrub #(
     scrub_req_ready,
     snp_free,
     trk_scrub_active,
+    walk_busy,
     pipe_mnt_valid_p4,
     pipe_mnt_retry_p4,
     pipe_mnt_src_p4
@@ -50,6 +51,7 @@ module kl_scrub #(
   input wire scrub_req_ready;
   input wire snp_free;
   input wire trk_scrub_active;
+  input wire walk_busy;
 
   // Probe results
   input wire pipe_mnt_valid_p4;
@@ -64,9 +66,10 @@ module kl_scrub #(
   wire result_here = pipe_mnt_valid_p4 & (pipe_mnt_src_p4 == SRC_SCRUB);
   wire interval_over = wait_q >= cfg_scrub_interval;
 
-  // Keep one scrub tracker at a time, so one correction is in flight
+  // Keep one scrub tracker at a time, so one correction is in flight. Take
+  // none while maintenance runs, which then keeps both snoop-driven trackers.
   assign scrub_req_valid = (state_q == ST_PROBE) |
-      ((state_q == ST_RETRY) & snp_free & ~trk_scrub_active);
+      ((state_q == ST_RETRY) & snp_free & ~trk_scrub_active & ~walk_busy);
   assign scrub_req_op = OP_SCRUB;
   assign scrub_req_line = {{(LINE_W - SET_W) {1'b0}}, set_q} << SLICE_BITS;
   assign scrub_req_way = way_q;

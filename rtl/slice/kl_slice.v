@@ -483,6 +483,7 @@ module kl_slice #(
   wire [LINE_W-1:0] trk_d4_line;
   wire trk_mnt_active;
   wire trk_scrub_active;
+  wire walk_busy;
 
   // Snoop engine
   wire snp_job_ready;
@@ -611,6 +612,7 @@ module kl_slice #(
       .mnt_range_valid(mnt_range_valid),
       .mnt_range_first(mnt_range_first),
       .mnt_range_last(mnt_range_last),
+      .walk_busy(walk_busy),
       .slice_mnt_done(slice_mnt_done)
   );
 
@@ -632,6 +634,7 @@ module kl_slice #(
       .scrub_req_ready(arb_scrub_ready),
       .snp_free(trk_free_valid[POOL_SNP]),
       .trk_scrub_active(trk_scrub_active),
+      .walk_busy(walk_busy),
       .pipe_mnt_valid_p4(pipe_mnt_valid_p4),
       .pipe_mnt_retry_p4(pipe_mnt_retry_p4),
       .pipe_mnt_src_p4(pipe_mnt_src_p4)
