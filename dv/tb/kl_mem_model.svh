@@ -34,6 +34,9 @@ class kl_mem_cfg;
 
   // Lines whose write responses are held back while others pass
   bit hold_b_line[longint];
+
+  // Idle cycles between the two R beats of every burst
+  int r_beat_gap = 0;
 endclass
 
 class kl_axi_burst;
@@ -289,6 +292,8 @@ class kl_mem_model;
     if (out_awready && vif.awvalid === 1'b1) next_wait(AXI_AW);
     if (out_wready && vif.wvalid === 1'b1) next_wait(AXI_W);
     if (r_taken) next_wait(AXI_R);
+    if (r_taken && rd_q.size() != 0 && rd_q[0].beat != 0 && cfg.r_beat_gap > wait_left[AXI_R])
+      wait_left[AXI_R] = cfg.r_beat_gap;
     if (b_taken) next_wait(AXI_B);
     out_arready = wait_left[AXI_AR] == 0;
     out_awready = wait_left[AXI_AW] == 0;

@@ -167,6 +167,14 @@ package kl_test_pkg;
         kl_test_miss_fwd_bound t = new();
         test = t;
       end
+      "miss_fwd_gap": begin
+        kl_test_miss_fwd_gap t = new();
+        test = t;
+      end
+      "miss_fwd_saturated": begin
+        kl_test_miss_fwd_saturated t = new();
+        test = t;
+      end
       "loop_trace": begin
         kl_test_loop_trace t = new();
         test = t;

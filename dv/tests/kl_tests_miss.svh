@@ -7,6 +7,7 @@ localparam int MISS_COMP_ACK = 2;
 localparam int MISS_ADMIT = 3;
 localparam int MISS_RETIRE = 4;
 localparam int MISS_BRESP = 5;
+localparam int MISS_R_LAST = 6;
 
 class kl_miss_event;
   longint cyc;
@@ -63,8 +64,10 @@ class kl_miss_log;
       // First R beat of each burst
       if (mem.rvalid === 1'b1 && mem.rready === 1'b1) begin
         if (!r_open.exists(s * 64 + mem.rid)) void'(add(cyc, MISS_R_FIRST, s, -1, mem.rid));
-        if (mem.rlast === 1'b1) r_open.delete(s * 64 + mem.rid);
-        else r_open[s*64+mem.rid] = 1;
+        if (mem.rlast === 1'b1) begin
+          r_open.delete(s * 64 + mem.rid);
+          void'(add(cyc, MISS_R_LAST, s, -1, mem.rid));
+        end else r_open[s*64+mem.rid] = 1;
       end
       if (mem.bvalid === 1'b1 && mem.bready === 1'b1) void'(add(cyc, MISS_BRESP, s, -1, mem.bid));
       if (probe.adm_valid === 1'b1 && probe.adm_reent !== 1'b1) begin
@@ -543,5 +546,192 @@ class kl_test_miss_fwd_bound extends kl_test_miss_base;
     end
     note($sformatf(
          "fill forwarding over %0d misses: worst %0d cycles, bound %0d", measured, worst, BOUND));
+  endtask
+endclass
+
+// Fills whose two R beats come several cycles apart. The data-out request
+// posted with the first beat then finds no line, and the first DATA beat
+// must still reach the core within 4 cycles of the second R beat.
+class kl_test_miss_fwd_gap extends kl_test_miss_base;
+  localparam int BOUND = 4;
+  localparam int GAP = 6;
+
+  virtual task run(kl_env env);
+    longint lines[$];
+    longint mark;
+    int worst;
+    int measured;
+    super.run(env);
+    foreach (env.mems[s]) begin
+      env.mems[s].cfg.rd_latency = 30;
+      env.mems[s].cfg.r_beat_gap = GAP;
+    end
+    spread_lines(8 * env.num_slices, 16, 'hB40, lines);
+    worst = 0;
+    measured = 0;
+    foreach (lines[i]) begin
+      kl_miss_event admit;
+      kl_miss_event first;
+      kl_miss_event last;
+      kl_miss_event data;
+      int core;
+      core = i % env.num_cores;
+      mark = env.cyc;
+      request(core, (i % 2 == 0) ? REQ_RD_SHARED : REQ_RD_UNIQUE, lines[i], -1, 2000);
+      admit = miss_log.admit_of(core, lines[i], mark);
+      if (admit == null) begin
+        fail($sformatf("lookup of line %h not seen", lines[i]));
+        continue;
+      end
+      first = miss_log.next_of(MISS_R_FIRST, admit.slice, admit.trk, admit.cyc);
+      last  = miss_log.next_of(MISS_R_LAST, admit.slice, admit.trk, admit.cyc);
+      data  = miss_log.next_of(MISS_DATA_FIRST, admit.slice, admit.trk, admit.cyc);
+      if (first == null || last == null || data == null) begin
+        fail($sformatf("fill of line %h not seen at the ports", lines[i]));
+        continue;
+      end
+      measured++;
+      note($sformatf(
+           "line %h slice %0d tracker %0d: R beats at %0d and %0d, first DATA beat at %0d (%0d)",
+           lines[i],
+           admit.slice,
+           admit.trk,
+           first.cyc,
+           last.cyc,
+           data.cyc,
+           data.cyc - last.cyc
+           ));
+      if (last.cyc - first.cyc <= GAP)
+        fail($sformatf("R beats of line %h only %0d cycles apart", lines[i], last.cyc - first.cyc));
+      if (data.cyc <= last.cyc || data.cyc - last.cyc > BOUND)
+        fail($sformatf(
+             "first DATA beat of line %h %0d cycles after its second R beat, bound %0d",
+             lines[i],
+             data.cyc - last.cyc,
+             BOUND
+             ));
+      if (data.cyc - last.cyc > worst) worst = data.cyc - last.cyc;
+      env.cores[core].drop(lines[i]);
+    end
+    if (measured != lines.size())
+      fail($sformatf("%0d of %0d fills measured", measured, lines.size()));
+    note($sformatf(
+         "fills with R beats %0d cycles apart over %0d misses: worst %0d cycles, bound %0d",
+         GAP + 1,
+         measured,
+         worst,
+         BOUND
+         ));
+  endtask
+endclass
+
+// Misses of one core while the other cores saturate data out with read
+// hits. Data out then often has no free entry, the fill waits in the
+// tracker buffer, and data out holds off new hits until it takes the line.
+class kl_test_miss_fwd_saturated extends kl_test_perf_base;
+  localparam int MISSES = 24;
+  localparam int BUSY_PCT = 90;
+
+  virtual task run(kl_env env);
+    kl_miss_log miss_log;
+    longint lines[$];
+    longint mark;
+    longint window_start;
+    int bound;
+    int worst;
+    int measured;
+    int refused;
+    real lowest;
+    this.env = env;
+    foreach (env.cores[c]) env.cores[c].cfg.credits_ddat = 15;
+    start();
+    miss_log = new(env);
+    fork
+      miss_log.run();
+    join_none
+    foreach (env.mems[s]) env.mems[s].cfg.rd_latency = 30;
+
+    // Data-out term of the retirement bound, with the core model's credit delay
+    bound = 2 * TRK_NUM + 2 * env.num_slices + env.cores[0].credit_seq.delay_max + 1;
+
+    note("warming a private pool for every core but core 0");
+    for (int c = 1; c < env.num_cores; c++) begin
+      hit_reader(c, 16);
+      warm(c);
+    end
+    settle(1, env.num_cores - 1);
+
+    note("cores 1 and up stream read hits");
+    for (int c = 1; c < env.num_cores; c++) env.cores[c].cfg.random_on = 1;
+    env.wait_cycles(500);
+    env.stats.start_window(env.cyc);
+    window_start = env.cyc;
+
+    note($sformatf("core 0 sends %0d misses, one at a time", MISSES));
+    spread_lines(MISSES, 8, 'hC40, lines);
+    worst = 0;
+    measured = 0;
+    refused = 0;
+    foreach (lines[i]) begin
+      kl_miss_event admit;
+      kl_miss_event last;
+      kl_miss_event data;
+      mark = env.cyc;
+      request(0, REQ_RD_SHARED, lines[i], -1, 4000);
+      admit = miss_log.admit_of(0, lines[i], mark);
+      if (admit == null) begin
+        fail($sformatf("lookup of line %h not seen", lines[i]));
+        continue;
+      end
+      last = miss_log.next_of(MISS_R_LAST, admit.slice, admit.trk, admit.cyc);
+      data = miss_log.next_of(MISS_DATA_FIRST, admit.slice, admit.trk, admit.cyc);
+      if (last == null || data == null) begin
+        fail($sformatf("fill of line %h not seen at the ports", lines[i]));
+        continue;
+      end
+      measured++;
+      if (data.cyc - last.cyc > 4) refused++;
+      if (data.cyc - last.cyc > worst) worst = data.cyc - last.cyc;
+      note($sformatf(
+           "line %h slice %0d tracker %0d: last R beat at %0d, first DATA beat at %0d (%0d)",
+           lines[i],
+           admit.slice,
+           admit.trk,
+           last.cyc,
+           data.cyc,
+           data.cyc - last.cyc
+           ));
+      if (data.cyc - last.cyc > bound)
+        fail($sformatf(
+             "first DATA beat of line %h %0d cycles after its last R beat, bound %0d",
+             lines[i],
+             data.cyc - last.cyc,
+             bound
+             ));
+      env.cores[0].drop(lines[i]);
+    end
+    env.stats.stop_window(env.cyc);
+    env.random_traffic(0);
+
+    // The case only arises with data out saturated
+    lowest = 100.0;
+    for (int s = 0; s < env.num_slices; s++) begin
+      real busy;
+      busy = env.stats.busy_pct(s);
+      note($sformatf(
+           "slice %0d data-out busy %0.1f%% over %0d cycles", s, busy, env.cyc - window_start));
+      if (busy < lowest) lowest = busy;
+    end
+    if (lowest < BUSY_PCT)
+      fail($sformatf("data out only %0.1f%% busy, so the misses did not meet saturation", lowest));
+    if (measured != MISSES) fail($sformatf("%0d of %0d fills measured", measured, MISSES));
+    if (refused == 0) fail("every fill was forwarded at once, so none waited for data out");
+    note($sformatf(
+         "fills under saturating hits over %0d misses: %0d waited for data out, worst %0d cycles, bound %0d",
+         measured,
+         refused,
+         worst,
+         bound
+         ));
   endtask
 endclass

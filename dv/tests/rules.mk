@@ -57,6 +57,8 @@ TB_TESTS := \
   tb-miss-backinv-retire:miss_backinv_retire:1:64:8:4:1 \
   tb-miss-pool-full:miss_pool_full:1:64:8:4:1 \
   tb-miss-fwd-bound:miss_fwd_bound:2:64:8:4:1 \
+  tb-miss-fwd-gap:miss_fwd_gap:2:64:8:4:1 \
+  tb-miss-fwd-saturated:miss_fwd_saturated:2:128:16:16:1 \
   tb-fill-beat-error:fill_beat_error:1:64:8:4:1 \
   tb-fill-beat-error-s2:fill_beat_error:2:64:8:4:2 \
   tb-fill-beat-error-seed3:fill_beat_error:1:64:8:4:3 \
