@@ -326,8 +326,16 @@ been fixed. Each has a directed test.
        reserved. It is not stated whether the data-out grant posted at beat
        0 is held when the R beats are not back to back.
      - medium
-     - Open. The specification gives the bound with data out free.
-     - ``tb-miss-fwd-bound`` (unloaded only)
+     - None needed in the RTL. A refused fill waits in its tracker buffer,
+       and data out then holds off new reads until it has taken the line,
+       so hits cannot starve it. The request posted with beat 0 is dropped
+       when beat 1 is late and posted again with beat 1, so nothing is
+       lost. The specification now states both cases and the bound under
+       saturation (``T_out`` from the second R beat).
+     - ``tb-miss-fwd-bound`` (unloaded), ``tb-miss-fwd-gap`` (R beats 7
+       cycles apart, within 4 cycles of beat 1) and
+       ``tb-miss-fwd-saturated`` (24 misses while 15 cores keep both
+       slices' data out fully busy, each within ``T_out``)
    * - 28
      - For a fill with a victim whose last snoop response arrives after
        ``COMP_ACK``, the retirement rules of the plan conflicted.
@@ -340,8 +348,11 @@ been fixed. Each has a directed test.
        flush can have only one line operation in flight while scrub holds
        one.
      - low
-     - Open. No deadlock follows from it.
-     - ``tb-mnt-flush-cycles`` (scrub off)
+     - Scrub takes no snoop-driven tracker while a maintenance operation
+       runs in its slice, and resumes once the slice has finished it.
+     - ``tb-mnt-flush-scrub`` (a whole-slice flush with scrub at interval
+       0, which failed before the change), ``tb-mnt-flush-cycles`` (scrub
+       off)
    * - 30
      - The pipeline model does not hold the early final write, retirement
        with an array write pending, DATA before the final write or the data
@@ -349,3 +360,40 @@ been fixed. Each has a directed test.
      - medium
      - Open. The protocol-model guide lists what each model leaves out.
      - none
+
+Later findings
+--------------
+
+These cases were found after the reviews, by a proof with a looser
+environment and by a reading of the fabric.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 31
+     - A tracker line waits in the eviction buffer's write skid while its
+       entry is dropped, freed and reserved by another tracker. The line
+       then lands in the new owner's entry and can go to memory as that
+       owner's data.
+     - high
+     - The buffer writes a tracker line only into an entry that is still
+       reserved, not dropped and not being freed, also when the line comes
+       from the skid. The trackers never send such a line, so the normal
+       path is unchanged.
+     - ``formal-evb-bmc`` with an environment that may write an entry
+       after dropping it (fails on the earlier buffer at step 9) and
+       ``formal-evb-reach``, which reaches a parked stray line whose entry
+       is reserved again
+   * - 32
+     - A DAT up line whose beat 0 names a slice of the build and whose
+       beat 1 names none sends beat 1 to the slice of beat 0, unlogged.
+     - low
+     - The fabric checks the slice ID of beat 1 too, and the slice of the
+       line logs it as a slice ID error.
+     - ``tb-proto-slice-id``

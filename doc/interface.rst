@@ -915,7 +915,10 @@ returns its credit in these cases:
 * an RSP up or DAT up flit whose slice ID is not below ``NUM_SLICES``
 
 The slice named by the flit logs it. A REQ up flit with a reserved opcode
-and a flit with an out-of-range slice ID are logged by slice 0. Nothing else
+and a flit with an out-of-range slice ID are logged by slice 0, except beat
+1 of a DAT up line whose beat 0 named a slice of the build. That beat goes
+no further than the slice of beat 0, which logs it as a slice ID error, and
+a tracker that expected the line still waits for a whole line. Nothing else
 changes, and no tracker state is touched.
 
 Registers
@@ -1947,6 +1950,13 @@ A step looks up its set. When the way holds a valid line that no tracker
 owns, its data is read and checked. A step whose way a tracker owns waits
 for that tracker, as a set/way maintenance operation does.
 
+The read and check of a line take a snoop-driven tracker. While a
+maintenance operation runs in the slice, from the cycle the slice starts it
+until the slice has finished it, a step that needs a tracker waits and is
+admitted only afterwards. A scrub tracker admitted before the start runs
+to its end. This leaves both snoop-driven trackers to the operation, at the
+cost of a scrub pause as long as the operation.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -2017,9 +2027,24 @@ keeps outstanding in one slice.
 A read miss delivers its first ``DATA`` beat at the core port at most 4
 cycles after the first R beat of its line at the memory master, or after
 the second R beat when the two are not in consecutive cycles, provided the
-DAT down channel toward that core is free. The data does not wait for the
-array write of the line, for the read of its victim or for the
-back-invalidation of the victim's holders.
+DAT down channel toward that core is free and the slice's data-out queue
+has room for the line. The data does not wait for the array write of the
+line, for the read of its victim or for the back-invalidation of the
+victim's holders.
+
+The slice posts its request for the DAT down channel with the first R
+beat. When the second beat does not follow in the next cycle, that request
+finds no line and is dropped, and the slice posts it again with the second
+beat. A gap between the beats therefore delays the line by the gap alone.
+
+The data-out queue holds 16 lines. Every admitted read reserves an entry
+in it, which a hit keeps until its line leaves and a miss gives back at its
+lookup. Under saturating read hits all entries can be reserved or in use. A
+fill that finds no room waits in its tracker's buffer, and from then on the
+slice admits no read until the queue has taken that line. The first
+``DATA`` beat then reaches the core at most ``T_out`` cycles (see Tracker
+retirement bound) after the second R beat, so a fill never waits for hits
+without limit.
 
 Trackers
 ========
@@ -2049,9 +2074,10 @@ free tracker.
 The write-back reserve keeps a tracker that no read can take, so a core can
 give up a dirty line while every general tracker is held, also when its
 class is at its quota. The snoop-driven reserve lets maintenance and scrub
-progress under any load of core requests. It holds
-two trackers, so a flush keeps two line operations in flight. The message
-model of the core port shows the pools free of deadlock with one
+progress under any load of core requests. It holds two trackers, so a flush
+keeps two line operations in flight. Scrub takes no tracker of this pool
+while a maintenance operation runs in its slice (see Patrol scrub). The
+message model of the core port shows the pools free of deadlock with one
 write-back tracker, and also with none.
 
 A tracker whose last owed message is a ``COMP_ACK`` retires at most 2 cycles
