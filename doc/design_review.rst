@@ -358,8 +358,13 @@ been fixed. Each has a directed test.
        with an array write pending, DATA before the final write or the data
        array queue, and the message model leaves out the snoop-driven pool.
      - medium
-     - Open. The protocol-model guide lists what each model leaves out.
-     - none
+     - The pipeline model gained a data-array run with the early final
+       write, the ``DATA`` answer and the array write in any order, and a
+       data-array queue that drains in any cycle. With retirement allowed
+       once the array write is queued, that run fails with a stale read.
+       The message model still leaves out the snoop-driven pool, as the
+       protocol-model guide says.
+     - ``make model-kl_pipeline_data`` (1,282,305 states in 70 s)
 
 Later findings
 --------------

@@ -39,10 +39,16 @@ the time limit.
    * - Slice pipeline
      - ``kl_pipeline.m``
      - 3,585,348
-     - 189 s
+     - 234 s
+   * - Slice pipeline, data-array run
+     - ``kl_pipeline.m`` with ``DATA_ARRAY`` on and both ways for every
+       request
+     - 1,282,305
+     - 70 s
 
 Run times were measured with two threads. ``make model`` makes the pool run
-from the message model by setting its pool constants. With a single tracker
+from the message model, and the data-array run from the pipeline model, by
+setting their constants. With a single tracker
 for every request, and so no write-back reserve, the message model also
 finds no deadlock (203,885 states in 25 s), so the write-back reserve of one
 tracker is set by the requirements' reserved entries rather than by a
@@ -172,6 +178,9 @@ between clock edges, in any cycle.
      - 1 entry
    * - Data
      - One value per line, 0 or 1
+   * - Data array
+     - One value per way and a write queue of 1 entry, in the data-array
+       run only
 
 The model follows these rules of the plan, cycle by cycle:
 
@@ -190,12 +199,19 @@ The model follows these rules of the plan, cycle by cycle:
 * A tracker queues its finish write before it retires. Retirement releases
   chained and waiting trackers.
 
-The model hands a read's line to the requester together with the finish
-write. The slice forwards a fill to the requester as it arrives, before the
-finish write. A version of the model with the line delivered in a rule of
-its own, before or after the finish write, explored more than five million
-states and had not finished its liveness check after ten minutes, so the
-model leaves that order out.
+The main run hands a read's line to the requester together with the finish
+write, and keeps the line data in the directory entry.
+
+The data-array run keeps line data in a data array of its own, written
+through a one-entry queue that the array drains in any cycle, because
+reads of other sets can hold its bank. Once a tracker has its line, three
+steps follow in any order: the final directory write (issued early, before
+the ``COMP_ACK`` and the array write), the ``DATA`` answer, and the queueing
+of the array write of a fill, a write-back or snooped dirty data. The
+tracker retires once all three are done and the array has written its line.
+Hits and victims read the data array at P4. To stay within the time limit
+this run gives every request both ways, so it leaves the wait for a way to
+the main run.
 
 A request is either a read, which takes the line in E, or a write-back of a
 line in M. Shared copies are left to the message model.
@@ -219,12 +235,15 @@ line in M. Shared copies are left to the message model.
        younger request passes the compare before an older miss picks its
        line as the victim
    * - Ownership, data, dirty data
-     - As in the message model
+     - As in the message model. In the data-array run a ``DATA`` answer
+       must carry the newest value, also when it leaves before the final
+       write, and dirty data counts in the array only once the array has
+       written it
    * - Progress
      - From every state, every tracker can retire (liveness)
 
 The model file has switches that remove one mechanism each. With one of
-the first four off, the model fails, which shows that its checks can fail:
+the first five off, the model fails, which shows that its checks can fail:
 
 .. list-table::
    :header-rows: 1
@@ -240,6 +259,10 @@ the first four off, the model fails, which shows that its checks can fail:
      - A tracker waiting for the eviction buffer never re-enters
    * - ``NOWAY_WAKE``
      - A tracker waiting for a way never re-enters
+   * - ``RETIRE_AFTER_WRITE``
+     - With ``DATA_ARRAY`` on, a tracker that retires once its array write
+       is queued lets a re-entered read hit the way before the array has the
+       line (requester got a stale value)
    * - ``INTERLOCK_P5``
      - No failure. A lookup that enters while the older one is in P5 reads
        the replacement state without the older update, but with two ways

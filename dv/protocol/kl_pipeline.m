@@ -15,6 +15,14 @@ const
   BUSY_FROM_P1: true;
   -- Set to false to let a lookup enter while the set is in P5
   INTERLOCK_P5: true;
+  -- Set to true to keep line data in a data array of its own, written
+  -- through a one-entry queue, with the final write, the DATA answer and
+  -- the array write of a tracker in any order
+  DATA_ARRAY: false;
+  -- Set to false to let a tracker retire once its array write is queued
+  RETIRE_AFTER_WRITE: true;
+  -- Set to false to give every request both ways
+  WAY0_MASKS: true;
 
 type
   Core: scalarset(NUM_CORES);
@@ -82,6 +90,10 @@ type
     fill: boolean;
     final: Entry;
     buf_dirty: boolean;
+    final_queued: boolean;
+    data_sent: boolean;
+    arr_pending: boolean;
+    arr_queued: boolean;
   end;
 
   CoreLine: record
@@ -106,6 +118,11 @@ var
   evb_value: Value;
   mem: array [Line] of Value;
   latest: array [Line] of Value;
+  dram: array [WayIdx] of Value;
+  dq_valid: boolean;
+  dq_way: WayIdx;
+  dq_value: Value;
+  dq_trk: Trk;
 
 procedure clear_entry(var e: Entry);
 begin
@@ -159,6 +176,10 @@ begin
   trk[t].fill := false;
   clear_entry(trk[t].final);
   trk[t].buf_dirty := false;
+  trk[t].final_queued := false;
+  trk[t].data_sent := false;
+  trk[t].arr_pending := false;
+  trk[t].arr_queued := false;
 end;
 
 function active(t: Trk): boolean;
@@ -285,6 +306,24 @@ begin
   endif;
 end;
 
+-- Line data of a way, from the data array when it has one
+function way_value(w: WayIdx; e: Entry): Value;
+begin
+  if DATA_ARRAY then
+    return dram[w];
+  endif;
+  return e.value;
+end;
+
+-- Data that a tracker holds for the line, apart from the array
+function held_value(t: Trk): Value;
+begin
+  if DATA_ARRAY then
+    return trk[t].data_value;
+  endif;
+  return trk[t].final.value;
+end;
+
 -- Decide the lookup at P4
 procedure decide(s: Stage);
 var
@@ -354,7 +393,7 @@ begin
       endif;
     else
       trk[t].final := e;
-      trk[t].data_value := e.value;
+      trk[t].data_value := way_value(hw, e);
       if e.has_holder & e.holder != trk[t].core then
         trk[t].snoop_pending := true;
         trk[t].snoop_core := e.holder;
@@ -418,7 +457,7 @@ begin
     trk[t].has_victim := true;
     trk[t].victim := e.tag;
     trk[t].victim_to_evb := e.dirty;
-    trk[t].data_value := e.value;
+    trk[t].data_value := way_value(victim, e);
     if e.has_holder then
       trk[t].snoop_pending := true;
       trk[t].snoop_core := e.holder;
@@ -461,6 +500,14 @@ begin
   return a.tag = b.tag;
 end;
 
+-- A way whose newest line has not reached the data array yet
+function array_behind(w: WayIdx): boolean;
+begin
+  return (dq_valid & dq_way = w) |
+         exists u: Trk do active(u) & trk[u].owns_way & trk[u].way = w & trk[u].arr_pending
+         endexists;
+end;
+
 -- Dirty owners of the newest value of a line
 function dirty_owners(l: Line): 0..10;
 var
@@ -470,7 +517,8 @@ begin
   n := 0;
   for w: WayIdx do
     e := current(w);
-    if e.state = ST_VALID & e.tag = l & e.dirty & e.value = latest[l] then
+    if e.state = ST_VALID & e.tag = l & e.dirty & way_value(w, e) = latest[l] &
+       !array_behind(w) then
       n := n + 1;
     endif;
   endfor;
@@ -479,10 +527,18 @@ begin
        trk[t].data_value = latest[l] then
       n := n + 1;
     endif;
-    if active(t) & trk[t].buf_dirty & trk[t].line = l & trk[t].final.value = latest[l] then
+    if active(t) & trk[t].buf_dirty & trk[t].line = l & held_value(t) = latest[l] then
       n := n + 1;
     endif;
   endfor;
+
+  -- A queued array write whose tracker has retired
+  if dq_valid & !(active(dq_trk) & trk[dq_trk].arr_queued) then
+    e := current(dq_way);
+    if e.state = ST_VALID & e.tag = l & e.dirty & dq_value = latest[l] then
+      n := n + 1;
+    endif;
+  endif;
   if evb_valid & evb_line = l & evb_value = latest[l] then
     n := n + 1;
   endif;
@@ -527,12 +583,20 @@ begin
     mem[l] := 0;
     latest[l] := 0;
   endfor;
+  for w: WayIdx do
+    dram[w] := 0;
+  endfor;
+  dq_valid := false;
+  dq_way := 0;
+  dq_value := 0;
+  dq_trk := 0;
 end;
 
 -- Cores
 ruleset c: Core; l: Line; t: Trk; m: Mask do
   rule "core requests a line"
-    cores[c][l].state = CI & !cores[c][l].outstanding & trk[t].state = T_IDLE
+    cores[c][l].state = CI & !cores[c][l].outstanding & trk[t].state = T_IDLE &
+    (WAY0_MASKS | m = MASK_ALL)
   ==>
   begin
     for u: Trk do
@@ -698,6 +762,7 @@ begin
     lru_pending := false;
     lru_pending_value := 0;
   endif;
+
 end;
 
 -- Tracker work outside the pipeline
@@ -725,6 +790,10 @@ ruleset t: Trk do
         trk[t].final.value := cores[c][l].value;
         trk[t].data_value := cores[c][l].value;
         trk[t].buf_dirty := true;
+        if DATA_ARRAY then
+          trk[t].final.value := 0;
+          trk[t].arr_pending := true;
+        endif;
       endif;
     endif;
     if cores[c][l].state = CWB then
@@ -750,6 +819,11 @@ ruleset t: Trk do
     trk[t].final.dirty := true;
     trk[t].final.value := cores[c][l].value;
     trk[t].buf_dirty := true;
+    if DATA_ARRAY then
+      trk[t].final.value := 0;
+      trk[t].data_value := cores[c][l].value;
+      trk[t].arr_pending := true;
+    endif;
     trk[t].final.has_holder := false;
     undefine trk[t].final.holder;
     clear_core_line(c, l);
@@ -766,12 +840,16 @@ ruleset t: Trk do
     trk[t].final.tag := trk[t].line;
     trk[t].final.value := mem[trk[t].line];
     trk[t].data_value := mem[trk[t].line];
+    if DATA_ARRAY then
+      trk[t].final.value := 0;
+      trk[t].arr_pending := true;
+    endif;
     trk[t].state := T_FINISH;
   end;
 
   -- Finish: the directory write, then data to the requester
   rule "tracker queues its finish write"
-    trk[t].state = T_FINISH & wq_count < WQ_DEPTH
+    !DATA_ARRAY & trk[t].state = T_FINISH & wq_count < WQ_DEPTH
   ==>
   var
     c: Core;
@@ -799,7 +877,80 @@ ruleset t: Trk do
     retire(t);
   end;
 
+  -- With the data array, the final write, the DATA answer and the array
+  -- write go in any order once the line is in the tracker
+  rule "tracker queues its final write early"
+    DATA_ARRAY & trk[t].state = T_FINISH & !trk[t].final_queued & wq_count < WQ_DEPTH
+  ==>
+  begin
+    if trk[t].op = RD then
+      trk[t].final.has_holder := true;
+      trk[t].final.holder := trk[t].core;
+    endif;
+    queue_write(trk[t].way, trk[t].final, t);
+    trk[t].final_queued := true;
+    if !trk[t].arr_pending then
+      trk[t].buf_dirty := false;
+    endif;
+  end;
+
+  rule "tracker sends DATA"
+    DATA_ARRAY & trk[t].state = T_FINISH & trk[t].op = RD & !trk[t].data_sent
+  ==>
+  var
+    c: Core;
+    l: Line;
+  begin
+    c := trk[t].core;
+    l := trk[t].line;
+    assert trk[t].data_value = latest[l] "requester got a stale value";
+    cores[c][l].state := CE;
+    cores[c][l].value := trk[t].data_value;
+    cores[c][l].outstanding := false;
+    trk[t].data_sent := true;
+  end;
+
+  rule "tracker queues its array write"
+    DATA_ARRAY & trk[t].state = T_FINISH & trk[t].arr_pending & !trk[t].arr_queued & !dq_valid
+  ==>
+  begin
+    dq_valid := true;
+    dq_way := trk[t].way;
+    dq_value := trk[t].data_value;
+    dq_trk := t;
+    trk[t].arr_queued := true;
+  end;
+
+  rule "tracker retires after its last step"
+    DATA_ARRAY & trk[t].state = T_FINISH & trk[t].final_queued &
+    (trk[t].op = WB | trk[t].data_sent) &
+    (!trk[t].arr_pending | (!RETIRE_AFTER_WRITE & trk[t].arr_queued))
+  ==>
+  begin
+    retire(t);
+  end;
+
 endruleset;
+
+-- The data array takes the queued line in any cycle, because reads of other
+-- sets can hold its bank for a while
+rule "data array writes the queued line"
+  dq_valid
+==>
+begin
+  dram[dq_way] := dq_value;
+  if trk[dq_trk].arr_queued & trk[dq_trk].way = dq_way then
+    trk[dq_trk].arr_pending := false;
+    trk[dq_trk].arr_queued := false;
+    if trk[dq_trk].final_queued then
+      trk[dq_trk].buf_dirty := false;
+    endif;
+  endif;
+  dq_valid := false;
+  dq_way := 0;
+  dq_value := 0;
+  dq_trk := 0;
+end;
 
 rule "memory acknowledges the eviction-buffer write"
   evb_valid

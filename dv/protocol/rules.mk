@@ -6,7 +6,7 @@ MODEL_CC ?= cc
 MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
-MODEL_NAMES := kl_protocol kl_protocol_pools kl_pipeline
+MODEL_NAMES := kl_protocol kl_protocol_pools kl_pipeline kl_pipeline_data
 
 MODEL_TARGETS += $(addprefix model-,$(MODEL_NAMES))
 
@@ -29,6 +29,19 @@ $(MODEL_DIR)/kl_protocol_pools: $(MODEL_DIR)/kl_protocol_pools.m
 	@echo "[model] generating the verifier for kl_protocol_pools"
 	@$(RUMUR) --quiet --threads $(MODEL_THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
 	@echo "[model] compiling kl_protocol_pools"
+	@$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $@.c -lpthread
+
+# The pipeline model with the data array, its queue and the free order of
+# the final write, the DATA answer and the array write. Every request takes
+# both ways, to stay within the time limit.
+$(MODEL_DIR)/kl_pipeline_data.m: dv/protocol/kl_pipeline.m
+	@mkdir -p $(MODEL_DIR)
+	@sed -e 's/^  DATA_ARRAY: .*/  DATA_ARRAY: true;/' -e 's/^  WAY0_MASKS: .*/  WAY0_MASKS: false;/' $< > $@
+
+$(MODEL_DIR)/kl_pipeline_data: $(MODEL_DIR)/kl_pipeline_data.m
+	@echo "[model] generating the verifier for kl_pipeline_data"
+	@$(RUMUR) --quiet --threads $(MODEL_THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
+	@echo "[model] compiling kl_pipeline_data"
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $@.c -lpthread
 
 # Run a verifier, keep its log and fail on any error or on the time limit
