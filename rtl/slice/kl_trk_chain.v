@@ -320,8 +320,19 @@ module kl_trk_chain #(
     end
   end
 
-  // A tail retiring in the compare cycle leaves nothing to chain behind
-  wire [TRK_NUM-1:0] self_bit = ONE << pipe_cmp_trk_p1;
+  // A tail retiring in the compare cycle leaves nothing to chain behind.
+  // Only a re-entry can find itself, as the tail of its own line, so only
+  // the tracker taken for re-entry a cycle ago is left out. A probe carries
+  // the pool's offer as its tracker, which can be a busy tail.
+  reg [TRK_NUM-1:0] self_bit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      self_bit <= {TRK_NUM{1'b0}};
+    end else begin
+      self_bit <= reent_take;
+    end
+  end
   wire [TRK_NUM-1:0] cmp_match = (match_req | match_vic) & active & ~retiring & ~self_bit;
   wire cmp_found;
   wire [TRK_W-1:0] cmp_idx;

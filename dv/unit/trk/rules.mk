@@ -40,9 +40,9 @@ test-trk-error-log:
 # maintenance line operations
 TRK_DIR_F := dv/unit/trk/trk_directed.f
 
-TEST_TARGETS += test-trk-stash test-trk-sw-wait test-trk-mnt
+TEST_TARGETS += test-trk-stash test-trk-sw-wait test-trk-mnt test-trk-probe-offer
 
-.PHONY: test-trk-stash test-trk-sw-wait test-trk-mnt
+.PHONY: test-trk-stash test-trk-sw-wait test-trk-mnt test-trk-probe-offer
 
 test-trk-stash:
 	$(call sim_run,trk-stash,$(TRK_DIR_F),tb_kl_trk_directed,42,+test=stash)
@@ -52,3 +52,6 @@ test-trk-sw-wait:
 
 test-trk-mnt:
 	$(call sim_run,trk-mnt,$(TRK_DIR_F),tb_kl_trk_directed,44,+test=mnt)
+
+test-trk-probe-offer:
+	$(call sim_run,trk-probe-offer,$(TRK_DIR_F),tb_kl_trk_directed,45,+test=probe_offer)

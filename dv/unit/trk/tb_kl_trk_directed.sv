@@ -1165,6 +1165,46 @@ module tb_kl_trk_directed;
     $display("[tb] set and way wait: trackers %0d, %0d, %0d and %0d", miss, sw, first, second);
   endtask
 
+  // A maintenance probe carries the snoop pool's offer as its tracker. With
+  // both snoop-driven trackers busy that offer can name a busy tracker, and
+  // the probe must still find that tracker as the tail of its line.
+  task automatic test_probe_offer();
+    int miss;
+    int offer;
+    int sw[2];
+    bit hit;
+    int pred;
+    line_t missed = make_line(22, 5);
+    tif.axim_ar_ready = 0;
+
+    // A read miss owns way 2 of set 22 and waits for memory
+    miss = tif.trk_free_idx[POOL_GEN*TRK_W+:TRK_W];
+    allocate(miss, POOL_GEN, OP_RD_SHARED, SRC_CORE, missed, 0, 1);
+    compare(miss, missed, hit, pred);
+    check(!hit, "the miss chained");
+    repeat (2) @(negedge clk);
+    cycle += 2;
+    result(miss, RES_MISS, ACT_FILL, 2);
+
+    // Both snoop-driven trackers wait for ways of other sets
+    for (int i = 0; i < 2; i++) begin
+      sw[i] = tif.trk_free_idx[POOL_SNP*TRK_W+:TRK_W];
+      allocate(sw[i], POOL_SNP, OP_SW_INV, SRC_MNT, make_line(23 + i, 0), 0, 0);
+      repeat (3) @(negedge clk);
+      cycle += 3;
+      result(sw[i], RES_NO_WAY, ACT_WAIT, 0);
+    end
+    check(!tif.trk_free_valid[POOL_SNP], "a snoop-driven tracker is still offered");
+
+    // Probe the missed line with the tracker index the empty pool offers
+    offer = tif.trk_free_idx[POOL_SNP*TRK_W+:TRK_W];
+    compare(offer, missed, hit, pred);
+    check(hit && pred == miss, $sformatf(
+          "a probe carrying tracker %0d found %0b, %0d, not the miss %0d", offer, hit, pred, miss));
+    $display("[tb] probe with the empty pool's offer %0d: miss %0d, operations %0d and %0d",
+             offer, miss, sw[0], sw[1]);
+  endtask
+
   initial begin
     string test;
     // Fall after time 0 so that asynchronous resets see an edge from any start state
@@ -1180,6 +1220,7 @@ module tb_kl_trk_directed;
       "stash":   test_stash();
       "sw_wait": test_sw_wait();
       "mnt":     test_mnt();
+      "probe_offer": test_probe_offer();
       default:   fail($sformatf("unknown test %s", test));
     endcase
     $display("[tb] %0d checks", checks);
