@@ -13,7 +13,6 @@ module kl_trk_chain #(
     own_valid,
     fresh,
     reent_ready,
-    evb_waiting,
     block_want,
     line_all,
     vic_line_all,
@@ -84,7 +83,6 @@ module kl_trk_chain #(
   input wire [TRK_NUM-1:0] own_valid;
   input wire [TRK_NUM-1:0] fresh;
   input wire [TRK_NUM-1:0] reent_ready;
-  input wire [TRK_NUM-1:0] evb_waiting;
   input wire [TRK_NUM-1:0] block_want;
   input wire [TRK_NUM*LINE_W-1:0] line_all;
   input wire [TRK_NUM*LINE_W-1:0] vic_line_all;
@@ -445,13 +443,13 @@ module kl_trk_chain #(
   // Tail flags
   wire res_fresh = |(res_bit & fresh);
   wire res_chain = pipe_res_kind_p4 == RES_CHAIN;
-  // A set and way operation has no line of its own. It joins the chain of
-  // the line its result hands it only through the victim rule at P5, which
-  // keeps the tail that the line may already have.
+  // A set and way operation has no line until its result hands it one, so
+  // it becomes a tail only then and never for the line it was admitted with
   wire [OP_W-1:0] res_op = op_all[pipe_res_trk_p4*OP_W+:OP_W];
   wire res_sw = (res_op == OP_SW_CLEAN) | (res_op == OP_SW_INV) | (res_op == OP_SW_CLEAN_INV) |
       (res_op == OP_SCRUB);
-  wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit) & ~res_sw;
+  wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit) &
+      (~res_sw | (pipe_res_kind_p4 == RES_MNT));
   wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
       {TRK_NUM{1'b0}};
   wire vic_new = pipe_res_valid_p4 & ((pipe_res_kind_p4 == RES_MISS) | (pipe_res_kind_p4 == RES_MNT)) &
@@ -475,18 +473,15 @@ module kl_trk_chain #(
 
   // A tracker about to re-enter for the victim line waits for the eviction,
   // because re-entries skip the tracker compare and would miss on the line
-  // while its data moves. So does one that waits for an eviction-buffer
-  // write of the line, because a clean operation leaves the line in its way
-  // and the buffer wakes it before the eviction is done. The hold is taken
-  // at P5 to keep the victim choice off this path. The offer made in the P5
-  // cycle cannot be taken for the victim line, because the ingress set
-  // interlock still sees the P5 lookup of the same set.
+  // while its data moves. The hold is taken at P5 to keep the victim choice
+  // off this path. The offer made in the P5 cycle cannot be taken for the
+  // victim line, because the ingress set interlock still sees the P5 lookup
+  // of the same set.
   reg [TRK_NUM-1:0] vic_ready_hit;
 
   always @* begin
     for (i = 0; i < TRK_NUM; i = i + 1) begin
-      vic_ready_hit[i] = (reent_ready[i] | evb_waiting[i]) &
-          (line_all[i*LINE_W+:LINE_W] == vic_line_p5);
+      vic_ready_hit[i] = reent_ready[i] & (line_all[i*LINE_W+:LINE_W] == vic_line_p5);
     end
   end
 
