@@ -369,9 +369,8 @@ been fixed. Each has a directed test.
 Later findings
 --------------
 
-These cases were found after the reviews, by proofs with a looser
-environment, by a reading of the fabric, and by a chain checker and stress
-tests of the tracker chains.
+These cases were found after the reviews, by a proof with a looser
+environment, by a reading of the fabric and by a stress test.
 
 .. list-table::
    :header-rows: 1
@@ -404,26 +403,6 @@ tests of the tracker chains.
        line logs it as a slice ID error.
      - ``tb-proto-slice-id``
    * - 33
-     - A set/way operation is handed a line that already has a waiting
-       chain. It became a second tail of the line, so a later request
-       chained behind it and re-entered together with the older waiting
-       request.
-     - high
-     - A set/way operation joins the chain of its line only through the
-       victim rule at P5, which keeps the tail the line already has.
-     - ``test-trk`` and ``tb-mnt-all-random``. The chain-order proof that
-       found the case is not part of this tree
-   * - 34
-     - A request waits for the eviction-buffer write of its line, which a
-       clean left valid in its way. A miss takes that way as its victim, and
-       the buffer write wakes the request before the eviction is done.
-     - high
-     - The victim rule at P5 also holds trackers that wait for the
-       eviction buffer on the victim line, behind the evicting tracker.
-     - ``tb-mnt-traffic``, which fails with the chain checker that found
-       the case bound to the earlier RTL (run on a copy of the tree, as the
-       checker is not part of this tree), and ``test-trk``
-   * - 35
      - A maintenance probe carries the snoop pool's offer as its tracker,
        which is tracker 0 when both snoop-driven trackers are busy. The
        compare left that tracker out, so a range operation skipped a line
