@@ -14,3 +14,5 @@ kl_fv_trk.sv
 kl_fv_pool.sv
 kl_fv_trk_port.sv
 kl_fv_bind.sv
+kl_fv_entry.sv
+kl_fv_entry_bind.sv
