@@ -8,6 +8,9 @@ FORMAL_PROOFS := \
   evb-bmc:evb_once.sby:bmc:420 \
   evb-reach:evb_once.sby:reach:420 \
   trk-pool:trk_pool.sby::330 \
+  trk-entry-bound:trk_entry.sby:bound:300 \
+  trk-entry-cover:trk_entry.sby:cover:150 \
+  trk-entry-safe:trk_entry.sby:safe:150 \
   trk-port-s0:trk_port.sby:s0:330 \
   trk-port-s1:trk_port.sby:s1:330 \
   dir-pipe:dir_pipe.sby:prove:150 \
