@@ -181,6 +181,7 @@ module kl_fv_entry #(
   // Request ports in one order: drsp, snp, ar, ealloc, commit, dat_rd, buf,
   // tag, rbrel, sdat, stc, retire
   localparam NUM_PORTS = 12;
+  localparam [NUM_PORTS-1:0] PORTS_ONCE = 12'b1000_1000_0111;
 
   // Waits in one order: lookup, re-entry, wake, AR, B, snoop, core data,
   // COMP_ACK, buffer, data out, array write, victim read, scrub read, core
@@ -227,6 +228,7 @@ module kl_fv_entry #(
   logic sevb_out;
   logic [RETRY_W-1:0] retries;
   logic [ACT_W-1:0] final_act;
+  logic [NUM_PORTS-1:0] granted;
 
   logic [NUM_PORTS-1:0] rq_q;
   logic [NUM_PORTS-1:0] gnt_q;
@@ -439,6 +441,7 @@ module kl_fv_entry #(
       active_q <= 1'b0;
       alloc_q <= 1'b0;
       retiring_q <= 1'b0;
+      granted <= '0;
       retired <= 1'b0;
       busy_count <= '0;
       over_limit <= 1'b0;
@@ -448,6 +451,8 @@ module kl_fv_entry #(
       active_q <= active;
       alloc_q <= alloc_en;
       retiring_q <= retiring;
+      if (alloc_en) granted <= '0;
+      else granted <= granted | gnt;
       if (alloc_en) retired <= 1'b0;
       else if (retiring) retired <= 1'b1;
       if (!active) busy_count <= '0;
@@ -568,6 +573,11 @@ module kl_fv_entry #(
     // Hold every request until its grant
     a_entry_request_held :
     assert property (@(posedge clk) disable iff (!rst_n) !(|(rq_q & ~gnt_q & ~rq)));
+
+    // Send each message of a flow once: one response, snoop job, AR and
+    // finish write per allocation
+    a_entry_message_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(|(gnt & granted & PORTS_ONCE)));
 
     // Retire with no message or answer still owed to the entry
     a_entry_retire_clean :
