@@ -207,7 +207,6 @@ module kl_fv_entry #(
   logic [NUM_PORTS-1:0] rq;
   logic [NUM_PORTS-1:0] gnt;
   logic [NUM_WAITS-1:0] open;
-  logic [NUM_WAITS*LIM_W-1:0] limit;
 
   // Outstanding work of the entry, as its neighbours see it
   logic look_pend;
@@ -388,49 +387,40 @@ module kl_fv_entry #(
   assign open[W_MRG] = mrg_out && !mrg_done_en;
   assign open[W_SEVB] = sevb_out && !sdat_evb_en;
 
-  assign limit = {
-    LIM_W'(LIM_DATA),
-    LIM_W'(LIM_DATA),
-    LIM_W'(LIM_DATA),
-    LIM_W'(LIM_DATA),
-    LIM_W'(LIM_DATA),
-    LIM_W'(LIM_DATA),
-    LIM_W'(LIM_DATA),
-    LIM_W'(LIM_DATA),
-    LIM_W'(LIM_CORE),
-    LIM_W'(LIM_CORE),
-    LIM_W'(LIM_CORE),
-    LIM_W'(LIM_MEM),
-    LIM_W'(LIM_MEM),
+
+  // Count how long each grant and each answer has been waited for, and flag
+  // a count that has reached its limit
+  localparam NUM_COUNTS = NUM_PORTS + NUM_WAITS;
+  localparam [NUM_COUNTS*LIM_W-1:0] LIMIT = {
+    {8{LIM_W'(LIM_DATA)}},
+    {3{LIM_W'(LIM_CORE)}},
+    {2{LIM_W'(LIM_MEM)}},
     LIM_W'(LIM_WAKE),
-    LIM_W'(LIM_PIPE),
-    LIM_W'(LIM_PIPE)
+    {2{LIM_W'(LIM_PIPE)}},
+    {NUM_PORTS{LIM_W'(LIM_GRANT)}}
   };
 
-  // Count how long each grant and each answer has been waited for
-  logic [NUM_PORTS*LIM_W-1:0] port_count;
-  logic [NUM_WAITS*LIM_W-1:0] wait_count;
-  logic [NUM_PORTS-1:0] port_late;
-  logic [NUM_WAITS-1:0] wait_late;
+  logic [NUM_COUNTS-1:0] waiting;
+  logic [LIM_W-1:0] count[NUM_COUNTS];
+  logic [NUM_COUNTS-1:0] late;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) port_count[p*LIM_W+:LIM_W] <= '0;
-      else if (!(rq[p] && !gnt[p])) port_count[p*LIM_W+:LIM_W] <= '0;
-      else if (port_count[p*LIM_W+:LIM_W] != '1)
-        port_count[p*LIM_W+:LIM_W] <= port_count[p*LIM_W+:LIM_W] + 1'b1;
-    end
-    assign port_late[p] = port_count[p*LIM_W+:LIM_W] >= LIM_W'(LIM_GRANT);
-  end
+  assign waiting = {open, rq & ~gnt};
 
-  for (genvar w = 0; w < NUM_WAITS; w++) begin : g_wait
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) wait_count[w*LIM_W+:LIM_W] <= '0;
-      else if (!open[w]) wait_count[w*LIM_W+:LIM_W] <= '0;
-      else if (wait_count[w*LIM_W+:LIM_W] != '1)
-        wait_count[w*LIM_W+:LIM_W] <= wait_count[w*LIM_W+:LIM_W] + 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_COUNTS; i++) count[i] <= '0;
+      late <= '0;
+    end else begin
+      for (int i = 0; i < NUM_COUNTS; i++) begin
+        if (!waiting[i]) begin
+          count[i] <= '0;
+          late[i]  <= 1'b0;
+        end else begin
+          if (count[i] != '1) count[i] <= count[i] + 1'b1;
+          late[i] <= count[i] >= LIMIT[i*LIM_W+:LIM_W] - 1'b1;
+        end
+      end
     end
-    assign wait_late[w] = wait_count[w*LIM_W+:LIM_W] >= limit[w*LIM_W+:LIM_W];
   end
 
   // Busy time and retirements of the current allocation
@@ -458,7 +448,7 @@ module kl_fv_entry #(
       if (!active) busy_count <= '0;
       else if (busy_count != '1) busy_count <= busy_count + 1'b1;
       if (alloc_en) over_limit <= 1'b0;
-      else if (|port_late || |wait_late || retries > RETRY_W'(LIM_RETRY)) over_limit <= 1'b1;
+      else if (|late || retries > RETRY_W'(LIM_RETRY)) over_limit <= 1'b1;
     end
   end
 
@@ -528,7 +518,7 @@ module kl_fv_entry #(
   assign rule[NUM_RULES-1:30] = '1;
 
   logic limits_ok;
-  assign limits_ok = !(|port_late) && !(|wait_late) && retries <= RETRY_W'(LIM_RETRY) &&
+  assign limits_ok = !(|late) && retries <= RETRY_W'(LIM_RETRY) &&
       !(retry_now && retries >= RETRY_W'(LIM_RETRY));
 
   if (FORMAL != 0) begin : g_assume
@@ -543,11 +533,10 @@ module kl_fv_entry #(
       assume property (@(posedge clk) disable iff (!rst_n) limits_ok);
     end
   end else begin : g_check
-    for (genvar r = 0; r < NUM_RULES; r++) begin : g_rule
-      a_entry_rule :
-      assert property (@(posedge clk) disable iff (!rst_n) rule[r])
-      else $error("kl_fv_entry: input rule %0d broken", r);
-    end
+    // Check the rules as one property, which keeps the simulation fast
+    a_entry_rules :
+    assert property (@(posedge clk) disable iff (!rst_n) &rule)
+    else $error("kl_fv_entry: input rules broken, %b", ~rule);
   end
 
   // Prove the safety properties apart from the bound, which keeps each proof
@@ -594,17 +583,20 @@ module kl_fv_entry #(
     else $error("kl_fv_entry: busy for %0d cycles within the limits", busy_count);
   end
 
-  // Show a retirement of every action, one after a retry, and one that takes
-  // the whole bound
-  for (genvar a = 0; a <= ACT_STASH_FILL; a++) begin : g_act
-    c_entry_retire_act :
-    cover property (@(posedge clk) disable iff (!rst_n) retiring && final_act == ACT_W'(a));
+  // Covers serve the proof only
+  if (FORMAL != 0) begin : g_cover
+    // Show a retirement of every action, one after a retry, and one that takes
+    // the whole bound
+    for (genvar a = 0; a <= ACT_STASH_FILL; a++) begin : g_act
+      c_entry_retire_act :
+      cover property (@(posedge clk) disable iff (!rst_n) retiring && final_act == ACT_W'(a));
+    end
+
+    c_entry_retire_retry :
+    cover property (@(posedge clk) disable iff (!rst_n) retiring && retries != '0);
+
+    c_entry_retire_late :
+    cover property (@(posedge clk) disable iff (!rst_n) retiring && busy_count >= BUSY_W'(BOUND - 1));
   end
-
-  c_entry_retire_retry :
-  cover property (@(posedge clk) disable iff (!rst_n) retiring && retries != '0);
-
-  c_entry_retire_late :
-  cover property (@(posedge clk) disable iff (!rst_n) retiring && busy_count >= BUSY_W'(BOUND - 1));
 
 endmodule
