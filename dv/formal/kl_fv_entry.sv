@@ -14,6 +14,10 @@ module kl_fv_entry #(
     parameter LIM_DATA = 2,
     parameter LIM_WAKE = 3,
     parameter LIM_RETRY = 1,
+    // The longest flow is a partial stash write whose memory read fails. After
+    // its lookups and retries it snoops and reads out a victim, takes a second
+    // eviction-buffer entry, sends the device bytes to memory and waits for
+    // their write response, with ten grants in a row.
     parameter BOUND      = LIM_PIPE + LIM_RETRY * (LIM_WAKE + 2 * LIM_PIPE - 1) + 10 * LIM_GRANT +
         LIM_CORE + 2 * LIM_DATA + LIM_MEM + 5
 ) (
@@ -454,7 +458,7 @@ module kl_fv_entry #(
 
   // Input rules of the entry. A proof assumes them, and a simulation checks
   // them against the neighbouring units.
-  localparam NUM_RULES = 32;
+  localparam NUM_RULES = 30;
   logic [NUM_RULES-1:0] rule;
 
   // Offer only an idle tracker, and allocate only the offer
@@ -478,44 +482,43 @@ module kl_fv_entry #(
 
   // Pair kinds and actions as the pipeline does: a miss fills, and a set and
   // way result carries a maintenance or scrub action or none
-  assign rule[27] = !(res_en && (res_kind == RES_MISS) != (res_act == ACT_FILL || res_act == ACT_STASH_FILL));
-  assign rule[28] = !(res_en && (res_kind == RES_MNT) != (res_act == ACT_MNT_CLEAN ||
+  assign rule[9] = !(res_en && (res_kind == RES_MISS) != (res_act == ACT_FILL || res_act == ACT_STASH_FILL));
+  assign rule[10] = !(res_en && (res_kind == RES_MNT) != (res_act == ACT_MNT_CLEAN ||
       res_act == ACT_MNT_INV || res_act == ACT_MNT_FLUSH || res_act == ACT_SCRUB ||
       (res_kind == RES_MNT && res_act == ACT_NONE)));
 
   // Cores answer only the snoops, data requests and lines they were sent
-  assign rule[9] = !(snp_done_en && !snp_out);
-  assign rule[10] = !(udat_event && !udat_expect);
-  assign rule[11] = !(ack_en && !ack_expect);
+  assign rule[11] = !(snp_done_en && !snp_out);
+  assign rule[12] = !(udat_event && !udat_expect);
+  assign rule[13] = !(ack_en && !ack_expect);
 
   // Route core data by the entry's own flags, as the buffer does
-  assign rule[12] = !(evb_wr_en && !udat_evb);
-  assign rule[13] = !(wq_take_en && !(udat_arr && !udat_evb));
-  assign rule[14] = !(buf_wr_en && !buf_wr_r && udat_evb);
+  assign rule[14] = !(evb_wr_en && !udat_evb);
+  assign rule[15] = !(wq_take_en && !(udat_arr && !udat_evb));
+  assign rule[16] = !(buf_wr_en && !buf_wr_r && udat_evb);
 
   // Return a memory line only for an AR, and only to the places it was
   // offered. A line with an error never goes to the array.
-  assign rule[15] = !(r_line && !ar_out);
-  assign rule[16] = !(r_line && buf_wr_fwd && !fwd_ok);
-  assign rule[17] = !(r_line && buf_wr_arr && (!arr_ok || buf_wr_err));
+  assign rule[17] = !(r_line && !ar_out);
+  assign rule[18] = !(r_line && buf_wr_fwd && !fwd_ok);
+  assign rule[19] = !(r_line && buf_wr_arr && (!arr_ok || buf_wr_err));
 
   // Release a buffer read only after data out took its line
-  assign rule[18] = !(buf_release && !buf_out);
-  assign rule[19] = !(buf_release && dout_owed && !dout_acc && !dout_seen);
-  assign rule[20] = !(dout_acc && !dout_owed);
+  assign rule[20] = !(buf_release && !buf_out);
+  assign rule[21] = !(buf_release && dout_owed && !dout_acc && !dout_seen);
+  assign rule[22] = !(dout_acc && !dout_owed);
 
   // Report only the array writes and reads the entry asked for. Reads for
   // the requester also come from the pipeline, so a core read is not checked.
-  assign rule[21] = !(wr_done_en && !arr_owed);
-  assign rule[22] = !(d4_evb_en && !vrd_out);
-  assign rule[23] = !(d4_scrub_en && !srd_out);
-  assign rule[24] = !(d4_bad_en && !d4_core_en);
-  assign rule[25] = !(mrg_done_en && !mrg_out);
-  assign rule[26] = !(sdat_evb_en && !sevb_out);
+  assign rule[23] = !(wr_done_en && !arr_owed);
+  assign rule[24] = !(d4_evb_en && !vrd_out);
+  assign rule[25] = !(d4_scrub_en && !srd_out);
+  assign rule[26] = !(d4_bad_en && !d4_core_en);
+  assign rule[27] = !(mrg_done_en && !mrg_out);
+  assign rule[28] = !(sdat_evb_en && !sevb_out);
 
   // Acknowledge a line read from the array only after the read returned
   assign rule[29] = !(ack_en && crd_out && !d4_core_en);
-  assign rule[NUM_RULES-1:30] = '1;
 
   logic limits_ok;
   assign limits_ok = !(|late) && retries <= RETRY_W'(LIM_RETRY) &&
