@@ -432,13 +432,12 @@ module kl_trk_chain #(
   // Tail flags
   wire res_fresh = |(res_bit & fresh);
   wire res_chain = pipe_res_kind_p4 == RES_CHAIN;
-  // A set and way operation has no line until its result hands it one, so
-  // it becomes a tail only then and never for the line it was admitted with
+  // A set and way operation joins the chain of its line only through the
+  // victim rule at P5, which keeps the tail of a chain that waits there
   wire [OP_W-1:0] res_op = op_all[pipe_res_trk_p4*OP_W+:OP_W];
   wire res_sw = (res_op == OP_SW_CLEAN) | (res_op == OP_SW_INV) | (res_op == OP_SW_CLEAN_INV) |
       (res_op == OP_SCRUB);
-  wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit) &
-      (~res_sw | (pipe_res_kind_p4 == RES_MNT));
+  wire res_tail = pipe_res_valid_p4 & res_fresh & (res_chain | ~res_cmp_hit) & ~res_sw;
   wire [TRK_NUM-1:0] pred_bit = (pipe_res_valid_p4 & res_chain & res_cmp_hit) ? (ONE << cmp_pred_p4) :
       {TRK_NUM{1'b0}};
   wire vic_new = pipe_res_valid_p4 & ((pipe_res_kind_p4 == RES_MISS) | (pipe_res_kind_p4 == RES_MNT)) &
