@@ -13,6 +13,7 @@ module kl_trk_chain #(
     own_valid,
     fresh,
     reent_ready,
+    evb_waiting,
     block_want,
     line_all,
     vic_line_all,
@@ -83,6 +84,7 @@ module kl_trk_chain #(
   input wire [TRK_NUM-1:0] own_valid;
   input wire [TRK_NUM-1:0] fresh;
   input wire [TRK_NUM-1:0] reent_ready;
+  input wire [TRK_NUM-1:0] evb_waiting;
   input wire [TRK_NUM-1:0] block_want;
   input wire [TRK_NUM*LINE_W-1:0] line_all;
   input wire [TRK_NUM*LINE_W-1:0] vic_line_all;
@@ -461,15 +463,18 @@ module kl_trk_chain #(
 
   // A tracker about to re-enter for the victim line waits for the eviction,
   // because re-entries skip the tracker compare and would miss on the line
-  // while its data moves. The hold is taken at P5 to keep the victim choice
-  // off this path. The offer made in the P5 cycle cannot be taken for the
-  // victim line, because the ingress set interlock still sees the P5 lookup
-  // of the same set.
+  // while its data moves. So does one that waits for an eviction-buffer
+  // write of the line, because a clean operation leaves the line in its way
+  // and the buffer wakes it before the eviction is done. The hold is taken
+  // at P5 to keep the victim choice off this path. The offer made in the P5
+  // cycle cannot be taken for the victim line, because the ingress set
+  // interlock still sees the P5 lookup of the same set.
   reg [TRK_NUM-1:0] vic_ready_hit;
 
   always @* begin
     for (i = 0; i < TRK_NUM; i = i + 1) begin
-      vic_ready_hit[i] = reent_ready[i] & (line_all[i*LINE_W+:LINE_W] == vic_line_p5);
+      vic_ready_hit[i] = (reent_ready[i] | evb_waiting[i]) &
+          (line_all[i*LINE_W+:LINE_W] == vic_line_p5);
     end
   end
 

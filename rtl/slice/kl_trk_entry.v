@@ -105,6 +105,7 @@ module kl_trk_entry #(
     fresh,
     replay,
     reent_ready,
+    evb_waiting,
     block_want,
     rq_drsp,
     drsp_op,
@@ -262,6 +263,7 @@ module kl_trk_entry #(
   output reg fresh;
   output reg replay;
   output wire reent_ready;
+  output wire evb_waiting;
   output wire block_want;
 
   // Requests
@@ -344,6 +346,7 @@ module kl_trk_entry #(
   assign active = active_q;
   assign own_valid = active & own;
   assign reent_ready = state == TS_REENT;
+  assign evb_waiting = (state == TS_WAIT) & (wait_kind == WK_EVB);
   assign block_want = (nw_count >= NW_BLOCK) & (state != TS_RUN) & (state != TS_DONE) & active;
   assign rq_retire = state == TS_DONE;
 

@@ -325,6 +325,7 @@ module kl_trk_table #(
   wire [TRK_NUM-1:0] fresh;
   wire [TRK_NUM-1:0] replay;
   wire [TRK_NUM-1:0] reent_ready;
+  wire [TRK_NUM-1:0] evb_waiting;
   wire [TRK_NUM-1:0] block_want;
   wire [TRK_NUM-1:0] ack_expect;
 
@@ -523,6 +524,7 @@ module kl_trk_table #(
           .fresh(fresh[t]),
           .replay(replay[t]),
           .reent_ready(reent_ready[t]),
+          .evb_waiting(evb_waiting[t]),
           .block_want(block_want[t]),
           .rq_drsp(rq_drsp[t]),
           .drsp_op(drsp_op_all[t*DRSP_OP_W+:DRSP_OP_W]),
@@ -600,6 +602,7 @@ module kl_trk_table #(
       .own_valid(own_valid),
       .fresh(fresh),
       .reent_ready(reent_ready),
+      .evb_waiting(evb_waiting),
       .block_want(block_want),
       .line_all(line_all),
       .vic_line_all(vic_line_all),
