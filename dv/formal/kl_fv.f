@@ -12,5 +12,7 @@ kl_fv_fin.sv
 kl_fv_evb.sv
 kl_fv_trk.sv
 kl_fv_pool.sv
+kl_fv_chain.sv
+kl_fv_wake.sv
 kl_fv_trk_port.sv
 kl_fv_bind.sv

@@ -327,3 +327,66 @@ bind kl_trk_port kl_fv_trk_port #(
     .trk  (trk),
     .grant(grant)
 );
+
+bind kl_trk_chain kl_fv_chain #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES)
+) u_fv_chain (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cfg_quota            (cfg_quota),
+    .active               (active),
+    .cls_all              (cls_all),
+    .op_all               (op_all),
+    .line_all             (line_all),
+    .retiring             (retiring),
+    .retire_valid         (retire_valid),
+    .retire_idx           (retire_idx),
+    .ing_alloc_valid      (ing_alloc_valid),
+    .ing_alloc_pool       (ing_alloc_pool),
+    .ing_alloc_cls        (ing_alloc_cls),
+    .alloc_bit            (alloc_bit),
+    .trk_free_valid       (trk_free_valid),
+    .trk_free_idx         (trk_free_idx),
+    .trk_cls_full         (trk_cls_full),
+    .pipe_cmp_valid_p1    (pipe_cmp_valid_p1),
+    .pipe_cmp_line_p1     (pipe_cmp_line_p1),
+    .pipe_cmp_trk_p1      (pipe_cmp_trk_p1),
+    .trk_cmp_hit_p2       (trk_cmp_hit_p2),
+    .trk_cmp_pred_p2      (trk_cmp_pred_p2),
+    .pipe_res_valid_p4    (pipe_res_valid_p4),
+    .pipe_res_trk_p4      (pipe_res_trk_p4),
+    .pipe_res_kind_p4     (pipe_res_kind_p4),
+    .pipe_res_vic_valid_p4(pipe_res_vic_valid_p4),
+    .pipe_res_vic_line_p4 (pipe_res_vic_line_p4),
+    .res_now              (res_now),
+    .rechain              (rechain),
+    .rechain_trk          (rechain_trk),
+    .trk_reent_valid      (trk_reent_valid),
+    .trk_reent_trk        (trk_reent_trk),
+    .ing_reent_take       (ing_reent_take)
+);
+
+// A ready tracker is passed over only by older ones, each of which can come
+// back a few times, so the bound here is far looser than the proved one
+bind kl_trk_chain kl_fv_wake #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_SETS  (NUM_SETS),
+    .NUM_WAYS  (NUM_WAYS),
+    .NUM_CORES (NUM_CORES),
+    .TAKE_BOUND(16),
+    .WAKE_BOUND(1024)
+) u_fv_wake (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .alloc_bit          (alloc_bit),
+    .retiring           (retiring),
+    .reent_ready        (reent_ready),
+    .rechain            (rechain),
+    .trk_reent_valid    (trk_reent_valid),
+    .trk_reent_trk      (trk_reent_trk),
+    .ing_reent_take     (ing_reent_take),
+    .trk_set_block_valid(trk_set_block_valid)
+);
