@@ -7,7 +7,11 @@ FORMAL_PROOFS := \
   stash-reach:stash_order.sby:reach:630 \
   evb-bmc:evb_once.sby:bmc:420 \
   evb-reach:evb_once.sby:reach:420 \
+  trk-chain-order:trk_chain.sby:order:330 \
+  trk-chain-serial:trk_chain.sby:serial:330 \
+  trk-chain-wake:trk_chain.sby:wake:330 \
   trk-pool:trk_pool.sby::330 \
+  trk-chain-pool:trk_chain.sby:pool:240 \
   trk-port-s0:trk_port.sby:s0:330 \
   trk-port-s1:trk_port.sby:s1:330 \
   dir-pipe:dir_pipe.sby:prove:150 \
