@@ -1714,11 +1714,22 @@ when that tracker retires. These rules decide where it is chained:
 * Every retirement releases the trackers chained behind it, also when the
   tracker finished at its own lookup (an ``EVICT``, or a ``WRITEBACK``
   answered with ``WB_STALE``).
+* A set/way operation has no line until its lookup hands it the line of its
+  way. It then joins that line's chain as an evicting tracker does: it heads
+  the chain when the line has none, and otherwise holds the chain's waiting
+  requests until it retires. An operation that drops the line at its lookup,
+  with no snoop and no write left, joins no chain.
 * A re-entry is not compared with trackers again, because it heads its
   chain. Its line can still have been chosen as another tracker's victim
   while it waited, with the back-invalidation in flight. Such a request is
   held and re-enters only after the evicting tracker retires, so it then
-  misses, or waits for the eviction-buffer write of its line.
+  misses, or waits for the eviction-buffer write of its line. This holds
+  also for a request that was waiting for an eviction-buffer write of the
+  line when the victim was chosen, because a clean operation leaves the line
+  in its way.
+* Requests that are ready to re-enter are offered oldest first, in the
+  order in which their trackers were allocated. A request whose set is
+  blocked by a no-candidate waiter is passed over.
 * A wait never misses its wake-up. When the predecessor retired, the
   eviction-buffer write completed or a tracker of the set retired between
   the lookup's compare and the recording of its wait, the request re-enters
@@ -2133,10 +2144,21 @@ entry and for memory to answer its write, so for it ``T_own`` grows by
 ``T_evb + L_mem``. Use that larger value for ``T_own`` wherever stash writes
 can meet memory read errors.
 
-A chained tracker waits for at most ``C - 1`` predecessors, so each tracker
-retires within:
+A request that is ready to re-enter is passed over only by older ones. When
+the ingress takes an offered re-entry at least once in every ``R`` cycles,
+and no tracker re-enters twice while the request waits, the request
+re-enters within ``TRK_NUM * R`` cycles of being ready. With the cycle from
+the predecessor's retirement to the request being ready, each wait in a
+chain lasts:
 
-``T_retire = C * T_own``
+``T_reent = TRK_NUM * R + 1``
+
+``R`` depends on the traffic at the ingress (the set interlock, the core age
+limit and the return-buffer space of reads), and no bound for it is given
+here. A chained tracker waits for at most ``C - 1`` predecessors, so each
+tracker retires within:
+
+``T_retire = C * (T_own + T_reent)``
 
 The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. A set/way
 maintenance or scrub operation that waits for the tracker owning its way
