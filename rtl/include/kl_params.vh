@@ -25,13 +25,16 @@ localparam NUM_CLASSES = 16;
 localparam CLS_W = 4;
 
 // Trackers and their pools. A proof at a small size may define KL_TRK_NUM
-// as a power of two of 8 or more, and every shipped build keeps 64.
-`ifndef KL_TRK_NUM
-`define KL_TRK_NUM 64
-`endif
+// as a power of two of 8 or more. Every shipped build leaves it undefined.
+`ifdef KL_TRK_NUM
 localparam TRK_NUM = `KL_TRK_NUM;
-localparam TRK_W = $clog2(TRK_NUM);
-localparam TRK_GEN_NUM = TRK_NUM - 3;
+localparam TRK_W = $clog2(`KL_TRK_NUM);
+localparam TRK_GEN_NUM = `KL_TRK_NUM - 3;
+`else
+localparam TRK_NUM = 64;
+localparam TRK_W = 6;
+localparam TRK_GEN_NUM = 61;
+`endif
 localparam TRK_WB_NUM = 1;
 localparam TRK_SNP_NUM = 2;
 localparam TRK_GEN_BASE = 0;
