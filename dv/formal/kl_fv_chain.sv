@@ -199,11 +199,9 @@ module kl_fv_chain #(
 
   // Join a request's line at its first result. A set and way operation has
   // no line of its own and joins only through the victim rule below.
-  logic res_here_valid;
   logic [N-1:0] res_bit;
   logic [N-1:0] join_req;
 
-  assign res_here_valid = pipe_res_valid_p4 && int'(pipe_res_trk_p4) < N;
 
   always_comb begin
     for (int t = 0; t < N; t++) begin

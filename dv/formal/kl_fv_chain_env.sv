@@ -420,7 +420,7 @@ module kl_fv_chain_env #(
     assign op_all[t*OP_W+:OP_W] = OP_RD_SHARED;
   end
 
-  // Results, wake-ups and the entry contract hold for the modelled trackers
+  // Offer re-entries of modelled trackers only
   a_env_reent_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       !ing_reent_take || int'(trk_reent_trk) < LIVE);

@@ -1,18 +1,17 @@
 // Tracker chains with abstract entries
 
 module kl_fv_order_top #(
-    parameter NUM_SLICES   = 1,
-    parameter NUM_SETS     = 64,
-    parameter NUM_WAYS     = 8,
-    parameter NUM_CORES    = 4,
-    parameter LIVE         = 3,
-    parameter CHECKS       = 3,
-    parameter PROGRESS     = 0,
-    parameter RUN_BOUND    = 4,
-    parameter TAKE_BOUND   = 8,
-    parameter WAKE_BOUND   = 64,
-    parameter RETIRE_BOUND = 0,
-    parameter SETS         = 2
+    parameter NUM_SLICES = 1,
+    parameter NUM_SETS   = 64,
+    parameter NUM_WAYS   = 8,
+    parameter NUM_CORES  = 4,
+    parameter LIVE       = 3,
+    parameter CHECKS     = 3,
+    parameter PROGRESS   = 0,
+    parameter RUN_BOUND  = 4,
+    parameter TAKE_BOUND = 8,
+    parameter WAKE_BOUND = 64,
+    parameter SETS       = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -211,14 +210,13 @@ module kl_fv_order_top #(
   );
 
   kl_fv_wake #(
-      .NUM_SLICES  (NUM_SLICES),
-      .NUM_SETS    (NUM_SETS),
-      .NUM_WAYS    (NUM_WAYS),
-      .NUM_CORES   (NUM_CORES),
-      .LIVE        (LIVE),
-      .TAKE_BOUND  (TAKE_BOUND),
-      .WAKE_BOUND  (WAKE_BOUND),
-      .RETIRE_BOUND(RETIRE_BOUND)
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES),
+      .LIVE      (LIVE),
+      .TAKE_BOUND(TAKE_BOUND),
+      .WAKE_BOUND(WAKE_BOUND)
   ) u_fv_wake (
       .*
   );

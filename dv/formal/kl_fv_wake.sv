@@ -1,14 +1,13 @@
-// Re-entry wake-up and retirement bounds
+// Re-entry order and wake-up bound
 
 module kl_fv_wake #(
-    parameter NUM_SLICES   = 8,
-    parameter NUM_SETS     = 2048,
-    parameter NUM_WAYS     = 16,
-    parameter NUM_CORES    = 16,
-    parameter LIVE         = 0,
-    parameter TAKE_BOUND   = 8,
-    parameter WAKE_BOUND   = 64,
-    parameter RETIRE_BOUND = 0
+    parameter NUM_SLICES = 8,
+    parameter NUM_SETS   = 2048,
+    parameter NUM_WAYS   = 16,
+    parameter NUM_CORES  = 16,
+    parameter LIVE       = 0,
+    parameter TAKE_BOUND = 8,
+    parameter WAKE_BOUND = 64
 ) (
     clk,
     rst_n,
@@ -36,7 +35,7 @@ module kl_fv_wake #(
   input logic trk_set_block_valid;
 
   localparam int N = (LIVE == 0) ? TRK_NUM : LIVE;
-  localparam int MAX_BOUND = (WAKE_BOUND > RETIRE_BOUND) ? WAKE_BOUND : RETIRE_BOUND;
+  localparam int MAX_BOUND = (WAKE_BOUND > TAKE_BOUND) ? WAKE_BOUND : TAKE_BOUND;
   localparam int CNT_W = $clog2(MAX_BOUND + 2) + 1;
 
   logic [CNT_W-1:0] pend_count;
@@ -54,8 +53,9 @@ module kl_fv_wake #(
   assign rule_kept = pend_count < CNT_W'(TAKE_BOUND) && !trk_set_block_valid;
 
   always_comb begin
-    for (int t = 0; t < N; t++)
-    taken[t] = trk_reent_valid && ing_reent_take && trk_reent_trk == TRK_W'(t);
+    for (int t = 0; t < N; t++) begin
+      taken[t] = trk_reent_valid && ing_reent_take && trk_reent_trk == TRK_W'(t);
+    end
   end
 
   // Allocation order: row t holds the trackers that were busy when t was
@@ -114,8 +114,6 @@ module kl_fv_wake #(
 
   for (genvar t = 0; t < N; t++) begin : g_trk
     logic [CNT_W-1:0] ready_count;
-    logic [CNT_W-1:0] age;
-    logic age_busy;
 
     if (WAKE_BOUND != 0) begin : g_ready
       // Count the cycles that a ready tracker waits for its re-entry
@@ -128,28 +126,6 @@ module kl_fv_wake #(
       a_wake_bound :
       assert property (@(posedge clk) disable iff (!rst_n) ready_count <= CNT_W'(WAKE_BOUND))
       else $error("kl_fv_wake: tracker %0d ready for %0d cycles without re-entry", t, ready_count);
-    end
-
-    // Count the cycles from allocation to the retirement grant
-    if (RETIRE_BOUND != 0) begin : g_retire
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          age_busy <= 1'b0;
-          age <= '0;
-        end else if (alloc_bit[t]) begin
-          age_busy <= 1'b1;
-          age <= CNT_W'(1);
-        end else if (retiring[t]) begin
-          age_busy <= 1'b0;
-          age <= '0;
-        end else if (age_busy && age != '1) begin
-          age <= age + 1'b1;
-        end
-      end
-
-      a_wake_retire :
-      assert property (@(posedge clk) disable iff (!rst_n) age <= CNT_W'(RETIRE_BOUND))
-      else $error("kl_fv_wake: tracker %0d busy for %0d cycles", t, age);
     end
   end
 

@@ -29,7 +29,7 @@ pool: read_slang -I . -D KL_TRK_NUM=8 -G LIVE=3 -G CHECKS=3 -G PROGRESS=0 -G WAK
 order: read_slang -I . -D KL_TRK_NUM=8 -G LIVE=3 -G CHECKS=4 -G PROGRESS=0 -G WAKE_BOUND=0 --top kl_fv_order_top kl_fv_order_top.sv kl_trk_chain.v kl_lib_ffs.v kl_fv_chain_env.sv kl_fv_chain.sv kl_fv_pool.sv kl_fv_wake.sv kl_fv_start.sv
 serial: read_slang -I . -D KL_TRK_NUM=8 -G LIVE=3 -G CHECKS=4 -G PROGRESS=0 -G WAKE_BOUND=0 -G SETS=1 --top kl_fv_order_top kl_fv_order_top.sv kl_trk_chain.v kl_lib_ffs.v kl_fv_chain_env.sv kl_fv_chain.sv kl_fv_pool.sv kl_fv_wake.sv kl_fv_start.sv
 cover: read_slang -I . -D KL_TRK_NUM=8 -G LIVE=3 -G CHECKS=0 -G PROGRESS=0 -G WAKE_BOUND=0 -G SETS=1 --top kl_fv_order_top kl_fv_order_top.sv kl_trk_chain.v kl_lib_ffs.v kl_fv_chain_env.sv kl_fv_chain.sv kl_fv_pool.sv kl_fv_wake.sv kl_fv_start.sv
-wake: read_slang -I . -D KL_TRK_NUM=8 -G LIVE=3 -G CHECKS=0 -G PROGRESS=1 -G RUN_BOUND=4 -G TAKE_BOUND=6 -G WAKE_BOUND=18 -G RETIRE_BOUND=0 --top kl_fv_order_top kl_fv_order_top.sv kl_trk_chain.v kl_lib_ffs.v kl_fv_chain_env.sv kl_fv_chain.sv kl_fv_pool.sv kl_fv_wake.sv kl_fv_start.sv
+wake: read_slang -I . -D KL_TRK_NUM=8 -G LIVE=3 -G CHECKS=0 -G PROGRESS=1 -G RUN_BOUND=4 -G TAKE_BOUND=6 -G WAKE_BOUND=18 --top kl_fv_order_top kl_fv_order_top.sv kl_trk_chain.v kl_lib_ffs.v kl_fv_chain_env.sv kl_fv_chain.sv kl_fv_pool.sv kl_fv_wake.sv kl_fv_start.sv
 prep -top kl_fv_order_top
 async2sync
 # Make constant x bits free inputs, because the AIGER writer refuses them
