@@ -13,6 +13,7 @@ module kl_fv_chain_top #(
     own_valid,
     fresh,
     reent_ready,
+    evb_waiting,
     block_want,
     line_all,
     vic_line_all,
@@ -57,6 +58,7 @@ module kl_fv_chain_top #(
   input wire [TRK_NUM-1:0] own_valid;
   input wire [TRK_NUM-1:0] fresh;
   input wire [TRK_NUM-1:0] reent_ready;
+  input wire [TRK_NUM-1:0] evb_waiting;
   input wire [TRK_NUM-1:0] block_want;
   input wire [TRK_NUM*LINE_W-1:0] line_all;
   input wire [TRK_NUM*LINE_W-1:0] vic_line_all;
