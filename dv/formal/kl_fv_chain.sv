@@ -202,7 +202,6 @@ module kl_fv_chain #(
   logic [N-1:0] res_bit;
   logic [N-1:0] join_req;
 
-
   always_comb begin
     for (int t = 0; t < N; t++) begin
       res_bit[t]  = pipe_res_valid_p4 && pipe_res_trk_p4 == TRK_W'(t);
