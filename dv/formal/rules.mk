@@ -13,6 +13,7 @@ FORMAL_PROOFS := \
   trk-pool:trk_pool.sby::330 \
   trk-chain-pool:trk_chain.sby:pool:240 \
   trk-chain-cover:trk_chain.sby:cover:240 \
+  trk-chain-class:trk_chain.sby:class:240 \
   trk-port-s0:trk_port.sby:s0:330 \
   trk-port-s1:trk_port.sby:s1:330 \
   dir-pipe:dir_pipe.sby:prove:150 \
