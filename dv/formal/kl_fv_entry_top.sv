@@ -136,7 +136,8 @@ module kl_fv_entry_top #(
     rq_sdat,
     sdat_to_evb,
     rq_stc,
-    stc_resp
+    stc_resp,
+    evb_waiting
 );
 
   `include "kl_params.vh"
@@ -285,6 +286,9 @@ module kl_fv_entry_top #(
   output wire sdat_to_evb;
   output wire rq_stc;
   output wire [1:0] stc_resp;
+
+  // Wait for an eviction-buffer write
+  output wire evb_waiting;
 
   // Flow start of the result
   wire start_ack_open;
