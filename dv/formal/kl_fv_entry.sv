@@ -67,6 +67,7 @@ module kl_fv_entry #(
     sdat_evb_en,
     active,
     reent_ready,
+    evb_waiting,
     rq_drsp,
     drsp_op,
     rq_snp,
@@ -144,6 +145,7 @@ module kl_fv_entry #(
   input logic sdat_evb_en;
   input logic active;
   input logic reent_ready;
+  input logic evb_waiting;
   input logic rq_drsp;
   input logic [DRSP_OP_W-1:0] drsp_op;
   input logic rq_snp;
@@ -468,10 +470,11 @@ module kl_fv_entry #(
   // Grant only a raised request, since each port holds the request it chose
   assign rule[2] = !(|(gnt & ~rq));
 
-  // Answer only a lookup in flight, and re-enter or re-chain only a ready tracker
+  // Answer only a lookup in flight, re-enter only a ready tracker, and
+  // re-chain a tracker that is ready or waits for an eviction-buffer write
   assign rule[3] = !(res_en && !look_pend);
   assign rule[4] = !(reent_take && !reent_ready);
-  assign rule[5] = !(rechain && !reent_ready);
+  assign rule[5] = !(rechain && !reent_ready && !evb_waiting);
 
   // Give every result a defined action, and a waiting result none
   assign rule[6] = !(res_en && res_act > ACT_STASH_FILL);
