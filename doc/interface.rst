@@ -1344,8 +1344,44 @@ invalid, and the error is logged as ``ERR_MEM_RD``. The line in memory is
 not touched.
 
 A write with ``SLVERR`` or ``DECERR`` is logged as ``ERR_MEM_WR``, and its
-eviction-buffer entry is freed. The data of that line is lost, and the log
-says so. The block does not retry.
+eviction-buffer entry is freed. The block does not retry, and the data of
+that write is lost. Once ``ERR_MEM_WR`` is logged for a line, software must
+treat the data of that line as lost, even while a read still returns it.
+Memory keeps the copy it held before the write (memory's older copy). A
+request for the line that arrives while the write is outstanding waits for
+its response, as for any write in the eviction buffer. What a core or device
+read of the line returns afterwards depends on where the write came from:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Source of the failed write
+     - Later reads of the line
+   * - Victim write-back of a miss or a stash allocation
+     - The line left the cache when it was chosen as victim. Reads miss and
+       return memory's older copy
+   * - Clean
+     - The line stays in the array, valid and clean, with the data that
+       memory refused. Reads hit and return that data while the line stays,
+       and a core that kept the line in S when it answered the clean's snoop
+       holds the same data. The line is not written again when it is later evicted or
+       invalidated, so from then on reads return memory's older copy
+   * - Clean and invalidate, of any scope (a flush)
+     - The line left the cache when it was invalidated. Reads miss and
+       return memory's older copy
+   * - Device write without the stash hint, line not resident
+     - The array is not changed, and reads return memory's older copy
+       without the device's bytes. The line was performed when it entered
+       the eviction buffer, so its ``BRESP`` can be ``OKAY`` and only the
+       error log reports the loss
+   * - Device's bytes after a failed merge read
+     - The way was already invalid. Reads return memory's older copy
+       without the device's bytes, and ``BRESP`` is ``SLVERR``
+
+A line kept by a clean becomes dirty again when a core writes it back or a
+device writes it. Its next write to memory then carries the whole line as the
+array holds it, the refused bytes included.
 
 Dirty data is kept in exactly one place until memory acknowledges its write.
 That place is the data array (line dirty), an eviction-buffer entry, or a
@@ -1826,7 +1862,8 @@ Errors
        (``ERR_MEM_RD``). The requester is not recorded
    * - Memory write error
      - Logged (``ERR_MEM_WR``), the eviction-buffer entry is freed and the
-       line is lost
+       data written is lost. What later reads return is given under
+       `Memory master`_
    * - Replacement state parity error
      - The set's replacement state is reset as after the initialization
        sweep and logged (``ERR_REPL_PARITY``)
@@ -1853,7 +1890,8 @@ among core requests, which keep being admitted.
      - A holder recorded in E or M is sent ``SNP_SHARED``. A dirty line, in
        the array or returned by the holder, is written to memory and left
        valid and clean. The holder stays recorded when its answer keeps the
-       line. Other holders are not snooped
+       line. Other holders are not snooped. The line stays valid and clean
+       also when memory answers the write with an error
    * - Invalidate
      - Every holder is sent ``SNP_INV`` and the line is invalidated. Dirty
        data, in the array or returned by a holder, is discarded, so memory
