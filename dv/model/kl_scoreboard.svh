@@ -30,6 +30,11 @@ class kl_scoreboard;
   // Lines whose array copy holds an uncorrectable word
   bit poisoned[longint];
 
+  // Lines kept clean in the array after memory refused their write. The
+  // array copy stays the line's value until the slice probes show the line
+  // leaving, and memory's older copy is its value from then on.
+  bit refused[longint];
+
   // Core side: copies, requests in flight and acknowledgements owed
   int core_state[longint];
   longint evict_cyc[longint];
@@ -50,6 +55,9 @@ class kl_scoreboard;
   longint misses;
   longint replays;
   longint lost_lines;
+  longint refused_kept;
+  longint refused_left;
+  longint refused_hits;
   longint results_checked;
   longint grants_checked;
   longint snoops_checked;
@@ -87,6 +95,9 @@ class kl_scoreboard;
     misses = 0;
     replays = 0;
     lost_lines = 0;
+    refused_kept = 0;
+    refused_left = 0;
+    refused_hits = 0;
     results_checked = 0;
     grants_checked = 0;
     snoops_checked = 0;
@@ -143,6 +154,18 @@ class kl_scoreboard;
   function bit [511:0] array_of(longint line);
     if (array_data.exists(line)) return array_data[line];
     return memory_of(line);
+  endfunction
+
+  // A line kept after a refused write leaves the array. Reads return
+  // memory's copy from now on, unless a write of the line is still to be
+  // answered, in which case its response decides.
+  function void leave_refused(kl_sb_slice s, longint line, bit written);
+    if (!refused.exists(line)) return;
+    refused.delete(line);
+    refused_left++;
+    written |= evb_busy(s, line, now, 0);
+    if (!written && !unknown.exists(line)) latest[line] = memory_of(line);
+    note($sformatf("refused line %h leaves the array%s", line, written ? " with a write" : ""));
   endfunction
 
   // Compare a line with the copy the model expects it to come from
@@ -911,6 +934,9 @@ class kl_scoreboard;
       s.where.delete(t.vic_line);
       stash.on_victim(t.vic_line, t.vic_dirty);
       if (t.vic_dirty) evb_data[t.vic_line] = array_of(t.vic_line);
+      // An exclusive holder may still return dirty data, so its answer decides
+      if (t.vic_dirty || !t.vic_exclusive || t.vic_cv == 0)
+        leave_refused(s, t.vic_line, t.vic_dirty);
       array_data.delete(t.vic_line);
       poisoned.delete(t.vic_line);
       t.snp_line = t.vic_line;
@@ -1042,6 +1068,7 @@ class kl_scoreboard;
   function void resolve_victim(kl_sb_slice s, kl_sb_trk t, longint cyc);
     if (!t.snp_victim || !t.vic_valid) return;
     if (t.snp_answered != t.snp_todo || t.snp_data_due != 0) return;
+    if (t.kind == int'(RES_MISS)) leave_refused(s, t.vic_line, t.vic_dirty || t.snp_dirty);
     if (!t.vic_dirty && t.vic_exclusive && t.vic_cv != 0) begin
       if (s.evb_maybe.exists(t.vic_line) && s.evb_maybe[t.vic_line] > 0) begin
         s.evb_maybe[t.vic_line]--;
@@ -1307,6 +1334,7 @@ class kl_scoreboard;
            ),
            t.line
            ));
+    if (!err && t.kind == int'(RES_HIT) && refused.exists(t.line)) refused_hits++;
     if (!err && !unknown.exists(t.line)) begin
       if (t.kind == int'(RES_MISS))
         check_copy($sformatf("data to core %0d from %s", core, where_text(slice, trk)),
@@ -1659,8 +1687,14 @@ class kl_scoreboard;
       merged = memory_of(line);
       for (int b = 0; b < 64; b++) if (s.wr_strb[id][b]) merged[b*8+:8] = s.wr_data[id][b*8+:8];
       memory[line] = merged;
+      if (s.wr_strb[id] == '1) refused.delete(line);
+    end else if (s.where.exists(line) && s.dir_state[s.where[line]] == int'(ST_VALID)) begin
+      // A cleaned line stays in the array with the data memory refused
+      refused[line] = 1;
+      refused_kept++;
+      lost_lines++;
     end else begin
-      // The line is lost, and reads return what memory still holds
+      // The line has left the array, and reads return what memory still holds
       latest[line] = memory_of(line);
       lost_lines++;
     end
@@ -1734,7 +1768,7 @@ class kl_scoreboard;
       kl_sb_slice s;
       if (unknown.exists(line)) continue;
       s = slices[kl_line_slice(line, num_slices)];
-      dirty = s.where.exists(line) && s.dir_dirty[s.where[line]];
+      dirty = s.where.exists(line) && (s.dir_dirty[s.where[line]] || refused.exists(line));
       for (int core = 0; core < num_cores; core++) begin
         if (copy_of(core, line) == KL_CS_M || copy_of(core, line) == KL_CS_WB) dirty = 1;
       end
@@ -1771,8 +1805,8 @@ class kl_scoreboard;
     end
 
     $display(
-        "[SB] final: %0d demand hits, %0d demand misses, %0d replays, %0d lines lost to write errors, %0d errors",
-        hits, misses, replays, lost_lines, errors);
+        "[SB] final: %0d demand hits, %0d demand misses, %0d replays, %0d lines lost to write errors (%0d kept in the array and read %0d times there, %0d of them left since), %0d errors",
+        hits, misses, replays, lost_lines, refused_kept, refused_hits, refused_left, errors);
     $display("[SB] checked %0d lookup results, %0d grants, %0d snoops and %0d memory writes",
              results_checked, grants_checked, snoops_checked, writes_checked);
   endfunction
