@@ -215,6 +215,7 @@
     if (s.dir_state[index] == int'(ST_INVALID)) return;
     line = s.dir_line[index];
     if (!unknown.exists(line)) latest[line] = memory_of(line);
+    refused.delete(line);
     note($sformatf("slice %0d set %0d way %0d: line %h lost to a tag error", slice, set, way, line));
     s.dir_state[index] = int'(ST_INVALID);
     s.dir_dirty[index] = 0;
@@ -352,6 +353,7 @@
         mnt_lines_cleaned++;
       end else begin
         // Invalidate drops dirty data, so the line reads as memory will hold it
+        leave_refused(s, t.line, 0);
         if (t.mnt_op == MNT_INV && !unknown.exists(t.line)) begin
           latest[t.line] = settled_memory(s, t.line);
           if (s.dir_dirty[index] || t.snp_dirty) note($sformatf("dirty line %h discarded", t.line));
@@ -596,9 +598,13 @@
          why
          ));
 
-    // An invalidate may also leave a dirty unheld line to a tracker
+    // An invalidate may also leave a dirty unheld line to a tracker, and a
+    // way whose fill failed is invalid but still owned until its tracker
+    // retires, so the probe may wait for it
     if (act != expect_act && !(mnt_op == MNT_INV && s.dir_dirty[index] &&
-                               expect_act == PROBE_INVALIDATED && act == PROBE_RETRY))
+                               expect_act == PROBE_INVALIDATED && act == PROBE_RETRY) &&
+        !(s.dir_state[index] == int'(ST_INVALID) && act == PROBE_RETRY &&
+          (busy[way] || ((s.owned_ways(set) >> way) & 1) != 0)))
       fail($sformatf(
            "slice %0d probe of set %0d way %0d (line %h) decided %0d, expected %0d because %s",
            slice,
@@ -621,6 +627,7 @@
     // The probe wrote the tag invalid
     probes_acted++;
     line = s.dir_line[index];
+    leave_refused(s, line, 0);
     if (mnt_op == MNT_INV && !unknown.exists(line)) latest[line] = settled_memory(s, line);
     s.dir_state[index] = int'(ST_INVALID);
     s.dir_dirty[index] = 0;
