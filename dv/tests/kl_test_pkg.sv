@@ -26,6 +26,7 @@ package kl_test_pkg;
   `include "kl_tests_miss.svh"
   `include "kl_tests_fill.svh"
   `include "kl_tests_cover.svh"
+  `include "kl_tests_wr_error.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -125,6 +126,18 @@ package kl_test_pkg;
       end
       "errlog_kinds": begin
         kl_test_errlog_kinds t = new();
+        test = t;
+      end
+      "clean_write_error": begin
+        kl_test_clean_write_error t = new();
+        test = t;
+      end
+      "device_write_error": begin
+        kl_test_device_write_error t = new();
+        test = t;
+      end
+      "mnt_mem_error": begin
+        kl_test_mnt_mem_error t = new();
         test = t;
       end
       "quota_classes": begin

@@ -65,8 +65,8 @@ class kl_test_dir_states extends kl_test_base;
   endtask
 endclass
 
-// Unexpected core messages of every kind but a bad slice ID, and a failed
-// maintenance write
+// Unexpected core messages of every kind but a bad slice ID, and failed
+// maintenance writes
 class kl_test_errlog_kinds extends kl_test_base;
   kl_mnt_seq seq;
   int tries;
@@ -130,6 +130,21 @@ class kl_test_errlog_kinds extends kl_test_base;
     request(1, REQ_RD_SHARED, dirty);
     if (env.cores[1].get_data(dirty) != older)
       fail($sformatf("line %h after its refused flush is not memory's older copy", dirty));
+
+    // A plain clean whose memory write is refused keeps the line and its data
+    dirty = env.amap.make_line(0, 12, 'h4F1);
+    request(0, REQ_RD_UNIQUE, dirty);
+    env.cores[0].store(dirty);
+    value = env.cores[0].get_data(dirty);
+    request(0, REQ_WRITEBACK, dirty);
+    env.mems[0].cfg.wr_err_line[dirty] = AXI_SLVERR;
+    clear_log();
+    seq.run_op(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, dirty, dirty);
+    env.mems[0].cfg.wr_err_line.delete(dirty);
+    check_mem_write_log(0, dirty);
+    request(1, REQ_RD_SHARED, dirty);
+    if (env.cores[1].get_data(dirty) != value)
+      fail($sformatf("line %h after its refused clean is not the data kept in the array", dirty));
   endtask
 
   task start_test(kl_env env);
@@ -250,14 +265,14 @@ class kl_test_errlog_kinds extends kl_test_base;
     read_slice_reg(slice, SREG_ERR_INFO, value);
     if (value[SREG_ERR_TYPE_LSB+:4] != ERR_MEM_WR || value[SREG_ERR_SYN_LSB+:2] != AXI_SLVERR)
       fail($sformatf(
-           "error info %h after a refused flush, expected type %0d response %0d",
+           "error info %h after a refused write, expected type %0d response %0d",
            value,
            ERR_MEM_WR,
            AXI_SLVERR
            ));
     read_slice_reg(slice, SREG_ERR_LINE_LO, value);
     if (value != line[31:0])
-      fail($sformatf("refused flush logged line bits %h, expected %h", value, line[31:0]));
+      fail($sformatf("refused write logged line bits %h, expected %h", value, line[31:0]));
   endtask
 endclass
 

@@ -17,6 +17,7 @@ TB_TESTS := \
   tb-random-s1:random:1:64:16:8:13 \
   tb-backpressure:backpressure:2:128:16:8:21 \
   tb-mem-error:mem_error:4:64:8:16:31 \
+  tb-mem-error-s8:mem_error:8:64:16:16:32 \
   tb-dirty-victims:dirty_victims:2:64:8:8:41 \
   tb-reset-mid:reset_mid:2:64:8:4:51 \
   tb-narrow-random:narrow_random:2:64:8:8:61 \
@@ -131,6 +132,9 @@ STASH_TB_TESTS := \
   tb-stash-backpressure:stash_backpressure:2:64:8:8:109 \
   tb-stash-reset:stash_reset:2:64:8:4:110 \
   tb-stash-mem-error:stash_mem_error:4:64:8:16:116 \
+  tb-stash-mem-error-s2:stash_mem_error:2:128:16:8:121 \
+  tb-device-write-error:device_write_error:1:64:8:4:119 \
+  tb-device-write-error-s2:device_write_error:2:64:16:8:120 \
   tb-stash-random-s1:stash_random:1:64:8:4:111 \
   tb-stash-random-s2:stash_random:2:128:16:8:112 \
   tb-stash-random-s4:stash_random:4:64:8:16:113 \
@@ -175,7 +179,11 @@ MNT_TESTS := \
   tb-scrub-owned:scrub_owned:1:64:8:4:1 \
   tb-scrub-tag:scrub_tag:1:64:8:4:1 \
   tb-tag-lookup:tag_lookup:1:64:8:4:1 \
-  tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
+  tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1 \
+  tb-clean-write-error:clean_write_error:1:64:8:4:1 \
+  tb-clean-write-error-s4:clean_write_error:4:64:16:8:2 \
+  tb-mnt-mem-error:mnt_mem_error:2:64:8:8:33 \
+  tb-mnt-mem-error-s8:mnt_mem_error:8:64:16:16:34
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
 
