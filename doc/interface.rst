@@ -1797,7 +1797,8 @@ when that tracker retires. These rules decide where it is chained:
    * - Read or write of a line whose write to memory is still in the
        eviction buffer
      - The request waits until memory has answered that write, and then
-       reads memory again
+       looks the line up again. It reads memory again unless a clean left
+       the line in the array
    * - Stash write versus core copies of the line
      - Every core copy is invalidated before the write is performed. Dirty
        data from an M holder is merged under the device's bytes
