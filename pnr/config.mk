@@ -16,9 +16,9 @@ export SYNTH_NETLIST_FILES
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(PNR_SETTINGS)/units.sdc
 
-# Slow corner for the steps, fast corner for hold
+# Slow corner for the steps. The flow reads its libraries alone, and the
+# wire-value hook below adds the fast corner in a timing mode of its own.
 export CORNER = WC
-export CORNERS = WC BC
 
 # Memory macros that the netlist instantiates
 UNIT_MACROS := $(sort $(shell sed -nE 's/^ *(fake(ram|regfile)[0-9]*_[0-9]+x[0-9]+) .*/\1/p' $(SYNTH_NETLIST_FILES)))
@@ -46,6 +46,7 @@ export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
 
 # Hooks
+export LAYER_PARASITICS_FILE = $(PNR_SETTINGS)/corner_modes.tcl
 export POST_FLOORPLAN_TCL = $(PNR_SETTINGS)/floorplan_post.tcl
 export POST_CTS_TCL = $(PNR_SETTINGS)/cts_post.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS)/final_post.tcl

@@ -1,3 +1,6 @@
 # Time the unit reset from placement on
 
-unset_path_exceptions -from [get_ports rst_n]
+foreach mode {BC WC} {
+  set_mode $mode
+  unset_path_exceptions -from [get_ports rst_n]
+}

@@ -5,13 +5,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port delays refer to a virtual clock that the layout aligns with the
 # arrival of the unit's own tree, because the neighbouring units sit on
-# branches of the same slice tree.
+# branches of the same slice tree. The layout times each corner in a mode of
+# its own, so the alignment takes the tree of that corner.
 create_clock -name clk_port -period $clk_period
 
 # Hold is checked on one edge, where jitter does not count, so it keeps a
 # smaller margin than setup.
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_port}]
-set_clock_uncertainty -hold 20 [get_clocks {clk clk_port}]
+set hold_uncertainty 20
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_port}]
 
 # Drive and load every port like a neighbouring unit
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
@@ -21,11 +23,19 @@ set_load 2 [all_outputs]
 # shares leave 40% of the cycle unclaimed, so a path that runs through two
 # units is timed whole only by the slice synthesis.
 set unit_max [expr {0.3 * $clk_period}]
-set unit_min 20
 set_input_delay -max $unit_max -clock clk_port [all_inputs -no_clocks]
-set_input_delay -min $unit_min -clock clk_port [all_inputs -no_clocks]
 set_output_delay -max $unit_max -clock clk_port [all_outputs]
-set_output_delay -min 0 -clock clk_port [all_outputs]
+
+# The minimum delays stand for a register of the neighbouring unit on the
+# same tree at the same corner. An input changes no earlier than 20 ps after
+# the earliest register of the tree takes the edge, which is less than the
+# clock-to-output time of a register at the fast corner. An output must hold
+# that long after the latest register takes the edge, so that the input
+# delay of the neighbour stays true. The hold check already adds the hold
+# uncertainty, so the minimum output delay is that uncertainty less 20 ps.
+set unit_min 20
+set_input_delay -min $unit_min -clock clk_port [all_inputs -no_clocks]
+set_output_delay -min [expr {$hold_uncertainty - $unit_min}] -clock clk_port [all_outputs]
 
 # Ports on the slice boundary keep the budgets of the slice constraints
 set boundary_max [expr {0.4 * $clk_period}]
