@@ -37,10 +37,12 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 
 # Keep a little hold and setup margin for the change from estimated to
 # extracted wires after routing. Units with macros pad more, because the
-# macros ask 50 ps of hold on every input pin and the rows beside their pins
-# have no room left for the repair after global routing.
+# macros ask 50 ps of hold on every input pin, the rows beside their pins
+# have no room left for the repair after global routing, and detailed
+# routing took up to 16 ps more hold slack than global routing had left at
+# the register inputs of kl_data.
 ifneq ($(UNIT_MACROS),)
-export HOLD_SLACK_MARGIN ?= 25
+export HOLD_SLACK_MARGIN ?= 40
 endif
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
