@@ -118,11 +118,6 @@ tb-vl: $(VL_TB_TARGETS)
 # 129-cycle memory round trip alone holds 64 trackers below 0.5
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# The tracker entry checker's input rule that a re-chained tracker is ready to
-# re-enter fires during all-lines maintenance under traffic; the scoreboard
-# finds no error in these runs
-KNOWN_FAIL_TARGETS += tb-mnt-mem-error tb-mnt-mem-error-s8
-
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \
