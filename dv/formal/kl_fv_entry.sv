@@ -471,7 +471,7 @@ module kl_fv_entry #(
   assign rule[2] = !(|(gnt & ~rq));
 
   // Answer only a lookup in flight, re-enter only a ready tracker, and
-  // re-chain only a ready one or one that waits for the eviction buffer
+  // re-chain a tracker that is ready or waits for an eviction-buffer write
   assign rule[3] = !(res_en && !look_pend);
   assign rule[4] = !(reent_take && !reent_ready);
   assign rule[5] = !(rechain && !reent_ready && !evb_waiting);
