@@ -93,7 +93,7 @@ module kl_fv_chain_top #(
   wire [TRK_NUM-1:0] offer_bit;
   wire [2:0] trk_free_valid;
   wire [3*TRK_W-1:0] trk_free_idx;
-  wire [NUM_CLASSES-1:0] trk_cls_full;
+  wire [NUM_CLASSES-1:0] trk_cls_open;
   wire trk_cmp_hit_p2;
   wire [TRK_W-1:0] trk_cmp_pred_p2;
   wire res_now;

@@ -26,7 +26,7 @@ module kl_ingress #(
     pipe_stage_set,
     trk_free_valid,
     trk_free_idx,
-    trk_cls_full,
+    trk_cls_open,
     trk_reent_valid,
     trk_reent_trk,
     trk_reent_op,
@@ -112,7 +112,7 @@ module kl_ingress #(
   input wire [STAGES*SET_W-1:0] pipe_stage_set;
   input wire [2:0] trk_free_valid;
   input wire [3*TRK_W-1:0] trk_free_idx;
-  input wire [NUM_CLASSES-1:0] trk_cls_full;
+  input wire [NUM_CLASSES-1:0] trk_cls_open;
 
   // Tracker re-entries
   input wire trk_reent_valid;
@@ -213,9 +213,11 @@ module kl_ingress #(
   wire [TRK_W-1:0] free_gen_idx = trk_free_idx[POOL_GEN*TRK_W+:TRK_W];
   wire [TRK_W-1:0] free_wb_idx = trk_free_idx[POOL_WB*TRK_W+:TRK_W];
   wire [TRK_W-1:0] free_snp_idx = trk_free_idx[POOL_SNP*TRK_W+:TRK_W];
-  wire free_gen = trk_free_valid[POOL_GEN];
   wire free_wb = trk_free_valid[POOL_WB];
   wire free_snp = trk_free_valid[POOL_SNP];
+
+  // General offers reach admission through the class flags
+  wire unused_free_gen = trk_free_valid[POOL_GEN];
 
   reg ing_bubble_q;
   reg ing_aux_turn_q;
@@ -245,7 +247,7 @@ module kl_ingress #(
       wire [REQ_OP_W-1:0] head_op = buf_head_q[c][REQ_OP_LSB+:REQ_OP_W];
       wire [CLS_W-1:0] head_cls = buf_head_q[c][REQ_CLS_LSB+:CLS_W];
       wire head_is_wb = (head_op == REQ_WRITEBACK) || (head_op == REQ_EVICT);
-      wire gen_ok = free_gen & ~trk_cls_full[head_cls];
+      wire gen_ok = trk_cls_open[head_cls];
       wire trk_ok = head_is_wb ? (free_wb | gen_ok) : gen_ok;
       wire set_ok;
       wire [SET_W-1:0] set = buf_head_q[c][REQ_LINE_LSB+SLICE_BITS+:SET_W];
@@ -325,7 +327,7 @@ module kl_ingress #(
   // a probe takes none
   wire [SET_W-1:0] aux_set = aux_req_line[SLICE_BITS+:SET_W];
   wire aux_stash = (aux_req_src == SRC_STASH);
-  wire aux_trk_ok = aux_req_probe | (aux_stash ? (free_gen & ~trk_cls_full[aux_req_cls]) : free_snp);
+  wire aux_trk_ok = aux_req_probe | (aux_stash ? trk_cls_open[aux_req_cls] : free_snp);
 
   // A device read reserves a return-buffer entry as a core read does
   wire aux_read = aux_stash & (aux_req_op == OP_DEV_RD);

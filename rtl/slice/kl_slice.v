@@ -402,7 +402,7 @@ module kl_slice #(
   // Trackers
   wire [2:0] trk_free_valid;
   wire [3*TRK_W-1:0] trk_free_idx;
-  wire [NUM_CLASSES-1:0] trk_cls_full;
+  wire [NUM_CLASSES-1:0] trk_cls_open;
   wire trk_reent_valid;
   wire [TRK_W-1:0] trk_reent_trk;
   wire [OP_W-1:0] trk_reent_op;
@@ -701,7 +701,7 @@ module kl_slice #(
       .pipe_stage_set(pipe_stage_set),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
-      .trk_cls_full(trk_cls_full),
+      .trk_cls_open(trk_cls_open),
       .trk_reent_valid(trk_reent_valid),
       .trk_reent_trk(trk_reent_trk),
       .trk_reent_op(trk_reent_op),
@@ -1000,7 +1000,7 @@ module kl_slice #(
       .cfg_quota(cfg_quota),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
-      .trk_cls_full(trk_cls_full),
+      .trk_cls_open(trk_cls_open),
       .ing_alloc_valid(ing_alloc_valid),
       .ing_alloc_trk(ing_alloc_trk),
       .ing_alloc_pool(ing_alloc_pool),

@@ -12,7 +12,7 @@ module kl_trk #(
     cfg_quota,
     trk_free_valid,
     trk_free_idx,
-    trk_cls_full,
+    trk_cls_open,
     ing_alloc_valid,
     ing_alloc_trk,
     ing_alloc_pool,
@@ -186,7 +186,7 @@ module kl_trk #(
   // Allocation
   output wire [2:0] trk_free_valid;
   output wire [3*TRK_W-1:0] trk_free_idx;
-  output wire [NUM_CLASSES-1:0] trk_cls_full;
+  output wire [NUM_CLASSES-1:0] trk_cls_open;
   input wire ing_alloc_valid;
   input wire [TRK_W-1:0] ing_alloc_trk;
   input wire [POOL_W-1:0] ing_alloc_pool;
@@ -472,7 +472,7 @@ module kl_trk #(
       .cfg_quota(cfg_quota),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
-      .trk_cls_full(trk_cls_full),
+      .trk_cls_open(trk_cls_open),
       .ing_alloc_valid(ing_alloc_valid),
       .ing_alloc_pool(ing_alloc_pool),
       .ing_alloc_op(ing_alloc_op),

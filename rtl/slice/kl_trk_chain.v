@@ -34,7 +34,7 @@ module kl_trk_chain #(
     offer_bit,
     trk_free_valid,
     trk_free_idx,
-    trk_cls_full,
+    trk_cls_open,
     pipe_cmp_valid_p1,
     pipe_cmp_line_p1,
     pipe_cmp_trk_p1,
@@ -106,7 +106,7 @@ module kl_trk_chain #(
   output wire [TRK_NUM-1:0] offer_bit;
   output reg [2:0] trk_free_valid;
   output reg [3*TRK_W-1:0] trk_free_idx;
-  output reg [NUM_CLASSES-1:0] trk_cls_full;
+  output reg [NUM_CLASSES-1:0] trk_cls_open;
 
   // Line compare
   input wire pipe_cmp_valid_p1;
@@ -295,13 +295,16 @@ module kl_trk_chain #(
     end
   end
 
+  // Register each class's admission flag with the general offer folded in.
+  // Ingress then reads one flop per class, because the offer alone would
+  // fan out to every core head and load the admission path.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_CLASSES; i = i + 1) cls_count[i] <= {CNT_W{1'b0}};
-      trk_cls_full <= {NUM_CLASSES{1'b0}};
+      trk_cls_open <= {NUM_CLASSES{1'b1}};
     end else begin
       for (i = 0; i < NUM_CLASSES; i = i + 1) cls_count[i] <= cls_next[i];
-      trk_cls_full <= cls_full_next;
+      trk_cls_open <= {NUM_CLASSES{offer_next_valid[POOL_GEN]}} & ~cls_full_next;
     end
   end
 

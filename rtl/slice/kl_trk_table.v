@@ -11,7 +11,7 @@ module kl_trk_table #(
     cfg_quota,
     trk_free_valid,
     trk_free_idx,
-    trk_cls_full,
+    trk_cls_open,
     ing_alloc_valid,
     ing_alloc_pool,
     ing_alloc_op,
@@ -165,7 +165,7 @@ module kl_trk_table #(
   input wire [NUM_CLASSES*QUOTA_W-1:0] cfg_quota;
   output wire [2:0] trk_free_valid;
   output wire [3*TRK_W-1:0] trk_free_idx;
-  output wire [NUM_CLASSES-1:0] trk_cls_full;
+  output wire [NUM_CLASSES-1:0] trk_cls_open;
   input wire ing_alloc_valid;
   input wire [POOL_W-1:0] ing_alloc_pool;
   input wire [OP_W-1:0] ing_alloc_op;
@@ -621,7 +621,7 @@ module kl_trk_table #(
       .offer_bit(offer_bit),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
-      .trk_cls_full(trk_cls_full),
+      .trk_cls_open(trk_cls_open),
       .pipe_cmp_valid_p1(pipe_cmp_valid_p1),
       .pipe_cmp_line_p1(pipe_cmp_line_p1),
       .pipe_cmp_trk_p1(pipe_cmp_trk_p1),

@@ -192,7 +192,9 @@ class pipe_env;
       trk_free_valid[p] = drv_free_v[p];
       trk_free_idx[p*TRK_W+:TRK_W] = drv_free_i[p][TRK_W-1:0];
     end
-    for (int c = 0; c < NUM_CLASSES; c++) trk_cls_full[c] = drv_cls_full[c];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      trk_cls_open[c] = drv_free_v[POOL_GEN] && !drv_cls_full[c];
+    end
     for (int b = 0; b < TAG_BANKS; b++) tag_bank_ok[b] = drv_bank_ok[b];
     for (int i = 0; i < TRK_NUM; i++) begin
       trk_own_valid[i] = drv_own_valid[i];

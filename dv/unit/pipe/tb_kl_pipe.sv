@@ -63,7 +63,7 @@ module tb_kl_pipe;
   logic [STAGES*SET_W-1:0] pipe_stage_set;
   logic [2:0] trk_free_valid;
   logic [3*TRK_W-1:0] trk_free_idx;
-  logic [NUM_CLASSES-1:0] trk_cls_full;
+  logic [NUM_CLASSES-1:0] trk_cls_open;
   logic trk_reent_valid;
   logic [TRK_W-1:0] trk_reent_trk;
   logic [OP_W-1:0] trk_reent_op;
@@ -233,7 +233,7 @@ module tb_kl_pipe;
       .pipe_stage_set(pipe_stage_set),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
-      .trk_cls_full(trk_cls_full),
+      .trk_cls_open(trk_cls_open),
       .trk_reent_valid(trk_reent_valid),
       .trk_reent_trk(trk_reent_trk),
       .trk_reent_op(trk_reent_op),

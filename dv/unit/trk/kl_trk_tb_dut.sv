@@ -71,7 +71,7 @@ module kl_trk_tb_dut
       .cfg_quota            (tif.cfg_quota),
       .trk_free_valid       (tif.trk_free_valid),
       .trk_free_idx         (tif.trk_free_idx),
-      .trk_cls_full         (tif.trk_cls_full),
+      .trk_cls_open         (tif.trk_cls_open),
       .ing_alloc_valid      (tif.ing_alloc_valid),
       .ing_alloc_trk        (tif.ing_alloc_trk),
       .ing_alloc_pool       (tif.ing_alloc_pool),

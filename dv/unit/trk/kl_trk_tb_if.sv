@@ -21,7 +21,7 @@ interface kl_trk_tb_if #(
   // Ingress side
   logic [2:0] trk_free_valid;
   logic [3*TRK_W-1:0] trk_free_idx;
-  logic [NUM_CLASSES-1:0] trk_cls_full;
+  logic [NUM_CLASSES-1:0] trk_cls_open;
   logic ing_alloc_valid;
   logic [TRK_W-1:0] ing_alloc_trk;
   logic [POOL_W-1:0] ing_alloc_pool;

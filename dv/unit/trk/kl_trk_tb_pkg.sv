@@ -426,7 +426,7 @@ package kl_trk_tb_pkg;
         s = line_set(r.line);
         pool = (r.op == OP_WRITEBACK || r.op == OP_EVICT) ? POOL_WB : POOL_GEN;
         if (!vif.trk_free_valid[pool]) continue;
-        if (pool == POOL_GEN && vif.trk_cls_full[r.cls]) continue;
+        if (pool == POOL_GEN && !vif.trk_cls_open[r.cls]) continue;
         if (set_busy(s)) continue;
         if (vif.trk_set_block_valid && vif.trk_set_block_set == s) continue;
         t = vif.trk_free_idx[pool*TRK_W+:TRK_W];
@@ -496,8 +496,10 @@ package kl_trk_tb_pkg;
       end
       for (int c = 0; c < 16; c++) begin
         bit full = used[c] >= vif.cfg_quota[c*QUOTA_W+:QUOTA_W];
-        if (vif.trk_cls_full[c] != full)
-          fail($sformatf("class %0d full %0b, model %0d in use", c, vif.trk_cls_full[c], used[c]));
+        bit open = free_any[POOL_GEN] && !full;
+        if (vif.trk_cls_open[c] != open)
+          fail($sformatf("class %0d open %0b, model %0d in use, general offer %0b", c,
+                         vif.trk_cls_open[c], used[c], free_any[POOL_GEN]));
       end
     endfunction
 

@@ -89,7 +89,7 @@ module tb_kl_trk;
     busy = 0;
     foreach (env.tm[t]) if (env.tm[t].ms != MS_IDLE) busy++;
     $display("[tb] class 0 holds %0d trackers with quota 3", busy);
-    if (busy != 3 || !tif.trk_cls_full[0]) env.fail("quota of class 0 not enforced");
+    if (busy != 3 || tif.trk_cls_open[0]) env.fail("quota of class 0 not enforced");
     env.release_acks(0);
     env.drain(4000);
 
