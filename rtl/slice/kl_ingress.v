@@ -223,6 +223,13 @@ module kl_ingress #(
   reg ing_aux_turn_q;
   reg [AGE_W-1:0] ing_age_q;
   reg [CORE_W-1:0] ing_rr_ptr_q;
+  reg [SET_W-1:0] ing_set_p1;
+
+  // Test admissions against an own copy of the P1 set. The copy in the
+  // pipeline is cut from the P1 line, which also feeds every tracker compare
+  // and is too heavily loaded to reach the admission decision in time.
+  wire [STAGES*SET_W-1:0] flight_set = {pipe_stage_set[STAGES*SET_W-1:SET_W], ing_set_p1};
+  wire [SET_W-1:0] unused_pipe_set_p1 = pipe_stage_set[SET_W-1:0];
 
   // Close admission before init, in data bubbles and behind a replay
   wire adm_open = tag_init_done & ~dat_bubble_req & ~ing_bubble_q;
@@ -263,7 +270,7 @@ module kl_ingress #(
 
       // Check the head against every admission rule
       assign set_ok = ~set_in_flight(
-          set, pipe_stage_valid, pipe_stage_set
+          set, pipe_stage_valid, flight_set
       ) & tag_bank_ok[set[TAG_BANK_W-1:0]] & ~(trk_set_block_valid & (trk_set_block_set == set));
       assign head_ok[c] = head_valid[c] & ~head_bad[c] & trk_ok & set_ok &
           (~head_read[c] | dout_rb_avail);
@@ -320,7 +327,7 @@ module kl_ingress #(
       trk_reent_op
   )) | ((trk_reent_src == SRC_STASH) & (trk_reent_op == OP_DEV_RD));
   wire reent_ok = trk_reent_valid & ~set_in_flight(
-      reent_set, pipe_stage_valid, pipe_stage_set
+      reent_set, pipe_stage_valid, flight_set
   ) & tag_bank_ok[reent_set[TAG_BANK_W-1:0]] & (~reent_read | dout_rb_avail);
 
   // Stash takes a general tracker, maintenance and scrub the snoop pool, and
@@ -332,7 +339,7 @@ module kl_ingress #(
   // A device read reserves a return-buffer entry as a core read does
   wire aux_read = aux_stash & (aux_req_op == OP_DEV_RD);
   wire aux_ok = aux_req_valid & aux_trk_ok & (~aux_read | dout_rb_avail) & ~set_in_flight(
-      aux_set, pipe_stage_valid, pipe_stage_set
+      aux_set, pipe_stage_valid, flight_set
   ) & tag_bank_ok[aux_set[TAG_BANK_W-1:0]] & ~(trk_set_block_valid & (trk_set_block_set == aux_set))
       ;
 
@@ -429,6 +436,15 @@ module kl_ingress #(
       ing_replay_p1 <= sel_reent & trk_reent_replay;
       ing_probe_p1  <= sel_aux & aux_req_probe;
       ing_bubble_q  <= sel_reent & trk_reent_replay;
+    end
+  end
+
+  // Keep the set copy apart, because synthesis would otherwise merge it
+  // with the equal bits of the line register
+  (* keep *)
+  always @(posedge clk) begin
+    if (adm_any) begin
+      ing_set_p1 <= ing_adm_set_p0;
     end
   end
 
