@@ -82,6 +82,8 @@ module kl_repl #(
   wire [NUM_WAYS-1:0] fill_nonzero_p3;
   wire [NUM_WAYS-1:0] epoch_is_cur_p3;
   wire [NUM_WAYS-1:0] epoch_is_next_p3;
+  wire [3*NUM_WAYS-1:0] qualify_cur_p3;
+  wire [3*NUM_WAYS-1:0] qualify_next_p3;
   wire [5:0] set_low_p3 = pipe_rp_set_p3[5:0];
   wire leader_p3 = (set_low_p3 == LEADER_P0) || (set_low_p3 == LEADER_P1) ||
       (set_low_p3 == LEADER_P2) || (set_low_p3 == LEADER_LRU);
@@ -99,22 +101,19 @@ module kl_repl #(
   reg [WAY_W-1:0] hit_way_p4;
   reg [CLS_W-1:0] cls_p4;
   reg demand_p4;
-  reg [NUM_WAYS*NUM_WAYS-1:0] fill_onehot_p4;
   reg [NUM_WAYS*NUM_WAYS-1:0] fill_before_p4;
   reg [NUM_WAYS*NUM_WAYS-1:0] rank_after_p4;
-  reg [NUM_WAYS-1:0] lasthit_differs_p4;
-  reg [NUM_WAYS-1:0] fill_nonzero_p4;
-  reg [NUM_WAYS-1:0] epoch_is_cur_p4;
-  reg [NUM_WAYS-1:0] epoch_is_next_p4;
+  reg [3*NUM_WAYS-1:0] qualify_cur_p4;
+  reg [3*NUM_WAYS-1:0] qualify_next_p4;
   reg leader_p4;
   reg [POLICY_W-1:0] leader_policy_p4;
 
   // P4 choice
   wire [EPOCH_W-1:0] epoch;
-  wire epoch_bumped;
+  wire [NUM_WAYS-1:0] epoch_bumped;
   wire [3*NUM_WAYS-1:0] escape_mask;
+  wire [3*NUM_WAYS-1:0] escape_mask_next;
   wire [NUM_CLASSES*POLICY_W-1:0] winners;
-  wire [NUM_WAYS-1:0] escape_ok_p4;
   wire [3*NUM_WAYS-1:0] qualify_p4;
   wire [POLICY_W-1:0] policy_p4;
   wire victim_valid_p4;
@@ -195,30 +194,38 @@ module kl_repl #(
     hit_way_p4 <= pipe_rp_hit_way_p3;
     cls_p4 <= pipe_rp_cls_p3;
     demand_p4 <= pipe_rp_demand_p3;
-    fill_onehot_p4 <= fill_onehot_p3;
     fill_before_p4 <= fill_before_p3;
     rank_after_p4 <= rank_after_p3;
-    lasthit_differs_p4 <= lasthit_differs_p3;
-    fill_nonzero_p4 <= fill_nonzero_p3;
-    epoch_is_cur_p4 <= epoch_is_cur_p3;
-    epoch_is_next_p4 <= epoch_is_next_p3;
+    qualify_cur_p4 <= qualify_cur_p3;
+    qualify_next_p4 <= qualify_next_p3;
     leader_p4 <= leader_p3;
     leader_policy_p4 <= leader_policy_p3;
   end
 
-  // Qualify each way under the three escape points. The epoch number may
-  // have moved on since P3, so the stamp compare is taken against the
-  // number in force now.
+  // Take the qualifiers of the epoch in force at P4
+  assign qualify_p4 = ({3{epoch_bumped}} & qualify_next_p4) | ({3{~epoch_bumped}} & qualify_cur_p4);
+
+  // Qualify each way under the three escape points at P3, once for the
+  // epoch in force and once for the epoch that an end in this cycle starts.
+  // The end is known only at P4, where it picks one, so the escape masks
+  // stay off the victim choice.
   generate
     for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_qualify
-      wire epoch_match = epoch_bumped ? epoch_is_next_p4[w] : epoch_is_cur_p4[w];
-      wire [NUM_WAYS-1:0] fill_at = fill_onehot_p4[w*NUM_WAYS+:NUM_WAYS];
-      assign escape_ok_p4[w] = epoch_match ? lasthit_differs_p4[w] : fill_nonzero_p4[w];
-      assign qualify_p4[w] = escape_ok_p4[w] & |(fill_at & escape_mask[0+:NUM_WAYS]);
-      assign qualify_p4[NUM_WAYS+w] = escape_ok_p4[w] &
+      wire [NUM_WAYS-1:0] fill_at = fill_onehot_p3[w*NUM_WAYS+:NUM_WAYS];
+      wire escape_ok_cur = epoch_is_cur_p3[w] ? lasthit_differs_p3[w] : fill_nonzero_p3[w];
+      wire escape_ok_next = epoch_is_next_p3[w] ? lasthit_differs_p3[w] : fill_nonzero_p3[w];
+
+      assign qualify_cur_p3[w] = escape_ok_cur & |(fill_at & escape_mask[0+:NUM_WAYS]);
+      assign qualify_cur_p3[NUM_WAYS+w] = escape_ok_cur &
           |(fill_at & escape_mask[NUM_WAYS+:NUM_WAYS]);
-      assign qualify_p4[2*NUM_WAYS+w] = escape_ok_p4[w] &
+      assign qualify_cur_p3[2*NUM_WAYS+w] = escape_ok_cur &
           |(fill_at & escape_mask[2*NUM_WAYS+:NUM_WAYS]);
+
+      assign qualify_next_p3[w] = escape_ok_next & |(fill_at & escape_mask_next[0+:NUM_WAYS]);
+      assign qualify_next_p3[NUM_WAYS+w] = escape_ok_next &
+          |(fill_at & escape_mask_next[NUM_WAYS+:NUM_WAYS]);
+      assign qualify_next_p3[2*NUM_WAYS+w] = escape_ok_next &
+          |(fill_at & escape_mask_next[2*NUM_WAYS+:NUM_WAYS]);
     end
   endgenerate
 
@@ -275,6 +282,7 @@ module kl_repl #(
       .epoch(epoch),
       .epoch_bumped(epoch_bumped),
       .escape_mask(escape_mask),
+      .escape_mask_next(escape_mask_next),
       .escape_points(repl_escape_points)
   );
 

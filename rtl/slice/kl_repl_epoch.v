@@ -15,6 +15,7 @@ module kl_repl_epoch #(
     epoch,
     epoch_bumped,
     escape_mask,
+    escape_mask_next,
     escape_points
 );
 
@@ -35,8 +36,9 @@ module kl_repl_epoch #(
   input wire hist_en_p5;
   input wire [NUM_WAYS-1:0] hist_range_p5;
   output reg [EPOCH_W-1:0] epoch;
-  output reg epoch_bumped;
+  output reg [NUM_WAYS-1:0] epoch_bumped;
   output wire [3*NUM_WAYS-1:0] escape_mask;
+  output wire [3*NUM_WAYS-1:0] escape_mask_next;
   output wire [3*4-1:0] escape_points;
 
   reg [LOG_W-1:0] epoch_log2;
@@ -94,7 +96,6 @@ module kl_repl_epoch #(
     if (!rst_n) begin
       fill_count <= {COUNT_W{1'b0}};
       epoch <= {EPOCH_W{1'b0}};
-      epoch_bumped <= 1'b0;
       epoch_end_p5 <= 1'b0;
     end else begin
       if (fill_p4) begin
@@ -103,8 +104,19 @@ module kl_repl_epoch #(
       if (epoch_end) begin
         epoch <= epoch + 1'b1;
       end
-      epoch_bumped <= epoch_end;
       epoch_end_p5 <= epoch_end;
+    end
+  end
+
+  // Flag the end to the next lookup once per way, because each way picks its
+  // qualifiers with it. The copies are kept apart, as synthesis would
+  // otherwise join them with the P5 flag into one heavily loaded register.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_bumped <= {NUM_WAYS{1'b0}};
+    end else begin
+      epoch_bumped <= {NUM_WAYS{epoch_end}};
     end
   end
 
@@ -268,5 +280,6 @@ module kl_repl_epoch #(
   end
 
   assign escape_mask = mask_q;
+  assign escape_mask_next = mask_new;
 
 endmodule
