@@ -23,7 +23,12 @@ module kl_chk_pipe #(
     input logic pipe_dat_rd_valid_p4,
     input logic pipe_rb_release_p4,
     input logic [NUM_WAYS-1:0] pipe_rp_cand_p3,
-    input logic [$clog2(NUM_WAYS)-1:0] pipe_res_way_p4
+    input logic [$clog2(NUM_WAYS)-1:0] pipe_res_way_p4,
+    input logic repl_victim_valid_p4,
+    input logic [$clog2(NUM_WAYS)-1:0] repl_victim_way_p4,
+    input logic double_any_p3,
+    input logic [$clog2(NUM_WAYS)-1:0] double_way_p3,
+    input logic vic_double_p3
 );
 
   `include "kl_params.vh"
@@ -117,6 +122,29 @@ module kl_chk_pipe #(
       (pipe_res_valid_p4 && (pipe_res_kind_p4 == RES_MISS)) |-> cand_p4[pipe_res_way_p4])
   else $error("kl_chk_pipe: victim way %0d was not a candidate in %m", pipe_res_way_p4);
 
+  // The P3 flag of a fill on the double-bit way agrees with the victim
+  logic lookup_p4;
+  logic double_p4;
+  logic [$clog2(NUM_WAYS)-1:0] double_way_p4;
+  logic vic_double_p4;
+  always_ff @(posedge clk) begin
+    lookup_p4 <= pipe_stage_valid[2];
+    double_p4 <= double_any_p3;
+    double_way_p4 <= double_way_p3;
+    vic_double_p4 <= vic_double_p3;
+  end
+
+  a_victim_double :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lookup_p4 && repl_victim_valid_p4 && double_p4) |->
+      (vic_double_p4 == (repl_victim_way_p4 == double_way_p4)))
+  else
+    $error(
+        "kl_chk_pipe: victim way %0d and double-bit way %0d disagree with the P3 flag in %m",
+        repl_victim_way_p4,
+        double_way_p4
+    );
+
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
@@ -155,5 +183,10 @@ bind kl_pipe kl_chk_pipe #(
     .pipe_dat_rd_valid_p4(pipe_dat_rd_valid_p4),
     .pipe_rb_release_p4  (pipe_rb_release_p4),
     .pipe_rp_cand_p3     (pipe_rp_cand_p3),
-    .pipe_res_way_p4     (pipe_res_way_p4)
+    .pipe_res_way_p4     (pipe_res_way_p4),
+    .repl_victim_valid_p4(repl_victim_valid_p4),
+    .repl_victim_way_p4  (repl_victim_way_p4),
+    .double_any_p3       (double_any_p3),
+    .double_way_p3       (double_way_p3),
+    .vic_double_p3       (vic_double_p3)
 );

@@ -490,6 +490,13 @@ module kl_pipe #(
   wire [WAY_W-1:0] double_way_p3 = lowest_way(double_p3);
   wire [TE_DATA_W-1:0] double_raw_p3 = p3_code[double_way_p3*TE_W+:TE_DATA_W];
 
+  // The victim choice takes the lowest invalid candidate first and a valid
+  // way otherwise, and a double-bit way is never valid. Whether a fill lands
+  // on the double-bit way is therefore known at P3, which keeps the victim
+  // choice off the result kind.
+  wire [NUM_WAYS-1:0] free_cand_p3 = p3_cand & ~used_p3;
+  wire vic_double_p3 = (|free_cand_p3) & (lowest_way(free_cand_p3) == double_way_p3);
+
   wire op_read_p3 = (p3_op == OP_RD_SHARED) || (p3_op == OP_RD_UNIQUE) || (p3_op == OP_UPGRADE);
   wire demand_p3 = (p3_src == SRC_CORE) & op_read_p3;
   wire stash_p3 = (p3_src == SRC_STASH);
@@ -631,6 +638,7 @@ module kl_pipe #(
       .double_way_p3        (double_way_p3),
       .double_syn_p3        (syndrome_p3[double_way_p3*TE_ECC_W+:TE_ECC_W]),
       .double_raw_p3        (double_raw_p3),
+      .vic_double_p3        (vic_double_p3),
       .hp_kind_p3           (hp_kind_p3),
       .hp_act_p3            (hp_act_p3),
       .hp_data_op_p3        (hp_data_op_p3),

@@ -40,6 +40,7 @@ module kl_pipe_res #(
     double_way_p3,
     double_syn_p3,
     double_raw_p3,
+    vic_double_p3,
     hp_kind_p3,
     hp_act_p3,
     hp_data_op_p3,
@@ -158,6 +159,7 @@ module kl_pipe_res #(
   input wire [WAY_W-1:0] double_way_p3;
   input wire [TE_ECC_W-1:0] double_syn_p3;
   input wire [TE_DATA_W-1:0] double_raw_p3;
+  input wire vic_double_p3;
   input wire [RES_W-1:0] hp_kind_p3;
   input wire [ACT_W-1:0] hp_act_p3;
   input wire [DDAT_OP_W-1:0] hp_data_op_p3;
@@ -271,6 +273,7 @@ module kl_pipe_res #(
   reg [WAY_W-1:0] p4_double_way;
   reg [TE_ECC_W-1:0] p4_double_syn;
   reg [TE_DATA_W-1:0] p4_double_raw;
+  reg p4_vic_double;
   reg [RES_W-1:0] p4_hp_kind;
   reg [ACT_W-1:0] p4_hp_act;
   reg [DDAT_OP_W-1:0] p4_hp_data_op;
@@ -329,6 +332,7 @@ module kl_pipe_res #(
     p4_double_way <= double_way_p3;
     p4_double_syn <= double_syn_p3;
     p4_double_raw <= double_raw_p3;
+    p4_vic_double <= vic_double_p3;
     p4_hp_kind <= hp_kind_p3;
     p4_hp_act <= hp_act_p3;
     p4_hp_data_op <= hp_data_op_p3;
@@ -379,6 +383,7 @@ module kl_pipe_res #(
   reg [TE_DATA_W-1:0] wr_entry_p4;
   reg own_wr_p4;
   reg [WAY_W-1:0] own_way_p4;
+  reg own_double_p4;
   reg fill_p4;
   reg commit_p4;
   reg err_p4;
@@ -398,6 +403,7 @@ module kl_pipe_res #(
     res_snp_p4 = p4_hp_snp;
     own_wr_p4 = p4_hp_wr;
     own_way_p4 = p4_hit_way;
+    own_double_p4 = p4_hit_way == p4_double_way;
     fill_p4 = 1'b0;
     commit_p4 = p4_demand & p4_hit;
     wr_p4 = 1'b0;
@@ -413,6 +419,7 @@ module kl_pipe_res #(
         pipe_res_way_p4 = repl_victim_way_p4;
         own_wr_p4 = 1'b1;
         own_way_p4 = repl_victim_way_p4;
+        own_double_p4 = p4_vic_double;
         fill_p4 = 1'b1;
         commit_p4 = 1'b1;
       end else begin
@@ -447,6 +454,7 @@ module kl_pipe_res #(
         pipe_res_kind_p4 = RES_MNT;
         own_wr_p4 = 1'b1;
         own_way_p4 = p4_m_way;
+        own_double_p4 = p4_m_way == p4_double_way;
         wr_p4 = 1'b1;
         wr_way_p4 = p4_m_way;
         wr_entry_p4 = {TE_DATA_W{1'b0}};
@@ -479,7 +487,7 @@ module kl_pipe_res #(
         wr_way_p4 = p4_double_way;
         wr_entry_p4 = {TE_DATA_W{1'b0}};
         double_drop_p4 = 1'b1;
-      end else if (own_way_p4 == p4_double_way) begin
+      end else if (own_double_p4) begin
         double_drop_p4 = 1'b1;
       end else if (!p4_replay) begin
         // One tag write per lookup: invalidate the bad way now and replay
