@@ -103,14 +103,15 @@ module kl_tag #(
 
   wire [TAG_BANKS*NUM_WAYS*TE_W-1:0] bank_entry;
   wire [TAG_BANKS*RS_SET_W-1:0] bank_rs;
-  wire [TAG_BANKS*TQ_W-1:0] bank_tag_count;
-  // The state-queue counts are read by the bound checker only
+  // The queue counts are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAG_BANKS*TQ_W-1:0] bank_tag_count;
   wire [TAG_BANKS*RQ_W-1:0] bank_rs_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TAG_BANKS*TQ_W-1:0] bank_tag_count_next;
   wire [TAG_BANKS*RQ_W-1:0] bank_rs_count_next;
-  wire [TAG_BANKS-1:0] bank_tag_room;
+  wire [TAG_BANKS-1:0] tag_room_next;
+  reg [TAG_BANKS-1:0] tag_room_q;
   wire [TAG_BANKS-1:0] bank_ok_next;
 
   wire [TAG_BANK_W-1:0] rd_bank_p1 = pipe_tag_rd_set_p1[TAG_BANK_W-1:0];
@@ -201,30 +202,12 @@ module kl_tag #(
   generate
     for (b = 0; b < TAG_BANKS; b = b + 1) begin : g_bank
       localparam [TAG_BANK_W-1:0] BANK = b;
-      reg [TQ_W:0] tag_held;
-      wire [TQ_W:0] tag_used;
       reg [TQ_W:0] tag_held_next;
       reg [RQ_W:0] rs_held_next;
       wire [TQ_W:0] tag_used_next;
       wire [RQ_W:0] rs_used_next;
       wire adm_here;
       wire trk_here;
-
-      // Count the slots held by lookups in flight
-      always @(*) begin
-        tag_held = {(TQ_W + 1) {1'b0}};
-        for (s = 0; s < TAG_HOLD; s = s + 1) begin
-          if (adm_valid[s] && adm_bank[s*TAG_BANK_W+:TAG_BANK_W] == BANK) begin
-            tag_held = tag_held + 1'b1;
-          end
-        end
-      end
-
-      assign tag_used = {1'b0, bank_tag_count[b*TQ_W+:TQ_W]} + tag_held +
-          {{TQ_W{1'b0}}, trk_stage_valid && trk_stage_set[TAG_BANK_W-1:0] == BANK};
-
-      // Leave room for one lookup and one tracker write in the same cycle
-      assign bank_tag_room[b] = tag_used <= TAG_ROOM;
 
       // Count the slots that stay held into the next cycle
       always @(*) begin
@@ -256,6 +239,8 @@ module kl_tag #(
       wire tag_fit_adm = trk_here ? tag_fit2 : tag_fit1;
       wire tag_fit_idle = trk_here ? tag_fit1 : tag_fit0;
 
+      // Leave room for one lookup and one tracker write in the same cycle
+      assign tag_room_next[b] = adm_here ? tag_fit_adm : tag_fit_idle;
       assign bank_ok_next[b] = init_done_next &
           (adm_here ? (rs_fit1 & tag_fit_adm) : (rs_fit0 & tag_fit_idle));
 
@@ -295,17 +280,21 @@ module kl_tag #(
     end
   endgenerate
 
-  // Register the admission flags
+  // Register the admission flags and the tracker write room. The room is
+  // registered as well, because the tracker port spreads its ready over
+  // every request it holds.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_bank_ok <= {TAG_BANKS{1'b0}};
+      tag_room_q  <= {TAG_BANKS{1'b1}};
     end else begin
       tag_bank_ok <= bank_ok_next;
+      tag_room_q  <= tag_room_next;
     end
   end
 
   // Give tracker writes only room that no lookup has claimed
-  assign tag_trk_wr_ready = tag_init_done & bank_tag_room[trk_bank];
+  assign tag_trk_wr_ready = tag_init_done & tag_room_q[trk_bank];
 
   // Return the bank read at P1
   assign tag_rd_entry_p2 = bank_entry[rd_bank_p2*NUM_WAYS*TE_W+:NUM_WAYS*TE_W];
