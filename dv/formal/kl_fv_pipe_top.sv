@@ -40,6 +40,7 @@ module kl_fv_pipe_top #(
     double_way_p3,
     double_syn_p3,
     double_raw_p3,
+    vic_double_p3,
     repl_victim_valid_p4,
     repl_victim_way_p4,
     op_p3,
@@ -91,6 +92,7 @@ module kl_fv_pipe_top #(
   input wire [WAY_W-1:0] double_way_p3;
   input wire [TE_ECC_W-1:0] double_syn_p3;
   input wire [TE_DATA_W-1:0] double_raw_p3;
+  input wire vic_double_p3;
   wire m_lookup_p3;
   wire m_found_p3;
   wire m_busy_p3;
@@ -232,6 +234,19 @@ module kl_fv_pipe_top #(
       .m_line_p3      (m_line_p3),
       .m_in_range_p3  (m_in_range_p3)
   );
+
+  // Land a fill on the double-bit way exactly when the victim is that way,
+  // as the victim choice does
+  reg vic_double_p4;
+  reg [WAY_W-1:0] double_way_p4;
+
+  always @(posedge clk) begin
+    vic_double_p4 <= vic_double_p3;
+    double_way_p4 <= double_way_p3;
+  end
+
+  m_vic_double :
+  assume property (@(posedge clk) vic_double_p4 == (repl_victim_way_p4 == double_way_p4));
 
   kl_pipe_res #(
       .NUM_SLICES(NUM_SLICES),
