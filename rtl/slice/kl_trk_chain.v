@@ -413,8 +413,20 @@ module kl_trk_chain #(
 
   wire evb_gone = ~evb_inuse[pipe_res_evb_p4] | (evb_free_valid & (evb_free_idx == pipe_res_evb_p4));
 
+  // Carry the set of each lookup's tracker from P1, where its line is
+  // settled, so the owner compare of the result starts from a register
+  // rather than from a select by the P4 tracker
+  reg [SET_W-1:0] res_set_p2;
+  reg [SET_W-1:0] res_set_p3;
+  reg [SET_W-1:0] res_set;
+
+  always @(posedge clk) begin
+    res_set_p2 <= set_all[pipe_cmp_trk_p1*SET_W+:SET_W];
+    res_set_p3 <= res_set_p2;
+    res_set <= res_set_p3;
+  end
+
   // Owners of the result's set, a retirement in this cycle excluded
-  wire [SET_W-1:0] res_set = set_all[pipe_res_trk_p4*SET_W+:SET_W];
   reg [TRK_NUM-1:0] set_owner;
 
   always @* begin
