@@ -16,9 +16,9 @@ export SYNTH_NETLIST_FILES
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(PNR_SETTINGS)/units.sdc
 
-# Slow corner for the steps, fast corner for hold
+# Slow corner for the steps. The flow reads its libraries alone, and the
+# wire-value hook below adds the fast corner in a timing mode of its own.
 export CORNER = WC
-export CORNERS = WC BC
 
 # Memory macros that the netlist instantiates
 UNIT_MACROS := $(sort $(shell sed -nE 's/^ *(fake(ram|regfile)[0-9]*_[0-9]+x[0-9]+) .*/\1/p' $(SYNTH_NETLIST_FILES)))
@@ -37,15 +37,18 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 
 # Keep a little hold and setup margin for the change from estimated to
 # extracted wires after routing. Units with macros pad more, because the
-# macros ask 50 ps of hold on every input pin and the rows beside their pins
-# have no room left for the repair after global routing.
+# macros ask 50 ps of hold on every input pin, the rows beside their pins
+# have no room left for the repair after global routing, and detailed
+# routing took up to 16 ps more hold slack than global routing had left at
+# the register inputs of kl_data.
 ifneq ($(UNIT_MACROS),)
-export HOLD_SLACK_MARGIN ?= 25
+export HOLD_SLACK_MARGIN ?= 40
 endif
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
 
 # Hooks
+export LAYER_PARASITICS_FILE = $(PNR_SETTINGS)/corner_modes.tcl
 export POST_FLOORPLAN_TCL = $(PNR_SETTINGS)/floorplan_post.tcl
 export POST_CTS_TCL = $(PNR_SETTINGS)/cts_post.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS)/final_post.tcl
