@@ -351,7 +351,7 @@ bind kl_trk_chain kl_fv_chain #(
     .alloc_bit            (alloc_bit),
     .trk_free_valid       (trk_free_valid),
     .trk_free_idx         (trk_free_idx),
-    .trk_cls_full         (trk_cls_full),
+    .trk_cls_open         (trk_cls_open),
     .pipe_cmp_valid_p1    (pipe_cmp_valid_p1),
     .pipe_cmp_line_p1     (pipe_cmp_line_p1),
     .pipe_cmp_trk_p1      (pipe_cmp_trk_p1),

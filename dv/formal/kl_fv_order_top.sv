@@ -68,7 +68,7 @@ module kl_fv_order_top #(
   logic [TRK_NUM-1:0] offer_bit;
   logic [2:0] trk_free_valid;
   logic [3*TRK_W-1:0] trk_free_idx;
-  logic [NUM_CLASSES-1:0] trk_cls_full;
+  logic [NUM_CLASSES-1:0] trk_cls_open;
   logic pipe_cmp_valid_p1;
   logic [LINE_W-1:0] pipe_cmp_line_p1;
   logic [TRK_W-1:0] pipe_cmp_trk_p1;
@@ -139,7 +139,7 @@ module kl_fv_order_top #(
       .offer_bit(offer_bit),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
-      .trk_cls_full(trk_cls_full),
+      .trk_cls_open(trk_cls_open),
       .pipe_cmp_valid_p1(pipe_cmp_valid_p1),
       .pipe_cmp_line_p1(pipe_cmp_line_p1),
       .pipe_cmp_trk_p1(pipe_cmp_trk_p1),

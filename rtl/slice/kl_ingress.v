@@ -26,7 +26,7 @@ module kl_ingress #(
     pipe_stage_set,
     trk_free_valid,
     trk_free_idx,
-    trk_cls_full,
+    trk_cls_open,
     trk_reent_valid,
     trk_reent_trk,
     trk_reent_op,
@@ -112,7 +112,7 @@ module kl_ingress #(
   input wire [STAGES*SET_W-1:0] pipe_stage_set;
   input wire [2:0] trk_free_valid;
   input wire [3*TRK_W-1:0] trk_free_idx;
-  input wire [NUM_CLASSES-1:0] trk_cls_full;
+  input wire [NUM_CLASSES-1:0] trk_cls_open;
 
   // Tracker re-entries
   input wire trk_reent_valid;
@@ -213,14 +213,23 @@ module kl_ingress #(
   wire [TRK_W-1:0] free_gen_idx = trk_free_idx[POOL_GEN*TRK_W+:TRK_W];
   wire [TRK_W-1:0] free_wb_idx = trk_free_idx[POOL_WB*TRK_W+:TRK_W];
   wire [TRK_W-1:0] free_snp_idx = trk_free_idx[POOL_SNP*TRK_W+:TRK_W];
-  wire free_gen = trk_free_valid[POOL_GEN];
   wire free_wb = trk_free_valid[POOL_WB];
   wire free_snp = trk_free_valid[POOL_SNP];
+
+  // General offers reach admission through the class flags
+  wire unused_free_gen = trk_free_valid[POOL_GEN];
 
   reg ing_bubble_q;
   reg ing_aux_turn_q;
   reg [AGE_W-1:0] ing_age_q;
   reg [CORE_W-1:0] ing_rr_ptr_q;
+  reg [SET_W-1:0] ing_set_p1;
+
+  // Test admissions against an own copy of the P1 set. The copy in the
+  // pipeline is cut from the P1 line, which also feeds every tracker compare
+  // and is too heavily loaded to reach the admission decision in time.
+  wire [STAGES*SET_W-1:0] flight_set = {pipe_stage_set[STAGES*SET_W-1:SET_W], ing_set_p1};
+  wire [SET_W-1:0] unused_pipe_set_p1 = pipe_stage_set[SET_W-1:0];
 
   // Close admission before init, in data bubbles and behind a replay
   wire adm_open = tag_init_done & ~dat_bubble_req & ~ing_bubble_q;
@@ -245,7 +254,7 @@ module kl_ingress #(
       wire [REQ_OP_W-1:0] head_op = buf_head_q[c][REQ_OP_LSB+:REQ_OP_W];
       wire [CLS_W-1:0] head_cls = buf_head_q[c][REQ_CLS_LSB+:CLS_W];
       wire head_is_wb = (head_op == REQ_WRITEBACK) || (head_op == REQ_EVICT);
-      wire gen_ok = free_gen & ~trk_cls_full[head_cls];
+      wire gen_ok = trk_cls_open[head_cls];
       wire trk_ok = head_is_wb ? (free_wb | gen_ok) : gen_ok;
       wire set_ok;
       wire [SET_W-1:0] set = buf_head_q[c][REQ_LINE_LSB+SLICE_BITS+:SET_W];
@@ -261,7 +270,7 @@ module kl_ingress #(
 
       // Check the head against every admission rule
       assign set_ok = ~set_in_flight(
-          set, pipe_stage_valid, pipe_stage_set
+          set, pipe_stage_valid, flight_set
       ) & tag_bank_ok[set[TAG_BANK_W-1:0]] & ~(trk_set_block_valid & (trk_set_block_set == set));
       assign head_ok[c] = head_valid[c] & ~head_bad[c] & trk_ok & set_ok &
           (~head_read[c] | dout_rb_avail);
@@ -318,19 +327,19 @@ module kl_ingress #(
       trk_reent_op
   )) | ((trk_reent_src == SRC_STASH) & (trk_reent_op == OP_DEV_RD));
   wire reent_ok = trk_reent_valid & ~set_in_flight(
-      reent_set, pipe_stage_valid, pipe_stage_set
+      reent_set, pipe_stage_valid, flight_set
   ) & tag_bank_ok[reent_set[TAG_BANK_W-1:0]] & (~reent_read | dout_rb_avail);
 
   // Stash takes a general tracker, maintenance and scrub the snoop pool, and
   // a probe takes none
   wire [SET_W-1:0] aux_set = aux_req_line[SLICE_BITS+:SET_W];
   wire aux_stash = (aux_req_src == SRC_STASH);
-  wire aux_trk_ok = aux_req_probe | (aux_stash ? (free_gen & ~trk_cls_full[aux_req_cls]) : free_snp);
+  wire aux_trk_ok = aux_req_probe | (aux_stash ? trk_cls_open[aux_req_cls] : free_snp);
 
   // A device read reserves a return-buffer entry as a core read does
   wire aux_read = aux_stash & (aux_req_op == OP_DEV_RD);
   wire aux_ok = aux_req_valid & aux_trk_ok & (~aux_read | dout_rb_avail) & ~set_in_flight(
-      aux_set, pipe_stage_valid, pipe_stage_set
+      aux_set, pipe_stage_valid, flight_set
   ) & tag_bank_ok[aux_set[TAG_BANK_W-1:0]] & ~(trk_set_block_valid & (trk_set_block_set == aux_set))
       ;
 
@@ -427,6 +436,15 @@ module kl_ingress #(
       ing_replay_p1 <= sel_reent & trk_reent_replay;
       ing_probe_p1  <= sel_aux & aux_req_probe;
       ing_bubble_q  <= sel_reent & trk_reent_replay;
+    end
+  end
+
+  // Keep the set copy apart, because synthesis would otherwise merge it
+  // with the equal bits of the line register
+  (* keep *)
+  always @(posedge clk) begin
+    if (adm_any) begin
+      ing_set_p1 <= ing_adm_set_p0;
     end
   end
 

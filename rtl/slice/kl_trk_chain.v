@@ -35,7 +35,7 @@ module kl_trk_chain #(
     offer_bit,
     trk_free_valid,
     trk_free_idx,
-    trk_cls_full,
+    trk_cls_open,
     pipe_cmp_valid_p1,
     pipe_cmp_line_p1,
     pipe_cmp_trk_p1,
@@ -108,7 +108,7 @@ module kl_trk_chain #(
   output wire [TRK_NUM-1:0] offer_bit;
   output reg [2:0] trk_free_valid;
   output reg [3*TRK_W-1:0] trk_free_idx;
-  output reg [NUM_CLASSES-1:0] trk_cls_full;
+  output reg [NUM_CLASSES-1:0] trk_cls_open;
 
   // Line compare
   input wire pipe_cmp_valid_p1;
@@ -297,13 +297,16 @@ module kl_trk_chain #(
     end
   end
 
+  // Register each class's admission flag with the general offer folded in.
+  // Ingress then reads one flop per class, because the offer alone would
+  // fan out to every core head and load the admission path.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_CLASSES; i = i + 1) cls_count[i] <= {CNT_W{1'b0}};
-      trk_cls_full <= {NUM_CLASSES{1'b0}};
+      trk_cls_open <= {NUM_CLASSES{1'b1}};
     end else begin
       for (i = 0; i < NUM_CLASSES; i = i + 1) cls_count[i] <= cls_next[i];
-      trk_cls_full <= cls_full_next;
+      trk_cls_open <= {NUM_CLASSES{offer_next_valid[POOL_GEN]}} & ~cls_full_next;
     end
   end
 
@@ -421,8 +424,20 @@ module kl_trk_chain #(
 
   wire evb_gone = ~evb_inuse[pipe_res_evb_p4] | (evb_free_valid & (evb_free_idx == pipe_res_evb_p4));
 
+  // Carry the set of each lookup's tracker from P1, where its line is
+  // settled, so the owner compare of the result starts from a register
+  // rather than from a select by the P4 tracker
+  reg [SET_W-1:0] res_set_p2;
+  reg [SET_W-1:0] res_set_p3;
+  reg [SET_W-1:0] res_set;
+
+  always @(posedge clk) begin
+    res_set_p2 <= set_all[pipe_cmp_trk_p1*SET_W+:SET_W];
+    res_set_p3 <= res_set_p2;
+    res_set <= res_set_p3;
+  end
+
   // Owners of the result's set, a retirement in this cycle excluded
-  wire [SET_W-1:0] res_set = set_all[pipe_res_trk_p4*SET_W+:SET_W];
   reg [TRK_NUM-1:0] set_owner;
 
   always @* begin
