@@ -74,7 +74,17 @@ Functions
      - ``tb-narrow-mask``, ``tb-narrow-random``, ``tb-mask-shrink``,
        ``tb-hit-isolation``
    * - Memory read and write errors
-     - ``tb-mem-error``, ``tb-fill-error``
+     - ``tb-mem-error``, ``tb-mem-error-s8``, ``tb-fill-error``, and
+       ``tb-mnt-mem-error`` and ``-s8`` with maintenance (4% of reads and
+       10% of writes refused)
+   * - Later reads of a line whose memory write was refused, for each
+       source of the write: victim write-back, clean, flush, device write
+       without the hint, device bytes after a failed merge read
+     - ``tb-clean-write-error`` and ``-s4`` (clean, victim and flush, with
+       reads before and after the line leaves the array),
+       ``tb-device-write-error`` and ``-s2``, ``tb-stash-merge-fail``,
+       ``tb-errlog-kinds`` (a plain clean), and the refused-line rule of the
+       scoreboard in every test with write errors
    * - Backpressure on every memory channel and every credit a core returns
      - ``tb-backpressure``
    * - Reset in mid-traffic and an access in the first cycle after credits
@@ -166,7 +176,7 @@ Functions
        shared-line flow of ``test-model`` (case ``stash``)
    * - Memory read and write errors under random stash traffic, failed
        merge reads among them
-     - ``tb-stash-mem-error``
+     - ``tb-stash-mem-error`` and ``tb-stash-mem-error-s2``
    * - Stash operations of one slice waiting for trackers while those of
        the other slices are performed and answered
      - ``tb-stash-hol`` (2 slices) and ``tb-stash-hol-s4`` (4 slices)
@@ -218,7 +228,16 @@ Functions
    * - First ``DATA`` beat of a fill at most 4 cycles after its first R beat
        at the slice's memory port, with data-out idle
      - ``tb-miss-fwd-bound`` (16 misses over 2 slices, the worst case is
-       printed). A known failure until fills are forwarded beat by beat
+       printed)
+   * - First ``DATA`` beat at most 4 cycles after the second R beat when
+       the two R beats are not in consecutive cycles
+     - ``tb-miss-fwd-gap``, with every second R beat 6 cycles late
+   * - A fill that finds the data-out queue full waits in its tracker and
+       reaches its core within ``T_out`` of its last R beat, while read hits
+       keep data out saturated
+     - ``tb-miss-fwd-saturated`` (24 misses of core 0 while 15 cores send
+       hits), which fails unless data out stays at least 90% busy and some
+       fills wait
    * - A fill whose first R beat is ``OKAY`` and whose last is ``SLVERR``,
        with a second core's read of the line chained behind it, into an
        invalid way, over a clean victim and over a dirty victim, the second
@@ -249,7 +268,12 @@ Functions
        with their kind and core, dropped with their credits returned, and a
        clean and invalidate whose memory write is refused
      - ``tb-errlog-kinds``, and ``tb-proto-slice-id`` for RSP up and DAT up
-       flits that name a slice outside the build
+       flits that name a slice outside the build, among them a DAT up line
+       whose beat 1 alone does, logged at the slice of the line
+   * - Patrol scrub held off the snoop-driven trackers while maintenance
+       runs in the slice, and resumed after it
+     - ``tb-mnt-flush-scrub`` (a whole-slice flush with scrub at interval
+       0, which must keep two line operations in flight)
    * - Reads, an upgrade and an evict that find the requester alone in the
        core-valid vector
      - ``tb-dir-states``
@@ -283,8 +307,10 @@ Invariants
      - The scoreboard, at every memory write and at ``final_check``, in
        every random test and ``tb-dirty-victims``
    * - Every tracker retires within a bound
-     - The scoreboard's retirement bound per tracker, and the testbench
-       watchdog (20,000 cycles without progress fails the test)
+     - The scoreboard's retirement bound per tracker, the busy bound of
+       ``kl_fv_entry`` in every tracker entry, and the testbench watchdog
+       (20,000 cycles without progress fails the test). The proofs below
+       cover one entry and the chains
 
 Corner cases
 ------------
@@ -370,6 +396,25 @@ Design-review findings
      - ``tb-apb-reset`` writes the start right after reset and expects
        ``PSLVERR``. ``tb-mnt-reset`` does the same after a reset in
        mid-flush and then checks that the first start after the sweep works
+   * - A fill whose data-out request is refused under saturating hits, and
+       R beats that are not in consecutive cycles
+     - ``tb-miss-fwd-saturated``, ``tb-miss-fwd-gap``
+   * - A flush that shares the snoop-driven trackers with patrol scrub
+     - ``tb-mnt-flush-scrub``
+   * - A tracker line parked in the eviction buffer's write skid while its
+       entry is dropped, freed and reserved by another tracker
+     - ``formal-evb-bmc`` with stray writes allowed, and
+       ``formal-evb-reach``
+   * - DAT up beat 1 naming no slice of the build while its beat 0 does
+     - ``tb-proto-slice-id``
+   * - A maintenance probe that carries the snoop pool's offer, tracker 0,
+       while both snoop-driven trackers are busy
+     - ``test-trk-probe-offer``
+   * - A set/way operation that becomes a second tail of a line with a
+       waiting chain, and an eviction-buffer waiter whose line is taken as
+       victim
+     - ``formal-trk-chain-serial`` fails with either old rule, and
+       ``kl_fv_chain`` in every top-level test
 
 Formal proofs
 -------------
@@ -394,8 +439,9 @@ name is the checker that holds its properties.
        delivered once and in order
      - ``formal-fab-req-s1``, ``-s2`` (unbounded), ``kl_fv_fab_req``
    * - RSP up and DAT up: the same credit and delivery rules, every flit to
-       the slice it names, and delivery within twice (RSP up) or four times
-       (DAT up, once a whole line waits) ``NUM_CORES`` cycles
+       the slice it names, delivery within twice (RSP up) or four times
+       (DAT up, once a whole line waits) ``NUM_CORES`` cycles, and a DAT up
+       beat 1 with a bad slice ID flagged at the slice of its beat 0
      - ``formal-fab-ursp-b1``, ``-b2``, ``formal-fab-udat-b1``, ``-b2``
        (15 cycles from reset), ``kl_fv_fab_up``
    * - APB quiet in reset, error only with ready, no wait state for global
@@ -427,18 +473,41 @@ name is the checker that holds its properties.
        grant, and names it on its output
      - ``formal-trk-port-s0``, ``-s1`` (unbounded), ``kl_fv_trk_port`` in
        every tracker port
-   * - Every allocated tracker retires exactly once, and a chained request
-       looks up again only after its predecessor has retired
-     - Not proved as a whole. ``kl_fv_trk`` in every top-level test
+   * - Every allocated tracker retires exactly once, holds each request
+       until its grant, and sends each response, snoop job, AR and finish
+       write once
+     - ``formal-trk-entry-safe`` (one entry, unbounded, under its 30 input
+       rules), ``kl_fv_entry`` in every tracker entry of every top-level
+       test, which also checks the input rules
+   * - A chained request looks up again only after its predecessor has
+       retired, and chains keep first-in first-out order
+     - ``formal-trk-chain-order`` (two sets, 22 cycles from reset) and
+       ``formal-trk-chain-serial`` (one set, 28 cycles), bounded. The
+       whole slice is not proved. ``kl_fv_chain`` and ``kl_fv_trk`` in
+       every top-level test
+   * - Pool offers, allocation, freeing once, chained waits, and ready
+       re-entries offered oldest first
+     - ``formal-trk-chain-pool`` (unbounded), ``kl_fv_chain`` and
+       ``kl_fv_wake`` in every top-level test
+   * - Class open flags against the active trackers of each class
+     - ``formal-trk-chain-class`` (18 cycles from reset), ``kl_fv_chain``
    * - An eviction-buffer entry is offered only when free, sent to memory
-       once and only after its commit and its line, and freed only after its
-       write response or a dropped commit
+       once and only after its commit and its own line, and freed only after
+       its write response or a dropped commit, and a tracker line written
+       only into an entry its writer still holds
      - ``formal-evb-bmc`` (13 cycles from reset) with the cover
        ``formal-evb-reach``, ``kl_fv_evb`` in every top-level test
    * - Every tracker retires within the bound of the interface
        specification
-     - Not proved. ``kl_chk_trk`` checks 4,000 cycles in every top-level
-       test
+     - Proved for one entry. ``formal-trk-entry-bound`` shows a busy period
+       of at most 38 cycles under the proof's limits, unbounded, and
+       ``formal-trk-entry-cover`` reaches 38, so the figure is tight. The
+       re-entry wait is bounded only to 34 cycles from reset
+       (``formal-trk-chain-wake``, re-entry within 18 cycles), and the
+       whole-slice bound ``C * (T_own + T_reent)`` is not proved. In every
+       top-level test ``kl_fv_entry`` checks 5,825 cycles within its
+       limits, ``kl_fv_wake`` 1,024 cycles from ready to re-entry, and
+       ``kl_chk_trk`` 4,000 cycles
    * - At most one core holds a line in E or M, ``DATA_S`` only after the
        E or M holder is snooped, one snoop of a line per core, none before
        ``COMP_ACK``

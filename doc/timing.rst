@@ -116,8 +116,9 @@ Slice units in layout
 ``pnr/units.sdc`` constrains every slice unit in layout. Port delays refer
 to a virtual clock that the layout aligns with the arrival of the unit's own
 clock tree, because the neighbouring units sit on branches of the same
-slice tree. Note that the virtual clock has one latency for both corners,
-which reads port paths somewhat worse than they are.
+slice tree. Each corner is timed in a mode of its own
+(``pnr/corner_modes.tcl``), so the virtual clock takes the arrival of the
+tree at that corner.
 
 ==================================  ============================  =============
 Ports                               Maximum delay                 Minimum
@@ -136,21 +137,32 @@ is driven by a ``BUFx2_ASAP7_75t_R``. Hold uncertainty is 20 ps, smaller
 than the 50 ps of setup, because hold is checked on one edge, where jitter
 does not count.
 
+The minimum delays stand for a register of the neighbouring unit at the
+same corner. An input changes no earlier than 20 ps after the earliest
+register of the tree takes the edge, which is less than the clock-to-output
+time of a register at the fast corner. An output must hold that long after
+the latest register takes the edge, so that the neighbour's input delay
+stays true. The hold check already adds the hold uncertainty, so the
+minimum output delay is the 20 ps of hold uncertainty less 20 ps. Both
+modes read the same SDC, and the check that every port has a minimum and a
+maximum delay runs in the slow-corner mode.
+
 The false path from ``rst_n`` holds only until the floorplan, because the
 reset net has no buffer tree before placement. The floorplan hook removes
-it, so reset recovery and removal are timed from placement on. The slice
-reset synchronizer has no layout of its own. It is a library wrapper of two
-registers whose input is the asynchronous block reset, which has no budget
-at this level.
+it in both modes, so reset recovery and removal are timed from placement
+on. The slice reset synchronizer has no layout of its own. It is a library
+wrapper of two registers whose input is the asynchronous block reset, which
+has no budget at this level.
 
 ``pnr/config.mk`` places each unit at 40% utilization with a 2 µm halo
 around every macro. Repair keeps 10 ps of setup margin and 10 ps of hold
-margin, 25 ps of hold in units with macros, because the macros ask 50 ps of
-hold on every input pin and the rows beside their pins have no room left
-for repair after global routing. The clock-tree hook lets hold repair add
-up to 60% more cells, past the flow's default cap of 20%, because short
-register-to-register paths of wide units need that many hold buffers at the
-fast corner.
+margin, and 40 ps of hold in units with macros. The macros ask 50 ps of
+hold on every input pin, the rows beside their pins have no room left for
+repair after global routing, and detailed routing took up to 16 ps of the
+hold slack that global routing had left at the register inputs of
+``kl_data``. The clock-tree hook lets hold repair add up to 60% more cells,
+past the flow's default cap of 20%, because short register-to-register
+paths of wide units need that many hold buffers at the fast corner.
 
 RTL structure for timing
 ------------------------
@@ -163,19 +175,38 @@ read hit stays at 10 cycles (``make tb-hit-latency-s8``).
   ``fakeregfile_64x64`` macros (76 per slice at 256 sets), written by way
   through the bit mask. The write of each cycle is chosen from the P0
   admission a cycle ahead and held in registers that drive the macro pins.
+  Each tag bank registers its tracker write room a cycle ahead.
 * ``kl_data`` passes the slot choice of D0 to its RAM wrappers, which keep
   one copy of the enables, write enable and address per column of macros
   (``CTRL_REG`` of ``kl_lib_ram_sp``). Each register drives the 4 macros of
   one column with no logic in between. The copies must be kept apart in
   synthesis, or layout has to rebuild them as buffer trees.
+* Ingress reads one registered admission flag per class
+  (``trk_cls_open``), which folds the general pool's offer into the quota
+  check, so the offer no longer fans out to every core head. Admissions
+  are tested against a register of the P1 set of their own, apart from the
+  heavily loaded P1 line register.
 * The P1 read row is matched against every tag and state queue entry as it
   will stand at P2, and the matches are registered, so the P2 forward
   starts from flops. A replay corrects its tag entries at P2, so the P3
   compare does not follow the SECDED decoder.
 * Victim choice uses two pairwise orders of the ways formed at P3 and
   registered, and the escape values of ``kl_repl_epoch`` are registered one
-  cycle ahead. The pipeline rebuilds the line of every way at P3, so the
-  victim line at P4 is a select among registers.
+  cycle ahead. The victim qualifiers are formed at P3 both for the epoch in
+  force and for the next one, and one copy per way of the epoch-end flag
+  (``epoch_bumped``) picks between them at P4. The pipeline rebuilds the
+  line of every way at P3, so the victim line at P4 is a select among
+  registers.
+* Whether a fill lands on the way with a double-bit error is decided at P3,
+  so the victim choice no longer reaches the result kind and the commit.
+  This relies on the victim choice taking the lowest invalid candidate first
+  and never counting a double-bit way as valid. ``a_victim_double`` in
+  ``kl_chk_pipe`` checks it in simulation, and the lookup-result proof
+  assumes it.
+* The chain carries the set of each lookup's tracker from P1 to the result,
+  so the set owner compare no longer waits for a 64:1 select by the P4
+  tracker. This relies on an active tracker's line staying fixed from P1 to
+  P4, which no checker asserts.
 * A tracker that its pool offers is idle and takes the request fields in
   every cycle, so allocation only sets its lookup state. The flow start of
   a result is decoded once for all 64 trackers.
@@ -201,19 +232,26 @@ Each row is the last run of its target. Slack is in ps.
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
-``make synth``         3,941,553  764,360    7,714,084   +2      -25     70
-``make synth-slice``   456,100    89,096     224,413     +9      -142    12
+``make synth``         3,953,971  772,808    7,722,564   +7      -100    28
+``make synth-slice``   458,354    88,941     224,444     +3      +48     0
 ``make synth-stash``   32,133     7,666      6,682       +34     +16     0
 =====================  =========  =========  ==========  ======  ======  ======
 
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
-the macros. ``make synth-stash`` passes. The other two fail on the groups
-listed under Open paths. The slice row was taken on the present RTL. The
-full-size row was taken before the miss-path change of the trackers and
-data out, and has not been repeated since. The total negative slack is
--1,266 ps at full size and -394 ps for the slice. ``make synth`` took 511 s of CPU time and
-9.6 GB of memory.
+the macros. ``make synth-slice`` and ``make synth-stash`` pass.
+``make synth`` fails the netlist report by 100 ps on 28 endpoints in the
+three groups listed under Open paths, with a total negative slack of
+-797 ps. It took 477 s of CPU time and 9.5 GB of memory. Note that the
+slice estimate keeps only 3 ps, so a small change can tip it.
+
+Neither row is of the present RTL. ``make synth`` was run on the RTL just
+before the set of each lookup's tracker was carried from P1 to the result.
+``make synth-slice`` includes that change. Both were run before the
+eviction-buffer ownership check, the scrub pause during maintenance, the
+hold of eviction-buffer waiters in the tracker chains and the slice check
+of DAT up beat 1 (``kl_evb``, ``kl_scrub``, ``kl_mnt_walk``,
+``kl_trk_chain`` and ``kl_fab_udat``).
 
 The top-level units keep these margins, each the worst slack of a path
 that ends in the unit. ``make synth`` lists them in ``units.txt``.
@@ -221,13 +259,15 @@ that ends in the unit. ``make synth`` lists them in ``units.txt``.
 ================================  ===========  ================================
 Unit                              Slack (ps)   Target
 ================================  ===========  ================================
-Fabric (``u_fab``)                +388         ``make synth``
-Register block (``u_regs``)       +557         ``make synth``
-Maintenance (``u_mnt``)           +576         ``make synth``
+Fabric (``u_fab``), in            +538         ``make synth``
+Fabric (``u_fab``), out           +406         ``make synth``
+Register block (``u_regs``)       +650         ``make synth``
+Maintenance (``u_mnt``)           +860         ``make synth``
+Stash (``u_stash``)               -38          ``make synth``
 Stash (``u_stash``)               +16          ``make synth-stash``
 ================================  ===========  ================================
 
-Paths into and out of the fabric keep over 380 ps, so the port budgets of
+Paths into and out of the fabric keep over 400 ps, so the port budgets of
 ``syn/kl_slice.sdc`` do not limit the block at full size.
 
 Layout results
@@ -236,74 +276,66 @@ Layout results
 ``make pnr`` synthesizes each of the 16 slice units with
 ``make synth-unit-U`` when its netlist is older than the RTL, and lays it
 out. WC is the slow corner and BC the fast one, and slack is the worst in
-ps. No unit has a negative total slack, an unrouted net or a router DRC
-violation.
+ps. Every unit passes, and ``make pnr-summary`` reports 16 passing and none
+failing. No unit has a negative total slack, an unrouted net or a router
+DRC violation. Areas are of the standard cells and macros placed.
 
-===============  ======  ======  ========  =====  =====  =====  =====  ======
-Unit             Cells   Macros  Area µm²  Setup  Setup  Hold   Hold   Result
-                                           WC     BC     WC     BC
-===============  ======  ======  ========  =====  =====  =====  =====  ======
-``kl_aux_arb``   316     0       30        595    793    33.0   20.6   pass
-``kl_scrub``     220     0       27        867    925    21.2   16.2   pass
-``kl_qos``       2,209   0       277       1,409  1,664  21.8   13.0   pass
-``kl_mnt_walk``  3,502   0       491       604    803    20.9   14.1   pass
-``kl_axim``      7,390   0       838       1,085  1,303  20.3   12.8   pass
-``kl_stq``       13,945  0       1,746     1,204  1,396  23.0   14.3   pass
-``kl_ingress``   12,892  0       1,603     99     520    21.6   13.6   pass
-``kl_sregs``     12,737  0       1,722     780    1,392  38.0   9.3    pass
-``kl_repl``      13,540  0       1,855     606    1,155  28.9   9.5    pass
-``kl_pipe``      32,128  0       4,060     331    622    31.7   9.2    pass
-``kl_snp``       28,693  0       4,433     697    885    26.6   17.9   pass
-``kl_data``      79,390  48      142,871   539    947    39.4   14.9   pass
-``kl_evb``       49,973  2       9,548     483    693    23.4   17.4   pass
-``kl_dout``      52,133  0       6,673     130    779    24.5   17.6   pass
-``kl_tag``       78,514  76      28,062    107    460    33.4   20.4   pass
-===============  ======  ======  ========  =====  =====  =====  =====  ======
+===============  =======  ======  ========  =====  =====  =====  =====  ======
+Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
+                                            WC     BC     WC     BC
+===============  =======  ======  ========  =====  =====  =====  =====  ======
+``kl_aux_arb``   315      0       30        611    806    29.4   14.0   pass
+``kl_scrub``     220      0       27        882    939    35.8   16.2   pass
+``kl_qos``       2,170    0       272       1,393  1,665  47.3   20.2   pass
+``kl_mnt_walk``  3,356    0       478       629    847    26.2   10.0   pass
+``kl_axim``      5,294    0       665       1,179  1,351  24.5   9.0    pass
+``kl_stq``       11,048   0       1,480     1,295  1,432  47.4   17.5   pass
+``kl_ingress``   11,356   0       1,452     245    621    25.0   9.5    pass
+``kl_sregs``     11,943   0       1,703     906    1,432  28.3   9.5    pass
+``kl_repl``      12,767   0       1,791     654    1,229  43.7   9.5    pass
+``kl_pipe``      24,904   0       3,430     481    736    20.4   10.1   pass
+``kl_snp``       26,957   0       4,320     993    1,079  46.3   10.5   pass
+``kl_data``      62,228   48      141,222   752    1,267  25.5   11.8   pass
+``kl_evb``       53,673   2       9,877     544    841    94.5   36.5   pass
+``kl_dout``      43,435   0       6,012     298    899    40.2   11.8   pass
+``kl_tag``       74,871   76      27,618    621    810    75.6   30.1   pass
+``kl_trk``       281,801  17      39,421    141    573    74.4   33.1   pass
+===============  =======  ======  ========  =====  =====  =====  =====  ======
 
-``kl_trk`` has no routed result yet (``make pnr-kl_trk``). Areas are of
-the standard cells and macros placed. The full-size block is not laid out,
-and neither is the top level outside the slices (fabric, register block,
-maintenance engine and stash unit), which only ``make synth`` times.
+Hold repair in ``kl_trk`` added 28,867 buffers at the slow corner and 8,209
+at the fast one, and its layout took 1,267 s on 4 cores
+(``make pnr-kl_trk PNR_CORES=4``). ``make equiv`` proves all 16 routed
+netlists equal to the RTL they were laid out from (see the verification
+guide).
+
+The layout and equivalence figures are of the RTL before the admission,
+victim, double-bit way, write room and set carry measures above and before
+the tracker chain, eviction-buffer and scrub changes.
+Eight units have changed since and have not been laid out again:
+``kl_ingress``, ``kl_pipe``, ``kl_repl``, ``kl_tag``, ``kl_trk``,
+``kl_evb``, ``kl_scrub`` and ``kl_mnt_walk``. The full-size block is not
+laid out, and neither is the top level outside the slices (fabric, register
+block, maintenance engine and stash unit), which only ``make synth`` times.
 
 Open paths
 ----------
 
-These groups hold every failing endpoint of the runs above.
+These groups hold every failing endpoint of the runs above. All of them
+are in ``make synth``.
 
-=======================  ======================================  ====  ======
-Target                   Path                                    Ends  Worst
-=======================  ======================================  ====  ======
-``make synth``           Epoch flag of the replacement engine    70    -25 ps
-                         (``epoch_bumped``) into the data-up
-                         and snoop masks of the tracker entries
-                         (``udat_mask``, ``snp_mask``)
-``make synth-slice``     Pool offer of the trackers              12    -142 ps
-                         (``trk_free_valid``) into the tracker
-                         ready and room flags of ``kl_dout``
-                         and the request register of
-                         ``kl_mnt_walk``
-``make pnr-kl_trk``      Fast-corner hold at the tracker         44    -113 ps
-                         outputs (``trk_d4_line``) after
-                         global routing
-=======================  ======================================  ====  ======
+=============================================  ====  ======
+Path                                           Ends  Worst
+=============================================  ====  ======
+Entry run through the 64-request search into   24    -100 ps
+the payload of the tracker tag-write port
+(``u_trk.u_req.u_tag.data``)
+Stash read split, from ``rd_ptr`` into         2     -38 ps
+``split_next_q``
+Data-array queue behind the P4 chain flag      2     -14 ps
+(``p4_chain``)
+=============================================  ====  ======
 
-The full-size path starts at the flag that ``kl_repl_epoch`` raises when an
-epoch ends and ends in the snoop and data-up masks that every tracker entry
-loads from the lookup result. All 70 endpoints lie in one slice. Before the
-miss-path change the slice failed on the same kind of path, from the class
-of the P4 result (``p4_cls``) into the active flag of every tracker entry,
-by 63 ps on 63 endpoints.
-
-The slice path of the present RTL starts at the pool offer, which the
-miss-path change also sends to data out, so that a fill can be forwarded
-to a line that data out has room for. Registering the offer before data
-out, or forming the ready and room flags from registered pool counts, would
-take it off the path.
-
-The tracker layout was run twice. The first run was stopped in clock-tree
-synthesis after 17 minutes, with hold repair past 49,000 buffers. The
-second, on 4 cores and on the RTL before the last timing and miss-path
-changes, ended global routing with fast-corner hold failing on 44 output
-ports, and was stopped in detailed routing after 34 minutes with about 250
-violations left. Until ``kl_trk`` is laid out, ``make pnr`` fails, and the
-equivalence check of the routed tracker netlist cannot run.
+The stash group does not fail in ``make synth-stash``, where the unit is
+synthesized alone, and the slice passes ``make synth-slice``. The epoch flag
+and class paths of earlier RTL (``epoch_bumped``, ``p4_cls``) no longer
+fail.

@@ -72,8 +72,8 @@ back the write responses of chosen lines (``hold_b_line``), and responses of
 other lines pass them, which AXI allows because every write of a slice has
 its own ID. Errors are injected by line (``rd_err_line``, ``wr_err_line``)
 or drawn per burst as ``SLVERR`` or ``DECERR``. A failed read returns random
-data, and a failed write leaves the backing store unchanged, because the
-specification says the line is lost.
+data. A failed write leaves the backing store unchanged, so memory keeps its
+older copy of the line.
 
 Stimulus
 ~~~~~~~~
@@ -149,6 +149,18 @@ A chained tracker may re-enter only after the youngest tracker it met at P1
 retires, one that saw ``NO_WAY`` after any tracker of its set retires, and
 one that saw ``EVB_WAIT`` after the write of its line is answered.
 
+Refused writes
+~~~~~~~~~~~~~~
+
+The model follows the table of later reads after a refused write in the
+specification's Memory master section. It keeps a set of lines whose write
+memory refused. Such a line that is still in the array keeps its array copy,
+and a read that hits must return it. When the slice probes show the line
+leaving the array without a write, the model falls back to memory's older
+copy, and a whole-line write answered ``OKAY`` takes the line off the set.
+No check is loosened for these lines. A maintenance probe may wait on an
+invalid way whose failed fill still owns it.
+
 Checks
 ~~~~~~
 
@@ -190,10 +202,12 @@ After every grant the model checks that at most one core holds the line in
 E or M and that the core-valid vector covers every copy. ``WB_STALE`` to a
 core whose dirty data no snoop took is reported as lost data.
 
-Every tracker must retire within the bound of the specification's tracker
-retirement section, ``C * T_own`` cycles from its allocation (plus the
-no-candidate wait after ``NO_WAY``) and ``T_own`` cycles from its last
-lookup. You give the limits of the environment with
+Every tracker must retire within ``C * T_own`` cycles from its allocation
+(plus the no-candidate wait after ``NO_WAY``) and ``T_own`` cycles from its
+last lookup. Note that the specification's Tracker retirement bound also
+adds the re-entry wait ``T_reent`` to each step of a chain. The scoreboard
+leaves it out, because ``T_reent`` depends on the ingress take limit ``R``,
+which has no stated bound, so its check is the tighter one. You give the limits of the environment with
 ``set_env_limits(l_mem, l_core, l_cred)``, 256, 64 and 16 cycles by
 default. The bound checker ``kl_chk_trk`` also fails any tracker that stays
 allocated for more than 4,000 cycles.
@@ -256,6 +270,37 @@ requested by each of cores 0 to 3 and asserts that no two cores hold it in
 E or M, that ``DATA_S`` goes out only while no other core holds it in E or
 M, that a core has at most one snoop of it outstanding, and that no snoop
 reaches a core that owes the ``COMP_ACK`` of its answer.
+
+Three tracker checkers run in every top-level test with looser limits than
+their proofs:
+
+===============  ================  ============================================
+Checker          Bound into        Checks
+===============  ================  ============================================
+``kl_fv_entry``  Every             The 30 input rules of the entry as one
+                 ``kl_trk_entry``  property, every request held until its
+                                   grant, one response, snoop job, AR, finish
+                                   write and retirement per allocation, and
+                                   the busy bound of 5,825 cycles worked from
+                                   the limits below
+``kl_fv_chain``  ``kl_trk_chain``  Pool offers and bookkeeping, the compare
+                                   result against a model of every line's
+                                   chain, re-entry only after the predecessor
+                                   retires, and the class open flags against
+                                   the active trackers of each class
+``kl_fv_wake``   ``kl_trk_chain``  Re-entries offered oldest first, and a
+                                   ready tracker re-entering within 1,024
+                                   cycles while the ingress takes every offer
+                                   within 16
+===============  ================  ============================================
+
+The entry limits in simulation are 64 cycles for a grant, 256 for memory,
+128 for a core, 64 for the pipeline result and for the internal data paths,
+1,024 for a wake-up and 4 retries. A busy period in which the testbench
+exceeds one of them is not held to the bound. ``tb-random`` holds a tracker
+busy for at most 399 cycles. Rules 8 and 9 check the pairing of lookup result and
+action that the entry relies on. A device read that does not hit starts no
+snoop, and a ``MISS`` comes exactly with a fill.
 
 The cover points of the test plan are covergroups of ``kl_cov``, sampled
 one time unit before the models, so a sample sees the model as it stood
@@ -360,7 +405,7 @@ acceptance. A test fails when a distance of its range was never reached.
 Miss path
 ~~~~~~~~~
 
-These tests run at 1, 64, 8, 4. ``tb-miss-fwd-victim`` lets a fill reach
+These tests run at 1, 64, 8, 4 unless given. ``tb-miss-fwd-victim`` lets a fill reach
 its core while the write of its dirty victim waits for its response.
 ``tb-miss-retire-gap`` requests a line in the cycles right after its
 tracker had its ``COMP_ACK``, while the directory write may still be
@@ -368,8 +413,17 @@ queued, and the request must see the new entry. ``tb-miss-backinv-retire``
 back-invalidates a line whose own tracker is retiring, and
 ``tb-miss-pool-full`` keeps every general tracker in use while write-backs
 and maintenance progress on their reserved pools. ``tb-miss-fwd-bound``
-(two slices) requires the first ``DATA`` beat of a fill at the core within
+(2, 64, 8, 4) requires the first ``DATA`` beat of a fill at the core within
 4 cycles of its first R beat.
+
+``tb-miss-fwd-gap`` (2, 64, 8, 4) delays every second R beat by 6 cycles,
+so the beats of a line come 7 cycles apart, and requires the first
+``DATA`` beat within 4 cycles of the second R beat. In
+``tb-miss-fwd-saturated`` (2, 128, 16, 16) core 0 sends 24 misses while the
+other 15 cores keep data out busy with read hits. Every fill must reach its
+core within ``T_out`` (133 cycles) of its last R beat, data out must stay at
+least 90% busy, and the test fails unless some fills found data out full
+and waited.
 
 Errors
 ~~~~~~
@@ -384,15 +438,28 @@ sticks one bit of a tag entry of slice 0 in the macro model while nothing
 accesses the set. It serves builds of up to 256 sets, and a flip that finds
 no macro fails the test.
 
-``tb-mem-error`` answers 5% of memory bursts with ``SLVERR`` or ``DECERR``
-under random traffic and checks each slice's error record.
+``tb-mem-error`` and ``tb-mem-error-s8`` answer 5% of memory bursts with
+``SLVERR`` or ``DECERR`` under random traffic and check each slice's error
+record.
 ``tb-ded-dirty-victim`` writes a dirty victim with a double-bit error to
 memory exactly once with the flipped bits, and ``tb-ded-hit`` returns
 ``DATA_E`` with the error flag for a double-bit error and corrects a
 single-bit one. ``tb-errlog-resp``, ``tb-errlog-kinds`` and
 ``tb-proto-slice-id`` check every kind of error-log record, from memory
 errors to unexpected core messages and a flit that names a slice outside
-the build. ``tb-tag-lookup`` checks that a flipped tag bit gives one
+the build. ``tb-proto-slice-id`` also sends a DAT up line whose beat 1
+alone names no slice, which the slice of the line must log as kind 5.
+
+Refused memory writes are checked against the later reads that the
+specification gives for each source of the write. ``tb-clean-write-error``
+(1, 64, 8, 4) and ``-s4`` (4, 64, 16, 8) write a line, clean it while memory
+answers ``SLVERR``, read it back (the array data, with ``ERR_MEM_WR`` and
+its ``BRESP`` code logged), evict it by set pressure and read it again
+(memory's older copy). They do the same for a victim write-back and a
+flush. ``tb-device-write-error`` and ``-s2`` refuse the memory writes of
+device writes, and ``tb-errlog-kinds`` also runs a plain clean.
+``tb-mnt-mem-error`` (2, 64, 8, 8) and ``-s8`` run random traffic with
+maintenance while memory refuses 4% of reads and 10% of writes. ``tb-tag-lookup`` checks that a flipped tag bit gives one
 ``REPLAY`` and a hit, a stuck bit also ``ERR_TAG_HARD``, and a double-bit
 error a miss and ``ERR_TAG_UE``.
 
@@ -410,7 +477,7 @@ refused bursts (``tb-stash-bad-burst``), writes without the hint
 ``RD_UNIQUE`` of one line from 2 cycles before to 10 after each other, and
 both orders must occur. ``tb-stash-random-s1`` to ``-s8`` send 200 random
 bursts over four IDs beside core traffic, with two IDs writing one line at
-once, and ``tb-stash-backpressure``, ``tb-stash-mem-error`` and
+once, and ``tb-stash-backpressure``, ``tb-stash-mem-error`` (also ``-s2``) and
 ``tb-stash-reset`` add slow B and R, memory errors and a reset. In
 ``tb-stash-hol`` and ``-s4`` slice 0 is held by a full quota, and 24 bursts
 for the other slices must all be answered while it is held.
@@ -441,7 +508,11 @@ during the sweep, and ``tb-mnt-flush-slice`` and ``tb-mnt-flush-cycles``
 flush one full slice of 256 sets and 16 ways. ``tb-scrub-smoke`` and
 ``tb-scrub-ecc`` require at least 90% of scrub steps max(interval + 1, 6)
 cycles apart and none closer, and ``tb-scrub-tag`` and ``tb-scrub-owned``
-scrub tag errors and a way that a fill owns.
+scrub tag errors and a way that a fill owns. ``tb-mnt-flush-scrub``
+flushes a slice of 512 lines once with scrub off and once with scrub at
+interval 0. It fails when scrub takes a tracker during the flush, when the
+flush keeps fewer than two line operations in flight, or when scrub takes
+no tracker before or after the flush.
 
 Measurements
 ~~~~~~~~~~~~
@@ -518,8 +589,12 @@ neighbours and checks it against values worked from the specification.
   without a read response in the same cycle.
 * ``test-trk`` runs the trackers and the snoop engine under random flows,
   ``test-trk-error-log`` checks each logged stray ``SNP_RESP`` against the
-  error-log format, and ``test-trk-stash`` and ``test-trk-sw-wait`` drive
-  directed device and set/way flows.
+  error-log format, and ``test-trk-stash``, ``test-trk-sw-wait`` and ``test-trk-mnt`` drive
+  directed device, set/way and maintenance line flows.
+  ``test-trk-probe-offer`` sends a maintenance probe while both
+  snoop-driven trackers are busy, so that the probe carries tracker 0 as
+  the pool's offer, and checks that a range operation still finds the line
+  chained behind that tracker.
 * ``test-stash`` drives the stash unit against stand-ins for the slices'
   stash queues in ten runs, from burst splitting and ordering to reset and
   a held slice.
@@ -529,41 +604,56 @@ Results
 
 Every row names the make target that measured it.
 
-=======================  ============================  =========  =============
-Make target              Quantity                      Limit      Measured
-=======================  ============================  =========  =============
-``tb-hit-latency-s8``    Unloaded read hit,            12 cycles  10 cycles
-                         acceptance to first beat
-``tb-hit-bandwidth``     Slice data-out busy, read     90%        97.3% lowest
-                         hits from 16 cores
-``tb-hit-isolation``     99th-percentile hit latency   20 cycles  11 cycles
-                         of core 0, 15 cores
-                         streaming misses
-``tb-miss-throughput``   Misses per cycle per slice,   0.5        0.41
-                         128-cycle round trip
-``tb-miss-throughput``   Miss lifetime                 none       147.5 cycles
-``tb-evict-throughput``  Dirty evictions per cycle     none       0.329 lowest
-                         per slice, every victim
-                         dirty
-``tb-evict-throughput``  Memory write channel busy     none       65.8% lowest
-``tb-stash-stream``      Stash W beats per cycle, 16   1          1.000
-                         IDs
-``tb-stash-throughput``  Stash lines per cycle,        0.5        0.500
-                         bursts of 2, 4 and 8 lines
-``test-repl-target``     Pseudo-LIFO misses against    85%        63.7%
-                         LRU, nested-loop trace
-``tb-loop-trace``        RTL misses against the        equal      47,045 both
-                         model, same trace
-``tb-mnt-flush-cycles``  Flush of one full slice,      none       52,751 cycles
-                         2,048 lines dirty
-=======================  ============================  =========  =============
+=========================  ============================  ==========  ============
+Make target                Quantity                      Limit       Measured
+=========================  ============================  ==========  ============
+``tb-hit-latency-s8``      Unloaded read hit,            12 cycles   10 cycles
+                           acceptance to first beat
+``tb-hit-bandwidth``       Slice data-out busy, read     90%         97.3% lowest
+                           hits from 16 cores
+``tb-hit-isolation``       99th-percentile hit latency   20 cycles   11 cycles
+                           of core 0, 15 cores
+                           streaming misses
+``tb-miss-throughput``     Misses per cycle per slice,   0.5         0.41
+                           128-cycle round trip
+``tb-miss-throughput``     Miss lifetime                 none        147.5 cycles
+``tb-miss-fwd-gap``        Second R beat to first        4 cycles    4 cycles
+                           ``DATA`` beat, beats 7
+                           cycles apart
+``tb-miss-fwd-saturated``  Last R beat to first          133 cycles  22 cycles
+                           ``DATA`` beat, data out
+                           saturated by hits
+``tb-evict-throughput``    Dirty evictions per cycle     none        0.329 lowest
+                           per slice, every victim
+                           dirty
+``tb-evict-throughput``    Memory write channel busy     none        65.8% lowest
+``tb-stash-stream``        Stash W beats per cycle, 16   1           1.000
+                           IDs
+``tb-stash-throughput``    Stash lines per cycle,        0.5         0.500
+                           bursts of 2, 4 and 8 lines
+``test-repl-target``       Pseudo-LIFO misses against    85%         63.7%
+                           LRU, nested-loop trace
+``tb-loop-trace``          RTL misses against the        equal       47,045 both
+                           model, same trace
+``tb-mnt-flush-cycles``    Flush of one full slice,      none        52,751
+                           2,048 lines dirty                         cycles
+``tb-mnt-flush-scrub``     Flush of 512 lines, scrub at  none        6,413 cycles
+                           interval 0
+``tb-random``              Longest tracker busy period   5,825       399 cycles
+                                                         cycles
+=========================  ============================  ==========  ============
 
 The miss rate is set by the general trackers, all 61 of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64
 trackers would carry less than 0.5 misses per cycle at a 128-cycle round
 trip. The flush keeps two line operations in flight, one for each
-snoop-driven tracker. These figures come from the CI run of the present
-RTL.
+snoop-driven tracker, and takes as long with scrub on as with it off. In
+``tb-miss-fwd-saturated`` all 24 fills found data out full and waited. The
+limit of ``tb-random`` is the busy bound of ``kl_fv_entry`` in simulation.
+The rows of the fill-forwarding, flush-with-scrub and busy-period tests
+come from the runs that added them. The other rows were taken on earlier
+RTL and have not been measured again since the timing and tracker chain
+changes.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -676,7 +766,9 @@ Target                  Unit, method        Properties
                         BMC 15              slice, a waiting flit within 8
                                             cycles
 ``formal-fab-udat-b*``  ``kl_fab_udat``,    As for RSP up, a whole line within
-                        BMC 15              16 cycles
+                        BMC 15              16 cycles, and beat 1 with an
+                                            out-of-range slice flagged by the
+                                            slice of its beat 0
 ``formal-apb``          ``kl_regs`` and     Ready and error low in reset, error
                         ``kl_sregs``, PDR   only with ready, no wait state for
                                             a global register, at most 16 for a
@@ -699,16 +791,84 @@ Target                  Unit, method        Properties
                                             every good grant
 ``formal-trk-pool``     ``kl_trk_chain``,   An admitted request takes the
                         PDR                 offered idle tracker of its pool
+``formal-trk-entry-*``  See below
+``formal-trk-chain-*``  See below
 ``formal-trk-port-s*``  ``kl_trk_port``,    One tracker granted at a time, and
                         PDR                 only one that has requested since
                                             its last grant
 ``formal-evb-bmc``      ``kl_evb``, BMC 13  An entry is offered only when free,
                                             sent once after its commit and
-                                            line, and freed after its response
-``formal-evb-reach``    Cover 13            A second write-back from one entry
+                                            its own line, and freed after its
+                                            response
+``formal-evb-reach``    Cover 13            A second write-back from one
+                                            entry, and a stray line parked
+                                            while its entry is reserved again
 ======================  ==================  ===================================
 
-All 25 proofs pass in ``make formal``.
+Every proof passes in its own target. ``make formal`` holds 35 proofs.
+Before the tracker chain proofs were added it ran 28 of them in 537 s with
+two jobs, and the whole set has not been timed since.
+
+Tracker proofs
+~~~~~~~~~~~~~~
+
+The entry proofs take one ``kl_trk_entry`` with its flow start decode
+(``kl_fv_entry_top``) at 1, 64, 8, 4, with every input free but for the
+entry's 30 input rules. The chain proofs take ``kl_trk_chain`` with 8
+trackers (``KL_TRK_NUM``), of which 3 take work, and replace the entries,
+the pipeline and the ingress by the entry's contract
+(``kl_fv_chain_env``, ``kl_fv_order_top``).
+
+===========================  ===============  =================================
+Target                       Engine, depth    Properties
+===========================  ===============  =================================
+``formal-trk-entry-safe``    PDR, unbounded,  Busy only from an allocation,
+                             about 20 s       retirement only while busy and
+                                              once, every request held until
+                                              its grant, one response, snoop
+                                              job, AR, finish write and
+                                              retirement per allocation, and
+                                              nothing owed at retirement
+``formal-trk-entry-bound``   scorr and PDR,   Busy for at most 38 cycles under
+                             unbounded,       the entry limits
+                             about 100 s
+``formal-trk-entry-cover``   Cover 44         20 covers, among them a
+                                              retirement after exactly 38
+                                              cycles, so the bound is tight
+``formal-trk-chain-pool``    PDR, unbounded   Pool offers, allocation, freeing
+                                              once, retirement naming, chained
+                                              waits and oldest-first re-entry
+``formal-trk-chain-order``   BMC 22, two      The compare result against a
+                             sets             model of every line's chain,
+                                              first-in first-out order, and
+                                              each re-entry held until its
+                                              predecessor retires
+``formal-trk-chain-serial``  BMC 28, one set  As for the order proof
+``formal-trk-chain-wake``    BMC 34           A ready tracker re-enters within
+                                              18 cycles
+``formal-trk-chain-class``   BMC 18           The class open flags against
+                                              the active trackers of each
+                                              class
+``formal-trk-chain-cover``   Cover 24         A re-chain at cycle 13, a chained
+                                              re-entry at 15 and a second
+                                              request in a chain at 20
+===========================  ===============  =================================
+
+The busy bound is ``B = P + K(W + 2P - 1) + 10G + S + 2D + M + 5`` for a
+grant limit ``G``, memory ``M``, core ``S``, pipeline ``P``, internal data
+path ``D``, wake-up ``W`` and ``K`` retries. The proof takes each grant
+within 2 cycles, memory, cores, the pipeline and the wake-up within 2, the
+data paths within 1 and at most one retry, which gives 38 cycles. The
+longest flow is a partial stash write whose memory read fails.
+
+The wake bound of 18 cycles is 3 trackers times an ingress take limit of 6
+cycles, and it is an upper bound that the proof does not show tight. The
+shortest failures that the order proofs can find lie at about 9 cycles
+(compare), 13 (first in, first out) and 14 (hold), well inside their
+depths. Putting back either of the two chain faults that these proofs
+found, a set/way operation heading a second chain of its line or an
+eviction-buffer waiter left unheld when its line is taken as victim, makes
+``formal-trk-chain-serial`` fail.
 
 Assumptions
 ~~~~~~~~~~~
@@ -734,8 +894,14 @@ Finish write      The entry keeps the directory rule, and the snoop masks are
                   those of the lookup result
 Tracker pools     An entry becomes active on allocation and idle on retirement,
                   and a request is admitted only into a pool with an offer
-Eviction buffer   A reserved entry is written and committed once, dropped only
-                  when never written, and answered once after memory took it
+Eviction buffer   A reserved entry is written and committed once and answered
+                  once after memory took it. A tracker may write an entry
+                  after dropping it, until the entry is freed, and such a
+                  stray line carries a mark. Victim writes from D4 always
+                  target an owned entry
+Tracker entry     The 30 input rules. For the bound also the limits above
+Tracker chain     Entries keep their contract, and the ingress takes an
+                  offered re-entry within 6 cycles (wake proof)
 ================  =============================================================
 
 What is not proved
@@ -745,9 +911,21 @@ What is not proved
   formal front end alone takes over five minutes to flatten ``kl_llc`` at
   the smallest build, so the scoreboard, ``kl_fv_own`` and the protocol
   models check these.
-* Tracker retirement within its bound, and that every tracker retires once
-  with chained requests after their predecessor. ``kl_chk_trk`` and
-  ``kl_fv_trk`` check these in every top-level test.
+* Tracker retirement within the specification's bound for the whole
+  slice. One entry is proved to retire once and within 38 cycles, without
+  a depth limit, but only under the small limits of its proof and with the
+  entry's input rules assumed. The chain order and the wake bound are
+  proved only to 22, 28 and 34 cycles, because PDR and k-induction did not
+  finish them within 300 s. ``kl_fv_entry``, ``kl_fv_chain``,
+  ``kl_fv_wake``, ``kl_fv_trk`` and ``kl_chk_trk`` check all of these in
+  every top-level test, with looser limits.
+* The entry relies on the pairing of lookup result and action from the
+  pipeline, and the set owner compare of the chain on an active tracker's
+  line staying fixed from P1 to P4. Rules 8 and 9 of ``kl_fv_entry`` check
+  the first in simulation, and no checker asserts the second. The ingress take limit
+  ``R`` has no stated bound.
+* Victim writes from D4 into the eviction buffer are not checked for
+  ownership. The buffer proof assumes that they target an owned entry.
 * The stash order beyond 16 cycles, the fabric up channels beyond 15 and
   the eviction buffer beyond 13. Unbounded proofs and one more cycle did
   not finish within the limit. The DAT up delivery bound cannot be reached
@@ -931,16 +1109,18 @@ the units that are not proved and fails on any.
 =================================  ========  ==================================
 Run                                Proved    Notes
 =================================  ========  ==================================
+``make equiv``                     16 of 16  ``kl_trk`` in 266 s
+                                             (``make equiv-kl_trk``)
 ``make equiv EQUIV_SOURCE=synth``  16 of 16  ``kl_trk`` longest, 475 s
-``make equiv``                     14 of 16  The routed ``kl_dout`` did not
-                                             hold the data-out RTL of the
-                                             proof, and ``kl_trk`` had no
-                                             routed netlist
 =================================  ========  ==================================
 
-Eight routed units were proved with the reference's ``x`` values as
-don't-care, because a ``case`` without a default and ``kl_lib_fifo``
+Ten routed units were proved with the reference's ``x`` values as
+don't-care (``kl_aux_arb``, ``kl_scrub``, ``kl_mnt_walk``, ``kl_axim``,
+``kl_stq``, ``kl_repl``, ``kl_snp``, ``kl_data``, ``kl_evb`` and
+``kl_trk``), because a ``case`` without a default and ``kl_lib_fifo``
 reading past its 3-entry array leave ``x`` in the RTL. A ``kl_qos`` netlist
-with one AND2 cell swapped for an OR2 fails the proof, as it must. Both
-runs were made before the last timing, miss-path and error-log changes,
-and neither has been repeated on the present RTL.
+with one AND2 cell swapped for an OR2 failed the proof, as it must. The
+routed netlists are those of the layout results in the timing guide, and
+each was proved against the RTL it was laid out from. Eight units have
+changed since (see the timing guide), so neither run holds for the present
+RTL of those units. The run on the synthesized netlists is older still.
