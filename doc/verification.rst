@@ -854,21 +854,18 @@ Target                       Engine, depth    Properties
                                               request in a chain at 20
 ===========================  ===============  =================================
 
-The busy bound is ``B = P + K(W + 2P - 1) + 10G + S + 2D + M + 5`` for a
-grant limit ``G``, memory ``M``, core ``S``, pipeline ``P``, internal data
-path ``D``, wake-up ``W`` and ``K`` retries. The proof takes each grant
-within 2 cycles, memory, cores, the pipeline and the wake-up within 2, the
-data paths within 1 and at most one retry, which gives 38 cycles. The
-longest flow is a partial stash write whose memory read fails.
-
-The wake bound of 18 cycles is 3 trackers times an ingress take limit of 6
-cycles, and it is an upper bound that the proof does not show tight. The
-shortest failures that the order proofs can find lie at about 9 cycles
-(compare), 13 (first in, first out) and 14 (hold), well inside their
-depths. Putting back either of the two chain faults that these proofs
-found, a set/way operation heading a second chain of its line or an
-eviction-buffer waiter left unheld when its line is taken as victim, makes
-``formal-trk-chain-serial`` fail.
+The busy bound is ``B = P + K(W + 2P - 1) + 10G + S + 2D + M + 5`` for
+grant limit ``G``, memory ``M``, core ``S``, pipeline ``P``, data path
+``D``, wake-up ``W`` and ``K`` retries. The proof limits (``G``, ``M``,
+``S``, ``P`` and ``W`` of 2, ``D`` of 1, one retry) give 38 cycles, on a
+partial stash write whose memory read fails. The wake bound is 3 trackers
+times an ingress take limit of 6 cycles, and is not shown tight. The order
+proofs can find their shortest failures at about 9 (compare), 13 (first in,
+first out) and 14 cycles (hold), well inside their depths.
+``formal-trk-chain-serial`` fails when a set/way operation may head a
+second chain of its line, or when an eviction-buffer waiter is not held
+while its line is taken as victim, the two chain faults that these proofs
+found.
 
 Assumptions
 ~~~~~~~~~~~
@@ -961,31 +958,15 @@ datapath. The first draw took 15 of each, one line from every unit group
 first and then at most four lines per group. A later draw can be limited to
 a unit group (``MUTANT_UNIT``) or a pattern of file paths
 (``MUTANT_FILES``), which is how units without a row get one. Each line gets
-the first operator of this list that applies to its expression.
-
-=====  =======================================  ===============================
-Order  Operator                                 Change
-=====  =======================================  ===============================
-1, 2   ``eq-to-ne``, ``ne-to-eq``               ``==`` and ``!=`` swap
-3, 4   ``and-to-or``, ``or-to-and``             ``&&`` and ``||`` swap
-5      ``relational``                           ``<`` and ``<=`` swap, as do
-                                                ``>`` and ``>=``
-6      ``step-1-to-2``                          ``+ 1`` becomes ``+ 2``, and
-                                                ``- 1`` becomes ``- 2``
-7      ``drop-not``                             The first ``~`` or ``!`` goes
-8      ``bitand-to-bitor``                      Binary ``&`` becomes ``|``
-9      ``bitor-to-bitand``                      Binary ``|`` becomes ``&``
-10     ``xor-to-or``                            Binary ``^`` becomes ``|``
-11     ``flip-bit``                             The first ``1'b0`` or ``1'b1``
-                                                is inverted
-12     ``add-sub-swap``                         Binary ``+`` and ``-`` swap
-13     ``negate-if``                            ``if (c)`` becomes ``if
-                                                (!(c))``
-14     ``swap-arms``                            ``c ? a : b`` becomes ``c ? b :
-                                                a``
-15     ``invert-rhs``                           ``x <= e;`` becomes ``x <=
-                                                ~(e);``
-=====  =======================================  ===============================
+the first of these operators that applies to its expression:
+``eq-to-ne`` and ``ne-to-eq`` (``==`` and ``!=`` swap), ``and-to-or`` and
+``or-to-and`` (``&&`` and ``||`` swap), ``relational`` (``<`` with ``<=``,
+``>`` with ``>=``), ``step-1-to-2`` (``+ 1`` to ``+ 2``, ``- 1`` to
+``- 2``), ``drop-not`` (the first ``~`` or ``!`` goes),
+``bitand-to-bitor``, ``bitor-to-bitand``, ``xor-to-or`` (binary ``^`` to
+``|``), ``flip-bit`` (the first ``1'b0`` or ``1'b1``), ``add-sub-swap``,
+``negate-if`` (``if (c)`` to ``if (!(c))``), ``swap-arms`` (the arms of
+``c ? a : b``) and ``invert-rhs`` (``x <= e;`` to ``x <= ~(e);``).
 
 The table is committed before any of its rows runs, and later draws only
 add rows. A row is removed only when its mutant does not build or its line
