@@ -202,15 +202,15 @@ After every grant the model checks that at most one core holds the line in
 E or M and that the core-valid vector covers every copy. ``WB_STALE`` to a
 core whose dirty data no snoop took is reported as lost data.
 
-Every tracker must retire within ``C * T_own`` cycles from its allocation
-(plus the no-candidate wait after ``NO_WAY``) and ``T_own`` cycles from its
-last lookup. Note that the specification's Tracker retirement bound also
-adds the re-entry wait ``T_reent`` to each step of a chain. The scoreboard
-leaves it out, because ``T_reent`` depends on the ingress take limit ``R``,
-which has no stated bound, so its check is the tighter one. You give the limits of the environment with
-``set_env_limits(l_mem, l_core, l_cred)``, 256, 64 and 16 cycles by
-default. The bound checker ``kl_chk_trk`` also fails any tracker that stays
-allocated for more than 4,000 cycles.
+Every tracker must retire within ``C * T_own`` cycles from its allocation (plus
+the no-candidate wait after ``NO_WAY``) and ``T_own`` cycles from its last
+lookup. Note that the specification's Tracker retirement bound also adds the
+re-entry wait ``T_reent`` to each step of a chain. The scoreboard leaves it
+out, because ``T_reent`` depends on the ingress take limit ``R``, which has no
+stated bound, so its check is the tighter one. You give the limits of the
+environment with ``set_env_limits(l_mem, l_core, l_cred)``, 256, 64 and 16
+cycles by default. The bound checker ``kl_chk_trk`` also fails any tracker that
+stays allocated for more than 4,000 cycles.
 
 The plusarg ``+SB_VERBOSE`` prints every event, and ``+SB_MAX_REPORTS=n``
 sets how many errors are printed (50 by default). Every error is counted
@@ -294,13 +294,13 @@ Checker          Bound into        Checks
                                    within 16
 ===============  ================  ============================================
 
-The entry limits in simulation are 64 cycles for a grant, 256 for memory,
-128 for a core, 64 for the pipeline result and for the internal data paths,
-1,024 for a wake-up and 4 retries. A busy period in which the testbench
-exceeds one of them is not held to the bound. ``tb-random`` holds a tracker
-busy for at most 399 cycles. Rules 8 and 9 check the pairing of lookup result and
-action that the entry relies on. A device read that does not hit starts no
-snoop, and a ``MISS`` comes exactly with a fill.
+The entry limits in simulation are 64 cycles for a grant, 256 for memory, 128
+for a core, 64 for the pipeline result and for the internal data paths, 1,024
+for a wake-up and 4 retries. A busy period in which the testbench exceeds one
+of them is not held to the bound. ``tb-random`` holds a tracker busy for at
+most 399 cycles. Rules 8 and 9 check the pairing of lookup result and action
+that the entry relies on. A device read that does not hit starts no snoop, and
+a ``MISS`` comes exactly with a fill.
 
 The cover points of the test plan are covergroups of ``kl_cov``, sampled
 one time unit before the models, so a sample sees the model as it stood
@@ -405,16 +405,15 @@ acceptance. A test fails when a distance of its range was never reached.
 Miss path
 ~~~~~~~~~
 
-These tests run at 1, 64, 8, 4 unless given. ``tb-miss-fwd-victim`` lets a fill reach
-its core while the write of its dirty victim waits for its response.
-``tb-miss-retire-gap`` requests a line in the cycles right after its
-tracker had its ``COMP_ACK``, while the directory write may still be
-queued, and the request must see the new entry. ``tb-miss-backinv-retire``
-back-invalidates a line whose own tracker is retiring, and
-``tb-miss-pool-full`` keeps every general tracker in use while write-backs
-and maintenance progress on their reserved pools. ``tb-miss-fwd-bound``
-(2, 64, 8, 4) requires the first ``DATA`` beat of a fill at the core within
-4 cycles of its first R beat.
+These tests run at 1, 64, 8, 4 unless given. ``tb-miss-fwd-victim`` lets a fill
+reach its core while the write of its dirty victim waits for its response.
+``tb-miss-retire-gap`` requests a line in the cycles right after its tracker
+had its ``COMP_ACK``, while the directory write may still be queued, and the
+request must see the new entry. ``tb-miss-backinv-retire`` back-invalidates a
+line whose own tracker is retiring, and ``tb-miss-pool-full`` keeps every
+general tracker in use while write-backs and maintenance progress on their
+reserved pools. ``tb-miss-fwd-bound`` (2, 64, 8, 4) requires the first ``DATA``
+beat of a fill at the core within 4 cycles of its first R beat.
 
 ``tb-miss-fwd-gap`` (2, 64, 8, 4) delays every second R beat by 6 cycles,
 so the beats of a line come 7 cycles apart, and requires the first
@@ -451,17 +450,17 @@ the build. ``tb-proto-slice-id`` also sends a DAT up line whose beat 1
 alone names no slice, which the slice of the line must log as kind 5.
 
 Refused memory writes are checked against the later reads that the
-specification gives for each source of the write. ``tb-clean-write-error``
-(1, 64, 8, 4) and ``-s4`` (4, 64, 16, 8) write a line, clean it while memory
-answers ``SLVERR``, read it back (the array data, with ``ERR_MEM_WR`` and
-its ``BRESP`` code logged), evict it by set pressure and read it again
-(memory's older copy). They do the same for a victim write-back and a
-flush. ``tb-device-write-error`` and ``-s2`` refuse the memory writes of
-device writes, and ``tb-errlog-kinds`` also runs a plain clean.
-``tb-mnt-mem-error`` (2, 64, 8, 8) and ``-s8`` run random traffic with
-maintenance while memory refuses 4% of reads and 10% of writes. ``tb-tag-lookup`` checks that a flipped tag bit gives one
-``REPLAY`` and a hit, a stuck bit also ``ERR_TAG_HARD``, and a double-bit
-error a miss and ``ERR_TAG_UE``.
+specification gives for each source of the write. ``tb-clean-write-error`` (1,
+64, 8, 4) and ``-s4`` (4, 64, 16, 8) write a line, clean it while memory
+answers ``SLVERR``, read it back (the array data, with ``ERR_MEM_WR`` and its
+``BRESP`` code logged), evict it by set pressure and read it again (memory's
+older copy). They do the same for a victim write-back and a flush.
+``tb-device-write-error`` and ``-s2`` refuse the memory writes of device
+writes, and ``tb-errlog-kinds`` also runs a plain clean. ``tb-mnt-mem-error``
+(2, 64, 8, 8) and ``-s8`` run random traffic with maintenance while memory
+refuses 4% of reads and 10% of writes. ``tb-tag-lookup`` checks that a flipped
+tag bit gives one ``REPLAY`` and a hit, a stuck bit also ``ERR_TAG_HARD``, and
+a double-bit error a miss and ``ERR_TAG_UE``.
 
 Stash port
 ~~~~~~~~~~
@@ -589,12 +588,12 @@ neighbours and checks it against values worked from the specification.
   without a read response in the same cycle.
 * ``test-trk`` runs the trackers and the snoop engine under random flows,
   ``test-trk-error-log`` checks each logged stray ``SNP_RESP`` against the
-  error-log format, and ``test-trk-stash``, ``test-trk-sw-wait`` and ``test-trk-mnt`` drive
-  directed device, set/way and maintenance line flows.
-  ``test-trk-probe-offer`` sends a maintenance probe while both
-  snoop-driven trackers are busy, so that the probe carries tracker 0 as
-  the pool's offer, and checks that a range operation still finds the line
-  chained behind that tracker.
+  error-log format, and ``test-trk-stash``, ``test-trk-sw-wait`` and
+  ``test-trk-mnt`` drive directed device, set/way and maintenance line flows.
+  ``test-trk-probe-offer`` sends a maintenance probe while both snoop-driven
+  trackers are busy, so that the probe carries tracker 0 as the pool's offer,
+  and checks that a range operation still finds the line chained behind that
+  tracker.
 * ``test-stash`` drives the stash unit against stand-ins for the slices'
   stash queues in ten runs, from burst splitting and ordering to reset and
   a held slice.
@@ -604,44 +603,45 @@ Results
 
 Every row names the make target that measured it.
 
-=========================  ============================  ==========  ============
-Make target                Quantity                      Limit       Measured
-=========================  ============================  ==========  ============
-``tb-hit-latency-s8``      Unloaded read hit,            12 cycles   10 cycles
+=========================  ==========================  ==========  ============
+Make target                Quantity                    Limit       Measured
+=========================  ==========================  ==========  ============
+``tb-hit-latency-s8``      Unloaded read hit,          12 cycles   10 cycles
                            acceptance to first beat
-``tb-hit-bandwidth``       Slice data-out busy, read     90%         97.3% lowest
+``tb-hit-bandwidth``       Slice data-out busy, read   90%         97.3% lowest
                            hits from 16 cores
-``tb-hit-isolation``       99th-percentile hit latency   20 cycles   11 cycles
-                           of core 0, 15 cores
-                           streaming misses
-``tb-miss-throughput``     Misses per cycle per slice,   0.5         0.41
-                           128-cycle round trip
-``tb-miss-throughput``     Miss lifetime                 none        147.5 cycles
-``tb-miss-fwd-gap``        Second R beat to first        4 cycles    4 cycles
+``tb-hit-isolation``       99th-percentile hit         20 cycles   11 cycles
+                           latency of core 0, 15
+                           cores streaming misses
+``tb-miss-throughput``     Misses per cycle per        0.5         0.41
+                           slice, 128-cycle round
+                           trip
+``tb-miss-throughput``     Miss lifetime               none        147.5 cycles
+``tb-miss-fwd-gap``        Second R beat to first      4 cycles    4 cycles
                            ``DATA`` beat, beats 7
                            cycles apart
-``tb-miss-fwd-saturated``  Last R beat to first          133 cycles  22 cycles
+``tb-miss-fwd-saturated``  Last R beat to first        133 cycles  22 cycles
                            ``DATA`` beat, data out
                            saturated by hits
-``tb-evict-throughput``    Dirty evictions per cycle     none        0.329 lowest
+``tb-evict-throughput``    Dirty evictions per cycle   none        0.329 lowest
                            per slice, every victim
                            dirty
-``tb-evict-throughput``    Memory write channel busy     none        65.8% lowest
-``tb-stash-stream``        Stash W beats per cycle, 16   1           1.000
-                           IDs
-``tb-stash-throughput``    Stash lines per cycle,        0.5         0.500
+``tb-evict-throughput``    Memory write channel busy   none        65.8% lowest
+``tb-stash-stream``        Stash W beats per cycle,    1           1.000
+                           16 IDs
+``tb-stash-throughput``    Stash lines per cycle,      0.5         0.500
                            bursts of 2, 4 and 8 lines
-``test-repl-target``       Pseudo-LIFO misses against    85%         63.7%
+``test-repl-target``       Pseudo-LIFO misses against  85%         63.7%
                            LRU, nested-loop trace
-``tb-loop-trace``          RTL misses against the        equal       47,045 both
+``tb-loop-trace``          RTL misses against the      equal       47,045 both
                            model, same trace
-``tb-mnt-flush-cycles``    Flush of one full slice,      none        52,751
-                           2,048 lines dirty                         cycles
-``tb-mnt-flush-scrub``     Flush of 512 lines, scrub at  none        6,413 cycles
-                           interval 0
-``tb-random``              Longest tracker busy period   5,825       399 cycles
-                                                         cycles
-=========================  ============================  ==========  ============
+``tb-mnt-flush-cycles``    Flush of one full slice,    none        52,751
+                           2,048 lines dirty                       cycles
+``tb-mnt-flush-scrub``     Flush of 512 lines, scrub   none        6,413 cycles
+                           at interval 0
+``tb-random``              Longest tracker busy        5,825       399 cycles
+                           period                      cycles
+=========================  ==========================  ==========  ============
 
 The miss rate is set by the general trackers, all 61 of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64
@@ -917,9 +917,9 @@ What is not proved
   ``kl_fv_wake``, ``kl_fv_trk`` and ``kl_chk_trk`` check all of these in
   every top-level test, with looser limits.
 * The entry relies on the pairing of lookup result and action from the
-  pipeline, and the set owner compare of the chain on an active tracker's
-  line staying fixed from P1 to P4. Rules 8 and 9 of ``kl_fv_entry`` check
-  the first in simulation, and no checker asserts the second. The ingress take limit
+  pipeline, and the set owner compare of the chain on an active tracker's line
+  staying fixed from P1 to P4. Rules 8 and 9 of ``kl_fv_entry`` check the first
+  in simulation, and no checker asserts the second. The ingress take limit
   ``R`` has no stated bound.
 * Victim writes from D4 into the eviction buffer are not checked for
   ownership. The buffer proof assumes that they target an owned entry.
