@@ -309,11 +309,11 @@ netlists equal to the RTL they were laid out from (see the verification
 guide).
 
 The layout and equivalence figures are of the RTL before the admission,
-victim, double-bit way, write room and set carry measures above and before
-the tracker chain, eviction-buffer and scrub changes.
-Eight units have changed since and have not been laid out again:
-``kl_ingress``, ``kl_pipe``, ``kl_repl``, ``kl_tag``, ``kl_trk``,
-``kl_evb``, ``kl_scrub`` and ``kl_mnt_walk``. The full-size block is not
+victim, double-bit way, write room and set carry measures above, and before
+the tracker chain, eviction-buffer and scrub changes. Eight units have
+changed since and have not been laid out again: ``kl_ingress``,
+``kl_pipe``, ``kl_repl``, ``kl_tag``, ``kl_trk``, ``kl_evb``, ``kl_scrub``
+and ``kl_mnt_walk``. The full-size block is not
 laid out, and neither is the top level outside the slices (fabric, register
 block, maintenance engine and stash unit), which only ``make synth`` times.
 
@@ -323,9 +323,9 @@ Open paths
 These groups hold every failing endpoint of the runs above. All of them
 are in ``make synth``.
 
-=============================================  ====  ======
+=============================================  ====  =======
 Path                                           Ends  Worst
-=============================================  ====  ======
+=============================================  ====  =======
 Entry run through the 64-request search into   24    -100 ps
 the payload of the tracker tag-write port
 (``u_trk.u_req.u_tag.data``)
@@ -333,7 +333,7 @@ Stash read split, from ``rd_ptr`` into         2     -38 ps
 ``split_next_q``
 Data-array queue behind the P4 chain flag      2     -14 ps
 (``p4_chain``)
-=============================================  ====  ======
+=============================================  ====  =======
 
 The stash group does not fail in ``make synth-stash``, where the unit is
 synthesized alone, and the slice passes ``make synth-slice``. The epoch flag
