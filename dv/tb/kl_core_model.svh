@@ -20,6 +20,19 @@ class kl_core_cfg;
   int credits_snp = 4;
   int credits_drsp = 4;
   int credits_ddat = 8;
+
+  // Share in percent of snoops whose answer is held back, and the longest hold
+  int snoop_delay_pct = 0;
+  int snoop_delay_max = 0;
+endclass
+
+// A snoop answer held back until its cycle comes
+class kl_core_snoop_answer;
+  longint due;
+  longint line;
+  kl_ursp_msg_t rsp;
+  bit send_data;
+  bit [LINE_BITS-1:0] line_data;
 endclass
 
 // One request from issue to completion
@@ -43,6 +56,7 @@ class kl_core_model;
   kl_core_cfg cfg;
   kl_core_seq seq;
   kl_delay_seq credit_seq;
+  kl_delay_seq snoop_seq;
   longint cyc;
   int errors;
   bit verbose;
@@ -82,6 +96,9 @@ class kl_core_model;
   // Lines whose snoop response or snoop data has not left yet
   int snoop_pending[longint];
 
+  // Snoop answers waiting for their drawn delay
+  kl_core_snoop_answer held_answers[$];
+
   // Cycles left before the next random item
   int gap_left;
 
@@ -108,6 +125,7 @@ class kl_core_model;
   longint data_errors;
   longint comps;
   longint upgrade_snoops;
+  longint snoops_delayed;
   longint first_req_credit_cyc;
   longint first_req_cyc;
   longint last_activity;
@@ -120,6 +138,7 @@ class kl_core_model;
     cfg = new();
     seq = new(amap);
     credit_seq = new();
+    snoop_seq = new();
     errors = 0;
     verbose = 0;
     reset();
@@ -149,6 +168,7 @@ class kl_core_model;
     ursp_addr_q.delete();
     udat_addr_q.delete();
     snoop_pending.delete();
+    held_answers.delete();
     gap_left = 0;
     out_req_valid = 0;
     out_ursp_valid = 0;
@@ -164,6 +184,7 @@ class kl_core_model;
     data_errors = 0;
     comps = 0;
     upgrade_snoops = 0;
+    snoops_delayed = 0;
     first_req_credit_cyc = -1;
     first_req_cyc = -1;
     last_activity = 0;
@@ -226,7 +247,8 @@ class kl_core_model;
 
   function bit idle();
     return by_rid.size() == 0 && req_q.size() == 0 && directed_q.size() == 0 &&
-        wb_data.size() == 0 && ursp_q.size() == 0 && udat_q.size() == 0 && !out_req_valid &&
+        wb_data.size() == 0 && ursp_q.size() == 0 && udat_q.size() == 0 &&
+        held_answers.size() == 0 && !out_req_valid &&
         !out_ursp_valid && !out_udat_valid;
   endfunction
 
@@ -247,6 +269,7 @@ class kl_core_model;
     if (vif.snp_valid === 1'b1) take_snoop(kl_unpack_snp(vif.snp_flit));
     if (vif.drsp_valid === 1'b1) take_drsp(kl_unpack_drsp(vif.drsp_flit));
     if (vif.ddat_valid === 1'b1) take_ddat(kl_unpack_ddat(vif.ddat_flit));
+    release_answers();
     if (cfg.random_on) random_request();
     pick_directed();
     choose_outputs();
@@ -388,9 +411,55 @@ class kl_core_model;
       );
     rsp.data = send_data;
     snoop_pending[m.line] += send_data ? 2 : 1;
+    hold_answer(m.line, rsp, send_data, line_data);
+  endfunction
+
+  // Queue a snoop answer at once or after a drawn delay. The line state has
+  // already changed, so the core acts as a cache whose answer path is slow.
+  function void hold_answer(longint line, kl_ursp_msg_t rsp, bit send_data,
+                            bit [LINE_BITS-1:0] line_data);
+    kl_core_snoop_answer answer;
+    string problem;
+    int delay;
+    delay = 0;
+    if (cfg.snoop_delay_pct > 0 && cfg.snoop_delay_max > 0) begin
+      snoop_seq.delay_pct = cfg.snoop_delay_pct;
+      snoop_seq.delay_max = cfg.snoop_delay_max;
+      delay = snoop_seq.next(problem);
+      if (problem != "") fail(problem);
+    end
+    if (delay == 0) begin
+      send_answer(line, rsp, send_data, line_data);
+      return;
+    end
+    snoops_delayed++;
+    answer = new();
+    answer.due = cyc + delay;
+    answer.line = line;
+    answer.rsp = rsp;
+    answer.send_data = send_data;
+    answer.line_data = line_data;
+    held_answers.push_back(answer);
+  endfunction
+
+  function void send_answer(longint line, kl_ursp_msg_t rsp, bit send_data,
+                            bit [LINE_BITS-1:0] line_data);
     ursp_q.push_back(rsp);
-    ursp_addr_q.push_back(m.line);
-    if (send_data) queue_line_up(m.slice, m.trk, line_data, m.line);
+    ursp_addr_q.push_back(line);
+    if (send_data) queue_line_up(rsp.slice, rsp.trk, line_data, line);
+  endfunction
+
+  // Send the held answers whose delay has run out
+  function void release_answers();
+    int i;
+    i = 0;
+    while (i < held_answers.size()) begin
+      if (held_answers[i].due <= cyc) begin
+        send_answer(held_answers[i].line, held_answers[i].rsp, held_answers[i].send_data,
+                    held_answers[i].line_data);
+        held_answers.delete(i);
+      end else i++;
+    end
   endfunction
 
   function void queue_line_up(int slice, int trk, bit [LINE_BITS-1:0] line_data, longint addr);
