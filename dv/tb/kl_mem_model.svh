@@ -25,6 +25,14 @@ class kl_mem_cfg;
   int rd_latency = 128;
   int wr_latency = 128;
 
+  // Extra latency of each burst, drawn from 0 to these
+  int rd_jitter = 0;
+  int wr_jitter = 0;
+
+  // Return reads in the order they fall due rather than the order of their
+  // addresses, as a memory may do across IDs
+  bit rd_reorder = 0;
+
   // Directed error responses by line
   int rd_err_line[longint];
   int wr_err_line[longint];
@@ -34,6 +42,9 @@ class kl_mem_cfg;
 
   // Lines whose write responses are held back while others pass
   bit hold_b_line[longint];
+
+  // Lines whose read data is held back; others pass only with rd_reorder
+  bit hold_r_line[longint];
 endclass
 
 class kl_axi_burst;
@@ -73,6 +84,7 @@ class kl_mem_model;
   bit out_rvalid;
   bit out_bvalid;
   int b_index;
+  int r_index;
 
   // Cycles each channel still withholds its ready or valid
   int wait_left[5];
@@ -116,6 +128,7 @@ class kl_mem_model;
     out_rvalid  = 0;
     out_bvalid  = 0;
     b_index = 0;
+    r_index = 0;
     b_cyc.delete();
     foreach (wait_left[c]) wait_left[c] = 0;
     reads = 0;
@@ -198,7 +211,7 @@ class kl_mem_model;
       b.first_resp = AXI_OKAY;
       b.data = store.read(b.addr >> 6);
     end
-    b.due = cyc + cfg.rd_latency;
+    b.due = cyc + cfg.rd_latency + ((cfg.rd_jitter > 0) ? $urandom_range(cfg.rd_jitter) : 0);
     rd_q.push_back(b);
     reads++;
     last_activity = cyc;
@@ -209,10 +222,10 @@ class kl_mem_model;
   function void take_r();
     kl_axi_burst b;
     if (!(out_rvalid && vif.rready === 1'b1)) return;
-    b = rd_q[0];
+    b = rd_q[r_index];
     last_activity = cyc;
     if (b.beat == b.len) begin
-      void'(rd_q.pop_front());
+      rd_q.delete(r_index);
       if (b.resp != AXI_OKAY) read_errors++;
       sb.mem_read_done(slice, cyc, b.id, b.resp != AXI_OKAY);
     end else b.beat++;
@@ -258,7 +271,7 @@ class kl_mem_model;
       end
       b.resp = pick_resp(b.addr >> 6, 1);
       if (b.resp == AXI_OKAY) store.write(b.addr >> 6, b.data, b.strb);
-      b.due = cyc + cfg.wr_latency;
+      b.due = cyc + cfg.wr_latency + ((cfg.wr_jitter > 0) ? $urandom_range(cfg.wr_jitter) : 0);
       b_q.push_back(b);
       writes++;
       if (verbose) $display("[MEM%0d] %0d: write id %0d addr %h", slice, cyc, b.id, b.addr);
@@ -293,8 +306,22 @@ class kl_mem_model;
     out_arready = wait_left[AXI_AR] == 0;
     out_awready = wait_left[AXI_AW] == 0;
     out_wready  = wait_left[AXI_W] == 0;
-    if (!out_rvalid || r_taken)
-      out_rvalid = rd_q.size() != 0 && rd_q[0].due <= cyc + 1 && wait_left[AXI_R] == 0;
+    if (!out_rvalid || r_taken) begin
+      out_rvalid = 0;
+      if (rd_q.size() > r_index && rd_q[r_index].beat != 0) begin
+        // Finish the burst in flight before any other
+        out_rvalid = wait_left[AXI_R] == 0;
+      end else if (wait_left[AXI_R] == 0) begin
+        foreach (rd_q[i]) begin
+          if (rd_q[i].due <= cyc + 1 && !cfg.hold_r_line.exists(rd_q[i].addr >> 6)) begin
+            r_index = i;
+            out_rvalid = 1;
+            break;
+          end
+          if (!cfg.rd_reorder) break;
+        end
+      end
+    end
     if (!out_bvalid || b_taken) begin
       out_bvalid = 0;
       if (wait_left[AXI_B] == 0)
@@ -315,7 +342,7 @@ class kl_mem_model;
     vif.wready  = out_wready;
     vif.rvalid  = out_rvalid;
     if (out_rvalid) begin
-      b = rd_q[0];
+      b = rd_q[r_index];
       offset = (b.addr[5] + b.beat) & 1;
       vif.rid = b.id;
       vif.rdata = b.data[offset*MSG_DATA_W+:MSG_DATA_W];
