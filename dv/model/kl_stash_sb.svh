@@ -10,6 +10,10 @@ class kl_stash_sb;
   longint serial;
   int stash_class;
 
+  // Earlier values of REG_STASH_CLASS and the cycle each was replaced
+  int old_class[$];
+  longint old_class_end[$];
+
   // Words of the array copy that decode as uncorrectable, per line, and
   // those of dirty victims on their way to memory. The scoreboard's own
   // poisoned set names the lines; a line it names without words counts as
@@ -62,8 +66,21 @@ class kl_stash_sb;
     sb.fail({"stash: ", msg});
   endfunction
 
-  function void set_stash_class(int cls);
+  function void set_stash_class(int cls, longint cyc = -1);
+    old_class.push_back(stash_class);
+    old_class_end.push_back((cyc < 0) ? sb.now : cyc);
     stash_class = cls;
+  endfunction
+
+  // The class is read when the operation is issued, which the ports do not
+  // show, so any value held between the burst's acceptance and the
+  // admission counts
+  function bit class_in_force(int cls, kl_dev_op op);
+    longint accepted;
+    if (cls == stash_class) return 1;
+    accepted = (op.txn == null) ? 0 : op.txn.accept_cyc;
+    foreach (old_class[i]) if (old_class[i] == cls && old_class_end[i] >= accepted) return 1;
+    return 0;
   endfunction
 
   function longint key(int slice, longint value);
@@ -352,7 +369,7 @@ class kl_stash_sb;
                      s.id, t.index, t.op, t.line));
       return;
     end
-    if (t.op == int'(OP_STASH_WR) && t.cls != stash_class)
+    if (t.op == int'(OP_STASH_WR) && !class_in_force(t.cls, found))
       fail($sformatf("stash write of line %h admitted in class %0d, REG_STASH_CLASS is %0d", t.line,
                      t.cls, stash_class));
     if (t.op != int'(OP_STASH_WR) && t.cls != 0)

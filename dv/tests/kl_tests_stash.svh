@@ -106,7 +106,7 @@ class kl_test_stash_base extends kl_test_random;
     if (err) fail($sformatf("stash class %0d refused", cls));
     else begin
       stash_class = cls;
-      env.sb.stash.set_stash_class(cls);
+      env.sb.stash.set_stash_class(cls, env.cyc);
     end
   endtask
 
