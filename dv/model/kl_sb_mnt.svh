@@ -52,6 +52,8 @@
   int probe_set[int][$];
   longint probe_line[int][$];
   int probe_op[int][$];
+  bit probe_line_active[int][$];
+  bit probe_line_waits[int][$];
   longint probes_seen;
   longint probes_acted;
 
@@ -377,14 +379,31 @@
     foreach (mnt_need[k]) if (int'(k >> 40) == s.id) stale.push_back(k);
     foreach (stale[i]) mnt_need.delete(stale[i]);
     foreach (s.evb_owed[line])
-    if (s.evb_owed[line] > 0)
-      mnt_need[slice_key(s.id, line)] = mnt_acks(s.id, line, cyc + 1) + s.evb_owed[line];
+    if (s.evb_owed[line] - stash_writes_active(s, line) > 0)
+      mnt_need[slice_key(s.id, line)] = mnt_acks(s.id, line, cyc + 1) + s.evb_owed[line] -
+          stash_writes_active(s, line);
     foreach (s.wr_line[id]) begin
       longint k;
       k = slice_key(s.id, s.wr_line[id]);
       if (!mnt_need.exists(k)) mnt_need[k] = mnt_acks(s.id, s.wr_line[id], cyc + 1);
       mnt_need[k]++;
     end
+  endfunction
+
+  // Device writes to memory whose tracker is still active. The model owes
+  // their write from the lookup, but the ports do not show when the slice
+  // moves the data into an eviction-buffer entry, so they are not required
+  // before done.
+  function int stash_writes_active(kl_sb_slice s, longint line);
+    int count;
+    count = 0;
+    foreach (s.trk[t])
+    if (s.trk[t].state != KL_TS_IDLE &&
+        (s.trk[t].op == int'(OP_DEV_WR) || s.trk[t].op == int'(OP_STASH_WR)) &&
+        s.trk[t].line == line && s.trk[t].dev != null && s.trk[t].dev.applied &&
+        !s.where.exists(line))
+      count++;
+    return count;
   endfunction
 
   // Write responses of a line taken before a cycle
@@ -469,15 +488,34 @@
     probe_set[slice].push_back(set);
     probe_line[slice].push_back(line);
     probe_op[slice].push_back(op);
+    probe_line_active[slice].push_back(line_active(slices[slice], line, 0));
+    probe_line_waits[slice].push_back(line_active(slices[slice], line, 1) ||
+                                      evb_busy(slices[slice], line, cyc, 1));
     probes_seen++;
     if (op == int'(OP_SCRUB)) scrub_step(slice, cyc, set);
+  endfunction
+
+  // Whether a tracker owned a way at the probe's admission or owns it now
+  function bit way_owned(kl_sb_slice s, int set, int way, int busy);
+    int owned;
+    owned = s.owned_ways(set);
+    return busy[way] || owned[way] || s.dir_state[set*num_ways+way] == int'(ST_PENDING);
+  endfunction
+
+  // Whether a tracker works on a line, or also on it as its victim
+  function bit line_active(kl_sb_slice s, longint line, bit victims);
+    foreach (s.trk[t])
+    if (s.trk[t].state != KL_TS_IDLE &&
+        (s.trk[t].line == line || (victims && s.trk[t].vic_valid && s.trk[t].vic_line == line)))
+      return 1;
+    return 0;
   endfunction
 
   // What a probe must do with the line in one way
   // A tracked set/way lookup has no line at P1, so it does not look for
   // trackers of the line, only for the owner of the way
   function int probe_expected(kl_sb_slice s, int set, int way, int busy, output string why,
-                              input bit by_line = 1);
+                              input bit by_line = 1, input int self = -1);
     int index;
     int owned;
     bit held;
@@ -498,10 +536,12 @@
       return PROBE_RETRY;
     end
     foreach (s.trk[t])
-    if (by_line && s.trk[t].state != KL_TS_IDLE && (s.trk[t].line == s.dir_line[index] ||
-                                         (s.trk[t].vic_valid && s.trk[t].vic_line == s.dir_line[index])))
-    begin
-      why = "a tracker is active for the line";
+    if (by_line && t != self && s.trk[t].state != KL_TS_IDLE &&
+        (s.trk[t].line == s.dir_line[index] ||
+         (s.trk[t].vic_valid && s.trk[t].vic_line == s.dir_line[index]))) begin
+      why = $sformatf("a tracker is active for the line (tracker %0d op %0d line %h%s)", t,
+                      s.trk[t].op, s.trk[t].line, s.trk[t].line == s.dir_line[index] ? "" :
+                      " victim");
       return PROBE_RETRY;
     end
     held = s.dir_cv[index] != 0;
@@ -537,6 +577,9 @@
     longint line;
     int expect_act;
     int index;
+    bit active_at_admit;
+    bit active_now;
+    bit may_wait;
     string why;
     tick(cyc);
     s = slices[slice];
@@ -548,6 +591,8 @@
     busy = probe_busy[slice].pop_front();
     line = probe_line[slice].pop_front();
     op = probe_op[slice].pop_front();
+    active_at_admit = probe_line_active[slice].pop_front();
+    may_wait = probe_line_waits[slice].pop_front();
 
     // Scrub changes no line state; its corrections are checked by the tests
     if (op == int'(OP_SCRUB)) begin
@@ -562,9 +607,22 @@
 
     // A probe by address looks for its own line
     if (!is_set_way(op)) begin
+      // An absent line that a tracker requests is chained behind it. It
+      // may also wait for a tracker that evicts it or for its write in the
+      // eviction buffer. A tracker that starts or retires while the probe
+      // is in the pipeline may count either way.
       if (!s.where.exists(line)) begin
-        if (act != PROBE_NOTHING)
-          fail($sformatf("slice %0d probe of absent line %h decided %0d", slice, line, act));
+        active_now = line_active(s, line, 0);
+        may_wait = may_wait || line_active(s, line, 1) || evb_busy(s, line, cyc, 1);
+        if (act == PROBE_RETRY ? !may_wait :
+            (act != PROBE_NOTHING || (active_at_admit && active_now)))
+          fail($sformatf(
+               "slice %0d probe of absent line %h decided %0d, a tracker for the line %s active",
+               slice,
+               line,
+               act,
+               (active_at_admit && active_now) ? "is" : (may_wait ? "may be" : "is not")
+               ));
         return;
       end
       if (way != s.where[line] % num_ways)
@@ -596,9 +654,12 @@
          why
          ));
 
-    // An invalidate may also leave a dirty unheld line to a tracker
+    // An invalidate may also leave a dirty unheld line to a tracker, and a
+    // walk may wait for the owner of a way before it compares the range
     if (act != expect_act && !(mnt_op == MNT_INV && s.dir_dirty[index] &&
-                               expect_act == PROBE_INVALIDATED && act == PROBE_RETRY))
+                               expect_act == PROBE_INVALIDATED && act == PROBE_RETRY) &&
+        !(act == PROBE_RETRY && expect_act == PROBE_NOTHING && mnt_scope == MNT_SCOPE_RANGE &&
+          way_owned(s, set, way, busy)))
       fail($sformatf(
            "slice %0d probe of set %0d way %0d (line %h) decided %0d, expected %0d because %s",
            slice,
@@ -639,7 +700,9 @@
     if (t.op == int'(OP_SCRUB) || !mnt_active || way < 0 || way >= num_ways) return;
     index = t.set * num_ways + way;
     if (s.dir_state[index] == int'(ST_INVALID)) return;
-    expect_act = probe_expected(s, t.set, way, t.busy_ways, why, !is_set_way(t.op));
+    // A re-entry heads its chain, so trackers of its line do not count
+    expect_act = probe_expected(s, t.set, way, t.busy_ways, why, !is_set_way(t.op) && !t.reentry,
+                                t.index);
     if (expect_act != PROBE_NOTHING && !(expect_act == PROBE_RETRY && why == "a tracker owns the way"))
       fail($sformatf(
            "%s op %0d found nothing to do in set %0d way %0d (line %h), but %s",
