@@ -631,6 +631,10 @@ class kl_scoreboard;
 
     if (chain_strict) expect_kind = int'(RES_CHAIN);
     else if (kind == int'(RES_CHAIN) && chain_loose) expect_kind = int'(RES_CHAIN);
+    // A maintenance line operation whose line's tracker retires at its P1
+    // may still see the way owned, and waits for a retirement in the set
+    else if (kind == int'(RES_NO_WAY) && chain_loose && is_mnt_line(t.op))
+      expect_kind = int'(RES_NO_WAY);
     else if (kind == int'(RES_NOALLOC_MISS) && evb_strict && hit_way < 0 && is_mnt_line(t.op))
       expect_kind = int'(RES_NOALLOC_MISS);
     else if (evb_strict) expect_kind = int'(RES_EVB_WAIT);
