@@ -99,6 +99,10 @@ class kl_mem_model;
   // Cycle of the latest write response of each line
   longint b_cyc[longint];
 
+  // Reads and writes of each line from address to last beat or response
+  int reads_out[longint];
+  int writes_out[longint];
+
   function new(int slice, virtual kl_mem_if vif, kl_mem_store store, kl_scoreboard sb);
     this.slice = slice;
     this.vif = vif;
@@ -130,6 +134,8 @@ class kl_mem_model;
     b_index = 0;
     r_index = 0;
     b_cyc.delete();
+    reads_out.delete();
+    writes_out.delete();
     foreach (wait_left[c]) wait_left[c] = 0;
     reads = 0;
     writes = 0;
@@ -213,6 +219,9 @@ class kl_mem_model;
     end
     b.due = cyc + cfg.rd_latency + ((cfg.rd_jitter > 0) ? $urandom_range(cfg.rd_jitter) : 0);
     rd_q.push_back(b);
+    if (writes_out.exists(b.addr >> 6))
+      fail($sformatf("read of line %h while a write of the line is outstanding", b.addr >> 6));
+    reads_out[b.addr>>6]++;
     reads++;
     last_activity = cyc;
     if (verbose) $display("[MEM%0d] %0d: read id %0d addr %h", slice, cyc, b.id, b.addr);
@@ -226,6 +235,7 @@ class kl_mem_model;
     last_activity = cyc;
     if (b.beat == b.len) begin
       rd_q.delete(r_index);
+      if (--reads_out[b.addr>>6] == 0) reads_out.delete(b.addr >> 6);
       if (b.resp != AXI_OKAY) read_errors++;
       sb.mem_read_done(slice, cyc, b.id, b.resp != AXI_OKAY);
     end else b.beat++;
@@ -243,6 +253,11 @@ class kl_mem_model;
     b.strb = '0;
     check_burst("write", b.addr, vif.awlen, vif.awsize, vif.awburst);
     aw_q.push_back(b);
+    if (reads_out.exists(b.addr >> 6))
+      fail($sformatf("write of line %h while a read of the line is outstanding", b.addr >> 6));
+    if (writes_out.exists(b.addr >> 6))
+      fail($sformatf("write of line %h while another write of it is outstanding", b.addr >> 6));
+    writes_out[b.addr>>6]++;
     last_activity = cyc;
   endfunction
 
@@ -284,6 +299,7 @@ class kl_mem_model;
     if (!(out_bvalid && vif.bready === 1'b1)) return;
     b = b_q[b_index];
     b_q.delete(b_index);
+    if (--writes_out[b.addr>>6] == 0) writes_out.delete(b.addr >> 6);
     b_cyc[b.addr >> 6] = cyc;
     last_activity = cyc;
     if (b.resp != AXI_OKAY) write_errors++;
