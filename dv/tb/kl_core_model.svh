@@ -24,6 +24,9 @@ class kl_core_cfg;
   // Share in percent of snoops whose answer is held back, and the longest hold
   int snoop_delay_pct = 0;
   int snoop_delay_max = 0;
+
+  // Cycles to hold the answer to a snoop of one line, set by directed tests
+  int snoop_hold[longint];
 endclass
 
 // A snoop answer held back until its cycle comes
@@ -422,7 +425,8 @@ class kl_core_model;
     string problem;
     int delay;
     delay = 0;
-    if (cfg.snoop_delay_pct > 0 && cfg.snoop_delay_max > 0) begin
+    if (cfg.snoop_hold.exists(line)) delay = cfg.snoop_hold[line];
+    else if (cfg.snoop_delay_pct > 0 && cfg.snoop_delay_max > 0) begin
       snoop_seq.delay_pct = cfg.snoop_delay_pct;
       snoop_seq.delay_max = cfg.snoop_delay_max;
       delay = snoop_seq.next(problem);
