@@ -262,6 +262,23 @@ class kl_env;
     $display("[ENV] drained at cycle %0d", cyc);
   endtask
 
+  // Every credit the block gave a core is back with it once all is quiet
+  function void check_credits_home();
+    foreach (cores[c])
+    if (cores[c].req_credits != CREDITS_REQ || cores[c].ursp_credits != CREDITS_URSP ||
+        cores[c].udat_credits != CREDITS_UDAT)
+      fail($sformatf(
+           "core %0d holds %0d REQ, %0d RSP and %0d DAT up credits at the end, expected %0d, %0d and %0d",
+           c,
+           cores[c].req_credits,
+           cores[c].ursp_credits,
+           cores[c].udat_credits,
+           CREDITS_REQ,
+           CREDITS_URSP,
+           CREDITS_UDAT
+           ));
+  endfunction
+
   function int total_errors();
     int n;
     n = errors + apb.errors + perf.errors;
@@ -333,7 +350,10 @@ class kl_env;
   // Final checks and the verdict
   task finish();
     int total;
-    if (!hung) drain();
+    if (!hung) begin
+      drain();
+      if (quiet()) check_credits_home();
+    end
     sb.final_check();
     summary();
     total = total_errors();
