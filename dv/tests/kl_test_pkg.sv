@@ -26,6 +26,8 @@ package kl_test_pkg;
   `include "kl_tests_miss.svh"
   `include "kl_tests_fill.svh"
   `include "kl_tests_cover.svh"
+  `include "kl_tests_stress.svh"
+  `include "kl_tests_corner.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -353,6 +355,22 @@ package kl_test_pkg;
       end
       "mnt_flush_slice": begin
         kl_test_mnt_flush_slice t = new();
+        test = t;
+      end
+      "stress": begin
+        kl_test_stress t = new();
+        test = t;
+      end
+      "epoch_fill": begin
+        kl_test_epoch_fill t = new();
+        test = t;
+      end
+      "evb_device": begin
+        kl_test_evb_device t = new();
+        test = t;
+      end
+      "mnt_range_chained": begin
+        kl_test_mnt_range_chained t = new();
         test = t;
       end
       default: test = null;

@@ -189,3 +189,35 @@ $(foreach t,$(MNT_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
 tb-mnt: $(MNT_TARGETS)
 
 TEST_TARGETS += $(MNT_TARGETS)
+
+# Mixed stress runs of core, device, maintenance, scrub and register traffic,
+# and directed corner tests, as target:test:slices:sets:ways:cores:seed and
+# the cycles of a stress run
+STRESS_TESTS := \
+  tb-stress-s1:stress:1:64:8:4:101:20000 \
+  tb-stress-s2:stress:2:128:16:8:102:15000 \
+  tb-stress-s4:stress:4:256:8:16:103:12000 \
+  tb-stress-s8:stress:8:64:16:16:104:12000 \
+  tb-stress-s8-chain:stress:8:64:16:16:103:20000 \
+  tb-epoch-fill:epoch_fill:1:64:8:4:1 \
+  tb-evb-device:evb_device:2:64:8:4:1 \
+  tb-mnt-range-chained:mnt_range_chained:1:64:8:4:1
+
+STRESS_TARGETS := $(foreach t,$(STRESS_TESTS),$(call tb_field,$(t),1))
+stress_args = $(call tb_args,$(1)) $(if $(call tb_field,$(1),8),+CYCLES=$(call tb_field,$(1),8))
+
+$(foreach t,$(STRESS_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call stress_args,$(t)))))
+
+$(foreach t,$(STRESS_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call stress_args,$(t)))))
+
+.PHONY: tb-stress $(STRESS_TARGETS) $(addprefix vl-,$(STRESS_TARGETS))
+tb-stress: $(STRESS_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(STRESS_TARGETS))
+TEST_TARGETS += $(STRESS_TARGETS)
+
+# A range invalidate probe of a line whose read waits behind the tracker
+# that evicts it does not chain behind that read, so the line stays valid
+KNOWN_FAIL_TARGETS += tb-stress-s8-chain
