@@ -99,8 +99,10 @@ class kl_core_model;
   // Lines whose snoop response or snoop data has not left yet
   int snoop_pending[longint];
 
-  // Snoop answers waiting for their drawn delay
+  // Snoop answers waiting for their drawn delay, and the lines whose
+  // delayed answer has not left yet
   kl_core_snoop_answer held_answers[$];
+  bit delayed_lines[longint];
 
   // Cycles left before the next random item
   int gap_left;
@@ -172,6 +174,7 @@ class kl_core_model;
     udat_addr_q.delete();
     snoop_pending.delete();
     held_answers.delete();
+    delayed_lines.delete();
     gap_left = 0;
     out_req_valid = 0;
     out_ursp_valid = 0;
@@ -321,7 +324,10 @@ class kl_core_model;
   function void snoop_done(longint line);
     if (!snoop_pending.exists(line)) return;
     snoop_pending[line]--;
-    if (snoop_pending[line] <= 0) snoop_pending.delete(line);
+    if (snoop_pending[line] <= 0) begin
+      snoop_pending.delete(line);
+      delayed_lines.delete(line);
+    end
   endfunction
 
   function void take_credits();
@@ -437,6 +443,7 @@ class kl_core_model;
       return;
     end
     snoops_delayed++;
+    delayed_lines[line] = 1;
     answer = new();
     answer.due = cyc + delay;
     answer.line = line;
@@ -451,6 +458,10 @@ class kl_core_model;
     ursp_q.push_back(rsp);
     ursp_addr_q.push_back(line);
     if (send_data) queue_line_up(rsp.slice, rsp.trk, line_data, line);
+  endfunction
+
+  function bit held_line(longint line);
+    return delayed_lines.exists(line);
   endfunction
 
   // Send the held answers whose delay has run out
@@ -772,6 +783,9 @@ class kl_core_model;
     out_ursp_valid = 0;
     out_udat_valid = 0;
     while (req_q.size() != 0 && req_credits > 0 && !out_req_valid) begin
+      // Keep an EVICT behind a delayed snoop answer of its line, as a
+      // cache sends its snoop answer ahead of a later eviction
+      if (req_q[0].op == REQ_EVICT && held_line(req_q[0].line)) break;
       out_req = req_q.pop_front();
       if (commit(out_req)) begin
         out_req_valid = 1;
