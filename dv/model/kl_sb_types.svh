@@ -66,6 +66,7 @@ class kl_sb_trk;
   // Snapshot taken when the lookup entered P1
   int chain_with[$];
   longint chain_serial[$];
+  bit chain_same[$];
   int busy_ways;
   int busy_maybe;
   int hit_way_at_admit;
@@ -131,6 +132,7 @@ class kl_sb_trk;
     state = KL_TS_IDLE;
     chain_with.delete();
     chain_serial.delete();
+    chain_same.delete();
     busy_ways = 0;
     busy_maybe = 0;
     wait_kind = -1;

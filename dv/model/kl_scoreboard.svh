@@ -357,6 +357,22 @@ class kl_scoreboard;
              t.op,
              t.line
              ));
+      // A chained request whose line another tracker evicts waits until the
+      // back-invalidation of that line is answered
+      if (t.wait_kind == int'(RES_CHAIN))
+        foreach (s.trk[o])
+        if (s.trk[o].state != KL_TS_IDLE && s.trk[o].vic_valid && s.trk[o].vic_line == line &&
+            s.trk[o].snp_victim && s.trk[o].snp_answered != s.trk[o].snp_todo)
+          fail($sformatf(
+               "%s re-enters while %s back-invalidates its line %h",
+               where_text(
+                   slice, trk
+               ),
+               where_text(
+                   slice, o
+               ),
+               line
+               ));
       t.reentry = 1;
     end else begin
       // New tracker
@@ -401,6 +417,7 @@ class kl_scoreboard;
     // Snapshot the tracker compare and the owned ways at P1
     t.chain_with.delete();
     t.chain_serial.delete();
+    t.chain_same.delete();
     if (!t.reentry) begin
       foreach (s.trk[o]) begin
         kl_sb_trk other;
@@ -411,6 +428,7 @@ class kl_scoreboard;
         if (other.line == t.line || (other.vic_valid && other.vic_line == t.line)) begin
           t.chain_with.push_back(o);
           t.chain_serial.push_back(other.serial);
+          t.chain_same.push_back(other.line == t.line);
         end
       end
     end
@@ -797,11 +815,16 @@ class kl_scoreboard;
         if (s.recent[r].set == t.set && s.recent[r].cyc >= t.adm_cyc - 1) t.woken = 1;
       end
     end
-    // A chained tracker waits for the youngest tracker of its line
+    // A chained tracker waits for the youngest tracker that requested its
+    // line, and only when there is none for the tracker evicting it
     if (kind == int'(RES_CHAIN)) begin
+      bit same_line;
       t.chain_pred = -1;
+      same_line = 0;
+      foreach (t.chain_same[i]) same_line |= t.chain_same[i];
       foreach (t.chain_serial[i]) begin
-        if (t.chain_serial[i] > t.chain_pred) t.chain_pred = t.chain_serial[i];
+        if (t.chain_serial[i] > t.chain_pred && (t.chain_same[i] || !same_line))
+          t.chain_pred = t.chain_serial[i];
       end
       t.woken = 1;
       foreach (s.trk[o]) begin
