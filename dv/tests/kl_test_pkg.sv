@@ -373,6 +373,10 @@ package kl_test_pkg;
         kl_test_mnt_range_chained t = new();
         test = t;
       end
+      "stress_reset": begin
+        kl_test_stress_reset t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     if (test != null) test.name = name;

@@ -204,13 +204,8 @@ class kl_test_stress extends kl_test_stash_base;
     if (env.sb.scrub_lookups == 0) fail("patrol scrub made no lookup");
   endfunction
 
-  virtual task run(kl_env env);
-    super.run(env);
-    void'($value$plusargs("CYCLES=%d", cycles));
-    mnt = new(env, name);
-    fork
-      mnt.monitor();
-    join_none
+  // Registers, pools, models and the device bursts of one stretch
+  task prepare(int length);
     mnt.setup();
     setup_registers();
     setup_pools();
@@ -221,34 +216,40 @@ class kl_test_stress extends kl_test_stash_base;
     dev_seq = new(env);
     device_pool(dev_seq.lines);
     configure_device();
-    dev_seq.draw(cycles / 1000 * bursts_per_kcycle);
+    dev_seq.draw(length / 1000 * bursts_per_kcycle);
     note($sformatf(
          "stress: %0d cores, %0d device bursts over %0d lines, stash class %0d, %0d cycles",
          env.num_cores,
          dev_seq.drawn.size(),
          dev_seq.lines.size(),
          stash_class,
-         cycles
+         length
          ));
+  endtask
 
+  // Run every source of traffic until the core traffic ends. The device
+  // keeps sending its drawn bursts after that.
+  task mixed(int length);
     stopping = 0;
     device_done = 0;
     fork
       begin
-        dev_seq.run(cycles * 20);
+        dev_seq.run(length * 20);
         device_done = 1;
       end
     join_none
     fork
       begin
-        traffic(cycles);
+        traffic(length);
         stopping = 1;
       end
       maintenance_loop();
       register_loop();
     join
+  endtask
 
-    // Wind down: no new requests, classes back to full, scrub off
+  // No new requests, classes back to full, scrub off, then drain
+  task wind_down();
     env.random_traffic(0);
     restore_classes();
     while (!device_done && !env.hung) env.wait_cycles(1);
@@ -259,5 +260,69 @@ class kl_test_stress extends kl_test_stash_base;
     stash_summary();
     stress_summary();
     if (dev_seq.drawn.size() != 0) fail($sformatf("%0d bursts never sent", dev_seq.drawn.size()));
+  endtask
+
+  // Reset, the cycle count and the maintenance monitor
+  task begin_run(kl_env env);
+    super.run(env);
+    void'($value$plusargs("CYCLES=%d", cycles));
+    mnt = new(env, name);
+    fork
+      mnt.monitor();
+    join_none
+  endtask
+
+  virtual task run(kl_env env);
+    begin_run(env);
+    prepare(cycles);
+    mixed(cycles);
+    wind_down();
+  endtask
+endclass
+
+// Reset in the middle of the mixed traffic, with a flush running, then the
+// mix again
+class kl_test_stress_reset extends kl_test_stress;
+  virtual task run(kl_env env);
+    bit ok;
+    bit [31:0] status;
+    longint line;
+    begin_run(env);
+
+    // Core and device traffic with a flush of every line started
+    prepare(cycles / 2);
+    mixed(cycles / 2);
+    env.random_traffic(1);
+    mnt.start(kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::SCOPE_ALL, 0, 0, 0, 0, 0, ok);
+    env.wait_cycles(pick(20, 400));
+    note($sformatf(
+         "reset with the flush %s and %0d device bursts outstanding",
+         mnt.running ? "running" : "done",
+         env.dev.outstanding()
+         ));
+    env.random_traffic(0);
+    dev_seq.stop = 1;
+
+    // A request offered in the first cycle after the credits return
+    env.reset();
+    line = env.amap.make_line(0, 3, 'h7700);
+    env.cores[0].issue(REQ_RD_SHARED, line);
+    env.wait_ready();
+    wait_core_idle(0);
+    if (env.cores[0].first_req_cyc != env.cores[0].first_req_credit_cyc + 1)
+      fail("the first request did not go in the cycle after the first credit");
+    if (env.cores[0].get_data(line) != kl_mem_init(line))
+      fail("read after reset returned wrong data");
+    env.apb.read_ok(kl_mnt_seq::STATUS_ADDR, status);
+    if (status != 0) fail($sformatf("maintenance status reads %h after reset", status));
+
+    // The mix again on the registers' reset values
+    env.sb.stash.set_stash_class(0, env.cyc);
+    stash_class  = 0;
+    mask_writes  = 0;
+    quota_writes = 0;
+    prepare(cycles / 2);
+    mixed(cycles / 2);
+    wind_down();
   endtask
 endclass
