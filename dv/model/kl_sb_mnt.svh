@@ -379,9 +379,9 @@
     foreach (mnt_need[k]) if (int'(k >> 40) == s.id) stale.push_back(k);
     foreach (stale[i]) mnt_need.delete(stale[i]);
     foreach (s.evb_owed[line])
-    if (s.evb_owed[line] - stash_writes_active(s, line) > 0)
+    if (s.evb_owed[line] - writes_not_owed(s, line) > 0)
       mnt_need[slice_key(s.id, line)] = mnt_acks(s.id, line, cyc + 1) + s.evb_owed[line] -
-          stash_writes_active(s, line);
+          writes_not_owed(s, line);
     foreach (s.wr_line[id]) begin
       longint k;
       k = slice_key(s.id, s.wr_line[id]);
@@ -390,13 +390,17 @@
     end
   endfunction
 
-  // Device writes to memory whose tracker is still active. The model owes
-  // their write from the lookup, but the ports do not show when the slice
-  // moves the data into an eviction-buffer entry, so they are not required
-  // before done.
-  function int stash_writes_active(kl_sb_slice s, longint line);
+  // Device writes to memory whose tracker is still active, and dirty
+  // victims chosen in the last few cycles. The model owes their write from
+  // the lookup, but the ports do not show when the slice moves the data
+  // into an eviction-buffer entry, so they are not required before done.
+  function int writes_not_owed(kl_sb_slice s, longint line);
     int count;
     count = 0;
+    foreach (s.trk[t])
+    if (s.trk[t].state != KL_TS_IDLE && s.trk[t].vic_valid && s.trk[t].vic_line == line &&
+        s.trk[t].vic_dirty && now - s.trk[t].adm_cyc <= 3 + KL_EVB_FREE_LAG)
+      count++;
     foreach (s.trk[t])
     if (s.trk[t].state != KL_TS_IDLE &&
         (s.trk[t].op == int'(OP_DEV_WR) || s.trk[t].op == int'(OP_STASH_WR)) &&
