@@ -377,6 +377,10 @@ package kl_test_pkg;
         kl_test_stress_reset t = new();
         test = t;
       end
+      "victim_chain": begin
+        kl_test_victim_chain t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     if (test != null) test.name = name;

@@ -250,13 +250,16 @@ class kl_test_mnt_range_chained extends kl_test_base;
   localparam int CORE_EVICT = 0;
   localparam int CORE_HOLDER = 1;
   localparam int CORE_READER = 2;
+  localparam int CORE_OTHER = 3;
   localparam int SNOOP_HOLD = 300;
 
   kl_mnt_seq mnt;
 
   // The evicting tracker stays active on a late snoop answer (mode 0) or
-  // on its own fill data, held after the snoop is answered (mode 1). The
-  // range starts a number of cycles after the read is chained.
+  // on its own fill data, held after the snoop is answered (mode 1). In
+  // mode 2 the evicting read is first chained behind a tracker evicting its
+  // own line and evicts the line on its re-entry. The range starts a number
+  // of cycles after the read is chained.
   task one_case(int round, int op, int mode, int delay);
     longint line;
     longint other;
@@ -278,16 +281,46 @@ class kl_test_mnt_range_chained extends kl_test_base;
 
     // A class 1 miss evicts it while the holder or memory answers late
     if (mode == 0) env.cores[CORE_HOLDER].cfg.snoop_hold[line] = SNOOP_HOLD + delay;
-    else env.mems[0].cfg.hold_r_line[other] = 1;
-    snoops_before = env.cores[CORE_HOLDER].snoops_seen;
-    env.cores[CORE_EVICT].issue(REQ_RD_SHARED, other, 1);
-    start_cyc = env.cyc;
-    while (env.cores[CORE_HOLDER].snoops_seen == snoops_before && !env.hung) begin
-      if (env.cyc - start_cyc > 1000) begin
-        fail("the victim line was never back-invalidated");
-        return;
+    else if (mode == 1) env.mems[0].cfg.hold_r_line[other] = 1;
+    if (mode == 2) begin
+      // The other line sits in the one way of class 2, and a class 2 miss
+      // evicts it while its holder answers late
+      request(CORE_OTHER, REQ_RD_SHARED, other, 2);
+      env.mems[0].cfg.hold_r_line[other] = 1;
+      env.cores[CORE_OTHER].cfg.snoop_hold[other] = 100;
+      snoops_before = env.cores[CORE_OTHER].snoops_seen;
+      env.cores[CORE_HOLDER].issue(REQ_RD_SHARED, env.amap.make_line(0, set, 'h7c0 + round), 2);
+      start_cyc = env.cyc;
+      while (env.cores[CORE_OTHER].snoops_seen == snoops_before && !env.hung) begin
+        if (env.cyc - start_cyc > 1000) begin
+          fail("the other line was never back-invalidated");
+          return;
+        end
+        env.wait_cycles(1);
       end
-      env.wait_cycles(1);
+      env.cores[CORE_EVICT].issue(REQ_RD_SHARED, other, 1);
+      start_cyc = env.cyc;
+      while (env.sb.slices[0].where.exists(
+          line
+      ) && !env.hung) begin
+        if (env.cyc - start_cyc > 1000) begin
+          fail($sformatf("line %h was never evicted", line));
+          return;
+        end
+        env.wait_cycles(1);
+      end
+      env.cores[CORE_OTHER].cfg.snoop_hold.delete(other);
+    end else begin
+      snoops_before = env.cores[CORE_HOLDER].snoops_seen;
+      env.cores[CORE_EVICT].issue(REQ_RD_SHARED, other, 1);
+      start_cyc = env.cyc;
+      while (env.cores[CORE_HOLDER].snoops_seen == snoops_before && !env.hung) begin
+        if (env.cyc - start_cyc > 1000) begin
+          fail("the victim line was never back-invalidated");
+          return;
+        end
+        env.wait_cycles(1);
+      end
     end
 
     // The reader's request is chained behind the evicting tracker
@@ -299,11 +332,11 @@ class kl_test_mnt_range_chained extends kl_test_base;
          op,
          line,
          delay,
-         (mode == 0) ? "snoop answer held" : "fill data held"
+         (mode == 0) ? "snoop answer held" : ((mode == 1) ? "fill data held" : "after a chain")
          ));
     mnt.start(op, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, line, line, ok);
     if (!ok) return;
-    if (mode == 1) begin
+    if (mode != 0) begin
       env.wait_cycles(SNOOP_HOLD);
       env.mems[0].cfg.hold_r_line.delete(other);
     end
@@ -342,14 +375,137 @@ class kl_test_mnt_range_chained extends kl_test_base;
       mnt.monitor();
     join_none
     mnt.setup();
-    set_way_mask(1, 'b1);
+    set_way_mask(1, 'b01);
+    set_way_mask(2, 'b10);
     foreach (env.mems[s]) begin
       env.mems[s].cfg.rd_latency = 30;
       env.mems[s].cfg.wr_latency = 30;
     end
     env.cores[CORE_READER].cfg.store_on_grant = 1;
     foreach (env.mems[s]) env.mems[s].cfg.rd_reorder = 1;
-    for (int round = 0; round < 18; round++)
-      one_case(round, ops[round%3], round / 3 % 2, 20 + 100 * (round / 6));
+    for (int round = 0; round < 24; round++)
+      one_case(round, ops[round%3], (round < 18) ? round / 3 % 2 : 2, 20 + 100 * (round / 6 % 3));
+  endtask
+endclass
+
+// A read of a line that an active tracker evicts, after another request of
+// the line waited for its write to memory and retired
+class kl_test_victim_chain extends kl_test_base;
+  localparam int CORE_READER = 0;
+  localparam int CORE_EVICT = 1;
+  localparam int CORE_SLOW = 2;
+  localparam int CORE_DROP = 3;
+  localparam int SNOOP_HOLD = 600;
+
+  kl_mnt_seq mnt;
+  int granted_early;
+
+  // Wait until a core has seen one more snoop
+  task wait_snoop(int core, longint seen_before);
+    longint start_cyc;
+    start_cyc = env.cyc;
+    while (env.cores[core].snoops_seen == seen_before && !env.hung) begin
+      if (env.cyc - start_cyc > 2000) begin
+        fail($sformatf("core %0d was never snooped", core));
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // Without the EVICT the line has no other tracker, which the evicting
+  // tracker's own chain is known to cover
+  task one_case(int round, bit with_evict);
+    longint line;
+    longint other;
+    longint seen_before;
+    int set;
+    int way;
+    bit ok;
+
+    set   = 20 + round;
+    line  = env.amap.make_line(0, set, 'h900 + round);
+    other = env.amap.make_line(0, set, 'h980 + round);
+
+    // The line is dirty in the array, then shared by two cores
+    request(CORE_READER, REQ_RD_UNIQUE, line);
+    env.cores[CORE_READER].store(line);
+    request(CORE_READER, REQ_WRITEBACK, line);
+    request(CORE_SLOW, REQ_RD_SHARED, line);
+    request(CORE_DROP, REQ_RD_SHARED, line);
+    way = env.sb.slices[0].where[line] % env.num_ways;
+
+    // A clean writes it to memory and leaves it valid, the write unanswered
+    env.mems[0].cfg.hold_b_line[line] = 1;
+    mnt.start(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, line, line, ok);
+    while (env.sb.slices[0].evb_owed.exists(
+        line
+    ) && env.sb.slices[0].evb_owed[line] > 0 && !env.hung)
+      env.wait_cycles(1);
+    env.wait_cycles(20);
+
+    // An EVICT of the line waits for that write
+    if (with_evict) env.cores[CORE_DROP].issue(REQ_EVICT, line);
+    env.wait_cycles(20);
+
+    // A miss confined to the line's way evicts it, and one holder answers late
+    set_way_mask(1, 1 << way);
+    env.cores[CORE_SLOW].cfg.snoop_hold[line] = SNOOP_HOLD;
+    seen_before = env.cores[CORE_SLOW].snoops_seen;
+    env.cores[CORE_EVICT].issue(REQ_RD_SHARED, other, 1);
+    wait_snoop(CORE_SLOW, seen_before);
+
+    // The write is answered and the EVICT retires, then the line is read
+    env.mems[0].cfg.hold_b_line.delete(line);
+    env.wait_cycles(100);
+    note($sformatf(
+         "round %0d: core %0d reads line %h while core %0d still owes its snoop answer, %s EVICT",
+         round,
+         CORE_READER,
+         line,
+         CORE_SLOW,
+         with_evict ? "after an" : "without an"
+         ));
+    env.cores[CORE_READER].issue(REQ_RD_UNIQUE, line);
+    while (!env.cores[CORE_READER].idle() && !env.hung) begin
+      if (env.cores[CORE_SLOW].snoop_pending.exists(
+              line
+          ) && env.cores[CORE_READER].get_state(
+              line
+          ) == LINE_E) begin
+        fail($sformatf(
+             "line %h granted E to core %0d while core %0d has not answered its SNP_INV",
+             line,
+             CORE_READER,
+             CORE_SLOW
+             ));
+        granted_early++;
+        break;
+      end
+      env.wait_cycles(1);
+    end
+    wait_core_idle(CORE_READER);
+    wait_core_idle(CORE_EVICT);
+    mnt.wait_done();
+    env.cores[CORE_SLOW].cfg.snoop_hold.delete(line);
+    set_way_mask(1, (1 << env.num_ways) - 1);
+    env.drain();
+  endtask
+
+  virtual task run(kl_env env);
+    super.run(env);
+    mnt = new(env, name);
+    fork
+      mnt.monitor();
+    join_none
+    mnt.setup();
+    foreach (env.mems[s]) begin
+      env.mems[s].cfg.rd_latency = 30;
+      env.mems[s].cfg.wr_latency = 30;
+    end
+    granted_early = 0;
+    for (int round = 0; round < 6; round++) one_case(round, round < 4);
+    note($sformatf(
+         "%0d of 6 reads were granted before the back-invalidation was answered", granted_early));
   endtask
 endclass

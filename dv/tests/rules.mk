@@ -199,10 +199,12 @@ STRESS_TESTS := \
   tb-stress-s4:stress:4:256:8:16:103:20000 \
   tb-stress-s8:stress:8:64:16:16:104:20000 \
   tb-stress-s8-chain:stress:8:64:16:16:103:20000 \
+  tb-stress-s1-victim:stress:1:64:8:4:117:20000 \
   tb-stress-reset:stress_reset:1:64:8:4:1:20000 \
   tb-epoch-fill:epoch_fill:1:64:8:4:1 \
   tb-evb-device:evb_device:2:64:8:4:1 \
-  tb-mnt-range-chained:mnt_range_chained:1:64:8:4:1
+  tb-mnt-range-chained:mnt_range_chained:1:64:8:4:1 \
+  tb-victim-chain:victim_chain:1:64:8:4:1
 
 STRESS_TARGETS := $(foreach t,$(STRESS_TESTS),$(call tb_field,$(t),1))
 stress_args = $(call tb_args,$(1)) $(if $(call tb_field,$(1),8),+CYCLES=$(call tb_field,$(1),8))
@@ -222,3 +224,8 @@ TEST_TARGETS += $(STRESS_TARGETS)
 # A range invalidate probe of a line whose read waits behind the tracker
 # that evicts it does not chain behind that read, so the line stays valid
 KNOWN_FAIL_TARGETS += tb-stress-s8-chain
+
+# A request for a line that an active tracker evicts is not chained behind
+# that tracker once another tracker of the line has retired, so it can be
+# granted E while the line's back-invalidation is unanswered
+KNOWN_FAIL_TARGETS += tb-victim-chain tb-stress-s1-victim
