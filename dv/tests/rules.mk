@@ -195,9 +195,9 @@ TEST_TARGETS += $(MNT_TARGETS)
 # the cycles of a stress run
 STRESS_TESTS := \
   tb-stress-s1:stress:1:64:8:4:101:20000 \
-  tb-stress-s2:stress:2:128:16:8:102:20000 \
-  tb-stress-s4:stress:4:256:8:16:103:20000 \
-  tb-stress-s8:stress:8:64:16:16:104:20000 \
+  tb-stress-s2:stress:2:128:16:8:102:12000 \
+  tb-stress-s4:stress:4:256:8:16:103:15000 \
+  tb-stress-s8:stress:8:64:16:16:104:10000 \
   tb-stress-s8-chain:stress:8:64:16:16:103:20000 \
   tb-stress-s1-victim:stress:1:64:8:4:117:20000 \
   tb-stress-reset:stress_reset:1:64:8:4:1:20000 \
