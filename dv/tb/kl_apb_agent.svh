@@ -6,14 +6,15 @@ class kl_apb_agent;
   bit verbose;
   int timeout = 1000;
 
-  // One transfer at a time when several threads share the bus
-  semaphore bus;
+  // One transfer at a time when several threads share the bus. A flag, not
+  // a semaphore, because Verilator has no semaphore class.
+  bit bus_busy;
 
   function new(virtual kl_apb_if vif);
     this.vif = vif;
-    bus = new(1);
-    errors = 0;
-    verbose = 0;
+    bus_busy = 0;
+    errors   = 0;
+    verbose  = 0;
     idle();
   endfunction
 
@@ -31,7 +32,8 @@ class kl_apb_agent;
   task transfer(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                 output bit err);
     int waited;
-    bus.get(1);
+    while (bus_busy) @(posedge vif.clk);
+    bus_busy = 1;
     @(posedge vif.clk);
     #(DRIVE_DELAY);
     vif.psel = 1;
@@ -62,7 +64,7 @@ class kl_apb_agent;
     @(posedge vif.clk);
     #(DRIVE_DELAY);
     idle();
-    bus.put(1);
+    bus_busy = 0;
     if (verbose)
       $display(
           "[APB] %s %h data %h err %0d", write ? "write" : "read", addr, write ? wdata : rdata, err
