@@ -199,6 +199,7 @@ STRESS_TESTS := \
   tb-stress-s4:stress:4:256:8:16:103:15000 \
   tb-stress-s8:stress:8:64:16:16:104:10000 \
   tb-stress-s8-chain:stress:8:64:16:16:103:20000 \
+  tb-stress-s4-chain:stress:4:256:8:16:112:20000 \
   tb-stress-s1-victim:stress:1:64:8:4:117:20000 \
   tb-stress-reset:stress_reset:1:64:8:4:1:20000 \
   tb-epoch-fill:epoch_fill:1:64:8:4:1 \
@@ -223,7 +224,7 @@ TEST_TARGETS += $(STRESS_TARGETS)
 
 # A range invalidate probe of a line whose read waits behind the tracker
 # that evicts it does not chain behind that read, so the line stays valid
-KNOWN_FAIL_TARGETS += tb-stress-s8-chain
+KNOWN_FAIL_TARGETS += tb-stress-s8-chain tb-stress-s4-chain
 
 # A request for a line that an active tracker evicts is not chained behind
 # that tracker once another tracker of the line has retired, so it can be
