@@ -943,6 +943,16 @@ class kl_scoreboard;
       t.snp_line = t.vic_line;
       t.snp_op = int'(SNP_INV);
       t.snp_victim = 1;
+
+      // A request waiting for an eviction-buffer write of the victim line is
+      // held until this tracker retires, and then looks the buffer up again
+      foreach (s.trk[o])
+      if (s.trk[o].state == KL_TS_WAIT && s.trk[o].wait_kind == int'(RES_EVB_WAIT) &&
+          s.trk[o].line == t.vic_line) begin
+        s.trk[o].wait_kind = int'(RES_CHAIN);
+        s.trk[o].chain_pred = t.serial;
+        s.trk[o].woken = 0;
+      end
       t.snp_todo = t.vic_cv;
       if (t.vic_dirty)
         s.evb_owed[t.vic_line] = s.evb_owed.exists(t.vic_line) ? s.evb_owed[t.vic_line] + 1 : 1;
