@@ -230,16 +230,7 @@ tb-stress: $(STRESS_TARGETS)
 VL_TB_TARGETS += $(addprefix vl-,$(STRESS_TARGETS))
 TEST_TARGETS += $(STRESS_TARGETS)
 
-# A range invalidate probe of a line whose read waits behind the tracker
-# that evicts it does not chain behind that read, so the line stays valid
-KNOWN_FAIL_TARGETS += tb-stress-s8-chain tb-stress-s4-chain
-
-# A request for a line that an active tracker evicts is not chained behind
-# that tracker once another tracker of the line has retired, so it can be
-# granted E while the line's back-invalidation is unanswered
-KNOWN_FAIL_TARGETS += tb-victim-chain tb-stress-s1-victim
-
-# The bound checkers of the tracker entries and chains (kl_fv_entry,
-# kl_fv_chain) fire under the stress traffic, with the scoreboard silent in
-# all but the reset run
-KNOWN_FAIL_TARGETS += tb-stress-s2 tb-stress-s4 tb-stress-s8 tb-stress-reset
+# A range probe of a line whose read waits behind another tracker does not
+# chain behind that read, and the chain checker sees the same tracker
+# compare miss a tail in the two- and eight-slice runs
+KNOWN_FAIL_TARGETS += tb-stress-s4-chain tb-stress-s2 tb-stress-s8
