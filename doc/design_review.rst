@@ -326,8 +326,16 @@ been fixed. Each has a directed test.
        reserved. It is not stated whether the data-out grant posted at beat
        0 is held when the R beats are not back to back.
      - medium
-     - Open. The specification gives the bound with data out free.
-     - ``tb-miss-fwd-bound`` (unloaded only)
+     - None needed in the RTL. A refused fill waits in its tracker buffer,
+       and data out then holds off new reads until it has taken the line,
+       so hits cannot starve it. The request posted with beat 0 is dropped
+       when beat 1 is late and posted again with beat 1, so nothing is
+       lost. The specification now states both cases and the bound under
+       saturation (``T_out`` from the second R beat).
+     - ``tb-miss-fwd-bound`` (unloaded), ``tb-miss-fwd-gap`` (R beats 7
+       cycles apart, within 4 cycles of beat 1) and
+       ``tb-miss-fwd-saturated`` (24 misses while 15 cores keep both
+       slices' data out fully busy, each within ``T_out``)
    * - 28
      - For a fill with a victim whose last snoop response arrives after
        ``COMP_ACK``, the retirement rules of the plan conflicted.
@@ -340,12 +348,66 @@ been fixed. Each has a directed test.
        flush can have only one line operation in flight while scrub holds
        one.
      - low
-     - Open. No deadlock follows from it.
-     - ``tb-mnt-flush-cycles`` (scrub off)
+     - Scrub takes no snoop-driven tracker while a maintenance operation
+       runs in its slice, and resumes once the slice has finished it.
+     - ``tb-mnt-flush-scrub`` (a whole-slice flush with scrub at interval
+       0, which failed before the change), ``tb-mnt-flush-cycles`` (scrub
+       off)
    * - 30
      - The pipeline model does not hold the early final write, retirement
        with an array write pending, DATA before the final write or the data
        array queue, and the message model leaves out the snoop-driven pool.
      - medium
-     - Open. The protocol-model guide lists what each model leaves out.
-     - none
+     - The pipeline model gained a data-array run with the early final
+       write, the ``DATA`` answer and the array write in any order, and a
+       data-array queue that drains in any cycle. With retirement allowed
+       once the array write is queued, that run fails with a stale read.
+       The message model still leaves out the snoop-driven pool, as the
+       protocol-model guide says.
+     - ``make model-kl_pipeline_data`` (1,282,305 states in 70 s)
+
+Later findings
+--------------
+
+These cases were found after the reviews, by a proof with a looser
+environment, by a reading of the fabric and by a stress test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 31
+     - A tracker line waits in the eviction buffer's write skid while its
+       entry is dropped, freed and reserved by another tracker. The line
+       then lands in the new owner's entry and can go to memory as that
+       owner's data.
+     - high
+     - The buffer writes a tracker line only into an entry that is still
+       reserved, not dropped and not being freed, also when the line comes
+       from the skid. The trackers never send such a line, so the normal
+       path is unchanged.
+     - ``formal-evb-bmc`` with an environment that may write an entry
+       after dropping it (fails on the earlier buffer at step 9) and
+       ``formal-evb-reach``, which reaches a parked stray line whose entry
+       is reserved again
+   * - 32
+     - A DAT up line whose beat 0 names a slice of the build and whose
+       beat 1 names none sends beat 1 to the slice of beat 0, unlogged.
+     - low
+     - The fabric checks the slice ID of beat 1 too, and the slice of the
+       line logs it as a slice ID error.
+     - ``tb-proto-slice-id``
+   * - 33
+     - A maintenance probe carries the snoop pool's offer as its tracker,
+       which is tracker 0 when both snoop-driven trackers are busy. The
+       compare left that tracker out, so a range operation skipped a line
+       whose chain ended at tracker 0.
+     - high
+     - Only the tracker taken for re-entry in the cycle before is left out
+       of the compare.
+     - ``test-trk-probe-offer``

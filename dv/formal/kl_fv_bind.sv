@@ -71,7 +71,8 @@ bind kl_fab_udat kl_fv_fab_up #(
     .TAG_W        (266),
     .CREDITS      (8),
     .DELIVER_BOUND(4 * NUM_CORES),
-    .DELIVER_MIN  (2)
+    .DELIVER_MIN  (2),
+    .LINE_BEATS   (1)
 ) u_fv_fab_up (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -350,7 +351,7 @@ bind kl_trk_chain kl_fv_chain #(
     .alloc_bit            (alloc_bit),
     .trk_free_valid       (trk_free_valid),
     .trk_free_idx         (trk_free_idx),
-    .trk_cls_full         (trk_cls_full),
+    .trk_cls_open         (trk_cls_open),
     .pipe_cmp_valid_p1    (pipe_cmp_valid_p1),
     .pipe_cmp_line_p1     (pipe_cmp_line_p1),
     .pipe_cmp_trk_p1      (pipe_cmp_trk_p1),

@@ -24,7 +24,7 @@ module kl_fv_chain #(
     alloc_bit,
     trk_free_valid,
     trk_free_idx,
-    trk_cls_full,
+    trk_cls_open,
     pipe_cmp_valid_p1,
     pipe_cmp_line_p1,
     pipe_cmp_trk_p1,
@@ -63,7 +63,7 @@ module kl_fv_chain #(
   input logic [TRK_NUM-1:0] alloc_bit;
   input logic [2:0] trk_free_valid;
   input logic [3*TRK_W-1:0] trk_free_idx;
-  input logic [NUM_CLASSES-1:0] trk_cls_full;
+  input logic [NUM_CLASSES-1:0] trk_cls_open;
   input logic pipe_cmp_valid_p1;
   input logic [LINE_W-1:0] pipe_cmp_line_p1;
   input logic [TRK_W-1:0] pipe_cmp_trk_p1;
@@ -141,7 +141,8 @@ module kl_fv_chain #(
         retire_valid == (retiring != '0) && (!retire_valid || retiring == ONE << retire_idx));
   end
 
-  // Flag a class whose active general trackers reach its quota
+  // Open a class while a general tracker is offered and its active general
+  // trackers stay below its quota
   if (CHECKS / 8 % 2 != 0) begin : g_cls_checks
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
       logic [7:0] count;
@@ -153,9 +154,10 @@ module kl_fv_chain #(
         end
       end
 
-      a_chain_cls_full :
+      a_chain_cls_open :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !started || trk_cls_full[c] == (count >= 8'(quota_q[c*QUOTA_W+:QUOTA_W])));
+          !started || trk_cls_open[c] ==
+          (trk_free_valid[POOL_GEN] && count < 8'(quota_q[c*QUOTA_W+:QUOTA_W])));
     end
   end
 

@@ -58,6 +58,8 @@ TB_TESTS := \
   tb-miss-backinv-retire:miss_backinv_retire:1:64:8:4:1 \
   tb-miss-pool-full:miss_pool_full:1:64:8:4:1 \
   tb-miss-fwd-bound:miss_fwd_bound:2:64:8:4:1 \
+  tb-miss-fwd-gap:miss_fwd_gap:2:64:8:4:1 \
+  tb-miss-fwd-saturated:miss_fwd_saturated:2:128:16:16:1 \
   tb-fill-beat-error:fill_beat_error:1:64:8:4:1 \
   tb-fill-beat-error-s2:fill_beat_error:2:64:8:4:2 \
   tb-fill-beat-error-seed3:fill_beat_error:1:64:8:4:3 \
@@ -180,6 +182,7 @@ MNT_TESTS := \
   tb-scrub-tag:scrub_tag:1:64:8:4:1 \
   tb-tag-lookup:tag_lookup:1:64:8:4:1 \
   tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1 \
+  tb-mnt-flush-scrub:mnt_flush_scrub:1:64:8:4:1 \
   tb-clean-write-error:clean_write_error:1:64:8:4:1 \
   tb-clean-write-error-s4:clean_write_error:4:64:16:8:2 \
   tb-mnt-mem-error:mnt_mem_error:2:64:8:8:33 \

@@ -402,7 +402,7 @@ module kl_slice #(
   // Trackers
   wire [2:0] trk_free_valid;
   wire [3*TRK_W-1:0] trk_free_idx;
-  wire [NUM_CLASSES-1:0] trk_cls_full;
+  wire [NUM_CLASSES-1:0] trk_cls_open;
   wire trk_reent_valid;
   wire [TRK_W-1:0] trk_reent_trk;
   wire [OP_W-1:0] trk_reent_op;
@@ -483,6 +483,7 @@ module kl_slice #(
   wire [LINE_W-1:0] trk_d4_line;
   wire trk_mnt_active;
   wire trk_scrub_active;
+  wire walk_busy;
 
   // Snoop engine
   wire snp_job_ready;
@@ -611,6 +612,7 @@ module kl_slice #(
       .mnt_range_valid(mnt_range_valid),
       .mnt_range_first(mnt_range_first),
       .mnt_range_last(mnt_range_last),
+      .walk_busy(walk_busy),
       .slice_mnt_done(slice_mnt_done)
   );
 
@@ -632,6 +634,7 @@ module kl_slice #(
       .scrub_req_ready(arb_scrub_ready),
       .snp_free(trk_free_valid[POOL_SNP]),
       .trk_scrub_active(trk_scrub_active),
+      .walk_busy(walk_busy),
       .pipe_mnt_valid_p4(pipe_mnt_valid_p4),
       .pipe_mnt_retry_p4(pipe_mnt_retry_p4),
       .pipe_mnt_src_p4(pipe_mnt_src_p4)
@@ -701,7 +704,7 @@ module kl_slice #(
       .pipe_stage_set(pipe_stage_set),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
-      .trk_cls_full(trk_cls_full),
+      .trk_cls_open(trk_cls_open),
       .trk_reent_valid(trk_reent_valid),
       .trk_reent_trk(trk_reent_trk),
       .trk_reent_op(trk_reent_op),
@@ -1000,7 +1003,7 @@ module kl_slice #(
       .cfg_quota(cfg_quota),
       .trk_free_valid(trk_free_valid),
       .trk_free_idx(trk_free_idx),
-      .trk_cls_full(trk_cls_full),
+      .trk_cls_open(trk_cls_open),
       .ing_alloc_valid(ing_alloc_valid),
       .ing_alloc_trk(ing_alloc_trk),
       .ing_alloc_pool(ing_alloc_pool),
