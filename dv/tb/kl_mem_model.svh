@@ -25,6 +25,14 @@ class kl_mem_cfg;
   int rd_latency = 128;
   int wr_latency = 128;
 
+  // Extra latency of each burst, drawn from 0 to these
+  int rd_jitter = 0;
+  int wr_jitter = 0;
+
+  // Return reads in the order they fall due rather than the order of their
+  // addresses, as a memory may do across IDs
+  bit rd_reorder = 0;
+
   // Directed error responses by line
   int rd_err_line[longint];
   int wr_err_line[longint];
@@ -34,6 +42,9 @@ class kl_mem_cfg;
 
   // Lines whose write responses are held back while others pass
   bit hold_b_line[longint];
+
+  // Lines whose read data is held back; others pass only with rd_reorder
+  bit hold_r_line[longint];
 
   // Idle cycles between the two R beats of every burst
   int r_beat_gap = 0;
@@ -76,6 +87,7 @@ class kl_mem_model;
   bit out_rvalid;
   bit out_bvalid;
   int b_index;
+  int r_index;
 
   // Cycles each channel still withholds its ready or valid
   int wait_left[5];
@@ -89,6 +101,10 @@ class kl_mem_model;
 
   // Cycle of the latest write response of each line
   longint b_cyc[longint];
+
+  // Reads and writes of each line from address to last beat or response
+  int reads_out[longint];
+  int writes_out[longint];
 
   function new(int slice, virtual kl_mem_if vif, kl_mem_store store, kl_scoreboard sb);
     this.slice = slice;
@@ -119,7 +135,10 @@ class kl_mem_model;
     out_rvalid  = 0;
     out_bvalid  = 0;
     b_index = 0;
+    r_index = 0;
     b_cyc.delete();
+    reads_out.delete();
+    writes_out.delete();
     foreach (wait_left[c]) wait_left[c] = 0;
     reads = 0;
     writes = 0;
@@ -201,8 +220,11 @@ class kl_mem_model;
       b.first_resp = AXI_OKAY;
       b.data = store.read(b.addr >> 6);
     end
-    b.due = cyc + cfg.rd_latency;
+    b.due = cyc + cfg.rd_latency + ((cfg.rd_jitter > 0) ? $urandom_range(cfg.rd_jitter) : 0);
     rd_q.push_back(b);
+    if (writes_out.exists(b.addr >> 6))
+      fail($sformatf("read of line %h while a write of the line is outstanding", b.addr >> 6));
+    reads_out[b.addr>>6]++;
     reads++;
     last_activity = cyc;
     if (verbose) $display("[MEM%0d] %0d: read id %0d addr %h", slice, cyc, b.id, b.addr);
@@ -212,10 +234,11 @@ class kl_mem_model;
   function void take_r();
     kl_axi_burst b;
     if (!(out_rvalid && vif.rready === 1'b1)) return;
-    b = rd_q[0];
+    b = rd_q[r_index];
     last_activity = cyc;
     if (b.beat == b.len) begin
-      void'(rd_q.pop_front());
+      rd_q.delete(r_index);
+      if (--reads_out[b.addr>>6] == 0) reads_out.delete(b.addr >> 6);
       if (b.resp != AXI_OKAY) read_errors++;
       sb.mem_read_done(slice, cyc, b.id, b.resp != AXI_OKAY);
     end else b.beat++;
@@ -233,6 +256,11 @@ class kl_mem_model;
     b.strb = '0;
     check_burst("write", b.addr, vif.awlen, vif.awsize, vif.awburst);
     aw_q.push_back(b);
+    if (reads_out.exists(b.addr >> 6))
+      fail($sformatf("write of line %h while a read of the line is outstanding", b.addr >> 6));
+    if (writes_out.exists(b.addr >> 6))
+      fail($sformatf("write of line %h while another write of it is outstanding", b.addr >> 6));
+    writes_out[b.addr>>6]++;
     last_activity = cyc;
   endfunction
 
@@ -261,7 +289,7 @@ class kl_mem_model;
       end
       b.resp = pick_resp(b.addr >> 6, 1);
       if (b.resp == AXI_OKAY) store.write(b.addr >> 6, b.data, b.strb);
-      b.due = cyc + cfg.wr_latency;
+      b.due = cyc + cfg.wr_latency + ((cfg.wr_jitter > 0) ? $urandom_range(cfg.wr_jitter) : 0);
       b_q.push_back(b);
       writes++;
       if (verbose) $display("[MEM%0d] %0d: write id %0d addr %h", slice, cyc, b.id, b.addr);
@@ -274,6 +302,7 @@ class kl_mem_model;
     if (!(out_bvalid && vif.bready === 1'b1)) return;
     b = b_q[b_index];
     b_q.delete(b_index);
+    if (--writes_out[b.addr>>6] == 0) writes_out.delete(b.addr >> 6);
     b_cyc[b.addr >> 6] = cyc;
     last_activity = cyc;
     if (b.resp != AXI_OKAY) write_errors++;
@@ -292,14 +321,29 @@ class kl_mem_model;
     if (out_awready && vif.awvalid === 1'b1) next_wait(AXI_AW);
     if (out_wready && vif.wvalid === 1'b1) next_wait(AXI_W);
     if (r_taken) next_wait(AXI_R);
-    if (r_taken && rd_q.size() != 0 && rd_q[0].beat != 0 && cfg.r_beat_gap > wait_left[AXI_R])
+    if (r_taken && rd_q.size() > r_index && rd_q[r_index].beat != 0 &&
+        cfg.r_beat_gap > wait_left[AXI_R])
       wait_left[AXI_R] = cfg.r_beat_gap;
     if (b_taken) next_wait(AXI_B);
     out_arready = wait_left[AXI_AR] == 0;
     out_awready = wait_left[AXI_AW] == 0;
     out_wready  = wait_left[AXI_W] == 0;
-    if (!out_rvalid || r_taken)
-      out_rvalid = rd_q.size() != 0 && rd_q[0].due <= cyc + 1 && wait_left[AXI_R] == 0;
+    if (!out_rvalid || r_taken) begin
+      out_rvalid = 0;
+      if (rd_q.size() > r_index && rd_q[r_index].beat != 0) begin
+        // Finish the burst in flight before any other
+        out_rvalid = wait_left[AXI_R] == 0;
+      end else if (wait_left[AXI_R] == 0) begin
+        foreach (rd_q[i]) begin
+          if (rd_q[i].due <= cyc + 1 && !cfg.hold_r_line.exists(rd_q[i].addr >> 6)) begin
+            r_index = i;
+            out_rvalid = 1;
+            break;
+          end
+          if (!cfg.rd_reorder) break;
+        end
+      end
+    end
     if (!out_bvalid || b_taken) begin
       out_bvalid = 0;
       if (wait_left[AXI_B] == 0)
@@ -320,7 +364,7 @@ class kl_mem_model;
     vif.wready  = out_wready;
     vif.rvalid  = out_rvalid;
     if (out_rvalid) begin
-      b = rd_q[0];
+      b = rd_q[r_index];
       offset = (b.addr[5] + b.beat) & 1;
       vif.rid = b.id;
       vif.rdata = b.data[offset*MSG_DATA_W+:MSG_DATA_W];
