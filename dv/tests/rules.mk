@@ -164,6 +164,7 @@ MNT_TESTS := \
   tb-mnt-clean-m:mnt_clean_m:1:64:8:4:1 \
   tb-mnt-inv-dirty:mnt_inv_dirty:1:64:8:4:1 \
   tb-mnt-all-random:mnt_all_random:2:64:8:8:5 \
+  tb-mnt-all-random-c4:mnt_all_random:2:64:8:4:5 \
   tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
   tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
   tb-mnt-late-victim:mnt_late_victim:1:64:8:4:1 \
@@ -178,6 +179,11 @@ MNT_TESTS := \
   tb-mnt-flush-cycles:mnt_flush_cycles:1:256:16:16:1
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
+
+# With four cores, a read in the second slice during an all-lines invalidate
+# misses and takes a victim way where the scoreboard expects it to chain
+# behind the tracker that holds its line
+KNOWN_FAIL_TARGETS += tb-mnt-all-random-c4
 
 $(foreach t,$(MNT_TESTS),$(eval $(call tb_field,$(t),1): ; \
   $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
