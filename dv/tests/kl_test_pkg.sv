@@ -223,6 +223,14 @@ package kl_test_pkg;
         kl_test_stash_poison t = new();
         test = t;
       end
+      "epoch_leader": begin
+        kl_test_epoch_leader t = new();
+        test = t;
+      end
+      "stash_read_fail": begin
+        kl_test_stash_read_fail t = new();
+        test = t;
+      end
       "stash_merge_fail": begin
         kl_test_stash_merge_fail t = new();
         test = t;
@@ -289,6 +297,10 @@ package kl_test_pkg;
       end
       "mnt_inv_dirty": begin
         kl_test_mnt_inv_dirty t = new();
+        test = t;
+      end
+      "mnt_inv_all": begin
+        kl_test_mnt_inv_all t = new();
         test = t;
       end
       "mnt_all_random": begin

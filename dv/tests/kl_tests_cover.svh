@@ -354,3 +354,76 @@ class kl_test_quota_classes extends kl_test_base;
     return n;
   endfunction
 endclass
+
+// An epoch that ends while a leader set waits for its fill
+class kl_test_epoch_leader extends kl_test_dir_states;
+  // Sets 1 to 62 apart from the leader sets 21 and 42
+  function int filler_set(int i);
+    int set;
+    set = 1 + i % 60;
+    if (set >= 21) set++;
+    if (set >= 42) set++;
+    return set;
+  endfunction
+
+  virtual task run(kl_env env);
+    kl_repl_model repl;
+    longint epoch;
+    longint epochs_before;
+    longint last_line;
+    longint leader_line;
+    bit leader_waiting;
+    int finished;
+    this.env = env;
+    start();
+    set_epoch_log2(EPOCH_LOG2_MIN);
+    repl  = env.sb.slices[0].repl;
+    epoch = longint'(1) << EPOCH_LOG2_MIN;
+
+    // Misses from every core to sets that lead no policy, to near the epoch end
+    note($sformatf("misses to %0d fills before the end of a %0d-fill epoch", epoch - 16, epoch));
+    finished = 0;
+    for (int c = 0; c < env.num_cores; c++) begin
+      automatic int core = c;
+      fork
+        begin
+          for (int i = 0; repl.epoch_fills + 16 < epoch && !env.hung; i++)
+          request(core, REQ_RD_SHARED, env.amap.make_line(
+                  0, filler_set(i), 'h400 + 'h100 * core + i / 60));
+          finished++;
+        end
+      join_none
+    end
+    wait (finished == env.num_cores);
+    wait_trackers_idle();
+    for (int i = 0; repl.epoch_fills + 2 < epoch && !env.hung; i++)
+      request(0, REQ_RD_SHARED, env.amap.make_line(0, filler_set(i), 'h800 + i / 60));
+
+    // The last fill of the epoch comes while a leader-set fill waits for memory
+    epochs_before = repl.epochs_done;
+    leader_line = env.amap.make_line(0, 21, 'h900);
+    last_line = env.amap.make_line(0, 5, 'h900);
+    note($sformatf(
+         "leader set 21 read of line %h, then the last fill of the epoch to line %h",
+         leader_line,
+         last_line
+         ));
+    env.cores[2].issue(REQ_RD_SHARED, leader_line, 0);
+    env.wait_cycles(24);
+    env.cores[1].issue(REQ_RD_SHARED, last_line, 0);
+    while (repl.epochs_done == epochs_before && !env.hung) begin
+      if (env.cores[1].idle() && env.cores[2].idle()) break;
+      env.wait_cycles(1);
+    end
+    leader_waiting = 0;
+    foreach (env.sb.slices[0].trk[t])
+      if (env.sb.slices[0].trk[t].state != KL_TS_IDLE && env.sb.slices[0].trk[t].set == 21 &&
+        env.sb.slices[0].trk[t].rd_expected && !env.sb.slices[0].trk[t].rd_done)
+        leader_waiting = 1;
+    wait_core_idle(1);
+    wait_core_idle(2);
+    wait_trackers_idle();
+    if (repl.epochs_done == epochs_before) fail("no epoch ended");
+    else if (!leader_waiting) fail("no leader-set fill waited for memory when the epoch ended");
+  endtask
+endclass

@@ -636,6 +636,51 @@ class kl_test_mnt_inv_dirty extends kl_test_mnt_base;
   endtask
 endclass
 
+// An all-lines invalidate, and a counter read while a miss waits for memory
+class kl_test_mnt_inv_all extends kl_test_mnt_base;
+  virtual task run(kl_env env);
+    longint lines[3];
+    bit [LINE_BITS-1:0] value;
+    bit [31:0] misses_before;
+    bit [31:0] misses;
+    longint writes_before;
+    super.run(env);
+    must_cover('{"SNP_INV in M"});
+    foreach (lines[i]) lines[i] = env.amap.make_line(0, 3 + i, 'h70);
+    make_modified(0, lines[0], 0, value);
+    make_dirty(1, lines[1], 0, value);
+    wait_trackers_idle();
+
+    // Read a counter while the miss of the third line is in flight
+    read_slice_reg(0, SREG_MISSES, misses_before);
+    env.cores[2].issue(REQ_RD_SHARED, lines[2], 0);
+    env.wait_cycles(20);
+    read_slice_reg(0, SREG_LOOKUPS, misses);
+    if (env.active_trackers() == 0) fail("the miss was done before the counter read ended");
+    wait_core_idle(2);
+    wait_trackers_idle();
+    read_slice_reg(0, SREG_MISSES, misses);
+    if (misses != misses_before + 1)
+      fail($sformatf("SREG_MISSES rose by %0d over one miss", int'(misses - misses_before)));
+
+    // Invalidate everything, which writes nothing back
+    writes_before = env.mems[0].writes;
+    note("all-lines invalidate");
+    seq.run_op(kl_mnt_seq::OP_INV, kl_mnt_seq::SCOPE_ALL);
+    if (env.mems[0].writes != writes_before)
+      fail($sformatf("%0d memory writes by an invalidate", env.mems[0].writes - writes_before));
+    foreach (lines[i]) for (int c = 0; c < env.num_cores; c++) expect_state(c, lines[i], LINE_I);
+
+    // Reads miss and get what memory held before
+    foreach (lines[i]) begin
+      request(3, REQ_RD_SHARED, lines[i]);
+      if (env.probes[0].last_kind != KIND_MISS) fail($sformatf("line %h still hits", lines[i]));
+      if (env.cores[3].get_data(lines[i]) != kl_mem_init(lines[i]))
+        fail($sformatf("line %h does not read as memory held it", lines[i]));
+    end
+  endtask
+endclass
+
 // All-lines operations under random core traffic
 class kl_test_mnt_all_random extends kl_test_random;
   kl_mnt_seq seq;

@@ -470,6 +470,35 @@ class kl_test_stash_merge_fail extends kl_test_stash_base;
   endtask
 endclass
 
+// Device reads of a missing line whose memory read fails
+class kl_test_stash_read_fail extends kl_test_stash_base;
+  virtual task run(kl_env env);
+    longint line;
+    bit [511:0] value;
+    int resp[2];
+    int slice;
+    super.run(env);
+    for (int trial = 0; trial < 2 && !env.hung; trial++) begin
+      slice = trial % env.num_slices;
+      line = env.amap.make_line(slice, 14 + trial, 'h740 + trial);
+      env.mems[slice].cfg.rd_err_line[line] = AXI_SLVERR;
+      note($sformatf("trial %0d: device read of line %h, memory read fails", trial, line));
+      read_line(3, line, value, resp);
+      if (resp[0] != AXI_SLVERR && resp[1] != AXI_SLVERR)
+        fail($sformatf("RRESP %0d %0d for a line whose memory read failed", resp[0], resp[1]));
+
+      // The line reads as memory holds it once memory answers again
+      env.mems[slice].cfg.rd_err_line.delete(line);
+      read_line(3, line, value, resp);
+      if (resp[0] != AXI_OKAY || resp[1] != AXI_OKAY)
+        fail($sformatf("RRESP %0d %0d for the read again", resp[0], resp[1]));
+      if (value != kl_mem_init(line))
+        fail($sformatf("line %h reads %h, memory holds %h", line, value, kl_mem_init(line)));
+    end
+    stash_summary();
+  endtask
+endclass
+
 // FIXED bursts and wrong sizes answer SLVERR and perform nothing
 class kl_test_stash_bad_burst extends kl_test_stash_base;
   virtual task run(kl_env env);

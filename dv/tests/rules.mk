@@ -67,7 +67,8 @@ TB_TESTS := \
   tb-dir-states:dir_states:1:64:8:4:1 \
   tb-errlog-kinds:errlog_kinds:2:64:8:4:1 \
   tb-proto-slice-id:proto_slice_id:2:64:8:4:1 \
-  tb-quota-classes:quota_classes:1:64:8:4:1
+  tb-quota-classes:quota_classes:1:64:8:4:1 \
+  tb-epoch-leader:epoch_leader:1:64:8:4:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 # Give the trace recipe by its full path, so a build folder anywhere finds it
@@ -124,6 +125,7 @@ STASH_TB_TESTS := \
   tb-stash-partial:stash_partial:2:64:8:4:102 \
   tb-stash-poison:stash_poison:1:64:8:4:103 \
   tb-stash-merge-fail:stash_merge_fail:2:64:8:4:104 \
+  tb-stash-read-fail:stash_read_fail:1:64:8:4:119 \
   tb-stash-bad-burst:stash_bad_burst:2:64:8:4:105 \
   tb-stash-noalloc:stash_noalloc:2:64:8:4:106 \
   tb-stash-one-way:stash_one_way:1:64:16:4:107 \
@@ -163,6 +165,7 @@ MNT_TESTS := \
   tb-mnt-range-inflight:mnt_range_inflight:1:64:8:4:1 \
   tb-mnt-clean-m:mnt_clean_m:1:64:8:4:1 \
   tb-mnt-inv-dirty:mnt_inv_dirty:1:64:8:4:1 \
+  tb-mnt-inv-all:mnt_inv_all:1:64:8:4:1 \
   tb-mnt-all-random:mnt_all_random:2:64:8:8:5 \
   tb-mnt-all-random-c4:mnt_all_random:2:64:8:4:5 \
   tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
