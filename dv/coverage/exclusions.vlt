@@ -16,7 +16,7 @@ coverage_off -file "*/rtl/lib/kl_lib_ram_sp.v" -lines 23-54
 
 // The reset state of a set in the tag bank, a constant function that only
 // sets a localparam while the design elaborates.
-coverage_off -file "*/rtl/slice/kl_tag_bank.v" -lines 47-59
+coverage_off -file "*/rtl/slice/kl_tag_bank.v" -lines 46-58
 
 // Functions of included files keep their points here whatever this file
 // says, so those files are left out by dv/coverage/exclusions.txt instead.
