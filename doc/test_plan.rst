@@ -172,8 +172,9 @@ Functions
      - ``tb-stash-hol`` (2 slices) and ``tb-stash-hol-s4`` (4 slices)
    * - Maintenance by set and way, over all lines and by range: snoops,
        memory writes, core states and later reads
-     - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-range-inflight``,
-       ``tb-mnt-sw-owned``, ``tb-mnt-all-random``, ``test-model-mnt``
+     - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-inv-all``,
+       ``tb-mnt-range-inflight``, ``tb-mnt-sw-owned``, ``tb-mnt-all-random``,
+       ``test-model-mnt``
    * - Maintenance registers, refused starts, busy, done and its interrupt
      - ``tb-mnt-regs``, and every maintenance test through its sequence
    * - Patrol scrub: interval, correction of single-bit errors, logging and
@@ -350,6 +351,9 @@ Design-review findings
        home slices one at a time in burst order. ``tb-stash-flag`` writes
        A and F of one ID in two slices while cores hold A, and the model
        checks the order of every ID in every stash test
+   * - Device read of a missing line whose memory read fails, and the same
+       read once memory answers again
+     - ``tb-stash-read-fail``
    * - Failed merge read of a partial stash write
      - ``tb-stash-merge-fail``, with the memory write of the device's bytes
        answered ``OKAY`` and ``SLVERR``
@@ -526,12 +530,13 @@ bins in Verilator's coverage database. Both simulators also print a
        ``tb-stash-random-s2`` for the stash races, ``tb-mnt-inv-dirty`` and
        ``tb-mnt-flush-cycles`` for maintenance, ``tb-narrow-random`` and
        ``tb-mask-shrink`` for masks, ``tb-quota-classes`` for the lowered
-       quota, ``tb-apb`` for the counter read
+       quota, ``tb-apb`` and ``tb-mnt-inv-all`` for the counter read,
+       ``tb-epoch-leader`` for the epoch end
    * - ``cg_corner``
      - The five corner cases of the requirements
-     - ``tb-backinv-upgrade`` and ``tb-narrow-random``, ``tb-random`` and
-       ``tb-mem-error`` (epoch end while a leader set waits for its fill),
-       ``tb-mask-shrink``, ``tb-ded-dirty-victim``,
+     - ``tb-backinv-upgrade`` and ``tb-narrow-random``, ``tb-random``,
+       ``tb-mem-error`` and ``tb-epoch-leader`` (epoch end while a leader
+       set waits for its fill), ``tb-mask-shrink``, ``tb-ded-dirty-victim``,
        ``tb-mnt-range-inflight``
    * - ``cg_error``
      - Error types 1 to 8 as a rise of their counter in the log, and where
@@ -541,7 +546,7 @@ bins in Verilator's coverage database. Both simulators also print a
      - ``tb-tag-lookup``, ``tb-scrub-tag``, ``tb-scrub-ecc``,
        ``tb-ded-hit``, ``tb-ded-dirty-victim``, ``tb-mnt-ded-flush``,
        ``tb-stash-poison``, ``tb-mem-error``, ``tb-stash-mem-error``,
-       ``tb-stash-merge-fail``, ``tb-errlog-kinds``
+       ``tb-stash-merge-fail``, ``tb-stash-read-fail``, ``tb-errlog-kinds``
    * - ``cg_protocol``
      - The five kinds of unexpected core message, from ``SREG_ERR_INFO``
      - ``tb-errlog-kinds`` for kinds 1 to 4, and ``tb-proto-slice-id`` for
