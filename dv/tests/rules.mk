@@ -183,9 +183,10 @@ MNT_TESTS := \
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
 
-# With four cores, a read in the second slice during an all-lines invalidate
-# misses and takes a victim way where the scoreboard expects it to chain
-# behind the tracker that holds its line
+# With four cores, during an all-lines clean under traffic, the tracker
+# entry input checker fires on a tracker of the second slice. Before that
+# checker, the scoreboard failed on the same tracker, whose read missed and
+# took a victim way where it should have chained behind the line's holder.
 KNOWN_FAIL_TARGETS += tb-mnt-all-random-c4
 
 $(foreach t,$(MNT_TESTS),$(eval $(call tb_field,$(t),1): ; \
