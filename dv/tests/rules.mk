@@ -70,7 +70,8 @@ TB_TESTS := \
   tb-dir-states:dir_states:1:64:8:4:1 \
   tb-errlog-kinds:errlog_kinds:2:64:8:4:1 \
   tb-proto-slice-id:proto_slice_id:2:64:8:4:1 \
-  tb-quota-classes:quota_classes:1:64:8:4:1
+  tb-quota-classes:quota_classes:1:64:8:4:1 \
+  tb-epoch-leader:epoch_leader:1:64:8:4:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 # Give the trace recipe by its full path, so a build folder anywhere finds it
@@ -127,6 +128,7 @@ STASH_TB_TESTS := \
   tb-stash-partial:stash_partial:2:64:8:4:102 \
   tb-stash-poison:stash_poison:1:64:8:4:103 \
   tb-stash-merge-fail:stash_merge_fail:2:64:8:4:104 \
+  tb-stash-read-fail:stash_read_fail:1:64:8:4:119 \
   tb-stash-bad-burst:stash_bad_burst:2:64:8:4:105 \
   tb-stash-noalloc:stash_noalloc:2:64:8:4:106 \
   tb-stash-one-way:stash_one_way:1:64:16:4:107 \
@@ -169,7 +171,9 @@ MNT_TESTS := \
   tb-mnt-range-inflight:mnt_range_inflight:1:64:8:4:1 \
   tb-mnt-clean-m:mnt_clean_m:1:64:8:4:1 \
   tb-mnt-inv-dirty:mnt_inv_dirty:1:64:8:4:1 \
+  tb-mnt-inv-all:mnt_inv_all:1:64:8:4:1 \
   tb-mnt-all-random:mnt_all_random:2:64:8:8:5 \
+  tb-mnt-all-random-c4:mnt_all_random:2:64:8:4:5 \
   tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
   tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
   tb-mnt-late-victim:mnt_late_victim:1:64:8:4:1 \
@@ -189,6 +193,12 @@ MNT_TESTS := \
   tb-mnt-mem-error-s8:mnt_mem_error:8:64:16:16:34
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
+
+# With four cores, during an all-lines clean under traffic, the tracker
+# entry input checker fires on a tracker of the second slice. Before that
+# checker, the scoreboard failed on the same tracker, whose read missed and
+# took a victim way where it should have chained behind the line's holder.
+KNOWN_FAIL_TARGETS += tb-mnt-all-random-c4
 
 $(foreach t,$(MNT_TESTS),$(eval $(call tb_field,$(t),1): ; \
   $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
