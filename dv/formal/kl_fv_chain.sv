@@ -110,6 +110,15 @@ module kl_fv_chain #(
 
   assign reent_bit = (trk_reent_valid && ing_reent_take) ? ONE << trk_reent_trk : '0;
 
+  // Keep the re-entry of the last cycle, which alone can find itself as a
+  // tail in its compare. A probe names a tracker that may be a busy tail.
+  logic [TRK_NUM-1:0] reent_bit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reent_bit_q <= '0;
+    else reent_bit_q <= reent_bit;
+  end
+
   logic [NUM_CLASSES*QUOTA_W-1:0] quota_q;
 
   always_ff @(posedge clk) begin
@@ -183,11 +192,11 @@ module kl_fv_chain #(
     slot_line = (s < N) ? line_all[s*LINE_W+:LINE_W] : vic_line[s-N];
   endfunction
 
-  // Members of a line, a retiring tracker excluded
+  // Members of a line, retiring trackers and the trackers in skip excluded
   function automatic logic [SLOTS-1:0] members_of(input logic [LINE_W-1:0] line,
-                                                  input logic [TRK_W-1:0] self);
+                                                  input logic [TRK_NUM-1:0] skip);
     for (int s = 0; s < SLOTS; s++) begin
-      members_of[s] = member[s] && slot_line(s) == line && !retiring[s%N] && TRK_W'(s % N) != self;
+      members_of[s] = member[s] && slot_line(s) == line && !retiring[s%N] && !skip[s%N];
     end
   endfunction
 
@@ -231,7 +240,7 @@ module kl_fv_chain #(
     vic_line_p5 <= pipe_res_vic_line_p4;
   end
 
-  assign vic_members = members_of(vic_line_p5, vic_trk_p5);
+  assign vic_members = members_of(vic_line_p5, ONE << vic_trk_p5);
 
   always_comb begin
     for (int t = 0; t < N; t++) begin
@@ -284,7 +293,7 @@ module kl_fv_chain #(
   logic exp_hit_p2;
   logic [TRK_W-1:0] exp_pred_p2;
 
-  assign cmp_members = members_of(pipe_cmp_line_p1, pipe_cmp_trk_p1);
+  assign cmp_members = members_of(pipe_cmp_line_p1, reent_bit_q);
   assign cmp_young = (cmp_members[N-1:0] != '0) ? youngest(
       {{N{1'b0}}, cmp_members[N-1:0]}
   ) : youngest(
