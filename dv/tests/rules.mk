@@ -194,11 +194,6 @@ MNT_TESTS := \
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
 
-# With four cores, during an all-lines clean under traffic, the tracker
-# entry input checker fires on a tracker of the second slice. Before that
-# checker, the scoreboard failed on the same tracker, whose read missed and
-# took a victim way where it should have chained behind the line's holder.
-KNOWN_FAIL_TARGETS += tb-mnt-all-random-c4
 
 $(foreach t,$(MNT_TESTS),$(eval $(call tb_field,$(t),1): ; \
   $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
@@ -242,8 +237,3 @@ tb-stress: $(STRESS_TARGETS)
 
 VL_TB_TARGETS += $(addprefix vl-,$(STRESS_TARGETS))
 TEST_TARGETS += $(STRESS_TARGETS)
-
-# A range probe of a line whose read waits behind another tracker does not
-# chain behind that read, and the chain checker sees the same tracker
-# compare miss a tail in the other stress runs
-KNOWN_FAIL_TARGETS += tb-stress-s4-chain tb-stress-s8-chain tb-stress-s1 tb-stress-s2 tb-stress-s8
