@@ -194,7 +194,6 @@ MNT_TESTS := \
 
 MNT_TARGETS := $(foreach t,$(MNT_TESTS),$(call tb_field,$(t),1))
 
-
 $(foreach t,$(MNT_TESTS),$(eval $(call tb_field,$(t),1): ; \
   $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
 
