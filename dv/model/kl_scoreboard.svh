@@ -380,6 +380,22 @@ class kl_scoreboard;
              t.op,
              t.line
              ));
+      // A chained request whose line another tracker evicts waits until the
+      // back-invalidation of that line is answered
+      if (t.wait_kind == int'(RES_CHAIN))
+        foreach (s.trk[o])
+        if (s.trk[o].state != KL_TS_IDLE && s.trk[o].vic_valid && s.trk[o].vic_line == line &&
+            s.trk[o].snp_victim && s.trk[o].snp_answered != s.trk[o].snp_todo)
+          fail($sformatf(
+               "%s re-enters while %s back-invalidates its line %h",
+               where_text(
+                   slice, trk
+               ),
+               where_text(
+                   slice, o
+               ),
+               line
+               ));
       t.reentry = 1;
     end else begin
       // New tracker
@@ -424,6 +440,7 @@ class kl_scoreboard;
     // Snapshot the tracker compare and the owned ways at P1
     t.chain_with.delete();
     t.chain_serial.delete();
+    t.chain_same.delete();
     if (!t.reentry) begin
       foreach (s.trk[o]) begin
         kl_sb_trk other;
@@ -434,6 +451,7 @@ class kl_scoreboard;
         if (other.line == t.line || (other.vic_valid && other.vic_line == t.line)) begin
           t.chain_with.push_back(o);
           t.chain_serial.push_back(other.serial);
+          t.chain_same.push_back(other.line == t.line);
         end
       end
     end
@@ -654,6 +672,10 @@ class kl_scoreboard;
 
     if (chain_strict) expect_kind = int'(RES_CHAIN);
     else if (kind == int'(RES_CHAIN) && chain_loose) expect_kind = int'(RES_CHAIN);
+    // A maintenance line operation whose line's tracker retires at its P1
+    // may still see the way owned, and waits for a retirement in the set
+    else if (kind == int'(RES_NO_WAY) && chain_loose && is_mnt_line(t.op))
+      expect_kind = int'(RES_NO_WAY);
     else if (kind == int'(RES_NOALLOC_MISS) && evb_strict && hit_way < 0 && is_mnt_line(t.op))
       expect_kind = int'(RES_NOALLOC_MISS);
     else if (evb_strict) expect_kind = int'(RES_EVB_WAIT);
@@ -816,11 +838,16 @@ class kl_scoreboard;
         if (s.recent[r].set == t.set && s.recent[r].cyc >= t.adm_cyc - 1) t.woken = 1;
       end
     end
-    // A chained tracker waits for the youngest tracker of its line
+    // A chained tracker waits for the youngest tracker that requested its
+    // line, and only when there is none for the tracker evicting it
     if (kind == int'(RES_CHAIN)) begin
+      bit same_line;
       t.chain_pred = -1;
+      same_line = 0;
+      foreach (t.chain_same[i]) same_line |= t.chain_same[i];
       foreach (t.chain_serial[i]) begin
-        if (t.chain_serial[i] > t.chain_pred) t.chain_pred = t.chain_serial[i];
+        if (t.chain_serial[i] > t.chain_pred && (t.chain_same[i] || !same_line))
+          t.chain_pred = t.chain_serial[i];
       end
       t.woken = 1;
       foreach (s.trk[o]) begin
@@ -942,6 +969,16 @@ class kl_scoreboard;
       t.snp_line = t.vic_line;
       t.snp_op = int'(SNP_INV);
       t.snp_victim = 1;
+
+      // A request waiting for an eviction-buffer write of the victim line is
+      // held until this tracker retires, and then looks the buffer up again
+      foreach (s.trk[o])
+      if (s.trk[o].state == KL_TS_WAIT && s.trk[o].wait_kind == int'(RES_EVB_WAIT) &&
+          s.trk[o].line == t.vic_line) begin
+        s.trk[o].wait_kind = int'(RES_CHAIN);
+        s.trk[o].chain_pred = t.serial;
+        s.trk[o].woken = 0;
+      end
       t.snp_todo = t.vic_cv;
       if (t.vic_dirty)
         s.evb_owed[t.vic_line] = s.evb_owed.exists(t.vic_line) ? s.evb_owed[t.vic_line] + 1 : 1;

@@ -27,6 +27,8 @@ package kl_test_pkg;
   `include "kl_tests_fill.svh"
   `include "kl_tests_cover.svh"
   `include "kl_tests_wr_error.svh"
+  `include "kl_tests_stress.svh"
+  `include "kl_tests_corner.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -244,6 +246,14 @@ package kl_test_pkg;
         kl_test_stash_poison t = new();
         test = t;
       end
+      "epoch_leader": begin
+        kl_test_epoch_leader t = new();
+        test = t;
+      end
+      "stash_read_fail": begin
+        kl_test_stash_read_fail t = new();
+        test = t;
+      end
       "stash_merge_fail": begin
         kl_test_stash_merge_fail t = new();
         test = t;
@@ -312,6 +322,10 @@ package kl_test_pkg;
         kl_test_mnt_inv_dirty t = new();
         test = t;
       end
+      "mnt_inv_all": begin
+        kl_test_mnt_inv_all t = new();
+        test = t;
+      end
       "mnt_all_random": begin
         kl_test_mnt_all_random t = new();
         test = t;
@@ -378,6 +392,30 @@ package kl_test_pkg;
       end
       "mnt_flush_slice": begin
         kl_test_mnt_flush_slice t = new();
+        test = t;
+      end
+      "stress": begin
+        kl_test_stress t = new();
+        test = t;
+      end
+      "epoch_fill": begin
+        kl_test_epoch_fill t = new();
+        test = t;
+      end
+      "evb_device": begin
+        kl_test_evb_device t = new();
+        test = t;
+      end
+      "mnt_range_chained": begin
+        kl_test_mnt_range_chained t = new();
+        test = t;
+      end
+      "stress_reset": begin
+        kl_test_stress_reset t = new();
+        test = t;
+      end
+      "victim_chain": begin
+        kl_test_victim_chain t = new();
         test = t;
       end
       default: test = null;

@@ -70,7 +70,8 @@ TB_TESTS := \
   tb-dir-states:dir_states:1:64:8:4:1 \
   tb-errlog-kinds:errlog_kinds:2:64:8:4:1 \
   tb-proto-slice-id:proto_slice_id:2:64:8:4:1 \
-  tb-quota-classes:quota_classes:1:64:8:4:1
+  tb-quota-classes:quota_classes:1:64:8:4:1 \
+  tb-epoch-leader:epoch_leader:1:64:8:4:1
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 # Give the trace recipe by its full path, so a build folder anywhere finds it
@@ -127,6 +128,7 @@ STASH_TB_TESTS := \
   tb-stash-partial:stash_partial:2:64:8:4:102 \
   tb-stash-poison:stash_poison:1:64:8:4:103 \
   tb-stash-merge-fail:stash_merge_fail:2:64:8:4:104 \
+  tb-stash-read-fail:stash_read_fail:1:64:8:4:119 \
   tb-stash-bad-burst:stash_bad_burst:2:64:8:4:105 \
   tb-stash-noalloc:stash_noalloc:2:64:8:4:106 \
   tb-stash-one-way:stash_one_way:1:64:16:4:107 \
@@ -169,7 +171,9 @@ MNT_TESTS := \
   tb-mnt-range-inflight:mnt_range_inflight:1:64:8:4:1 \
   tb-mnt-clean-m:mnt_clean_m:1:64:8:4:1 \
   tb-mnt-inv-dirty:mnt_inv_dirty:1:64:8:4:1 \
+  tb-mnt-inv-all:mnt_inv_all:1:64:8:4:1 \
   tb-mnt-all-random:mnt_all_random:2:64:8:8:5 \
+  tb-mnt-all-random-c4:mnt_all_random:2:64:8:4:5 \
   tb-mnt-done-wait:mnt_done_wait:1:64:8:4:1 \
   tb-mnt-evb-victim:mnt_evb_victim:1:64:8:4:1 \
   tb-mnt-late-victim:mnt_late_victim:1:64:8:4:1 \
@@ -200,3 +204,35 @@ $(foreach t,$(MNT_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
 tb-mnt: $(MNT_TARGETS)
 
 TEST_TARGETS += $(MNT_TARGETS)
+
+# Mixed stress runs of core, device, maintenance, scrub and register traffic,
+# and directed corner tests, as target:test:slices:sets:ways:cores:seed and
+# the cycles of a stress run
+STRESS_TESTS := \
+  tb-stress-s1:stress:1:64:8:4:101:20000 \
+  tb-stress-s2:stress:2:128:16:8:102:12000 \
+  tb-stress-s4:stress:4:256:8:16:103:15000 \
+  tb-stress-s8:stress:8:64:16:16:104:10000 \
+  tb-stress-s8-chain:stress:8:64:16:16:103:20000 \
+  tb-stress-s4-chain:stress:4:256:8:16:112:20000 \
+  tb-stress-s1-victim:stress:1:64:8:4:117:20000 \
+  tb-stress-reset:stress_reset:1:64:8:4:1:20000 \
+  tb-epoch-fill:epoch_fill:1:64:8:4:1 \
+  tb-evb-device:evb_device:2:64:8:4:1 \
+  tb-mnt-range-chained:mnt_range_chained:1:64:8:4:1 \
+  tb-victim-chain:victim_chain:1:64:8:4:1
+
+STRESS_TARGETS := $(foreach t,$(STRESS_TESTS),$(call tb_field,$(t),1))
+stress_args = $(call tb_args,$(1)) $(if $(call tb_field,$(1),8),+CYCLES=$(call tb_field,$(1),8))
+
+$(foreach t,$(STRESS_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call stress_args,$(t)))))
+
+$(foreach t,$(STRESS_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call stress_args,$(t)))))
+
+.PHONY: tb-stress $(STRESS_TARGETS) $(addprefix vl-,$(STRESS_TARGETS))
+tb-stress: $(STRESS_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(STRESS_TARGETS))
+TEST_TARGETS += $(STRESS_TARGETS)
