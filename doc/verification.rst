@@ -469,19 +469,20 @@ The stash tests enable the device agent and check every burst against the
 stash part of the model. ``tb-stash-slice`` sends one burst per slice flow,
 and the directed tests cover a flag written after its data
 (``tb-stash-flag``), partial merges (``tb-stash-partial``), poisoned words
-(``tb-stash-poison``), failed merge reads (``tb-stash-merge-fail``),
-refused bursts (``tb-stash-bad-burst``), writes without the hint
+(``tb-stash-poison``), failed merge reads (``tb-stash-merge-fail``), a
+failed device read of a missing line (``tb-stash-read-fail``), refused
+bursts (``tb-stash-bad-burst``), writes without the hint
 (``tb-stash-noalloc``) and a one-way class with a quota of one
 (``tb-stash-one-way``). ``tb-stash-race`` offers a partial write and a core
 ``RD_UNIQUE`` of one line from 2 cycles before to 10 after each other, and
 both orders must occur. ``tb-stash-random-s1`` to ``-s8`` send 200 random
 bursts over four IDs beside core traffic, with two IDs writing one line at
-once, and ``tb-stash-backpressure``, ``tb-stash-mem-error`` (also ``-s2``) and
-``tb-stash-reset`` add slow B and R, memory errors and a reset. In
+once, and ``tb-stash-backpressure``, ``tb-stash-mem-error`` (also ``-s2``)
+and ``tb-stash-reset`` add slow B and R, memory errors and a reset. In
 ``tb-stash-hol`` and ``-s4`` slice 0 is held by a full quota, and 24 bursts
-for the other slices must all be answered while it is held.
-``make tb-stash-flows`` runs the directed tests and the random ones at one
-and two slices, shortest first.
+for the other slices must all be answered while it is held. ``make
+tb-stash-flows`` runs the directed tests and the random ones at one and two
+slices, shortest first.
 
 Maintenance, scrub and error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -490,28 +491,81 @@ These tests drive the maintenance registers through ``kl_mnt_seq``, which
 predicts from the fields and its own busy state whether a start must answer
 ``PSLVERR``, takes the first cycle with ``irq`` high as done, and checks the
 status and interrupt bits after it. ``tb-mnt-smoke`` and ``tb-mnt-regs``
-check every operation, scope and refusal. ``tb-mnt-sw-owned`` and
-``tb-mnt-range-inflight`` make an operation wait for a miss that owns its
-way or line, ``tb-mnt-clean-m`` and ``tb-mnt-inv-dirty`` check the snoops
-and memory writes of a clean and an invalidate, and ``tb-mnt-ded-flush``
-flushes a double-bit error to memory unchanged.
+check every operation, scope and refusal, and ``tb-mnt-inv-all`` runs an
+all-lines invalidate with a counter read while a miss is in flight.
+``tb-mnt-sw-owned`` and ``tb-mnt-range-inflight`` make an operation wait for
+a miss that owns its way or line, ``tb-mnt-clean-m`` and
+``tb-mnt-inv-dirty`` check the snoops and memory writes of a clean and an
+invalidate, and ``tb-mnt-ded-flush`` flushes a double-bit error to memory
+unchanged.
 
 Done must wait for every write the flush owes (``tb-mnt-done-wait``,
 ``tb-mnt-evb-victim``) and for none of the victims evicted after the last
 line operation retired (``tb-mnt-late-victim``). ``tb-mnt-done-bound``
 requires ``irq`` at most 5 cycles after the response that finishes the
 slice, the specification's 4 cycles plus the status flop.
-``tb-mnt-all-random`` and ``tb-mnt-traffic`` flush under traffic, and the
-latter must finish within 40,000 cycles. ``tb-mnt-reset`` refuses starts
-during the sweep, and ``tb-mnt-flush-slice`` and ``tb-mnt-flush-cycles``
-flush one full slice of 256 sets and 16 ways. ``tb-scrub-smoke`` and
-``tb-scrub-ecc`` require at least 90% of scrub steps max(interval + 1, 6)
-cycles apart and none closer, and ``tb-scrub-tag`` and ``tb-scrub-owned``
-scrub tag errors and a way that a fill owns. ``tb-mnt-flush-scrub``
-flushes a slice of 512 lines once with scrub off and once with scrub at
-interval 0. It fails when scrub takes a tracker during the flush, when the
-flush keeps fewer than two line operations in flight, or when scrub takes
-no tracker before or after the flush.
+``tb-mnt-all-random`` (8 cores), ``tb-mnt-all-random-c4`` (4 cores) and
+``tb-mnt-traffic`` flush under traffic, and ``tb-mnt-traffic`` must finish
+within 40,000 cycles. ``tb-mnt-reset`` refuses starts during the sweep, and
+``tb-mnt-flush-slice`` and ``tb-mnt-flush-cycles`` flush one full slice of
+256 sets and 16 ways. ``tb-scrub-smoke`` and ``tb-scrub-ecc`` require at
+least 90% of scrub steps max(interval + 1, 6) cycles apart and none closer,
+and ``tb-scrub-tag`` and ``tb-scrub-owned`` scrub tag errors and a way that
+a fill owns. ``tb-mnt-flush-scrub`` flushes a slice of 512 lines once with
+scrub off and once with scrub at interval 0. It fails when scrub takes a
+tracker during the flush, when the flush keeps fewer than two line
+operations in flight, or when scrub takes no tracker before or after the
+flush.
+
+Stress and corner tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A stress run mixes core traffic from every core, hinted and partial stash
+writes and device reads, maintenance of every operation and scope, patrol
+scrub, and writes of way masks, quotas and the stash class in mid-run.
+Memory answers with a spread of latencies, reorders reads and applies
+backpressure, and 30% of snoop answers are delayed. The run ends with a
+drain and checks that every credit is back, every tracker has retired and
+the device port is idle. ``+CYCLES=n`` sets the length.
+
+========================  ==============  =====  ======  ======================
+Target                    Build           Seed   Cycles  Notes
+========================  ==============  =====  ======  ======================
+``tb-stress-s1``          1, 64, 8, 4     101    20,000
+``tb-stress-s2``          2, 128, 16, 8   102    12,000
+``tb-stress-s4``          4, 256, 8, 16   103    15,000
+``tb-stress-s8``          8, 64, 16, 16   104    10,000
+``tb-stress-s1-victim``   1, 64, 8, 4     117    20,000  Found a fault
+``tb-stress-s4-chain``    4, 256, 8, 16   112    20,000  Found a fault
+``tb-stress-s8-chain``    8, 64, 16, 16   103    20,000  Found a fault
+``tb-stress-reset``       1, 64, 8, 4     1      20,000  Reset during a flush
+                                                         of all lines, then a
+                                                         request in the first
+                                                         cycle after it
+========================  ==============  =====  ======  ======================
+
+The directed corner tests run at 1, 64, 8, 4, apart from ``tb-evb-device``
+at 2 slices. ``tb-epoch-fill`` ends an epoch 0 to 7 allocations after a
+held leader-set fill, in 16 rounds, and ``tb-epoch-leader`` ends one while a
+leader-set fill waits for memory. ``tb-evb-device`` sends device reads and
+writes of a line whose dirty victim write waits for its response.
+``tb-mnt-range-chained`` lets a range probe reach a line whose read is
+chained behind the tracker that evicts it, and ``tb-victim-chain`` reads a
+line that an active tracker is back-invalidating while its ``SNP_INV``
+answer is slow, and the read must chain and wait. ``make tb-stress`` runs
+every stress and corner test.
+
+The stress runs found two faults, both fixed in the chain unit. A range
+probe did not chain behind a waiting request for its line, so an
+invalidate left the line valid (``test-trk-probe-offer``), and a read was
+granted E while another core's ``SNP_INV`` of the line was unanswered. The
+model allows a few outcomes that the ports cannot tell apart. A by-address
+maintenance lookup may wait as if it had no candidate when the tracker of
+its line retires in the same cycle, and a probe of an absent line may wait
+for that line's eviction-buffer write. Because the buffer entry in use in a
+cycle and the class read at issue cannot be seen at the ports, the model
+also accepts a 7-cycle window there, and device writes whose tracker is
+still active.
 
 Measurements
 ~~~~~~~~~~~~
@@ -661,30 +715,44 @@ Known failures
 ``make test`` runs ``tb-miss-throughput``, below 0.5 misses per cycle per
 slice as given above, and reports it apart.
 
+``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
+``randomize()`` of a device burst fails there, so the coverage set leaves it
+out. ``tb-stash-merge-fail`` and ``tb-stash-read-fail`` reach its bins.
+
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds each testbench in Verilator with coverage on, runs
-its tests, merges the data of every passing run and reports lines, branches
-and every covergroup bin per unit and in total in
-``build/coverage/report.txt``. ``lines.info`` in ``build/coverage/merge``
-can be given to ``genhtml`` for annotated sources. CI does not run it yet,
-because its set overruns the time budget (see below).
+``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
+2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM and
+slice-register unit testbenches in Verilator with line, branch and
+covergroup coverage. It runs about 90 tests on them, merges the data of
+every passing run and reports lines, branches and every covergroup bin per
+unit and in total in ``build/coverage/report.txt``. ``lines.info`` in
+``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
+CI runs the target after ``lint``, ``test`` and ``elab``.
 
 .. code-block:: sh
 
-   make -j2 coverage                       # build, run, merge and report
+   make -j8 coverage                       # build, run, merge and report
    make coverage COV_TOP="top-1x64x8x4"    # one top-level build
    make coverage-report                    # report the last runs again
 
-The top-level tests run on two builds, the smallest (1, 64, 8, 4) and the
-largest slice, way and core counts that the tests use (8, 64, 16, 16).
-Tests of other sizes that were seen to pass at one of these sizes are moved
-onto it (``COV_TOP_MOVED`` in ``dv/coverage/rules.mk``), and known failures
-are left out. Unit testbenches whose units the top level covers in full are
-left out too. A line counts as covered when any run reaches it in any
-instance of its module. Continuous assignments are not counted, so a file
-of assignments alone has no figures.
+The two small builds run every top-level test of their size, apart from the
+known failures. Eleven runs are listed in ``COV_TOP_MOVED``
+(``dv/coverage/rules.mk``), each a test that was seen to pass at its new
+size in the simulator. The eight-slice build runs only ``tb-smoke-s8``,
+which reaches the 8-slice, 16-way and 16-core sizes, because its random
+test reached nothing that the smaller builds missed. Verilator copies the
+slice code for every slice (about 360 MB of C++ against 55 MB for one
+slice), so that build is compiled without optimization, which takes a
+quarter of the CPU time of ``-O1``. Each model is verilated first and then
+compiled in groups under the calling make, so ``make -jN`` bounds every
+compile. The other unit testbenches are left out, because the top-level
+runs reach nearly all of their lines and branches, and they still run in
+``make test``. A line counts as covered when any run reaches it in any
+instance of its module, and branch points are merged by file, line and
+column over every build and instance. Continuous assignments are not
+counted, so a file of assignments alone has no figures.
 
 The target fails when lines or branches are below 90% in total, when a
 build or run fails, when an RTL file with an ``always`` block has no data,
@@ -697,30 +765,26 @@ the simulation models of the SRAM macros are not RTL, and the constant
 functions of the RAM wrappers and the tag bank run only while the design
 elaborates.
 
-Branch points are merged by file, line and column over every build and
-instance, so a branch counts once however many parameter sets reach it.
-The set has not been run to the end. On a loaded machine the eight-slice
-build took 47 minutes and the tracker directed build did not finish within
-an hour, and two eight-slice runs took about 12 minutes each. The figures
-below come from 88 passing runs of a tree before the last merges, with 4 of
-the 28 eight-slice runs and none of the tracker directed runs.
+===================  =====================  ===============================
+Measured             Value                  Target
+===================  =====================  ===============================
+Lines                99.6% (3,655 of        ``make coverage``
+                     3,669)
+Branches             99.3% (1,337 of        ``make coverage``
+                     1,347)
+Cover points         198 of 198             ``make coverage``
+Runs passed          88 of 88               ``make coverage``
+Time, empty build    15 min 6 s, 41 CPU     ``make -j8 coverage``
+folder               minutes
+===================  =====================  ===============================
 
-==========  ==========  ==========  ===========================================
-Measured    Lines       Branches    Target
-==========  ==========  ==========  ===========================================
-Total       99.9%       99.3%       ``make coverage``
-Trackers    100%        99.4%       ``make coverage``
-Stash       100%        100%        ``make coverage``
-Data array  100%        100%        ``make coverage``
-==========  ==========  ==========  ===========================================
-
-In those runs 16 of the 180 cover-point bins were not hit (among them the
-leader-set fill at an epoch end, the five protocol error kinds, device and
-maintenance memory traffic, a hit outside a shrunk mask and a counter
-read). The simulator runs of the top-level tests hit all 133 bins of the
-top-level covergroups over 59 runs, and ``doc/test_plan.rst`` names the
-test that reaches each one. Counted per parameter set, as before the merge
-by file, line and column, the same data gives 86.7% of branches.
+These figures were taken before the stress and corner tests were merged,
+which brought the set to 93 runs. The eight-slice build is the longest
+step (865 s, of which 559 s are verilation on one thread). With two jobs
+the set would take about 25 minutes, which is an estimate, not a
+measurement. ``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
+``tb-epoch-leader`` were written for cover points that no run of the set
+reached in Verilator.
 
 Formal proofs
 -------------
@@ -738,6 +802,8 @@ history keeps that history in registers of its checker.
 
    make formal              # every proof, two at a time
    make formal-fifo-d5      # one proof
+
+CI runs ``make formal`` with ``FORMAL_JOBS`` at half the machine's cores.
 
 Every proof has its own wall-clock limit in ``dv/formal/rules.mk``. The
 log of a proof is ``build/formal/<name>.log``. The target prints one line
