@@ -89,7 +89,21 @@ Functions
      - ``tb-backpressure``
    * - Reset in mid-traffic and an access in the first cycle after credits
        return
-     - ``tb-reset-mid``
+     - ``tb-reset-mid``, and ``tb-stress-reset`` with the reset during a
+       flush of all lines under mixed traffic
+   * - Core, device, maintenance, scrub and register traffic at once, with
+       memory latency spread, reordered reads, backpressure and delayed
+       snoop answers, ending with every credit returned
+     - ``tb-stress-s1``, ``-s2``, ``-s4`` and ``-s8``, and the seeds that
+       found faults (``tb-stress-s1-victim``, ``tb-stress-s4-chain``,
+       ``tb-stress-s8-chain``)
+   * - Device reads and writes of a line whose dirty victim write waits for
+       its memory response
+     - ``tb-evb-device``
+   * - A range probe of a line whose read is chained behind the tracker
+       that evicts it, and a read of a line that an active tracker is
+       back-invalidating while the ``SNP_INV`` answer is slow
+     - ``tb-mnt-range-chained``, ``tb-victim-chain``
    * - Random initial state of every flop
      - ``tb-rand-init``
    * - Registers, refused writes, unmapped addresses, interrupt, counters
@@ -327,9 +341,12 @@ Corner cases
      - ``tb-backinv-upgrade`` sweeps the upgrade from 2 cycles before to 4
        cycles after the miss and fails unless a snoop met the upgrade
    * - An epoch boundary falls during a leader-set fill
-     - The random tests set the epoch to 2\ :sup:`10` fills and crowd sets
-       that include leader sets, and the scoreboard checks every victim
-       across the boundary. No test forces the exact cycle
+     - ``tb-epoch-fill`` ends an epoch 0 to 7 allocations after a held
+       leader-set fill, in 16 rounds, and ``tb-epoch-leader`` fails unless an
+       epoch ends while a leader-set fill waits for memory. The random tests
+       also set the epoch to 2\ :sup:`10` fills and crowd sets that include
+       leader sets, and the scoreboard checks every victim across the
+       boundary
    * - A class's way mask shrinks while the class still holds lines outside
        the new mask
      - ``tb-mask-shrink``
