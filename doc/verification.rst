@@ -528,21 +528,13 @@ backpressure, and 30% of snoop answers are delayed. The run ends with a
 drain and checks that every credit is back, every tracker has retired and
 the device port is idle. ``+CYCLES=n`` sets the length.
 
-========================  ==============  =====  ======  ======================
-Target                    Build           Seed   Cycles  Notes
-========================  ==============  =====  ======  ======================
-``tb-stress-s1``          1, 64, 8, 4     101    20,000
-``tb-stress-s2``          2, 128, 16, 8   102    12,000
-``tb-stress-s4``          4, 256, 8, 16   103    15,000
-``tb-stress-s8``          8, 64, 16, 16   104    10,000
-``tb-stress-s1-victim``   1, 64, 8, 4     117    20,000  Found a fault
-``tb-stress-s4-chain``    4, 256, 8, 16   112    20,000  Found a fault
-``tb-stress-s8-chain``    8, 64, 16, 16   103    20,000  Found a fault
-``tb-stress-reset``       1, 64, 8, 4     1      20,000  Reset during a flush
-                                                         of all lines, then a
-                                                         request in the first
-                                                         cycle after it
-========================  ==============  =====  ======  ======================
+``tb-stress-s1`` (1, 64, 8, 4, seed 101, 20,000 cycles), ``tb-stress-s2``
+(2, 128, 16, 8, seed 102, 12,000), ``tb-stress-s4`` (4, 256, 8, 16, seed
+103, 15,000) and ``tb-stress-s8`` (8, 64, 16, 16, seed 104, 10,000) run the
+mix. ``tb-stress-s1-victim``, ``tb-stress-s4-chain`` and
+``tb-stress-s8-chain`` keep three seeds that found faults, at 20,000
+cycles each. ``tb-stress-reset`` (1, 64, 8, 4) resets the block during a
+flush of all lines and sends a request in the first cycle after the reset.
 
 The directed corner tests run at 1, 64, 8, 4, apart from ``tb-evb-device``
 at 2 slices. ``tb-epoch-fill`` ends an epoch 0 to 7 allocations after a
@@ -738,21 +730,22 @@ CI runs the target after ``lint``, ``test`` and ``elab``.
    make coverage-report                    # report the last runs again
 
 The two small builds run every top-level test of their size, apart from the
-known failures. Eleven runs are listed in ``COV_TOP_MOVED``
-(``dv/coverage/rules.mk``), each a test that was seen to pass at its new
-size in the simulator. The eight-slice build runs only ``tb-smoke-s8``,
-which reaches the 8-slice, 16-way and 16-core sizes, because its random
-test reached nothing that the smaller builds missed. Verilator copies the
-slice code for every slice (about 360 MB of C++ against 55 MB for one
-slice), so that build is compiled without optimization, which takes a
-quarter of the CPU time of ``-O1``. Each model is verilated first and then
-compiled in groups under the calling make, so ``make -jN`` bounds every
-compile. The other unit testbenches are left out, because the top-level
-runs reach nearly all of their lines and branches, and they still run in
-``make test``. A line counts as covered when any run reaches it in any
-instance of its module, and branch points are merged by file, line and
-column over every build and instance. Continuous assignments are not
-counted, so a file of assignments alone has no figures.
+known failures. The runs listed in ``COV_TOP_MOVED``
+(``dv/coverage/rules.mk``) take tests of other sizes onto a chosen build,
+and each was seen to pass at its new size in the simulator. The eight-slice
+build runs only ``tb-smoke-s8``, which reaches the 8-slice, 16-way and
+16-core sizes, because its random test reached nothing that the smaller
+builds missed. Verilator copies the slice code for every slice (about
+360 MB of C++ against 55 MB for one slice), so that build is compiled
+without optimization, which takes a quarter of the CPU time of ``-O1``.
+Each model is verilated first and then compiled in groups under the calling
+make, so ``make -jN`` bounds every compile. The other unit testbenches are
+left out, because the top-level runs reach nearly all of their lines and
+branches, and they still run in ``make test``. A line counts as covered when
+any run reaches it in any instance of its module, and branch points are
+merged by file, line and column over every build and instance. Continuous
+assignments are not counted, so a file of assignments alone has no
+figures.
 
 The target fails when lines or branches are below 90% in total, when a
 build or run fails, when an RTL file with an ``always`` block has no data,
