@@ -1084,24 +1084,8 @@ Waived                    1      M29
 
 Each equivalent row has a PDR proof in ``dv/mutants/proofs``, which
 ``make mutant-proofs`` runs. In every one the changed value is a reset
-value that is never read.
-
-===  ======================  ==================================================
-Row  Proof                   Why the reset value is never read
-===  ======================  ==================================================
-M38  ``stash_r_stage``       The R stage is loaded by a RAM read before it is
-                             valid
-M43  ``mnt_accept``          The walker reads its accept flag only in the drain
-                             phase, never in the first cycle after reset
-M46  ``stash_merge_stage``   The merge stage is loaded by a store read before
-                             it is valid
-M48  ``stash_slot_tail``     A write slot that becomes valid has its tail flag
-                             written to 1
-M57  ``mnt_scope``           The slices read the scope only with the request
-                             valid that the same start raises
-M59  ``fab_ddat_hold``       The hold flag is set only when the granted slice
-                             sends beat 1, so it never refuses a beat 0
-===  ======================  ==================================================
+value that is never read, and the outcome column of the table names the
+proof and gives the reason.
 
 ``epoch_range`` proves that ``cfg_epoch_log2`` of ``kl_regs`` stays within
 10 to 16 under any legal APB sequence, which is why the clamp that M13
