@@ -271,36 +271,22 @@ E or M, that ``DATA_S`` goes out only while no other core holds it in E or
 M, that a core has at most one snoop of it outstanding, and that no snoop
 reaches a core that owes the ``COMP_ACK`` of its answer.
 
-Three tracker checkers run in every top-level test with looser limits than
-their proofs:
-
-===============  ================  ============================================
-Checker          Bound into        Checks
-===============  ================  ============================================
-``kl_fv_entry``  Every             The 30 input rules of the entry as one
-                 ``kl_trk_entry``  property, every request held until its
-                                   grant, one response, snoop job, AR, finish
-                                   write and retirement per allocation, and
-                                   the busy bound of 5,825 cycles worked from
-                                   the limits below
-``kl_fv_chain``  ``kl_trk_chain``  Pool offers and bookkeeping, the compare
-                                   result against a model of every line's
-                                   chain, re-entry only after the predecessor
-                                   retires, and the class open flags against
-                                   the active trackers of each class
-``kl_fv_wake``   ``kl_trk_chain``  Re-entries offered oldest first, and a
-                                   ready tracker re-entering within 1,024
-                                   cycles while the ingress takes every offer
-                                   within 16
-===============  ================  ============================================
-
-The entry limits in simulation are 64 cycles for a grant, 256 for memory, 128
-for a core, 64 for the pipeline result and for the internal data paths, 1,024
-for a wake-up and 4 retries. A busy period in which the testbench exceeds one
-of them is not held to the bound. ``tb-random`` holds a tracker busy for at
-most 399 cycles. Rules 8 and 9 check the pairing of lookup result and action
-that the entry relies on. A device read that does not hit starts no snoop, and
-a ``MISS`` comes exactly with a fill.
+The tracker checkers hold the properties of the tracker proofs (see
+Formal proofs) with looser limits. ``kl_fv_entry`` is bound into every
+``kl_trk_entry`` and checks its 30 input rules as one property, and a busy
+bound of 5,825 cycles worked from limits of 64 cycles for a grant, 256 for
+memory, 128 for a core, 64 for the pipeline result and for the internal
+data paths, 1,024 for a wake-up and 4 retries. A busy period in which the
+testbench exceeds one of these limits is not held to the bound.
+``tb-random`` holds a tracker busy for at most 399 cycles. Rules 8 and 9
+check the pairing of lookup result and action that the entry relies on. A
+device read that does not hit starts no snoop, and a ``MISS`` comes
+exactly with a fill. ``kl_fv_chain`` and ``kl_fv_wake`` are bound into
+``kl_trk_chain``. The first checks pool bookkeeping, the compare result
+against a model of every line's chain and the class open flags. The second
+checks that re-entries are offered oldest first and that a ready tracker
+re-enters within 1,024 cycles while the ingress takes every offer within
+16.
 
 The cover points of the test plan are covergroups of ``kl_cov``, sampled
 one time unit before the models, so a sample sees the model as it stood
@@ -415,14 +401,11 @@ general tracker in use while write-backs and maintenance progress on their
 reserved pools. ``tb-miss-fwd-bound`` (2, 64, 8, 4) requires the first ``DATA``
 beat of a fill at the core within 4 cycles of its first R beat.
 
-``tb-miss-fwd-gap`` (2, 64, 8, 4) delays every second R beat by 6 cycles,
-so the beats of a line come 7 cycles apart, and requires the first
-``DATA`` beat within 4 cycles of the second R beat. In
-``tb-miss-fwd-saturated`` (2, 128, 16, 16) core 0 sends 24 misses while the
-other 15 cores keep data out busy with read hits. Every fill must reach its
-core within ``T_out`` (133 cycles) of its last R beat, data out must stay at
-least 90% busy, and the test fails unless some fills found data out full
-and waited.
+``tb-miss-fwd-gap`` (2, 64, 8, 4) sends the two R beats of a line 7 cycles
+apart and requires the first ``DATA`` beat within 4 cycles of the second. In
+``tb-miss-fwd-saturated`` (2, 128, 16, 16) core 0 misses 24 times while the
+other 15 cores keep data out at least 90% busy, and fills that find it full
+must still reach their core within ``T_out`` of the last R beat.
 
 Errors
 ~~~~~~
@@ -439,28 +422,23 @@ no macro fails the test.
 
 ``tb-mem-error`` and ``tb-mem-error-s8`` answer 5% of memory bursts with
 ``SLVERR`` or ``DECERR`` under random traffic and check each slice's error
-record.
-``tb-ded-dirty-victim`` writes a dirty victim with a double-bit error to
-memory exactly once with the flipped bits, and ``tb-ded-hit`` returns
-``DATA_E`` with the error flag for a double-bit error and corrects a
-single-bit one. ``tb-errlog-resp``, ``tb-errlog-kinds`` and
+record. ``tb-ded-dirty-victim`` writes a dirty victim with a double-bit
+error to memory exactly once with the flipped bits, and ``tb-ded-hit``
+returns ``DATA_E`` with the error flag for a double-bit error and corrects a
+single-bit one. ``tb-tag-lookup`` checks that a flipped tag bit gives one
+``REPLAY`` and a hit, a stuck bit also ``ERR_TAG_HARD``, and a double-bit
+error a miss and ``ERR_TAG_UE``. ``tb-errlog-resp``, ``tb-errlog-kinds`` and
 ``tb-proto-slice-id`` check every kind of error-log record, from memory
-errors to unexpected core messages and a flit that names a slice outside
-the build. ``tb-proto-slice-id`` also sends a DAT up line whose beat 1
-alone names no slice, which the slice of the line must log as kind 5.
+errors to unexpected core messages and a flit that names a slice outside the
+build, also on beat 1 alone of a DAT up line.
 
 Refused memory writes are checked against the later reads that the
-specification gives for each source of the write. ``tb-clean-write-error`` (1,
-64, 8, 4) and ``-s4`` (4, 64, 16, 8) write a line, clean it while memory
-answers ``SLVERR``, read it back (the array data, with ``ERR_MEM_WR`` and its
-``BRESP`` code logged), evict it by set pressure and read it again (memory's
-older copy). They do the same for a victim write-back and a flush.
-``tb-device-write-error`` and ``-s2`` refuse the memory writes of device
-writes, and ``tb-errlog-kinds`` also runs a plain clean. ``tb-mnt-mem-error``
-(2, 64, 8, 8) and ``-s8`` run random traffic with maintenance while memory
-refuses 4% of reads and 10% of writes. ``tb-tag-lookup`` checks that a flipped
-tag bit gives one ``REPLAY`` and a hit, a stuck bit also ``ERR_TAG_HARD``, and
-a double-bit error a miss and ``ERR_TAG_UE``.
+specification gives for each source of the write. ``tb-clean-write-error``
+(1, 64, 8, 4) and ``-s4`` (4, 64, 16, 8) clean, evict or flush a line while
+memory answers ``SLVERR`` and read it before and after it leaves the array.
+``tb-device-write-error`` and ``-s2`` refuse the writes of device writes.
+``tb-mnt-mem-error`` (2, 64, 8, 8) and ``-s8`` run random traffic with
+maintenance while memory refuses 4% of reads and 10% of writes.
 
 Stash port
 ~~~~~~~~~~
@@ -690,16 +668,16 @@ Make target                Quantity                    Limit       Measured
 =========================  ==========================  ==========  ============
 
 The miss rate is set by the general trackers, all 61 of which stay in use.
-The memory part of a miss lifetime alone is 129 cycles, so even 64
-trackers would carry less than 0.5 misses per cycle at a 128-cycle round
-trip. The flush keeps two line operations in flight, one for each
-snoop-driven tracker, and takes as long with scrub on as with it off. In
-``tb-miss-fwd-saturated`` all 24 fills found data out full and waited. The
-limit of ``tb-random`` is the busy bound of ``kl_fv_entry`` in simulation.
-The rows of the fill-forwarding, flush-with-scrub and busy-period tests
-come from the runs that added them. The other rows were taken on earlier
-RTL and have not been measured again since the timing and tracker chain
-changes.
+The memory part of a miss lifetime alone is 129 cycles, so even 64 trackers
+would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
+flush keeps two line operations in flight, one for each snoop-driven
+tracker, and takes as long with scrub on as with it off. In
+``tb-miss-fwd-saturated`` all 24 fills waited for data out. The limit of
+``tb-random`` is the busy bound of ``kl_fv_entry``. The rows of
+``tb-miss-fwd-gap``, ``tb-miss-fwd-saturated``, ``tb-mnt-flush-scrub`` and
+``tb-random`` come from the runs that added them. The others were taken on
+earlier RTL and have not been measured again since the timing and tracker
+chain changes.
 
 Known failures
 ~~~~~~~~~~~~~~
