@@ -144,6 +144,15 @@ outcome in them:
   value
 * ``REPLAY`` is accepted at any time, because tag errors are injected
   outside the model's view, but a replayed lookup must not replay again
+* a by-address maintenance lookup may wait as if it had no candidate when
+  the tracker of its line retires in the same cycle, and a probe of an
+  absent line may wait for that line's eviction-buffer write
+* a maintenance done need not wait for the writes of dirty victims chosen
+  in the last 7 cycles or of device writes whose tracker is still active,
+  because the ports do not show when their data enters the eviction buffer
+* a stash allocation may use any value of ``REG_STASH_CLASS`` held between
+  the burst's acceptance and its admission, because the class is read when
+  the operation is issued
 
 A chained tracker may re-enter only after the youngest tracker it met at P1
 retires, one that saw ``NO_WAY`` after any tracker of its set retires, and
@@ -528,14 +537,7 @@ every stress and corner test.
 The stress runs found two faults, both fixed in the chain unit. A range
 probe did not chain behind a waiting request for its line, so an
 invalidate left the line valid (``test-trk-probe-offer``), and a read was
-granted E while another core's ``SNP_INV`` of the line was unanswered. The
-model allows a few outcomes that the ports cannot tell apart. A by-address
-maintenance lookup may wait as if it had no candidate when the tracker of
-its line retires in the same cycle, and a probe of an absent line may wait
-for that line's eviction-buffer write. Because the buffer entry in use in a
-cycle and the class read at issue cannot be seen at the ports, the model
-also accepts a 7-cycle window there, and device writes whose tracker is
-still active.
+granted E while another core's ``SNP_INV`` of the line was unanswered.
 
 Measurements
 ~~~~~~~~~~~~
