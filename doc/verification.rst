@@ -317,6 +317,7 @@ top-level tests.
    make -j8 test            # every unit and top-level test
    make tb-stash            # the stash tests
    make tb-mnt              # the maintenance, scrub and error-log tests
+   make tb-stress           # the stress and corner tests
    make tb-vl               # every top-level test in Verilator
 
 The log of a target is ``build/sim/<target>/run.log``. Add ``+VERBOSE`` to
@@ -1098,7 +1099,8 @@ Target               Result
                      and 179 memory writes with 0 errors
 ``gate-xprop-fail``  Passes. The smoke test runs with ``irq`` forced to X, and
                      the target passes only when the check fires
-``gate``             All of the above in 265 s on the present RTL
+``gate``             All of the above in 265 s, on RTL before the timing and
+                     tracker chain changes, not repeated since
 ===================  ==========================================================
 
 Equivalence
