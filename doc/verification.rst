@@ -50,7 +50,9 @@ the line only then. A request whose line changed state while it waited for
 a credit is adjusted as a core would do it (an ``UPGRADE`` from I becomes
 ``RD_UNIQUE``) or dropped. A test can make a core store on every grant
 (``store_on_grant``) and write the line back after the store
-(``writeback_on_store``).
+(``writeback_on_store``). It can also delay a share of its snoop answers
+(``snoop_delay_pct``, up to ``snoop_delay_max`` cycles) or hold the answer
+for one line (``snoop_hold``).
 
 After reset a core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
@@ -65,7 +67,12 @@ Memory model
 
 A read returns its two beats ``rd_latency`` cycles after its address is
 accepted (128 by default), and a write is answered ``wr_latency`` cycles
-after its last beat. After every handshake the channel's ready or valid is
+after its last beat. A test can add a drawn spread to either
+(``rd_jitter``, ``wr_jitter``), return reads in the order they fall due
+rather than in address order (``rd_reorder``) and hold back the read data
+of chosen lines (``hold_r_line``). The model fails a read of a line while a
+write of it is outstanding, and a write while a read or another write of it
+is outstanding. After every handshake the channel's ready or valid is
 withheld for the wait that the port's sequence draws. A burst that is not
 one line (length 1, size 5, INCR, line-aligned) is an error. A test can hold
 back the write responses of chosen lines (``hold_b_line``), and responses of
@@ -100,7 +107,8 @@ The environment fails the test when nothing moves for 20,000 cycles while a
 request, a burst or a tracker is outstanding. At the end of a test, random
 traffic stops and the environment waits until every core is idle, every
 burst is answered and every tracker has retired. It then calls
-``final_check`` and adds up the errors. A reset in mid-test starts a new
+``final_check``, checks that every core holds all the credits the block
+gave it, and adds up the errors. A reset in mid-test starts a new
 scoreboard and clears the backing store, because the block loses every line
 on reset. Errors of the replaced scoreboard still count.
 
@@ -155,8 +163,11 @@ outcome in them:
   the operation is issued
 
 A chained tracker may re-enter only after the youngest tracker it met at P1
-retires, one that saw ``NO_WAY`` after any tracker of its set retires, and
-one that saw ``EVB_WAIT`` after the write of its line is answered.
+that requested its line retires, or the tracker evicting its line when none
+requested it. It must not re-enter while another tracker's
+back-invalidation of its line is unanswered. A tracker that saw ``NO_WAY``
+waits for any tracker of its set to retire, and one that saw ``EVB_WAIT``
+for the write of its line to be answered.
 
 Refused writes
 ~~~~~~~~~~~~~~
@@ -845,7 +856,7 @@ Target                  Unit, method        Properties
                                             while its entry is reserved again
 ======================  ==================  ===================================
 
-Every proof passes in its own target. ``make formal`` holds 35 proofs.
+Every proof passes in its own target. ``make formal`` holds 34 proofs.
 Before the tracker chain proofs were added it ran 28 of them in 537 s with
 two jobs, and the whole set has not been timed since.
 
