@@ -722,22 +722,18 @@ CI runs the target after ``lint``, ``test`` and ``elab``.
    make coverage-report                    # report the last runs again
 
 The two small builds run every top-level test of their size, apart from the
-known failures. The runs listed in ``COV_TOP_MOVED``
-(``dv/coverage/rules.mk``) take tests of other sizes onto a chosen build,
-and each was seen to pass at its new size in the simulator. The eight-slice
-build runs only ``tb-smoke-s8``, which reaches the 8-slice, 16-way and
-16-core sizes, because its random test reached nothing that the smaller
-builds missed. Verilator copies the slice code for every slice (about
-360 MB of C++ against 55 MB for one slice), so that build is compiled
-without optimization, which takes a quarter of the CPU time of ``-O1``.
-Each model is verilated first and then compiled in groups under the calling
-make, so ``make -jN`` bounds every compile. The other unit testbenches are
-left out, because the top-level runs reach nearly all of their lines and
-branches, and they still run in ``make test``. A line counts as covered when
+known failures, and the runs of ``COV_TOP_MOVED`` (``dv/coverage/rules.mk``)
+take tests of other sizes onto them, each seen to pass there in the
+simulator. The eight-slice build runs only ``tb-smoke-s8``, because its
+random test reached nothing that the smaller builds missed. Verilator copies
+the slice code for every slice, so that build is compiled without
+optimization, at a quarter of the CPU time of ``-O1``. Each model is
+compiled in groups under the calling make, so ``make -jN`` bounds every
+compile. The other unit testbenches are left out, because the top-level runs
+reach nearly all of their lines and branches. A line counts as covered when
 any run reaches it in any instance of its module, and branch points are
 merged by file, line and column over every build and instance. Continuous
-assignments are not counted, so a file of assignments alone has no
-figures.
+assignments are not counted.
 
 The target fails when lines or branches are below 90% in total, when a
 build or run fails, when an RTL file with an ``always`` block has no data,
