@@ -1147,6 +1147,13 @@ class kl_test_mnt_flush_cycles extends kl_test_mnt_base;
   int held_tags = 2;
   int dirty_tags = 6;
 
+  // Start the environment alone, for tests that run their own flushes.
+  // Call it through super, because Verilator dispatches a class-scoped
+  // call of a virtual task to the override, which would recurse here.
+  task start_env(kl_env env);
+    super.run(env);
+  endtask
+
   // Every way of every set: half dirty, some of that held M by cores
   task fill_slice(longint tag_base);
     int core;
@@ -1288,10 +1295,6 @@ class kl_test_mnt_flush_scrub extends kl_test_mnt_flush_cycles;
              ));
     if (on_peak < 2) fail("the flush had fewer than two line operations in flight with scrub on");
     if (after == 0) fail("scrub took no tracker after the flush");
-  endtask
-
-  task start_env(kl_env env);
-    kl_test_mnt_base::run(env);
   endtask
 
   // Scrub trackers of slice 0 admitted after the first cycle and up to the last
