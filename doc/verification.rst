@@ -702,6 +702,9 @@ slice as given above, and reports it apart.
 ``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
 ``randomize()`` of a device burst fails there, so the coverage set leaves it
 out. ``tb-stash-merge-fail`` and ``tb-stash-read-fail`` reach its bins.
+``tb-fill-fwd-refused`` at one slice sees no fill miss its forward in
+Verilator, which the test requires, so the coverage set leaves it out
+(``COV_SKIP``) and keeps its two-slice run.
 
 Line and branch coverage
 ------------------------
