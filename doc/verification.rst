@@ -50,7 +50,9 @@ the line only then. A request whose line changed state while it waited for
 a credit is adjusted as a core would do it (an ``UPGRADE`` from I becomes
 ``RD_UNIQUE``) or dropped. A test can make a core store on every grant
 (``store_on_grant``) and write the line back after the store
-(``writeback_on_store``).
+(``writeback_on_store``). It can also delay a share of its snoop answers
+(``snoop_delay_pct``, up to ``snoop_delay_max`` cycles) or hold the answer
+for one line (``snoop_hold``).
 
 After reset a core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
@@ -65,15 +67,20 @@ Memory model
 
 A read returns its two beats ``rd_latency`` cycles after its address is
 accepted (128 by default), and a write is answered ``wr_latency`` cycles
-after its last beat. After every handshake the channel's ready or valid is
+after its last beat. A test can add a drawn spread to either
+(``rd_jitter``, ``wr_jitter``), return reads in the order they fall due
+rather than in address order (``rd_reorder``) and hold back the read data
+of chosen lines (``hold_r_line``). The model fails a read of a line while a
+write of it is outstanding, and a write while a read or another write of it
+is outstanding. After every handshake the channel's ready or valid is
 withheld for the wait that the port's sequence draws. A burst that is not
 one line (length 1, size 5, INCR, line-aligned) is an error. A test can hold
 back the write responses of chosen lines (``hold_b_line``), and responses of
 other lines pass them, which AXI allows because every write of a slice has
 its own ID. Errors are injected by line (``rd_err_line``, ``wr_err_line``)
 or drawn per burst as ``SLVERR`` or ``DECERR``. A failed read returns random
-data, and a failed write leaves the backing store unchanged, because the
-specification says the line is lost.
+data. A failed write leaves the backing store unchanged, so memory keeps its
+older copy of the line.
 
 Stimulus
 ~~~~~~~~
@@ -100,7 +107,8 @@ The environment fails the test when nothing moves for 20,000 cycles while a
 request, a burst or a tracker is outstanding. At the end of a test, random
 traffic stops and the environment waits until every core is idle, every
 burst is answered and every tracker has retired. It then calls
-``final_check`` and adds up the errors. A reset in mid-test starts a new
+``final_check``, checks that every core holds all the credits the block
+gave it, and adds up the errors. A reset in mid-test starts a new
 scoreboard and clears the backing store, because the block loses every line
 on reset. Errors of the replaced scoreboard still count.
 
@@ -144,10 +152,34 @@ outcome in them:
   value
 * ``REPLAY`` is accepted at any time, because tag errors are injected
   outside the model's view, but a replayed lookup must not replay again
+* a by-address maintenance lookup may wait as if it had no candidate when
+  the tracker of its line retires in the same cycle, and a probe of an
+  absent line may wait for that line's eviction-buffer write
+* a maintenance done need not wait for the writes of dirty victims chosen
+  in the last 7 cycles or of device writes whose tracker is still active,
+  because the ports do not show when their data enters the eviction buffer
+* a stash allocation may use any value of ``REG_STASH_CLASS`` held between
+  the burst's acceptance and its admission, because the class is read when
+  the operation is issued
 
 A chained tracker may re-enter only after the youngest tracker it met at P1
-retires, one that saw ``NO_WAY`` after any tracker of its set retires, and
-one that saw ``EVB_WAIT`` after the write of its line is answered.
+that requested its line retires, or the tracker evicting its line when none
+requested it. It must not re-enter while another tracker's
+back-invalidation of its line is unanswered. A tracker that saw ``NO_WAY``
+waits for any tracker of its set to retire, and one that saw ``EVB_WAIT``
+for the write of its line to be answered.
+
+Refused writes
+~~~~~~~~~~~~~~
+
+The model follows the table of later reads after a refused write in the
+specification's Memory master section. It keeps a set of lines whose write
+memory refused. Such a line that is still in the array keeps its array copy,
+and a read that hits must return it. When the slice probes show the line
+leaving the array without a write, the model falls back to memory's older
+copy, and a whole-line write answered ``OKAY`` takes the line off the set.
+No check is loosened for these lines. A maintenance probe may wait on an
+invalid way whose failed fill still owns it.
 
 Checks
 ~~~~~~
@@ -190,13 +222,15 @@ After every grant the model checks that at most one core holds the line in
 E or M and that the core-valid vector covers every copy. ``WB_STALE`` to a
 core whose dirty data no snoop took is reported as lost data.
 
-Every tracker must retire within the bound of the specification's tracker
-retirement section, ``C * T_own`` cycles from its allocation (plus the
-no-candidate wait after ``NO_WAY``) and ``T_own`` cycles from its last
-lookup. You give the limits of the environment with
-``set_env_limits(l_mem, l_core, l_cred)``, 256, 64 and 16 cycles by
-default. The bound checker ``kl_chk_trk`` also fails any tracker that stays
-allocated for more than 4,000 cycles.
+Every tracker must retire within ``C * T_own`` cycles from its allocation (plus
+the no-candidate wait after ``NO_WAY``) and ``T_own`` cycles from its last
+lookup. Note that the specification's Tracker retirement bound also adds the
+re-entry wait ``T_reent`` to each step of a chain. The scoreboard leaves it
+out, because ``T_reent`` depends on the ingress take limit ``R``, which has no
+stated bound, so its check is the tighter one. You give the limits of the
+environment with ``set_env_limits(l_mem, l_core, l_cred)``, 256, 64 and 16
+cycles by default. The bound checker ``kl_chk_trk`` also fails any tracker that
+stays allocated for more than 4,000 cycles.
 
 The plusarg ``+SB_VERBOSE`` prints every event, and ``+SB_MAX_REPORTS=n``
 sets how many errors are printed (50 by default). Every error is counted
@@ -257,6 +291,23 @@ E or M, that ``DATA_S`` goes out only while no other core holds it in E or
 M, that a core has at most one snoop of it outstanding, and that no snoop
 reaches a core that owes the ``COMP_ACK`` of its answer.
 
+The tracker checkers hold the properties of the tracker proofs (see
+Formal proofs) with looser limits. ``kl_fv_entry`` is bound into every
+``kl_trk_entry`` and checks its 30 input rules as one property, and a busy
+bound of 5,825 cycles worked from limits of 64 cycles for a grant, 256 for
+memory, 128 for a core, 64 for the pipeline result and for the internal
+data paths, 1,024 for a wake-up and 4 retries. A busy period in which the
+testbench exceeds one of these limits is not held to the bound.
+``tb-random`` holds a tracker busy for at most 399 cycles. Rules 8 and 9
+check the pairing of lookup result and action that the entry relies on. A
+device read that does not hit starts no snoop, and a ``MISS`` comes
+exactly with a fill. ``kl_fv_chain`` and ``kl_fv_wake`` are bound into
+``kl_trk_chain``. The first checks pool bookkeeping, the compare result
+against a model of every line's chain and the class open flags. The second
+checks that re-entries are offered oldest first and that a ready tracker
+re-enters within 1,024 cycles while the ingress takes every offer within
+16.
+
 The cover points of the test plan are covergroups of ``kl_cov``, sampled
 one time unit before the models, so a sample sees the model as it stood
 when the block judged the event. Every top-level test prints a ``[COVER]``
@@ -277,6 +328,7 @@ top-level tests.
    make -j8 test            # every unit and top-level test
    make tb-stash            # the stash tests
    make tb-mnt              # the maintenance, scrub and error-log tests
+   make tb-stress           # the stress and corner tests
    make tb-vl               # every top-level test in Verilator
 
 The log of a target is ``build/sim/<target>/run.log``. Add ``+VERBOSE`` to
@@ -360,16 +412,21 @@ acceptance. A test fails when a distance of its range was never reached.
 Miss path
 ~~~~~~~~~
 
-These tests run at 1, 64, 8, 4. ``tb-miss-fwd-victim`` lets a fill reach
-its core while the write of its dirty victim waits for its response.
-``tb-miss-retire-gap`` requests a line in the cycles right after its
-tracker had its ``COMP_ACK``, while the directory write may still be
-queued, and the request must see the new entry. ``tb-miss-backinv-retire``
-back-invalidates a line whose own tracker is retiring, and
-``tb-miss-pool-full`` keeps every general tracker in use while write-backs
-and maintenance progress on their reserved pools. ``tb-miss-fwd-bound``
-(two slices) requires the first ``DATA`` beat of a fill at the core within
-4 cycles of its first R beat.
+These tests run at 1, 64, 8, 4 unless given. ``tb-miss-fwd-victim`` lets a fill
+reach its core while the write of its dirty victim waits for its response.
+``tb-miss-retire-gap`` requests a line in the cycles right after its tracker
+had its ``COMP_ACK``, while the directory write may still be queued, and the
+request must see the new entry. ``tb-miss-backinv-retire`` back-invalidates a
+line whose own tracker is retiring, and ``tb-miss-pool-full`` keeps every
+general tracker in use while write-backs and maintenance progress on their
+reserved pools. ``tb-miss-fwd-bound`` (2, 64, 8, 4) requires the first ``DATA``
+beat of a fill at the core within 4 cycles of its first R beat.
+
+``tb-miss-fwd-gap`` (2, 64, 8, 4) sends the two R beats of a line 7 cycles
+apart and requires the first ``DATA`` beat within 4 cycles of the second. In
+``tb-miss-fwd-saturated`` (2, 128, 16, 16) core 0 misses 24 times while the
+other 15 cores keep data out at least 90% busy, and fills that find it full
+must still reach their core within ``T_out`` of the last R beat.
 
 Errors
 ~~~~~~
@@ -384,17 +441,25 @@ sticks one bit of a tag entry of slice 0 in the macro model while nothing
 accesses the set. It serves builds of up to 256 sets, and a flip that finds
 no macro fails the test.
 
-``tb-mem-error`` answers 5% of memory bursts with ``SLVERR`` or ``DECERR``
-under random traffic and checks each slice's error record.
-``tb-ded-dirty-victim`` writes a dirty victim with a double-bit error to
-memory exactly once with the flipped bits, and ``tb-ded-hit`` returns
-``DATA_E`` with the error flag for a double-bit error and corrects a
-single-bit one. ``tb-errlog-resp``, ``tb-errlog-kinds`` and
-``tb-proto-slice-id`` check every kind of error-log record, from memory
-errors to unexpected core messages and a flit that names a slice outside
-the build. ``tb-tag-lookup`` checks that a flipped tag bit gives one
+``tb-mem-error`` and ``tb-mem-error-s8`` answer 5% of memory bursts with
+``SLVERR`` or ``DECERR`` under random traffic and check each slice's error
+record. ``tb-ded-dirty-victim`` writes a dirty victim with a double-bit
+error to memory exactly once with the flipped bits, and ``tb-ded-hit``
+returns ``DATA_E`` with the error flag for a double-bit error and corrects a
+single-bit one. ``tb-tag-lookup`` checks that a flipped tag bit gives one
 ``REPLAY`` and a hit, a stuck bit also ``ERR_TAG_HARD``, and a double-bit
-error a miss and ``ERR_TAG_UE``.
+error a miss and ``ERR_TAG_UE``. ``tb-errlog-resp``, ``tb-errlog-kinds`` and
+``tb-proto-slice-id`` check every kind of error-log record, from memory
+errors to unexpected core messages and a flit that names a slice outside the
+build, also on beat 1 alone of a DAT up line.
+
+Refused memory writes are checked against the later reads that the
+specification gives for each source of the write. ``tb-clean-write-error``
+(1, 64, 8, 4) and ``-s4`` (4, 64, 16, 8) clean, evict or flush a line while
+memory answers ``SLVERR`` and read it before and after it leaves the array.
+``tb-device-write-error`` and ``-s2`` refuse the writes of device writes.
+``tb-mnt-mem-error`` (2, 64, 8, 8) and ``-s8`` run random traffic with
+maintenance while memory refuses 4% of reads and 10% of writes.
 
 Stash port
 ~~~~~~~~~~
@@ -403,19 +468,20 @@ The stash tests enable the device agent and check every burst against the
 stash part of the model. ``tb-stash-slice`` sends one burst per slice flow,
 and the directed tests cover a flag written after its data
 (``tb-stash-flag``), partial merges (``tb-stash-partial``), poisoned words
-(``tb-stash-poison``), failed merge reads (``tb-stash-merge-fail``),
-refused bursts (``tb-stash-bad-burst``), writes without the hint
+(``tb-stash-poison``), failed merge reads (``tb-stash-merge-fail``), a
+failed device read of a missing line (``tb-stash-read-fail``), refused
+bursts (``tb-stash-bad-burst``), writes without the hint
 (``tb-stash-noalloc``) and a one-way class with a quota of one
 (``tb-stash-one-way``). ``tb-stash-race`` offers a partial write and a core
 ``RD_UNIQUE`` of one line from 2 cycles before to 10 after each other, and
 both orders must occur. ``tb-stash-random-s1`` to ``-s8`` send 200 random
 bursts over four IDs beside core traffic, with two IDs writing one line at
-once, and ``tb-stash-backpressure``, ``tb-stash-mem-error`` and
-``tb-stash-reset`` add slow B and R, memory errors and a reset. In
+once, and ``tb-stash-backpressure``, ``tb-stash-mem-error`` (also ``-s2``)
+and ``tb-stash-reset`` add slow B and R, memory errors and a reset. In
 ``tb-stash-hol`` and ``-s4`` slice 0 is held by a full quota, and 24 bursts
-for the other slices must all be answered while it is held.
-``make tb-stash-flows`` runs the directed tests and the random ones at one
-and two slices, shortest first.
+for the other slices must all be answered while it is held. ``make
+tb-stash-flows`` runs the directed tests and the random ones at one and two
+slices, shortest first.
 
 Maintenance, scrub and error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,24 +490,66 @@ These tests drive the maintenance registers through ``kl_mnt_seq``, which
 predicts from the fields and its own busy state whether a start must answer
 ``PSLVERR``, takes the first cycle with ``irq`` high as done, and checks the
 status and interrupt bits after it. ``tb-mnt-smoke`` and ``tb-mnt-regs``
-check every operation, scope and refusal. ``tb-mnt-sw-owned`` and
-``tb-mnt-range-inflight`` make an operation wait for a miss that owns its
-way or line, ``tb-mnt-clean-m`` and ``tb-mnt-inv-dirty`` check the snoops
-and memory writes of a clean and an invalidate, and ``tb-mnt-ded-flush``
-flushes a double-bit error to memory unchanged.
+check every operation, scope and refusal, and ``tb-mnt-inv-all`` runs an
+all-lines invalidate with a counter read while a miss is in flight.
+``tb-mnt-sw-owned`` and ``tb-mnt-range-inflight`` make an operation wait for
+a miss that owns its way or line, ``tb-mnt-clean-m`` and
+``tb-mnt-inv-dirty`` check the snoops and memory writes of a clean and an
+invalidate, and ``tb-mnt-ded-flush`` flushes a double-bit error to memory
+unchanged.
 
 Done must wait for every write the flush owes (``tb-mnt-done-wait``,
 ``tb-mnt-evb-victim``) and for none of the victims evicted after the last
 line operation retired (``tb-mnt-late-victim``). ``tb-mnt-done-bound``
 requires ``irq`` at most 5 cycles after the response that finishes the
 slice, the specification's 4 cycles plus the status flop.
-``tb-mnt-all-random`` and ``tb-mnt-traffic`` flush under traffic, and the
-latter must finish within 40,000 cycles. ``tb-mnt-reset`` refuses starts
-during the sweep, and ``tb-mnt-flush-slice`` and ``tb-mnt-flush-cycles``
-flush one full slice of 256 sets and 16 ways. ``tb-scrub-smoke`` and
-``tb-scrub-ecc`` require at least 90% of scrub steps max(interval + 1, 6)
-cycles apart and none closer, and ``tb-scrub-tag`` and ``tb-scrub-owned``
-scrub tag errors and a way that a fill owns.
+``tb-mnt-all-random`` (8 cores), ``tb-mnt-all-random-c4`` (4 cores) and
+``tb-mnt-traffic`` flush under traffic, and ``tb-mnt-traffic`` must finish
+within 40,000 cycles. ``tb-mnt-reset`` refuses starts during the sweep, and
+``tb-mnt-flush-slice`` and ``tb-mnt-flush-cycles`` flush one full slice of
+256 sets and 16 ways. ``tb-scrub-smoke`` and ``tb-scrub-ecc`` require at
+least 90% of scrub steps max(interval + 1, 6) cycles apart and none closer,
+and ``tb-scrub-tag`` and ``tb-scrub-owned`` scrub tag errors and a way that
+a fill owns. ``tb-mnt-flush-scrub`` flushes a slice of 512 lines once with
+scrub off and once with scrub at interval 0. It fails when scrub takes a
+tracker during the flush, when the flush keeps fewer than two line
+operations in flight, or when scrub takes no tracker before or after the
+flush.
+
+Stress and corner tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A stress run mixes core traffic from every core, hinted and partial stash
+writes and device reads, maintenance of every operation and scope, patrol
+scrub, and writes of way masks, quotas and the stash class in mid-run.
+Memory answers with a spread of latencies, reorders reads and applies
+backpressure, and 30% of snoop answers are delayed. The run ends with a
+drain and checks that every credit is back, every tracker has retired and
+the device port is idle. ``+CYCLES=n`` sets the length.
+
+``tb-stress-s1`` (1, 64, 8, 4, seed 101, 20,000 cycles), ``tb-stress-s2``
+(2, 128, 16, 8, seed 102, 12,000), ``tb-stress-s4`` (4, 256, 8, 16, seed
+103, 15,000) and ``tb-stress-s8`` (8, 64, 16, 16, seed 104, 10,000) run the
+mix. ``tb-stress-s1-victim``, ``tb-stress-s4-chain`` and
+``tb-stress-s8-chain`` keep three seeds that found faults, at 20,000
+cycles each. ``tb-stress-reset`` (1, 64, 8, 4) resets the block during a
+flush of all lines and sends a request in the first cycle after the reset.
+
+The directed corner tests run at 1, 64, 8, 4, apart from ``tb-evb-device``
+at 2 slices. ``tb-epoch-fill`` ends an epoch 0 to 7 allocations after a
+held leader-set fill, in 16 rounds, and ``tb-epoch-leader`` ends one while a
+leader-set fill waits for memory. ``tb-evb-device`` sends device reads and
+writes of a line whose dirty victim write waits for its response.
+``tb-mnt-range-chained`` lets a range probe reach a line whose read is
+chained behind the tracker that evicts it, and ``tb-victim-chain`` reads a
+line that an active tracker is back-invalidating while its ``SNP_INV``
+answer is slow, and the read must chain and wait. ``make tb-stress`` runs
+every stress and corner test.
+
+The stress runs found two faults, both fixed in the chain unit. A range
+probe did not chain behind a waiting request for its line, so an
+invalidate left the line valid (``test-trk-probe-offer``), and a read was
+granted E while another core's ``SNP_INV`` of the line was unanswered.
 
 Measurements
 ~~~~~~~~~~~~
@@ -518,8 +626,12 @@ neighbours and checks it against values worked from the specification.
   without a read response in the same cycle.
 * ``test-trk`` runs the trackers and the snoop engine under random flows,
   ``test-trk-error-log`` checks each logged stray ``SNP_RESP`` against the
-  error-log format, and ``test-trk-stash`` and ``test-trk-sw-wait`` drive
-  directed device and set/way flows.
+  error-log format, and ``test-trk-stash``, ``test-trk-sw-wait`` and
+  ``test-trk-mnt`` drive directed device, set/way and maintenance line flows.
+  ``test-trk-probe-offer`` sends a maintenance probe while both snoop-driven
+  trackers are busy, so that the probe carries tracker 0 as the pool's offer,
+  and checks that a range operation still finds the line chained behind that
+  tracker.
 * ``test-stash`` drives the stash unit against stand-ins for the slices'
   stash queues in ten runs, from burst splitting and ordering to reset and
   a held slice.
@@ -529,41 +641,57 @@ Results
 
 Every row names the make target that measured it.
 
-=======================  ============================  =========  =============
-Make target              Quantity                      Limit      Measured
-=======================  ============================  =========  =============
-``tb-hit-latency-s8``    Unloaded read hit,            12 cycles  10 cycles
-                         acceptance to first beat
-``tb-hit-bandwidth``     Slice data-out busy, read     90%        97.3% lowest
-                         hits from 16 cores
-``tb-hit-isolation``     99th-percentile hit latency   20 cycles  11 cycles
-                         of core 0, 15 cores
-                         streaming misses
-``tb-miss-throughput``   Misses per cycle per slice,   0.5        0.41
-                         128-cycle round trip
-``tb-miss-throughput``   Miss lifetime                 none       147.5 cycles
-``tb-evict-throughput``  Dirty evictions per cycle     none       0.329 lowest
-                         per slice, every victim
-                         dirty
-``tb-evict-throughput``  Memory write channel busy     none       65.8% lowest
-``tb-stash-stream``      Stash W beats per cycle, 16   1          1.000
-                         IDs
-``tb-stash-throughput``  Stash lines per cycle,        0.5        0.500
-                         bursts of 2, 4 and 8 lines
-``test-repl-target``     Pseudo-LIFO misses against    85%        63.7%
-                         LRU, nested-loop trace
-``tb-loop-trace``        RTL misses against the        equal      47,045 both
-                         model, same trace
-``tb-mnt-flush-cycles``  Flush of one full slice,      none       52,751 cycles
-                         2,048 lines dirty
-=======================  ============================  =========  =============
+=========================  ==========================  ==========  ============
+Make target                Quantity                    Limit       Measured
+=========================  ==========================  ==========  ============
+``tb-hit-latency-s8``      Unloaded read hit,          12 cycles   10 cycles
+                           acceptance to first beat
+``tb-hit-bandwidth``       Slice data-out busy, read   90%         97.3% lowest
+                           hits from 16 cores
+``tb-hit-isolation``       99th-percentile hit         20 cycles   11 cycles
+                           latency of core 0, 15
+                           cores streaming misses
+``tb-miss-throughput``     Misses per cycle per        0.5         0.41
+                           slice, 128-cycle round
+                           trip
+``tb-miss-throughput``     Miss lifetime               none        147.5 cycles
+``tb-miss-fwd-gap``        Second R beat to first      4 cycles    4 cycles
+                           ``DATA`` beat, beats 7
+                           cycles apart
+``tb-miss-fwd-saturated``  Last R beat to first        133 cycles  22 cycles
+                           ``DATA`` beat, data out
+                           saturated by hits
+``tb-evict-throughput``    Dirty evictions per cycle   none        0.329 lowest
+                           per slice, every victim
+                           dirty
+``tb-evict-throughput``    Memory write channel busy   none        65.8% lowest
+``tb-stash-stream``        Stash W beats per cycle,    1           1.000
+                           16 IDs
+``tb-stash-throughput``    Stash lines per cycle,      0.5         0.500
+                           bursts of 2, 4 and 8 lines
+``test-repl-target``       Pseudo-LIFO misses against  85%         63.7%
+                           LRU, nested-loop trace
+``tb-loop-trace``          RTL misses against the      equal       47,045 both
+                           model, same trace
+``tb-mnt-flush-cycles``    Flush of one full slice,    none        52,751
+                           2,048 lines dirty                       cycles
+``tb-mnt-flush-scrub``     Flush of 512 lines, scrub   none        6,413 cycles
+                           at interval 0
+``tb-random``              Longest tracker busy        5,825       399 cycles
+                           period                      cycles
+=========================  ==========================  ==========  ============
 
 The miss rate is set by the general trackers, all 61 of which stay in use.
-The memory part of a miss lifetime alone is 129 cycles, so even 64
-trackers would carry less than 0.5 misses per cycle at a 128-cycle round
-trip. The flush keeps two line operations in flight, one for each
-snoop-driven tracker. These figures come from the CI run of the present
-RTL.
+The memory part of a miss lifetime alone is 129 cycles, so even 64 trackers
+would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
+flush keeps two line operations in flight, one for each snoop-driven
+tracker, and takes as long with scrub on as with it off. In
+``tb-miss-fwd-saturated`` all 24 fills waited for data out. The limit of
+``tb-random`` is the busy bound of ``kl_fv_entry``. The rows of
+``tb-miss-fwd-gap``, ``tb-miss-fwd-saturated``, ``tb-mnt-flush-scrub`` and
+``tb-random`` come from the runs that added them. The others were taken on
+earlier RTL and have not been measured again since the timing and tracker
+chain changes.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -571,30 +699,44 @@ Known failures
 ``make test`` runs ``tb-miss-throughput``, below 0.5 misses per cycle per
 slice as given above, and reports it apart.
 
+``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
+``randomize()`` of a device burst fails there, so the coverage set leaves it
+out. ``tb-stash-merge-fail`` and ``tb-stash-read-fail`` reach its bins.
+``tb-fill-fwd-refused`` at one slice sees no fill miss its forward in
+Verilator, which the test requires, so the coverage set leaves it out
+(``COV_SKIP``) and keeps its two-slice run.
+
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds each testbench in Verilator with coverage on, runs
-its tests, merges the data of every passing run and reports lines, branches
-and every covergroup bin per unit and in total in
-``build/coverage/report.txt``. ``lines.info`` in ``build/coverage/merge``
-can be given to ``genhtml`` for annotated sources. CI does not run it yet,
-because its set overruns the time budget (see below).
+``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
+2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM and
+slice-register unit testbenches in Verilator with line, branch and
+covergroup coverage. It runs about 90 tests on them, merges the data of
+every passing run and reports lines, branches and every covergroup bin per
+unit and in total in ``build/coverage/report.txt``. ``lines.info`` in
+``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
+CI runs the target after ``lint``, ``test`` and ``elab``.
 
 .. code-block:: sh
 
-   make -j2 coverage                       # build, run, merge and report
+   make -j8 coverage                       # build, run, merge and report
    make coverage COV_TOP="top-1x64x8x4"    # one top-level build
    make coverage-report                    # report the last runs again
 
-The top-level tests run on two builds, the smallest (1, 64, 8, 4) and the
-largest slice, way and core counts that the tests use (8, 64, 16, 16).
-Tests of other sizes that were seen to pass at one of these sizes are moved
-onto it (``COV_TOP_MOVED`` in ``dv/coverage/rules.mk``), and known failures
-are left out. Unit testbenches whose units the top level covers in full are
-left out too. A line counts as covered when any run reaches it in any
-instance of its module. Continuous assignments are not counted, so a file
-of assignments alone has no figures.
+The two small builds run every top-level test of their size, apart from the
+known failures, and the runs of ``COV_TOP_MOVED`` (``dv/coverage/rules.mk``)
+take tests of other sizes onto them, each seen to pass there in the
+simulator. The eight-slice build runs only ``tb-smoke-s8``, because its
+random test reached nothing that the smaller builds missed. Verilator copies
+the slice code for every slice, so that build is compiled without
+optimization, at a quarter of the CPU time of ``-O1``. Each model is
+compiled in groups under the calling make, so ``make -jN`` bounds every
+compile. The other unit testbenches are left out, because the top-level runs
+reach nearly all of their lines and branches. A line counts as covered when
+any run reaches it in any instance of its module, and branch points are
+merged by file, line and column over every build and instance. Continuous
+assignments are not counted.
 
 The target fails when lines or branches are below 90% in total, when a
 build or run fails, when an RTL file with an ``always`` block has no data,
@@ -607,30 +749,26 @@ the simulation models of the SRAM macros are not RTL, and the constant
 functions of the RAM wrappers and the tag bank run only while the design
 elaborates.
 
-Branch points are merged by file, line and column over every build and
-instance, so a branch counts once however many parameter sets reach it.
-The set has not been run to the end. On a loaded machine the eight-slice
-build took 47 minutes and the tracker directed build did not finish within
-an hour, and two eight-slice runs took about 12 minutes each. The figures
-below come from 88 passing runs of a tree before the last merges, with 4 of
-the 28 eight-slice runs and none of the tracker directed runs.
+===================  =====================  ===============================
+Measured             Value                  Target
+===================  =====================  ===============================
+Lines                99.6% (3,655 of        ``make coverage``
+                     3,669)
+Branches             99.3% (1,337 of        ``make coverage``
+                     1,347)
+Cover points         198 of 198             ``make coverage``
+Runs passed          88 of 88               ``make coverage``
+Time, empty build    15 min 6 s, 41 CPU     ``make -j8 coverage``
+folder               minutes
+===================  =====================  ===============================
 
-==========  ==========  ==========  ===========================================
-Measured    Lines       Branches    Target
-==========  ==========  ==========  ===========================================
-Total       99.9%       99.3%       ``make coverage``
-Trackers    100%        99.4%       ``make coverage``
-Stash       100%        100%        ``make coverage``
-Data array  100%        100%        ``make coverage``
-==========  ==========  ==========  ===========================================
-
-In those runs 16 of the 180 cover-point bins were not hit (among them the
-leader-set fill at an epoch end, the five protocol error kinds, device and
-maintenance memory traffic, a hit outside a shrunk mask and a counter
-read). The simulator runs of the top-level tests hit all 133 bins of the
-top-level covergroups over 59 runs, and ``doc/test_plan.rst`` names the
-test that reaches each one. Counted per parameter set, as before the merge
-by file, line and column, the same data gives 86.7% of branches.
+These figures were taken before the stress and corner tests were merged,
+which brought the set to 93 runs. The eight-slice build is the longest
+step (865 s, of which 559 s are verilation on one thread). With two jobs
+the set would take about 25 minutes, which is an estimate, not a
+measurement. ``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
+``tb-epoch-leader`` were written for cover points that no run of the set
+reached in Verilator.
 
 Formal proofs
 -------------
@@ -648,6 +786,8 @@ history keeps that history in registers of its checker.
 
    make formal              # every proof, two at a time
    make formal-fifo-d5      # one proof
+
+CI runs ``make formal`` with ``FORMAL_JOBS`` at half the machine's cores.
 
 Every proof has its own wall-clock limit in ``dv/formal/rules.mk``. The
 log of a proof is ``build/formal/<name>.log``. The target prints one line
@@ -676,7 +816,9 @@ Target                  Unit, method        Properties
                         BMC 15              slice, a waiting flit within 8
                                             cycles
 ``formal-fab-udat-b*``  ``kl_fab_udat``,    As for RSP up, a whole line within
-                        BMC 15              16 cycles
+                        BMC 15              16 cycles, and beat 1 with an
+                                            out-of-range slice flagged by the
+                                            slice of its beat 0
 ``formal-apb``          ``kl_regs`` and     Ready and error low in reset, error
                         ``kl_sregs``, PDR   only with ready, no wait state for
                                             a global register, at most 16 for a
@@ -699,16 +841,81 @@ Target                  Unit, method        Properties
                                             every good grant
 ``formal-trk-pool``     ``kl_trk_chain``,   An admitted request takes the
                         PDR                 offered idle tracker of its pool
+``formal-trk-entry-*``  See below
+``formal-trk-chain-*``  See below
 ``formal-trk-port-s*``  ``kl_trk_port``,    One tracker granted at a time, and
                         PDR                 only one that has requested since
                                             its last grant
 ``formal-evb-bmc``      ``kl_evb``, BMC 13  An entry is offered only when free,
                                             sent once after its commit and
-                                            line, and freed after its response
-``formal-evb-reach``    Cover 13            A second write-back from one entry
+                                            its own line, and freed after its
+                                            response
+``formal-evb-reach``    Cover 13            A second write-back from one
+                                            entry, and a stray line parked
+                                            while its entry is reserved again
 ======================  ==================  ===================================
 
-All 25 proofs pass in ``make formal``.
+Every proof passes in its own target. ``make formal`` holds 34 proofs.
+Before the tracker chain proofs were added it ran 28 of them in 537 s with
+two jobs, and the whole set has not been timed since.
+
+Tracker proofs
+~~~~~~~~~~~~~~
+
+The entry proofs take one ``kl_trk_entry`` with its flow start decode
+(``kl_fv_entry_top``) at 1, 64, 8, 4, with every input free but for the
+entry's 30 input rules. The chain proofs take ``kl_trk_chain`` with 8
+trackers (``KL_TRK_NUM``), of which 3 take work, and replace the entries,
+the pipeline and the ingress by the entry's contract
+(``kl_fv_chain_env``, ``kl_fv_order_top``).
+
+===========================  ===============  =================================
+Target                       Engine, depth    Properties
+===========================  ===============  =================================
+``formal-trk-entry-safe``    PDR, unbounded,  Busy only from an allocation,
+                             about 20 s       retirement only while busy and
+                                              once, every request held until
+                                              its grant, one response, snoop
+                                              job, AR, finish write and
+                                              retirement per allocation, and
+                                              nothing owed at retirement
+``formal-trk-entry-bound``   scorr and PDR,   Busy for at most 38 cycles under
+                             unbounded,       the entry limits
+                             about 100 s
+``formal-trk-entry-cover``   Cover 44         20 covers, among them a
+                                              retirement after exactly 38
+                                              cycles, so the bound is tight
+``formal-trk-chain-pool``    PDR, unbounded   Pool offers, allocation, freeing
+                                              once, retirement naming, chained
+                                              waits and oldest-first re-entry
+``formal-trk-chain-order``   BMC 22, two      The compare result against a
+                             sets             model of every line's chain,
+                                              first-in first-out order, and
+                                              each re-entry held until its
+                                              predecessor retires
+``formal-trk-chain-serial``  BMC 28, one set  As for the order proof
+``formal-trk-chain-wake``    BMC 34           A ready tracker re-enters within
+                                              18 cycles
+``formal-trk-chain-class``   BMC 18           The class open flags against
+                                              the active trackers of each
+                                              class
+``formal-trk-chain-cover``   Cover 24         A re-chain at cycle 13, a chained
+                                              re-entry at 15 and a second
+                                              request in a chain at 20
+===========================  ===============  =================================
+
+The busy bound is ``B = P + K(W + 2P - 1) + 10G + S + 2D + M + 5`` for
+grant limit ``G``, memory ``M``, core ``S``, pipeline ``P``, data path
+``D``, wake-up ``W`` and ``K`` retries. The proof limits (``G``, ``M``,
+``S``, ``P`` and ``W`` of 2, ``D`` of 1, one retry) give 38 cycles, on a
+partial stash write whose memory read fails. The wake bound is 3 trackers
+times an ingress take limit of 6 cycles, and is not shown tight. The order
+proofs can find their shortest failures at about 9 (compare), 13 (first in,
+first out) and 14 cycles (hold), well inside their depths.
+``formal-trk-chain-serial`` fails when a set/way operation may head a
+second chain of its line, or when an eviction-buffer waiter is not held
+while its line is taken as victim, the two chain faults that these proofs
+found.
 
 Assumptions
 ~~~~~~~~~~~
@@ -734,8 +941,14 @@ Finish write      The entry keeps the directory rule, and the snoop masks are
                   those of the lookup result
 Tracker pools     An entry becomes active on allocation and idle on retirement,
                   and a request is admitted only into a pool with an offer
-Eviction buffer   A reserved entry is written and committed once, dropped only
-                  when never written, and answered once after memory took it
+Eviction buffer   A reserved entry is written and committed once and answered
+                  once after memory took it. A tracker may write an entry
+                  after dropping it, until the entry is freed, and such a
+                  stray line carries a mark. Victim writes from D4 always
+                  target an owned entry
+Tracker entry     The 30 input rules. For the bound also the limits above
+Tracker chain     Entries keep their contract, and the ingress takes an
+                  offered re-entry within 6 cycles (wake proof)
 ================  =============================================================
 
 What is not proved
@@ -745,9 +958,21 @@ What is not proved
   formal front end alone takes over five minutes to flatten ``kl_llc`` at
   the smallest build, so the scoreboard, ``kl_fv_own`` and the protocol
   models check these.
-* Tracker retirement within its bound, and that every tracker retires once
-  with chained requests after their predecessor. ``kl_chk_trk`` and
-  ``kl_fv_trk`` check these in every top-level test.
+* Tracker retirement within the specification's bound for the whole
+  slice. One entry is proved to retire once and within 38 cycles, without
+  a depth limit, but only under the small limits of its proof and with the
+  entry's input rules assumed. The chain order and the wake bound are
+  proved only to 22, 28 and 34 cycles, because PDR and k-induction did not
+  finish them within 300 s. ``kl_fv_entry``, ``kl_fv_chain``,
+  ``kl_fv_wake``, ``kl_fv_trk`` and ``kl_chk_trk`` check all of these in
+  every top-level test, with looser limits.
+* The entry relies on the pairing of lookup result and action from the
+  pipeline, and the set owner compare of the chain on an active tracker's line
+  staying fixed from P1 to P4. Rules 8 and 9 of ``kl_fv_entry`` check the first
+  in simulation, and no checker asserts the second. The ingress take limit
+  ``R`` has no stated bound.
+* Victim writes from D4 into the eviction buffer are not checked for
+  ownership. The buffer proof assumes that they target an owned entry.
 * The stash order beyond 16 cycles, the fabric up channels beyond 15 and
   the eviction buffer beyond 13. Unbounded proofs and one more cycle did
   not finish within the limit. The DAT up delivery bound cannot be reached
@@ -783,31 +1008,15 @@ datapath. The first draw took 15 of each, one line from every unit group
 first and then at most four lines per group. A later draw can be limited to
 a unit group (``MUTANT_UNIT``) or a pattern of file paths
 (``MUTANT_FILES``), which is how units without a row get one. Each line gets
-the first operator of this list that applies to its expression.
-
-=====  =======================================  ===============================
-Order  Operator                                 Change
-=====  =======================================  ===============================
-1, 2   ``eq-to-ne``, ``ne-to-eq``               ``==`` and ``!=`` swap
-3, 4   ``and-to-or``, ``or-to-and``             ``&&`` and ``||`` swap
-5      ``relational``                           ``<`` and ``<=`` swap, as do
-                                                ``>`` and ``>=``
-6      ``step-1-to-2``                          ``+ 1`` becomes ``+ 2``, and
-                                                ``- 1`` becomes ``- 2``
-7      ``drop-not``                             The first ``~`` or ``!`` goes
-8      ``bitand-to-bitor``                      Binary ``&`` becomes ``|``
-9      ``bitor-to-bitand``                      Binary ``|`` becomes ``&``
-10     ``xor-to-or``                            Binary ``^`` becomes ``|``
-11     ``flip-bit``                             The first ``1'b0`` or ``1'b1``
-                                                is inverted
-12     ``add-sub-swap``                         Binary ``+`` and ``-`` swap
-13     ``negate-if``                            ``if (c)`` becomes ``if
-                                                (!(c))``
-14     ``swap-arms``                            ``c ? a : b`` becomes ``c ? b :
-                                                a``
-15     ``invert-rhs``                           ``x <= e;`` becomes ``x <=
-                                                ~(e);``
-=====  =======================================  ===============================
+the first of these operators that applies to its expression:
+``eq-to-ne`` and ``ne-to-eq`` (``==`` and ``!=`` swap), ``and-to-or`` and
+``or-to-and`` (``&&`` and ``||`` swap), ``relational`` (``<`` with ``<=``,
+``>`` with ``>=``), ``step-1-to-2`` (``+ 1`` to ``+ 2``, ``- 1`` to
+``- 2``), ``drop-not`` (the first ``~`` or ``!`` goes),
+``bitand-to-bitor``, ``bitor-to-bitand``, ``xor-to-or`` (binary ``^`` to
+``|``), ``flip-bit`` (the first ``1'b0`` or ``1'b1``), ``add-sub-swap``,
+``negate-if`` (``if (c)`` to ``if (!(c))``), ``swap-arms`` (the arms of
+``c ? a : b``) and ``invert-rhs`` (``x <= e;`` to ``x <= ~(e);``).
 
 The table is committed before any of its rows runs, and later draws only
 add rows. A row is removed only when its mutant does not build or its line
@@ -866,24 +1075,8 @@ Waived                    1      M29
 
 Each equivalent row has a PDR proof in ``dv/mutants/proofs``, which
 ``make mutant-proofs`` runs. In every one the changed value is a reset
-value that is never read.
-
-===  ======================  ==================================================
-Row  Proof                   Why the reset value is never read
-===  ======================  ==================================================
-M38  ``stash_r_stage``       The R stage is loaded by a RAM read before it is
-                             valid
-M43  ``mnt_accept``          The walker reads its accept flag only in the drain
-                             phase, never in the first cycle after reset
-M46  ``stash_merge_stage``   The merge stage is loaded by a store read before
-                             it is valid
-M48  ``stash_slot_tail``     A write slot that becomes valid has its tail flag
-                             written to 1
-M57  ``mnt_scope``           The slices read the scope only with the request
-                             valid that the same start raises
-M59  ``fab_ddat_hold``       The hold flag is set only when the granted slice
-                             sends beat 1, so it never refuses a beat 0
-===  ======================  ==================================================
+value that is never read, and the outcome column of the table names the
+proof and gives the reason.
 
 ``epoch_range`` proves that ``cfg_epoch_log2`` of ``kl_regs`` stays within
 10 to 16 under any legal APB sequence, which is why the clamp that M13
@@ -916,7 +1109,8 @@ Target               Result
                      and 179 memory writes with 0 errors
 ``gate-xprop-fail``  Passes. The smoke test runs with ``irq`` forced to X, and
                      the target passes only when the check fires
-``gate``             All of the above in 265 s on the present RTL
+``gate``             All of the above in 265 s, on RTL before the timing and
+                     tracker chain changes, not repeated since
 ===================  ==========================================================
 
 Equivalence
@@ -931,16 +1125,18 @@ the units that are not proved and fails on any.
 =================================  ========  ==================================
 Run                                Proved    Notes
 =================================  ========  ==================================
+``make equiv``                     16 of 16  ``kl_trk`` in 266 s
+                                             (``make equiv-kl_trk``)
 ``make equiv EQUIV_SOURCE=synth``  16 of 16  ``kl_trk`` longest, 475 s
-``make equiv``                     14 of 16  The routed ``kl_dout`` did not
-                                             hold the data-out RTL of the
-                                             proof, and ``kl_trk`` had no
-                                             routed netlist
 =================================  ========  ==================================
 
-Eight routed units were proved with the reference's ``x`` values as
-don't-care, because a ``case`` without a default and ``kl_lib_fifo``
+Ten routed units were proved with the reference's ``x`` values as
+don't-care (``kl_aux_arb``, ``kl_scrub``, ``kl_mnt_walk``, ``kl_axim``,
+``kl_stq``, ``kl_repl``, ``kl_snp``, ``kl_data``, ``kl_evb`` and
+``kl_trk``), because a ``case`` without a default and ``kl_lib_fifo``
 reading past its 3-entry array leave ``x`` in the RTL. A ``kl_qos`` netlist
-with one AND2 cell swapped for an OR2 fails the proof, as it must. Both
-runs were made before the last timing, miss-path and error-log changes,
-and neither has been repeated on the present RTL.
+with one AND2 cell swapped for an OR2 failed the proof, as it must. The
+routed netlists are those of the layout results in the timing guide, and
+each was proved against the RTL it was laid out from. Eight units have
+changed since (see the timing guide), so neither run holds for the present
+RTL of those units. The run on the synthesized netlists is older still.
