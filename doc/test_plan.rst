@@ -238,7 +238,9 @@ Functions
        cycles. Data out carries one line every two cycles, so read hits
        cannot take the bank in every cycle
    * - Misses into invalid ways mixed with misses over dirty victims, each
-       core's misses among three read hits, so that forwards are refused
+       core's misses among three read hits, so that forwards are refused. The
+       memory read latency steps over 12 to 31 cycles from round to round,
+       because below 16 cycles every fill beat arrives ahead of the hits
      - ``tb-fill-fwd-refused`` and ``tb-fill-fwd-refused-s2``, which fail
        when a read is not answered, on the watchdogs and the tracker
        retirement bound, and when no fill into an invalid way misses its

@@ -256,6 +256,9 @@ class kl_test_fill_fwd_refused extends kl_test_fill_base;
   localparam int DIRTY_SETS = 8;
   localparam int ROUNDS = 8;
   localparam int FORWARD_BOUND = 4;
+  localparam int MIN_LATENCY = 12;
+  localparam int LATENCY_SPAN = 20;
+  localparam int LATENCY_STEP = 7;
 
   virtual task run(kl_env env);
     longint dirty[$];
@@ -265,10 +268,14 @@ class kl_test_fill_fwd_refused extends kl_test_fill_base;
     longint done_before[];
     longint mark;
     int late;
+    int round_late;
     int sets_per_slice;
+    int latency_offset[];
     super.run(env);
+    latency_offset = new[env.num_slices];
     foreach (env.mems[s]) begin
-      env.mems[s].cfg.rd_latency = $urandom_range(12, 31);
+      latency_offset[s] = $urandom_range(LATENCY_SPAN - 1);
+      env.mems[s].cfg.rd_latency = MIN_LATENCY + latency_offset[s];
       env.mems[s].cfg.wr_latency = 24;
     end
     sets_per_slice = env.num_sets;
@@ -295,13 +302,24 @@ class kl_test_fill_fwd_refused extends kl_test_fill_base;
 
     // Alternate misses over dirty victims and into invalid ways, among hits
     for (int round = 0; round < ROUNDS; round++) begin
+      // Step the read latency every round over the whole span. Below about 16
+      // cycles every fill beat arrives ahead of the hits and none is late, so
+      // a single draw could miss the hazard.
+      foreach (env.mems[s])
+      env.mems[s].cfg.rd_latency =
+          MIN_LATENCY + (latency_offset[s] + LATENCY_STEP * round) % LATENCY_SPAN;
       misses.delete();
       for (int s = 0; s < env.num_slices; s++)
       for (int set = 0; set < DIRTY_SETS; set++) begin
         misses.push_back(env.amap.make_line(s, set, 'h300 + round));
         misses.push_back(env.amap.make_line(s, 16 + set + DIRTY_SETS * (round % 4), 'h400 + round));
       end
-      note($sformatf("round %0d: %0d misses among hits", round, misses.size()));
+      note($sformatf(
+           "round %0d: %0d misses among hits, slice 0 read latency %0d",
+           round,
+           misses.size(),
+           env.mems[0].cfg.rd_latency
+           ));
       mark = env.cyc;
       foreach (misses[i]) begin
         int core;
@@ -316,6 +334,7 @@ class kl_test_fill_fwd_refused extends kl_test_fill_base;
       if (env.hung) return;
 
       // Count fills into invalid ways that missed the forward
+      round_late = 0;
       for (int i = 1; i < misses.size(); i += 2) begin
         kl_miss_event admit;
         kl_miss_event beat;
@@ -324,8 +343,10 @@ class kl_test_fill_fwd_refused extends kl_test_fill_base;
         if (admit == null) continue;
         beat = miss_log.next_of(MISS_R_FIRST, admit.slice, admit.trk, admit.cyc);
         data = miss_log.next_of(MISS_DATA_FIRST, admit.slice, admit.trk, admit.cyc);
-        if (beat != null && data != null && data.cyc - beat.cyc > FORWARD_BOUND) late++;
+        if (beat != null && data != null && data.cyc - beat.cyc > FORWARD_BOUND) round_late++;
       end
+      note($sformatf("round %0d: %0d fills into invalid ways late", round, round_late));
+      late += round_late;
     end
     note($sformatf("%0d fills into invalid ways reached their core late", late));
     if (late == 0) fail("no fill into an invalid way missed its forward");
