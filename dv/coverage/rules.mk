@@ -93,13 +93,8 @@ cov_top_build = $(if $(call cov_moved,$(1)),$(call cov_moved_to,$(1)),$(call cov
 cov_top_run = $(if $(call cov_top_build,$(1)), \
   $(call cov_field,$(1),1):$(call cov_top_build,$(1)):$(call cov_field,$(1),7):+TEST=$(call cov_field,$(1),2)$(if \
   $(call cov_moved_args,$(1)),$(COV_COMMA)$(call cov_moved_args,$(1))))
-# Tests left to the simulator, with their reasons in the README's known
-# issues. In Verilator, tb-fill-fwd-refused at one slice sees no fill miss
-# its forward, which the test requires; its two-slice run stays in the set.
-COV_SKIP := tb-fill-fwd-refused
-
 COV_TOP_RUNS := $(strip $(foreach t,$(TB_TESTS) $(STASH_TB_TESTS) $(MNT_TESTS), \
-  $(if $(filter $(call cov_field,$(t),1),$(KNOWN_FAIL_TARGETS) $(COV_SKIP)),,$(call cov_top_run,$(t)))))
+  $(if $(filter $(call cov_field,$(t),1),$(KNOWN_FAIL_TARGETS)),,$(call cov_top_run,$(t)))))
 
 # Long runs start first, as soon as their build is done
 COV_LONG_RUNS := tb-stash-reset tb-stash-random-s1 tb-backpressure tb-reset-mid tb-mem-error \
