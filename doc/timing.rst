@@ -227,31 +227,25 @@ read hit stays at 10 cycles (``make tb-hit-latency-s8``).
 Synthesis results
 -----------------
 
-Each row is the last run of its target. Slack is in ps.
+Each row is the last run of its target. Slack is in ps. The ``make synth``
+and ``make synth-slice`` rows are of the present RTL.
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
-``make synth``         3,953,971  772,808    7,722,564   +7      -100    28
-``make synth-slice``   458,354    88,941     224,444     +3      +48     0
+``make synth``         3,987,964  774,104    7,724,953   +28     -64     30
+``make synth-slice``   457,613    89,070     224,663     +3      -73     37
 ``make synth-stash``   32,133     7,666      6,682       +34     +16     0
 =====================  =========  =========  ==========  ======  ======  ======
 
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
-the macros. ``make synth-slice`` and ``make synth-stash`` pass.
-``make synth`` fails the netlist report by 100 ps on 28 endpoints in the
-three groups listed under Open paths, with a total negative slack of
--797 ps. It took 477 s of CPU time and 9.5 GB of memory. Note that the
-slice estimate keeps only 3 ps, so a small change can tip it.
-
-Neither row is of the present RTL. ``make synth`` was run on the RTL just
-before the set of each lookup's tracker was carried from P1 to the result.
-``make synth-slice`` includes that change. Both were run before the
-eviction-buffer ownership check, the scrub pause during maintenance, the
-hold of eviction-buffer waiters in the tracker chains and the slice check
-of DAT up beat 1 (``kl_evb``, ``kl_scrub``, ``kl_mnt_walk``,
-``kl_trk_chain`` and ``kl_fab_udat``).
+the macros. ``make synth-stash`` passes. ``make synth`` and
+``make synth-slice`` meet the clock on the estimate but fail the netlist
+report in the groups listed under Open paths. ``make synth`` took 501 s of
+CPU time and 9.5 GB of memory, and ``make synth-slice`` 91 s and 1.3 GB.
+Note that the two runs fail in different groups, because synthesis of the
+whole block and of one slice build and size the shared paths differently.
 
 The top-level units keep these margins, each the worst slack of a path
 that ends in the unit. ``make synth`` lists them in ``units.txt``.
@@ -259,11 +253,10 @@ that ends in the unit. ``make synth`` lists them in ``units.txt``.
 ================================  ===========  ================================
 Unit                              Slack (ps)   Target
 ================================  ===========  ================================
-Fabric (``u_fab``), in            +538         ``make synth``
-Fabric (``u_fab``), out           +406         ``make synth``
-Register block (``u_regs``)       +650         ``make synth``
-Maintenance (``u_mnt``)           +860         ``make synth``
-Stash (``u_stash``)               -38          ``make synth``
+Fabric (``u_fab``)                +459         ``make synth``
+Register block (``u_regs``)       +594         ``make synth``
+Maintenance (``u_mnt``)           +727         ``make synth``
+Stash (``u_stash``)               +60          ``make synth``
 Stash (``u_stash``)               +16          ``make synth-stash``
 ================================  ===========  ================================
 
@@ -285,57 +278,59 @@ Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
                                             WC     BC     WC     BC
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
 ``kl_aux_arb``   315      0       30        611    806    29.4   14.0   pass
-``kl_scrub``     220      0       27        882    939    35.8   16.2   pass
+``kl_scrub``     226      0       27        871    933    31.7   13.5   pass
 ``kl_qos``       2,170    0       272       1,393  1,665  47.3   20.2   pass
-``kl_mnt_walk``  3,356    0       478       629    847    26.2   10.0   pass
+``kl_mnt_walk``  3,385    0       480       651    846    25.7   9.8    pass
 ``kl_axim``      5,294    0       665       1,179  1,351  24.5   9.0    pass
 ``kl_stq``       11,048   0       1,480     1,295  1,432  47.4   17.5   pass
-``kl_ingress``   11,356   0       1,452     245    621    25.0   9.5    pass
+``kl_ingress``   11,171   0       1,439     261    625    22.9   8.4    pass
 ``kl_sregs``     11,943   0       1,703     906    1,432  28.3   9.5    pass
-``kl_repl``      12,767   0       1,791     654    1,229  43.7   9.5    pass
-``kl_pipe``      24,904   0       3,430     481    736    20.4   10.1   pass
+``kl_repl``      13,106   0       1,813     646    1,221  45.2   9.8    pass
+``kl_pipe``      24,774   0       3,428     489    740    19.8   5.9    pass
 ``kl_snp``       26,957   0       4,320     993    1,079  46.3   10.5   pass
 ``kl_data``      62,228   48      141,222   752    1,267  25.5   11.8   pass
-``kl_evb``       53,673   2       9,877     544    841    94.5   36.5   pass
+``kl_evb``       54,380   2       9,934     633    839    96.9   38.2   pass
 ``kl_dout``      43,435   0       6,012     298    899    40.2   11.8   pass
-``kl_tag``       74,871   76      27,618    621    810    75.6   30.1   pass
-``kl_trk``       281,801  17      39,421    141    573    74.4   33.1   pass
+``kl_tag``       72,946   76      27,505    576    793    92.9   24.5   pass
+``kl_trk``       291,769  17      40,580    167    538    88.0   31.4   pass
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
 
-Hold repair in ``kl_trk`` added 28,867 buffers at the slow corner and 8,209
-at the fast one, and its layout took 1,267 s on 4 cores
-(``make pnr-kl_trk PNR_CORES=4``). ``make equiv`` proves all 16 routed
-netlists equal to the RTL they were laid out from (see the verification
-guide).
+Hold repair in ``kl_trk`` added 15,284 hold buffers, and its layout took
+1,189 s on 4 cores (``make pnr-kl_trk PNR_CORES=4``). ``make equiv`` proves
+all 16 routed netlists equal to the RTL they were laid out from (see the
+verification guide).
 
-The layout and equivalence figures are of the RTL before the admission,
-victim, double-bit way, write room and set carry measures above, and before
-the tracker chain, eviction-buffer and scrub changes. Eight units have
-changed since and have not been laid out again: ``kl_ingress``,
-``kl_pipe``, ``kl_repl``, ``kl_tag``, ``kl_trk``, ``kl_evb``, ``kl_scrub``
-and ``kl_mnt_walk``. The full-size block is not
-laid out, and neither is the top level outside the slices (fabric, register
-block, maintenance engine and stash unit), which only ``make synth`` times.
+Every row is of the present RTL. The eight units whose RTL changed with the
+measures above and with the tracker chain, eviction-buffer and scrub
+changes (``kl_ingress``, ``kl_pipe``, ``kl_repl``, ``kl_tag``, ``kl_trk``,
+``kl_evb``, ``kl_scrub`` and ``kl_mnt_walk``) were laid out again from it.
+The other eight keep layouts made from the same unit RTL under the same
+flow settings. The full-size block is not laid out, and neither is the top
+level outside the slices (fabric, register block, maintenance engine and
+stash unit), which only ``make synth`` times.
 
 Open paths
 ----------
 
-These groups hold every failing endpoint of the runs above. All of them
-are in ``make synth``.
+These groups hold every failing endpoint of the runs above, all in the
+netlist report.
 
-=============================================  ====  =======
-Path                                           Ends  Worst
-=============================================  ====  =======
-Entry run through the 64-request search into   24    -100 ps
-the payload of the tracker tag-write port
-(``u_trk.u_req.u_tag.data``)
-Stash read split, from ``rd_ptr`` into         2     -38 ps
-``split_next_q``
-Data-array queue behind the P4 chain flag      2     -14 ps
-(``p4_chain``)
-=============================================  ====  =======
+=============================================  ====  =======  ===================
+Path                                           Ends  Worst    Target
+=============================================  ====  =======  ===================
+P4 chain flag (``p4_chain``) into the bank     30    -64 ps   ``make synth``
+enables of the data array
+(``u_data.g_bank.u_ram``)
+Chain set block flag (``trk_set_block_set``)   2     -73 ps   ``make synth-slice``
+through the ingress into the tracker ready
+and room flags of data out
+(``trk_ready_q``, ``rb_avail_q``)
+P4 maintenance result (``p4_mnt``) into the    35    -22 ps   ``make synth-slice``
+run and active flags of the tracker entries
+=============================================  ====  =======  ===================
 
-The stash group does not fail in ``make synth-stash``, where the unit is
-synthesized alone, and the slice passes ``make synth-slice``. The epoch flag
-and class paths of earlier RTL (``epoch_bumped``, ``p4_cls``) no longer
-fail.
+The tracker tag-write port, stash read split, epoch flag and class groups
+of earlier RTL no longer fail. The slice passed its netlist report at
++48 ps before the tracker chain fixes (the eviction-buffer waiter hold and
+the probe compare) were merged, and the two slice groups above came with
+them.

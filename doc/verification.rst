@@ -702,9 +702,6 @@ slice as given above, and reports it apart.
 ``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
 ``randomize()`` of a device burst fails there, so the coverage set leaves it
 out. ``tb-stash-merge-fail`` and ``tb-stash-read-fail`` reach its bins.
-``tb-fill-fwd-refused`` at one slice sees no fill miss its forward in
-Verilator, which the test requires, so the coverage set leaves it out
-(``COV_SKIP``) and keeps its two-slice run.
 
 Line and branch coverage
 ------------------------
@@ -1102,15 +1099,14 @@ three units. ``make gate`` runs outside CI.
 ===================  ==========================================================
 Target               Result
 ===================  ==========================================================
-``gate-netlist``     449,599 cells
-``gate-smoke``       Passes, 218 cycles
-``gate-random``      Passes, 20,321 cycles and 5,757 requests. The scoreboard
-                     checked 7,814 lookup results, 4,885 grants, 4,470 snoops
-                     and 179 memory writes with 0 errors
+``gate-netlist``     450,183 cells, 93,243 registers
+``gate-smoke``       Passes, 213 cycles checked
+``gate-random``      Passes, 20,275 cycles and 5,674 requests. The scoreboard
+                     checked 7,686 lookup results, 4,823 grants, 4,372 snoops
+                     and 140 memory writes with 0 errors
 ``gate-xprop-fail``  Passes. The smoke test runs with ``irq`` forced to X, and
                      the target passes only when the check fires
-``gate``             All of the above in 265 s, on RTL before the timing and
-                     tracker chain changes, not repeated since
+``gate``             All of the above in 371 s on the present RTL
 ===================  ==========================================================
 
 Equivalence
