@@ -646,7 +646,7 @@ Make target                Quantity                    Limit       Measured
 =========================  ==========================  ==========  ============
 ``tb-hit-latency-s8``      Unloaded read hit,          12 cycles   10 cycles
                            acceptance to first beat
-``tb-hit-bandwidth``       Slice data-out busy, read   90%         97.3% lowest
+``tb-hit-bandwidth``       Slice data-out busy, read   90%         97.1% lowest
                            hits from 16 cores
 ``tb-hit-isolation``       99th-percentile hit         20 cycles   11 cycles
                            latency of core 0, 15
@@ -689,9 +689,8 @@ tracker, and takes as long with scrub on as with it off. In
 ``tb-miss-fwd-saturated`` all 24 fills waited for data out. The limit of
 ``tb-random`` is the busy bound of ``kl_fv_entry``. The rows of
 ``tb-miss-fwd-gap``, ``tb-miss-fwd-saturated``, ``tb-mnt-flush-scrub`` and
-``tb-random`` come from the runs that added them. The others were taken on
-earlier RTL and have not been measured again since the timing and tracker
-chain changes.
+``tb-random`` come from the runs that added them. The others are of the
+present RTL, from the logs of the CI run.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -749,23 +748,22 @@ elaborates.
 ===================  =====================  ===============================
 Measured             Value                  Target
 ===================  =====================  ===============================
-Lines                99.6% (3,655 of        ``make coverage``
-                     3,669)
-Branches             99.3% (1,337 of        ``make coverage``
-                     1,347)
+Lines                99.4% (3,674 of        ``make coverage``
+                     3,697)
+Branches             99.2% (1,346 of        ``make coverage``
+                     1,357)
 Cover points         198 of 198             ``make coverage``
-Runs passed          88 of 88               ``make coverage``
-Time, empty build    15 min 6 s, 41 CPU     ``make -j8 coverage``
-folder               minutes
+Runs passed          92 of 92               ``make coverage``
+Builds and runs      474 s                  ``make -j8 coverage``
 ===================  =====================  ===============================
 
-These figures were taken before the stress and corner tests were merged,
-which brought the set to 93 runs. The eight-slice build is the longest
-step (865 s, of which 559 s are verilation on one thread). With two jobs
-the set would take about 25 minutes, which is an estimate, not a
-measurement. ``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
-``tb-epoch-leader`` were written for cover points that no run of the set
-reached in Verilator.
+These figures are of the CI run of ``.ci/run`` on 8 cores, before the
+one-slice run of ``tb-fill-fwd-refused`` came back into the set, which now
+holds 93 runs. The eight-slice build is the longest step, most of it
+verilation on one thread. With two jobs the set would take about 25
+minutes, which is an estimate, not a measurement. ``tb-mnt-inv-all``,
+``tb-stash-read-fail`` and ``tb-epoch-leader`` were written for cover
+points that no run of the set reached in Verilator.
 
 Formal proofs
 -------------
@@ -852,9 +850,8 @@ Target                  Unit, method        Properties
                                             while its entry is reserved again
 ======================  ==================  ===================================
 
-Every proof passes in its own target. ``make formal`` holds 34 proofs.
-Before the tracker chain proofs were added it ran 28 of them in 537 s with
-two jobs, and the whole set has not been timed since.
+Every proof passes in its own target. ``make formal`` holds 34 proofs and
+proved all of them in about 5 minutes with three jobs.
 
 Tracker proofs
 ~~~~~~~~~~~~~~
