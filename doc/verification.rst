@@ -753,13 +753,12 @@ Lines                99.4% (3,674 of        ``make coverage``
 Branches             99.2% (1,346 of        ``make coverage``
                      1,357)
 Cover points         198 of 198             ``make coverage``
-Runs passed          92 of 92               ``make coverage``
-Builds and runs      474 s                  ``make -j8 coverage``
+Runs passed          93 of 93               ``make coverage``
+Builds and runs      395 s                  ``make -j8 coverage``
 ===================  =====================  ===============================
 
-These figures are of the CI run of ``.ci/run`` on 8 cores, before the
-one-slice run of ``tb-fill-fwd-refused`` came back into the set, which now
-holds 93 runs. The eight-slice build is the longest step, most of it
+These figures are of the CI run of ``.ci/run`` on 8 cores. The eight-slice
+build is the longest step, most of it
 verilation on one thread. With two jobs the set would take about 25
 minutes, which is an estimate, not a measurement. ``tb-mnt-inv-all``,
 ``tb-stash-read-fail`` and ``tb-epoch-leader`` were written for cover
