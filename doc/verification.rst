@@ -758,9 +758,9 @@ Builds and runs      395 s                  ``make -j8 coverage``
 ===================  =====================  ===============================
 
 These figures are of the CI run of ``.ci/run`` on 8 cores. The eight-slice
-build is the longest step, most of it
-verilation on one thread. With two jobs the set would take about 25
-minutes, which is an estimate, not a measurement. ``tb-mnt-inv-all``,
+build is the longest step, most of it verilation on one thread. With two
+jobs the set would take about 25 minutes, which is an estimate, not a
+measurement. ``tb-mnt-inv-all``,
 ``tb-stash-read-fail`` and ``tb-epoch-leader`` were written for cover
 points that no run of the set reached in Verilator.
 
