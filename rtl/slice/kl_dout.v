@@ -117,6 +117,9 @@ module kl_dout #(
   wire    [      CNT_W-1:0] reserved_hold;
   wire    [      CNT_W-1:0] free_hold;
   wire    [      CNT_W-1:0] free_rel;
+  wire    [      CNT_W-1:0] free_res;
+  wire                      take_res;
+  wire                      take_rel;
   wire                      rb_avail_next;
   reg                       rb_avail_q;
   reg                       trk_ready_q;
@@ -178,26 +181,33 @@ module kl_dout #(
   // Hold off new reads while a tracker line waits for room. The flag is
   // formed from the counts of the next cycle and registered, because
   // ingress and the tracker arbiters read it early in their cycle.
-  assign reserved_hold = reserved_q + {{(CNT_W - 1) {1'b0}}, ing_rb_reserve} -
-      {{(CNT_W - 1) {1'b0}}, trk_rb_release} - {{(CNT_W - 1) {1'b0}}, d4_core};
-  assign reserved_next = reserved_hold - {{(CNT_W - 1) {1'b0}}, pipe_rb_release_p4};
+  assign reserved_hold = reserved_q - {{(CNT_W - 1) {1'b0}}, trk_rb_release} -
+      {{(CNT_W - 1) {1'b0}}, d4_core};
+  assign take_res = ing_rb_reserve & ~pipe_rb_release_p4;
+  assign take_rel = pipe_rb_release_p4 & ~ing_rb_reserve;
+  assign reserved_next = take_res ? reserved_hold + CNT_ONE :
+      (take_rel ? reserved_hold - CNT_ONE : reserved_hold);
   assign used_next = used_q + {{(CNT_W - 1) {1'b0}}, write} - {{(CNT_W - 1) {1'b0}}, accept};
   assign trk_wait_next = trk_dout_valid && !dout_trk_ready;
   assign dout_rb_avail = rb_avail_q;
 
-  // Form the free count with and without the release of P4, which comes
-  // late from the victim choice, and let the release pick the flags
+  // Form the free count with the reservation of P0 and the release of P4
+  // each applied alone, and let the two strobes pick the flags. Both come
+  // late, the reservation from the admission checks and the release from
+  // the victim choice.
   assign free_hold = RB_SIZE - reserved_hold - used_next;
   assign free_rel = free_hold + CNT_ONE;
-  assign rb_avail_next = pipe_rb_release_p4 ? ((free_rel >= CNT_ONE) && !trk_wait_next) :
-      ((free_hold >= CNT_ONE) && !trk_wait_next);
+  assign free_res = free_hold - CNT_ONE;
+  assign rb_avail_next = !trk_wait_next && (take_res ? (free_res >= CNT_ONE) :
+      (take_rel ? (free_rel >= CNT_ONE) : (free_hold >= CNT_ONE)));
 
   // Take a tracker line only into an unreserved entry and a free write port.
   // The ready is registered as well, because the tracker write selects the
   // line choice of every destination.
-  assign trk_ready_next = !pre_core && (pipe_rb_release_p4 ?
-      ((free_rel >= CNT_TWO) || ((free_rel >= CNT_ONE) && trk_wait_next)) :
-      ((free_hold >= CNT_TWO) || ((free_hold >= CNT_ONE) && trk_wait_next)));
+  assign trk_ready_next = !pre_core && (take_res ?
+      ((free_res >= CNT_TWO) || ((free_res >= CNT_ONE) && trk_wait_next)) :
+      (take_rel ? ((free_rel >= CNT_TWO) || ((free_rel >= CNT_ONE) && trk_wait_next)) :
+      ((free_hold >= CNT_TWO) || ((free_hold >= CNT_ONE) && trk_wait_next))));
   assign dout_trk_ready = trk_ready_q;
 
   assign d4_core = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
