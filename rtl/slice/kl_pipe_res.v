@@ -283,6 +283,7 @@ module kl_pipe_res #(
   reg p4_alloc;
   reg p4_data_rd;
   reg p4_mnt;
+  reg p4_mnt_res;
   reg p4_probe;
   reg [SRC_W-1:0] p4_src;
   reg p4_m_in_range;
@@ -358,6 +359,14 @@ module kl_pipe_res #(
     p4_vic_line <= m_lookup_p3 ? {NUM_WAYS{m_line_p3}} : way_line_p3;
   end
 
+  // Keep a copy of the maintenance flag for the result decision, because
+  // the flag also selects every wide result field and is too heavily loaded
+  // to reach the tracker lookup states in time
+  (* keep *)
+  always @(posedge clk) begin
+    p4_mnt_res <= m_lookup_p3;
+  end
+
   // P4: read out the victim
   wire [SET_W-1:0] set_p4 = p4_set;
   wire [TAG_W-1:0] tag_p4 = p4_tag;
@@ -392,7 +401,7 @@ module kl_pipe_res #(
   reg mnt_work_p4;
 
   // A maintenance operation that takes a line invalidates it
-  wire m_dec_p4 = p4_mnt & p4_m_found & ~p4_m_busy & p4_m_in_range & p4_m_drop &
+  wire m_dec_p4 = p4_mnt_res & p4_m_found & ~p4_m_busy & p4_m_in_range & p4_m_drop &
       ((p4_m_act == ACT_NONE) | ~p4_probe);
 
   always @* begin
@@ -435,7 +444,7 @@ module kl_pipe_res #(
     // Maintenance: wait for the way's owner, hand the line to the tracker,
     // or invalidate a line that needs no snoop and no write right here
     mnt_work_p4 = 1'b0;
-    if (p4_mnt) begin
+    if (p4_mnt_res) begin
       pipe_res_kind_p4 = RES_NOALLOC_MISS;
       pipe_res_act_p4  = ACT_NONE;
       pipe_res_way_p4  = p4_m_way;
@@ -513,7 +522,7 @@ module kl_pipe_res #(
 
   // A probe has no tracker; its result goes back to its walker
   wire mnt_stand_p4 = pipe_res_kind_p4 == RES_MNT;
-  wire mnt_vic_p4 = p4_mnt & mnt_work_p4 & mnt_stand_p4;
+  wire mnt_vic_p4 = p4_mnt_res & mnt_work_p4 & mnt_stand_p4;
 
   wire m_dec_stand_p4 = m_dec_p4 & mnt_stand_p4;
 
