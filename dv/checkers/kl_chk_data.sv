@@ -97,13 +97,13 @@ module kl_chk_data #(
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE)
   else $error("kl_chk_data: tracker queue overflowed in %m");
 
-  // A hit read is answered at D4, four cycles after P4, with its tag
+  // A hit read is answered at D4, five cycles after P4, with its tag
   a_hit_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pipe_dat_rd_valid_p4 |-> ##4 (dat_rsp_valid_d4 && dat_rsp_tag_d4 == $past(
-      pipe_dat_rd_tag_p4, 4
+    pipe_dat_rd_valid_p4 |-> ##5 (dat_rsp_valid_d4 && dat_rsp_tag_d4 == $past(
+      pipe_dat_rd_tag_p4, 5
   )))
-  else $error("kl_chk_data: hit read not answered four cycles after P4 in %m");
+  else $error("kl_chk_data: hit read not answered five cycles after P4 in %m");
 
   // The D3 announcement names the next D4 response
   a_announce :

@@ -72,10 +72,11 @@ module kl_data #(
   localparam ENTRY_W = 1 + SET_W + WAY_W + DTAG_W;
 
   // Head wait before asking ingress for an empty slot, and the spacing of
-  // the requests, which is the distance from admission to P4 plus one
+  // the requests, which is the distance from admission to the slot choice
+  // plus one
   localparam WAIT_W = 4;
   localparam [WAIT_W-1:0] STARVE_LIMIT = 4'd8;
-  localparam [2:0] BUBBLE_GAP = 3'd5;
+  localparam [2:0] BUBBLE_GAP = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -187,6 +188,12 @@ module kl_data #(
   wire starving = (head_wait >= STARVE_LIMIT) | (mrg_wait >= STARVE_LIMIT);
   wire bypass_ok = ~starving;
 
+  // D0: hit read of P4
+  reg hit_valid_d0;
+  reg [SET_W-1:0] hit_set_d0;
+  reg [WAY_W-1:0] hit_way_d0;
+  reg [DTAG_W-1:0] hit_tag_d0;
+
   // Slot choice
   wire read_head;
   wire read_second;
@@ -265,16 +272,32 @@ module kl_data #(
   genvar b;
   genvar k;
 
-  // Give the read slot to the P4 hit read whenever it comes. Scrub and
+  // Register the hit read of P4 before the slot choice. The P4 result flags
+  // then reach one register rather than the enables of every macro column.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_valid_d0 <= 1'b0;
+    end else begin
+      hit_valid_d0 <= pipe_dat_rd_valid_p4;
+    end
+  end
+
+  always @(posedge clk) begin
+    hit_set_d0 <= pipe_dat_rd_set_p4;
+    hit_way_d0 <= pipe_dat_rd_way_p4;
+    hit_tag_d0 <= pipe_dat_rd_tag_p4;
+  end
+
+  // Give the read slot to the hit read whenever it comes. Scrub and
   // merge reads, when they arrive, sit between it and the tracker queue,
   // which offers its head, or its second entry when the head is a write of
   // another set.
-  assign mrg_read = (mrg_state == MS_READ) & ~pipe_dat_rd_valid_p4;
-  assign read_head = head_valid & ~head_write & ~pipe_dat_rd_valid_p4 & ~mrg_read;
+  assign mrg_read = (mrg_state == MS_READ) & ~hit_valid_d0;
+  assign read_head = head_valid & ~head_write & ~hit_valid_d0 & ~mrg_read;
   assign read_second = second_valid & ~second_write & head_write & bypass_ok &
-      (second_set != head_set) & ~pipe_dat_rd_valid_p4 & ~mrg_read;
-  assign read_any = pipe_dat_rd_valid_p4 | mrg_read | read_head | read_second;
-  assign read_bank = pipe_dat_rd_valid_p4 ? pipe_dat_rd_set_p4[DATA_BANK_W-1:0] :
+      (second_set != head_set) & ~hit_valid_d0 & ~mrg_read;
+  assign read_any = hit_valid_d0 | mrg_read | read_head | read_second;
+  assign read_bank = hit_valid_d0 ? hit_set_d0[DATA_BANK_W-1:0] :
       mrg_read ? mrg_bank : read_head ? head_bank : second_bank;
   assign read_entry = read_head ? head : second;
 
@@ -501,8 +524,8 @@ module kl_data #(
 
   // Pick the read and write addresses
   always @(*) begin
-    if (pipe_dat_rd_valid_p4) begin
-      rd_addr = {pipe_dat_rd_set_p4[SET_W-1:DATA_BANK_W], pipe_dat_rd_way_p4};
+    if (hit_valid_d0) begin
+      rd_addr = {hit_set_d0[SET_W-1:DATA_BANK_W], hit_way_d0};
     end else if (mrg_read) begin
       rd_addr = {mrg_set[SET_W-1:DATA_BANK_W], mrg_way};
     end else begin
@@ -529,10 +552,10 @@ module kl_data #(
 
   always @(posedge clk) begin
     rd_bank_d1 <= read_bank;
-    if (pipe_dat_rd_valid_p4) begin
-      rd_tag_d1 <= pipe_dat_rd_tag_p4;
-      rd_set_d1 <= pipe_dat_rd_set_p4;
-      rd_way_d1 <= pipe_dat_rd_way_p4;
+    if (hit_valid_d0) begin
+      rd_tag_d1 <= hit_tag_d0;
+      rd_set_d1 <= hit_set_d0;
+      rd_way_d1 <= hit_way_d0;
     end else if (mrg_read) begin
       rd_tag_d1 <= mrg_tag;
       rd_set_d1 <= mrg_set;

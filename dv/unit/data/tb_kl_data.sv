@@ -180,6 +180,7 @@ module tb_kl_data;
   int pipe_set[int];
   int pipe_way[int];
   int pipe_serial[int];
+  int pending_d0[$];
   int pending_d1[$];
   int serial = 0;
   int next_trk = 0;
@@ -347,8 +348,8 @@ module tb_kl_data;
     end
     item = reads[number];
     reads.delete(number);
-    if (item.pipe && cycle - item.issue_cycle != 4)
-      fail($sformatf("hit read answered after %0d cycles, expected 4", cycle - item.issue_cycle));
+    if (item.pipe && cycle - item.issue_cycle != 5)
+      fail($sformatf("hit read answered after %0d cycles, expected 5", cycle - item.issue_cycle));
     if (!item.pipe && cycle - item.issue_cycle > wait_max) wait_max = cycle - item.issue_cycle;
     if (!item.known) begin
       fail("response before its read reached the array");
@@ -510,7 +511,8 @@ module tb_kl_data;
       end
     end
 
-    // Hit reads issued last cycle read the array now
+    // Hit reads issued two cycles ago read the array now, after their D0
+    // register
     while (pending_d1.size() > 0) begin
       int number = pending_d1.pop_front();
       read_t item = reads[number];
@@ -522,6 +524,8 @@ module tb_kl_data;
       item.syn = seen.syn;
       reads[number] = item;
     end
+    pending_d1 = pending_d0;
+    pending_d0.delete();
 
     // A merge is done once its write reaches the array
     if (dat_mrg_done_valid) begin
@@ -557,7 +561,7 @@ module tb_kl_data;
       item.issue_cycle = cycle;
       item.known = 1'b0;
       reads[number] = item;
-      pending_d1.push_back(number);
+      pending_d0.push_back(number);
       pipe_dat_rd_valid_p4 = 1'b1;
       pipe_dat_rd_set_p4   = SET_W'(item.set);
       pipe_dat_rd_way_p4   = WAY_W'(item.way);
@@ -722,6 +726,7 @@ module tb_kl_data;
     scrub_busy = 1'b0;
     fix_due = 1'b0;
     reads.delete();
+    pending_d0.delete();
     pending_d1.delete();
     pipe_at.delete();
     writes.delete();
