@@ -138,21 +138,26 @@ between P1 and D4, so a lookup's timing is fixed once it is admitted.
    * - 5
      - P5
      - Replacement-state write queued
-   * - 5 to 7
+   * - 5
+     - D0
+     - Hit data read registered, data-array slot choice
+   * - 6 to 8
      - D1 to D3
      - Data-array address distribution, macro access, data return register
-   * - 8
+   * - 9
      - D4
      - SECDED check and correction per 64 bits, data-out request posted
-   * - 9
+   * - 10
      - R0
      - Fabric grant, first beat leaves the slice
-   * - 10
+   * - 11
      - F0
      - First beat registered at the core port
 
-A read hit therefore delivers its first beat 10 cycles after the slice admits
-it, within the 12-cycle budget of the requirements. The data-out request is
+A read hit therefore delivers its first beat 11 cycles after the slice admits
+it, within the 12-cycle budget of the requirements. The hit read is registered
+at D0 before it takes its slot, because the result flags of P4 cannot reach
+the enables of every macro column in the same cycle. The data-out request is
 posted from the D3 announcement of the data array, so the fabric's registered
 grant is ready when the corrected line is.
 
@@ -373,7 +378,7 @@ The merge slot of ``kl_data`` takes one device line at a time. A whole line
 is encoded and written in the cycle it arrives when the read slot leaves its
 bank free, and otherwise waits in the slot for the next write slot. Either
 way it goes ahead of the tracker queue. A partial line first reads its way
-in the read slot, after the P4 hit read and ahead of the tracker queue. At D4 the corrected
+in the read slot, after the hit read and ahead of the tracker queue. At D4 the corrected
 old line and the device bytes are merged under the strobes and every word is
 encoded again, and a word whose old value was uncorrectable and whose bytes
 are not all covered is given the poison code. The bank of the merge takes no
@@ -475,7 +480,7 @@ Arrays
    * - Data
      - Four set-interleaved banks of single-port RAMs, each word a whole
        line of eight 72-bit SECDED words. One read and one write per cycle on
-       different banks. The hit read at P4 always gets its bank.
+       different banks. The hit read always gets its bank at D0.
    * - Stash lines
      - One 1R1W RAM of 64 words of 64 strobes and a line, written at
        admission
@@ -642,7 +647,7 @@ Budgets
    * - Item
      - Figure
    * - Read hit, acceptance to first core-port beat
-     - 10 cycles by construction, target at most 12
+     - 11 cycles by construction, target at most 12
    * - Saturating read hits, slice data-out busy
      - two beats per hit at one hit every two cycles; target at least 90%
    * - Miss throughput per slice

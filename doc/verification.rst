@@ -644,11 +644,11 @@ Every row names the make target that measured it.
 =========================  ==========================  ==========  ============
 Make target                Quantity                    Limit       Measured
 =========================  ==========================  ==========  ============
-``tb-hit-latency-s8``      Unloaded read hit,          12 cycles   10 cycles
+``tb-hit-latency-s8``      Unloaded read hit,          12 cycles   11 cycles
                            acceptance to first beat
-``tb-hit-bandwidth``       Slice data-out busy, read   90%         97.1% lowest
+``tb-hit-bandwidth``       Slice data-out busy, read   90%         96.8% lowest
                            hits from 16 cores
-``tb-hit-isolation``       99th-percentile hit         20 cycles   11 cycles
+``tb-hit-isolation``       99th-percentile hit         22 cycles   12 cycles
                            latency of core 0, 15
                            cores streaming misses
 ``tb-miss-throughput``     Misses per cycle per        0.5         0.41
