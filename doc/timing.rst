@@ -168,14 +168,18 @@ RTL structure for timing
 ------------------------
 
 The RTL takes these measures to keep the slice paths within the cycle. None
-of them changes the cycle of a signal at the slice ports, and the unloaded
-read hit stays at 10 cycles (``make tb-hit-latency-s8``).
+of them changes the cycle of a signal at the slice ports. The register of the
+hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
+(``make tb-hit-latency-s8``).
 
 * The tag array keeps the 16 entries of a set in one 928-bit word of
   ``fakeregfile_64x64`` macros (76 per slice at 256 sets), written by way
   through the bit mask. The write of each cycle is chosen from the P0
   admission a cycle ahead and held in registers that drive the macro pins.
   Each tag bank registers its tracker write room a cycle ahead.
+* ``kl_data`` registers the hit read of P4 (``hit_valid_d0``) before the
+  slot choice, so the P4 result flags such as ``p4_chain`` reach one
+  register rather than the bank enables of every macro column.
 * ``kl_data`` passes the slot choice of D0 to its RAM wrappers, which keep
   one copy of the enables, write enable and address per column of macros
   (``CTRL_REG`` of ``kl_lib_ram_sp``). Each register drives the 4 macros of
@@ -210,9 +214,14 @@ read hit stays at 10 cycles (``make tb-hit-latency-s8``).
 * A tracker that its pool offers is idle and takes the request fields in
   every cycle, so allocation only sets its lookup state. The flow start of
   a result is decoded once for all 64 trackers.
-* The data-out room and the tracker ready flags are formed with and without
-  the release of P4, and the release picks one. Each destination's next line
-  is chosen a cycle ahead and registered.
+* The data-out room and the tracker ready flags are formed for the
+  reservation of ingress alone, the release of P4 alone and neither, and the
+  two strobes pick one. The reservation settles late, after the set block
+  compare of every core head. Each destination's next line is chosen a
+  cycle ahead and registered.
+* The result kind of a maintenance lookup is decided from a copy of the P4
+  maintenance flag (``p4_mnt_res``), kept apart from ``p4_mnt``, which
+  selects every wide result field.
 * Each snoop response is registered before the job lookup of ``kl_snp``,
   so the ``fab_ursp_flit`` input does not reach the 64 job compares.
 * The tracker ports search their 64 requests in four groups of 16, and
@@ -227,25 +236,28 @@ read hit stays at 10 cycles (``make tb-hit-latency-s8``).
 Synthesis results
 -----------------
 
-Each row is the last run of its target. Slack is in ps. The ``make synth``
-and ``make synth-slice`` rows are of the present RTL.
+Each row is the last run of its target on the present RTL. Slack is in ps.
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
-``make synth``         3,987,964  774,104    7,724,953   +28     -64     30
-``make synth-slice``   457,613    89,070     224,663     +3      -73     37
-``make synth-stash``   32,133     7,666      6,682       +34     +16     0
+``make synth``         3,977,243  774,248    7,723,447   +5      +3.7    0
+``make synth-slice``   452,958    89,088     224,388     +8      +63.9   0
+``make synth-stash``   32,133     7,666      6,682       +34     +16.2   0
 =====================  =========  =========  ==========  ======  ======  ======
 
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
-the macros. ``make synth-stash`` passes. ``make synth`` and
-``make synth-slice`` meet the clock on the estimate but fail the netlist
-report in the groups listed under Open paths. ``make synth`` took 501 s of
-CPU time and 9.5 GB of memory, and ``make synth-slice`` 91 s and 1.3 GB.
-Note that the two runs fail in different groups, because synthesis of the
-whole block and of one slice build and size the shared paths differently.
+the macros. All three targets pass. ``make synth`` and ``make synth-slice``
+each passed in two runs in a row on this RTL, with the same figures in both
+runs. ``make synth`` took 831 s of CPU time and 9.2 GB of memory,
+``make synth-slice`` 178 s and 1.3 GB, and ``make synth-stash`` 9 s.
+
+The margins of ``make synth`` are thin. The worst path of the netlist report
+is the beat address step of the stash write side (``u_stash.u_wr.w_next_q``),
+and the worst path of the estimate runs from the scrub correction flag of
+``kl_data`` (``fix_valid``) through the write encoder into ``wr_code_d1``.
+You should expect either to fail first when other RTL changes.
 
 The top-level units keep these margins, each the worst slack of a path
 that ends in the unit. ``make synth`` lists them in ``units.txt``.
@@ -253,10 +265,10 @@ that ends in the unit. ``make synth`` lists them in ``units.txt``.
 ================================  ===========  ================================
 Unit                              Slack (ps)   Target
 ================================  ===========  ================================
-Fabric (``u_fab``)                +459         ``make synth``
-Register block (``u_regs``)       +594         ``make synth``
-Maintenance (``u_mnt``)           +727         ``make synth``
-Stash (``u_stash``)               +60          ``make synth``
+Fabric (``u_fab``)                +481         ``make synth``
+Register block (``u_regs``)       +542         ``make synth``
+Maintenance (``u_mnt``)           +818         ``make synth``
+Stash (``u_stash``)               +3.7         ``make synth``
 Stash (``u_stash``)               +16          ``make synth-stash``
 ================================  ===========  ================================
 
@@ -300,37 +312,13 @@ Hold repair in ``kl_trk`` added 15,284 hold buffers, and its layout took
 all 16 routed netlists equal to the RTL they were laid out from (see the
 verification guide).
 
-Every row is of the present RTL. The eight units whose RTL changed with the
-measures above and with the tracker chain, eviction-buffer and scrub
-changes (``kl_ingress``, ``kl_pipe``, ``kl_repl``, ``kl_tag``, ``kl_trk``,
-``kl_evb``, ``kl_scrub`` and ``kl_mnt_walk``) were laid out again from it.
-The other eight keep layouts made from the same unit RTL under the same
-flow settings. The full-size block is not laid out, and neither is the top
-level outside the slices (fabric, register block, maintenance engine and
-stash unit), which only ``make synth`` times.
-
-Open paths
-----------
-
-These groups hold every failing endpoint of the runs above, all in the
-netlist report.
-
-=============================================  ====  =======  ===================
-Path                                           Ends  Worst    Target
-=============================================  ====  =======  ===================
-P4 chain flag (``p4_chain``) into the bank     30    -64 ps   ``make synth``
-enables of the data array
-(``u_data.g_bank.u_ram``)
-Chain set block flag (``trk_set_block_set``)   2     -73 ps   ``make synth-slice``
-through the ingress into the tracker ready
-and room flags of data out
-(``trk_ready_q``, ``rb_avail_q``)
-P4 maintenance result (``p4_mnt``) into the    35    -22 ps   ``make synth-slice``
-run and active flags of the tracker entries
-=============================================  ====  =======  ===================
-
-The tracker tag-write port, stash read split, epoch flag and class groups
-of earlier RTL no longer fail. The slice passed its netlist report at
-+48 ps before the tracker chain fixes (the eviction-buffer waiter hold and
-the probe compare) were merged, and the two slice groups above came with
-them.
+The rows of ``kl_data``, ``kl_dout`` and ``kl_pipe`` are of their RTL before
+the hit read register at D0, the data-out flag pick and the copy of the
+maintenance flag. These three units have not been laid out again since. The
+other rows are of the present RTL. The units ``kl_ingress``, ``kl_repl``,
+``kl_tag``, ``kl_trk``, ``kl_evb``, ``kl_scrub`` and ``kl_mnt_walk`` were laid
+out again after the tracker chain, eviction-buffer and scrub changes, and the
+rest keep layouts made from the same unit RTL under the same flow settings.
+The full-size block is not laid out, and neither is the top level outside
+the slices (fabric, register block, maintenance engine and stash unit),
+which only ``make synth`` times.
