@@ -32,7 +32,29 @@ module kl_lib_fifo #(
   assign empty = (count == {CNT_W{1'b0}});
   assign do_push = push & ~full;
   assign do_pop = pop & ~empty;
-  assign pop_data = mem[rd_ptr];
+
+  // Read the head entry
+  generate
+    if (DEPTH == (1 << PTR_W)) begin : g_read_index
+      assign pop_data = mem[rd_ptr];
+    end else begin : g_read_select
+      reg     [WIDTH-1:0] head_data;
+      integer             entry;
+
+      // Serve pointer codes past the array from the last entry, because a
+      // read by index leaves them x in simulation and free in the netlist
+      always @(*) begin
+        head_data = mem[LAST_IDX];
+        for (entry = 0; entry < LAST_IDX; entry = entry + 1) begin
+          if (rd_ptr == entry[PTR_W-1:0]) begin
+            head_data = mem[entry];
+          end
+        end
+      end
+
+      assign pop_data = head_data;
+    end
+  endgenerate
 
   // Advance pointers and count
   always @(posedge clk or negedge rst_n) begin
