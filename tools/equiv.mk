@@ -4,8 +4,9 @@ EQUIV_WALL ?= 1800
 EQUIV_THREADS ?= 2
 EQUIV_JOB := tools/equiv.job
 
-# Kinds of reference findings that leave values open, after which an x of the
-# reference may take any value in the netlist
+# Kinds of reference findings that leave values open. The job keeps golden_x
+# free, so the netlist must agree whatever such a value holds, and the run
+# lists them to explain a failing proof.
 EQUIV_OPEN_KINDS := x undriven full_case parallel_case
 
 # Cells without logic that a routed netlist may carry
@@ -46,31 +47,35 @@ $(SYNTH) ref --top $(3) $(foreach l,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib
   > $$work/ref.log 2>&1 \
   || { tail -n 20 $$work/ref.log; echo "[equiv] $(1): no reference written"; exit 1; }; \
 open=$$(awk '$(foreach k,$(EQUIV_OPEN_KINDS),$$1 == "$(k)" ||) 0' $$in/findings.txt); \
-if [ -n "$$open" ]; then golden_x=dont_care; \
-  echo "[equiv] $(1): the reference leaves values open, so golden_x is dont_care:"; \
+if [ -n "$$open" ]; then \
+  echo "[equiv] $(1): the reference holds x values, which the netlist must match whatever they hold:"; \
   echo "$$open" | head -n 5 | sed 's/^/[equiv]   /'; \
-else golden_x=free; fi; \
+fi; \
 [ -s $(6) ] || { echo "[equiv] $(1): no netlist $(6)"; exit 1; }; \
 cp $(6) $$in/net.v; \
 physical=$$(grep -oE '^ *($(equiv_cell_pattern))[A-Za-z0-9_]*' $$in/net.v \
   | tr -d ' ' | sort -u | sed "s/.*/'&'/" | paste -sd, -); \
 sed -e "s|@TOP@|$(3)|g" -e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
-  -e "s|@GOLDEN_X@|$$golden_x|" -e "s|@CLOCKS@|$(call equiv_quote,$(7))|" \
+  -e "s|@CLOCKS@|$(call equiv_quote,$(7))|" \
   -e "s|@LIBS@|$(call equiv_quote,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))|" \
   $(EQUIV_JOB) > $$work/job.yaml; \
 if [ -n "$$physical" ]; then echo "ignored_cells: [$$physical]" >> $$work/job.yaml; \
   echo "[equiv] $(1): cells without logic left out: $$physical"; fi; \
 echo "[equiv] $(1): proving $(6) against the RTL within $(EQUIV_WALL) s"; \
 cd $$work && { $(EQUIV) --config job.yaml > eqcheck.log 2>&1; rc=$$?; }; cd $(ROOT); \
-seconds=$$(( $$(date +%s) - start )); echo "$$rc $$seconds $$golden_x" > $$work/result.txt; \
+seconds=$$(( $$(date +%s) - start )); \
 case $$rc in \
   0) verdict="equivalent";; \
   1) verdict="not equivalent";; \
-  2) verdict="no answer";; \
+  2) verdict="no answer within $(EQUIV_WALL) s";; \
   3) verdict="netlist refused";; \
   4) verdict="job, library or reference refused";; \
   *) verdict="checker could not run";; \
 esac; \
-echo "[equiv] $(1): $$verdict (exit $$rc, golden_x $$golden_x) after $$seconds s, log in $$work/eqcheck.log"; \
-[ $$rc -eq 0 ] || { tail -n 15 $$work/eqcheck.log; exit 1; }
+reason=$$(sed -n 's/.*Verdict: [A-Z ]*(exit [0-9]*): *//p' $$work/eqcheck.log | head -n 1); \
+[ $$rc -eq 0 ] && reason=; \
+echo "$$rc $$seconds $(EQUIV_WALL) $$verdict$${reason:+: $$reason}" > $$work/result.txt; \
+echo "[equiv] $(1): $$verdict (exit $$rc, golden_x free) after $$seconds s, log in $$work/eqcheck.log"; \
+[ $$rc -eq 0 ] || { tail -n 15 $$work/eqcheck.log; \
+  echo "[equiv] $(1): not proved within $(EQUIV_WALL) s: $${reason:-see the log}"; exit 1; }
 endef
