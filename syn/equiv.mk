@@ -18,13 +18,19 @@ equiv_netlist = $(if $(EQUIV_NETLIST),$(EQUIV_NETLIST),$(call equiv_$(EQUIV_SOUR
 equiv-%:
 	$(call equiv_run,$*,rtl/kl_slice.f,$*,$(call build_params,$(SLICE_BUILD)),$(SLICE_SDC),$(call equiv_netlist,$*),$(EQUIV_CLOCKS))
 
-# Prove every unit, one at a time, and count those that are not proved
+# Prove every unit, one at a time, and list those that are not proved with
+# the verdict of each. A proof that runs out of its budget is not proved.
 equiv:
 	@[ -n "$(strip $(EQUIV_UNITS))" ] || { echo "[equiv] no units: the layout rules define PNR_UNITS"; exit 1; }
 	@pass=0; fail=0; failed=; \
 	for unit in $(EQUIV_UNITS); do \
 	  if $(MAKE) --no-print-directory equiv-$$unit; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); failed="$$failed $$unit"; fi; \
+	done; \
+	for unit in $$failed; do \
+	  result=$(BUILD)/equiv/$$unit/result.txt; \
+	  if [ -s $$result ]; then echo "[equiv] $$unit: $$(cut -d' ' -f4- $$result)"; \
+	  else echo "[equiv] $$unit: stopped before the proof, see the output above"; fi; \
 	done; \
 	echo "[equiv] $$pass units equivalent, $$fail not proved$${failed:+:$$failed}"; \
 	[ $$fail -eq 0 ]
