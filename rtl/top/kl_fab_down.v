@@ -69,6 +69,7 @@ module kl_fab_down #(
       reg  [  CREDIT_W-1:0] credit_q;
       wire [NUM_SLICES-1:0] req;
       wire [     ARB_W-1:0] grant_idx;
+      wire [     ARB_W-1:0] head_idx;
       wire                  grant_valid;
       wire                  has_credit;
 
@@ -101,8 +102,12 @@ module kl_fab_down #(
         end
       end
 
+      // Hold the index at zero with one slice, because its one-bit grant
+      // index would also name a head past the last
+      assign head_idx = (NUM_SLICES > 1) ? grant_idx : {ARB_W{1'b0}};
+
       always @(posedge clk) begin
-        core_flit[c*FLIT_W+:FLIT_W] <= head[grant_idx*ENTRY_W+:FLIT_W];
+        core_flit[c*FLIT_W+:FLIT_W] <= head[head_idx*ENTRY_W+:FLIT_W];
       end
     end
   endgenerate
