@@ -282,7 +282,7 @@ Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
 ``kl_qos``       2,170    0       272       1,393  1,665  47.3   20.2   pass
 ``kl_mnt_walk``  3,385    0       480       651    846    25.7   9.8    pass
 ``kl_axim``      5,294    0       665       1,179  1,351  24.5   9.0    pass
-``kl_stq``       11,048   0       1,480     1,295  1,432  47.4   17.5   pass
+``kl_stq``       11,105   0       1,483     1,328  1,440  29.9   11.5   pass
 ``kl_ingress``   11,171   0       1,439     261    625    22.9   8.4    pass
 ``kl_sregs``     11,943   0       1,703     906    1,432  28.3   9.5    pass
 ``kl_repl``      13,106   0       1,813     646    1,221  45.2   9.8    pass
@@ -295,17 +295,25 @@ Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
 ``kl_trk``       291,769  17      40,580    167    538    88.0   31.4   pass
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
 
-Hold repair in ``kl_trk`` added 15,284 hold buffers, and its layout took
-1,189 s on 4 cores (``make pnr-kl_trk PNR_CORES=4``). ``make equiv`` proves
-all 16 routed netlists equal to the RTL they were laid out from (see the
-verification guide).
+Hold repair in ``kl_trk`` added 15,284 hold buffers, and its last layout
+took 1,373 s on 4 cores (``make pnr-kl_trk PNR_CORES=4``), against 1,189 s
+before on a less loaded machine. ``make equiv`` proves all 16 routed
+netlists equal to the RTL they were laid out from, with the RTL's x values
+kept (see the verification guide).
 
 Every row is of the present RTL. The eight units whose RTL changed with the
 measures above and with the tracker chain, eviction-buffer and scrub
 changes (``kl_ingress``, ``kl_pipe``, ``kl_repl``, ``kl_tag``, ``kl_trk``,
 ``kl_evb``, ``kl_scrub`` and ``kl_mnt_walk``) were laid out again from it.
 The other eight keep layouts made from the same unit RTL under the same
-flow settings. The full-size block is not laid out, and neither is the top
+flow settings. After the head read of ``kl_lib_fifo`` changed for depths
+that are not a power of two, the six units that hold one (``kl_axim``,
+``kl_stq``, ``kl_snp``, ``kl_evb``, ``kl_data`` and ``kl_trk``) were laid
+out again with ``make pnr-UNIT PNR_CORES=4``, and so were ``kl_aux_arb``,
+``kl_scrub``, ``kl_mnt_walk`` and ``kl_repl``, to prove their routed
+netlists with x values kept. Only ``kl_stq``, whose queue holds three
+entries, changed. The others keep the read by index and gave the same
+figures as before. The full-size block is not laid out, and neither is the top
 level outside the slices (fabric, register block, maintenance engine and
 stash unit), which only ``make synth`` times.
 

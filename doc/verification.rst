@@ -1109,26 +1109,51 @@ Equivalence
 -----------
 
 ``make equiv`` proves each routed unit netlist of ``make pnr`` equal to its
-RTL at the layout size (one slice of 256 sets). ``EQUIV_SOURCE=synth``
+RTL at the layout size (one slice of 256 sets). The x values of the RTL are
+kept, so the netlist must agree with the RTL whatever an x holds, and an x
+that can reach a register or an output fails the proof. ``EQUIV_SOURCE=synth``
 proves the unit netlists of the proof's own synthesis instead, and
-``make equiv-UNIT EQUIV_NETLIST=FILE`` proves one file. The target counts
-the units that are not proved and fails on any.
+``make equiv-UNIT EQUIV_NETLIST=FILE`` proves one file. A proof that does
+not finish within its wall budget of 1,800 s is not proved. The target
+lists each unit that is not proved with its verdict, budget and reason, and
+fails on any.
 
-=================================  ========  ==================================
-Run                                Proved    Notes
-=================================  ========  ==================================
-``make equiv``                     16 of 16  ``kl_trk`` in 266 s
-                                             (``make equiv-kl_trk``)
-``make equiv EQUIV_SOURCE=synth``  16 of 16  ``kl_trk`` longest, 475 s
-=================================  ========  ==================================
+The RTL holds no x source. The references of every slice unit, and of
+``kl_slice`` and ``kl_llc`` in the four shipped builds, name no read past
+an array, no undriven net and no open ``case``. Where a clocked ``if`` chain
+or ``case`` leaves a register unchanged, the reference writes that choice
+as an x behind the register's own enable, which is why ten units still show
+an ``x`` finding. The proofs below show that it never reaches the register.
 
-Ten routed units were proved with the reference's ``x`` values as
-don't-care (``kl_aux_arb``, ``kl_scrub``, ``kl_mnt_walk``, ``kl_axim``,
-``kl_stq``, ``kl_repl``, ``kl_snp``, ``kl_data``, ``kl_evb`` and
-``kl_trk``), because a ``case`` without a default and ``kl_lib_fifo``
-reading past its 3-entry array leave ``x`` in the RTL. A ``kl_qos`` netlist
-with one AND2 cell swapped for an OR2 failed the proof, as it must. The
-routed netlists are those of the layout results in the timing guide, and
-each was proved against the RTL it was laid out from. Eight units have
-changed since (see the timing guide), so neither run holds for the present
-RTL of those units. The run on the synthesized netlists is older still.
+These units were laid out again from the present RTL and their routed
+netlists proved with x values kept. Time is that of the whole
+``make equiv-UNIT`` run, with its synthesis and reference, in seconds.
+
+================  ========  =====
+Unit              Result    Time
+================  ========  =====
+``kl_aux_arb``    proved    3
+``kl_scrub``      proved    3
+``kl_mnt_walk``   proved    4
+``kl_axim``       proved    4
+``kl_stq``        proved    10
+``kl_repl``       proved    18
+``kl_snp``        proved    25
+``kl_data``       proved    45
+``kl_evb``        proved    45
+``kl_trk``        proved    246
+================  ========  =====
+
+The other six units (``kl_qos``, ``kl_ingress``, ``kl_sregs``,
+``kl_pipe``, ``kl_dout`` and ``kl_tag``) have no x finding, so their proofs
+of release 1.0 already kept x values, and they were not run again.
+``make equiv EQUIV_SOURCE=synth`` was not run in full with x values
+kept. It proved ``kl_aux_arb``, ``kl_scrub``, ``kl_mnt_walk``, ``kl_stq``
+and ``kl_repl`` in at most 20 s of checking each.
+
+The earlier head read of ``kl_lib_fifo``, which reads past the three
+entries of the ``kl_stq`` queue, was put back in a copy of the RTL. The
+proof of its synthesized ``kl_stq`` found no answer within a budget of
+300 s (``make equiv-kl_stq EQUIV_SOURCE=synth EQUIV_WALL=300``), and the
+target failed, as it must. At release 1.0, a ``kl_qos`` netlist with one
+AND2 cell swapped for an OR2 failed the proof.
