@@ -41,6 +41,12 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 # have no room left for the repair after global routing, and detailed
 # routing took up to 16 ps more hold slack than global routing had left at
 # the register inputs of kl_data.
+# kl_data's hit read register at D0 sits a short path from the macro inputs,
+# which then missed hold at the fast corner by up to 9 ps with the margin of
+# 40 ps, so the unit repairs with more.
+ifeq ($(DESIGN_NAME),kl_data)
+export HOLD_SLACK_MARGIN ?= 60
+endif
 ifneq ($(UNIT_MACROS),)
 export HOLD_SLACK_MARGIN ?= 40
 endif
