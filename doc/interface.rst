@@ -578,7 +578,8 @@ and ignored by the receiver.
    * - op
      - ``[2:0]``
      - ``REQ_RD_SHARED`` 0, ``REQ_RD_UNIQUE`` 1, ``REQ_UPGRADE`` 2,
-       ``REQ_WRITEBACK`` 3, ``REQ_EVICT`` 4, values 5 to 7 reserved
+       ``REQ_WRITEBACK`` 3, ``REQ_EVICT`` 4, ``REQ_ATOMIC`` 5, values 6
+       and 7 reserved
    * - rid
      - ``[7:3]``
      - Request ID, chosen by the core
@@ -612,7 +613,7 @@ and ignored by the receiver.
      - ``[11]``
      - ``SNP_RESP`` only. A line of data follows on DAT up
 
-.. list-table:: DAT up (``UDAT_W`` = 266)
+.. list-table:: DAT up (``UDAT_W`` = 267)
    :header-rows: 1
    :widths: 20 15 65
 
@@ -621,16 +622,20 @@ and ignored by the receiver.
      - Meaning
    * - beat
      - ``[0]``
-     - 0 for bytes 0 to 31, 1 for bytes 32 to 63
+     - 0 for bytes 0 to 31, 1 for bytes 32 to 63. Always 0 in ``AT_DATA``
+   * - kind
+     - ``[1]``
+     - ``UDAT_KIND_LINE`` 0 for a beat of write-back or snoop data,
+       ``UDAT_KIND_AT`` 1 for ``AT_DATA``
    * - slice
-     - ``[3:1]``
-     - Slice ID of the snoop or the ``WB_GO``
+     - ``[4:2]``
+     - Slice ID of the snoop, the ``WB_GO`` or the ``AT_GO``
    * - trk
-     - ``[9:4]``
-     - Tracker ID of the snoop or the ``WB_GO``
+     - ``[10:5]``
+     - Tracker ID of the snoop, the ``WB_GO`` or the ``AT_GO``
    * - data
-     - ``[265:10]``
-     - 32 bytes
+     - ``[266:11]``
+     - 32 bytes, or the ``AT_DATA`` payload
 
 .. list-table:: SNP down (``SNP_W`` = 48)
    :header-rows: 1
@@ -661,8 +666,8 @@ and ignored by the receiver.
      - Meaning
    * - op
      - ``[1:0]``
-     - ``DRSP_COMP`` 0, ``DRSP_WB_GO`` 1, ``DRSP_WB_STALE`` 2, value 3 is
-       never sent
+     - ``DRSP_COMP`` 0, ``DRSP_WB_GO`` 1, ``DRSP_WB_STALE`` 2,
+       ``DRSP_AT_GO`` 3
    * - rid
      - ``[6:2]``
      - Request ID of the request being answered
@@ -673,7 +678,7 @@ and ignored by the receiver.
      - ``[15:10]``
      - Tracker ID
 
-.. list-table:: DAT down (``DDAT_W`` = 273)
+.. list-table:: DAT down (``DDAT_W`` = 274)
    :header-rows: 1
    :widths: 20 15 65
 
@@ -681,29 +686,67 @@ and ignored by the receiver.
      - Bits
      - Meaning
    * - op
-     - ``[0]``
-     - ``DDAT_DATA_S`` 0, ``DDAT_DATA_E`` 1
+     - ``[1:0]``
+     - ``DDAT_DATA_S`` 0, ``DDAT_DATA_E`` 1, ``DDAT_DATA_AT`` 2, value 3
+       is never sent
    * - err
-     - ``[1]``
-     - Error flag. The data must not be installed
-   * - beat
      - ``[2]``
+     - Error flag. The data must not be installed, and for ``DATA_AT`` the
+       operation was not performed
+   * - beat
+     - ``[3]``
      - 0 for bytes 0 to 31, 1 for bytes 32 to 63
    * - rid
-     - ``[7:3]``
+     - ``[8:4]``
      - Request ID of the request being answered
    * - slice
-     - ``[10:8]``
+     - ``[11:9]``
      - Slice ID of the tracker
    * - trk
-     - ``[16:11]``
+     - ``[17:12]``
      - Tracker ID
    * - data
-     - ``[272:17]``
+     - ``[273:18]``
      - 32 bytes
 
 The block sets the error flag on both beats of a line or on neither. A core
 model should still treat a line as bad when either beat has the flag.
+
+.. list-table:: ``AT_DATA`` payload, in the data field of DAT up (``AT_W`` = 140)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - operand
+     - ``[63:0]``
+     - Operand, or the swap value of ``CAS``, in its low ``size`` bytes.
+       Higher bytes are ignored
+   * - compare
+     - ``[127:64]``
+     - Compare value of ``CAS`` in its low ``size`` bytes, ignored by every
+       other operation
+   * - func
+     - ``[131:128]``
+     - ``AT_ADD`` 0, ``AT_CLR`` 1, ``AT_SET`` 2, ``AT_EOR`` 3, ``AT_SMAX``
+       4, ``AT_SMIN`` 5, ``AT_UMAX`` 6, ``AT_UMIN`` 7, ``AT_SWAP`` 8,
+       ``AT_CAS`` 9, values 10 to 15 undefined
+   * - size
+     - ``[133:132]``
+     - Log2 of the operand size: 0 for 1 byte, 1 for 2, 2 for 4, 3 for 8
+   * - offset
+     - ``[139:134]``
+     - Byte offset of the operand's lowest byte in the line. It must be a
+       multiple of the size
+   * - reserved
+     - ``[255:140]``
+     - 0
+
+``DATA_AT`` is two beats like a line. The old value of the operand's
+``size`` bytes is zero-extended into data bits ``[63:0]`` of beat 0, and
+every other data bit of both beats is 0. When the error flag is set, every
+data bit is 0.
 
 Sinking rules
 -------------
