@@ -106,8 +106,8 @@ Ports
 Every vector that serves one core or one slice is flattened. Core ``c`` uses
 bits ``[c*W +: W]`` of a core-port vector and slice ``s`` uses bits
 ``[s*W +: W]`` of a memory-master vector, where ``W`` is the width of one
-field. Flit widths are ``REQ_W`` (50), ``URSP_W`` (12), ``UDAT_W`` (266),
-``SNP_W`` (48), ``DRSP_W`` (16) and ``DDAT_W`` (273).
+field. Flit widths are ``REQ_W`` (50), ``URSP_W`` (12), ``UDAT_W`` (267),
+``SNP_W`` (48), ``DRSP_W`` (16) and ``DDAT_W`` (274).
 
 .. list-table:: Clock, reset and interrupt
    :header-rows: 1
@@ -511,22 +511,24 @@ credits only.
      - Messages
    * - REQ up
      - core to block
-     - ``RD_SHARED``, ``RD_UNIQUE``, ``UPGRADE``, ``WRITEBACK``, ``EVICT``
+     - ``RD_SHARED``, ``RD_UNIQUE``, ``UPGRADE``, ``WRITEBACK``, ``EVICT``,
+       ``ATOMIC``
    * - RSP up
      - core to block
      - ``SNP_RESP``, ``COMP_ACK``
    * - DAT up
      - core to block
-     - Write-back data and snoop data, two beats per line
+     - Write-back data and snoop data, two beats per line. ``AT_DATA``, one
+       beat
    * - SNP down
      - block to core
      - ``SNP_SHARED``, ``SNP_INV``
    * - RSP down
      - block to core
-     - ``COMP``, ``WB_GO``, ``WB_STALE``
+     - ``COMP``, ``WB_GO``, ``WB_STALE``, ``AT_GO``
    * - DAT down
      - block to core
-     - ``DATA_S``, ``DATA_E``, two beats per line
+     - ``DATA_S``, ``DATA_E``, ``DATA_AT``, two beats per line
 
 Credits
 -------
@@ -559,7 +561,8 @@ and beat 1 carries bytes 32 to 63, with byte 0 in data bits ``[7:0]``. Beat 0
 is always sent first, and the two beats of a line are consecutive flits on
 that channel. They need not be in consecutive cycles, but no flit of another
 line comes between them. Every field other than the beat number and the data
-is the same in both beats.
+is the same in both beats. ``AT_DATA`` is a single flit with beat number 0,
+and it never comes between the two beats of a line.
 
 Message formats
 ---------------
@@ -754,16 +757,19 @@ Sinking rules
 The channels are kept from deadlocking each other by these rules:
 
 * The block always sinks RSP up and DAT up. A tracker owns buffer space for
-  every snoop response and every line of data that it has asked for, and the
-  block drains these channels without waiting on any other channel.
+  every snoop response and every line of data that it has asked for, and for
+  the ``AT_DATA`` of its ``AT_GO``. The block drains these channels without
+  waiting on any other channel.
 * A core always sinks RSP down and DAT down. It reserves space for the answer
   when it sends a request.
-* A core always answers every snoop, whatever it has outstanding. The answer
-  must never wait for a response, a data line or a credit on REQ up.
+* A core always answers every snoop, whatever it has outstanding, and sends
+  ``AT_DATA`` for every ``AT_GO``. Neither may wait for a response, a data
+  line or a credit on REQ up.
 * Only REQ up may wait for tracker space inside the block.
 
-A core therefore needs RSP up and DAT up credits to answer a snoop. The block
-returns them independently of any request, so this never closes a loop.
+A core therefore needs RSP up and DAT up credits to answer a snoop or an
+``AT_GO``. The block returns them independently of any request, so this never
+closes a loop.
 
 Core states and requests
 ------------------------
@@ -799,6 +805,11 @@ gives what a core may send and what it gets back.
    * - ``EVICT``
      - E or S, moved to I when sent
      - None
+     - I
+   * - ``ATOMIC``
+     - any
+     - ``AT_GO``, then the core sends ``AT_DATA``. ``DATA_AT`` with the old
+       value
      - I
 
 The block answers ``RD_SHARED`` with ``DATA_E`` when no core other than the
@@ -849,9 +860,141 @@ answer. A core may also drop clean lines without telling the block. The
 core-valid vector in the directory is therefore a superset of the cores that
 hold a line, and a core may get a snoop for a line it no longer holds.
 
+An ``ATOMIC`` asks the home slice of the line to perform one operation on
+its copy of the line and to return the old value. A core may send it in any
+state of the line. The block answers ``AT_GO`` as soon as the request has a
+tracker, also while the request waits behind another request for the line.
+The core then sends ``AT_DATA`` with the slice and tracker IDs of the
+``AT_GO``, carrying the operation and its operands (see `Atomic
+operations`_). The block answers ``DATA_AT`` once the operation is performed.
+No ``COMP_ACK`` follows, because ``DATA_AT`` gives the core no copy of the
+line.
+
+Before the operation the block takes the line from every core that the
+directory records, the requester included. Each gets ``SNP_INV`` and answers
+it as the snoop table says, and the requester answers while its ``ATOMIC``
+is outstanding. Dirty data returned by a snoop is written to the array with
+the dirty bit set, and the operation acts on that data. A line that misses
+is filled from memory first, as for a read, with the same victim choice and
+back-invalidation. After the operation the line is valid in the cache and no
+core is recorded, so the requester ends in I.
+
+``AT_GO`` and ``DATA_AT`` can reach the core in either order, because a
+``DATA_AT`` with the error flag may be sent before the operand has arrived
+(see `Errors`_). The core sends ``AT_DATA`` for every ``AT_GO``, also after
+such a ``DATA_AT``.
+
 The block ignores the requester's own bit in the core-valid vector for
 ``RD_SHARED`` and ``RD_UNIQUE``. A core that sends a read holds no copy, so
 the block never snoops the requester of a read.
+
+Atomic operations
+-----------------
+
+An operation acts on 2\ :sup:`size` bytes of the line, starting at byte
+``offset``. The operand must be naturally aligned (``offset`` a multiple of
+2\ :sup:`size`), so it always lies inside one 64-bit word of the line. In the
+table, *w* is 8 * 2\ :sup:`size` bits, *old* is the *w*-bit little-endian
+value at ``offset`` (the byte at ``offset`` is its least significant byte),
+and *a* and *c* are the low *w* bits of the operand and compare fields. Bits
+of the operand and compare fields above *w* are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - func
+     - Name
+     - New value at ``offset``
+   * - 0
+     - ``AT_ADD``
+     - (*old* + *a*) mod 2\ :sup:`w`. The carry out of bit *w* - 1 is lost
+       and no other byte changes
+   * - 1
+     - ``AT_CLR``
+     - *old* AND NOT *a*
+   * - 2
+     - ``AT_SET``
+     - *old* OR *a*
+   * - 3
+     - ``AT_EOR``
+     - *old* XOR *a*
+   * - 4
+     - ``AT_SMAX``
+     - The larger of *old* and *a*, both read as *w*-bit two's complement
+       numbers whose sign is bit *w* - 1
+   * - 5
+     - ``AT_SMIN``
+     - The smaller of *old* and *a*, read as for ``AT_SMAX``
+   * - 6
+     - ``AT_UMAX``
+     - The larger of *old* and *a*, read as unsigned *w*-bit numbers
+   * - 7
+     - ``AT_UMIN``
+     - The smaller of *old* and *a*, read as unsigned *w*-bit numbers
+   * - 8
+     - ``AT_SWAP``
+     - *a*
+   * - 9
+     - ``AT_CAS``
+     - *a* when *old* equals *c* in all *w* bits. Otherwise nothing is
+       written
+
+Every operation returns *old* in ``DATA_AT``, zero-extended to 64 bits in
+data bits ``[63:0]`` of beat 0 wherever the operand sits in the line. Every
+operation except a ``CAS`` that does not match writes the line and sets its
+dirty bit, also when the new value equals *old*. A ``CAS`` that does not
+match changes neither the line nor its dirty bit and is answered without
+error. Bytes outside the operand never change. A func of 10 to 15, or an
+offset that is not a multiple of 2\ :sup:`size`, is answered with the error
+flag (see `Errors`_).
+
+.. list-table:: Examples
+   :header-rows: 1
+   :widths: 12 8 8 22 22 28
+
+   * - func
+     - size
+     - offset
+     - Bytes at ``offset``, before
+     - Operand fields
+     - After, and ``DATA_AT`` bits ``[63:0]``
+   * - ``AT_SMAX``
+     - 0
+     - 0x05
+     - 0x80
+     - operand 0x0000_0000_0000_017F
+     - 0x7F, returns 0x80
+   * - ``AT_UMAX``
+     - 0
+     - 0x05
+     - 0x80
+     - operand 0x7F
+     - 0x80, written with the dirty bit set, returns 0x80
+   * - ``AT_SMIN``
+     - 1
+     - 0x3A
+     - 0x01, 0x00 (value 0x0001)
+     - operand 0xFFFF
+     - 0xFFFF, returns 0x0001
+   * - ``AT_ADD``
+     - 2
+     - 0x10
+     - 0xFE, 0xFF, 0xFF, 0xFF
+     - operand 0x0000_0003
+     - 0x0000_0001 and byte 0x14 unchanged, returns 0xFFFF_FFFE
+   * - ``AT_CAS``
+     - 3
+     - 0x08
+     - value 5
+     - compare 5, operand 9
+     - 9, returns 5
+   * - ``AT_CAS``
+     - 3
+     - 0x08
+     - value 5
+     - compare 4, operand 9
+     - 5, nothing written, returns 5
 
 Snoops
 ------
@@ -906,14 +1049,16 @@ the snoop. The data may arrive before or after the ``SNP_RESP``.
      - 1
      - I, and the ``WRITEBACK`` then gets ``WB_STALE``
    * - either
-     - I, read of the line outstanding
+     - I, read or ``ATOMIC`` of the line outstanding
      - 0
      - 0
-     - I, still waiting for its data
+     - I, still waiting for its answer
 
 A core in S with an ``UPGRADE`` outstanding answers from its S state. When the
 snoop was an ``SNP_INV``, the core is in I when the upgrade is answered, and
-the answer is ``DATA_E``.
+the answer is ``DATA_E``. A core that holds the line in S, E or M with an
+``ATOMIC`` outstanding answers from that state too, and the ``ATOMIC`` goes
+on unchanged.
 
 The block has at most one snoop of a given line outstanding at a core at a
 time, and it sends no snoop of a line to a core while that core owes it a
@@ -928,14 +1073,18 @@ A core model must keep these rules. A test that breaks one is not valid.
 * It sends a flit on a channel only while it holds a credit for that channel.
 * It has at most one outstanding request per line. A read or upgrade is
   outstanding until its ``COMP_ACK`` is sent. A ``WRITEBACK`` is outstanding
-  until its ``WB_GO`` data is sent or its ``WB_STALE`` has arrived.
+  until its ``WB_GO`` data is sent or its ``WB_STALE`` has arrived. An
+  ``ATOMIC`` is outstanding until its ``AT_DATA`` is sent and its
+  ``DATA_AT`` has arrived.
 * Request IDs are unique among the core's outstanding requests.
 * It sends ``RD_SHARED`` and ``RD_UNIQUE`` from I, ``UPGRADE`` from S,
-  ``WRITEBACK`` from M and ``EVICT`` from E or S.
+  ``WRITEBACK`` from M, ``EVICT`` from E or S and ``ATOMIC`` from any state.
+* It sends exactly one ``AT_DATA`` for each ``AT_GO``, after the ``AT_GO``
+  has arrived, with its slice and tracker IDs.
 * It sends each ``COMP_ACK`` after it has installed the line, or at once when
   the error flag is set.
-* It answers every snoop as the snoop table says, without waiting on REQ up
-  or on any answer from the block.
+* It answers every snoop as the snoop table says, and sends each ``AT_DATA``,
+  without waiting on REQ up or on any answer from the block.
 * It sinks every flit on RSP down and DAT down.
 
 The requests of one core to one slice are looked up in the order the core
@@ -948,13 +1097,17 @@ Unexpected messages
 The block logs a protocol error in the slice's error log, drops the flit and
 returns its credit in these cases:
 
-* a REQ up flit with a reserved opcode (5 to 7)
+* a REQ up flit with a reserved opcode (6 or 7)
 * a ``COMP_ACK`` that no tracker expects from that core, because the tracker
   is idle, has not sent an answer to that core or already has the
   ``COMP_ACK``
 * a ``SNP_RESP`` that no tracker expects from that core
 * a DAT up beat that no tracker expects from that core, or a beat 1 that does
   not follow a beat 0 of the same tracker
+* an ``AT_DATA`` that no tracker expects from that core, because the tracker
+  has not sent ``AT_GO`` to that core or already has its ``AT_DATA``, and an
+  ``AT_DATA`` with beat 1. A line beat (kind 0) sent to a tracker that
+  expects only ``AT_DATA`` is likewise unexpected
 * an RSP up or DAT up flit whose slice ID is not below ``NUM_SLICES``
 
 The slice named by the flit logs it. A REQ up flit with a reserved opcode
@@ -1299,7 +1452,8 @@ Every other word of a window is unmapped.
 The owning class of a line is the class of the request that allocated it. It
 does not change on hits. Occupancy of the class rises by one at allocation and
 falls by one when the line is evicted or invalidated by maintenance, by a tag
-error or by a failed fill.
+error, by a failed fill or by an uncorrectable error that an atomic or a
+partial write finds in a clean line.
 
 Error log
 ---------
@@ -1348,7 +1502,8 @@ number is recorded. Between two errors of one type the choice is free.
    * - 8
      - ``ERR_PROTOCOL``
      - Unexpected message from a core. Kind in ``[3:0]`` (1 reserved
-       opcode, 2 ``COMP_ACK``, 3 ``SNP_RESP``, 4 DAT up beat, 5 slice ID),
+       opcode, 2 ``COMP_ACK``, 3 ``SNP_RESP``, 4 DAT up beat or ``AT_DATA``,
+       5 slice ID, 6 atomic with an undefined func or a misaligned offset),
        core in ``[7:4]``
    * - 9
      - ``ERR_REPL_PARITY``
@@ -1356,7 +1511,8 @@ number is recorded. Between two errors of one type the choice is free.
 
 Set, way and line are those of the line concerned. For a memory error the
 way is that of the fill or victim. For a protocol error the set, way and line
-are 0, except that a reserved REQ opcode records the line of the flit.
+are 0, except that a reserved REQ opcode records the line of the flit and
+kind 6 records the line of the ``ATOMIC``.
 
 Memory master
 =============
@@ -1556,7 +1712,9 @@ own finishing cycle among the others. Bursts of different IDs that finish in the
 cycle are answered in no fixed order.
 
 A write that finds its line resident updates it in place, with or without
-the hint. The line keeps its class, its way and its replacement state. After
+the hint. The line keeps its class, its way and its replacement state. The
+exception is a partial write that finds an uncorrectable word in a clean
+line, which is served as a miss (see `Errors`_). After
 any write that lands in the array the line is valid and dirty and no core
 holds it. A write without the hint whose line is not resident leaves the
 array unchanged, and its line is performed once it is in the eviction
@@ -1656,10 +1814,12 @@ last-hit epoch equals the current epoch number, and 0 otherwise.
 Demand hits
 -----------
 
-A demand hit is a lookup by ``RD_SHARED``, ``RD_UNIQUE`` or ``UPGRADE`` that
-finds its line valid. Chained, waiting and replayed lookups are not hits.
-The re-entry that finally finds the line is. On a demand hit to way *w* at
-fill position *s*:
+A demand hit is a lookup by ``RD_SHARED``, ``RD_UNIQUE``, ``UPGRADE`` or
+``ATOMIC`` that finds its line valid. Chained, waiting and replayed lookups
+are not hits. The re-entry that finally finds the line is. An atomic that is
+looked up again after an uncorrectable error in a clean line (see `Errors`_)
+counts its first lookup as a hit and its second as a miss. On a demand hit to
+way *w* at fill position *s*:
 
 #. Let *p* be the effective last-hit position of *w*. When *s* > *p*, the
    counters ``H[p]`` to ``H[s-1]`` are incremented.
@@ -1675,8 +1835,9 @@ Neither does any invalidation.
 Allocation
 ----------
 
-An allocation is a lookup that takes a victim way *v*, either a demand read
-miss or a stash write with the hint. With *f* the fill position of *v*:
+An allocation is a lookup that takes a victim way *v*, either a demand miss of
+a read or an ``ATOMIC``, or a stash write with the hint. With *f* the fill
+position of *v*:
 
 #. Every way whose fill position is smaller than *f* is incremented, and *v*
    takes fill position 0.
@@ -1851,11 +2012,65 @@ when that tracker retires. These rules decide where it is chained:
      - The core answers the ``SNP_INV`` from S and goes to I. The upgrade
        then misses, allocates and is served as ``RD_UNIQUE`` with
        ``DATA_E``
-   * - Read or write of a line whose write to memory is still in the
-       eviction buffer
+   * - Read, write or ``ATOMIC`` of a line whose write to memory is still in
+       the eviction buffer
      - The request waits until memory has answered that write, and then
        looks the line up again. It reads memory again unless a clean left
        the line in the array
+   * - ``ATOMIC`` of one line from several cores
+     - Performed one at a time in admission order. Each operation acts on the
+       value that the one before it left, so no update is lost. The
+       ``DATA_AT`` answers to different cores have no order among themselves
+   * - ``ATOMIC`` from a core that holds the line in S, E or M
+     - The core gets ``SNP_INV`` for its own copy while its ``ATOMIC`` is
+       outstanding and answers from its state, with the line when it is in
+       M. The operation acts on the returned data, and the core ends in I
+   * - ``ATOMIC`` while another core holds the line in M
+     - ``SNP_INV`` to the holder. Its data is written to the array with the
+       dirty bit set, the operation acts on that data, and the holder ends
+       in I
+   * - ``ATOMIC`` and a read or ``UPGRADE`` of the line from another core
+     - Admission order. When the read or upgrade is first, the atomic waits
+       for its ``COMP_ACK`` and then invalidates the new holder. When the
+       atomic is first, the read or upgrade waits until the atomic's tracker
+       retires and finds the new value with no core recorded. An
+       ``UPGRADE`` from a core that the atomic invalidated is served as
+       ``RD_UNIQUE``
+   * - ``ATOMIC`` and a ``WRITEBACK`` of the line from another core
+     - When the ``WRITEBACK`` is first, it gets ``WB_GO``, its data is
+       written to the array with the dirty bit set, and the atomic then
+       finds no holder and acts on that data. When the atomic is first, its
+       ``SNP_INV`` is answered from the write-back buffer with the data, the
+       atomic acts on that data, and the ``WRITEBACK`` gets ``WB_STALE``
+   * - ``ATOMIC`` and an ``EVICT`` of the line from another core
+     - An ``EVICT`` that is first removes its core, which then gets no
+       snoop. One that crosses the atomic's ``SNP_INV`` is handled as
+       ``EVICT`` crossing a snoop of the line
+   * - ``ATOMIC`` of a line that another tracker has chosen as its victim
+     - The holders of the line, the requester included, answer the
+       back-invalidation as any snoop. The atomic waits until the evicting
+       tracker retires, and until memory has answered the write of the line
+       when it was dirty. It then misses and fills the line from memory
+   * - Victim choice versus a line under an atomic
+     - A way that an atomic's tracker owns is never a candidate, so the line
+       is not back-invalidated or evicted until that tracker retires
+   * - ``ATOMIC`` and a stash write of the line
+     - Admission order. A stash write that is first is performed before the
+       operation, which acts on the device's bytes. One that comes later
+       waits until the atomic's tracker retires and is merged over the new
+       value
+   * - ``ATOMIC`` and a device read of the line
+     - Admission order. A device read that comes later returns the new
+       value
+   * - ``ATOMIC`` and a maintenance operation by address on the line
+     - Admission order. A clean that comes later writes the new value to
+       memory. An invalidate that comes later discards it, so memory keeps
+       its older copy. An operation that is first acts on the line before
+       the atomic, which then hits a clean line or misses
+   * - ``AT_DATA`` sent while its ``ATOMIC`` waits behind another request
+       for the line
+     - The operand is kept by the tracker, and the operation is performed
+       when the atomic's turn comes
    * - Stash write versus core copies of the line
      - Every core copy is invalidated before the write is performed. Dirty
        data from an M holder is merged under the device's bytes
@@ -1866,7 +2081,8 @@ when that tracker retires. These rules decide where it is chained:
      - The operation is chained behind the tracker and acts on the line as
        that tracker leaves it. A clean completes only after memory has
        acknowledged the data
-   * - Set/way maintenance or scrub of a way that a tracker owns
+   * - Set/way maintenance or scrub of a way that a tracker owns, an
+       atomic's included
      - The operation waits for that tracker to retire and then re-enters
    * - Way-mask change versus lines outside the new mask
      - The lines stay and keep hitting until they are replaced. A victim
@@ -1903,21 +2119,46 @@ Errors
        is unknown
    * - Data single-bit error
      - Corrected on the way out and logged (``ERR_DATA_CE``)
-   * - Data double-bit error on a hit
+   * - Data double-bit error on a read hit
      - ``DATA_S`` or ``DATA_E`` with the error flag, logged
        (``ERR_DATA_UE``). The core stays in I and is not added to the
        core-valid vector. The line stays in the array as it was
    * - Data double-bit error in a dirty victim
      - Logged and written back to memory unchanged
-   * - Partial write into a line with an uncorrectable word
+   * - Partial write into a dirty line with an uncorrectable word
      - A word that had an uncorrectable error and is not fully overwritten is
        written back with the poison code: the merged data with its SECDED
        check byte XOR ``0x03``, which reads as uncorrectable. A fully
        overwritten word, and a word that had a corrected error, are written
        clean. The merge read logs its error as a read does
+   * - Partial write or atomic that reads a clean line (dirty bit clear) with
+       an uncorrectable word
+     - Nothing is written. The way is invalidated without a write-back, which
+       lowers the occupancy of its class, and the error is logged
+       (``ERR_DATA_UE``). The request is then looked up again, misses and is
+       served from memory's copy as a miss of its kind. An atomic gets no
+       second ``AT_GO``
+   * - Atomic whose 64-bit word holding the operand is uncorrectable in a
+       dirty line
+     - Nothing is written, the word stays poisoned and the line stays dirty.
+       ``DATA_AT`` has the error flag, and the error is logged
+       (``ERR_DATA_UE``)
+   * - Atomic in a dirty line whose uncorrectable words do not hold the
+       operand
+     - The operation is performed and answered without error. The
+       uncorrectable words are written back with the poison code, as for a
+       partial write, and the error is logged (``ERR_DATA_UE``)
+   * - Atomic with a func of 10 to 15, or an offset that is not a multiple
+       of 2\ :sup:`size`
+     - The lookup and its work run as usual, so holders are invalidated and
+       a miss is filled. The line is then neither read for the operation nor
+       written, and its dirty bit is unchanged. ``DATA_AT`` has the error
+       flag, and the error is logged (``ERR_PROTOCOL``, kind 6)
    * - Memory read error
-     - ``DATA_E`` with the error flag, the way returns to invalid, logged
-       (``ERR_MEM_RD``). The requester is not recorded
+     - ``DATA_E`` with the error flag, or ``DATA_AT`` with the error flag for
+       an atomic, which is then not performed. The way returns to invalid,
+       logged (``ERR_MEM_RD``). The requester is not recorded. An atomic's
+       tracker keeps the line until its ``AT_DATA`` has arrived
    * - Memory write error
      - Logged (``ERR_MEM_WR``), the eviction-buffer entry is freed and the
        data written is lost. What later reads return is given under
@@ -1930,6 +2171,13 @@ Errors
 
 A requester that gets error-flagged data is removed from the core-valid
 vector, so an ``UPGRADE`` answered that way leaves the core out of it too.
+The holders that an atomic invalidated stay invalidated whatever its
+outcome.
+
+An uncorrectable error of the fill itself (the line that a re-run reads
+from memory and writes to the array) is handled the same way again, so a
+way with a permanent double-bit fault makes the request re-run for as long as
+the miss chooses that way.
 
 Maintenance
 ===========
@@ -2080,7 +2328,10 @@ the data in the array and buffers is lost. The block has one clock and one
 reset domain, so it has no partial reset. The core models, the memory model
 and the device model must be reset with the block. A reset of the block
 alone while cores hold lines or memory has bursts in flight is not
-supported.
+supported. An atomic in flight is abandoned like any other request. Whether
+its write reached the array makes no difference, because no line is valid
+after the sweep. The core gets no ``DATA_AT`` for it, and the reset core
+model sends no ``AT_DATA`` for an ``AT_GO`` it got before the reset.
 
 When ``rst_n`` rises, each slice sweeps its tag and replacement banks. Every
 entry is written invalid with a correct code, and the replacement state is
@@ -2117,6 +2368,13 @@ cores stream misses in other classes, provided the quotas of the other
 classes add up to at most 61 minus the number of requests the measured core
 keeps outstanding in one slice.
 
+Unloaded, an ``ATOMIC`` that hits a line no core holds delivers its first
+``DATA_AT`` beat at the core port within 24 cycles of acceptance, when the
+core sends ``AT_DATA`` in the cycle after ``AT_GO`` reaches it. Atomics from
+16 cores to one line, each core keeping one outstanding and answering each
+``AT_GO`` in the next cycle, with reads of other lines of the same set mixed
+in, are performed at a rate of at least one per 20 cycles.
+
 A read miss delivers its first ``DATA`` beat at the core port at most 4
 cycles after the first R beat of its line at the memory master, or after
 the second R beat when the two are not in consecutive cycles, provided the
@@ -2130,11 +2388,12 @@ beat. When the second beat does not follow in the next cycle, that request
 finds no line and is dropped, and the slice posts it again with the second
 beat. A gap between the beats therefore delays the line by the gap alone.
 
-The data-out queue holds 16 lines. Every admitted read reserves an entry
-in it, which a hit keeps until its line leaves and a miss gives back at its
-lookup. Under saturating read hits all entries can be reserved or in use. A
-fill that finds no room waits in its tracker's buffer, and from then on the
-slice admits no read until the queue has taken that line. The first
+The data-out queue holds 16 lines. Every admitted read and ``ATOMIC``
+reserves an entry in it, which a hit keeps until its line leaves and a miss
+gives back at its lookup. Under saturating read hits all entries can be
+reserved or in use. A fill, or the ``DATA_AT`` of an atomic that missed,
+that finds no room waits in its tracker, and from then on the slice admits
+no read or atomic until the queue has taken that line. The first
 ``DATA`` beat then reaches the core at most ``T_out`` cycles (see Tracker
 retirement bound) after the second R beat, so a fill never waits for hits
 without limit.
@@ -2155,8 +2414,9 @@ free tracker.
      - Used by
    * - General
      - 61
-     - Core reads and upgrades, stash operations, and write-backs and evicts
-       when the write-back pool is in use. Class quotas apply here
+     - Core reads, upgrades and atomics, stash operations, and write-backs
+       and evicts when the write-back pool is in use. Class quotas apply
+       here
    * - Write-back
      - 1
      - Core ``WRITEBACK`` and ``EVICT``
@@ -2175,22 +2435,30 @@ write-back tracker, and also with none.
 
 A tracker whose last owed message is a ``COMP_ACK`` retires at most 2 cycles
 after the later of the ``COMP_ACK`` arriving at the slice, its line being
-written to the data array (where it writes one) and its final directory
-write being taken by the tag array. A write-back tracker retires at most 2 cycles after its line is
-written to the data array. A line counts as written when the data array
-sends it to the RAM, not when it enters a write queue, so a hit that reads
-the way after the retirement gets the new line.
+written to the data array (where it writes one) and its final directory write
+being taken by the tag array. A write-back tracker retires at most 2 cycles
+after its line is written to the data array. An atomic's tracker retires at
+most 2 cycles after the latest of its ``AT_DATA`` arriving, its line being
+written to the data array (where the operation writes), its final directory
+write being taken and its ``DATA_AT`` being taken by the data-out queue. It
+never retires before its ``AT_DATA`` has arrived, on any path, so a late
+``AT_DATA`` always finds its own tracker. A line counts as written when the
+data array sends it to the RAM, not when it enters a write queue, so a hit
+that reads the way after the retirement gets the new line.
 
 A fill issues its final directory write once both R beats of its line have
 arrived and its victim and snoops are done. The write waits for neither the
 ``COMP_ACK`` nor the array write, so for a miss without a victim both writes
-are normally done before the ``COMP_ACK`` arrives. When either beat carries
-an error, this write returns the way to invalid without the requester, and
-no array write is made. A write-back issues its final directory write when
-its line arrives. Other trackers issue that write after their last message
-and retire once it is taken. Every tracker keeps each request for its line
-chained until the tag array has taken its final directory write, so a
-request for the line admitted after a retirement always sees the new entry.
+are normally done before the ``COMP_ACK`` arrives. When either beat carries an
+error, this write returns the way to invalid without the requester, and no
+array write is made. A write-back issues its final directory write when its
+line arrives. An atomic issues it once the read-modify-write has reported
+whether it wrote, so that the write can set the dirty bit, or once its lookup
+work is done when the operation is not performed. Other trackers issue that
+write after their last message and retire once it is taken. Every tracker
+keeps each request for its line chained until the tag array has taken its
+final directory write, so a request for the line admitted after a retirement
+always sees the new entry.
 
 Tracker retirement bound
 ========================
@@ -2213,8 +2481,8 @@ memory and core models, not properties of the block.
      - Assumption on the memory
    * - ``L_core``
      - Cycles from a snoop, response or data line reaching a core until its
-       answer (``SNP_RESP`` with data, ``COMP_ACK`` or write-back data) has
-       been sent, including waits for credits
+       answer (``SNP_RESP`` with data, ``COMP_ACK``, write-back data or
+       ``AT_DATA``) has been sent, including waits for credits
      - Assumption on the core
    * - ``L_cred``
      - Cycles a core takes to return a credit for a down channel once a flit
@@ -2235,6 +2503,11 @@ memory and core models, not properties of the block.
      - 2 * ``TRK_NUM`` + 2 * ``NUM_SLICES`` + ``L_cred``. Waiting for the
        slice's data-out queue and the core port's arbiter
      - Block and assumption
+   * - ``T_mrg``
+     - 16 * ``TRK_NUM``. Waiting for the merge slot of the data array and
+       using it, when every other tracker has an atomic or a partial write
+       queued for the slot, each holding it for at most 16 cycles
+     - Block
    * - ``C``
      - min(2 * ``NUM_CORES`` + 66, ``TRK_NUM``), the longest chain on one
        line (per core one outstanding request and one ``EVICT``, one
@@ -2251,6 +2524,22 @@ A stash write whose memory read fails also waits for a second eviction-buffer
 entry and for memory to answer its write, so for it ``T_own`` grows by
 ``T_evb + L_mem``. Use that larger value for ``T_own`` wherever stash writes
 can meet memory read errors.
+
+An atomic's tracker sends ``AT_GO`` when it is allocated, and the ``AT_GO``
+waits for the core port no longer than a data line does, so the operand has
+arrived within ``T_out + L_core`` of admission. The read-modify-write waits
+for that and for the lookup's own work, then for the merge slot, and the
+``DATA_AT`` then waits for data out. No ``COMP_ACK`` follows, so an atomic's
+own work is bounded by:
+
+``T_own_at = T_pipe + T_evb + max(L_mem, T_snp, T_out + L_core) + T_mrg + T_out``
+
+The same bound holds when the atomic ends with an error, because its
+tracker still waits for the ``AT_DATA``. An atomic or partial stash write
+that is looked up again after an uncorrectable error in a clean line does
+its own work twice and waits for one re-entry in between, unless the way has
+the permanent fault described under `Errors`_. Use the larger of these
+values for ``T_own`` wherever atomics can occur.
 
 A request that is ready to re-enter is passed over only by older ones. When
 the ingress takes an offered re-entry at least once in every ``R`` cycles,
