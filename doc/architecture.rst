@@ -62,8 +62,11 @@ A slice contains these units.
        per-class set dueling
    * - ``kl_data``
      - Data array with SECDED per 64 bits, hit reads, tracker reads and
-       writes, the merge slot for device lines and the write slot for scrub
-       corrections
+       writes, the merge slot for device lines and atomics, and the write
+       slot for scrub corrections
+   * - ``kl_atom``
+     - The arithmetic of an atomic on one 64-bit word, two register stages
+       inside the merge slot
    * - ``kl_stq``
      - Stash queue in front of the aux arbiter
    * - ``kl_aux_arb``
@@ -216,7 +219,7 @@ Ingress admits a lookup only when all of these hold.
   every lookup already in flight to that bank.
 * A tracker is free in the lookup's pool, and for the general pool the
   class's quota is not reached.
-* For a read, an entry of the return buffer can be reserved.
+* For a read or an atomic, an entry of the return buffer can be reserved.
 * The data array has not asked for an empty slot.
 
 Priority goes to tracker re-entries, then maintenance, stash and core
@@ -482,6 +485,9 @@ Arrays
    * - Tracker buffers
      - One 1R1W RAM of 64 line-wide words. AXI read beats and core data beats
        are assembled into line registers that share its write port.
+   * - Operand store
+     - One 1R1W RAM of 64 words of ``AT_W`` (140) bits, written as
+       ``AT_DATA`` arrives
    * - Eviction buffer
      - One single-port RAM of 64 line-wide words with byte strobes.
    * - Return buffer
@@ -558,7 +564,8 @@ The 64 trackers of a slice form three pools.
      - Used by
    * - General
      - 61
-     - Core reads and stash operations, under per-class quotas
+     - Core reads, upgrades and atomics and stash operations, under
+       per-class quotas
    * - Write-back
      - 1
      - Core ``WRITEBACK`` and ``EVICT`` (they fall back to the general pool
@@ -627,10 +634,112 @@ read fails waits for a second eviction-buffer entry and its own memory write,
 which raises ``T_own`` to 870 + 384 + 256 = 1,510 cycles. The cores,
 maintenance, scrub and 64 stash line operations could put 98 requests on one
 line, but every chained request holds a tracker, so a chain holds at most 64.
-Every tracker therefore retires within 64 x 1,510 = 96,640 cycles, and a miss
-that waits for a candidate way adds at most 68 x 1,510 = 102,680 cycles. The
+An atomic waits for its operand and the merge slot, and its own work takes
+at most ``T_own_at`` = 6 + 384 + max(256, 80, 224) + 1,024 + 160 = 1,830
+cycles. One that is fetched again after an uncorrectable error in a clean
+line does that twice, 3,660 cycles and one re-entry wait. Every tracker
+therefore retires within 64 x 3,660 = 234,240 cycles plus the re-entry
+waits, and a miss that waits for a candidate way adds at most 68 x 3,660 =
+248,880 cycles. The
 bound checker ``kl_chk_trk`` fails a tracker that stays active for more than
 4,000 cycles, and no test has tripped it.
+
+Far atomics
+-----------
+
+An ``ATOMIC`` runs as a read that takes the line exclusively for the LLC
+itself, followed by one read-modify-write in the data array. Ingress admits
+it like a read: a general tracker under the class quota and a reserved
+return-buffer entry. The tracker sends ``AT_GO`` from its allocation,
+whether or not its lookup chains behind an older tracker of the line, so the
+operand is usually in by the time the line is free.
+
+``AT_DATA`` is routed by the fabric like any DAT up flit. In the slice the
+kind bit steers it past the line assemblers into the operand store, a 1R1W
+RAM of 64 words of ``AT_W`` (140) bits behind ``kl_lib_ram_1r1w``, indexed
+by tracker. The store has its own write port, so ``AT_DATA`` always sinks.
+As the flit is written, the tracker records that its operand has arrived
+and whether the func and the alignment are valid, so the merge request
+later needs no decode.
+
+The pipeline decides one of two flows at P4. Neither uses the P4 hit read,
+because the merge slot reads the line again once it is current.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Action
+     - Flow
+   * - ``ACT_AT_HIT``
+     - Line resident. With holders, one snoop job sends ``SNP_INV`` to every
+       recorded core, the requester included, and data returned by an M
+       holder is written to the array with the dirty bit set
+   * - ``ACT_AT_FILL``
+     - Miss. The victim is chosen in the requester's class and handled as
+       for a read miss (eviction-buffer entry, back-invalidation), the line
+       is read from memory and written to the way. Nothing goes to data out
+       from the fill
+
+Once the operand is in and the line is current in the array (snoop data or
+fill written, which the tracker sees as ``dat_wr_done_valid``), the tracker
+sends one request to the merge slot of ``kl_data`` with
+``trk_mrg_atomic`` set, the operand fields on ``trk_mrg_at`` and the line's
+dirty bit on ``trk_mrg_dirty``. An atomic with a bad func or alignment makes
+no merge request. The merge slot treats the request as a partial line whose
+new bytes come from ``kl_atom``: it reads the way in the read slot, corrects
+the line at D4, passes the target word to ``kl_atom``, and writes the line
+back with the result in place and the poison code in any other word that
+was uncorrectable. The bank takes no other write between the read and the
+write. The slot answers on ``dat_mrg_done_valid`` with these flags.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Flag
+     - Meaning for the tracker
+   * - ``dat_mrg_done_wrote``
+     - The line was written. The final directory write sets the dirty bit
+   * - ``dat_mrg_done_refetch``
+     - Uncorrectable word in a clean line, nothing written. The tracker
+       rewrites the tag invalid without a write-back and re-enters ingress
+       as a miss, keeping its operand and sending no second ``AT_GO``
+   * - ``dat_mrg_done_at_err``
+     - Uncorrectable target word in a dirty line, nothing written. The
+       ``DATA_AT`` carries the error flag
+   * - ``dat_mrg_done_old``
+     - The old value, zero-extended, which becomes beat 0 of ``DATA_AT``
+
+A ``CAS`` that does not match answers with none of the first three flags
+set. The tracker hands ``DATA_AT`` to ``kl_dout`` and issues its final
+directory write: the line valid, no core recorded, the exclusive bit clear,
+and the dirty bit set when the slot wrote. Partial stash merges use the
+same ``trk_mrg_dirty`` and ``dat_mrg_done_refetch``, so a clean line with
+an uncorrectable word is fetched again for them too, instead of being
+written back with poison and marked dirty.
+
+``kl_atom`` has two register stages and takes one operation per cycle. The
+first selects the 64-bit word by ``offset[5:3]``, shifts the operand bytes
+down by ``offset[2:0]``, masks old value, operand and compare to the size,
+and computes the 64-bit sum and one 65-bit compare. The compare extends
+both values by bit *w* - 1 for ``SMAX`` and ``SMIN`` and by zero for the
+unsigned forms, so one subtractor serves every size. The second stage picks
+the result by func, detects a ``CAS`` mismatch and merges the new bytes into
+the word under the size mask. The first stage is the longer one, a shift
+followed by a 64-bit add and compare, put at about 2.0 ns of the 2.604 ns
+clock at the slow corner by the design review's count.
+
+The tracker holds the chain of its line from admission until the array
+write is done, so every other request for the line, from any source, sees
+the atomic as one step of the chain and nothing observes the line between
+the read and the write. It retires once the write is done (or the slot has
+answered that nothing is written), ``DATA_AT`` is in ``kl_dout`` and its
+``AT_DATA`` has arrived. The last condition holds on every path, including
+a fill that fails with a memory read error, so a late ``AT_DATA`` can never
+land on a reused tracker. The tracker file gives ``kl_sregs`` a one-cycle
+pulse as each ``DATA_AT`` is handed over, ``trk_atom_done`` without the
+error flag and ``trk_atom_err`` with it.
 
 Budgets
 -------
@@ -656,6 +765,16 @@ Budgets
    * - Tag write queue
      - every admitted lookup finds room for its writes; tracker writes wait
        instead
+   * - Atomic hitting a line no core holds, acceptance to first ``DATA_AT``
+       beat, core answering ``AT_GO`` in one cycle
+     - lookup P0 to P4 beside the ``AT_GO`` and ``AT_DATA`` round trip, then
+       the operand read, the merge read, D1 to D4, two ``kl_atom`` stages
+       and R0 to F0, about 18 cycles by count; target at most 24
+   * - Atomics from 16 cores to one line
+     - one per chain step: re-entry, P0 to P4, merge read, D1 to D4, two
+       ``kl_atom`` stages, write and retirement, about 15 cycles by count,
+       with a lost cycle for a hit read on the bank, slot arbitration or the
+       set interlock; target at least one per 20 cycles
 
 The measured figures, with the make target that measured each, are in the
 README.

@@ -411,3 +411,63 @@ environment, by a reading of the fabric and by a stress test.
      - Only the tracker taken for re-entry in the cycle before is left out
        of the compare.
      - ``test-trk-probe-offer``
+
+Far-atomics review
+------------------
+
+The far-atomics plan was reviewed in the same way by a reviewer who had no
+part in it and read the requirements and the whole plan. The same-line
+races with reads, upgrades, write-backs, evicts, back-invalidation, stash
+writes, flushes and scrub were found sound through the chain, no new credit
+deadlock was found, and stage 1 of ``kl_atom`` was put at about 2.0 ns of
+the 2.604 ns clock. Three faults were shown and the plan was fixed. None of
+the tests below has been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 34
+     - Line X is clean, core B holds it in S, and word 3 has a double-bit
+       error. An ``ATOMIC`` to X invalidates B and marks X dirty whether or
+       not it writes. When X is evicted, the dirty-victim rule writes the
+       bad word to memory without poison over memory's good copy, and a
+       later miss returns it with no error flag.
+     - high
+     - Only the write of the read-modify-write sets the dirty bit. An
+       uncorrectable word in a clean line invalidates the way without a
+       write-back, and the request runs again as a miss. Partial stash
+       merges follow the same rule.
+     - ``tb-at-ded-clean`` (double-bit error in a clean line held S by
+       another core, an ``ATOMIC`` to the bad word and to another word, then
+       eviction and a read, checking memory and the error flags) and
+       ``tb-stash-ded-clean`` (the same with a partial stash write)
+   * - 35
+     - The plan put 16 cores' atomics to one line at one per 12 cycles, with
+       a budget of one per 16. A chain step (re-entry, P0 to P4, merge read,
+       D1 to D4, two ``kl_atom`` stages, write, retirement) is at least 14
+       cycles, and one lost cycle to a hit read on the bank, slot
+       arbitration or the set interlock passes 16.
+     - medium
+     - The figure is about 15 cycles and the target at least one per 20
+       cycles.
+     - ``tb-at-hotline`` (16 cores on one line with reads to the same set
+       mixed in, atomics per cycle measured)
+   * - 36
+     - An atomic misses and gets ``AT_GO`` at once, its core is slow to send
+       ``AT_DATA``, memory answers the fill with ``SLVERR``, and the tracker
+       retires with an error-flagged ``DATA_AT``. The tracker is reused for
+       another core's atomic on line Y, and the late ``AT_DATA`` is taken as
+       Y's operand.
+     - medium
+     - An atomic's tracker never retires before its ``AT_DATA`` arrives, on
+       any path. ``AT_DATA`` from a core the tracker sent no ``AT_GO`` is
+       dropped and logged.
+     - ``tb-at-fill-error-late`` (fill read error with ``AT_DATA`` held back
+       past it, then another core's atomic) and ``formal-trk-entry`` (the
+       retirement rule in the proof of the tracker entry)
