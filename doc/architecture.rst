@@ -719,16 +719,18 @@ same ``trk_mrg_dirty`` and ``dat_mrg_done_refetch``, so a clean line with
 an uncorrectable word is fetched again for them too, instead of being
 written back with poison and marked dirty.
 
-``kl_atom`` has two register stages and takes one operation per cycle. The
-first selects the 64-bit word by ``offset[5:3]``, shifts the operand bytes
-down by ``offset[2:0]``, masks old value, operand and compare to the size,
-and computes the 64-bit sum and one 65-bit compare. The compare extends
-both values by bit *w* - 1 for ``SMAX`` and ``SMIN`` and by zero for the
-unsigned forms, so one subtractor serves every size. The second stage picks
-the result by func, detects a ``CAS`` mismatch and merges the new bytes into
-the word under the size mask. The first stage is the longer one, a shift
-followed by a 64-bit add and compare, put at about 2.0 ns of the 2.604 ns
-clock at the slow corner by the design review's count.
+``kl_data`` picks the target word of the corrected line by ``offset[5:3]``
+and hands it to ``kl_atom``, which has two register stages and takes one
+operation per cycle. The first stage shifts the old value down by
+``offset[2:0]`` bytes, masks it and both operands to the size, and registers
+the sum, the equality compare of ``CAS`` and one unsigned less-than compare.
+For ``SMAX`` and ``SMIN`` the sign bit of the size is inverted on both sides
+of that compare, which turns the signed order into the unsigned one, so one
+comparator serves both kinds at every size. The second stage picks the
+result by func, clears the write flag of a ``CAS`` that does not match and
+places the new bytes into the word under the size mask. The first stage is
+the longer, a shift followed by a 64-bit add or compare, put at about 2.0 ns
+of the 2.604 ns clock at the slow corner by the design review's count.
 
 The tracker holds the chain of its line from admission until the array
 write is done, so every other request for the line, from any source, sees
