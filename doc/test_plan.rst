@@ -7,7 +7,9 @@ cover points that the top-level tests must reach. The tests themselves are
 described under Testbench and tests in the verification guide. A target
 named ``tb-*`` is a top-level test, ``test-model`` and ``test-repl-target``
 are tests of the reference model, and a ``kl_chk_*`` name is a bound
-checker that runs in every simulation.
+checker that runs in every simulation. Of the far-atomic tests named below,
+only ``test-atom`` and ``formal-atom-ops`` exist yet, and none has been run
+on the whole block.
 
 Targets
 -------
@@ -55,6 +57,16 @@ Targets
      - More than one line operation in flight at the peak, and the range
        of 16 times the slice's capacity done in no more cycles than the
        all-lines walk. Both figures are printed
+   * - Atomic that hits a line no core holds at most 24 cycles from
+       acceptance to the first ``DATA_AT`` beat, the core answering
+       ``AT_GO`` in one cycle
+     - ``tb-at-latency``
+     - Largest measured latency is 24 or less. The figure is printed
+   * - Atomics from 16 cores to one line at least one per 20 cycles, with
+       reads of other lines of the same set mixed in
+     - ``tb-at-hotline``
+     - Atomics performed per cycle on the line is 0.05 or more. The rate
+       and the final value (one ``ADD`` of 1 per atomic) are printed
 
 Functions
 ---------
@@ -145,6 +157,33 @@ Functions
        data, memory, ``BRESP`` and ``RRESP`` themselves and run the
        scoreboard silent, because they were written before the reference
        model held stash operations
+   * - Every atomic func at every size and offset, with old values and
+       operands at the sign and wrap boundaries, and undefined funcs
+     - ``test-atom`` (``atom-boundary``, ``atom-random``, ``atom-reset``,
+       ``atom-random-init``) against a reference, and ``kl_chk_atom`` in
+       every simulation that holds ``kl_atom``
+   * - ``ATOMIC`` at the top level: every func, size and lookup outcome,
+       ``CAS`` match and mismatch, the old value in ``DATA_AT``, the dirty
+       bit set only by a write (seen in later victim writes), replacement
+       updates and the two atomic counters
+     - ``tb-at-ops`` against the model, and ``tb-random``, which mixes
+       atomics into the core traffic
+   * - Same-line outcomes of an atomic with reads, upgrades, write-backs,
+       evicts, back-invalidations, stash writes, device reads, maintenance
+       and scrub, atomics from several cores on one line, and an
+       ``AT_DATA`` sent while its atomic is chained
+     - ``tb-at-race``, which fails unless every case of the specification's
+       table occurs, and the message protocol model
+       (``make model-kl_protocol``), which checks that no update is lost
+   * - Atomic errors: undefined func, misaligned offset, uncorrectable
+       target word and other words of a dirty line, fill read error, and
+       ``AT_DATA`` that no tracker expects (a second one, one from another
+       core, one with beat 1, a line beat to an atomic's tracker)
+     - ``tb-at-errors``, ``tb-at-fill-error-late``, and
+       ``tb-at-ded-clean`` and ``tb-stash-ded-clean`` for clean lines
+   * - Reset with atomics in flight, and an ``ATOMIC`` in the first cycle
+       after credits return
+     - ``tb-at-reset``
    * - Read-modify-write in the data array, poison code
      - ``data-merge`` (merges among hit reads and tracker traffic, whole and
        partial strobes, read back), ``data-poison`` (merges over words with
@@ -327,7 +366,8 @@ Invariants
      - The scoreboard's retirement bound per tracker, the busy bound of
        ``kl_fv_entry`` in every tracker entry, and the testbench watchdog
        (20,000 cycles without progress fails the test). The proofs below
-       cover one entry and the chains
+       cover one entry and the chains, and ``formal-trk-entry`` proves that
+       an atomic's entry never retires before its ``AT_DATA``
 
 Corner cases
 ------------
@@ -358,6 +398,20 @@ Corner cases
    * - A range flush meets an in-flight miss to the same set
      - ``tb-mnt-range-inflight`` fails unless a maintenance lookup waits while
        the miss is active
+   * - An ``ATOMIC`` from a core that holds the line in S, E or M, which
+       answers its own ``SNP_INV`` while the atomic is outstanding
+     - ``tb-at-race``
+   * - An ``ATOMIC`` while another core holds the line in M, and while that
+       core's ``WRITEBACK`` of the line is in flight
+     - ``tb-at-race``, which sweeps the ``WRITEBACK`` from 4 cycles before
+       to 8 cycles after the atomic and fails unless both ``WB_GO`` and
+       ``WB_STALE`` occur
+   * - An ``AT_DATA`` held back past a fill read error, then another core's
+       atomic
+     - ``tb-at-fill-error-late``
+   * - A ``DATA_AT`` with the error flag that reaches the core before its
+       ``AT_GO``, because the core holds back RSP down credits
+     - ``tb-at-errors``
 
 Design-review findings
 ----------------------
@@ -404,6 +458,13 @@ Design-review findings
        answered ``OKAY`` and ``SLVERR``
    * - Partial write over an uncorrectable word (poison code)
      - ``tb-stash-poison``
+   * - Atomic or partial stash write into a clean line with an
+       uncorrectable word
+     - ``tb-at-ded-clean``, ``tb-stash-ded-clean``
+   * - Atomics to one line from 16 cores
+     - ``tb-at-hotline``
+   * - Late ``AT_DATA`` after a fill read error and a reused tracker
+     - ``tb-at-fill-error-late``, ``formal-trk-entry``
    * - Stash write completion before every snoop is answered, or before an
        M holder's dirty data has arrived
      - ``kl_chk_trk_stash`` in every simulation, exercised by
@@ -531,6 +592,12 @@ name is the checker that holds its properties.
        top-level test ``kl_fv_entry`` checks 5,825 cycles within its
        limits, ``kl_fv_wake`` 1,024 cycles from ready to re-entry, and
        ``kl_chk_trk`` 4,000 cycles
+   * - ``kl_atom`` gives the new word, the old value and the write flag of
+       the reference expression for every func, size and offset
+     - ``formal-atom-ops`` (unbounded), ``kl_chk_atom`` in simulation
+   * - An atomic's tracker retires only after its ``AT_DATA`` has arrived,
+       on every path
+     - ``formal-trk-entry``, ``kl_fv_entry`` in every top-level test
    * - At most one core holds a line in E or M, ``DATA_S`` only after the
        E or M holder is snooped, one snoop of a line per core, none before
        ``COMP_ACK``
@@ -572,6 +639,9 @@ requires of it, because the point then shows a hole in the test.
      - ``tb-mem-error``
    * - ``result REPLAY``
      - ``tb-tag-lookup``
+   * - ``AT_GO``, ``DATA_AT``, ``DATA_AT with error``, ``AT_DATA before
+       head of chain``
+     - ``tb-at-ops``, ``tb-at-race``, ``tb-at-errors``
 
 The other points (``result NOALLOC_MISS``, snoops of each type in each core
 state) are printed for information.
@@ -613,13 +683,15 @@ bins in Verilator's coverage database. Both simulators also print a
        maintenance meeting an in-flight tracker, set/way maintenance or
        scrub of an owned way, a hit outside a shrunk mask, a quota lowered
        below the trackers in use, an epoch end during a fill, no candidate
-       way, a counter read while trackers work
+       way, a counter read while trackers work, and each atomic case of the
+       table
      - ``tb-random`` and ``tb-backpressure`` for the core races,
        ``tb-stash-random-s2`` for the stash races, ``tb-mnt-inv-dirty`` and
        ``tb-mnt-flush-cycles`` for maintenance, ``tb-narrow-random`` and
        ``tb-mask-shrink`` for masks, ``tb-quota-classes`` for the lowered
        quota, ``tb-apb`` and ``tb-mnt-inv-all`` for the counter read,
-       ``tb-epoch-leader`` for the epoch end
+       ``tb-epoch-leader`` for the epoch end, ``tb-at-race`` for the atomic
+       cases
    * - ``cg_corner``
      - The five corner cases of the requirements
      - ``tb-backinv-upgrade`` and ``tb-narrow-random``, ``tb-random``,
@@ -636,9 +708,18 @@ bins in Verilator's coverage database. Both simulators also print a
        ``tb-stash-poison``, ``tb-mem-error``, ``tb-stash-mem-error``,
        ``tb-stash-merge-fail``, ``tb-stash-read-fail``, ``tb-errlog-kinds``
    * - ``cg_protocol``
-     - The five kinds of unexpected core message, from ``SREG_ERR_INFO``
-     - ``tb-errlog-kinds`` for kinds 1 to 4, and ``tb-proto-slice-id`` for
-       kind 5 (slice ID)
+     - The six kinds of protocol error, from ``SREG_ERR_INFO``
+     - ``tb-errlog-kinds`` for kinds 1 to 4, ``tb-proto-slice-id`` for
+       kind 5 (slice ID), and ``tb-at-errors`` for kind 6 and for the
+       unexpected ``AT_DATA`` of kind 4
+   * - ``cg_atomic``
+     - Each func against each size and each lookup outcome (hit with no
+       holder, hit with holders, miss), 120 bins. ``CAS`` match and
+       mismatch. Each atomic error: undefined func, misaligned offset,
+       uncorrectable word in a clean line, uncorrectable target word and
+       other word of a dirty line, fill read error
+     - ``tb-at-ops`` for the outcomes and ``CAS``, ``tb-at-errors``,
+       ``tb-at-ded-clean`` and ``tb-at-fill-error-late`` for the errors
    * - ``cg_mnt``
      - Each operation against each scope, as accepted starts
      - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-ded-flush``,
