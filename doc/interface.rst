@@ -1347,7 +1347,8 @@ that the build does not have are unmapped.
 
 Counters are 32 bits, count up from 0 after reset and wrap from 0xFFFFFFFF to
 0. A write of 1 to bit 0 of ``SREG_CNT_CLEAR`` clears every event counter of
-the slice (words 0x00 to 0x07 and the per-class hit and miss counters). A
+the slice (words 0x00 to 0x07, 0x0A and 0x0B and the per-class hit and miss
+counters). A
 write of 1 to bit 0 of ``SREG_ERR_CLEAR`` clears the error log and its
 counters. Occupancy, escape points and winners are state and are not
 cleared. A counter that counts in the cycle in which it is cleared reads 0
@@ -1404,6 +1405,16 @@ after the clear.
      - RO
      - Winning policy of class *c* in bits ``[2c+1:2c]``: 0 P0, 1 P1, 2 P2,
        3 LRU
+   * - 0x0A
+     - ``SREG_ATOMICS``
+     - RO
+     - Atomics performed, counted as each ``DATA_AT`` without the error flag
+       enters the slice's data-out queue. A ``CAS`` that does not match
+       counts here
+   * - 0x0B
+     - ``SREG_ATOMIC_ERRORS``
+     - RO
+     - Atomics answered with a ``DATA_AT`` that has the error flag
    * - 0x0F
      - ``SREG_CNT_CLEAR``
      - WO
