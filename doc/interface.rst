@@ -2073,11 +2073,13 @@ when that tracker retires. These rules decide where it is chained:
    * - ``ATOMIC`` and a device read of the line
      - Admission order. A device read that comes later returns the new
        value
-   * - ``ATOMIC`` and a maintenance operation by address on the line
+   * - ``ATOMIC`` and a maintenance operation or scrub step on the line
      - Admission order. A clean that comes later writes the new value to
        memory. An invalidate that comes later discards it, so memory keeps
-       its older copy. An operation that is first acts on the line before
-       the atomic, which then hits a clean line or misses
+       its older copy. A set/way operation or scrub step that comes later
+       waits for the atomic's tracker to retire, as for any owned way. An
+       operation or step that is first acts on the line before the atomic,
+       which then finds the line as that operation left it
    * - ``AT_DATA`` sent while its ``ATOMIC`` waits behind another request
        for the line
      - The operand is kept by the tracker, and the operation is performed
@@ -2092,8 +2094,7 @@ when that tracker retires. These rules decide where it is chained:
      - The operation is chained behind the tracker and acts on the line as
        that tracker leaves it. A clean completes only after memory has
        acknowledged the data
-   * - Set/way maintenance or scrub of a way that a tracker owns, an
-       atomic's included
+   * - Set/way maintenance or scrub of a way that a tracker owns
      - The operation waits for that tracker to retire and then re-enters
    * - Way-mask change versus lines outside the new mask
      - The lines stay and keep hitting until they are replaced. A victim
