@@ -7,9 +7,8 @@ cover points that the top-level tests must reach. The tests themselves are
 described under Testbench and tests in the verification guide. A target
 named ``tb-*`` is a top-level test, ``test-model`` and ``test-repl-target``
 are tests of the reference model, and a ``kl_chk_*`` name is a bound
-checker that runs in every simulation. Of the far-atomic tests named below,
-only ``test-atom`` and ``formal-atom-ops`` exist yet, and none has been run
-on the whole block.
+checker that runs in every simulation. None of the far-atomic tests named
+below has been run on the whole block yet.
 
 Targets
 -------
@@ -64,9 +63,10 @@ Targets
      - Largest measured latency is 24 or less. The figure is printed
    * - Atomics from 16 cores to one line at least one per 20 cycles, with
        reads of other lines of the same set mixed in
-     - ``tb-at-hotline``
-     - Atomics performed per cycle on the line is 0.05 or more. The rate
-       and the final value (one ``ADD`` of 1 per atomic) are printed
+     - ``tb-at-hotline``, ``-s2``, ``-s4`` and ``-s8``
+     - One atomic per 20 cycles or more on the hot line, which must then
+       hold the number of ``ADD`` operations of 1 sent to it. The rate is
+       printed
 
 Functions
 ---------
@@ -162,25 +162,36 @@ Functions
      - ``test-atom`` (``atom-boundary``, ``atom-random``, ``atom-reset``,
        ``atom-random-init``) against a reference, and ``kl_chk_atom`` in
        every simulation that holds ``kl_atom``
-   * - ``ATOMIC`` at the top level: every func, size and lookup outcome,
-       ``CAS`` match and mismatch, the old value in ``DATA_AT``, the dirty
-       bit set only by a write (seen in later victim writes), replacement
-       updates and the two atomic counters
-     - ``tb-at-ops`` against the model, and ``tb-random``, which mixes
-       atomics into the core traffic
-   * - Same-line outcomes of an atomic with reads, upgrades, write-backs,
-       evicts, back-invalidations, stash writes, device reads, maintenance
-       and scrub, atomics from several cores on one line, and an
-       ``AT_DATA`` sent while its atomic is chained
-     - ``tb-at-race``, which fails unless every case of the specification's
-       table occurs, and the message protocol model
-       (``make model-kl_protocol``), which checks that no update is lost
-   * - Atomic errors: undefined func, misaligned offset, uncorrectable
-       target word and other words of a dirty line, fill read error, and
-       ``AT_DATA`` that no tracker expects (a second one, one from another
-       core, one with beat 1, a line beat to an atomic's tracker)
-     - ``tb-at-errors``, ``tb-at-fill-error-late``, and
-       ``tb-at-ded-clean`` and ``tb-stash-ded-clean`` for clean lines
+   * - ``ATOMIC`` at the top level: every func at every size at the edges
+       of a word and of a line, operand bits above the size ignored, the
+       old value in ``DATA_AT`` and the worked examples of the
+       specification
+     - ``tb-at-ops``, with the test's own reading of the operation table
+       beside the model
+   * - Each lookup outcome of an atomic (hit with no holder, with cores in
+       S, with another core in M, with the requester in S, E or M, and a
+       miss over a clean and over a dirty victim), the line held by no core
+       afterwards and written to memory only when dirty
+     - ``tb-at-lookup``, and ``tb-random`` and ``tb-at-hotline``, which mix
+       atomics with reads and write-backs from every core
+   * - Same-line outcomes of an atomic with write-backs, back-invalidation,
+       range maintenance and scrub, and with stash writes
+     - ``tb-at-race`` (a ``WRITEBACK`` from 4 cycles before to 4 after the
+       atomic, a back-invalidation from 3 before to 3 after, range
+       operations and scrub under atomics and reads from every core),
+       ``tb-at-stash``
+   * - Class quota reached and way mask shrunk with atomics waiting
+     - ``tb-at-quota``
+   * - Atomic errors: undefined func and misaligned offset, uncorrectable
+       target word and other word of a dirty line, uncorrectable word in a
+       clean line, fill read error, and ``AT_DATA`` from a core that no
+       ``AT_GO`` asked or for an idle tracker
+     - ``tb-at-proto-error``, ``tb-at-ded-target``, ``tb-at-ded-other``,
+       ``tb-at-ded-clean``, ``tb-stash-ded-clean``,
+       ``tb-at-fill-error-late``, ``tb-at-stray``. A second ``AT_DATA`` for
+       one tracker and an ``AT_DATA`` with beat 1 have no directed test yet
+   * - Per-slice counters of atomics performed and answered with an error
+     - ``test-regs`` at the register block
    * - Reset with atomics in flight, and an ``ATOMIC`` in the first cycle
        after credits return
      - ``tb-at-reset``
@@ -400,18 +411,18 @@ Corner cases
        the miss is active
    * - An ``ATOMIC`` from a core that holds the line in S, E or M, which
        answers its own ``SNP_INV`` while the atomic is outstanding
-     - ``tb-at-race``
+     - ``tb-at-lookup``
    * - An ``ATOMIC`` while another core holds the line in M, and while that
        core's ``WRITEBACK`` of the line is in flight
-     - ``tb-at-race``, which sweeps the ``WRITEBACK`` from 4 cycles before
-       to 8 cycles after the atomic and fails unless both ``WB_GO`` and
-       ``WB_STALE`` occur
+     - ``tb-at-lookup`` for the M holder, ``tb-at-race`` for the
+       write-back, which fails unless both ``WB_GO`` and ``WB_STALE``
+       occur
    * - An ``AT_DATA`` held back past a fill read error, then another core's
        atomic
      - ``tb-at-fill-error-late``
    * - A ``DATA_AT`` with the error flag that reaches the core before its
        ``AT_GO``, because the core holds back RSP down credits
-     - ``tb-at-errors``
+     - No directed test yet
 
 Design-review findings
 ----------------------
@@ -462,7 +473,7 @@ Design-review findings
        uncorrectable word
      - ``tb-at-ded-clean``, ``tb-stash-ded-clean``
    * - Atomics to one line from 16 cores
-     - ``tb-at-hotline``
+     - ``tb-at-hotline``, ``-s2``, ``-s4`` and ``-s8``
    * - Late ``AT_DATA`` after a fill read error and a reused tracker
      - ``tb-at-fill-error-late``, ``formal-trk-entry``
    * - Stash write completion before every snoop is answered, or before an
@@ -639,9 +650,12 @@ requires of it, because the point then shows a hole in the test.
      - ``tb-mem-error``
    * - ``result REPLAY``
      - ``tb-tag-lookup``
-   * - ``AT_GO``, ``DATA_AT``, ``DATA_AT with error``, ``AT_DATA before
-       head of chain``
-     - ``tb-at-ops``, ``tb-at-race``, ``tb-at-errors``
+   * - ``AT_GO``, ``DATA_AT``
+     - every ``tb-at-*`` test, and ``tb-random``
+   * - ``snoop meets own ATOMIC``
+     - ``tb-at-lookup``, ``tb-at-hotline``, ``tb-random``
+   * - ``DATA_AT with error``
+     - ``tb-at-fill-error-late``
 
 The other points (``result NOALLOC_MISS``, snoops of each type in each core
 state) are printed for information.
@@ -710,16 +724,24 @@ bins in Verilator's coverage database. Both simulators also print a
    * - ``cg_protocol``
      - The six kinds of protocol error, from ``SREG_ERR_INFO``
      - ``tb-errlog-kinds`` for kinds 1 to 4, ``tb-proto-slice-id`` for
-       kind 5 (slice ID), and ``tb-at-errors`` for kind 6 and for the
-       unexpected ``AT_DATA`` of kind 4
+       kind 5 (slice ID), ``tb-at-proto-error`` for kind 6 and
+       ``tb-at-stray`` for an unexpected ``AT_DATA`` (kind 4)
    * - ``cg_atomic``
-     - Each func against each size and each lookup outcome (hit with no
-       holder, hit with holders, miss), 120 bins. ``CAS`` match and
-       mismatch. Each atomic error: undefined func, misaligned offset,
-       uncorrectable word in a clean line, uncorrectable target word and
-       other word of a dirty line, fill read error
-     - ``tb-at-ops`` for the outcomes and ``CAS``, ``tb-at-errors``,
-       ``tb-at-ded-clean`` and ``tb-at-fill-error-late`` for the errors
+     - Each func against each size (40 bins), and each func against each
+       lookup outcome (hit with no holder, with cores in S, with another
+       core in M, with the requester holding the line, and a miss into an
+       invalid way, over a clean victim and over a dirty victim, 70 bins)
+     - ``tb-at-ops`` for func and size, ``tb-at-lookup``, ``tb-random``
+       and ``tb-at-hotline`` for the outcomes
+   * - ``cg_at_cas``
+     - ``CAS`` that matches and ``CAS`` that does not
+     - ``tb-at-ops``
+   * - ``cg_at_error``
+     - Undefined func, misaligned offset, uncorrectable target word and
+       other word of a dirty line, uncorrectable word in a clean line, fill
+       read error, ``AT_DATA`` that no tracker expects
+     - ``tb-at-proto-error``, ``tb-at-ded-target``, ``tb-at-ded-other``,
+       ``tb-at-ded-clean``, ``tb-at-fill-error-late``, ``tb-at-stray``
    * - ``cg_mnt``
      - Each operation against each scope, as accepted starts
      - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-ded-flush``,
