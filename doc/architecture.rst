@@ -687,7 +687,7 @@ sends one request to the merge slot of ``kl_data`` with
 ``trk_mrg_atomic`` set, the operand fields on ``trk_mrg_at`` and the line's
 dirty bit on ``trk_mrg_dirty``. An atomic with a bad func or alignment makes
 no merge request. The merge slot treats the request as a partial line whose
-new bytes come from ``kl_atom``: it reads the way in the read slot, corrects
+new bytes come from ``kl_atom``. It reads the way in the read slot, corrects
 the line at D4, passes the target word to ``kl_atom``, and writes the line
 back with the result in place and the poison code in any other word that
 was uncorrectable. The bank takes no other write between the read and the
@@ -713,8 +713,8 @@ write. The slot answers on ``dat_mrg_done_valid`` with these flags.
 
 A ``CAS`` that does not match answers with none of the first three flags
 set. The tracker hands ``DATA_AT`` to ``kl_dout`` and issues its final
-directory write: the line valid, no core recorded, the exclusive bit clear,
-and the dirty bit set when the slot wrote. Partial stash merges use the
+directory write, which leaves the line valid with no core recorded and the
+exclusive bit clear, and sets the dirty bit when the slot wrote. Partial stash merges use the
 same ``trk_mrg_dirty`` and ``dat_mrg_done_refetch``, so a clean line with
 an uncorrectable word is fetched again for them too, instead of being
 written back with poison and marked dirty.
@@ -771,12 +771,12 @@ Budgets
        beat, core answering ``AT_GO`` in one cycle
      - lookup P0 to P4 beside the ``AT_GO`` and ``AT_DATA`` round trip, then
        the operand read, the merge read, D1 to D4, two ``kl_atom`` stages
-       and R0 to F0, about 18 cycles by count; target at most 24
+       and R0 to F0, about 18 cycles by count. Target at most 24
    * - Atomics from 16 cores to one line
      - one per chain step: re-entry, P0 to P4, merge read, D1 to D4, two
        ``kl_atom`` stages, write and retirement, about 15 cycles by count,
        with a lost cycle for a hit read on the bank, slot arbitration or the
-       set interlock; target at least one per 20 cycles
+       set interlock. Target at least one per 20 cycles
 
 The measured figures, with the make target that measured each, are in the
 README.
