@@ -6,27 +6,46 @@ module kl_chk_fab #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic [              NUM_SLICES-1:0] slice_init_done,
-    input logic [               NUM_CORES-1:0] core_req_credit,
-    input logic [               NUM_CORES-1:0] core_ursp_credit,
-    input logic [               NUM_CORES-1:0] core_udat_credit,
-    input logic [               NUM_CORES-1:0] core_ddat_valid,
-    input logic [           NUM_CORES*273-1:0] core_ddat_flit,
-    input logic [    NUM_SLICES*NUM_CORES-1:0] fab_req_valid,
-    input logic [              NUM_SLICES-1:0] slice_snp_valid,
-    input logic [            NUM_SLICES*4-1:0] slice_snp_core,
-    input logic [              NUM_SLICES-1:0] slice_drsp_valid,
-    input logic [            NUM_SLICES*4-1:0] slice_drsp_core,
-    input logic [NUM_SLICES*(NUM_CORES+1)-1:0] fab_dout_gnt,
-    input logic [              NUM_SLICES-1:0] slice_dout_valid,
-    input logic [            NUM_SLICES*5-1:0] slice_dout_dest,
-    input logic [          NUM_SLICES*273-1:0] slice_dout_flit
+    clk,
+    rst_n,
+    slice_init_done,
+    core_req_credit,
+    core_ursp_credit,
+    core_udat_credit,
+    core_ddat_valid,
+    core_ddat_flit,
+    fab_req_valid,
+    slice_snp_valid,
+    slice_snp_core,
+    slice_drsp_valid,
+    slice_drsp_core,
+    fab_dout_gnt,
+    slice_dout_valid,
+    slice_dout_dest,
+    slice_dout_flit
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
+  `include "kl_slice_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [NUM_SLICES-1:0] slice_init_done;
+  input logic [NUM_CORES-1:0] core_req_credit;
+  input logic [NUM_CORES-1:0] core_ursp_credit;
+  input logic [NUM_CORES-1:0] core_udat_credit;
+  input logic [NUM_CORES-1:0] core_ddat_valid;
+  input logic [NUM_CORES*DDAT_W-1:0] core_ddat_flit;
+  input logic [NUM_SLICES*NUM_CORES-1:0] fab_req_valid;
+  input logic [NUM_SLICES-1:0] slice_snp_valid;
+  input logic [NUM_SLICES*MSG_CORE_W-1:0] slice_snp_core;
+  input logic [NUM_SLICES-1:0] slice_drsp_valid;
+  input logic [NUM_SLICES*MSG_CORE_W-1:0] slice_drsp_core;
+  input logic [NUM_SLICES*NUM_DEST-1:0] fab_dout_gnt;
+  input logic [NUM_SLICES-1:0] slice_dout_valid;
+  input logic [NUM_SLICES*DOUT_DEST_W-1:0] slice_dout_dest;
+  input logic [NUM_SLICES*DDAT_W-1:0] slice_dout_flit;
 
   genvar s;
   genvar c;

@@ -3,52 +3,95 @@
 module kl_chk_stash #(
     parameter NUM_SLICES = 8
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    stash_open,
-    input logic                    stash_awvalid,
-    input logic                    stash_awready,
-    input logic [             7:0] stash_awid,
-    input logic [            43:0] stash_awaddr,
-    input logic [             7:0] stash_awlen,
-    input logic [             2:0] stash_awsize,
-    input logic [             1:0] stash_awburst,
-    input logic                    stash_awuser,
-    input logic                    stash_wvalid,
-    input logic                    stash_wready,
-    input logic [           255:0] stash_wdata,
-    input logic [            31:0] stash_wstrb,
-    input logic                    stash_wlast,
-    input logic                    stash_w_final,
-    input logic                    stash_bvalid,
-    input logic                    stash_bready,
-    input logic [             7:0] stash_bid,
-    input logic [             1:0] stash_bresp,
-    input logic                    stash_arvalid,
-    input logic                    stash_arready,
-    input logic [             7:0] stash_arid,
-    input logic [            43:0] stash_araddr,
-    input logic [             7:0] stash_arlen,
-    input logic [             2:0] stash_arsize,
-    input logic [             1:0] stash_arburst,
-    input logic                    stash_rvalid,
-    input logic                    stash_rready,
-    input logic [             7:0] stash_rid,
-    input logic [           255:0] stash_rdata,
-    input logic [             1:0] stash_rresp,
-    input logic                    stash_rlast,
-    input logic [  NUM_SLICES-1:0] stq_valid,
-    input logic [           628:0] stq_flit,
-    input logic [  NUM_SLICES-1:0] slice_stq_credit,
-    input logic [  NUM_SLICES-1:0] slice_stc_valid,
-    input logic [NUM_SLICES*8-1:0] slice_stc_flit,
-    input logic                    stash_ddat_valid,
-    input logic [           272:0] stash_ddat_flit,
-    input logic                    stash_ddat_credit
+    clk,
+    rst_n,
+    stash_open,
+    stash_awvalid,
+    stash_awready,
+    stash_awid,
+    stash_awaddr,
+    stash_awlen,
+    stash_awsize,
+    stash_awburst,
+    stash_awuser,
+    stash_wvalid,
+    stash_wready,
+    stash_wdata,
+    stash_wstrb,
+    stash_wlast,
+    stash_w_final,
+    stash_bvalid,
+    stash_bready,
+    stash_bid,
+    stash_bresp,
+    stash_arvalid,
+    stash_arready,
+    stash_arid,
+    stash_araddr,
+    stash_arlen,
+    stash_arsize,
+    stash_arburst,
+    stash_rvalid,
+    stash_rready,
+    stash_rid,
+    stash_rdata,
+    stash_rresp,
+    stash_rlast,
+    stq_valid,
+    stq_flit,
+    slice_stq_credit,
+    slice_stc_valid,
+    slice_stc_flit,
+    stash_ddat_valid,
+    stash_ddat_flit,
+    stash_ddat_credit
 );
 
   `include "kl_msg.vh"
   `include "kl_stash_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic stash_open;
+  input logic stash_awvalid;
+  input logic stash_awready;
+  input logic [7:0] stash_awid;
+  input logic [43:0] stash_awaddr;
+  input logic [7:0] stash_awlen;
+  input logic [2:0] stash_awsize;
+  input logic [1:0] stash_awburst;
+  input logic stash_awuser;
+  input logic stash_wvalid;
+  input logic stash_wready;
+  input logic [255:0] stash_wdata;
+  input logic [31:0] stash_wstrb;
+  input logic stash_wlast;
+  input logic stash_w_final;
+  input logic stash_bvalid;
+  input logic stash_bready;
+  input logic [7:0] stash_bid;
+  input logic [1:0] stash_bresp;
+  input logic stash_arvalid;
+  input logic stash_arready;
+  input logic [7:0] stash_arid;
+  input logic [43:0] stash_araddr;
+  input logic [7:0] stash_arlen;
+  input logic [2:0] stash_arsize;
+  input logic [1:0] stash_arburst;
+  input logic stash_rvalid;
+  input logic stash_rready;
+  input logic [7:0] stash_rid;
+  input logic [255:0] stash_rdata;
+  input logic [1:0] stash_rresp;
+  input logic stash_rlast;
+  input logic [NUM_SLICES-1:0] stq_valid;
+  input logic [STQ_W-1:0] stq_flit;
+  input logic [NUM_SLICES-1:0] slice_stq_credit;
+  input logic [NUM_SLICES-1:0] slice_stc_valid;
+  input logic [NUM_SLICES*STC_W-1:0] slice_stc_flit;
+  input logic stash_ddat_valid;
+  input logic [DDAT_W-1:0] stash_ddat_flit;
+  input logic stash_ddat_credit;
 
   localparam SLICE_BITS = $clog2(NUM_SLICES);
 
@@ -138,30 +181,36 @@ module kl_chk_stash #(
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stash_awvalid && !stash_awready) |=> (stash_awvalid && $stable(
-      {stash_awid, stash_awaddr, stash_awlen, stash_awsize, stash_awburst, stash_awuser})))
+      {stash_awid, stash_awaddr, stash_awlen, stash_awsize, stash_awburst, stash_awuser}
+  )))
   else $error("kl_chk_stash: AW dropped or changed before AWREADY in %m");
 
   a_w_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stash_wvalid && !stash_wready) |=> (stash_wvalid && $stable(
-      {stash_wdata, stash_wstrb, stash_wlast})))
+      {stash_wdata, stash_wstrb, stash_wlast}
+  )))
   else $error("kl_chk_stash: W dropped or changed before WREADY in %m");
 
   a_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stash_arvalid && !stash_arready) |=> (stash_arvalid && $stable(
-      {stash_arid, stash_araddr, stash_arlen, stash_arsize, stash_arburst})))
+      {stash_arid, stash_araddr, stash_arlen, stash_arsize, stash_arburst}
+  )))
   else $error("kl_chk_stash: AR dropped or changed before ARREADY in %m");
 
   a_b_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (stash_bvalid && !stash_bready) |=> (stash_bvalid && $stable({stash_bid, stash_bresp})))
+      (stash_bvalid && !stash_bready) |=> (stash_bvalid && $stable(
+      {stash_bid, stash_bresp}
+  )))
   else $error("kl_chk_stash: B dropped or changed before BREADY in %m");
 
   a_r_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stash_rvalid && !stash_rready) |=> (stash_rvalid && $stable(
-      {stash_rid, stash_rdata, stash_rresp, stash_rlast})))
+      {stash_rid, stash_rdata, stash_rresp, stash_rlast}
+  )))
   else $error("kl_chk_stash: R dropped or changed before RREADY in %m");
 
   a_resp_legal :
@@ -187,8 +236,7 @@ module kl_chk_stash #(
   generate
     for (genvar g = 0; g < NUM_SLICES; g++) begin : g_queue
       a_stq_credit :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          stq_valid[g] |-> (queue_credits[g] > 0))
+      assert property (@(posedge clk) disable iff (!rst_n) stq_valid[g] |-> (queue_credits[g] > 0))
       else $error("kl_chk_stash: line operation sent to slice %0d without a credit in %m", g);
 
       a_stq_credit_bound :
@@ -240,8 +288,7 @@ module kl_chk_stash #(
   else $error("kl_chk_stash: read beats out of order in %m");
 
   a_ddat_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stash_ddat_valid |-> (credit_q != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) stash_ddat_valid |-> (credit_q != '0))
   else $error("kl_chk_stash: read beat sent without a credit in %m");
 
 endmodule

@@ -23,7 +23,7 @@ bind kl_fab_req kl_fv_start u_fv_start (
 
 bind kl_fab_req kl_fv_core_env #(
     .NUM_CORES(NUM_CORES),
-    .CREDITS  (4)
+    .CREDITS  (CREDITS_REQ)
 ) u_fv_env (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -3,10 +3,10 @@
 bind kl_fab_udat kl_fv_fab_up #(
     .NUM_SLICES   (NUM_SLICES),
     .NUM_CORES    (NUM_CORES),
-    .FLIT_W       (266),
-    .SLICE_LSB    (1),
+    .FLIT_W       (UDAT_W),
+    .SLICE_LSB    (UDAT_SLICE_LSB),
     .TAG_W        (4),
-    .CREDITS      (8),
+    .CREDITS      (CREDITS_UDAT),
     .DELIVER_BOUND(4 * NUM_CORES),
     .DELIVER_MIN  (2),
     .LINE_BEATS   (1)
@@ -30,7 +30,7 @@ bind kl_fab_udat kl_fv_start u_fv_start (
 
 bind kl_fab_udat kl_fv_core_env #(
     .NUM_CORES(NUM_CORES),
-    .CREDITS  (8)
+    .CREDITS  (CREDITS_UDAT)
 ) u_fv_env (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -42,8 +42,8 @@ bind kl_fab_udat kl_fv_core_env #(
 bind kl_fab_udat kl_fv_slice_env #(
     .NUM_SLICES(NUM_SLICES),
     .NUM_CORES (NUM_CORES),
-    .FLIT_W    (266),
-    .SLICE_LSB (1)
+    .FLIT_W    (UDAT_W),
+    .SLICE_LSB (UDAT_SLICE_LSB)
 ) u_fv_slice_env (
     .clk       (clk),
     .core_valid(core_udat_valid),

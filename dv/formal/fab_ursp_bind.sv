@@ -3,10 +3,10 @@
 bind kl_fab_ursp kl_fv_fab_up #(
     .NUM_SLICES   (NUM_SLICES),
     .NUM_CORES    (NUM_CORES),
-    .FLIT_W       (12),
-    .SLICE_LSB    (1),
+    .FLIT_W       (URSP_W),
+    .SLICE_LSB    (URSP_SLICE_LSB),
     .TAG_W        (4),
-    .CREDITS      (4),
+    .CREDITS      (CREDITS_URSP),
     .DELIVER_BOUND(2 * NUM_CORES)
 ) u_fv_fab_up (
     .clk          (clk),
@@ -28,7 +28,7 @@ bind kl_fab_ursp kl_fv_start u_fv_start (
 
 bind kl_fab_ursp kl_fv_core_env #(
     .NUM_CORES(NUM_CORES),
-    .CREDITS  (4)
+    .CREDITS  (CREDITS_URSP)
 ) u_fv_env (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -40,8 +40,8 @@ bind kl_fab_ursp kl_fv_core_env #(
 bind kl_fab_ursp kl_fv_slice_env #(
     .NUM_SLICES(NUM_SLICES),
     .NUM_CORES (NUM_CORES),
-    .FLIT_W    (12),
-    .SLICE_LSB (1)
+    .FLIT_W    (URSP_W),
+    .SLICE_LSB (URSP_SLICE_LSB)
 ) u_fv_slice_env (
     .clk       (clk),
     .core_valid(core_ursp_valid),

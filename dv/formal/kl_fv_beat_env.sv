@@ -3,13 +3,18 @@
 module kl_fv_beat_env #(
     parameter NUM_CORES = 4
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [    NUM_CORES-1:0] core_valid,
-    input logic [NUM_CORES*266-1:0] core_flit
+    clk,
+    rst_n,
+    core_valid,
+    core_flit
 );
 
   `include "kl_msg.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [NUM_CORES-1:0] core_valid;
+  input logic [NUM_CORES*UDAT_W-1:0] core_flit;
 
   localparam TAG_W = MSG_SLICE_W + MSG_TRK_W;
 

@@ -29,7 +29,7 @@ bind kl_lib_rr_arb kl_fv_rr_arb #(
 bind kl_fab_req kl_fv_fab_req #(
     .NUM_SLICES(NUM_SLICES),
     .NUM_CORES (NUM_CORES),
-    .TAG_W     (50)
+    .TAG_W     (REQ_W)
 ) u_fv_fab_req (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -45,10 +45,10 @@ bind kl_fab_req kl_fv_fab_req #(
 bind kl_fab_ursp kl_fv_fab_up #(
     .NUM_SLICES   (NUM_SLICES),
     .NUM_CORES    (NUM_CORES),
-    .FLIT_W       (12),
-    .SLICE_LSB    (1),
-    .TAG_W        (12),
-    .CREDITS      (4),
+    .FLIT_W       (URSP_W),
+    .SLICE_LSB    (URSP_SLICE_LSB),
+    .TAG_W        (URSP_W),
+    .CREDITS      (CREDITS_URSP),
     .DELIVER_BOUND(2 * NUM_CORES)
 ) u_fv_fab_up (
     .clk          (clk),
@@ -66,10 +66,10 @@ bind kl_fab_ursp kl_fv_fab_up #(
 bind kl_fab_udat kl_fv_fab_up #(
     .NUM_SLICES   (NUM_SLICES),
     .NUM_CORES    (NUM_CORES),
-    .FLIT_W       (266),
-    .SLICE_LSB    (1),
-    .TAG_W        (266),
-    .CREDITS      (8),
+    .FLIT_W       (UDAT_W),
+    .SLICE_LSB    (UDAT_SLICE_LSB),
+    .TAG_W        (UDAT_W),
+    .CREDITS      (CREDITS_UDAT),
     .DELIVER_BOUND(4 * NUM_CORES),
     .DELIVER_MIN  (2),
     .LINE_BEATS   (1)

@@ -4,22 +4,36 @@ module kl_fv_own #(
     parameter NUM_CORES = 16,
     parameter PICK_CORE = 0
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      pick,
-    input logic [     NUM_CORES-1:0] core_req_valid,
-    input logic [  NUM_CORES*50-1:0] core_req_flit,
-    input logic [     NUM_CORES-1:0] core_ursp_valid,
-    input logic [  NUM_CORES*12-1:0] core_ursp_flit,
-    input logic [     NUM_CORES-1:0] core_snp_valid,
-    input logic [  NUM_CORES*48-1:0] core_snp_flit,
-    input logic [     NUM_CORES-1:0] core_drsp_valid,
-    input logic [  NUM_CORES*16-1:0] core_drsp_flit,
-    input logic [     NUM_CORES-1:0] core_ddat_valid,
-    input logic [ NUM_CORES*273-1:0] core_ddat_flit
+    clk,
+    rst_n,
+    pick,
+    core_req_valid,
+    core_req_flit,
+    core_ursp_valid,
+    core_ursp_flit,
+    core_snp_valid,
+    core_snp_flit,
+    core_drsp_valid,
+    core_drsp_flit,
+    core_ddat_valid,
+    core_ddat_flit
 );
 
   `include "kl_msg.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic pick;
+  input logic [NUM_CORES-1:0] core_req_valid;
+  input logic [NUM_CORES*REQ_W-1:0] core_req_flit;
+  input logic [NUM_CORES-1:0] core_ursp_valid;
+  input logic [NUM_CORES*URSP_W-1:0] core_ursp_flit;
+  input logic [NUM_CORES-1:0] core_snp_valid;
+  input logic [NUM_CORES*SNP_W-1:0] core_snp_flit;
+  input logic [NUM_CORES-1:0] core_drsp_valid;
+  input logic [NUM_CORES*DRSP_W-1:0] core_drsp_flit;
+  input logic [NUM_CORES-1:0] core_ddat_valid;
+  input logic [NUM_CORES*DDAT_W-1:0] core_ddat_flit;
 
   localparam TAG_W = MSG_SLICE_W + MSG_TRK_W;
   localparam NUM_RIDS = 1 << MSG_RID_W;
@@ -76,9 +90,9 @@ module kl_fv_own #(
     assign snoop_pending[c] = pending;
     assign ack_owed[c] = owed;
 
-    assign req  = core_req_flit[c*REQ_W+:REQ_W];
+    assign req = core_req_flit[c*REQ_W+:REQ_W];
     assign ursp = core_ursp_flit[c*URSP_W+:URSP_W];
-    assign snp  = core_snp_flit[c*SNP_W+:SNP_W];
+    assign snp = core_snp_flit[c*SNP_W+:SNP_W];
     assign drsp = core_drsp_flit[c*DRSP_W+:DRSP_W];
     assign ddat = core_ddat_flit[c*DDAT_W+:DDAT_W];
 
@@ -110,8 +124,8 @@ module kl_fv_own #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rid_watched   <= '0;
-        rid_upgrade   <= '0;
+        rid_watched <= '0;
+        rid_upgrade <= '0;
         pending     <= 1'b0;
         snoop_tag   <= '0;
         owed        <= 1'b0;

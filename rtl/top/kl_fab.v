@@ -6,64 +6,114 @@ module kl_fab #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [NUM_SLICES-1:0] slice_init_done,
-
-    // Core ports
-    input  wire [   NUM_CORES-1:0] core_req_valid,
-    input  wire [ NUM_CORES*50-1:0] core_req_flit,
-    output wire [   NUM_CORES-1:0] core_req_credit,
-    input  wire [   NUM_CORES-1:0] core_ursp_valid,
-    input  wire [ NUM_CORES*12-1:0] core_ursp_flit,
-    output wire [   NUM_CORES-1:0] core_ursp_credit,
-    input  wire [   NUM_CORES-1:0] core_udat_valid,
-    input  wire [NUM_CORES*266-1:0] core_udat_flit,
-    output wire [   NUM_CORES-1:0] core_udat_credit,
-    output wire [   NUM_CORES-1:0] core_snp_valid,
-    output wire [ NUM_CORES*48-1:0] core_snp_flit,
-    input  wire [   NUM_CORES-1:0] core_snp_credit,
-    output wire [   NUM_CORES-1:0] core_drsp_valid,
-    output wire [ NUM_CORES*16-1:0] core_drsp_flit,
-    input  wire [   NUM_CORES-1:0] core_drsp_credit,
-    output wire [   NUM_CORES-1:0] core_ddat_valid,
-    output wire [NUM_CORES*273-1:0] core_ddat_flit,
-    input  wire [   NUM_CORES-1:0] core_ddat_credit,
-
-    // Data toward the stash unit
-    output wire         stash_ddat_valid,
-    output wire [272:0] stash_ddat_flit,
-    input  wire         stash_ddat_credit,
-
-    // Slice side, slice s at [s*W +: W]
-    output wire [    NUM_SLICES*NUM_CORES-1:0] fab_req_valid,
-    output wire [            NUM_CORES*50-1:0] fab_req_flit,
-    input  wire [    NUM_SLICES*NUM_CORES-1:0] slice_req_ready,
-    output wire [              NUM_SLICES-1:0] fab_ursp_valid,
-    output wire [           NUM_SLICES*12-1:0] fab_ursp_flit,
-    output wire [            NUM_SLICES*4-1:0] fab_ursp_core,
-    output wire [              NUM_SLICES-1:0] fab_ursp_bad_slice,
-    output wire [              NUM_SLICES-1:0] fab_udat_valid,
-    output wire [          NUM_SLICES*266-1:0] fab_udat_flit,
-    output wire [            NUM_SLICES*4-1:0] fab_udat_core,
-    output wire [              NUM_SLICES-1:0] fab_udat_bad_slice,
-    input  wire [              NUM_SLICES-1:0] slice_snp_valid,
-    input  wire [            NUM_SLICES*4-1:0] slice_snp_core,
-    input  wire [           NUM_SLICES*48-1:0] slice_snp_flit,
-    output wire [              NUM_SLICES-1:0] fab_snp_ready,
-    input  wire [              NUM_SLICES-1:0] slice_drsp_valid,
-    input  wire [            NUM_SLICES*4-1:0] slice_drsp_core,
-    input  wire [           NUM_SLICES*16-1:0] slice_drsp_flit,
-    output wire [              NUM_SLICES-1:0] fab_drsp_ready,
-    input  wire [NUM_SLICES*(NUM_CORES+1)-1:0] slice_dout_req,
-    output wire [NUM_SLICES*(NUM_CORES+1)-1:0] fab_dout_gnt,
-    input  wire [              NUM_SLICES-1:0] slice_dout_valid,
-    input  wire [            NUM_SLICES*5-1:0] slice_dout_dest,
-    input  wire [          NUM_SLICES*273-1:0] slice_dout_flit
+    clk,
+    rst_n,
+    slice_init_done,
+    core_req_valid,
+    core_req_flit,
+    core_req_credit,
+    core_ursp_valid,
+    core_ursp_flit,
+    core_ursp_credit,
+    core_udat_valid,
+    core_udat_flit,
+    core_udat_credit,
+    core_snp_valid,
+    core_snp_flit,
+    core_snp_credit,
+    core_drsp_valid,
+    core_drsp_flit,
+    core_drsp_credit,
+    core_ddat_valid,
+    core_ddat_flit,
+    core_ddat_credit,
+    stash_ddat_valid,
+    stash_ddat_flit,
+    stash_ddat_credit,
+    fab_req_valid,
+    fab_req_flit,
+    slice_req_ready,
+    fab_ursp_valid,
+    fab_ursp_flit,
+    fab_ursp_core,
+    fab_ursp_bad_slice,
+    fab_udat_valid,
+    fab_udat_flit,
+    fab_udat_core,
+    fab_udat_bad_slice,
+    slice_snp_valid,
+    slice_snp_core,
+    slice_snp_flit,
+    fab_snp_ready,
+    slice_drsp_valid,
+    slice_drsp_core,
+    slice_drsp_flit,
+    fab_drsp_ready,
+    slice_dout_req,
+    fab_dout_gnt,
+    slice_dout_valid,
+    slice_dout_dest,
+    slice_dout_flit
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
+  `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_SLICES-1:0] slice_init_done;
+
+  // Core ports
+  input wire [NUM_CORES-1:0] core_req_valid;
+  input wire [NUM_CORES*REQ_W-1:0] core_req_flit;
+  output wire [NUM_CORES-1:0] core_req_credit;
+  input wire [NUM_CORES-1:0] core_ursp_valid;
+  input wire [NUM_CORES*URSP_W-1:0] core_ursp_flit;
+  output wire [NUM_CORES-1:0] core_ursp_credit;
+  input wire [NUM_CORES-1:0] core_udat_valid;
+  input wire [NUM_CORES*UDAT_W-1:0] core_udat_flit;
+  output wire [NUM_CORES-1:0] core_udat_credit;
+  output wire [NUM_CORES-1:0] core_snp_valid;
+  output wire [NUM_CORES*SNP_W-1:0] core_snp_flit;
+  input wire [NUM_CORES-1:0] core_snp_credit;
+  output wire [NUM_CORES-1:0] core_drsp_valid;
+  output wire [NUM_CORES*DRSP_W-1:0] core_drsp_flit;
+  input wire [NUM_CORES-1:0] core_drsp_credit;
+  output wire [NUM_CORES-1:0] core_ddat_valid;
+  output wire [NUM_CORES*DDAT_W-1:0] core_ddat_flit;
+  input wire [NUM_CORES-1:0] core_ddat_credit;
+
+  // Data toward the stash unit
+  output wire stash_ddat_valid;
+  output wire [DDAT_W-1:0] stash_ddat_flit;
+  input wire stash_ddat_credit;
+
+  // Slice side, slice s at [s*W +: W]
+  output wire [NUM_SLICES*NUM_CORES-1:0] fab_req_valid;
+  output wire [NUM_CORES*REQ_W-1:0] fab_req_flit;
+  input wire [NUM_SLICES*NUM_CORES-1:0] slice_req_ready;
+  output wire [NUM_SLICES-1:0] fab_ursp_valid;
+  output wire [NUM_SLICES*URSP_W-1:0] fab_ursp_flit;
+  output wire [NUM_SLICES*MSG_CORE_W-1:0] fab_ursp_core;
+  output wire [NUM_SLICES-1:0] fab_ursp_bad_slice;
+  output wire [NUM_SLICES-1:0] fab_udat_valid;
+  output wire [NUM_SLICES*UDAT_W-1:0] fab_udat_flit;
+  output wire [NUM_SLICES*MSG_CORE_W-1:0] fab_udat_core;
+  output wire [NUM_SLICES-1:0] fab_udat_bad_slice;
+  input wire [NUM_SLICES-1:0] slice_snp_valid;
+  input wire [NUM_SLICES*MSG_CORE_W-1:0] slice_snp_core;
+  input wire [NUM_SLICES*SNP_W-1:0] slice_snp_flit;
+  output wire [NUM_SLICES-1:0] fab_snp_ready;
+  input wire [NUM_SLICES-1:0] slice_drsp_valid;
+  input wire [NUM_SLICES*MSG_CORE_W-1:0] slice_drsp_core;
+  input wire [NUM_SLICES*DRSP_W-1:0] slice_drsp_flit;
+  output wire [NUM_SLICES-1:0] fab_drsp_ready;
+  input wire [NUM_SLICES*NUM_DEST-1:0] slice_dout_req;
+  output wire [NUM_SLICES*NUM_DEST-1:0] fab_dout_gnt;
+  input wire [NUM_SLICES-1:0] slice_dout_valid;
+  input wire [NUM_SLICES*DOUT_DEST_W-1:0] slice_dout_dest;
+  input wire [NUM_SLICES*DDAT_W-1:0] slice_dout_flit;
 
   reg fab_init_done_q;
 

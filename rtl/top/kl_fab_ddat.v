@@ -6,23 +6,34 @@ module kl_fab_ddat #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [NUM_SLICES*(NUM_CORES+1)-1:0] slice_dout_req,
-    output wire [NUM_SLICES*(NUM_CORES+1)-1:0] fab_dout_gnt,
-    input  wire [              NUM_SLICES-1:0] slice_dout_valid,
-    input  wire [            NUM_SLICES*5-1:0] slice_dout_dest,
-    input  wire [          NUM_SLICES*273-1:0] slice_dout_flit,
-
-    output reg  [          NUM_CORES:0] dest_valid,
-    output reg  [(NUM_CORES+1)*273-1:0] dest_flit,
-    input  wire [          NUM_CORES:0] dest_credit
+    clk,
+    rst_n,
+    slice_dout_req,
+    fab_dout_gnt,
+    slice_dout_valid,
+    slice_dout_dest,
+    slice_dout_flit,
+    dest_valid,
+    dest_flit,
+    dest_credit
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_slice_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [NUM_SLICES*NUM_DEST-1:0] slice_dout_req;
+  output wire [NUM_SLICES*NUM_DEST-1:0] fab_dout_gnt;
+  input wire [NUM_SLICES-1:0] slice_dout_valid;
+  input wire [NUM_SLICES*DOUT_DEST_W-1:0] slice_dout_dest;
+  input wire [NUM_SLICES*DDAT_W-1:0] slice_dout_flit;
+
+  output reg [NUM_DEST-1:0] dest_valid;
+  output reg [NUM_DEST*DDAT_W-1:0] dest_flit;
+  input wire [NUM_DEST-1:0] dest_credit;
 
   localparam CREDIT_W = 4;
   localparam IDX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
@@ -69,7 +80,7 @@ module kl_fab_ddat #(
 
       for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_match
         assign req[s] = slice_dout_req[s*NUM_DEST+d];
-        assign sending[s] = gnt_q[s] && slice_dout_valid[s] && (slice_dout_dest[s*5+:5] == d);
+        assign sending[s] = gnt_q[s] && slice_dout_valid[s] && (slice_dout_dest[s*DOUT_DEST_W+:DOUT_DEST_W] == d);
       end
 
       // Take beat 0 from the granted slice as its accept

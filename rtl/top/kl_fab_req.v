@@ -6,21 +6,31 @@ module kl_fab_req #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire fab_init_done,
-
-    input wire [NUM_CORES-1:0] core_req_valid,
-    input wire [NUM_CORES*50-1:0] core_req_flit,
-    output wire [NUM_CORES-1:0] core_req_credit,
-
-    output wire [NUM_SLICES*NUM_CORES-1:0] fab_req_valid,
-    output wire [        NUM_CORES*50-1:0] fab_req_flit,
-    input  wire [NUM_SLICES*NUM_CORES-1:0] slice_req_ready
+    clk,
+    rst_n,
+    fab_init_done,
+    core_req_valid,
+    core_req_flit,
+    core_req_credit,
+    fab_req_valid,
+    fab_req_flit,
+    slice_req_ready
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire fab_init_done;
+
+  input wire [NUM_CORES-1:0] core_req_valid;
+  input wire [NUM_CORES*REQ_W-1:0] core_req_flit;
+  output wire [NUM_CORES-1:0] core_req_credit;
+
+  output wire [NUM_SLICES*NUM_CORES-1:0] fab_req_valid;
+  output wire [NUM_CORES*REQ_W-1:0] fab_req_flit;
+  input wire [NUM_SLICES*NUM_CORES-1:0] slice_req_ready;
 
   localparam ENTRY_W = REQ_W + MSG_SLICE_W;
 

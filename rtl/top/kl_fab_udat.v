@@ -6,22 +6,33 @@ module kl_fab_udat #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire fab_init_done,
-
-    input wire [NUM_CORES-1:0] core_udat_valid,
-    input wire [NUM_CORES*266-1:0] core_udat_flit,
-    output wire [NUM_CORES-1:0] core_udat_credit,
-
-    output reg [    NUM_SLICES-1:0] fab_udat_valid,
-    output reg [NUM_SLICES*266-1:0] fab_udat_flit,
-    output reg [  NUM_SLICES*4-1:0] fab_udat_core,
-    output reg [    NUM_SLICES-1:0] fab_udat_bad_slice
+    clk,
+    rst_n,
+    fab_init_done,
+    core_udat_valid,
+    core_udat_flit,
+    core_udat_credit,
+    fab_udat_valid,
+    fab_udat_flit,
+    fab_udat_core,
+    fab_udat_bad_slice
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire fab_init_done;
+
+  input wire [NUM_CORES-1:0] core_udat_valid;
+  input wire [NUM_CORES*UDAT_W-1:0] core_udat_flit;
+  output wire [NUM_CORES-1:0] core_udat_credit;
+
+  output reg [NUM_SLICES-1:0] fab_udat_valid;
+  output reg [NUM_SLICES*UDAT_W-1:0] fab_udat_flit;
+  output reg [NUM_SLICES*MSG_CORE_W-1:0] fab_udat_core;
+  output reg [NUM_SLICES-1:0] fab_udat_bad_slice;
 
   localparam ARB_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam CNT_W = $clog2(CREDITS_UDAT + 1);
@@ -96,10 +107,10 @@ module kl_fab_udat #(
 
     // Move one line per slice at a time, its beats in consecutive cycles
     for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_slice
-      wire [NUM_CORES-1:0] req;
-      wire [    ARB_W-1:0] send_idx;
-      wire                 first_beat;
-      reg  [          3:0] core_idx;
+      wire [ NUM_CORES-1:0] req;
+      wire [     ARB_W-1:0] send_idx;
+      wire                  first_beat;
+      reg  [MSG_CORE_W-1:0] core_idx;
 
       for (c = 0; c < NUM_CORES; c = c + 1) begin : g_req
         assign req[c] = head_valid[c] && !second_q[s] &&
@@ -122,7 +133,7 @@ module kl_fab_udat #(
       assign first_beat = !head_flit[send_idx*UDAT_W+UDAT_BEAT_BIT];
 
       always @(*) begin
-        core_idx = 4'd0;
+        core_idx = {MSG_CORE_W{1'b0}};
         core_idx[ARB_W-1:0] = send_idx;
       end
 
@@ -156,7 +167,7 @@ module kl_fab_udat #(
 
       always @(posedge clk) begin
         fab_udat_flit[s*UDAT_W+:UDAT_W] <= head_flit[send_idx*UDAT_W+:UDAT_W];
-        fab_udat_core[s*4+:4] <= core_idx;
+        fab_udat_core[s*MSG_CORE_W+:MSG_CORE_W] <= core_idx;
       end
     end
   endgenerate

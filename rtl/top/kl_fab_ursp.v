@@ -6,22 +6,33 @@ module kl_fab_ursp #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire fab_init_done,
-
-    input wire [NUM_CORES-1:0] core_ursp_valid,
-    input wire [NUM_CORES*12-1:0] core_ursp_flit,
-    output wire [NUM_CORES-1:0] core_ursp_credit,
-
-    output reg  [   NUM_SLICES-1:0] fab_ursp_valid,
-    output reg  [NUM_SLICES*12-1:0] fab_ursp_flit,
-    output reg  [ NUM_SLICES*4-1:0] fab_ursp_core,
-    output reg  [   NUM_SLICES-1:0] fab_ursp_bad_slice
+    clk,
+    rst_n,
+    fab_init_done,
+    core_ursp_valid,
+    core_ursp_flit,
+    core_ursp_credit,
+    fab_ursp_valid,
+    fab_ursp_flit,
+    fab_ursp_core,
+    fab_ursp_bad_slice
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire fab_init_done;
+
+  input wire [NUM_CORES-1:0] core_ursp_valid;
+  input wire [NUM_CORES*URSP_W-1:0] core_ursp_flit;
+  output wire [NUM_CORES-1:0] core_ursp_credit;
+
+  output reg [NUM_SLICES-1:0] fab_ursp_valid;
+  output reg [NUM_SLICES*URSP_W-1:0] fab_ursp_flit;
+  output reg [NUM_SLICES*MSG_CORE_W-1:0] fab_ursp_core;
+  output reg [NUM_SLICES-1:0] fab_ursp_bad_slice;
 
   localparam ARB_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam [MSG_SLICE_W:0] SLICE_LIMIT = NUM_SLICES[MSG_SLICE_W:0];
@@ -85,8 +96,8 @@ module kl_fab_ursp #(
 
     // Take one response per slice and cycle, round robin among cores
     for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_slice
-      wire [NUM_CORES-1:0] req;
-      reg  [          3:0] core_idx;
+      wire [ NUM_CORES-1:0] req;
+      reg  [MSG_CORE_W-1:0] core_idx;
 
       for (c = 0; c < NUM_CORES; c = c + 1) begin : g_req
         assign req[c] = head_valid[c] && (head_slice[c*MSG_SLICE_W+:MSG_SLICE_W] == s);
@@ -124,13 +135,13 @@ module kl_fab_ursp #(
       end
 
       always @(*) begin
-        core_idx = 4'd0;
+        core_idx = {MSG_CORE_W{1'b0}};
         core_idx[ARB_W-1:0] = slice_grant_idx[s*ARB_W+:ARB_W];
       end
 
       always @(posedge clk) begin
         fab_ursp_flit[s*URSP_W+:URSP_W] <= head_flit[core_idx*URSP_W+:URSP_W];
-        fab_ursp_core[s*4+:4] <= core_idx;
+        fab_ursp_core[s*MSG_CORE_W+:MSG_CORE_W] <= core_idx;
       end
     end
   endgenerate

@@ -3,11 +3,14 @@
 module kl_hash #(
     parameter NUM_SLICES = 8
 ) (
-    input  wire [37:0] line,
-    output wire [ 2:0] slice
+    line,
+    slice
 );
 
   `include "kl_msg.vh"
+
+  input wire [MSG_LINE_W-1:0] line;
+  output wire [MSG_SLICE_W-1:0] slice;
 
   localparam SLICE_BITS = $clog2(NUM_SLICES);
   localparam FOLD_W = (SLICE_BITS > 0) ? SLICE_BITS : 1;

@@ -6,55 +6,102 @@ module kl_stash #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire [NUM_SLICES-1:0] slice_init_done,
-    input wire [           3:0] cfg_stash_class,
-
-    // AXI stash slave
-    input  wire         stash_awvalid,
-    output wire         stash_awready,
-    input  wire [  7:0] stash_awid,
-    input  wire [ 43:0] stash_awaddr,
-    input  wire [  7:0] stash_awlen,
-    input  wire [  2:0] stash_awsize,
-    input  wire [  1:0] stash_awburst,
-    input  wire         stash_awuser,
-    input  wire         stash_wvalid,
-    output wire         stash_wready,
-    input  wire [255:0] stash_wdata,
-    input  wire [ 31:0] stash_wstrb,
-    input  wire         stash_wlast,
-    output wire         stash_bvalid,
-    input  wire         stash_bready,
-    output wire [  7:0] stash_bid,
-    output wire [  1:0] stash_bresp,
-    input  wire         stash_arvalid,
-    output wire         stash_arready,
-    input  wire [  7:0] stash_arid,
-    input  wire [ 43:0] stash_araddr,
-    input  wire [  7:0] stash_arlen,
-    input  wire [  2:0] stash_arsize,
-    input  wire [  1:0] stash_arburst,
-    output wire         stash_rvalid,
-    input  wire         stash_rready,
-    output wire [  7:0] stash_rid,
-    output wire [255:0] stash_rdata,
-    output wire [  1:0] stash_rresp,
-    output wire         stash_rlast,
-
-    // Line operations toward the slices, queue credits and completions
-    output wire [  NUM_SLICES-1:0] stq_valid,
-    output wire [           628:0] stq_flit,
-    input  wire [  NUM_SLICES-1:0] slice_stq_credit,
-    input  wire [  NUM_SLICES-1:0] slice_stc_valid,
-    input  wire [NUM_SLICES*8-1:0] slice_stc_flit,
-
-    // Read data from the data-out switch
-    input  wire         stash_ddat_valid,
-    input  wire [272:0] stash_ddat_flit,
-    output wire         stash_ddat_credit
+    clk,
+    rst_n,
+    slice_init_done,
+    cfg_stash_class,
+    stash_awvalid,
+    stash_awready,
+    stash_awid,
+    stash_awaddr,
+    stash_awlen,
+    stash_awsize,
+    stash_awburst,
+    stash_awuser,
+    stash_wvalid,
+    stash_wready,
+    stash_wdata,
+    stash_wstrb,
+    stash_wlast,
+    stash_bvalid,
+    stash_bready,
+    stash_bid,
+    stash_bresp,
+    stash_arvalid,
+    stash_arready,
+    stash_arid,
+    stash_araddr,
+    stash_arlen,
+    stash_arsize,
+    stash_arburst,
+    stash_rvalid,
+    stash_rready,
+    stash_rid,
+    stash_rdata,
+    stash_rresp,
+    stash_rlast,
+    stq_valid,
+    stq_flit,
+    slice_stq_credit,
+    slice_stc_valid,
+    slice_stc_flit,
+    stash_ddat_valid,
+    stash_ddat_flit,
+    stash_ddat_credit
 );
+
+  `include "kl_params.vh"
+  `include "kl_msg.vh"
+  `include "kl_stash_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_SLICES-1:0] slice_init_done;
+  input wire [3:0] cfg_stash_class;
+
+  // AXI stash slave
+  input wire stash_awvalid;
+  output wire stash_awready;
+  input wire [7:0] stash_awid;
+  input wire [43:0] stash_awaddr;
+  input wire [7:0] stash_awlen;
+  input wire [2:0] stash_awsize;
+  input wire [1:0] stash_awburst;
+  input wire stash_awuser;
+  input wire stash_wvalid;
+  output wire stash_wready;
+  input wire [255:0] stash_wdata;
+  input wire [31:0] stash_wstrb;
+  input wire stash_wlast;
+  output wire stash_bvalid;
+  input wire stash_bready;
+  output wire [7:0] stash_bid;
+  output wire [1:0] stash_bresp;
+  input wire stash_arvalid;
+  output wire stash_arready;
+  input wire [7:0] stash_arid;
+  input wire [43:0] stash_araddr;
+  input wire [7:0] stash_arlen;
+  input wire [2:0] stash_arsize;
+  input wire [1:0] stash_arburst;
+  output wire stash_rvalid;
+  input wire stash_rready;
+  output wire [7:0] stash_rid;
+  output wire [255:0] stash_rdata;
+  output wire [1:0] stash_rresp;
+  output wire stash_rlast;
+
+  // Line operations toward the slices, queue credits and completions
+  output wire [NUM_SLICES-1:0] stq_valid;
+  output wire [STQ_W-1:0] stq_flit;
+  input wire [NUM_SLICES-1:0] slice_stq_credit;
+  input wire [NUM_SLICES-1:0] slice_stc_valid;
+  input wire [NUM_SLICES*STC_W-1:0] slice_stc_flit;
+
+  // Read data from the data-out switch
+  input wire stash_ddat_valid;
+  input wire [DDAT_W-1:0] stash_ddat_flit;
+  output wire stash_ddat_credit;
 
   reg                   init_seen_q;
   reg                   stash_open_q;

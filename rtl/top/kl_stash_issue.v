@@ -6,39 +6,60 @@ module kl_stash_issue #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [3:0] cfg_stash_class,
-
-    // Slices with room for one more operation in the next cycle
-    output reg [NUM_SLICES-1:0] sti_room_next,
-
-    // Write line offered by the write path, with its data a cycle after the take
-    input  wire         stw_cand_valid,
-    input  wire [  4:0] stw_cand_slot,
-    input  wire [ 37:0] stw_cand_line,
-    input  wire [  2:0] stw_cand_slice,
-    input  wire         stw_cand_hint,
-    input  wire         stw_cand_full,
-    output wire         sti_wr_take,
-    input  wire [575:0] stw_line_data,
-
-    // Line read offered by the read path
-    input  wire        str_cand_valid,
-    input  wire [ 4:0] str_cand_slot,
-    input  wire [37:0] str_cand_line,
-    input  wire [ 2:0] str_cand_slice,
-    output wire        sti_rd_take,
-
-    // Shared operation bus toward the slices, and their credits
-    output reg  [NUM_SLICES-1:0] stq_valid,
-    output reg  [         628:0] stq_flit,
-    input  wire [NUM_SLICES-1:0] slice_stq_credit
+    clk,
+    rst_n,
+    cfg_stash_class,
+    sti_room_next,
+    stw_cand_valid,
+    stw_cand_slot,
+    stw_cand_line,
+    stw_cand_slice,
+    stw_cand_hint,
+    stw_cand_full,
+    sti_wr_take,
+    stw_line_data,
+    str_cand_valid,
+    str_cand_slot,
+    str_cand_line,
+    str_cand_slice,
+    sti_rd_take,
+    stq_valid,
+    stq_flit,
+    slice_stq_credit
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_stash_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [3:0] cfg_stash_class;
+
+  // Slices with room for one more operation in the next cycle
+  output reg [NUM_SLICES-1:0] sti_room_next;
+
+  // Write line offered by the write path, with its data a cycle after the take
+  input wire stw_cand_valid;
+  input wire [STW_SLOT_W-1:0] stw_cand_slot;
+  input wire [MSG_LINE_W-1:0] stw_cand_line;
+  input wire [MSG_SLICE_W-1:0] stw_cand_slice;
+  input wire stw_cand_hint;
+  input wire stw_cand_full;
+  output wire sti_wr_take;
+  input wire [STASH_WORD_W-1:0] stw_line_data;
+
+  // Line read offered by the read path
+  input wire str_cand_valid;
+  input wire [STR_SLOT_W-1:0] str_cand_slot;
+  input wire [MSG_LINE_W-1:0] str_cand_line;
+  input wire [MSG_SLICE_W-1:0] str_cand_slice;
+  output wire sti_rd_take;
+
+  // Shared operation bus toward the slices, and their credits
+  output reg [NUM_SLICES-1:0] stq_valid;
+  output reg [STQ_W-1:0] stq_flit;
+  input wire [NUM_SLICES-1:0] slice_stq_credit;
 
   localparam CREDIT_W = $clog2(STQ_DEPTH + 1);
   localparam [CREDIT_W-1:0] CREDIT_TWO = 2;

@@ -6,43 +6,69 @@ module kl_stash_rd #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire stash_open,
-
-    // AXI read channels
-    input  wire         stash_arvalid,
-    output wire         stash_arready,
-    input  wire [  7:0] stash_arid,
-    input  wire [ 43:0] stash_araddr,
-    input  wire [  7:0] stash_arlen,
-    input  wire [  2:0] stash_arsize,
-    input  wire [  1:0] stash_arburst,
-    output reg          stash_rvalid,
-    input  wire         stash_rready,
-    output reg  [  7:0] stash_rid,
-    output reg  [255:0] stash_rdata,
-    output reg  [  1:0] stash_rresp,
-    output reg          stash_rlast,
-
-    // Line read offered to the issue stage, for a slice with room
-    input  wire [NUM_SLICES-1:0] sti_room_next,
-    output wire                  str_cand_valid,
-    output wire [           4:0] str_cand_slot,
-    output reg  [          37:0] str_cand_line,
-    output reg  [           2:0] str_cand_slice,
-    input  wire                  sti_rd_take,
-
-    // Read data from the data-out switch
-    input  wire         stash_ddat_valid,
-    input  wire [272:0] stash_ddat_flit,
-    output wire         stash_ddat_credit
+    clk,
+    rst_n,
+    stash_open,
+    stash_arvalid,
+    stash_arready,
+    stash_arid,
+    stash_araddr,
+    stash_arlen,
+    stash_arsize,
+    stash_arburst,
+    stash_rvalid,
+    stash_rready,
+    stash_rid,
+    stash_rdata,
+    stash_rresp,
+    stash_rlast,
+    sti_room_next,
+    str_cand_valid,
+    str_cand_slot,
+    str_cand_line,
+    str_cand_slice,
+    sti_rd_take,
+    stash_ddat_valid,
+    stash_ddat_flit,
+    stash_ddat_credit
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_stash_defs.vh"
   `include "kl_stash_fn.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire stash_open;
+
+  // AXI read channels
+  input wire stash_arvalid;
+  output wire stash_arready;
+  input wire [7:0] stash_arid;
+  input wire [43:0] stash_araddr;
+  input wire [7:0] stash_arlen;
+  input wire [2:0] stash_arsize;
+  input wire [1:0] stash_arburst;
+  output reg stash_rvalid;
+  input wire stash_rready;
+  output reg [7:0] stash_rid;
+  output reg [255:0] stash_rdata;
+  output reg [1:0] stash_rresp;
+  output reg stash_rlast;
+
+  // Line read offered to the issue stage, for a slice with room
+  input wire [NUM_SLICES-1:0] sti_room_next;
+  output wire str_cand_valid;
+  output wire [STR_SLOT_W-1:0] str_cand_slot;
+  output reg [MSG_LINE_W-1:0] str_cand_line;
+  output reg [MSG_SLICE_W-1:0] str_cand_slice;
+  input wire sti_rd_take;
+
+  // Read data from the data-out switch
+  input wire stash_ddat_valid;
+  input wire [DDAT_W-1:0] stash_ddat_flit;
+  output wire stash_ddat_credit;
 
   localparam RQ_W = AXI_ID_W + BEAT_ADDR_W + AXI_LEN_W + 2;
   localparam COUNT_W = STR_SLOT_W + 1;
