@@ -100,6 +100,8 @@ localparam [7:0] SREG_SNOOPS = 8'h06;
 localparam [7:0] SREG_BACKINV = 8'h07;
 localparam [7:0] SREG_ESCAPE = 8'h08;
 localparam [7:0] SREG_WINNERS = 8'h09;
+localparam [7:0] SREG_ATOMICS = 8'h0A;
+localparam [7:0] SREG_ATOMIC_ERRORS = 8'h0B;
 localparam [7:0] SREG_CNT_CLEAR = 8'h0F;
 localparam [7:0] SREG_OCC_BASE = 8'h10;
 localparam [7:0] SREG_CLS_HITS_BASE = 8'h20;
@@ -137,6 +139,7 @@ localparam [3:0] PERR_COMP_ACK = 4'd2;
 localparam [3:0] PERR_SNP_RESP = 4'd3;
 localparam [3:0] PERR_DAT_UP = 4'd4;
 localparam [3:0] PERR_SLICE_ID = 4'd5;
+localparam [3:0] PERR_AT_OPERAND = 4'd6;
 
 // Tag error syndrome: the raw entry read as valid and dirty
 localparam TERR_DIRTY_BIT = 7;

@@ -28,6 +28,8 @@ module kl_sregs #(
     input  wire [             16*16-1:0] occ_count,
     input  wire [               3*4-1:0] repl_escape_points,
     input  wire [              16*2-1:0] repl_winners,
+    input  wire                          trk_atom_done,
+    input  wire                          trk_atom_err,
     input  wire [                   8:0] err_valid,
     input  wire [               9*4-1:0] err_type,
     input  wire [9*$clog2(NUM_SETS)-1:0] err_set,
@@ -59,6 +61,10 @@ module kl_sregs #(
   reg     [       NUM_EVENTS*CNT_W-1:0] event_cnt_q;
   reg     [      NUM_CLASSES*CNT_W-1:0] cls_hit_cnt_q;
   reg     [      NUM_CLASSES*CNT_W-1:0] cls_miss_cnt_q;
+  reg                                   atom_done_q;
+  reg                                   atom_err_q;
+  reg     [                  CNT_W-1:0] atom_done_cnt_q;
+  reg     [                  CNT_W-1:0] atom_err_cnt_q;
 
   // Error inputs, registered before logging
   reg     [                NUM_SRC-1:0] err_valid_q;
@@ -132,10 +138,14 @@ module kl_sregs #(
       ev_q          <= {NUM_EVENTS{1'b0}};
       ev_cls_hit_q  <= {NUM_CLASSES{1'b0}};
       ev_cls_miss_q <= {NUM_CLASSES{1'b0}};
+      atom_done_q   <= 1'b0;
+      atom_err_q    <= 1'b0;
     end else begin
       ev_q <= {ev_backinv, ev_snoop, ev_writeback, ev_evict, ev_fill, ev_miss, ev_hit, ev_lookup};
       ev_cls_hit_q <= ev_cls_hit;
       ev_cls_miss_q <= ev_cls_miss;
+      atom_done_q <= trk_atom_done;
+      atom_err_q <= trk_atom_err;
     end
   end
 
@@ -172,6 +182,24 @@ module kl_sregs #(
       end
     end
   endgenerate
+
+  // Count atomics answered with and without error
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atom_done_cnt_q <= {CNT_W{1'b0}};
+      atom_err_cnt_q  <= {CNT_W{1'b0}};
+    end else if (cnt_clear) begin
+      atom_done_cnt_q <= {CNT_W{1'b0}};
+      atom_err_cnt_q  <= {CNT_W{1'b0}};
+    end else begin
+      if (atom_done_q) begin
+        atom_done_cnt_q <= atom_done_cnt_q + 1'b1;
+      end
+      if (atom_err_q) begin
+        atom_err_cnt_q <= atom_err_cnt_q + 1'b1;
+      end
+    end
+  end
 
   // Register the error reports
   always @(posedge clk or negedge rst_n) begin
@@ -316,6 +344,8 @@ module kl_sregs #(
       case (req_addr_q)
         SREG_ESCAPE: read_data[3*SREG_ESCAPE_EP_W-1:0] = repl_escape_points;
         SREG_WINNERS: read_data[NUM_CLASSES*SREG_WINNER_W-1:0] = repl_winners;
+        SREG_ATOMICS: read_data = atom_done_cnt_q;
+        SREG_ATOMIC_ERRORS: read_data = atom_err_cnt_q;
         SREG_CNT_CLEAR: read_data = 32'd0;
         SREG_ERR_INFO: begin
           read_data[SREG_ERR_TYPE_LSB+:ERR_TYPE_W] = log_type_q;

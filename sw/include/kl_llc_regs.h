@@ -98,6 +98,8 @@
 #define KL_SREG_BACKINV             0x07u
 #define KL_SREG_ESCAPE              0x08u
 #define KL_SREG_WINNERS             0x09u
+#define KL_SREG_ATOMICS             0x0Au
+#define KL_SREG_ATOMIC_ERRORS       0x0Bu
 #define KL_SREG_CNT_CLEAR           0x0Fu
 #define KL_SREG_OCC(c)              (0x10u + (c))
 #define KL_SREG_CLS_HITS(c)         (0x20u + (c))
@@ -140,6 +142,7 @@
 #define KL_PERR_SNP_RESP            3u
 #define KL_PERR_DAT_UP              4u
 #define KL_PERR_SLICE_ID            5u
+#define KL_PERR_AT_OPERAND          6u
 
 /* Tag error syndrome: the raw entry read as valid and dirty */
 #define KL_TERR_DIRTY               (1u << 7)

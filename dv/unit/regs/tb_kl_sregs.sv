@@ -17,7 +17,7 @@ module tb_kl_sregs;
   `include "kl_regmap.vh"
 
   localparam NUM_SRC = ERR_SRC_NUM;
-  localparam NUM_EVENTS = 8;
+  localparam NUM_EVENTS = 10;
   localparam NUM_TYPES = 9;
   localparam MAX_WAIT = 16;
 
@@ -72,6 +72,8 @@ module tb_kl_sregs;
       .occ_count         (occ_count),
       .repl_escape_points(repl_escape_points),
       .repl_winners      (repl_winners),
+      .trk_atom_done     (events[8]),
+      .trk_atom_err      (events[9]),
       .err_valid         (err_valid),
       .err_type          (err_type),
       .err_set           (err_set),
@@ -100,6 +102,13 @@ module tb_kl_sregs;
     logic [LINE_W-1:0]     line;
   } err_record_t;
 
+  // Word of each event counter, in event order
+  function automatic int event_word(int w);
+    if (w == 8) return SREG_ATOMICS;
+    if (w == 9) return SREG_ATOMIC_ERRORS;
+    return w;
+  endfunction
+
   // Counters and log as the specification describes them
   class sregs_model;
     longint unsigned counts[256];
@@ -115,7 +124,7 @@ module tb_kl_sregs;
     endfunction
 
     function void clear_counters();
-      for (int w = 0; w < NUM_EVENTS; w++) counts[w] = 0;
+      for (int w = 0; w < NUM_EVENTS; w++) counts[event_word(w)] = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         counts[SREG_CLS_HITS_BASE+c]   = 0;
         counts[SREG_CLS_MISSES_BASE+c] = 0;
@@ -131,7 +140,7 @@ module tb_kl_sregs;
 
     function void count_events(logic [NUM_EVENTS-1:0] ev, logic [NUM_CLASSES-1:0] hit,
                                logic [NUM_CLASSES-1:0] miss);
-      for (int w = 0; w < NUM_EVENTS; w++) if (ev[w]) counts[w]++;
+      for (int w = 0; w < NUM_EVENTS; w++) if (ev[w]) counts[event_word(w)]++;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (hit[c]) counts[SREG_CLS_HITS_BASE+c]++;
         if (miss[c]) counts[SREG_CLS_MISSES_BASE+c]++;
@@ -185,7 +194,7 @@ module tb_kl_sregs;
 
   // Words that the map defines
   function automatic bit is_mapped(int word);
-    if (word <= SREG_WINNERS) return 1;
+    if (word <= SREG_WINNERS || word == SREG_ATOMICS || word == SREG_ATOMIC_ERRORS) return 1;
     if (word == SREG_CNT_CLEAR || word == SREG_ERR_CLEAR) return 1;
     if (word >= SREG_OCC_BASE && word < SREG_CLS_MISSES_BASE + NUM_CLASSES) return 1;
     if (word >= SREG_ERR_INFO && word <= SREG_ERR_LINE_HI) return 1;
@@ -194,7 +203,7 @@ module tb_kl_sregs;
   endfunction
 
   function automatic bit is_counter(int word);
-    if (word < NUM_EVENTS) return 1;
+    for (int w = 0; w < NUM_EVENTS; w++) if (word == event_word(w)) return 1;
     if (word >= SREG_CLS_HITS_BASE && word < SREG_CLS_MISSES_BASE + NUM_CLASSES) return 1;
     if (word >= SREG_ERR_CNT_BASE && word < SREG_ERR_CNT_BASE + NUM_TYPES) return 1;
     return 0;
@@ -371,24 +380,25 @@ module tb_kl_sregs;
     bit err;
     longint unsigned at_request[NUM_EVENTS];
     longint unsigned at_answer[NUM_EVENTS];
-    for (int w = 0; w < NUM_EVENTS; w++) at_request[w] = model.counts[w];
+    for (int w = 0; w < NUM_EVENTS; w++) at_request[w] = model.counts[event_word(w)];
     bus_access(1, SREG_CNT_CLEAR, 1, rdata, err);
-    for (int w = 0; w < NUM_EVENTS; w++) at_answer[w] = model.counts[w];
+    for (int w = 0; w < NUM_EVENTS; w++) at_answer[w] = model.counts[event_word(w)];
     quiesce();
     for (int w = 0; w < NUM_EVENTS; w++) begin
-      bus_access(0, w, 0, rdata, err);
+      automatic int word = event_word(w);
+      bus_access(0, word, 0, rdata, err);
       checked++;
-      if (rdata < 32'(model.counts[w] - at_answer[w]) ||
-          rdata > 32'(model.counts[w] - at_request[w])) begin
+      if (rdata < 32'(model.counts[word] - at_answer[w]) ||
+          rdata > 32'(model.counts[word] - at_request[w])) begin
         fail($sformatf(
-             "counter %0d read %0d after a live clear, model between %0d and %0d",
-             w,
+             "counter %0h read %0d after a live clear, model between %0d and %0d",
+             word,
              rdata,
-             model.counts[w] - at_answer[w],
-             model.counts[w] - at_request[w]
+             model.counts[word] - at_answer[w],
+             model.counts[word] - at_request[w]
              ));
       end
-      model.counts[w] = rdata;
+      model.counts[word] = rdata;
     end
     model.clear_counters();
     bus_access(1, SREG_CNT_CLEAR, 1, rdata, err);
