@@ -72,7 +72,9 @@ bind kl_fab_udat kl_fv_fab_up #(
     .CREDITS      (CREDITS_UDAT),
     .DELIVER_BOUND(4 * NUM_CORES),
     .DELIVER_MIN  (2),
-    .LINE_BEATS   (1)
+    .LINE_BEATS   (1),
+    .KIND_BIT     (UDAT_KIND_BIT),
+    .ALONE_BOUND  (2 * NUM_CORES)
 ) u_fv_fab_up (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -1,13 +1,15 @@
 // Credit and delivery properties of one up channel
 
 module kl_fv_credit #(
-    parameter NUM_CORES    = 4,
-    parameter FLIT_W       = 50,
-    parameter TAG_W        = 50,
+    parameter NUM_CORES     = 4,
+    parameter FLIT_W        = 50,
+    parameter TAG_W         = 50,
     parameter CREDITS       = 4,
     parameter RETURN_BOUND  = 2,
     parameter DELIVER_BOUND = 0,
-    parameter DELIVER_MIN   = 1
+    parameter DELIVER_MIN   = 1,
+    parameter ALONE_BIT     = -1,
+    parameter ALONE_BOUND   = 0
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -22,6 +24,7 @@ module kl_fv_credit #(
   localparam CNT_W = $clog2(2 * CREDITS + 2);
   localparam WAIT_W = $clog2(RETURN_BOUND + 2);
   localparam HOLD_W = $clog2(DELIVER_BOUND + 2);
+  localparam ALONE_W = $clog2(ALONE_BOUND + 2);
 
   logic init_seen;
 
@@ -35,16 +38,16 @@ module kl_fv_credit #(
   assert property (@(posedge clk) disable iff (!rst_n) credit == '0 || init_seen || init_done);
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    logic [ TAG_W-1:0] up_tag;
-    logic [ TAG_W-1:0] out_tag;
-    logic [ CNT_W-1:0] held;
-    logic [ CNT_W-1:0] inflight;
-    logic [ CNT_W-1:0] owed;
-    logic [WAIT_W-1:0] wait_cycles;
-    logic [HOLD_W-1:0] hold_cycles;
+    logic [  TAG_W-1:0]            up_tag;
+    logic [  TAG_W-1:0]            out_tag;
+    logic [  CNT_W-1:0]            held;
+    logic [  CNT_W-1:0]            inflight;
+    logic [  CNT_W-1:0]            owed;
+    logic [ WAIT_W-1:0]            wait_cycles;
+    logic [ HOLD_W-1:0]            hold_cycles;
     logic [CREDITS-1:0][TAG_W-1:0] shadow;
-    logic              take_out;
-    logic [TAG_W-1:0]  head_tag;
+    logic                          take_out;
+    logic [  TAG_W-1:0]            head_tag;
 
     assign up_tag   = up_flit[c*FLIT_W+:TAG_W];
     assign out_tag  = out_flit[c*FLIT_W+:TAG_W];
@@ -90,6 +93,20 @@ module kl_fv_credit #(
     if (DELIVER_BOUND > 0) begin : g_deliver
       a_deliver_bound :
       assert property (@(posedge clk) disable iff (!rst_n) hold_cycles <= HOLD_W'(DELIVER_BOUND));
+    end
+
+    // Deliver a flit marked as a whole message within the bound, even alone
+    if (ALONE_BOUND > 0 && ALONE_BIT >= 0) begin : g_alone
+      logic [ALONE_W-1:0] alone_cycles;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) alone_cycles <= '0;
+        else if (inflight == '0 || !shadow[0][ALONE_BIT] || take_out) alone_cycles <= '0;
+        else if (alone_cycles != ALONE_W'(ALONE_BOUND + 1)) alone_cycles <= alone_cycles + 1'b1;
+      end
+
+      a_deliver_alone :
+      assert property (@(posedge clk) disable iff (!rst_n) alone_cycles <= ALONE_W'(ALONE_BOUND));
     end
 
     // Never grant more credits than the buffers that are free

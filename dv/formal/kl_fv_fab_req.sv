@@ -5,20 +5,47 @@ module kl_fv_fab_req #(
     parameter NUM_CORES  = 16,
     parameter TAG_W      = 50
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             fab_init_done,
-    input logic [            NUM_CORES-1:0] core_req_valid,
-    input logic [         NUM_CORES*50-1:0] core_req_flit,
-    input logic [            NUM_CORES-1:0] core_req_credit,
-    input logic [NUM_SLICES*NUM_CORES-1:0] fab_req_valid,
-    input logic [         NUM_CORES*50-1:0] fab_req_flit,
-    input logic [NUM_SLICES*NUM_CORES-1:0] slice_req_ready
+    clk,
+    rst_n,
+    fab_init_done,
+    core_req_valid,
+    core_req_flit,
+    core_req_credit,
+    fab_req_valid,
+    fab_req_flit,
+    slice_req_ready
 );
 
   `include "kl_msg.vh"
 
+  input logic clk;
+  input logic rst_n;
+  input logic fab_init_done;
+  input logic [NUM_CORES-1:0] core_req_valid;
+  input logic [NUM_CORES*REQ_W-1:0] core_req_flit;
+  input logic [NUM_CORES-1:0] core_req_credit;
+  input logic [NUM_SLICES*NUM_CORES-1:0] fab_req_valid;
+  input logic [NUM_CORES*REQ_W-1:0] fab_req_flit;
+  input logic [NUM_SLICES*NUM_CORES-1:0] slice_req_ready;
+
+  localparam SLICE_BITS = $clog2(NUM_SLICES);
+  localparam STEP = (SLICE_BITS > 0) ? SLICE_BITS : 1;
+
   logic [NUM_CORES-1:0] taken;
+
+  // Slice a request goes to: the home slice from the address chunks, or slice
+  // 0 for a reserved opcode
+  function automatic int dest_of(logic [REQ_W-1:0] flit);
+    logic [MSG_LINE_W+5:0] addr;
+    int home;
+    if (flit[REQ_OP_LSB+:REQ_OP_W] > REQ_ATOMIC) return 0;
+    addr = {flit[REQ_LINE_LSB+:MSG_LINE_W], 6'd0};
+    home = 0;
+    for (int pos = 6; pos < MSG_LINE_W + 6; pos += STEP) begin
+      home = home ^ int'((addr >> pos) & ((1 << SLICE_BITS) - 1));
+    end
+    return home;
+  endfunction
 
   // Note a flit taken by any slice
   always_comb begin
@@ -38,6 +65,14 @@ module kl_fv_fab_req #(
 
     a_req_one_slice :
     assert property (@(posedge clk) disable iff (!rst_n) (offered & (offered - 1'b1)) == '0);
+
+    // Offer atomics like every request by the hash, reserved opcodes to slice 0
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_route
+      a_req_route :
+      assert property (@(posedge clk) disable iff (!rst_n) !offered[s] || dest_of(
+          fab_req_flit[c*REQ_W+:REQ_W]
+      ) == s);
+    end
   end
 
   kl_fv_credit #(

@@ -9,18 +9,20 @@ module kl_fv_fab_up #(
     parameter CREDITS       = 4,
     parameter DELIVER_BOUND = 32,
     parameter DELIVER_MIN   = 1,
-    parameter LINE_BEATS    = 0
+    parameter LINE_BEATS    = 0,
+    parameter KIND_BIT      = 1,
+    parameter ALONE_BOUND   = 0
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           fab_init_done,
-    input logic [          NUM_CORES-1:0] core_valid,
-    input logic [   NUM_CORES*FLIT_W-1:0] core_flit,
-    input logic [          NUM_CORES-1:0] core_credit,
-    input logic [         NUM_SLICES-1:0] fab_valid,
-    input logic [  NUM_SLICES*FLIT_W-1:0] fab_flit,
-    input logic [       NUM_SLICES*4-1:0] fab_core,
-    input logic [         NUM_SLICES-1:0] fab_bad_slice
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         fab_init_done,
+    input logic [        NUM_CORES-1:0] core_valid,
+    input logic [ NUM_CORES*FLIT_W-1:0] core_flit,
+    input logic [        NUM_CORES-1:0] core_credit,
+    input logic [       NUM_SLICES-1:0] fab_valid,
+    input logic [NUM_SLICES*FLIT_W-1:0] fab_flit,
+    input logic [     NUM_SLICES*4-1:0] fab_core,
+    input logic [       NUM_SLICES-1:0] fab_bad_slice
 );
 
   logic [       NUM_CORES-1:0] taken;
@@ -60,6 +62,27 @@ module kl_fv_fab_up #(
         !fab_bad_slice[s] || ((s == 0 || (LINE_BEATS != 0 && flit[0])) && !fab_valid[s] &&
         {1'b0, flit[SLICE_LSB+:3]} >= 4'(NUM_SLICES) && {1'b0, core} < 5'(NUM_CORES)));
 
+    // Hold the slice for beat 1 of a line from the same core, and never for
+    // a flit of the other kind (AT_DATA), which stands alone
+    if (LINE_BEATS != 0) begin : g_line
+      logic       line_open_q;
+      logic [3:0] line_core_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          line_open_q <= 1'b0;
+          line_core_q <= '0;
+        end else begin
+          line_open_q <= (fab_valid[s] || fab_bad_slice[s]) && !flit[0] && !flit[KIND_BIT];
+          line_core_q <= core;
+        end
+      end
+
+      a_up_line_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !line_open_q || ((fab_valid[s] || fab_bad_slice[s]) && core == line_core_q && flit[0]));
+    end
+
     // Take one flit of a core per cycle over all slices
     for (genvar t = s + 1; t < NUM_SLICES; t++) begin : g_other
       a_up_one_slice :
@@ -76,7 +99,9 @@ module kl_fv_fab_up #(
       .CREDITS      (CREDITS),
       .RETURN_BOUND (2),
       .DELIVER_BOUND(DELIVER_BOUND),
-      .DELIVER_MIN  (DELIVER_MIN)
+      .DELIVER_MIN  (DELIVER_MIN),
+      .ALONE_BIT    ((LINE_BEATS != 0) ? KIND_BIT : -1),
+      .ALONE_BOUND  (ALONE_BOUND)
   ) u_credit (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -112,7 +112,10 @@ module kl_fv_own #(
         && ursp[URSP_SLICE_LSB+:TAG_W] == ack_tag;
     assign comp_grant = core_drsp_valid[c] && drsp[DRSP_OP_LSB+:DRSP_OP_W] == DRSP_COMP
         && rid_watched[drsp_rid] && rid_upgrade[drsp_rid];
-    assign data_grant = core_ddat_valid[c] && ddat[DDAT_BEAT_BIT] && rid_watched[ddat_rid];
+
+    // DATA_AT gives no copy and is not answered by COMP_ACK
+    assign data_grant = core_ddat_valid[c] && ddat[DDAT_BEAT_BIT] && rid_watched[ddat_rid]
+        && ddat[DDAT_OP_LSB+:DDAT_OP_W] != DDAT_DATA_AT;
     assign grant_unique[c] = comp_grant
         || (data_grant && !beat0_err && !ddat[DDAT_ERR_BIT]
             && ddat[DDAT_OP_LSB+:DDAT_OP_W] == DDAT_DATA_E);

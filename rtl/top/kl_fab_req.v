@@ -60,7 +60,7 @@ module kl_fab_req #(
       );
 
       // Send a reserved opcode to slice 0, which logs it
-      assign in_slice = (in_flit[REQ_OP_LSB+:REQ_OP_W] > REQ_EVICT) ? {MSG_SLICE_W{1'b0}} : in_home;
+      assign in_slice = (in_flit[REQ_OP_LSB+:REQ_OP_W] > REQ_ATOMIC) ? {MSG_SLICE_W{1'b0}} : in_home;
 
       kl_lib_fifo #(
           .WIDTH(ENTRY_W),

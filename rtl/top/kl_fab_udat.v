@@ -61,6 +61,7 @@ module kl_fab_udat #(
       wire [ NUM_SLICES-1:0] granted;
       wire [ NUM_SLICES-1:0] taking_second;
       wire                   head_beat;
+      wire                   head_whole;
       wire                   pop;
 
       kl_lib_fifo #(
@@ -82,9 +83,10 @@ module kl_fab_udat #(
       assign head_slice[c*MSG_SLICE_W+:MSG_SLICE_W] =
           ({1'b0, flit_slice} < SLICE_LIMIT) ? flit_slice : {MSG_SLICE_W{1'b0}};
       assign head_beat = head_flit[c*UDAT_W+UDAT_BEAT_BIT];
+      assign head_whole = head_beat || (head_flit[c*UDAT_W+UDAT_KIND_BIT] == UDAT_KIND_AT);
 
-      // Offer a line once both beats are here, or a stray beat 1 alone
-      assign head_valid[c] = !empty && (head_beat || (count >= CNT_PAIR)) && !core_second[c];
+      // Offer a line once both beats are here, an AT_DATA flit or a stray beat 1 alone
+      assign head_valid[c] = !empty && (head_whole || (count >= CNT_PAIR)) && !core_second[c];
 
       for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_granted
         assign granted[s] = slice_grant[s*NUM_CORES+c];
@@ -130,7 +132,8 @@ module kl_fab_udat #(
       );
 
       assign send_idx = second_q[s] ? second_core_q[s*ARB_W+:ARB_W] : slice_grant_idx[s*ARB_W+:ARB_W];
-      assign first_beat = !head_flit[send_idx*UDAT_W+UDAT_BEAT_BIT];
+      assign first_beat = !head_flit[send_idx*UDAT_W+UDAT_BEAT_BIT] &&
+          (head_flit[send_idx*UDAT_W+UDAT_KIND_BIT] == UDAT_KIND_LINE);
 
       always @(*) begin
         core_idx = {MSG_CORE_W{1'b0}};

@@ -198,6 +198,7 @@ module tb_kl_fab;
   class fab_scoreboard;
     int errors;
     int checks;
+    int at_data_seen;
     logic [REQ_W-1:0] req_exp[NUM_CORES][$];
     int req_slice_exp[NUM_CORES][$];
     logic [URSP_W-1:0] ursp_exp[NUM_CORES][$];
@@ -275,6 +276,7 @@ module tb_kl_fab;
              udat_slice_exp[c][0]
              ));
       end
+      if (flit[UDAT_KIND_BIT] == UDAT_KIND_AT) at_data_seen++;
       void'(udat_exp[c].pop_front());
       void'(udat_slice_exp[c].pop_front());
     endfunction
@@ -349,6 +351,7 @@ module tb_kl_fab;
     credit_pool drsp_pool;
     credit_pool ddat_pool;
     int up_pct;
+    int at_pct;
     int release_delay;
     bit udat_beat1_due;
     logic [UDAT_W-1:0] udat_beat1;
@@ -396,7 +399,7 @@ module tb_kl_fab;
     function logic [DDAT_W-1:0] ddat_flit(int seq, int beat, logic [BEAT_BITS-1:0] data);
       logic [DDAT_W-1:0] f;
       f = '0;
-      f[DDAT_OP_LSB] = seq[0];
+      f[DDAT_OP_LSB+:DDAT_OP_W] = DDAT_OP_W'(seq % 3);
       f[DDAT_ERR_BIT] = seq[1];
       f[DDAT_BEAT_BIT] = beat[0];
       f[DDAT_RID_LSB+:MSG_RID_W] = seq[6:2];
@@ -474,7 +477,10 @@ module tb_kl_fab;
         c = int'(fab_udat_core[s*4+:4]);
         sb.udat_seen(s, c, fab_udat_flit[s*UDAT_W+:UDAT_W], fab_udat_bad_slice[s]);
         cores[c].udat_seen_total++;
-        if (!fab_udat_flit[s*UDAT_W+UDAT_BEAT_BIT]) slices[s].udat_expect_core = c;
+        if (!fab_udat_flit[s*UDAT_W+UDAT_BEAT_BIT] &&
+            fab_udat_flit[s*UDAT_W+UDAT_KIND_BIT] == UDAT_KIND_LINE) begin
+          slices[s].udat_expect_core = c;
+        end
       end
     end
   endtask
@@ -526,13 +532,15 @@ module tb_kl_fab;
       core_drsp_credit[c] = m.drsp_pool.pulse(cyc);
       core_ddat_credit[c] = m.ddat_pool.pulse(cyc);
 
-      // Requests to any line, a few with reserved opcodes
+      // Requests to any line, atomics among them, a few with reserved opcodes
       core_req_valid[c] = 1'b0;
       if (traffic_on && m.req_credits > 0 && ($urandom_range(99) < m.up_pct)) begin
         logic [REQ_W-1:0] f;
         int op;
+        int home;
         f = '0;
-        op = ($urandom_range(99) < 3) ? $urandom_range(7, 5) : $urandom_range(4);
+        op = ($urandom_range(99) < 3) ? $urandom_range(7, REQ_ATOMIC + 1) :
+            $urandom_range(REQ_ATOMIC);
         f[REQ_OP_LSB+:REQ_OP_W] = op[REQ_OP_W-1:0];
         f[REQ_RID_LSB+:MSG_RID_W] = $urandom();
         f[REQ_CLS_LSB+:MSG_CLS_W] = $urandom();
@@ -540,7 +548,8 @@ module tb_kl_fab;
         core_req_valid[c] = 1'b1;
         core_req_flit[c*REQ_W+:REQ_W] = f;
         sb.req_exp[c].push_back(f);
-        sb.req_slice_exp[c].push_back((op > 4) ? 0 : model_hash(f[REQ_LINE_LSB+:MSG_LINE_W]));
+        home = (op > REQ_ATOMIC) ? 0 : model_hash(f[REQ_LINE_LSB+:MSG_LINE_W]);
+        sb.req_slice_exp[c].push_back(home);
         m.req_credits--;
         m.req_used++;
       end
@@ -561,7 +570,8 @@ module tb_kl_fab;
         m.ursp_used++;
       end
 
-      // Lines as two beats, with gaps between beats now and then
+      // Lines as two beats, with gaps between beats now and then, and
+      // single AT_DATA flits between lines
       core_udat_valid[c] = 1'b0;
       if (m.udat_beat1_due) begin
         if (m.udat_credits > 0 && ($urandom_range(99) < 70)) begin
@@ -583,16 +593,19 @@ module tb_kl_fab;
         f[UDAT_SLICE_LSB+:MSG_SLICE_W] = s[2:0];
         f[UDAT_TRK_LSB+:MSG_TRK_W] = $urandom();
         f[UDAT_DATA_LSB+:MSG_DATA_W] = random_beat();
+        if ($urandom_range(99) < m.at_pct) f[UDAT_KIND_BIT] = UDAT_KIND_AT;
         core_udat_valid[c] = 1'b1;
         core_udat_flit[c*UDAT_W+:UDAT_W] = f;
         sb.udat_exp[c].push_back(f);
         sb.udat_slice_exp[c].push_back((s < NUM_SLICES) ? s : 0);
         m.udat_credits--;
         m.udat_used++;
-        f[UDAT_BEAT_BIT] = 1'b1;
-        f[UDAT_DATA_LSB+:MSG_DATA_W] = random_beat();
-        m.udat_beat1 = f;
-        m.udat_beat1_due = 1'b1;
+        if (f[UDAT_KIND_BIT] == UDAT_KIND_LINE) begin
+          f[UDAT_BEAT_BIT] = 1'b1;
+          f[UDAT_DATA_LSB+:MSG_DATA_W] = random_beat();
+          m.udat_beat1 = f;
+          m.udat_beat1_due = 1'b1;
+        end
       end
     end
   endtask
@@ -722,6 +735,7 @@ module tb_kl_fab;
       cores[c] = new(c, $urandom_range(15, 1), $urandom_range(15, 1),
                      saturate ? 8 : $urandom_range(15, 2));
       cores[c].up_pct = saturate ? 0 : $urandom_range(90, 20);
+      cores[c].at_pct = $urandom_range(60);
       cores[c].release_delay = saturate ? 1 : $urandom_range(12, 1);
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -812,6 +826,10 @@ module tb_kl_fab;
       $display("[fab] lowest data-out busy %0.1f%% (target 90%%)", 100.0 * busy_min / window);
       if (busy_min * 10 < window * 9) sb.fail("data-out busy below 90%");
     end
+
+    // Random traffic must have carried AT_DATA flits
+    $display("[fab] %0d AT_DATA flits delivered", sb.at_data_seen);
+    if (!saturate && sb.at_data_seen == 0) sb.fail("no AT_DATA flit was sent");
 
     $display("[fab] %0d checks, %0d errors", sb.checks, sb.errors);
     if (sb.errors == 0 && sb.checks > 0) $display("TEST PASSED");
