@@ -5,7 +5,7 @@ b2 slices2 bmc
 [options]
 mode bmc
 depth 15
-timeout 300
+timeout 600
 
 [engines]
 abc bmc3

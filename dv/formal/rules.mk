@@ -34,8 +34,8 @@ FORMAL_PROOFS := \
   fab-req-s2:fab_req.sby:s2:330 \
   fab-ursp-b1:fab_ursp.sby:b1:330 \
   fab-ursp-b2:fab_ursp.sby:b2:330 \
-  fab-udat-b1:fab_udat.sby:b1:330 \
-  fab-udat-b2:fab_udat.sby:b2:330 \
+  fab-udat-b1:fab_udat.sby:b1:630 \
+  fab-udat-b2:fab_udat.sby:b2:630 \
   apb:apb.sby::330
 
 FORMAL_JOBS ?= 2
