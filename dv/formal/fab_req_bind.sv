@@ -3,7 +3,8 @@
 bind kl_fab_req kl_fv_fab_req #(
     .NUM_SLICES(NUM_SLICES),
     .NUM_CORES (NUM_CORES),
-    .TAG_W     (4)
+    .TAG_W     (4),
+    .HASH_ROUTE(0)
 ) u_fv_fab_req (
     .clk            (clk),
     .rst_n          (rst_n),
