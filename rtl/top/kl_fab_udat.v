@@ -6,22 +6,33 @@ module kl_fab_udat #(
     parameter NUM_WAYS   = 16,
     parameter NUM_CORES  = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire fab_init_done,
-
-    input wire [NUM_CORES-1:0] core_udat_valid,
-    input wire [NUM_CORES*266-1:0] core_udat_flit,
-    output wire [NUM_CORES-1:0] core_udat_credit,
-
-    output reg [    NUM_SLICES-1:0] fab_udat_valid,
-    output reg [NUM_SLICES*266-1:0] fab_udat_flit,
-    output reg [  NUM_SLICES*4-1:0] fab_udat_core,
-    output reg [    NUM_SLICES-1:0] fab_udat_bad_slice
+    clk,
+    rst_n,
+    fab_init_done,
+    core_udat_valid,
+    core_udat_flit,
+    core_udat_credit,
+    fab_udat_valid,
+    fab_udat_flit,
+    fab_udat_core,
+    fab_udat_bad_slice
 );
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire fab_init_done;
+
+  input wire [NUM_CORES-1:0] core_udat_valid;
+  input wire [NUM_CORES*UDAT_W-1:0] core_udat_flit;
+  output wire [NUM_CORES-1:0] core_udat_credit;
+
+  output reg [NUM_SLICES-1:0] fab_udat_valid;
+  output reg [NUM_SLICES*UDAT_W-1:0] fab_udat_flit;
+  output reg [NUM_SLICES*MSG_CORE_W-1:0] fab_udat_core;
+  output reg [NUM_SLICES-1:0] fab_udat_bad_slice;
 
   localparam ARB_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam CNT_W = $clog2(CREDITS_UDAT + 1);
@@ -50,6 +61,7 @@ module kl_fab_udat #(
       wire [ NUM_SLICES-1:0] granted;
       wire [ NUM_SLICES-1:0] taking_second;
       wire                   head_beat;
+      wire                   head_whole;
       wire                   pop;
 
       kl_lib_fifo #(
@@ -71,9 +83,10 @@ module kl_fab_udat #(
       assign head_slice[c*MSG_SLICE_W+:MSG_SLICE_W] =
           ({1'b0, flit_slice} < SLICE_LIMIT) ? flit_slice : {MSG_SLICE_W{1'b0}};
       assign head_beat = head_flit[c*UDAT_W+UDAT_BEAT_BIT];
+      assign head_whole = head_beat || (head_flit[c*UDAT_W+UDAT_KIND_BIT] == UDAT_KIND_AT);
 
-      // Offer a line once both beats are here, or a stray beat 1 alone
-      assign head_valid[c] = !empty && (head_beat || (count >= CNT_PAIR)) && !core_second[c];
+      // Offer a line once both beats are here, an AT_DATA flit or a stray beat 1 alone
+      assign head_valid[c] = !empty && (head_whole || (count >= CNT_PAIR)) && !core_second[c];
 
       for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_granted
         assign granted[s] = slice_grant[s*NUM_CORES+c];
@@ -96,10 +109,10 @@ module kl_fab_udat #(
 
     // Move one line per slice at a time, its beats in consecutive cycles
     for (s = 0; s < NUM_SLICES; s = s + 1) begin : g_slice
-      wire [NUM_CORES-1:0] req;
-      wire [    ARB_W-1:0] send_idx;
-      wire                 first_beat;
-      reg  [          3:0] core_idx;
+      wire [ NUM_CORES-1:0] req;
+      wire [     ARB_W-1:0] send_idx;
+      wire                  first_beat;
+      reg  [MSG_CORE_W-1:0] core_idx;
 
       for (c = 0; c < NUM_CORES; c = c + 1) begin : g_req
         assign req[c] = head_valid[c] && !second_q[s] &&
@@ -119,10 +132,11 @@ module kl_fab_udat #(
       );
 
       assign send_idx = second_q[s] ? second_core_q[s*ARB_W+:ARB_W] : slice_grant_idx[s*ARB_W+:ARB_W];
-      assign first_beat = !head_flit[send_idx*UDAT_W+UDAT_BEAT_BIT];
+      assign first_beat = !head_flit[send_idx*UDAT_W+UDAT_BEAT_BIT] &&
+          (head_flit[send_idx*UDAT_W+UDAT_KIND_BIT] == UDAT_KIND_LINE);
 
       always @(*) begin
-        core_idx = 4'd0;
+        core_idx = {MSG_CORE_W{1'b0}};
         core_idx[ARB_W-1:0] = send_idx;
       end
 
@@ -156,7 +170,7 @@ module kl_fab_udat #(
 
       always @(posedge clk) begin
         fab_udat_flit[s*UDAT_W+:UDAT_W] <= head_flit[send_idx*UDAT_W+:UDAT_W];
-        fab_udat_core[s*4+:4] <= core_idx;
+        fab_udat_core[s*MSG_CORE_W+:MSG_CORE_W] <= core_idx;
       end
     end
   endgenerate
