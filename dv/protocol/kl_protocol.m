@@ -16,6 +16,21 @@ const
   -- Set to true to let write-backs and evicts take a general tracker when
   -- the write-back trackers are in use, as the slice does
   WB_FALLBACK: false;
+  -- Set to true to let cores send far atomics
+  ATOMICS: false;
+  -- Set to true to let an atomic meet an uncorrectable word at its
+  -- read-modify-write, which refuses it in a dirty line and refetches a clean
+  -- line from memory
+  AT_DATA_ERRORS: false;
+  -- Set to false to send an error-flagged DATA_AT before the operand has
+  -- arrived, which the core does not expect
+  AT_ANSWER_WAITS: true;
+  -- Set to false to keep an atomic's way owned while it runs again as a miss,
+  -- which then waits for itself
+  AT_REFETCH_FREES_WAY: true;
+  -- Set to false to leave out memory read or write errors
+  MEM_READ_ERRORS: true;
+  MEM_WRITE_ERRORS: true;
 
 type
   Core: scalarset(NUM_CORES);
@@ -28,15 +43,17 @@ type
   Budget: 0..BUDGET;
   Count: 0..20;
 
-  ReqOp: enum { RD_SHARED, RD_UNIQUE, UPGRADE, WRITEBACK, EVICT };
+  ReqOp: enum { RD_SHARED, RD_UNIQUE, UPGRADE, WRITEBACK, EVICT, ATOMIC };
   CoreState: enum { CI, CS, CE, CM };
   Outstanding: enum { OUT_NONE, OUT_RDS, OUT_RDU, OUT_UPG, OUT_WB };
   WbState: enum { WB_EMPTY, WB_HELD, WB_GIVEN };
+  -- Atomic at a core: sent, or operand sent after AT_GO
+  AtState: enum { AT_IDLE, AT_SENT, AT_OPERAND };
   SnpOp: enum { SNP_SHARED, SNP_INV };
   DrspOp: enum { COMP, WB_GO, WB_STALE };
-  DdatOp: enum { DATA_S, DATA_E };
+  DdatOp: enum { DATA_S, DATA_E, DATA_AT };
   WayState: enum { ST_INVALID, ST_VALID, ST_PENDING };
-  TrkState: enum { T_IDLE, T_CHAIN, T_NOWAY, T_EVBWAIT, T_REENTER, T_SNOOP, T_SEND, T_ACK, T_WBDATA };
+  TrkState: enum { T_IDLE, T_CHAIN, T_NOWAY, T_EVBWAIT, T_REENTER, T_SNOOP, T_SEND, T_ACK, T_WBDATA, T_RMW, T_OPWAIT };
   EvbState: enum { E_FREE, E_COLLECT, E_WRITE };
 
   CoreLine: record
@@ -45,6 +62,7 @@ type
     outstanding: Outstanding;
     wb: WbState;
     wb_value: Value;
+    at: AtState;
   end;
 
   ReqMsg: record
@@ -90,6 +108,11 @@ type
     trk: Trk;
   end;
 
+  AtMsg: record
+    valid: boolean;
+    trk: Trk;
+  end;
+
   SnoopTrack: record
     pending: boolean;
     resp: boolean;
@@ -121,6 +144,9 @@ type
     victim_needs_evb: boolean;
     evb: Evb;
     has_evb: boolean;
+    at_operand: boolean;
+    at_err: boolean;
+    at_old: Value;
   end;
 
   EvbEntry: record
@@ -150,12 +176,16 @@ var
   ursp: array [Core] of array [Line] of UrspMsg;
   ack: array [Core] of array [Line] of AckMsg;
   udat: array [Core] of array [Line] of UdatMsg;
+  atgo: array [Core] of array [Line] of AtMsg;
+  atdat: array [Core] of array [Line] of AtMsg;
   trk: array [Trk] of Tracker;
   after: array [Trk] of array [Trk] of boolean;
   evb: array [Evb] of EvbEntry;
   way: Way;
   mem: array [Line] of Value;
   latest: array [Line] of Value;
+  updates: array [Line] of Value;
+  stored: array [Line] of boolean;
 
 -- Clear a tracker so idle ones compare equal
 procedure clear_tracker(t: Trk);
@@ -192,6 +222,9 @@ begin
   trk[t].victim_needs_evb := false;
   trk[t].evb := 0;
   trk[t].has_evb := false;
+  trk[t].at_operand := false;
+  trk[t].at_err := false;
+  trk[t].at_old := 0;
 end;
 
 procedure clear_evb(e: Evb);
@@ -230,7 +263,8 @@ end;
 -- Whether a tracker has passed its lookup and works on its lines
 function working(u: Trk): boolean;
 begin
-  return trk[u].state = T_SNOOP | trk[u].state = T_SEND | trk[u].state = T_ACK | trk[u].state = T_WBDATA;
+  return trk[u].state = T_SNOOP | trk[u].state = T_SEND | trk[u].state = T_ACK | trk[u].state = T_WBDATA |
+         trk[u].state = T_RMW | trk[u].state = T_OPWAIT;
 end;
 
 function evb_holds(l: Line): boolean;
@@ -434,6 +468,19 @@ begin
         way.excl := false;
       endif;
       retire(t);
+    case ATOMIC:
+      -- Invalidate every holder, the requester included
+      trk[t].owns_way := true;
+      for o: Core do
+        if way.cv[o] then
+          send_snoop(t, o, l, SNP_INV);
+        endif;
+      endfor;
+      if snoops_done(t) then
+        trk[t].state := T_RMW;
+      else
+        trk[t].state := T_SNOOP;
+      endif;
     endswitch;
     return;
   endif;
@@ -534,6 +581,39 @@ begin
   return way.state = ST_VALID & way.tag = l & way.cv[c];
 end;
 
+function all_served(): boolean;
+begin
+  return (forall t: Trk do trk[t].state = T_IDLE endforall) &
+    (forall e: Evb do evb[e].state = E_FREE endforall) &
+    (forall c: Core do req_count[c] = 0 & forall l: Line do
+       cores[c][l].outstanding = OUT_NONE & cores[c][l].at = AT_IDLE &
+       !snp[c][l].valid & !drsp[c][l].valid & !ddat[c][l].valid & !ursp[c][l].valid &
+       !ack[c][l].valid & !udat[c][l].valid & !atgo[c][l].valid & !atdat[c][l].valid
+     endforall endforall);
+end;
+
+-- Value of a line at its newest place once everything is served
+function final_value(l: Line): Value;
+begin
+  for c: Core do
+    if cores[c][l].state = CM then
+      return cores[c][l].value;
+    endif;
+  endfor;
+  if way.state = ST_VALID & way.tag = l then
+    return way.value;
+  endif;
+  return mem[l];
+end;
+
+function next_value(v: Value): Value;
+begin
+  if v = MAX_VALUE then
+    return 0;
+  endif;
+  return v + 1;
+end;
+
 startstate
 begin
   for c: Core do
@@ -543,6 +623,7 @@ begin
       cores[c][l].outstanding := OUT_NONE;
       cores[c][l].wb := WB_EMPTY;
       cores[c][l].wb_value := 0;
+      cores[c][l].at := AT_IDLE;
       snp[c][l].valid := false;
       snp[c][l].op := SNP_SHARED;
       snp[c][l].trk := 0;
@@ -563,6 +644,10 @@ begin
       udat[c][l].valid := false;
       udat[c][l].value := 0;
       udat[c][l].trk := 0;
+      atgo[c][l].valid := false;
+      atgo[c][l].trk := 0;
+      atdat[c][l].valid := false;
+      atdat[c][l].trk := 0;
     endfor;
     for i: ReqIndex do
       undefine req[c][i];
@@ -587,6 +672,8 @@ begin
   for l: Line do
     mem[l] := 0;
     latest[l] := 0;
+    updates[l] := 0;
+    stored[l] := false;
   endfor;
 end;
 
@@ -594,7 +681,7 @@ end;
 ruleset c: Core; l: Line do
 
   rule "core sends a read or upgrade"
-    cores[c][l].outstanding = OUT_NONE & cores[c][l].wb = WB_EMPTY &
+    cores[c][l].outstanding = OUT_NONE & cores[c][l].wb = WB_EMPTY & cores[c][l].at = AT_IDLE &
     (cores[c][l].state = CI | cores[c][l].state = CS) & req_count[c] < REQ_DEPTH
   & sent[c] < BUDGET
   ==>
@@ -612,7 +699,7 @@ ruleset c: Core; l: Line do
   end;
 
   rule "core sends a unique read"
-    cores[c][l].outstanding = OUT_NONE & cores[c][l].wb = WB_EMPTY &
+    cores[c][l].outstanding = OUT_NONE & cores[c][l].wb = WB_EMPTY & cores[c][l].at = AT_IDLE &
     cores[c][l].state = CI & req_count[c] < REQ_DEPTH
   & sent[c] < BUDGET
   ==>
@@ -625,7 +712,7 @@ ruleset c: Core; l: Line do
   end;
 
   rule "core writes back a modified line"
-    cores[c][l].outstanding = OUT_NONE & cores[c][l].state = CM & req_count[c] < REQ_DEPTH
+    cores[c][l].outstanding = OUT_NONE & cores[c][l].at = AT_IDLE & cores[c][l].state = CM & req_count[c] < REQ_DEPTH
   & sent[c] < BUDGET
   ==>
   begin
@@ -640,8 +727,20 @@ ruleset c: Core; l: Line do
     req_count[c] := req_count[c] + 1;
   end;
 
+  rule "core sends an atomic"
+    ATOMICS & cores[c][l].at = AT_IDLE & cores[c][l].outstanding = OUT_NONE & req_count[c] < REQ_DEPTH
+  & sent[c] < BUDGET
+  ==>
+  begin
+    req[c][req_count[c]].line := l;
+    req[c][req_count[c]].op := ATOMIC;
+    cores[c][l].at := AT_SENT;
+    sent[c] := sent[c] + 1;
+    req_count[c] := req_count[c] + 1;
+  end;
+
   rule "core evicts a clean line"
-    cores[c][l].outstanding = OUT_NONE &
+    cores[c][l].outstanding = OUT_NONE & cores[c][l].at = AT_IDLE &
     (cores[c][l].state = CE | cores[c][l].state = CS) & req_count[c] < REQ_DEPTH
   & sent[c] < BUDGET
   ==>
@@ -662,14 +761,17 @@ ruleset c: Core; l: Line do
     cores[c][l].value := 0;
   end;
 
+  -- With atomics, a line is stored to once, so that its value never wraps
   rule "core stores"
-    (cores[c][l].state = CE | cores[c][l].state = CM) & latest[l] < MAX_VALUE
+    (cores[c][l].state = CE | cores[c][l].state = CM) & latest[l] < MAX_VALUE & !stored[l]
   ==>
   begin
     assert cores[c][l].value = latest[l] "store to a stale copy";
     cores[c][l].state := CM;
     cores[c][l].value := cores[c][l].value + 1;
     latest[l] := cores[c][l].value;
+    updates[l] := next_value(updates[l]);
+    stored[l] := ATOMICS;
   end;
 
   rule "core answers a snoop"
@@ -755,8 +857,34 @@ ruleset c: Core; l: Line do
     drsp[c][l].trk := 0;
   end;
 
+  rule "core takes AT_GO and sends its operand"
+    atgo[c][l].valid & !atdat[c][l].valid
+  ==>
+  begin
+    assert cores[c][l].at = AT_SENT "AT_GO without an atomic";
+    atdat[c][l].valid := true;
+    atdat[c][l].trk := atgo[c][l].trk;
+    cores[c][l].at := AT_OPERAND;
+    atgo[c][l].valid := false;
+    atgo[c][l].trk := 0;
+  end;
+
+  rule "core takes DATA_AT"
+    ddat[c][l].valid & ddat[c][l].op = DATA_AT
+  ==>
+  begin
+    assert cores[c][l].at != AT_IDLE "DATA_AT without an atomic";
+    assert cores[c][l].at = AT_OPERAND "DATA_AT before the core sent its operand";
+    cores[c][l].at := AT_IDLE;
+    ddat[c][l].valid := false;
+    ddat[c][l].op := DATA_S;
+    ddat[c][l].err := false;
+    ddat[c][l].value := 0;
+    ddat[c][l].trk := 0;
+  end;
+
   rule "core takes data"
-    ddat[c][l].valid & !ack[c][l].valid
+    ddat[c][l].valid & ddat[c][l].op != DATA_AT & !ack[c][l].valid
   ==>
   begin
     assert cores[c][l].outstanding = OUT_RDS | cores[c][l].outstanding = OUT_RDU |
@@ -808,6 +936,13 @@ ruleset c: Core; t: Trk do
     endfor;
     undefine req[c][REQ_DEPTH - 1];
     req_count[c] := req_count[c] - 1;
+
+    -- Ask for the operand at allocation, also when the lookup chains
+    if trk[t].op = ATOMIC then
+      assert !atgo[c][trk[t].line].valid "second AT_GO of a line at one core";
+      atgo[c][trk[t].line].valid := true;
+      atgo[c][trk[t].line].trk := t;
+    endif;
     lookup(t, false);
   end;
 endruleset;
@@ -841,7 +976,7 @@ ruleset t: Trk do
   ruleset err: boolean do
   rule "tracker finishes its snoops"
     trk[t].state = T_SNOOP & snoops_done(t) & !trk[t].victim_needs_evb &
-    (trk[t].is_fill | !err)
+    ((trk[t].is_fill & MEM_READ_ERRORS) | !err)
   ==>
   var
     l: Line;
@@ -879,6 +1014,18 @@ ruleset t: Trk do
       trk[t].answer := DATA_E;
       trk[t].array_data := false;
       trk[t].state := T_SEND;
+
+      -- Write an atomic's fill to the array before its read-modify-write
+      if trk[t].op = ATOMIC then
+        if trk[t].read_err then
+          trk[t].at_err := true;
+        else
+          way.state := ST_VALID;
+          trk[t].state := T_RMW;
+        endif;
+      endif;
+    elsif trk[t].op = ATOMIC then
+      trk[t].state := T_RMW;
     else
       kept := exists o: Core do trk[t].snoop[o].kept endexists;
       if trk[t].op = RD_SHARED then
@@ -896,7 +1043,9 @@ ruleset t: Trk do
 
   -- Send the answer and update the directory
   rule "tracker sends its answer"
-    trk[t].state = T_SEND & !drsp[trk[t].core][trk[t].line].valid & !ddat[trk[t].core][trk[t].line].valid
+    trk[t].state = T_SEND & !ddat[trk[t].core][trk[t].line].valid &
+    (trk[t].op = ATOMIC | !drsp[trk[t].core][trk[t].line].valid) &
+    (trk[t].op != ATOMIC | trk[t].at_operand | !AT_ANSWER_WAITS)
   ==>
   var
     l: Line;
@@ -906,6 +1055,17 @@ ruleset t: Trk do
     l := trk[t].line;
     c := trk[t].core;
     switch trk[t].op
+    case ATOMIC:
+      ddat[c][l].valid := true;
+      ddat[c][l].op := DATA_AT;
+      ddat[c][l].err := trk[t].at_err;
+      ddat[c][l].value := trk[t].at_old;
+      ddat[c][l].trk := t;
+      if trk[t].at_operand then
+        retire(t);
+      else
+        trk[t].state := T_OPWAIT;
+      endif;
     case WRITEBACK:
       drsp[c][l].valid := true;
       drsp[c][l].trk := t;
@@ -958,6 +1118,53 @@ ruleset t: Trk do
       endif;
       trk[t].state := T_ACK;
     endswitch;
+  end;
+
+  -- Read-modify-write of an atomic, once its operand is in and the line is
+  -- current in the array. The final directory write leaves no holder.
+  rule "tracker performs its atomic"
+    trk[t].state = T_RMW & trk[t].at_operand
+  ==>
+  var
+    l: Line;
+  begin
+    l := trk[t].line;
+    assert way.state = ST_VALID & way.tag = l "atomic on a line that is not in the array";
+    assert !exists o: Core do way.cv[o] endexists "atomic while a core holds the line";
+    trk[t].at_old := way.value;
+    way.value := next_value(way.value);
+    way.dirty := true;
+    way.excl := false;
+    latest[l] := way.value;
+    updates[l] := next_value(updates[l]);
+    trk[t].state := T_SEND;
+  end;
+
+  -- An undefined operation, a misaligned operand or an uncorrectable target
+  -- word in a dirty line writes nothing and leaves the dirty bit as it was
+  rule "atomic is refused"
+    AT_DATA_ERRORS & trk[t].state = T_RMW & trk[t].at_operand
+  ==>
+  begin
+    way.excl := false;
+    trk[t].at_err := true;
+    trk[t].state := T_SEND;
+  end;
+
+  -- Memory holds a good copy of a clean line, so the way is dropped without a
+  -- write-back and the atomic runs again as a miss
+  rule "atomic meets an uncorrectable word in a clean line"
+    AT_DATA_ERRORS & trk[t].state = T_RMW & trk[t].at_operand & !way.dirty
+  ==>
+  begin
+    assert mem[trk[t].line] = latest[trk[t].line] "clean line differs from memory";
+    way.state := ST_INVALID;
+    undefine way.tag;
+    way.excl := false;
+    way.value := 0;
+    trk[t].owns_way := !AT_REFETCH_FREES_WAY;
+    trk[t].is_fill := false;
+    trk[t].state := T_REENTER;
   end;
 
   -- Hit data with an uncorrectable error
@@ -1026,6 +1233,23 @@ ruleset c: Core; l: Line do
     retire(t);
   end;
 
+  rule "slice takes AT_DATA"
+    atdat[c][l].valid
+  ==>
+  var
+    t: Trk;
+  begin
+    t := atdat[c][l].trk;
+    assert active(t) & trk[t].op = ATOMIC & trk[t].core = c & trk[t].line = l & !trk[t].at_operand
+      "unexpected AT_DATA";
+    atdat[c][l].valid := false;
+    atdat[c][l].trk := 0;
+    trk[t].at_operand := true;
+    if trk[t].state = T_OPWAIT then
+      retire(t);
+    endif;
+  end;
+
   rule "slice takes a data line"
     udat[c][l].valid
   ==>
@@ -1072,12 +1296,7 @@ endruleset;
 -- by the budget, so a state with no enabled rule other than this one is a
 -- deadlock of the protocol.
 rule "everything is served"
-  (forall t: Trk do trk[t].state = T_IDLE endforall) &
-  (forall e: Evb do evb[e].state = E_FREE endforall) &
-  (forall c: Core do req_count[c] = 0 & forall l: Line do
-     cores[c][l].outstanding = OUT_NONE & !snp[c][l].valid & !drsp[c][l].valid &
-     !ddat[c][l].valid & !ursp[c][l].valid & !ack[c][l].valid & !udat[c][l].valid
-   endforall endforall)
+  all_served()
 ==>
 begin
 end;
@@ -1093,11 +1312,12 @@ ruleset e: Evb do
   end;
 
   rule "memory answers a write with an error"
-    evb[e].state = E_WRITE
+    MEM_WRITE_ERRORS & evb[e].state = E_WRITE
   ==>
   begin
-    -- The line is lost, so the newest value falls back to memory
+    -- The line is lost, so the newest value and the count fall back to memory
     latest[evb[e].line] := mem[evb[e].line];
+    updates[evb[e].line] := mem[evb[e].line];
     clear_evb(e);
   end;
 endruleset;
@@ -1133,3 +1353,57 @@ invariant "dirty data is in exactly one place until memory has it"
     (latest[l] != mem[l] -> dirty_owners(l) = 1) &
     (latest[l] = mem[l] -> dirty_owners(l) = 0)
   endforall;
+
+invariant "the final value of every line counts its updates"
+  all_served() ->
+    forall l: Line do final_value(l) = updates[l] endforall;
+
+-- Atomic cases that the run must reach
+cover "atomic invalidates its requester in S"
+  !ATOMICS | exists t: Trk do active(t) & trk[t].op = ATOMIC &
+    snp[trk[t].core][trk[t].line].valid & snp[trk[t].core][trk[t].line].trk = t &
+    cores[trk[t].core][trk[t].line].state = CS endexists;
+
+cover "atomic invalidates its requester in E"
+  !ATOMICS | exists t: Trk do active(t) & trk[t].op = ATOMIC &
+    snp[trk[t].core][trk[t].line].valid & snp[trk[t].core][trk[t].line].trk = t &
+    cores[trk[t].core][trk[t].line].state = CE endexists;
+
+cover "atomic invalidates its requester in M"
+  !ATOMICS | exists t: Trk do active(t) & trk[t].op = ATOMIC &
+    snp[trk[t].core][trk[t].line].valid & snp[trk[t].core][trk[t].line].trk = t &
+    cores[trk[t].core][trk[t].line].state = CM endexists;
+
+cover "atomic invalidates another core in M"
+  !ATOMICS | exists t: Trk do exists c: Core do active(t) & trk[t].op = ATOMIC & c != trk[t].core &
+    snp[c][trk[t].line].valid & snp[c][trk[t].line].trk = t & cores[c][trk[t].line].state = CM
+  endexists endexists;
+
+cover "atomic takes data from a write-back buffer"
+  !ATOMICS | exists t: Trk do exists c: Core do active(t) & trk[t].op = ATOMIC &
+    snp[c][trk[t].line].valid & snp[c][trk[t].line].trk = t & cores[c][trk[t].line].wb = WB_HELD
+  endexists endexists;
+
+cover "atomic chained behind a write-back"
+  !ATOMICS | exists t: Trk do trk[t].state = T_CHAIN & trk[t].op = ATOMIC &
+    trk[trk[t].pred].op = WRITEBACK endexists;
+
+cover "atomic chained behind an atomic with its operand in"
+  !ATOMICS | exists t: Trk do trk[t].state = T_CHAIN & trk[t].op = ATOMIC & trk[t].at_operand &
+    trk[trk[t].pred].op = ATOMIC endexists;
+
+cover "atomic misses and evicts a dirty victim"
+  !ATOMICS | exists t: Trk do active(t) & trk[t].op = ATOMIC & trk[t].has_evb endexists;
+
+cover "fill error waits for the operand"
+  !ATOMICS | !MEM_READ_ERRORS | exists t: Trk do trk[t].state = T_SEND & trk[t].op = ATOMIC & trk[t].at_err &
+    !trk[t].at_operand & atgo[trk[t].core][trk[t].line].valid endexists;
+
+cover "everything served after three updates of a line"
+  !ATOMICS | (all_served() & exists l: Line do updates[l] = 3 endexists);
+
+cover "atomic runs again as a miss after an uncorrectable word"
+  !AT_DATA_ERRORS | exists t: Trk do trk[t].state = T_REENTER & trk[t].op = ATOMIC & trk[t].at_operand endexists;
+
+cover "atomic is refused"
+  !AT_DATA_ERRORS | exists t: Trk do trk[t].state = T_SEND & trk[t].op = ATOMIC & trk[t].at_err & trk[t].at_operand endexists;

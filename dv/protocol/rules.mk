@@ -6,7 +6,8 @@ MODEL_CC ?= cc
 MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
-MODEL_NAMES := kl_protocol kl_protocol_pools kl_pipeline kl_pipeline_data
+MODEL_NAMES := kl_protocol kl_protocol_pools kl_protocol_atomic kl_protocol_atomic_errors \
+  kl_pipeline kl_pipeline_data
 
 MODEL_TARGETS += $(addprefix model-,$(MODEL_NAMES))
 
@@ -29,6 +30,29 @@ $(MODEL_DIR)/kl_protocol_pools: $(MODEL_DIR)/kl_protocol_pools.m
 	@echo "[model] generating the verifier for kl_protocol_pools"
 	@$(RUMUR) --quiet --threads $(MODEL_THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
 	@echo "[model] compiling kl_protocol_pools"
+	@$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $@.c -lpthread
+
+# The message model with far atomics, two requests per core and values that
+# never wrap. Memory write errors are left to the main run.
+$(MODEL_DIR)/kl_protocol_atomic.m: dv/protocol/kl_protocol.m
+	@mkdir -p $(MODEL_DIR)
+	@sed -e 's/^  ATOMICS: .*/  ATOMICS: true;/' -e 's/^  BUDGET: .*/  BUDGET: 2;/' \
+	  -e 's/^  MAX_VALUE: .*/  MAX_VALUE: 5;/' -e 's/^  MEM_WRITE_ERRORS: .*/  MEM_WRITE_ERRORS: false;/' $< > $@
+
+$(MODEL_DIR)/kl_protocol_atomic: $(MODEL_DIR)/kl_protocol_atomic.m
+	@echo "[model] generating the verifier for kl_protocol_atomic"
+	@$(RUMUR) --quiet --threads $(MODEL_THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
+	@echo "[model] compiling kl_protocol_atomic"
+	@$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $@.c -lpthread
+
+# The atomic run with uncorrectable words at the read-modify-write
+$(MODEL_DIR)/kl_protocol_atomic_errors.m: $(MODEL_DIR)/kl_protocol_atomic.m
+	@sed -e 's/^  AT_DATA_ERRORS: .*/  AT_DATA_ERRORS: true;/' $< > $@
+
+$(MODEL_DIR)/kl_protocol_atomic_errors: $(MODEL_DIR)/kl_protocol_atomic_errors.m
+	@echo "[model] generating the verifier for kl_protocol_atomic_errors"
+	@$(RUMUR) --quiet --threads $(MODEL_THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
+	@echo "[model] compiling kl_protocol_atomic_errors"
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $@.c -lpthread
 
 # The pipeline model with the data array, its queue and the free order of
