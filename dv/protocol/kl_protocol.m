@@ -28,8 +28,7 @@ const
   -- Set to false to keep an atomic's way owned while it runs again as a miss,
   -- which then waits for itself
   AT_REFETCH_FREES_WAY: true;
-  -- Set to false to leave out memory read or write errors
-  MEM_READ_ERRORS: true;
+  -- Set to false to leave out memory write errors
   MEM_WRITE_ERRORS: true;
 
 type
@@ -592,7 +591,7 @@ begin
      endforall endforall);
 end;
 
--- Value of a line at its newest place once everything is served
+-- Find the newest value of a served line
 function final_value(l: Line): Value;
 begin
   for c: Core do
@@ -976,7 +975,7 @@ ruleset t: Trk do
   ruleset err: boolean do
   rule "tracker finishes its snoops"
     trk[t].state = T_SNOOP & snoops_done(t) & !trk[t].victim_needs_evb &
-    ((trk[t].is_fill & MEM_READ_ERRORS) | !err)
+    (trk[t].is_fill | !err)
   ==>
   var
     l: Line;
@@ -1120,8 +1119,7 @@ ruleset t: Trk do
     endswitch;
   end;
 
-  -- Read-modify-write of an atomic, once its operand is in and the line is
-  -- current in the array. The final directory write leaves no holder.
+  -- Perform an atomic once its operand is in and the line is current
   rule "tracker performs its atomic"
     trk[t].state = T_RMW & trk[t].at_operand
   ==>
@@ -1358,7 +1356,7 @@ invariant "the final value of every line counts its updates"
   all_served() ->
     forall l: Line do final_value(l) = updates[l] endforall;
 
--- Atomic cases that the run must reach
+-- Reach every atomic case
 cover "atomic invalidates its requester in S"
   !ATOMICS | exists t: Trk do active(t) & trk[t].op = ATOMIC &
     snp[trk[t].core][trk[t].line].valid & snp[trk[t].core][trk[t].line].trk = t &
@@ -1395,8 +1393,14 @@ cover "atomic chained behind an atomic with its operand in"
 cover "atomic misses and evicts a dirty victim"
   !ATOMICS | exists t: Trk do active(t) & trk[t].op = ATOMIC & trk[t].has_evb endexists;
 
+cover "atomic waits for the eviction buffer"
+  !ATOMICS | exists t: Trk do trk[t].state = T_EVBWAIT & trk[t].op = ATOMIC endexists;
+
+cover "atomic waits for a way"
+  !ATOMICS | exists t: Trk do trk[t].state = T_NOWAY & trk[t].op = ATOMIC endexists;
+
 cover "fill error waits for the operand"
-  !ATOMICS | !MEM_READ_ERRORS | exists t: Trk do trk[t].state = T_SEND & trk[t].op = ATOMIC & trk[t].at_err &
+  !ATOMICS | exists t: Trk do trk[t].state = T_SEND & trk[t].op = ATOMIC & trk[t].at_err &
     !trk[t].at_operand & atgo[trk[t].core][trk[t].line].valid endexists;
 
 cover "everything served after three updates of a line"
