@@ -4,10 +4,11 @@ Protocol models
 
 The core-port protocol and the slice pipeline that reads and writes the
 directory are model-checked with two Murphi models under ``dv/protocol``. The
-message model follows every message between two cores and one slice. The
-pipeline model follows one set of the slice cycle by cycle, with the write
-queue, the busy ways and the waits that the pipeline records. Both are sized
-to the smallest case in which requests collide.
+message model follows every message between two cores and one slice, with
+far atomics in runs of their own. The pipeline model follows one set of the
+slice cycle by cycle, with the write queue, the busy ways and the waits that
+the pipeline records. Both are sized to the smallest case in which requests
+collide.
 
 Running the models
 ==================
@@ -31,28 +32,39 @@ the time limit.
    * - Message protocol
      - ``kl_protocol.m``
      - 4,471,358
-     - 134 s
+     - 135 s
    * - Message protocol, pool run
      - ``kl_protocol.m`` with 1 general tracker and write-back fallback
      - 569,805
-     - 35 s
+     - 16 s
+   * - Message protocol, atomic run
+     - ``kl_protocol.m`` with ``ATOMICS`` on, 2 requests per core and no
+       memory write errors
+     - 1,766,566
+     - 64 s
+   * - Message protocol, atomic error run
+     - The atomic run with ``AT_DATA_ERRORS`` on
+     - 2,340,229
+     - 107 s
    * - Slice pipeline
      - ``kl_pipeline.m``
      - 3,585,348
-     - 234 s
+     - 215 s
    * - Slice pipeline, data-array run
      - ``kl_pipeline.m`` with ``DATA_ARRAY`` on and both ways for every
        request
      - 1,282,305
-     - 70 s
+     - 74 s
 
-Run times were measured with two threads. ``make model`` makes the pool run
-from the message model, and the data-array run from the pipeline model, by
-setting their constants. With a single tracker
-for every request, and so no write-back reserve, the message model also
-finds no deadlock (203,885 states in 25 s), so the write-back reserve of one
-tracker is set by the requirements' reserved entries rather than by a
-deadlock.
+Run times were measured with two threads. The machine was shared with other
+jobs, and under such load the main message run took up to 256 s.
+``make model`` makes the pool run and the two atomic runs from the message
+model, and the data-array run from the pipeline model, by setting their
+constants.
+With a single tracker for every request, and so no write-back reserve, the
+message model also finds no deadlock (203,885 states in 25 s), so the
+write-back reserve of one tracker is set by the requirements' reserved
+entries rather than by a deadlock.
 
 Message model
 =============
@@ -90,7 +102,7 @@ The slice side contains the directory entry (state, tag, dirty, exclusive,
 core-valid vector), the trackers with their chains, snoop collection,
 victim choice with back-invalidation, the eviction buffer, memory reads that
 may answer with an error and memory writes that may answer with an error.
-Lookups are atomic. The cores send every request of the core port, drop
+Each lookup is one step of the model. The cores send every request of the core port, drop
 clean lines silently, store to lines in E or M and answer snoops as the
 interface specification says.
 
@@ -147,6 +159,129 @@ The model leaves these out to stay within the time limit:
   budget the model runs past the time limit
 * credit counts, because every receiver in the model always sinks
 * replacement, several slices, the stash port and maintenance
+
+Far atomics
+-----------
+
+With ``ATOMICS`` set, a core may also send ``ATOMIC`` for a line that it
+holds in any state or not at all, as long as it has no other request for
+that line outstanding. The tracker sends ``AT_GO`` in the step that allocates
+it, also when its lookup chains. The core answers ``AT_GO`` with ``AT_DATA``
+at once, and the message may then take any time to arrive. The lookup
+invalidates every holder, the requester included, writes dirty snoop data to
+the array, and a miss fills the way as for a read, with or without a memory
+read error. Once the operand is in and the line is in the array, one step
+performs the read-modify-write: it adds one to the line's value, sets the
+dirty bit and leaves the entry valid with no holder. ``DATA_AT`` then leaves
+with the old value, and the tracker retires when it has left. ``DATA_AT`` is
+not answered by ``COMP_ACK``.
+
+The atomic runs differ from the main run in these sizes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Size
+   * - Requests
+     - At most 2 per core, reads, write-backs, evicts and atomics alike
+   * - Data
+     - Values 0 to 5 per line, one store per line and run, so a value
+       never wraps
+   * - Memory errors
+     - Read errors only
+
+The error run (``AT_DATA_ERRORS``) adds the two outcomes of an uncorrectable
+word at the read-modify-write. In a clean line the way is invalidated without
+a write-back, and the atomic runs again as a miss. In any line the operation
+can also be refused, which writes nothing, leaves the dirty bit as it was and
+answers ``DATA_AT`` with the error flag. The refusal stands for an undefined
+operation and a misaligned operand too, which end the same way.
+
+.. list-table:: Atomic properties
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - Check
+   * - No lost update
+     - Once everything is served, the newest value of every line (a core in
+       M, else the array, else memory) equals the number of stores and
+       performed atomics to it, modulo the value range. The main run
+       checks the same count for stores, and a memory write error there
+       restarts it from the memory value
+   * - Unexpected messages
+     - ``AT_GO`` with no atomic outstanding, ``DATA_AT`` before the core sent
+       its operand, and ``AT_DATA`` that its tracker does not expect (another
+       tracker, a second operand or a tracker that has retired) fail an
+       assertion. So does a read-modify-write of a line that is not in the
+       array or that a core still holds
+   * - Ownership, data, dirty data, deadlock
+     - As in the main run. Because the dirty-data check compares values,
+       the atomic runs keep values from wrapping, so that an old memory
+       value cannot pass for the newest one
+
+Each atomic run must also reach the cases below, or it fails. rumur lists
+how often each was reached in the log.
+
+* The atomic invalidates its requester in S, in E and in M.
+* The atomic invalidates another core in M.
+* The atomic takes its data from a write-back buffer, and it chains behind a
+  write-back.
+* An atomic whose operand is already in chains behind another atomic.
+* The atomic misses and evicts a dirty victim, waits for the eviction
+  buffer, and waits for a way.
+* A fill read error is answered while the core still has its ``AT_GO`` to
+  take.
+* A line is updated three times and everything is served.
+* In the error run, an atomic runs again as a miss, and an atomic is refused.
+
+The atomic runs leave out these cases to stay within the time limit:
+
+* more than two requests per core, so at most four atomics per run
+* memory write errors, which the main run covers
+* the operations themselves and ``CAS`` without a match, because the model
+  only counts updates
+* poison, so a refused line keeps its value, and a hit on it is answered
+  without an error
+* the return-buffer reservation and the class quota at admission
+* stash writes and maintenance that meet an atomic
+
+The model file has two switches that remove one atomic rule each. The
+atomic run fails with either of them off:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Switch
+     - Failure when off
+   * - ``AT_ANSWER_WAITS``
+     - After a fill read error, ``DATA_AT`` reaches the core before the core
+       has taken its ``AT_GO`` (assertion)
+   * - ``AT_REFETCH_FREES_WAY``
+     - In the error run, an atomic that runs again as a miss waits for its
+       own way (deadlock)
+
+Edited copies of the atomic runs were run once to show that the other checks
+can fail. They are not kept in the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Edit
+     - Failure
+   * - The atomic does not invalidate its requester
+     - Assertion that no core holds the line at the read-modify-write
+   * - The read-modify-write runs before the snoop answers are in
+     - The same assertion, and with it removed, the data check (a core
+       copy differs from the newest value)
+   * - A refused atomic sets the dirty bit (case 15 of the design review)
+     - Dirty-data check
+   * - The read-modify-write writes the old value back
+     - Dirty-data check, and with that check removed, the update count
 
 Pipeline model
 ==============
@@ -346,6 +481,48 @@ guide describes these tests under Protocol-model tests.
 The last four windows are a matter of RTL timing, so their tests sweep the
 distance between the two events cycle by cycle.
 
+Far-atomic findings
+-------------------
+
+The atomic runs found the cases below before the RTL of the atomic tracker
+was written. The model keeps the rule in the middle column, which the
+interface specification must state. Their directed tests are not yet in the
+testbench, so ``make`` has no target for them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Finding
+     - Rule
+     - Directed test
+   * - A fill read error was answered with ``DATA_AT`` at once, while the
+       core's ``AT_GO`` was still on its way. A core that took ``DATA_AT``
+       as the end of its atomic sent a new ``ATOMIC`` of the line, and a
+       second ``AT_GO`` of the line met the first at the core. A core that
+       drops the late ``AT_GO`` leaves the tracker waiting for ``AT_DATA``
+     - ``DATA_AT`` is sent only after the atomic's ``AT_DATA`` has arrived,
+       on every path, so a core always has sent its operand when
+       ``DATA_AT`` arrives
+     - ``tb-cex-at-error-before-operand``: core A's ``ATOMIC`` misses, memory
+       answers the fill with ``SLVERR`` at its shortest latency, and core
+       A's model sends its ``AT_DATA`` 1 to 64 cycles after the R beats.
+       ``DATA_AT`` with the error flag must arrive after ``AT_DATA`` was
+       sent, a second ``ATOMIC`` of the line must then be performed with
+       its own operand, and no tracker may be busy at the end
+   * - An atomic that found an uncorrectable word in a clean line
+       invalidated its way and re-entered as a miss while it still owned
+       the way. With no other candidate way it waited for a retirement in
+       its set, its own included, and hung
+     - The atomic gives up its way when it invalidates it, before it
+       re-enters
+     - ``tb-cex-at-refetch-own-way``: a one-way mask for core A's class,
+       line X clean in that way with a double-bit error in one word, and
+       core A's ``ATOMIC`` to X. The way must be invalidated without a
+       write-back, X read from memory again, the operation performed on
+       the memory value and answered without the error flag, and
+       ``ERR_DATA_UE`` logged
+
 Decisions
 =========
 
@@ -373,3 +550,24 @@ the interface specification:
   because the two concern different lines. The model does not cover that
   order.
 * A memory write error loses the line, which the log records.
+
+The atomic runs needed these further decisions:
+
+* An ``ATOMIC`` is the outstanding request of its line at the core until
+  ``DATA_AT`` arrives. The core sends no other request for the line
+  meanwhile, ``WRITEBACK`` and ``EVICT`` included. It may still store to an
+  E or M copy until the ``SNP_INV`` of the atomic arrives, and answers that
+  snoop with the data.
+* The core answers every ``AT_GO`` with exactly one ``AT_DATA``, without
+  waiting for ``DATA_AT``, a snoop or a credit on REQ up. The ``AT_GO`` and
+  the ``SNP_INV`` to the requester arrive in either order.
+* A request of the line chained behind an atomic re-enters when the atomic
+  retires, that is after its array write, its ``DATA_AT`` and its
+  ``AT_DATA``.
+* A fill for an atomic is written to the array before the read-modify-write.
+  The final directory write leaves the line valid, with no holder and the
+  exclusive bit clear.
+* After a fill read error the atomic keeps its invalid way until it retires.
+  A miss of the set that needs that way waits for the core's ``AT_DATA``,
+  so its retirement bound adds the core's response limit for ``AT_GO``.
+* A refused atomic writes nothing and leaves the dirty bit as it was.
