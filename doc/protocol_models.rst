@@ -239,7 +239,11 @@ how often each was reached in the log.
 
 The atomic runs leave out these cases to stay within the time limit:
 
-* more than two requests per core, so at most four atomics per run
+* more than two requests per core, so at most four atomics per run. A run
+  with ``AT_EXTRA`` at 1, which lets each core send a third request if it
+  is an atomic, and values 0 to 7, was stopped at a limit of 15 minutes
+  after 21.5 million states with no error, so it is not part of
+  ``make model``
 * memory write errors, which the main run covers
 * the operations themselves and ``CAS`` without a match, because the model
   only counts updates
@@ -247,6 +251,8 @@ The atomic runs leave out these cases to stay within the time limit:
   without an error
 * the return-buffer reservation and the class quota at admission
 * stash writes and maintenance that meet an atomic
+* the timing of the atomic in the slice (its re-entry, the merge slot and
+  the array write), which the pipeline model does not cover either
 
 The model file has two switches that remove one atomic rule each. The
 atomic run fails with either of them off:

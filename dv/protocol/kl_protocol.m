@@ -10,6 +10,8 @@ const
   MAX_VALUE: 1;
   -- Requests each core may send in one run
   BUDGET: 3;
+  -- Further requests each core may send as atomics
+  AT_EXTRA: 0;
   -- Set to true to also answer hits with error-flagged data, which takes
   -- the run past five minutes
   HIT_DATA_ERRORS: false;
@@ -39,7 +41,7 @@ type
   Value: 0..MAX_VALUE;
   ReqIndex: 0..REQ_DEPTH-1;
   ReqCount: 0..REQ_DEPTH;
-  Budget: 0..BUDGET;
+  Budget: 0..BUDGET + AT_EXTRA;
   Count: 0..20;
 
   ReqOp: enum { RD_SHARED, RD_UNIQUE, UPGRADE, WRITEBACK, EVICT, ATOMIC };
@@ -728,7 +730,7 @@ ruleset c: Core; l: Line do
 
   rule "core sends an atomic"
     ATOMICS & cores[c][l].at = AT_IDLE & cores[c][l].outstanding = OUT_NONE & req_count[c] < REQ_DEPTH
-  & sent[c] < BUDGET
+  & sent[c] < BUDGET + AT_EXTRA
   ==>
   begin
     req[c][req_count[c]].line := l;
