@@ -20,9 +20,9 @@ const
   WB_FALLBACK: false;
   -- Set to true to let cores send far atomics
   ATOMICS: false;
-  -- Set to true to let an atomic meet an uncorrectable word at its
-  -- read-modify-write, which refuses it in a dirty line and refetches a clean
-  -- line from memory
+  -- Set to true to let an atomic be refused at its read-modify-write, or meet
+  -- an uncorrectable word in a clean line, which is then read from memory
+  -- again
   AT_DATA_ERRORS: false;
   -- Set to false to send an error-flagged DATA_AT before the operand has
   -- arrived, which the core does not expect
