@@ -1,4 +1,5 @@
 -F kl_lib.f
+slice/kl_atom.v
 slice/kl_aux_arb.v
 slice/kl_axim.v
 slice/kl_data.v
