@@ -1,3 +1,5 @@
+kl_chk_atom.sv
+kl_chk_atom_ref.sv
 kl_chk_axim.sv
 kl_chk_data.sv
 kl_chk_dout.sv
