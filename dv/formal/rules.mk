@@ -36,7 +36,8 @@ FORMAL_PROOFS := \
   fab-ursp-b2:fab_ursp.sby:b2:330 \
   fab-udat-b1:fab_udat.sby:b1:330 \
   fab-udat-b2:fab_udat.sby:b2:330 \
-  apb:apb.sby::330
+  apb:apb.sby::330 \
+  atom-ops:atom_ops.sby::120
 
 FORMAL_JOBS ?= 2
 
