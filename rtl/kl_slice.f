@@ -3,6 +3,7 @@ slice/kl_atom.v
 slice/kl_aux_arb.v
 slice/kl_axim.v
 slice/kl_data.v
+slice/kl_data_mrg.v
 slice/kl_dout.v
 slice/kl_evb.v
 slice/kl_ingress.v

@@ -32,9 +32,16 @@ module kl_data #(
     trk_mrg_full,
     trk_mrg_strb,
     trk_mrg_data,
+    trk_mrg_atomic,
+    trk_mrg_at,
+    trk_mrg_dirty,
     dat_mrg_ready,
     dat_mrg_done_valid,
     dat_mrg_done_trk,
+    dat_mrg_done_wrote,
+    dat_mrg_done_refetch,
+    dat_mrg_done_at_err,
+    dat_mrg_done_old,
     dat_pre_valid_d3,
     dat_pre_tag_d3,
     dat_rsp_valid_d4,
@@ -103,9 +110,16 @@ module kl_data #(
   input wire trk_mrg_full;
   input wire [LINE_BYTES-1:0] trk_mrg_strb;
   input wire [LINE_BITS-1:0] trk_mrg_data;
+  input wire trk_mrg_atomic;
+  input wire [AT_W-1:0] trk_mrg_at;
+  input wire trk_mrg_dirty;
   output wire dat_mrg_ready;
-  output reg dat_mrg_done_valid;
-  output reg [TRK_W-1:0] dat_mrg_done_trk;
+  output wire dat_mrg_done_valid;
+  output wire [TRK_W-1:0] dat_mrg_done_trk;
+  output wire dat_mrg_done_wrote;
+  output wire dat_mrg_done_refetch;
+  output wire dat_mrg_done_at_err;
+  output wire [AT_OPND_W-1:0] dat_mrg_done_old;
   output wire dat_pre_valid_d3;
   output wire [DTAG_W-1:0] dat_pre_tag_d3;
   output reg dat_rsp_valid_d4;
@@ -141,25 +155,13 @@ module kl_data #(
   wire [DATA_BANK_W-1:0] head_bank = head_set[DATA_BANK_W-1:0];
   wire [DATA_BANK_W-1:0] second_bank = second_set[DATA_BANK_W-1:0];
 
-  // Merge slot: one device line at a time, read, merged and written back
-  localparam MS_W = 2;
-  localparam [MS_W-1:0] MS_IDLE = 2'd0;
-  localparam [MS_W-1:0] MS_READ = 2'd1;
-  localparam [MS_W-1:0] MS_WAIT = 2'd2;
-  localparam [MS_W-1:0] MS_WRITE = 2'd3;
-
-  // Inverting the two lowest check bits gives a Hamming syndrome of 3 with
-  // even overall parity, which the decoder always reports as a double error
-  localparam [WORD_CHECK_W-1:0] POISON = 8'h03;
-
-  reg [MS_W-1:0] mrg_state;
-  reg [SET_W-1:0] mrg_set;
-  reg [WAY_W-1:0] mrg_way;
-  reg [TRK_W-1:0] mrg_trk;
-  reg [LINE_BYTES-1:0] mrg_strb;
-  reg [LINE_BITS-1:0] mrg_data;
-  reg [CODE_W-1:0] mrg_code;
-  reg [WAIT_W-1:0] mrg_wait;
+  // Merge slot: one device line or atomic at a time, read, merged and
+  // written back
+  wire [SET_W-1:0] mrg_set;
+  wire [WAY_W-1:0] mrg_way;
+  wire [TRK_W-1:0] mrg_trk;
+  wire [WAIT_W-1:0] mrg_wait;
+  wire [CODE_W-1:0] mrg_wr_code;
   reg rd_mrg_d1;
   reg rd_mrg_d2;
   reg rd_mrg_d3;
@@ -167,19 +169,13 @@ module kl_data #(
   reg [WORDS-1:0] double_d4;
   reg wr_mrg_d1;
   wire [DATA_BANK_W-1:0] mrg_bank = mrg_set[DATA_BANK_W-1:0];
-  wire mrg_load = trk_mrg_valid & dat_mrg_ready;
   wire mrg_direct;
 
   // The merge read answers nobody, but its tag names the tracker for the error log
   wire [DTAG_W-1:0] mrg_tag = {{(DTAG_W - DT_TRK_LSB - TRK_W) {1'b0}}, mrg_trk, DK_TRK};
-  wire mrg_hold = (mrg_state == MS_WAIT) | ((mrg_state == MS_WRITE) & ~(&mrg_strb));
+  wire mrg_hold;
   wire mrg_read;
   wire mrg_write;
-  wire [LINE_BITS-1:0] mrg_line_in;
-  wire [WORDS*WORD_CHECK_W-1:0] mrg_check_in;
-  wire [LINE_BITS-1:0] mrg_line_d4;
-  wire [WORDS*WORD_CHECK_W-1:0] mrg_check_d4;
-  wire [WORDS-1:0] mrg_poison_d4;
 
   // Starvation guard
   reg [WAIT_W-1:0] head_wait;
@@ -269,7 +265,6 @@ module kl_data #(
   // merge reads, when they arrive, sit between it and the tracker queue,
   // which offers its head, or its second entry when the head is a write of
   // another set.
-  assign mrg_read = (mrg_state == MS_READ) & ~pipe_dat_rd_valid_p4;
   assign read_head = head_valid & ~head_write & ~pipe_dat_rd_valid_p4 & ~mrg_read;
   assign read_second = second_valid & ~second_write & head_write & bypass_ok &
       (second_set != head_set) & ~pipe_dat_rd_valid_p4 & ~mrg_read;
@@ -280,11 +275,7 @@ module kl_data #(
 
   // Give the write slot to the oldest write whose bank the read leaves
   // free. Merge writes go first, then scrub corrections, then the tracker
-  // queue. A whole line that finds its bank free is written as it arrives.
-  // The merge bank takes no other write from its read to its write.
-  assign mrg_direct = trk_mrg_valid & trk_mrg_full & (mrg_state == MS_IDLE) &
-      ~(read_any & (read_bank == trk_mrg_set[DATA_BANK_W-1:0]));
-  assign mrg_write = (mrg_state == MS_WRITE) & ~(read_any & (read_bank == mrg_bank));
+  // queue. The merge bank takes no other write from its read to its write.
   assign write_fix = fix_valid & ~(read_any & (read_bank == fix_bank)) & ~mrg_write & ~mrg_direct &
       ~(mrg_hold & (fix_bank == mrg_bank));
   assign write_head = head_valid & head_write & ~(read_any & (read_bank == head_bank)) &
@@ -401,101 +392,60 @@ module kl_data #(
     end
   endgenerate
 
-  // Merge the device bytes over the old line at D4
-  generate
-    for (k = 0; k < LINE_BYTES; k = k + 1) begin : g_merge
-      assign mrg_line_d4[k*8+:8] = mrg_strb[k] ? mrg_data[k*8+:8] : dat_rsp_data_d4[k*8+:8];
-    end
-    for (k = 0; k < WORDS; k = k + 1) begin : g_mrg_enc
-      kl_lib_secded_enc #(
-          .DATA_W (WORD_DATA_W),
-          .CHECK_W(WORD_CHECK_W)
-      ) u_enc_in (
-          .data (trk_mrg_data[k*WORD_DATA_W+:WORD_DATA_W]),
-          .check(mrg_check_in[k*WORD_CHECK_W+:WORD_CHECK_W])
-      );
-
-      kl_lib_secded_enc #(
-          .DATA_W (WORD_DATA_W),
-          .CHECK_W(WORD_CHECK_W)
-      ) u_enc_d4 (
-          .data (mrg_line_d4[k*WORD_DATA_W+:WORD_DATA_W]),
-          .check(mrg_check_d4[k*WORD_CHECK_W+:WORD_CHECK_W])
-      );
-
-      // Poison a word whose old value was lost and that the device leaves
-      // partly uncovered
-      assign mrg_poison_d4[k] = double_d4[k] & ~(&mrg_strb[k*8+:8]);
-    end
-  endgenerate
-
-  assign mrg_line_in   = trk_mrg_data;
-  assign dat_mrg_ready = (mrg_state == MS_IDLE);
-
-  // Step the merge slot
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mrg_state <= MS_IDLE;
-      mrg_wait  <= {WAIT_W{1'b0}};
-    end else begin
-      case (mrg_state)
-        MS_IDLE: if (mrg_load & ~mrg_direct) mrg_state <= trk_mrg_full ? MS_WRITE : MS_READ;
-        MS_READ: if (mrg_read) mrg_state <= MS_WAIT;
-        MS_WAIT: if (rd_mrg_d4) mrg_state <= MS_WRITE;
-        default: if (mrg_write) mrg_state <= MS_IDLE;
-      endcase
-      if ((mrg_state == MS_IDLE) || mrg_read || mrg_write || (mrg_state == MS_WAIT)) begin
-        mrg_wait <= {WAIT_W{1'b0}};
-      end else if (mrg_wait < STARVE_LIMIT) begin
-        mrg_wait <= mrg_wait + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mrg_load) begin
-      mrg_set  <= trk_mrg_set;
-      mrg_way  <= trk_mrg_way;
-      mrg_trk  <= trk_mrg_trk;
-      mrg_strb <= trk_mrg_strb;
-      mrg_data <= trk_mrg_data;
-    end
-  end
-
-  generate
-    for (k = 0; k < WORDS; k = k + 1) begin : g_mrg_code
-      always @(posedge clk) begin
-        if (mrg_load) begin
-          mrg_code[k*WORD_W+:WORD_W] <= {
-            mrg_check_in[k*WORD_CHECK_W+:WORD_CHECK_W], mrg_line_in[k*WORD_DATA_W+:WORD_DATA_W]
-          };
-        end else if (rd_mrg_d4) begin
-          mrg_code[k*WORD_W+:WORD_W] <= {
-            mrg_check_d4[k*WORD_CHECK_W+:WORD_CHECK_W] ^ (mrg_poison_d4[k] ? POISON : 8'h00),
-            mrg_line_d4[k*WORD_DATA_W+:WORD_DATA_W]
-          };
-        end
-      end
-    end
-  endgenerate
+  kl_data_mrg #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_mrg (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .trk_mrg_valid       (trk_mrg_valid),
+      .trk_mrg_set         (trk_mrg_set),
+      .trk_mrg_way         (trk_mrg_way),
+      .trk_mrg_trk         (trk_mrg_trk),
+      .trk_mrg_full        (trk_mrg_full),
+      .trk_mrg_strb        (trk_mrg_strb),
+      .trk_mrg_data        (trk_mrg_data),
+      .trk_mrg_atomic      (trk_mrg_atomic),
+      .trk_mrg_at          (trk_mrg_at),
+      .trk_mrg_dirty       (trk_mrg_dirty),
+      .dat_mrg_ready       (dat_mrg_ready),
+      .dat_mrg_done_valid  (dat_mrg_done_valid),
+      .dat_mrg_done_trk    (dat_mrg_done_trk),
+      .dat_mrg_done_wrote  (dat_mrg_done_wrote),
+      .dat_mrg_done_refetch(dat_mrg_done_refetch),
+      .dat_mrg_done_at_err (dat_mrg_done_at_err),
+      .dat_mrg_done_old    (dat_mrg_done_old),
+      .pipe_dat_rd_valid_p4(pipe_dat_rd_valid_p4),
+      .read_any            (read_any),
+      .read_bank           (read_bank),
+      .rd_mrg_d4           (rd_mrg_d4),
+      .rsp_data_d4         (dat_rsp_data_d4),
+      .double_d4           (double_d4),
+      .mrg_read            (mrg_read),
+      .mrg_write           (mrg_write),
+      .mrg_direct          (mrg_direct),
+      .mrg_hold            (mrg_hold),
+      .mrg_wait            (mrg_wait),
+      .mrg_set             (mrg_set),
+      .mrg_way             (mrg_way),
+      .mrg_trk             (mrg_trk),
+      .mrg_wr_code         (mrg_wr_code)
+  );
 
   // Register D1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_d1 <= 1'b0;
       wr_valid_d1 <= 1'b0;
-      rd_mrg_d1 <= 1'b0;
-      wr_mrg_d1 <= 1'b0;
-      dat_mrg_done_valid <= 1'b0;
-      dat_mrg_done_trk <= {TRK_W{1'b0}};
+      rd_mrg_d1   <= 1'b0;
+      wr_mrg_d1   <= 1'b0;
     end else begin
       rd_valid_d1 <= read_any;
       wr_valid_d1 <= wr_any;
-      rd_mrg_d1 <= mrg_read;
-      wr_mrg_d1 <= mrg_write | mrg_direct;
-      dat_mrg_done_valid <= mrg_write | mrg_direct;
-      if (mrg_write) dat_mrg_done_trk <= mrg_trk;
-      else if (mrg_direct) dat_mrg_done_trk <= trk_mrg_trk;
+      rd_mrg_d1   <= mrg_read;
+      wr_mrg_d1   <= mrg_write | mrg_direct;
     end
   end
 
@@ -552,12 +502,8 @@ module kl_data #(
   generate
     for (k = 0; k < WORDS; k = k + 1) begin : g_code
       always @(posedge clk) begin
-        if (mrg_write) begin
-          wr_code_d1[k*WORD_W+:WORD_W] <= mrg_code[k*WORD_W+:WORD_W];
-        end else if (mrg_direct) begin
-          wr_code_d1[k*WORD_W+:WORD_W] <= {
-            mrg_check_in[k*WORD_CHECK_W+:WORD_CHECK_W], mrg_line_in[k*WORD_DATA_W+:WORD_DATA_W]
-          };
+        if (mrg_write || mrg_direct) begin
+          wr_code_d1[k*WORD_W+:WORD_W] <= mrg_wr_code[k*WORD_W+:WORD_W];
         end else begin
           wr_code_d1[k*WORD_W+:WORD_W] <= {
             wr_check[k*WORD_CHECK_W+:WORD_CHECK_W], wr_line[k*WORD_DATA_W+:WORD_DATA_W]

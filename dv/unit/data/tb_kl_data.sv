@@ -51,9 +51,16 @@ module tb_kl_data;
   logic                  trk_mrg_full;
   logic [LINE_BYTES-1:0] trk_mrg_strb;
   logic [ LINE_BITS-1:0] trk_mrg_data;
+  logic                  trk_mrg_atomic;
+  logic [      AT_W-1:0] trk_mrg_at;
+  logic                  trk_mrg_dirty;
   logic                  dat_mrg_ready;
   logic                  dat_mrg_done_valid;
   logic [     TRK_W-1:0] dat_mrg_done_trk;
+  logic                  dat_mrg_done_wrote;
+  logic                  dat_mrg_done_refetch;
+  logic                  dat_mrg_done_at_err;
+  logic [ AT_OPND_W-1:0] dat_mrg_done_old;
   logic                  dat_pre_valid_d3;
   logic [    DTAG_W-1:0] dat_pre_tag_d3;
   logic                  dat_rsp_valid_d4;
@@ -100,9 +107,16 @@ module tb_kl_data;
       .trk_mrg_full        (trk_mrg_full),
       .trk_mrg_strb        (trk_mrg_strb),
       .trk_mrg_data        (trk_mrg_data),
+      .trk_mrg_atomic      (trk_mrg_atomic),
+      .trk_mrg_at          (trk_mrg_at),
+      .trk_mrg_dirty       (trk_mrg_dirty),
       .dat_mrg_ready       (dat_mrg_ready),
       .dat_mrg_done_valid  (dat_mrg_done_valid),
       .dat_mrg_done_trk    (dat_mrg_done_trk),
+      .dat_mrg_done_wrote  (dat_mrg_done_wrote),
+      .dat_mrg_done_refetch(dat_mrg_done_refetch),
+      .dat_mrg_done_at_err (dat_mrg_done_at_err),
+      .dat_mrg_done_old    (dat_mrg_done_old),
       .dat_pre_valid_d3    (dat_pre_valid_d3),
       .dat_pre_tag_d3      (dat_pre_tag_d3),
       .dat_rsp_valid_d4    (dat_rsp_valid_d4),
@@ -828,6 +842,9 @@ module tb_kl_data;
     trk_mrg_full = 1'b0;
     trk_mrg_strb = '0;
     trk_mrg_data = '0;
+    trk_mrg_atomic = 1'b0;
+    trk_mrg_at = '0;
+    trk_mrg_dirty = 1'b1;
     repeat (3) @(negedge clk);
     rst_n   = 1'b1;
 
