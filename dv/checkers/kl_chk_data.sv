@@ -33,12 +33,21 @@ module kl_chk_data #(
     queue_count,
     trk_mrg_valid,
     trk_mrg_trk,
+    trk_mrg_full,
+    trk_mrg_atomic,
+    trk_mrg_at,
+    trk_mrg_dirty,
     dat_mrg_ready,
     dat_mrg_done_valid,
     dat_mrg_done_trk,
+    dat_mrg_done_wrote,
+    dat_mrg_done_refetch,
+    dat_mrg_done_at_err,
     mrg_hold,
     mrg_bank,
-    wr_mrg_d1
+    wr_mrg_d1,
+    rd_mrg_d4,
+    double_d4
 );
 
   `include "kl_params.vh"
@@ -46,6 +55,7 @@ module kl_chk_data #(
   `include "kl_slice_defs.vh"
 
   localparam Q_W = $clog2(QUEUE + 1);
+  localparam WORDS = 8;
 
   input logic clk;
   input logic rst_n;
@@ -73,12 +83,21 @@ module kl_chk_data #(
   input logic [Q_W-1:0] queue_count;
   input logic trk_mrg_valid;
   input logic [TRK_W-1:0] trk_mrg_trk;
+  input logic trk_mrg_full;
+  input logic trk_mrg_atomic;
+  input logic [AT_W-1:0] trk_mrg_at;
+  input logic trk_mrg_dirty;
   input logic dat_mrg_ready;
   input logic dat_mrg_done_valid;
   input logic [TRK_W-1:0] dat_mrg_done_trk;
+  input logic dat_mrg_done_wrote;
+  input logic dat_mrg_done_refetch;
+  input logic dat_mrg_done_at_err;
   input logic mrg_hold;
   input logic [DATA_BANK_W-1:0] mrg_bank;
   input logic wr_mrg_d1;
+  input logic rd_mrg_d4;
+  input logic [WORDS-1:0] double_d4;
 
   // Keep the write bank of D1, which the wrappers hold in their own registers
   logic [DATA_BANK_W-1:0] wr_bank_d1;
@@ -152,21 +171,40 @@ module kl_chk_data #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (trk_mrg_valid && !dat_mrg_ready) |=> (trk_mrg_valid && $stable(
       trk_mrg_trk
+  ) && $stable(
+      trk_mrg_atomic
+  ) && $stable(
+      trk_mrg_dirty
+  ) && $stable(
+      trk_mrg_at
   )))
   else $error("kl_chk_data: merge dropped or changed before it was taken in %m");
 
   logic mrg_open;
   logic [TRK_W-1:0] mrg_open_trk;
+  logic mrg_open_whole;
+  logic mrg_open_atomic;
+  logic mrg_open_dirty;
+  logic mrg_open_ue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrg_open <= 1'b0;
       mrg_open_trk <= '0;
+      mrg_open_whole <= 1'b0;
+      mrg_open_atomic <= 1'b0;
+      mrg_open_dirty <= 1'b0;
+      mrg_open_ue <= 1'b0;
     end else if (trk_mrg_valid && dat_mrg_ready) begin
       mrg_open <= 1'b1;
       mrg_open_trk <= trk_mrg_trk;
-    end else if (dat_mrg_done_valid) begin
-      mrg_open <= 1'b0;
+      mrg_open_whole <= trk_mrg_full && !trk_mrg_atomic;
+      mrg_open_atomic <= trk_mrg_atomic;
+      mrg_open_dirty <= trk_mrg_dirty;
+      mrg_open_ue <= 1'b0;
+    end else begin
+      if (dat_mrg_done_valid) mrg_open <= 1'b0;
+      if (rd_mrg_d4 && |double_d4) mrg_open_ue <= 1'b1;
     end
   end
 
@@ -178,6 +216,69 @@ module kl_chk_data #(
   assert property (@(posedge clk) disable iff (!rst_n)
     dat_mrg_done_valid |-> (mrg_open && dat_mrg_done_trk == mrg_open_trk))
   else $error("kl_chk_data: merge done for tracker %0d that had none in %m", dat_mrg_done_trk);
+
+  // The done reports the merge write exactly, and at most one outcome
+  a_mrg_wrote :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_mrg_done_valid |-> dat_mrg_done_wrote == wr_mrg_d1)
+  else
+    $error(
+        "kl_chk_data: merge done with wrote %0b against its write in %m",
+        $sampled(
+            dat_mrg_done_wrote
+        )
+    );
+
+  a_mrg_write_done :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_mrg_d1 |-> dat_mrg_done_valid)
+  else $error("kl_chk_data: merge write without its done in %m");
+
+  a_mrg_outcome_one :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_mrg_done_valid |-> $onehot0(
+      {dat_mrg_done_wrote, dat_mrg_done_refetch, dat_mrg_done_at_err}
+  ))
+  else $error("kl_chk_data: merge done with more than one outcome in %m");
+
+  a_mrg_outcome_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !dat_mrg_done_valid |-> !(dat_mrg_done_wrote || dat_mrg_done_refetch || dat_mrg_done_at_err))
+  else $error("kl_chk_data: merge outcome without its done in %m");
+
+  // An uncorrectable word in a clean line writes nothing and asks for a
+  // refetch, for atomics and device lines alike
+  a_mrg_refetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_mrg_done_valid |-> dat_mrg_done_refetch == (mrg_open_ue && !mrg_open_dirty))
+  else
+    $error(
+        "kl_chk_data: refetch %0b for a merge that read ue %0b dirty %0b in %m",
+        $sampled(
+            dat_mrg_done_refetch
+        ),
+        $sampled(
+            mrg_open_ue
+        ),
+        $sampled(
+            mrg_open_dirty
+        )
+    );
+
+  // Only an atomic on a dirty line that read an uncorrectable word fails
+  a_mrg_at_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dat_mrg_done_valid && dat_mrg_done_at_err) |-> (mrg_open_atomic && mrg_open_dirty && mrg_open_ue))
+  else $error("kl_chk_data: atomic error reported without its cause in %m");
+
+  // Device lines are always written unless refetched, whole ones always
+  a_mrg_device_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dat_mrg_done_valid && !mrg_open_atomic) |-> (dat_mrg_done_wrote || dat_mrg_done_refetch))
+  else $error("kl_chk_data: device merge neither written nor refetched in %m");
+
+  a_mrg_whole_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dat_mrg_done_valid && mrg_open_whole) |-> dat_mrg_done_wrote)
+  else $error("kl_chk_data: whole device line not written in %m");
 
   // No other write reaches the merge bank between the merge read and write
   a_mrg_bank_held :
@@ -240,7 +341,16 @@ bind kl_data kl_chk_data #(
     .dat_mrg_ready       (dat_mrg_ready),
     .dat_mrg_done_valid  (dat_mrg_done_valid),
     .dat_mrg_done_trk    (dat_mrg_done_trk),
+    .trk_mrg_full        (trk_mrg_full),
+    .trk_mrg_atomic      (trk_mrg_atomic),
+    .trk_mrg_at          (trk_mrg_at),
+    .trk_mrg_dirty       (trk_mrg_dirty),
+    .dat_mrg_done_wrote  (dat_mrg_done_wrote),
+    .dat_mrg_done_refetch(dat_mrg_done_refetch),
+    .dat_mrg_done_at_err (dat_mrg_done_at_err),
     .mrg_hold            (mrg_hold),
     .mrg_bank            (mrg_bank),
-    .wr_mrg_d1           (wr_mrg_d1)
+    .wr_mrg_d1           (wr_mrg_d1),
+    .rd_mrg_d4           (rd_mrg_d4),
+    .double_d4           (double_d4)
 );

@@ -88,41 +88,13 @@ module tb_kl_atom;
     if (errors <= 20) $error("[atom] cycle %0d: %s", cycle, msg);
   endtask
 
-  // Model one operation with whole-word arithmetic on 64-bit integers
+  `include "kl_atom_model.svh"
+
+  // Expected outcome of one operation
   function automatic expect_t model(logic [63:0] word, logic [3:0] func, logic [1:0] size,
                                     logic [2:0] offset, logic [63:0] operand, logic [63:0] compare);
     expect_t item;
-    int bits = 8 << size;
-    int shift = 8 * offset;
-    longint unsigned mask = (bits == 64) ? '1 : ((64'd1 << bits) - 1);
-    longint unsigned old = (word >> shift) & mask;
-    longint unsigned arg = operand & mask;
-    longint unsigned cmp = compare & mask;
-    longint signed_old = longint'(old << (64 - bits)) >>> (64 - bits);
-    longint signed_arg = longint'(arg << (64 - bits)) >>> (64 - bits);
-    longint unsigned result;
-    item.write = 1'b1;
-    case (func)
-      AT_ADD:  result = (old + arg) & mask;
-      AT_CLR:  result = old & ~arg;
-      AT_SET:  result = old | arg;
-      AT_EOR:  result = old ^ arg;
-      AT_SMAX: result = (signed_old >= signed_arg) ? old : arg;
-      AT_SMIN: result = (signed_old <= signed_arg) ? old : arg;
-      AT_UMAX: result = (old >= arg) ? old : arg;
-      AT_UMIN: result = (old <= arg) ? old : arg;
-      AT_SWAP: result = arg;
-      AT_CAS: begin
-        item.write = old == cmp;
-        result = item.write ? arg : old;
-      end
-      default: begin
-        item.write = 1'b0;
-        result = old;
-      end
-    endcase
-    item.word = (word & ~(mask << shift)) | (result << shift);
-    item.old = old;
+    atom_model(word, func, size, offset, operand, compare, item.word, item.old, item.write);
     item.checked = 1'b1;
     item.func = func;
     item.size = size;

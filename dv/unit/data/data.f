@@ -1,3 +1,4 @@
++incdir+../atom
 -F ../../../rtl/kl_lib.f
 ../../checkers/kl_chk_lib_fifo.sv
 ../../checkers/kl_chk_lib_rr_arb.sv

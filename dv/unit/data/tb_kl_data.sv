@@ -188,6 +188,10 @@ module tb_kl_data;
   logic [71:0] flip_mask[NUM_SETS][NUM_WAYS][WORDS];
   int writes_queued[NUM_SETS][NUM_WAYS];
 
+  // A write reported done reaches the macro model at the next clock edge,
+  // so a directed bit flip waits a few cycles after the last write of its way
+  int last_write[NUM_SETS][NUM_WAYS];
+
   read_t reads[int];
   write_t writes[$];
   int pipe_at[int];
@@ -233,6 +237,23 @@ module tb_kl_data;
   logic [LINE_BYTES-1:0] mrg_strb;
   logic [LINE_BITS-1:0] mrg_data;
 
+  // Atomics and the dirty bit of merged lines. A directed error may be put
+  // into the line of a merge just before it is offered.
+  int at_pct = 0;
+  int dirty_pct = 100;
+  int target_ue_pct = 0;
+  bit mrg_atomic;
+  bit mrg_dirty;
+  logic [AT_W-1:0] mrg_at;
+  int atomics = 0;
+  int at_wrote = 0;
+  int at_cas_miss = 0;
+  int at_errors = 0;
+  int at_other_ue = 0;
+  int refetch_atomic = 0;
+  int refetch_stash = 0;
+  int at_funcs[16];
+
   // Scrub reads: one at a time, on a way that nothing else touches until
   // its response, and its correction if one is due, are done
   int scrub_pct = 0;
@@ -276,8 +297,27 @@ module tb_kl_data;
     }
   endgroup
 
+  localparam AT_WROTE = 0;
+  localparam AT_KEPT = 1;
+  localparam AT_TARGET_UE = 2;
+  localparam AT_REFETCH = 3;
+
+  covergroup cg_atomic with function sample (int func, int size, bit dirty, int outcome);
+    cp_func: coverpoint func {bins op[] = {[0 : 9]};}
+    cp_size: coverpoint size {bins size[] = {[0 : 3]};}
+    cp_dirty: coverpoint dirty;
+    cp_outcome: coverpoint outcome {
+      bins wrote = {AT_WROTE};
+      bins kept = {AT_KEPT};
+      bins target_ue = {AT_TARGET_UE};
+      bins refetch = {AT_REFETCH};
+    }
+    cx_func_size: cross cp_func, cp_size;
+  endgroup
+
   cg_read read_cov = new;
   cg_merge merge_cov = new;
+  cg_atomic atomic_cov = new;
 
   // Bit flips in the macro model, one tile at a time
   event flip_ev;
@@ -301,6 +341,8 @@ module tb_kl_data;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  `include "kl_atom_model.svh"
 
   task automatic fail(string msg);
     errors++;
@@ -464,6 +506,37 @@ module tb_kl_data;
   // as two flipped check bits
   task automatic merge_done();
     int found = OLD_CLEAN;
+    bit any_double = 1'b0;
+    for (int k = 0; k < WORDS; k++)
+      if ($countones(flip_mask[mrg_set][mrg_way][k]) == 2) any_double = 1'b1;
+
+    // A read of a clean line with an uncorrectable word writes nothing
+    if (any_double && !mrg_dirty && (mrg_atomic || mrg_strb != '1)) begin
+      if (!dat_mrg_done_refetch || dat_mrg_done_wrote || dat_mrg_done_at_err)
+        fail($sformatf(
+             "clean line with an uncorrectable word: wrote %0b refetch %0b error %0b, expected refetch",
+             dat_mrg_done_wrote,
+             dat_mrg_done_refetch,
+             dat_mrg_done_at_err
+             ));
+      if (mrg_atomic) begin
+        refetch_atomic++;
+        atomic_cov.sample(mrg_at[AT_FUNC_LSB+:AT_FUNC_W], mrg_at[AT_SIZE_LSB+:AT_SIZE_W], mrg_dirty,
+                          AT_REFETCH);
+      end else begin
+        refetch_stash++;
+      end
+      mrg_pending = 1'b0;
+      merges++;
+      return;
+    end
+    if (dat_mrg_done_refetch)
+      fail("refetch reported without an uncorrectable word in a clean line");
+    if (mrg_atomic) begin
+      atomic_done();
+      return;
+    end
+    if (!dat_mrg_done_wrote || dat_mrg_done_at_err) fail("device merge not reported as written");
     for (int k = 0; k < WORDS; k++) begin
       logic [71:0] stored = encode(
           line_done[mrg_set][mrg_way][k*64+:64]
@@ -492,6 +565,107 @@ module tb_kl_data;
     merges++;
   endtask
 
+  // An atomic on a line whose uncorrectable words, if any, are dirty data
+  task automatic atomic_done();
+    int target = mrg_at[AT_OFFSET_LSB+3+:3];
+    logic [63:0] word = line_done[mrg_set][mrg_way][target*64+:64];
+    logic [63:0] new_word;
+    logic [63:0] old;
+    bit write;
+    int outcome;
+    bit other_ue = 1'b0;
+    atomics++;
+    if ($countones(flip_mask[mrg_set][mrg_way][target]) == 2) begin
+      if (!dat_mrg_done_at_err || dat_mrg_done_wrote || dat_mrg_done_old != '0)
+        fail($sformatf(
+             "atomic on an uncorrectable word: wrote %0b error %0b old %h, expected the error alone",
+             dat_mrg_done_wrote,
+             dat_mrg_done_at_err,
+             dat_mrg_done_old
+             ));
+      at_errors++;
+      outcome = AT_TARGET_UE;
+    end else begin
+      atom_model(word, mrg_at[AT_FUNC_LSB+:AT_FUNC_W], mrg_at[AT_SIZE_LSB+:AT_SIZE_W],
+                 mrg_at[AT_OFFSET_LSB+:3], mrg_at[AT_OPND_LSB+:64], mrg_at[AT_CMP_LSB+:64],
+                 new_word, old, write);
+      if (dat_mrg_done_at_err || dat_mrg_done_wrote !== write || dat_mrg_done_old !== old)
+        fail($sformatf(
+             "atomic func %0d size %0d offset %0d: wrote %0b error %0b old %h, expected %0b 0 %h",
+             mrg_at[AT_FUNC_LSB+:AT_FUNC_W],
+             mrg_at[AT_SIZE_LSB+:AT_SIZE_W],
+             mrg_at[AT_OFFSET_LSB+:AT_OFFSET_W],
+             dat_mrg_done_wrote,
+             dat_mrg_done_at_err,
+             dat_mrg_done_old,
+             write,
+             old
+             ));
+      if (write) begin
+        // Other uncorrectable words go back poisoned, the rest corrected
+        line_done[mrg_set][mrg_way][target*64+:64] = new_word;
+        for (int k = 0; k < WORDS; k++) begin
+          if ($countones(flip_mask[mrg_set][mrg_way][k]) == 2) begin
+            logic [71:0] stored = encode(
+                line_done[mrg_set][mrg_way][k*64+:64]
+            ) ^ flip_mask[mrg_set][mrg_way][k];
+            line_done[mrg_set][mrg_way][k*64+:64] = stored[63:0];
+            flip_mask[mrg_set][mrg_way][k] = 72'h3 << 64;
+            other_ue = 1'b1;
+            poisoned++;
+          end else begin
+            flip_mask[mrg_set][mrg_way][k] = '0;
+          end
+        end
+        if (other_ue) at_other_ue++;
+        at_wrote++;
+        outcome = AT_WROTE;
+      end else begin
+        at_cas_miss++;
+        outcome = AT_KEPT;
+      end
+    end
+    at_funcs[mrg_at[AT_FUNC_LSB+:AT_FUNC_W]]++;
+    atomic_cov.sample(mrg_at[AT_FUNC_LSB+:AT_FUNC_W], mrg_at[AT_SIZE_LSB+:AT_SIZE_W], mrg_dirty,
+                      outcome);
+    line_taken[mrg_set][mrg_way] = line_done[mrg_set][mrg_way];
+    mrg_pending = 1'b0;
+    merges++;
+  endtask
+
+  // Flip two bits of one word of a line resting in the array
+  task automatic inject_double(int s, int w, int k);
+    int first = $urandom_range(71);
+    int second = (first + 1 + $urandom_range(70)) % 72;
+    if (flip_mask[s][w][k] != '0) return;
+    flip_bank = s % DATA_BANKS;
+    flip_addr = (s / DATA_BANKS) * NUM_WAYS + w;
+    flip_bit  = k * 72 + first;
+    ->flip_ev;
+    #0.01;
+    flip_bit = k * 72 + second;
+    ->flip_ev;
+    #0.01;
+    flip_mask[s][w][k][first]  = 1'b1;
+    flip_mask[s][w][k][second] = 1'b1;
+  endtask
+
+  // Offer an atomic on a quiet line, with a compare value that matches half the time
+  task automatic offer_atomic(int s, int w);
+    logic [ 1:0] size = 2'($urandom());
+    logic [ 5:0] offset = 6'($urandom_range(64 / (1 << size) - 1) << size);
+    logic [63:0] word = line_done[s][w][offset[5:3]*64+:64];
+    logic [63:0] compare = {$urandom(), $urandom()};
+    if ($urandom_range(1)) compare = word >> (8 * offset[2:0]);
+    mrg_at = '0;
+    mrg_at[AT_OPND_LSB+:64] = {$urandom(), $urandom()};
+    mrg_at[AT_CMP_LSB+:64] = compare;
+    mrg_at[AT_FUNC_LSB+:AT_FUNC_W] = 4'($urandom_range(AT_FUNC_LAST));
+    mrg_at[AT_SIZE_LSB+:AT_SIZE_W] = size;
+    mrg_at[AT_OFFSET_LSB+:AT_OFFSET_W] = offset;
+    trk_mrg_at = mrg_at;
+  endtask
+
   // One cycle of stimulus and checking
   task automatic step();
     bit rd_take;
@@ -509,6 +683,7 @@ module tb_kl_data;
         fail($sformatf("write of tracker %0d done ahead of a scrub correction", dat_wr_done_trk));
       end else begin
         for (int k = 0; k < WORDS; k++) flip_mask[scrub_set][scrub_way][k] = '0;
+        last_write[scrub_set][scrub_way] = cycle;
         fix_due = 1'b0;
         scrub_busy = 1'b0;
         fixes++;
@@ -517,7 +692,8 @@ module tb_kl_data;
       if (writes.size() == 0 || writes[0].trk != dat_wr_done_trk) begin
         fail($sformatf("write of tracker %0d done out of order", dat_wr_done_trk));
       end else begin
-        line_done[writes[0].set][writes[0].way] = writes[0].data;
+        line_done[writes[0].set][writes[0].way]  = writes[0].data;
+        last_write[writes[0].set][writes[0].way] = cycle;
         writes_queued[writes[0].set][writes[0].way]--;
         for (int k = 0; k < WORDS; k++) flip_mask[writes[0].set][writes[0].way][k] = '0;
         void'(writes.pop_front());
@@ -539,6 +715,7 @@ module tb_kl_data;
 
     // A merge is done once its write reaches the array
     if (dat_mrg_done_valid) begin
+      last_write[mrg_set][mrg_way] = cycle;
       if (!mrg_pending || trk_mrg_valid || dat_mrg_done_trk != TRK_W'(mrg_trk))
         fail($sformatf("merge of tracker %0d done unexpectedly", dat_mrg_done_trk));
       else merge_done();
@@ -652,6 +829,8 @@ module tb_kl_data;
         mrg_trk = (mrg_trk + 1) % TRK_NUM;
         mrg_strb = random_strb();
         mrg_data = random_line();
+        mrg_atomic = $urandom_range(99) < at_pct;
+        mrg_dirty = $urandom_range(99) < dirty_pct;
         trk_mrg_valid = 1'b1;
         trk_mrg_set = SET_W'(s);
         trk_mrg_way = WAY_W'(w);
@@ -659,7 +838,25 @@ module tb_kl_data;
         trk_mrg_strb = mrg_strb;
         trk_mrg_full = &mrg_strb;
         trk_mrg_data = mrg_data;
-        if (mrg_strb != '1) merges_partial++;
+        trk_mrg_atomic = mrg_atomic;
+        trk_mrg_dirty = mrg_dirty;
+        trk_mrg_at = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+        if (mrg_atomic) begin
+          // Strobes, data and the whole-line flag must be ignored
+          offer_atomic(s, w);
+          trk_mrg_full = $urandom_range(1);
+          mrg_strb = '0;
+        end else if (mrg_strb != '1) begin
+          merges_partial++;
+        end
+        if ($urandom_range(99) < target_ue_pct && cycle - last_write[s][w] > 2) begin
+          int k = (mrg_atomic && $urandom_range(
+              1
+          )) ? mrg_at[AT_OFFSET_LSB+3+:3] : $urandom_range(
+              WORDS - 1
+          );
+          inject_double(s, w, k);
+        end
       end
     end
     if (trk_mrg_valid && dat_mrg_ready) begin
@@ -816,6 +1013,7 @@ module tb_kl_data;
     for (int s = 0; s < NUM_SETS; s++) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         writes_queued[s][w] = 0;
+        last_write[s][w] = 0;
         for (int k = 0; k < WORDS; k++) flip_mask[s][w][k] = '0;
       end
     end
@@ -910,6 +1108,36 @@ module tb_kl_data;
         if (mrg_err_events == 0) fail("no merge read reported its error");
         if (ue_seen == 0) fail("no read saw a poisoned word");
       end
+      "atomic": begin
+        // Atomics among device merges, hit reads and tracker traffic
+        mrg_pct  = 30;
+        at_pct   = 70;
+        set_pool = 4;
+        run(CYCLES);
+        for (int f = 0; f <= AT_FUNC_LAST; f++) begin
+          if (at_funcs[f] == 0) fail($sformatf("no atomic of func %0d was done", f));
+        end
+        if (at_wrote == 0 || at_cas_miss == 0) fail("atomics did not both write and keep");
+      end
+      "atomic-ue": begin
+        // Atomics and device merges over clean and dirty lines with
+        // uncorrectable words in and beside the target word
+        mrg_pct = 30;
+        at_pct = 60;
+        dirty_pct = 50;
+        target_ue_pct = 30;
+        set_pool = 4;
+        for (int round = 0; round < 60; round++) begin
+          run(150);
+          drain();
+          inject(12);
+        end
+        run(2000);
+        if (at_errors == 0) fail("no atomic met an uncorrectable target word in a dirty line");
+        if (at_other_ue == 0) fail("no atomic rewrote another uncorrectable word with poison");
+        if (refetch_atomic == 0) fail("no atomic met an uncorrectable word in a clean line");
+        if (refetch_stash == 0) fail("no device merge met an uncorrectable word in a clean line");
+      end
       "scrub": begin
         // Scrub reads among merges and tracker traffic over injected errors
         scrub_pct = 40;
@@ -931,6 +1159,11 @@ module tb_kl_data;
         "[data] %0d merges, %0d partial, %0d words poisoned, %0d cleaned, %0d merge error events",
         merges, merges_partial, poisoned, cleaned, mrg_err_events);
 
+    $display(
+        "[data] %0d atomics, %0d wrote, %0d CAS kept, %0d target errors, %0d with other words poisoned",
+        atomics, at_wrote, at_cas_miss, at_errors, at_other_ue);
+    $display("[data] %0d clean lines refetched by atomics, %0d by device merges", refetch_atomic,
+             refetch_stash);
     $display("[data] %0d hit reads, %0d tracker reads, %0d tracker writes, %0d responses",
              pipe_reads, trk_reads, trk_writes, responses);
     $display("[data] %0d scrub reads, %0d corrections written, %0d double-bit errors scrubbed",
