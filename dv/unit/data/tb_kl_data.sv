@@ -20,6 +20,7 @@ module tb_kl_data;
   localparam SERIAL_W = 17;
   localparam TILE_W = 256;
   localparam WAIT_LIMIT = 64;
+  localparam BUBBLE_AGE = 8;
 
   // Scrub reads carry this tracker number, which tracker writes never use,
   // so the write of a scrub correction is told apart from theirs
@@ -177,6 +178,7 @@ module tb_kl_data;
     int trk;
     int set;
     int way;
+    int cycle;
     logic [LINE_BITS-1:0] data;
   } write_t;
 
@@ -211,6 +213,7 @@ module tb_kl_data;
   int ce_seen = 0;
   int ue_seen = 0;
   int wait_max = 0;
+  int wait_age = 0;
   int rd_wait = 0;
   int wr_wait = 0;
   int pipe_pct = 40;
@@ -758,6 +761,9 @@ module tb_kl_data;
     end
     if (dat_bubble_req) begin
       bubbles++;
+      if (wait_age < BUBBLE_AGE)
+        fail($sformatf("empty slot asked while the oldest request had waited %0d cycles", wait_age
+             ));
     end else if (traffic_on && !filling && $urandom_range(99) < pipe_pct) begin
       pipe_at[cycle+4]  = 1;
       pipe_set[cycle+4] = pick_set();
@@ -887,6 +893,7 @@ module tb_kl_data;
           trk: trk_dat_wr_trk,
           set: trk_dat_wr_set,
           way: trk_dat_wr_way,
+          cycle: cycle,
           data: trk_dat_wr_data
       };
       writes.push_back(item);
@@ -898,12 +905,25 @@ module tb_kl_data;
     if (trk_dat_wr_valid) wr_wait++;
     if (rd_wait > WAIT_LIMIT || wr_wait > WAIT_LIMIT) fail("tracker request starved");
 
+    wait_age = oldest_wait();
     @(posedge clk);
     #0.1;
     if (rd_take) trk_dat_rd_valid = 1'b0;
     if (wr_take) trk_dat_wr_valid = 1'b0;
     if (mrg_pending) trk_mrg_valid = 1'b0;
   endtask
+
+  // Age of the oldest tracker request or merge the array holds. An empty
+  // slot is asked for only after a queue head or the merge has waited the
+  // starvation limit, so anything younger than that is a fault.
+  function automatic int oldest_wait();
+    int age = 0;
+    foreach (reads[n])
+    if (!reads[n].pipe && cycle - reads[n].issue_cycle > age) age = cycle - reads[n].issue_cycle;
+    foreach (writes[i]) if (cycle - writes[i].cycle > age) age = cycle - writes[i].cycle;
+    if (mrg_pending && mrg_wait > age) age = mrg_wait;
+    return age;
+  endfunction
 
   // Turn the tracker read just offered into a scrub read of its way
   task automatic start_scrub();
