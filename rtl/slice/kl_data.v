@@ -420,6 +420,8 @@ module kl_data #(
       .pipe_dat_rd_valid_p4(pipe_dat_rd_valid_p4),
       .read_any            (read_any),
       .read_bank           (read_bank),
+      .rd_mrg_d3           (rd_mrg_d3),
+      .fixed_d3            (fixed_d3),
       .rd_mrg_d4           (rd_mrg_d4),
       .rsp_data_d4         (dat_rsp_data_d4),
       .double_d4           (double_d4),

@@ -28,6 +28,8 @@ module kl_data_mrg #(
     pipe_dat_rd_valid_p4,
     read_any,
     read_bank,
+    rd_mrg_d3,
+    fixed_d3,
     rd_mrg_d4,
     rsp_data_d4,
     double_d4,
@@ -90,6 +92,8 @@ module kl_data_mrg #(
   input wire pipe_dat_rd_valid_p4;
   input wire read_any;
   input wire [DATA_BANK_W-1:0] read_bank;
+  input wire rd_mrg_d3;
+  input wire [LINE_BITS-1:0] fixed_d3;
   input wire rd_mrg_d4;
   input wire [LINE_BITS-1:0] rsp_data_d4;
   input wire [WORDS-1:0] double_d4;
@@ -127,6 +131,7 @@ module kl_data_mrg #(
   wire [AT_OPND_W-1:0] at_compare = mrg_at[AT_CMP_LSB+:AT_OPND_W];
 
   // Atomic unit
+  reg [WORD_DATA_W-1:0] atom_old_d4;
   wire atom_start;
   wire atom_valid_a2;
   wire [WORD_DATA_W-1:0] atom_word_a2;
@@ -217,6 +222,12 @@ module kl_data_mrg #(
     end
   endgenerate
 
+  // Take the target word at D3, so the atomic unit starts from a register
+  // and not from a word select behind the line register
+  always @(posedge clk) begin
+    if (rd_mrg_d3) atom_old_d4 <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W];
+  end
+
   // Run the target word through the atomic unit
   kl_atom #(
       .NUM_SLICES(NUM_SLICES),
@@ -227,7 +238,7 @@ module kl_data_mrg #(
       .clk             (clk),
       .rst_n           (rst_n),
       .dat_atom_valid  (atom_start),
-      .dat_atom_word   (rsp_data_d4[at_word*WORD_DATA_W+:WORD_DATA_W]),
+      .dat_atom_word   (atom_old_d4),
       .dat_atom_func   (at_func),
       .dat_atom_size   (at_size),
       .dat_atom_offset (at_byte),
