@@ -257,6 +257,10 @@ module tb_kl_data;
   int refetch_stash = 0;
   int at_funcs[16];
 
+  // Shortest cycles from acceptance to done, by outcome
+  int mrg_accept_cycle;
+  int lat_min[string];
+
   // Scrub reads: one at a time, on a way that nothing else touches until
   // its response, and its correction if one is due, are done
   int scrub_pct = 0;
@@ -718,6 +722,12 @@ module tb_kl_data;
 
     // A merge is done once its write reaches the array
     if (dat_mrg_done_valid) begin
+      string kind = !mrg_atomic ? (&mrg_strb ? "whole line" : "partial line") :
+          dat_mrg_done_at_err ? "atomic error" : dat_mrg_done_wrote ? "atomic written" :
+          "atomic kept";
+      if (dat_mrg_done_refetch) kind = "refetch";
+      if (!lat_min.exists(kind) || cycle - mrg_accept_cycle < lat_min[kind])
+        lat_min[kind] = cycle - mrg_accept_cycle;
       last_write[mrg_set][mrg_way] = cycle;
       if (!mrg_pending || trk_mrg_valid || dat_mrg_done_trk != TRK_W'(mrg_trk))
         fail($sformatf("merge of tracker %0d done unexpectedly", dat_mrg_done_trk));
@@ -866,6 +876,7 @@ module tb_kl_data;
       end
     end
     if (trk_mrg_valid && dat_mrg_ready) begin
+      mrg_accept_cycle = cycle;
       mrg_pending = 1'b1;
       mrg_wait = 0;
     end
@@ -1184,6 +1195,10 @@ module tb_kl_data;
         atomics, at_wrote, at_cas_miss, at_errors, at_other_ue);
     $display("[data] %0d clean lines refetched by atomics, %0d by device merges", refetch_atomic,
              refetch_stash);
+    foreach (lat_min[kind])
+    $display(
+        "[data] merge slot, %s: done %0d cycles after acceptance at best", kind, lat_min[kind]
+    );
     $display("[data] %0d hit reads, %0d tracker reads, %0d tracker writes, %0d responses",
              pipe_reads, trk_reads, trk_writes, responses);
     $display("[data] %0d scrub reads, %0d corrections written, %0d double-bit errors scrubbed",
