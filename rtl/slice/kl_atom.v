@@ -26,6 +26,11 @@ module kl_atom #(
   localparam WORD_W = AT_OPND_W;
   localparam BYTE_W = 3;
 
+  // The add and the compare are built from 16-bit blocks, whose carries and
+  // orders are combined afterwards, to keep stage 1 within the clock
+  localparam BLOCK_W = 16;
+  localparam BLOCKS = WORD_W / BLOCK_W;
+
   input wire clk;
   input wire rst_n;
   input wire dat_atom_valid;
@@ -47,7 +52,13 @@ module kl_atom #(
   wire [WORD_W-1:0] operand_field;
   wire [WORD_W-1:0] compare_field;
   wire [WORD_W-1:0] order_flip;
+  wire [WORD_W-1:0] order_old;
+  wire [WORD_W-1:0] order_operand;
   wire signed_order;
+  wire [WORD_W-1:0] sum;
+  wire [BLOCKS:0] carry;
+  wire [BLOCKS:0] less_below;
+  wire less;
 
   // Stage 1 registers
   reg valid_a1;
@@ -98,6 +109,33 @@ module kl_atom #(
   // unsigned one, so one comparator serves both kinds
   assign signed_order = (dat_atom_func == AT_SMAX) | (dat_atom_func == AT_SMIN);
   assign order_flip = signed_order ? sign_mask : {WORD_W{1'b0}};
+  assign order_old = old_field ^ order_flip;
+  assign order_operand = operand_field ^ order_flip;
+
+  // Add and compare block by block, lowest block first
+  assign carry[0] = 1'b0;
+  assign less_below[0] = 1'b0;
+
+  genvar b;
+  generate
+    for (b = 0; b < BLOCKS; b = b + 1) begin : g_block
+      wire [BLOCK_W-1:0] old_block = old_field[b*BLOCK_W+:BLOCK_W];
+      wire [BLOCK_W-1:0] operand_block = operand_field[b*BLOCK_W+:BLOCK_W];
+      wire [  BLOCK_W:0] sum_carry_clear = {1'b0, old_block} + {1'b0, operand_block};
+      wire [  BLOCK_W:0] sum_carry_set = {1'b0, old_block} + {1'b0, operand_block} + 1'b1;
+      wire [BLOCK_W-1:0] order_old_block = order_old[b*BLOCK_W+:BLOCK_W];
+      wire [BLOCK_W-1:0] order_operand_block = order_operand[b*BLOCK_W+:BLOCK_W];
+
+      assign sum[b*BLOCK_W+:BLOCK_W] = carry[b] ? sum_carry_set[BLOCK_W-1:0] :
+          sum_carry_clear[BLOCK_W-1:0];
+      assign carry[b+1] = carry[b] ? sum_carry_set[BLOCK_W] : sum_carry_clear[BLOCK_W];
+      assign less_below[b+1] = (order_old_block < order_operand_block) |
+          ((order_old_block == order_operand_block) & less_below[b]);
+    end
+  endgenerate
+
+  assign less = less_below[BLOCKS];
+  wire unused_carry = carry[BLOCKS];
 
   // Register stage 1
   always @(posedge clk or negedge rst_n) begin
@@ -112,11 +150,11 @@ module kl_atom #(
     word_a1 <= dat_atom_word;
     old_a1 <= old_field;
     operand_a1 <= operand_field;
-    sum_a1 <= old_field + operand_field;
+    sum_a1 <= sum;
     mask_a1 <= size_mask;
     func_a1 <= dat_atom_func;
     offset_a1 <= dat_atom_offset;
-    less_a1 <= (old_field ^ order_flip) < (operand_field ^ order_flip);
+    less_a1 <= less;
     equal_a1 <= old_field == compare_field;
   end
 
