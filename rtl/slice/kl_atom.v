@@ -26,10 +26,10 @@ module kl_atom #(
   localparam WORD_W = AT_OPND_W;
   localparam BYTE_W = 3;
 
-  // The add and the compare are built from 16-bit blocks, whose carries and
-  // orders are combined afterwards, to keep stage 1 within the clock
-  localparam BLOCK_W = 16;
-  localparam BLOCKS = WORD_W / BLOCK_W;
+  // Carries of the add and the compare come from a parallel prefix written
+  // out as logic, because synthesis turned the adders it chose into ripple
+  // chains that missed the clock inside the data array
+  localparam PREFIX_LEVELS = 6;
 
   input wire clk;
   input wire rst_n;
@@ -55,9 +55,9 @@ module kl_atom #(
   wire [WORD_W-1:0] order_old;
   wire [WORD_W-1:0] order_operand;
   wire signed_order;
+  wire [WORD_W:0] sum_carry;
+  wire [WORD_W:0] order_carry;
   wire [WORD_W-1:0] sum;
-  wire [BLOCKS:0] carry;
-  wire [BLOCKS:0] less_below;
   wire less;
 
   // Stage 1 registers
@@ -77,6 +77,29 @@ module kl_atom #(
   reg write;
   wire [WORD_W-1:0] place_mask;
   wire [WORD_W-1:0] place_result;
+
+  // Carry into every bit of x + y + carry_in, and the carry out on top
+  function [WORD_W:0] prefix_carry;
+    input [WORD_W-1:0] x;
+    input [WORD_W-1:0] y;
+    input carry_in;
+    reg [WORD_W-1:0] generate_bits;
+    reg [WORD_W-1:0] propagate_bits;
+    integer level;
+    integer i;
+    begin
+      generate_bits = x & y;
+      propagate_bits = x ^ y;
+      generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+      for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin
+        for (i = WORD_W - 1; i >= (1 << level); i = i - 1) begin
+          generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-(1<<level)]);
+          propagate_bits[i] = propagate_bits[i] & propagate_bits[i-(1<<level)];
+        end
+      end
+      prefix_carry = {generate_bits, carry_in};
+    end
+  endfunction
 
   // Decode the size into a field mask and its sign bit
   always @(*) begin
@@ -112,30 +135,12 @@ module kl_atom #(
   assign order_old = old_field ^ order_flip;
   assign order_operand = operand_field ^ order_flip;
 
-  // Add and compare block by block, lowest block first
-  assign carry[0] = 1'b0;
-  assign less_below[0] = 1'b0;
-
-  genvar b;
-  generate
-    for (b = 0; b < BLOCKS; b = b + 1) begin : g_block
-      wire [BLOCK_W-1:0] old_block = old_field[b*BLOCK_W+:BLOCK_W];
-      wire [BLOCK_W-1:0] operand_block = operand_field[b*BLOCK_W+:BLOCK_W];
-      wire [  BLOCK_W:0] sum_carry_clear = {1'b0, old_block} + {1'b0, operand_block};
-      wire [  BLOCK_W:0] sum_carry_set = {1'b0, old_block} + {1'b0, operand_block} + 1'b1;
-      wire [BLOCK_W-1:0] order_old_block = order_old[b*BLOCK_W+:BLOCK_W];
-      wire [BLOCK_W-1:0] order_operand_block = order_operand[b*BLOCK_W+:BLOCK_W];
-
-      assign sum[b*BLOCK_W+:BLOCK_W] = carry[b] ? sum_carry_set[BLOCK_W-1:0] :
-          sum_carry_clear[BLOCK_W-1:0];
-      assign carry[b+1] = carry[b] ? sum_carry_set[BLOCK_W] : sum_carry_clear[BLOCK_W];
-      assign less_below[b+1] = (order_old_block < order_operand_block) |
-          ((order_old_block == order_operand_block) & less_below[b]);
-    end
-  endgenerate
-
-  assign less = less_below[BLOCKS];
-  wire unused_carry = carry[BLOCKS];
+  // Add, and compare by subtracting, with prefix carries
+  assign sum_carry = prefix_carry(old_field, operand_field, 1'b0);
+  assign order_carry = prefix_carry(order_old, ~order_operand, 1'b1);
+  assign sum = old_field ^ operand_field ^ sum_carry[WORD_W-1:0];
+  assign less = ~order_carry[WORD_W];
+  wire unused_carry = ^{sum_carry[WORD_W], order_carry[WORD_W-1:0]};
 
   // Register stage 1
   always @(posedge clk or negedge rst_n) begin
