@@ -132,6 +132,9 @@ module kl_data_mrg #(
 
   // Atomic unit
   reg [WORD_DATA_W-1:0] atom_old_d4;
+  reg [WORD_SEL_W-1:0] atom_byte_d4;
+  reg [AT_SIZE_W-1:0] atom_size_d4;
+  reg [AT_FUNC_W-1:0] atom_func_d4;
   wire atom_start;
   wire atom_valid_a2;
   wire [WORD_DATA_W-1:0] atom_word_a2;
@@ -223,9 +226,16 @@ module kl_data_mrg #(
   endgenerate
 
   // Take the target word at D3, so the atomic unit starts from a register
-  // and not from a word select behind the line register
+  // and not from a word select behind the line register. The offset, size
+  // and operation are copied at D3 too, because they steer every bit of
+  // stage 1 and the slot's own copies have many other loads.
   always @(posedge clk) begin
-    if (rd_mrg_d3) atom_old_d4 <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W];
+    if (rd_mrg_d3) begin
+      atom_old_d4  <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W];
+      atom_byte_d4 <= at_byte;
+      atom_size_d4 <= at_size;
+      atom_func_d4 <= at_func;
+    end
   end
 
   // Run the target word through the atomic unit
@@ -239,9 +249,9 @@ module kl_data_mrg #(
       .rst_n           (rst_n),
       .dat_atom_valid  (atom_start),
       .dat_atom_word   (atom_old_d4),
-      .dat_atom_func   (at_func),
-      .dat_atom_size   (at_size),
-      .dat_atom_offset (at_byte),
+      .dat_atom_func   (atom_func_d4),
+      .dat_atom_size   (atom_size_d4),
+      .dat_atom_offset (atom_byte_d4),
       .dat_atom_operand(at_operand),
       .dat_atom_compare(at_compare),
       .atom_valid_a2   (atom_valid_a2),
