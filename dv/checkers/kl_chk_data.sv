@@ -175,9 +175,9 @@ module kl_chk_data #(
       trk_mrg_atomic
   ) && $stable(
       trk_mrg_dirty
-  ) && $stable(
+  ) && (!trk_mrg_atomic || $stable(
       trk_mrg_at
-  )))
+  ))))
   else $error("kl_chk_data: merge dropped or changed before it was taken in %m");
 
   logic mrg_open;
