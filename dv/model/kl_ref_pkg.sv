@@ -56,6 +56,7 @@ package kl_ref_pkg;
     return int'((line >> $clog2(num_slices)) & (num_sets - 1));
   endfunction
 
+  `include "kl_at_model.svh"
   `include "kl_repl_model.svh"
   `include "kl_loop_trace.svh"
   `include "kl_stash_types.svh"

@@ -133,7 +133,7 @@
   // operation runs
   function bit is_mnt_line(int op);
     if (op <= int'(OP_EVICT) || is_set_way(op) || op == int'(OP_STASH_WR) ||
-        op == int'(OP_DEV_RD) || op == int'(OP_DEV_WR))
+        op == int'(OP_DEV_RD) || op == int'(OP_DEV_WR) || op == int'(OP_ATOMIC))
       return 0;
     return mnt_active;
   endfunction

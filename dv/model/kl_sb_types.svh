@@ -24,7 +24,8 @@ typedef enum int {
   KL_ANS_DATAE = 2,
   KL_ANS_COMP  = 3,
   KL_ANS_WB    = 4,
-  KL_ANS_STALE = 5
+  KL_ANS_STALE = 5,
+  KL_ANS_AT    = 6
 } kl_answer_e;
 
 // One request seen on REQ up
@@ -44,6 +45,51 @@ class kl_sb_stale;
   int slice;
   int trk;
   longint line;
+endclass
+
+// Lookup outcome of an atomic, for cover
+typedef enum int {
+  KL_AT_HIT_NONE   = 0,
+  KL_AT_HIT_SHARED = 1,
+  KL_AT_HIT_OWNER  = 2,
+  KL_AT_HIT_OWN    = 3,
+  KL_AT_MISS_EMPTY = 4,
+  KL_AT_MISS_CLEAN = 5,
+  KL_AT_MISS_DIRTY = 6
+} kl_at_outcome_e;
+
+// Atomic error kinds, for cover
+typedef enum int {
+  KL_AT_OK          = 0,
+  KL_AT_BAD_FUNC    = 1,
+  KL_AT_MISALIGNED  = 2,
+  KL_AT_TARGET_UE   = 3,
+  KL_AT_OTHER_UE    = 4,
+  KL_AT_REFETCH     = 5,
+  KL_AT_FILL_ERROR  = 6,
+  KL_AT_STRAY_DATA  = 7
+} kl_at_error_e;
+
+// One atomic as the model performed it
+class kl_sb_at_event;
+  int func;
+  int size;
+  int offset;
+  kl_at_outcome_e outcome;
+  kl_at_error_e error;
+  bit cas_match;
+endclass
+
+// DATA_AT of a tracker that retired before the core took it
+class kl_sb_at_due;
+  int core;
+  int rid;
+  int slice;
+  int trk;
+  longint line;
+  bit err;
+  bit [63:0] old_value;
+  bit known;
 endclass
 
 // One tracker of one slice
@@ -117,6 +163,18 @@ class kl_sb_trk;
   // Line operation of the stash port
   kl_dev_op dev;
 
+  // Atomic: AT_GO sent, operand taken, operation performed, and its result
+  bit at_go;
+  bit at_in;
+  kl_at_op_t at_op;
+  bit at_done;
+  bit at_err;
+  bit at_wrote;
+  bit at_known;
+  bit [63:0] at_old;
+  int at_refetches;
+  kl_at_outcome_e at_outcome;
+
   // Memory read of a fill
   bit rd_expected;
   bit rd_issued;
@@ -170,6 +228,14 @@ class kl_sb_trk;
     rd_done = 0;
     rd_error = 0;
     dev = null;
+    at_go = 0;
+    at_in = 0;
+    at_done = 0;
+    at_err = 0;
+    at_wrote = 0;
+    at_known = 0;
+    at_old = '0;
+    at_refetches = 0;
   endfunction
 
   function bit snoops_done();

@@ -42,6 +42,12 @@ class kl_scoreboard;
   int acks_owed[longint];
   kl_sb_stale stale_due[$];
 
+  // DATA_AT of retired atomic trackers still on their way to the core
+  kl_sb_at_due at_due[$];
+
+  // Atomics as they are performed, for the cover collector to take
+  kl_sb_at_event at_events[$];
+
   // Limits of the environment for the retirement bound
   longint mem_limit;
   longint core_limit;
@@ -50,6 +56,8 @@ class kl_scoreboard;
   longint merge_fail_bound;
   longint retire_bound;
   longint no_way_bound;
+  longint at_bound;
+  bit atomics_seen;
 
   longint hits;
   longint misses;
@@ -62,6 +70,15 @@ class kl_scoreboard;
   longint grants_checked;
   longint snoops_checked;
   longint writes_checked;
+  longint at_gos;
+  longint atomics_performed;
+  longint atomics_written;
+  longint atomic_errors;
+  longint atomic_hits;
+  longint atomic_misses;
+  longint at_refetches;
+  longint at_stray;
+  longint data_at_checked;
   longint serial;
   longint last_bound_check;
   longint now;
@@ -71,6 +88,7 @@ class kl_scoreboard;
   bit verbose;
 
   `include "kl_sb_mnt.svh"
+  `include "kl_sb_atomic.svh"
 
   function new(int num_slices, int num_sets, int num_ways, int num_cores);
     this.num_slices = num_slices;
@@ -102,6 +120,16 @@ class kl_scoreboard;
     grants_checked = 0;
     snoops_checked = 0;
     writes_checked = 0;
+    at_gos = 0;
+    atomics_performed = 0;
+    atomics_written = 0;
+    atomic_errors = 0;
+    atomic_hits = 0;
+    atomic_misses = 0;
+    at_refetches = 0;
+    at_stray = 0;
+    data_at_checked = 0;
+    atomics_seen = 0;
     serial = 0;
     last_bound_check = 0;
     now = 0;
@@ -190,6 +218,17 @@ class kl_scoreboard;
     return op == int'(OP_RD_SHARED) || op == int'(OP_RD_UNIQUE) || op == int'(OP_UPGRADE);
   endfunction
 
+  // Lookup operations that come from a core request
+  function bit is_core_op(int op);
+    return op <= int'(OP_EVICT) || op == int'(OP_ATOMIC);
+  endfunction
+
+  // Lookup operation of a REQ opcode
+  function int lookup_op(int req_op);
+    if (req_op == int'(REQ_ATOMIC)) return int'(OP_ATOMIC);
+    return req_op;
+  endfunction
+
   function bit is_set_way(int op);
     return op == int'(OP_SW_CLEAN) || op == int'(OP_SW_INV) || op == int'(OP_SW_CLEAN_INV) ||
         op == int'(OP_SCRUB);
@@ -269,6 +308,8 @@ class kl_scoreboard;
   function void set_env_limits(longint mem_limit, longint core_limit, longint credit_limit);
     longint chain;
     longint snoop_time;
+    longint out_time;
+    longint operand_time;
     this.mem_limit = mem_limit;
     this.core_limit = core_limit;
     this.credit_limit = credit_limit;
@@ -282,6 +323,24 @@ class kl_scoreboard;
     if (chain > TRK_NUM) chain = TRK_NUM;
     retire_bound = chain * merge_fail_bound;
     no_way_bound = (5 + TRK_NUM - 1) * own_bound;
+
+    // An atomic also waits for its AT_DATA and the merge slot, twice when a
+    // clean line with an uncorrectable word is fetched again
+    out_time = 2 * TRK_NUM + 2 * num_slices + credit_limit;
+    operand_time = out_time + core_limit;
+    at_bound = 6 + (mem_limit + 2 * EVB_NUM) + 16 * TRK_NUM + out_time;
+    if (mem_limit >= snoop_time && mem_limit >= operand_time) at_bound += mem_limit;
+    else if (snoop_time >= operand_time) at_bound += snoop_time;
+    else at_bound += operand_time;
+  endfunction
+
+  // Bound of a whole chain, which grows once atomics run
+  function longint chain_bound();
+    longint chain;
+    if (!atomics_seen) return retire_bound;
+    chain = retire_bound / merge_fail_bound;
+    if (2 * at_bound > merge_fail_bound) return chain * 2 * at_bound;
+    return retire_bound;
   endfunction
 
   function void set_verbose(bit on);
@@ -303,6 +362,25 @@ class kl_scoreboard;
     poisoned[line] = 1;
   endfunction
 
+  // As corrupt_array, for one uncorrectable 64-bit word, which the atomic
+  // and merge rules need to tell from the others
+  function void corrupt_array_word(longint line, bit [511:0] value, int word);
+    corrupt_array(line, value);
+    stash.mark_ue(line, word);
+  endfunction
+
+  // As poison_array, for one word of a clean line
+  function void poison_array_word(longint line, int word);
+    stash.mark_ue(line, word);
+  endfunction
+
+  // Words of the array copy of a line that decode as uncorrectable
+  function bit [7:0] bad_words(longint line);
+    if (!poisoned.exists(line)) return 8'h00;
+    if (stash.poison.exists(line)) return stash.poison[line];
+    return 8'hFF;
+  endfunction
+
   // A test that places an uncorrectable error in the array copy of a clean
   // line names it here, so that a hit on it must carry the error flag
   function void poison_array(longint line);
@@ -321,7 +399,7 @@ class kl_scoreboard;
         longint   limit;
         trk = slices[s].trk[t];
         if (trk.state == KL_TS_IDLE) continue;
-        limit = retire_bound + (trk.saw_no_way ? no_way_bound : 0);
+        limit = chain_bound() + (trk.saw_no_way ? no_way_bound : 0);
         if (cyc - trk.alloc_cyc > limit && trk.alloc_cyc >= 0) begin
           fail($sformatf(
                "%s (op %0d line %h) not retired after %0d cycles, bound %0d",
@@ -354,8 +432,11 @@ class kl_scoreboard;
     t = s.trk[trk];
 
     if (reentry) begin
-      // Re-entry of a waiting tracker
-      if (t.state != KL_TS_WAIT) begin
+      // Re-entry of a waiting tracker, or of an atomic that found an
+      // uncorrectable word in a clean line
+      if (t.state == KL_TS_WORK && t.op == int'(OP_ATOMIC) && t.op == op && t.line == line)
+        at_refetch(s, t, cyc);
+      else if (t.state != KL_TS_WAIT) begin
         fail($sformatf("%s re-enters but is not waiting", where_text(slice, trk)));
         if (t.state == KL_TS_IDLE) return;
       end else if (!t.woken && t.wait_kind != int'(RES_REPLAY)) begin
@@ -411,7 +492,8 @@ class kl_scoreboard;
       t.rid = rid;
       t.alloc_cyc = cyc;
       t.reentry = 0;
-      if (op <= int'(OP_EVICT)) match_request(slice, t);
+      if (op == int'(OP_ATOMIC)) atomics_seen = 1;
+      if (is_core_op(op)) match_request(slice, t);
       else if (op <= int'(OP_STASH_WR)) stash.admit(s, t, cyc);
       check_quota(s, t, cyc);
       mnt_admit(op);
@@ -491,7 +573,7 @@ class kl_scoreboard;
            ));
       return;
     end
-    if (requests[t.core][found].op != t.op || requests[t.core][found].line != t.line ||
+    if (lookup_op(requests[t.core][found].op) != t.op || requests[t.core][found].line != t.line ||
         requests[t.core][found].cls != t.cls)
       fail($sformatf(
            "slice %0d admitted core %0d rid %0d as op %0d line %h class %0d, sent as op %0d line %h class %0d",
@@ -668,7 +750,7 @@ class kl_scoreboard;
     evb_loose = evb_busy(s, t.line, t.adm_cyc, 1);
     hit_way = -1;
     if (s.where.exists(t.line)) hit_way = s.where[t.line] % num_ways;
-    allocating = is_read(t.op) || t.op == int'(OP_STASH_WR);
+    allocating = is_read(t.op) || t.op == int'(OP_STASH_WR) || t.op == int'(OP_ATOMIC);
 
     if (chain_strict) expect_kind = int'(RES_CHAIN);
     else if (kind == int'(RES_CHAIN) && chain_loose) expect_kind = int'(RES_CHAIN);
@@ -932,6 +1014,15 @@ class kl_scoreboard;
         s.dir_cv[index] &= ~core_bit;
         if (s.dir_cv[index] == 0) s.dir_excl[index] = 0;
       end
+      int'(OP_ATOMIC): begin
+        // Every recorded core gives the line up, the requester included
+        atomic_hits++;
+        s.repl.record_hit(t.set, way);
+        t.snp_op = int'(SNP_INV);
+        t.snp_todo = s.dir_cv[index];
+        t.answer = KL_ANS_AT;
+        t.at_outcome = at_hit_outcome(s, t, index);
+      end
       default: begin
         // Device and maintenance lookups
         if (t.dev != null) stash.on_hit(s, t, index, cyc);
@@ -1000,6 +1091,13 @@ class kl_scoreboard;
       misses++;
       t.rd_expected = 1;
       t.answer = KL_ANS_DATAE;
+    end else if (t.op == int'(OP_ATOMIC)) begin
+      atomic_misses++;
+      t.rd_expected = 1;
+      t.answer = KL_ANS_AT;
+      if (!t.vic_valid) t.at_outcome = KL_AT_MISS_EMPTY;
+      else if (t.vic_dirty || (t.vic_exclusive && t.vic_cv != 0)) t.at_outcome = KL_AT_MISS_DIRTY;
+      else t.at_outcome = KL_AT_MISS_CLEAN;
     end else if (t.dev != null) stash.on_alloc(s, t, index, cyc);
     else unknown[t.line] = 1;
   endfunction
@@ -1027,6 +1125,8 @@ class kl_scoreboard;
     if (t.state != KL_TS_WORK) begin
       fail($sformatf("%s retires in state %0d", where_text(slice, trk), t.state));
       if (t.state == KL_TS_IDLE) return;
+    end else if (t.op == int'(OP_ATOMIC) && t.kind >= 0) begin
+      at_retire(s, t, cyc);
     end else if (t.answer == KL_ANS_STALE && !t.answer_sent && t.snoops_done()) begin
       // WB_STALE needs no answer, so it may still be on its way to the core
       kl_sb_stale stale;
@@ -1057,15 +1157,14 @@ class kl_scoreboard;
            t.rd_done
            ));
     end
-    if (t.kind >= 0 && t.alloc_cyc >= 0 &&
-        cyc - t.adm_cyc > ((t.dev != null && t.rd_error) ? merge_fail_bound : own_bound))
+    if (t.kind >= 0 && t.alloc_cyc >= 0 && cyc - t.adm_cyc > last_lookup_bound(t))
       fail($sformatf(
            "%s took %0d cycles after its last lookup, bound %0d",
            where_text(
                slice, trk
            ),
            cyc - t.adm_cyc,
-           (t.dev != null && t.rd_error) ? merge_fail_bound : own_bound
+           last_lookup_bound(t)
            ));
 
     // A victim whose holders returned no data needs no write
@@ -1099,6 +1198,12 @@ class kl_scoreboard;
     end
 
     t.clear();
+  endfunction
+
+  function longint last_lookup_bound(kl_sb_trk t);
+    if (t.op == int'(OP_ATOMIC)) return at_bound;
+    if (t.dev != null && t.rd_error) return merge_fail_bound;
+    return own_bound;
   endfunction
 
   // Once every victim holder has answered, settle the eviction buffer entry
@@ -1219,6 +1324,11 @@ class kl_scoreboard;
       end
     end
 
+    if (op == int'(DRSP_AT_GO)) begin
+      at_go(core, cyc, rid, slice, trk);
+      return;
+    end
+
     t = answering(core, slice, trk, $sformatf("response %0d", op));
     if (t == null) return;
     s = slices[slice];
@@ -1298,6 +1408,19 @@ class kl_scoreboard;
     t = answering(core, slice, trk, "data");
     if (t == null) return;
     s = slices[slice];
+    if (op == int'(DDAT_DATA_AT) || t.op == int'(OP_ATOMIC)) begin
+      fail($sformatf(
+           "core %0d rid %0d got data op %0d from %s, which serves op %0d",
+           core,
+           rid,
+           op,
+           where_text(
+               slice, trk
+           ),
+           t.op
+           ));
+      return;
+    end
     if (t.core != core || t.rid != rid || t.op > int'(OP_EVICT)) begin
       fail($sformatf(
            "core %0d rid %0d got data of %s, which serves core %0d rid %0d",
@@ -1798,6 +1921,13 @@ class kl_scoreboard;
          stale_due[i].trk,
          stale_due[i].core
          ));
+    foreach (at_due[i])
+    fail($sformatf(
+         "DATA_AT of slice %0d tracker %0d never reached core %0d",
+         at_due[i].slice,
+         at_due[i].trk,
+         at_due[i].core
+         ));
 
     // Every clean line matches memory
     foreach (latest[line]) begin
@@ -1846,6 +1976,11 @@ class kl_scoreboard;
         hits, misses, replays, lost_lines, refused_kept, refused_hits, refused_left, errors);
     $display("[SB] checked %0d lookup results, %0d grants, %0d snoops and %0d memory writes",
              results_checked, grants_checked, snoops_checked, writes_checked);
+    if (atomics_seen)
+      $display(
+          "[SB] atomics: %0d AT_GO, %0d DATA_AT checked, %0d performed (%0d wrote), %0d with error, %0d hits, %0d misses, %0d fetched again, %0d stray AT_DATA",
+          at_gos, data_at_checked, atomics_performed, atomics_written, atomic_errors, atomic_hits,
+          atomic_misses, at_refetches, at_stray);
   endfunction
 
   function int error_count();

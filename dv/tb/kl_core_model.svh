@@ -27,6 +27,22 @@ class kl_core_cfg;
 
   // Cycles to hold the answer to a snoop of one line, set by directed tests
   int snoop_hold[longint];
+
+  // AT_DATA after AT_GO: share in percent sent late and the longest delay,
+  // cycles added to every AT_DATA, and cycles added for one line
+  int at_delay_pct = 50;
+  int at_delay_max = 8;
+  int at_hold = 0;
+  int at_hold_line[longint];
+endclass
+
+// AT_DATA waiting for its cycle
+class kl_core_at_data;
+  longint due;
+  int slice;
+  int trk;
+  bit [MSG_DATA_W-1:0] payload;
+  bit injected;
 endclass
 
 // A snoop answer held back until its cycle comes
@@ -49,6 +65,15 @@ class kl_core_req;
   bit have_beat0;
   bit err0;
   bit [MSG_DATA_W-1:0] beat0;
+
+  // Atomic: its operation, AT_GO taken, AT_DATA sent, DATA_AT taken
+  kl_at_op_t at;
+  bit at_use_copy;
+  bit at_go;
+  bit at_sent;
+  bit at_answered;
+  bit at_err;
+  bit [63:0] at_old;
 endclass
 
 class kl_core_model;
@@ -60,6 +85,7 @@ class kl_core_model;
   kl_core_seq seq;
   kl_delay_seq credit_seq;
   kl_delay_seq snoop_seq;
+  kl_delay_seq at_seq;
   longint cyc;
   int errors;
   bit verbose;
@@ -92,6 +118,8 @@ class kl_core_model;
   // Outgoing responses and data
   kl_ursp_msg_t ursp_q[$];
   kl_udat_msg_t udat_q[$];
+  kl_core_req udat_req_q[$];
+  bit udat_injected_q[$];
   bit [LINE_BITS-1:0] udat_line_q[$];
   longint ursp_addr_q[$];
   longint udat_addr_q[$];
@@ -104,6 +132,14 @@ class kl_core_model;
   kl_core_snoop_answer held_answers[$];
   bit delayed_lines[longint];
 
+  // AT_DATA beats waiting for their cycle, and the last value of each line
+  // the core has seen, from which CAS compares are drawn
+  kl_core_at_data at_waiting[$];
+  kl_core_req at_req_waiting[$];
+  bit [LINE_BITS-1:0] seen[longint];
+  bit [63:0] last_at_old[longint];
+  bit last_at_err[longint];
+
   // Cycles left before the next random item
   int gap_left;
 
@@ -114,6 +150,8 @@ class kl_core_model;
   kl_ursp_msg_t out_ursp;
   bit out_udat_valid;
   kl_udat_msg_t out_udat;
+  kl_core_req out_udat_req;
+  bit out_udat_injected;
   bit [LINE_BITS-1:0] out_udat_line;
   longint out_ursp_addr;
   longint out_udat_addr;
@@ -129,6 +167,9 @@ class kl_core_model;
   longint stores_done;
   longint data_errors;
   longint comps;
+  longint atomics_done;
+  longint atomic_errors;
+  longint at_data_sent;
   longint upgrade_snoops;
   longint snoops_delayed;
   longint first_req_credit_cyc;
@@ -144,6 +185,7 @@ class kl_core_model;
     seq = new(amap);
     credit_seq = new();
     snoop_seq = new();
+    at_seq = new();
     errors = 0;
     verbose = 0;
     reset();
@@ -169,12 +211,17 @@ class kl_core_model;
     req_q.delete();
     ursp_q.delete();
     udat_q.delete();
+    udat_req_q.delete();
+    udat_injected_q.delete();
     udat_line_q.delete();
     ursp_addr_q.delete();
     udat_addr_q.delete();
     snoop_pending.delete();
     held_answers.delete();
     delayed_lines.delete();
+    at_waiting.delete();
+    at_req_waiting.delete();
+    seen.delete();
     gap_left = 0;
     out_req_valid = 0;
     out_ursp_valid = 0;
@@ -189,6 +236,9 @@ class kl_core_model;
     stores_done = 0;
     data_errors = 0;
     comps = 0;
+    atomics_done = 0;
+    atomic_errors = 0;
+    at_data_sent = 0;
     upgrade_snoops = 0;
     snoops_delayed = 0;
     first_req_credit_cyc = -1;
@@ -236,6 +286,46 @@ class kl_core_model;
     return data[line];
   endfunction
 
+  // Queue a directed atomic; it waits while the line is busy
+  function void issue_atomic(longint line, int func, int size, int offset, bit [63:0] operand,
+                             bit [63:0] compare = '0, int cls = -1);
+    kl_core_req r;
+    r = new();
+    r.op = REQ_ATOMIC;
+    r.line = line;
+    r.cls = (cls < 0) ? cfg.cls : cls;
+    r.at.func = func;
+    r.at.size = size;
+    r.at.offset = offset;
+    r.at.operand = operand;
+    r.at.compare = compare;
+    r.at_use_copy = 0;
+    directed_q.push_back(r);
+  endfunction
+
+  // Send an AT_DATA beat that no AT_GO asked this core for
+  function void inject_at_data(int slice, int trk, kl_at_op_t op);
+    kl_core_at_data beat;
+    beat = new();
+    beat.due = cyc;
+    beat.slice = slice;
+    beat.trk = trk;
+    beat.payload = kl_pack_at(op);
+    beat.injected = 1;
+    at_waiting.push_back(beat);
+    at_req_waiting.push_back(null);
+  endfunction
+
+  // Old value and error flag of the last DATA_AT of a line
+  function bit last_atomic(longint line, output bit [63:0] old_value, output bit err);
+    old_value = '0;
+    err = 0;
+    if (!last_at_old.exists(line)) return 0;
+    old_value = last_at_old[line];
+    err = last_at_err[line];
+    return 1;
+  endfunction
+
   // Drop a clean line without telling the block
   function void drop(longint line);
     kl_line_state_e st;
@@ -254,7 +344,7 @@ class kl_core_model;
   function bit idle();
     return by_rid.size() == 0 && req_q.size() == 0 && directed_q.size() == 0 &&
         wb_data.size() == 0 && ursp_q.size() == 0 && udat_q.size() == 0 &&
-        held_answers.size() == 0 && !out_req_valid &&
+        held_answers.size() == 0 && at_waiting.size() == 0 && !out_req_valid &&
         !out_ursp_valid && !out_udat_valid;
   endfunction
 
@@ -276,6 +366,7 @@ class kl_core_model;
     if (vif.drsp_valid === 1'b1) take_drsp(kl_unpack_drsp(vif.drsp_flit));
     if (vif.ddat_valid === 1'b1) take_ddat(kl_unpack_ddat(vif.ddat_flit));
     release_answers();
+    release_at_data();
     if (cfg.random_on) random_request();
     pick_directed();
     choose_outputs();
@@ -291,7 +382,16 @@ class kl_core_model;
         snoop_done(out_ursp_addr);
       end
     end
-    if (out_udat_valid) begin
+    if (out_udat_valid && out_udat.kind == UDAT_KIND_AT) begin
+      last_activity = cyc;
+      at_data_sent++;
+      sb.core_at_data(id, cyc, out_udat.slice, out_udat.trk, kl_unpack_at(out_udat.data),
+                      out_udat_injected);
+      if (out_udat_req != null) begin
+        out_udat_req.at_sent = 1;
+        if (out_udat_req.at_answered) finish_atomic(out_udat_req);
+      end
+    end else if (out_udat_valid) begin
       last_activity = cyc;
       if (out_udat.beat == 1) begin
         sb.core_data_up(id, cyc, out_udat.slice, out_udat.trk, out_udat_line);
@@ -367,7 +467,9 @@ class kl_core_model;
     st = get_state(m.line);
     send_data = 0;
     foreach (by_rid[r]) begin
-      if (by_rid[r].line == m.line && by_rid[r].op == REQ_UPGRADE) begin
+      if (by_rid[r].line == m.line && by_rid[r].op == REQ_ATOMIC) begin
+        count("snoop meets own ATOMIC");
+      end else if (by_rid[r].line == m.line && by_rid[r].op == REQ_UPGRADE) begin
         upgrade_snoops++;
         count("snoop meets own UPGRADE");
       end else if (by_rid[r].line == m.line &&
@@ -481,13 +583,82 @@ class kl_core_model;
     kl_udat_msg_t beat;
     beat.slice = slice;
     beat.trk   = trk;
+    beat.kind  = UDAT_KIND_LINE;
     for (int b = 0; b < 2; b++) begin
       beat.beat = b;
       beat.data = line_data[b*MSG_DATA_W+:MSG_DATA_W];
       udat_q.push_back(beat);
+      udat_req_q.push_back(null);
+      udat_injected_q.push_back(0);
       udat_line_q.push_back(line_data);
       udat_addr_q.push_back(addr);
     end
+  endfunction
+
+  // Move AT_DATA beats whose cycle has come behind any line already queued,
+  // so that they never split the two beats of a line
+  function void release_at_data();
+    int i;
+    kl_udat_msg_t beat;
+    i = 0;
+    while (i < at_waiting.size()) begin
+      if (at_waiting[i].due <= cyc) begin
+        beat.beat = 0;
+        beat.kind = UDAT_KIND_AT;
+        beat.slice = at_waiting[i].slice;
+        beat.trk = at_waiting[i].trk;
+        beat.data = at_waiting[i].payload;
+        udat_q.push_back(beat);
+        udat_req_q.push_back(at_req_waiting[i]);
+        udat_injected_q.push_back(at_waiting[i].injected);
+        udat_line_q.push_back('0);
+        udat_addr_q.push_back(-1);
+        at_waiting.delete(i);
+        at_req_waiting.delete(i);
+      end else i++;
+    end
+  endfunction
+
+  // AT_DATA for an atomic, after the drawn delay and any hold of the test
+  function void schedule_at_data(kl_core_req r, int slice, int trk);
+    kl_core_at_data beat;
+    string problem;
+    int delay;
+    at_seq.delay_pct = cfg.at_delay_pct;
+    at_seq.delay_max = cfg.at_delay_max;
+    delay = at_seq.next(problem);
+    if (problem != "") fail(problem);
+    delay += cfg.at_hold;
+    if (cfg.at_hold_line.exists(r.line)) delay += cfg.at_hold_line[r.line];
+
+    // Draw the compare from the value this core saw last, when asked to
+    if (r.at_use_copy && r.at.size <= 3 && r.at.offset < 64) begin
+      bit [LINE_BITS-1:0] value;
+      bit have;
+      have = 1;
+      if (state.exists(r.line)) value = data[r.line];
+      else if (seen.exists(r.line)) value = seen[r.line];
+      else have = 0;
+      if (have) begin
+        r.at.compare = '0;
+        for (int b = 0; b < (1 << r.at.size) && r.at.offset + b < 64; b++)
+          r.at.compare[b*8+:8] = value[(r.at.offset+b)*8+:8];
+      end
+    end
+    beat = new();
+    beat.due = cyc + delay;
+    beat.slice = slice;
+    beat.trk = trk;
+    beat.payload = kl_pack_at(r.at);
+    beat.injected = 0;
+    at_waiting.push_back(beat);
+    at_req_waiting.push_back(r);
+  endfunction
+
+  // An atomic ends once its DATA_AT is in and its AT_DATA has left
+  function void finish_atomic(kl_core_req r);
+    atomics_done++;
+    release_req(r);
   endfunction
 
   // Upgrade grants and write-back replies
@@ -525,6 +696,19 @@ class kl_core_model;
         ursp_addr_q.push_back(-1);
         release_req(r);
       end
+      DRSP_AT_GO: begin
+        if (r.op != REQ_ATOMIC) begin
+          fail($sformatf("AT_GO for %s line %h", kl_req_name(r.op), r.line));
+          return;
+        end
+        if (r.at_go) begin
+          fail($sformatf("second AT_GO for request ID %0d", m.rid));
+          return;
+        end
+        r.at_go = 1;
+        count("AT_GO");
+        schedule_at_data(r, m.slice, m.trk);
+      end
       DRSP_WB_GO, DRSP_WB_STALE: begin
         if (r.op != REQ_WRITEBACK) begin
           fail($sformatf("write-back reply for %s line %h", kl_req_name(r.op), r.line));
@@ -553,6 +737,14 @@ class kl_core_model;
       return;
     end
     r = by_rid[m.rid];
+    if (r.op == REQ_ATOMIC) begin
+      take_data_at(r, m);
+      return;
+    end
+    if (m.op == DDAT_DATA_AT) begin
+      fail($sformatf("DATA_AT for %s line %h", kl_req_name(r.op), r.line));
+      return;
+    end
     if (r.op != REQ_RD_SHARED && r.op != REQ_RD_UNIQUE && r.op != REQ_UPGRADE) begin
       fail($sformatf("data for %s line %h", kl_req_name(r.op), r.line));
       return;
@@ -602,6 +794,7 @@ class kl_core_model;
     end else begin
       state[r.line] = (m.op == DDAT_DATA_E) ? LINE_E : LINE_S;
       data[r.line]  = line_data;
+      seen[r.line]  = line_data;
       if (cfg.store_on_grant && m.op == DDAT_DATA_E && r.op != REQ_RD_SHARED) store(r.line);
     end
 
@@ -613,6 +806,55 @@ class kl_core_model;
     ursp_q.push_back(ack);
     ursp_addr_q.push_back(-1);
     release_req(r);
+  endfunction
+
+  // DATA_AT: two beats, no COMP_ACK, and the copy the core held is already
+  // gone through the snoop of its own atomic
+  function void take_data_at(kl_core_req r, kl_ddat_msg_t m);
+    bit [LINE_BITS-1:0] line_data;
+    if (m.op != DDAT_DATA_AT) begin
+      fail($sformatf("%s for ATOMIC line %h", kl_ddat_name(m.op), r.line));
+      return;
+    end
+    if (m.beat == 0) begin
+      if (r.have_beat0) fail($sformatf("two first beats for request ID %0d", m.rid));
+      stats.first_beat(id, m.slice, m.trk, cyc);
+      r.have_beat0 = 1;
+      r.err0 = m.err;
+      r.beat0 = m.data;
+      return;
+    end
+    if (!r.have_beat0) begin
+      fail($sformatf("second beat without a first for request ID %0d", m.rid));
+      return;
+    end
+    line_data = {m.data, r.beat0};
+    if (m.err != r.err0) fail($sformatf("error flag differs between the beats of DATA_AT of line %h", r.line));
+    m.err = m.err | r.err0;
+    if (r.at_answered) fail($sformatf("second DATA_AT for request ID %0d", m.rid));
+    r.at_answered = 1;
+    r.at_err = m.err;
+    r.at_old = line_data[63:0];
+    if (m.err) atomic_errors++;
+    count(m.err ? "DATA_AT with error" : "DATA_AT");
+    if (verbose)
+      $display("[CORE%0d] %0d: DATA_AT line %h rid %0d old %h err %0d", id, cyc, r.line, m.rid,
+               r.at_old, m.err);
+    sb.core_data_at(id, cyc, m.err, m.rid, m.slice, m.trk, line_data);
+    if (state.exists(r.line))
+      fail($sformatf("core still holds line %h in %s when its DATA_AT arrives", r.line,
+                     state[r.line].name()));
+    last_at_old[r.line] = r.at_old;
+    last_at_err[r.line] = m.err;
+    if (!m.err && kl_at_legal(r.at.func, r.at.size, r.at.offset)) begin
+      kl_at_result_t result;
+      bit [LINE_BITS-1:0] value;
+      value = seen.exists(r.line) ? seen[r.line] : '0;
+      for (int b = 0; b < (1 << r.at.size); b++) value[(r.at.offset+b)*8+:8] = r.at_old[b*8+:8];
+      result = kl_at_apply(value, r.at.func, r.at.size, r.at.offset, r.at.operand, r.at.compare);
+      seen[r.line] = kl_at_merge(value, r.at.size, r.at.offset, result.new_value);
+    end
+    if (r.at_sent) finish_atomic(r);
   endfunction
 
   // Store into a line held exclusively
@@ -670,6 +912,8 @@ class kl_core_model;
     r.op = op;
     r.line = item.line;
     r.cls = item.cls;
+    r.at = item.at;
+    r.at_use_copy = item.at_use_copy;
     launch(r);
   endfunction
 
@@ -705,6 +949,7 @@ class kl_core_model;
       else if (st != LINE_S) return;
       REQ_WRITEBACK: if (st != LINE_M) return;
       REQ_EVICT: if (st != LINE_S && st != LINE_E) return;
+      REQ_ATOMIC: ;
       default: ;
     endcase
     launch(r);
@@ -715,6 +960,9 @@ class kl_core_model;
     r.rid = free_rids.pop_front();
     r.sent = 0;
     r.have_beat0 = 0;
+    r.at_go = 0;
+    r.at_sent = 0;
+    r.at_answered = 0;
     by_rid[r.rid] = r;
     line_busy[r.line] = 1;
     req_q.push_back(r);
@@ -747,6 +995,7 @@ class kl_core_model;
         data.delete(r.line);
         return 1;
       end
+      REQ_ATOMIC: return 1;
       default: ;
     endcase
 
@@ -800,6 +1049,8 @@ class kl_core_model;
     end
     if (udat_q.size() != 0 && udat_credits > 0) begin
       out_udat = udat_q.pop_front();
+      out_udat_req = udat_req_q.pop_front();
+      out_udat_injected = udat_injected_q.pop_front();
       out_udat_line = udat_line_q.pop_front();
       out_udat_addr = udat_addr_q.pop_front();
       out_udat_valid = 1;

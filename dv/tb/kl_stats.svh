@@ -7,8 +7,9 @@ class kl_stats;
   int adm_core[int];
   int res_kind[int];
 
-  // Read-hit latencies per core
+  // Read-hit latencies per core, and those of atomics that hit
   int hit_latency[int][$];
+  int at_latency[int][$];
 
   // Data-out beats per slice inside the window
   longint slice_beats[int];
@@ -26,6 +27,7 @@ class kl_stats;
     adm_core.delete();
     res_kind.delete();
     hit_latency.delete();
+    at_latency.delete();
     slice_beats.delete();
     window_on = 0;
     window_start = 0;
@@ -49,6 +51,11 @@ class kl_stats;
     k = key(slice, trk);
     if (!adm_cyc.exists(k)) return;
     if (res_kind[k] != KIND_HIT || adm_core[k] != core) return;
+    if (adm_op[k] == OP_ATOMIC) begin
+      at_latency[core].push_back(int'(cyc - (adm_cyc[k] - 1)));
+      res_kind[k] = -1;
+      return;
+    end
     if (adm_op[k] != OP_RD_SHARED && adm_op[k] != OP_RD_UNIQUE) return;
     hit_latency[core].push_back(int'(cyc - (adm_cyc[k] - 1)));
     res_kind[k] = -1;

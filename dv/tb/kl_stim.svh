@@ -14,6 +14,8 @@ class kl_core_item;
   int on_m;
   bit store;
   int gap;
+  kl_at_op_t at;
+  bit at_use_copy;
 endclass
 
 // Core requests over address pools, drawn a batch at a time. Every rand
@@ -34,7 +36,16 @@ class kl_core_seq;
   int w_writeback = 2;
   int w_evict = 1;
   int w_drop = 0;
+  int w_atomic = 1;
   int store_pct = 20;
+
+  // Atomics: shares in percent of undefined operations, misaligned offsets,
+  // operands at a sign or carry boundary, and CAS compares taken from the
+  // value the core last saw
+  int at_bad_func_pct = 0;
+  int at_misalign_pct = 0;
+  int at_edge_pct = 30;
+  int at_seen_pct = 50;
 
   // Shared pool and the core's own. Line i of a pool goes to slice i modulo
   // the slice count and to the sets from its base onward, so that a pool
@@ -64,36 +75,52 @@ class kl_core_seq;
   rand bit [9:0] slot[];
   rand bit [3:0] cls[];
   rand bit [7:0] gap[];
+  rand bit [3:0] at_func[];
+  rand bit [1:0] at_size[];
 
-  // Lines and store payloads, filled after each draw
+  // Lines, store payloads and atomic operands, filled after each draw
   longint line[];
   int store_word[];
   bit [63:0] store_value[];
   int next_store_index;
+  kl_at_op_t at_op[];
+  bit at_use_copy[];
 
   constraint c_op_mix {
     foreach (on_i[i])
     on_i[i] dist {
       REQ_RD_SHARED := w_rd_shared,
       REQ_RD_UNIQUE := w_rd_unique,
-      ACT_KEEP := (w_rd_shared + w_rd_unique == 0)
+      REQ_ATOMIC := w_atomic,
+      ACT_KEEP := (w_rd_shared + w_rd_unique + w_atomic == 0)
     };
     foreach (on_s[i])
     on_s[i] dist {
       REQ_UPGRADE := w_upgrade,
       REQ_EVICT := w_evict,
+      REQ_ATOMIC := w_atomic,
       ACT_DROP := w_drop,
-      ACT_KEEP := (w_upgrade + w_evict + w_drop == 0)
+      ACT_KEEP := (w_upgrade + w_evict + w_drop + w_atomic == 0)
     };
     foreach (on_e[i])
     on_e[i] dist {
       REQ_EVICT := w_evict,
-      ACT_KEEP  := w_drop + (w_evict + w_drop == 0)
+      REQ_ATOMIC := w_atomic,
+      ACT_KEEP  := w_drop + (w_evict + w_drop + w_atomic == 0)
     };
     foreach (on_m[i])
     on_m[i] dist {
       REQ_WRITEBACK := w_writeback,
-      ACT_KEEP := (w_writeback == 0)
+      REQ_ATOMIC := w_atomic,
+      ACT_KEEP := (w_writeback + w_atomic == 0)
+    };
+  }
+
+  constraint c_atomic {
+    foreach (at_func[i])
+    at_func[i] dist {
+      [AT_ADD : AT_FUNC_LAST] :/ 100 - at_bad_func_pct,
+      [AT_FUNC_LAST + 1 : 15] :/ at_bad_func_pct
     };
   }
 
@@ -143,6 +170,10 @@ class kl_core_seq;
     line = new[batch];
     store_word = new[batch];
     store_value = new[batch];
+    at_func = new[batch];
+    at_size = new[batch];
+    at_op = new[batch];
+    at_use_copy = new[batch];
     next_index = batch;
     next_store_index = batch;
     draws = 0;
@@ -172,6 +203,41 @@ class kl_core_seq;
       else line[i] = pool_line(slot[i], own_span, own_set_base, own_tag_base);
     end
     fill_stores();
+    fill_atomics();
+  endfunction
+
+  // Operand at a boundary of its width: 0, 1, all ones, the sign bit alone
+  // or the largest positive value
+  function bit [63:0] edge_value(int size);
+    int bits;
+    bit [63:0] sign;
+    bits = 8 << size;
+    sign = 64'd1 << (bits - 1);
+    case ($urandom_range(4))
+      0: return 64'd0;
+      1: return 64'd1;
+      2: return '1;
+      3: return sign;
+      default: return sign - 1;
+    endcase
+  endfunction
+
+  // Offsets, operands and compares of the drawn atomics
+  function void fill_atomics();
+    foreach (at_op[i]) begin
+      int size;
+      size = at_size[i];
+      at_op[i].func = at_func[i];
+      at_op[i].size = size;
+      at_op[i].offset = ($urandom_range(63) >> size) << size;
+      if (size > 0 && $urandom_range(99) < at_misalign_pct)
+        at_op[i].offset = at_op[i].offset | (1 + $urandom_range((1 << size) - 2));
+      if ($urandom_range(99) < at_edge_pct) at_op[i].operand = edge_value(size);
+      else at_op[i].operand = {$urandom(), $urandom()};
+      if ($urandom_range(99) < at_edge_pct) at_op[i].compare = edge_value(size);
+      else at_op[i].compare = {$urandom(), $urandom()};
+      at_use_copy[i] = $urandom_range(99) < at_seen_pct;
+    end
   endfunction
 
   function void fill_stores();
@@ -188,6 +254,8 @@ class kl_core_seq;
     if (gap[i] < gap_min || gap[i] > gap_max) return $sformatf("gap %0d out of range", gap[i]);
     if (shared[i] && slot[i] >= shared_lines) return "shared pool slot out of range";
     if (!shared[i] && slot[i] >= own_lines) return "own pool slot out of range";
+    if (at_bad_func_pct == 0 && at_func[i] > AT_FUNC_LAST)
+      return $sformatf("undefined atomic operation %0d drawn", at_func[i]);
     return "";
   endfunction
 
@@ -210,6 +278,8 @@ class kl_core_seq;
     item.on_m = on_m[next_index];
     item.store = store[next_index];
     item.gap = gap[next_index];
+    item.at = at_op[next_index];
+    item.at_use_copy = at_use_copy[next_index];
     next_index++;
     return item;
   endfunction
@@ -258,6 +328,7 @@ class kl_stream_seq extends kl_core_seq;
   function new(kl_addr_map amap, int batch = 64);
     super.new(amap, batch);
     store_pct = 0;
+    w_atomic  = 0;
   endfunction
 
   function void post_randomize();

@@ -45,10 +45,12 @@ package kl_tb_pkg;
 
   typedef struct {
     int beat;
+    bit kind;
     int slice;
     int trk;
     bit [MSG_DATA_W-1:0] data;
   } kl_udat_msg_t;
+
 
   typedef struct {
     int op;
@@ -109,10 +111,23 @@ package kl_tb_pkg;
     bit [UDAT_W-1:0] f;
     f = '0;
     f[UDAT_BEAT_BIT] = m.beat[0];
+    f[UDAT_KIND_BIT] = m.kind;
     f[UDAT_SLICE_LSB+:MSG_SLICE_W] = m.slice;
     f[UDAT_TRK_LSB+:MSG_TRK_W] = m.trk;
     f[UDAT_DATA_LSB+:MSG_DATA_W] = m.data;
     return f;
+  endfunction
+
+  // Pack the AT_DATA payload into the data field of its beat
+  function automatic bit [MSG_DATA_W-1:0] kl_pack_at(kl_at_op_t op);
+    bit [MSG_DATA_W-1:0] d;
+    d = '0;
+    d[AT_OPND_LSB+:AT_OPND_W] = op.operand;
+    d[AT_CMP_LSB+:AT_OPND_W] = op.compare;
+    d[AT_FUNC_LSB+:AT_FUNC_W] = op.func;
+    d[AT_SIZE_LSB+:AT_SIZE_W] = op.size;
+    d[AT_OFFSET_LSB+:AT_OFFSET_W] = op.offset;
+    return d;
   endfunction
 
   // Unpack a snoop flit
@@ -159,7 +174,9 @@ package kl_tb_pkg;
   function automatic string kl_ddat_name(int op);
     string name;
     if (op == DDAT_DATA_E) name = "DATA_E";
-    else name = "DATA_S";
+    else if (op == DDAT_DATA_AT) name = "DATA_AT";
+    else if (op == DDAT_DATA_S) name = "DATA_S";
+    else name = $sformatf("DAT%0d", op);
     return name;
   endfunction
 
@@ -169,6 +186,7 @@ package kl_tb_pkg;
       DRSP_COMP: name = "COMP";
       DRSP_WB_GO: name = "WB_GO";
       DRSP_WB_STALE: name = "WB_STALE";
+      DRSP_AT_GO: name = "AT_GO";
       default: name = $sformatf("RSP%0d", op);
     endcase
     return name;
@@ -182,6 +200,7 @@ package kl_tb_pkg;
       REQ_UPGRADE: return "UPGRADE";
       REQ_WRITEBACK: return "WRITEBACK";
       REQ_EVICT: return "EVICT";
+      REQ_ATOMIC: return "ATOMIC";
       default: return $sformatf("REQ%0d", op);
     endcase
   endfunction

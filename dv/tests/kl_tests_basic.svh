@@ -205,7 +205,8 @@ class kl_dirty_seq extends kl_core_seq;
     foreach (on_i[i])
     on_i[i] dist {
       REQ_RD_SHARED := 1,
-      REQ_RD_UNIQUE := 6
+      REQ_RD_UNIQUE := 6,
+      REQ_ATOMIC := w_atomic
     };
     foreach (on_s[i]) on_s[i] == REQ_UPGRADE;
     foreach (on_e[i]) on_e[i] == ACT_KEEP;
