@@ -66,6 +66,13 @@
     end
     if (!expected) begin
       if (injected) begin
+        kl_sb_at_event e;
+        e = new();
+        e.func = op.func;
+        e.size = op.size;
+        e.offset = op.offset;
+        e.error = KL_AT_STRAY_DATA;
+        if (at_events.size() < 4096) at_events.push_back(e);
         at_stray++;
         note($sformatf("%0d: stray AT_DATA from core %0d for slice %0d tracker %0d", cyc, core,
                        slice, trk));

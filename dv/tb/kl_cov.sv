@@ -299,6 +299,39 @@ package kl_cov_pkg;
       cp_limit: coverpoint lowered {bins reset_quota = {0}; bins lowered_quota = {1};}
     endgroup
 
+    // Far atomics as the model performs them
+    covergroup cg_atomic with function sample (int func, int size, int outcome);
+      cp_func: coverpoint func {bins func[] = {[AT_ADD : AT_FUNC_LAST]};}
+      cp_size: coverpoint size {bins size[] = {[0 : 3]};}
+      cp_outcome: coverpoint outcome {
+        bins hit_no_holder = {KL_AT_HIT_NONE};
+        bins hit_shared = {KL_AT_HIT_SHARED};
+        bins hit_owner = {KL_AT_HIT_OWNER};
+        bins hit_requester = {KL_AT_HIT_OWN};
+        bins miss_empty = {KL_AT_MISS_EMPTY};
+        bins miss_clean_victim = {KL_AT_MISS_CLEAN};
+        bins miss_dirty_victim = {KL_AT_MISS_DIRTY};
+      }
+      cx_func_size: cross cp_func, cp_size;
+      cx_func_outcome: cross cp_func, cp_outcome;
+    endgroup
+
+    covergroup cg_at_cas with function sample (bit match);
+      cp_match: coverpoint match {bins mismatch = {0}; bins match = {1};}
+    endgroup
+
+    covergroup cg_at_error with function sample (int error);
+      cp_error: coverpoint error {
+        bins undefined_func = {KL_AT_BAD_FUNC};
+        bins misaligned = {KL_AT_MISALIGNED};
+        bins target_word_ue = {KL_AT_TARGET_UE};
+        bins other_word_ue = {KL_AT_OTHER_UE};
+        bins clean_refetch = {KL_AT_REFETCH};
+        bins fill_error = {KL_AT_FILL_ERROR};
+        bins stray_at_data = {KL_AT_STRAY_DATA};
+      }
+    endgroup
+
     function new(kl_env env);
       this.env = env;
       num_slices = env.num_slices;
@@ -324,6 +357,9 @@ package kl_cov_pkg;
       cg_stash_class = new();
       cg_pool = new();
       cg_quota = new();
+      cg_atomic = new();
+      cg_at_cas = new();
+      cg_at_error = new();
       clear();
     endfunction
 
@@ -419,6 +455,28 @@ package kl_cov_pkg;
       end
       for (int c = 0; c < num_cores; c++) sample_core(sb, c);
       sample_apb(sb);
+      sample_atomics(sb);
+    endfunction
+
+    // Atomics the model performed since the last cycle
+    function void sample_atomics(kl_scoreboard sb);
+      kl_sb_at_event e;
+      while (sb.at_events.size() != 0) begin
+        e = sb.at_events.pop_front();
+        if (e.error != KL_AT_STRAY_DATA && e.error != KL_AT_BAD_FUNC &&
+            e.error != KL_AT_MISALIGNED && e.error != KL_AT_FILL_ERROR) begin
+          cg_atomic.sample(e.func, e.size, int'(e.outcome));
+          count($sformatf("atomic %s size %0d %s", kl_at_name(e.func), 1 << e.size, e.outcome.name()));
+        end
+        if (e.func == int'(AT_CAS) && e.error == KL_AT_OK) begin
+          cg_at_cas.sample(e.cas_match);
+          count(e.cas_match ? "atomic CAS match" : "atomic CAS mismatch");
+        end
+        if (e.error != KL_AT_OK) begin
+          cg_at_error.sample(int'(e.error));
+          count({"atomic error ", e.error.name()});
+        end
+      end
     endfunction
 
     // Directory state of the line of a core request

@@ -29,6 +29,7 @@ package kl_test_pkg;
   `include "kl_tests_wr_error.svh"
   `include "kl_tests_stress.svh"
   `include "kl_tests_corner.svh"
+  `include "kl_tests_atomic.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -418,7 +419,7 @@ package kl_test_pkg;
         kl_test_victim_chain t = new();
         test = t;
       end
-      default: test = null;
+      default: test = kl_make_at_test(name);
     endcase
     if (test != null) test.name = name;
     return test;

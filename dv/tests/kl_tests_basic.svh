@@ -76,9 +76,11 @@ class kl_test_random extends kl_test_base;
 
   // Shared lines crowd a few sets so that victims and back-invalidations occur
   virtual function void setup_pools();
+    int weight;
     foreach (env.cores[c]) begin
       kl_core_seq seq;
       seq = env.cores[c].seq;
+      if ($value$plusargs("AT_WEIGHT=%d", weight)) seq.w_atomic = weight;
       seq.shared_lines = shared_lines;
       seq.shared_span = set_span;
       seq.shared_tag_base = 'h100;
@@ -94,6 +96,8 @@ class kl_test_random extends kl_test_base;
     if (name == "random")
       must_cover('{"result HIT", "result MISS", "victim valid", "result CHAIN", "re-entry", "WB_GO",
                  "SNP_INV in M", "SNP_INV in S"});
+    if (name == "random" && env.cores[0].seq.w_atomic > 0)
+      must_cover('{"AT_GO", "DATA_AT", "snoop meets own ATOMIC"});
   endfunction
 
   // Short epochs so that epoch ends fall among fills, leader sets included

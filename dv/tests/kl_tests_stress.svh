@@ -32,9 +32,11 @@ class kl_test_stress extends kl_test_stash_base;
   // The shared pool holds half again as many lines as its sets have ways,
   // so victims and back-invalidations are frequent
   virtual function void setup_pools();
+    int weight;
     foreach (env.cores[c]) begin
       kl_core_seq seq;
       seq = env.cores[c].seq;
+      if ($value$plusargs("AT_WEIGHT=%d", weight)) seq.w_atomic = weight;
       seq.shared_lines = env.num_slices * set_span * (env.num_ways + env.num_ways / 2);
       seq.shared_span = set_span;
       seq.shared_tag_base = 'h100;

@@ -236,3 +236,28 @@ tb-stress: $(STRESS_TARGETS)
 
 VL_TB_TARGETS += $(addprefix vl-,$(STRESS_TARGETS))
 TEST_TARGETS += $(STRESS_TARGETS)
+
+# Far atomic tests, as target:test:slices:sets:ways:cores:seed
+AT_TESTS := \
+  tb-at-ops:at_ops:1:64:8:4:201 \
+  tb-at-lookup:at_lookup:1:64:8:4:202 \
+  tb-at-latency:at_latency:2:64:8:4:203 \
+  tb-at-hotline:at_hotline:1:64:16:16:204 \
+  tb-at-hotline-s2:at_hotline:2:64:8:16:205 \
+  tb-at-hotline-s4:at_hotline:4:128:8:16:206 \
+  tb-at-hotline-s8:at_hotline:8:64:16:16:207
+
+AT_TARGETS := $(foreach t,$(AT_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(AT_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(AT_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: tb-at $(AT_TARGETS) $(addprefix vl-,$(AT_TARGETS))
+tb-at: $(AT_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(AT_TARGETS))
+tb-vl: $(addprefix vl-,$(AT_TARGETS))
+TEST_TARGETS += $(AT_TARGETS)
