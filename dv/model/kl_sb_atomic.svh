@@ -156,6 +156,44 @@
     t.answer = KL_ANS_NONE;
   endfunction
 
+  // The same for a partial stash write
+  function void stash_refetch(kl_sb_slice s, kl_sb_trk t, longint cyc);
+    int index;
+    if (!t.dev.refetch_due) begin
+      fail($sformatf("%s re-enters for %s without an uncorrectable word in a clean line",
+                     where_text(s.id, t.index), t.dev.describe()));
+    end else if (t.way >= 0 && t.way < num_ways) begin
+      index = t.set * num_ways + t.way;
+      s.dir_state[index] = int'(ST_INVALID);
+      s.dir_dirty[index] = 0;
+      s.dir_excl[index] = 0;
+      s.dir_cv[index] = 0;
+      s.where.delete(t.line);
+      array_data.delete(t.line);
+      poisoned.delete(t.line);
+      stash.clear_poison(t.line);
+      mnt_line_gone(s.id, t.line);
+    end
+    t.dev.refetch_due = 0;
+    t.dev.refetches++;
+    stash_refetches++;
+    note($sformatf("%0d: %s fetches line %h again", cyc, where_text(s.id, t.index), t.line));
+    t.state = KL_TS_WAIT;
+    t.wait_kind = -1;
+    t.woken = 1;
+    t.kind = -1;
+    t.way = -1;
+    t.owns_way = 0;
+    t.snp_op = 0;
+    t.snp_todo = 0;
+    t.snp_sent = 0;
+    t.snp_answered = 0;
+    t.snp_data_due = 0;
+    t.snp_data_early = 0;
+    t.snp_shared = 0;
+    t.snp_dirty = 0;
+  endfunction
+
   // Perform the operation on the model's line once the block shows that it
   // is done, by its DATA_AT or its retirement, whichever comes first
   function void at_perform(kl_sb_slice s, kl_sb_trk t, longint cyc);

@@ -77,6 +77,7 @@ class kl_scoreboard;
   longint atomic_hits;
   longint atomic_misses;
   longint at_refetches;
+  longint stash_refetches;
   longint at_stray;
   longint data_at_checked;
   longint serial;
@@ -127,6 +128,7 @@ class kl_scoreboard;
     atomic_hits = 0;
     atomic_misses = 0;
     at_refetches = 0;
+    stash_refetches = 0;
     at_stray = 0;
     data_at_checked = 0;
     atomics_seen = 0;
@@ -436,6 +438,8 @@ class kl_scoreboard;
       // uncorrectable word in a clean line
       if (t.state == KL_TS_WORK && t.op == int'(OP_ATOMIC) && t.op == op && t.line == line)
         at_refetch(s, t, cyc);
+      else if (t.state == KL_TS_WORK && t.dev != null && t.op == op && t.line == line)
+        stash_refetch(s, t, cyc);
       else if (t.state != KL_TS_WAIT) begin
         fail($sformatf("%s re-enters but is not waiting", where_text(slice, trk)));
         if (t.state == KL_TS_IDLE) return;

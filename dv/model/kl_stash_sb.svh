@@ -543,8 +543,17 @@ class kl_stash_sb;
     op = t.dev;
     if (op == null || op.performed) return;
     if (!t.snoops_done()) return;
+    if (op.refetch_due) return;
     if (!op.applied && t.kind == int'(RES_HIT)) begin
       index = t.set * sb.num_ways + t.way;
+      // Memory holds a good copy of a clean line, so a merge that finds an
+      // uncorrectable word fetches the line again instead of poisoning it
+      if (op.write && !op.full() && sb.poisoned.exists(t.line) && !s.dir_dirty[index] &&
+          !t.snp_dirty) begin
+        op.refetch_due = 1;
+        sb.note($sformatf("%0d: %s expects the line fetched again", cyc, op.describe()));
+        return;
+      end
       if (op.write) apply_write_hit(s, t, index);
       else begin
         op.known = !sb.unknown.exists(t.line);
@@ -594,7 +603,10 @@ class kl_stash_sb;
   endfunction
 
   function void on_retire(kl_sb_slice s, kl_sb_trk t, longint cyc);
-    if (!t.dev.performed && !t.dev.wait_write)
+    if (t.dev.refetch_due)
+      fail($sformatf("slice %0d tracker %0d retired without fetching clean line %h again for %s",
+                     s.id, t.index, t.line, t.dev.describe()));
+    else if (!t.dev.performed && !t.dev.wait_write)
       fail($sformatf("slice %0d tracker %0d retired before %s was performed", s.id, t.index,
                      t.dev.describe()));
   endfunction

@@ -23,6 +23,11 @@ class kl_dev_op;
   bit wait_write;
   bit mem_error;
 
+  // A partial write found an uncorrectable word in a clean line and must
+  // be looked up again as a miss
+  bit refetch_due;
+  int refetches;
+
   // Read result: the value and which beats answer SLVERR
   bit known;
   bit [511:0] value;

@@ -140,6 +140,10 @@ class kl_core_model;
   bit [63:0] last_at_old[longint];
   bit last_at_err[longint];
 
+  // Slice and tracker of the last AT_GO of each line, for tests
+  int at_go_slice[longint];
+  int at_go_trk[longint];
+
   // Cycles left before the next random item
   int gap_left;
 
@@ -222,6 +226,10 @@ class kl_core_model;
     at_waiting.delete();
     at_req_waiting.delete();
     seen.delete();
+    last_at_old.delete();
+    last_at_err.delete();
+    at_go_slice.delete();
+    at_go_trk.delete();
     gap_left = 0;
     out_req_valid = 0;
     out_ursp_valid = 0;
@@ -706,6 +714,8 @@ class kl_core_model;
           return;
         end
         r.at_go = 1;
+        at_go_slice[r.line] = m.slice;
+        at_go_trk[r.line] = m.trk;
         count("AT_GO");
         schedule_at_data(r, m.slice, m.trk);
       end

@@ -543,6 +543,580 @@ class kl_test_at_hotline extends kl_test_at_base;
   endtask
 endclass
 
+// Undefined operations and misaligned offsets
+class kl_test_at_proto_error extends kl_test_at_base;
+  virtual task run(kl_env env);
+    longint line;
+    int count;
+    super.run(env);
+
+    // An undefined func on a line another core holds: the holder is still
+    // invalidated, nothing is written
+    line = env.amap.make_line(0, 9, 'h500);
+    request(1, REQ_RD_SHARED, line);
+    bad_case(0, line, 12, 3, 0, "func 12");
+    expect_state(1, line, LINE_I);
+    read_back(2, line, "func 12");
+
+    // Misaligned offsets, one of them on a miss that still fills the line
+    line = env.amap.make_line(0, 10, 'h501);
+    bad_case(0, line, AT_ADD, 2, 6, "4 bytes at offset 6");
+    if (env.probes[0].last_kind != KIND_MISS) fail("the misaligned atomic did not miss");
+    read_back(2, line, "4 bytes at offset 6");
+    if (env.probes[0].last_kind != KIND_HIT) fail("the line was not filled by the misaligned atomic");
+    bad_case(1, line, AT_CAS, 1, 63, "2 bytes at offset 63");
+    bad_case(3, line, AT_SWAP, 3, 4, "8 bytes at offset 4");
+    bad_case(3, line, 15, 0, 0, "func 15");
+    read_back(2, line, "after three bad atomics");
+    wait_trackers_idle();
+    read_error_count(ERR_PROTOCOL, count);
+    if (count != 1) fail($sformatf("%0d protocol errors counted since the last clear, expected 1", count));
+    flush_and_compare('{line, env.amap.make_line(0, 9, 'h500)});
+  endtask
+
+  task bad_case(int core, longint line, int func, int size, int offset, string what);
+    bit [63:0] old_value;
+    bit err;
+    clear_error_log(0);
+    note($sformatf("core %0d: atomic %s on line %h", core, what, line));
+    atomic(core, line, func, size, offset, 64'h55, 64'h0, old_value, err);
+    wait_trackers_idle();
+    if (!err) fail($sformatf("%s answered without the error flag", what));
+    if (old_value != 0) fail($sformatf("%s returned %h with the error flag", what, old_value));
+    expect_protocol_log(PERR_KIND_ATOMIC, line, what);
+  endtask
+
+  // The line reads back unchanged and no core was left recorded
+  task read_back(int core, longint line, string what);
+    request(core, REQ_RD_SHARED, line);
+    expect_state(core, line, LINE_E);
+    if (env.cores[core].get_data(line) != env.sb.value_of(line))
+      fail($sformatf("%s: line %h changed", what, line));
+    if (env.cores[core].get_data(line) != kl_mem_init(line))
+      fail($sformatf("%s: line %h no longer holds its memory value", what, line));
+    request(core, REQ_EVICT, line);
+  endtask
+endclass
+
+// Uncorrectable words in a dirty line: in the target word, or beside it
+class kl_test_at_ded_dirty extends kl_test_at_base;
+  bit in_target;
+
+  virtual task run(kl_env env);
+    longint line;
+    int set;
+    int way;
+    int word;
+    int target_word;
+    int bits[$];
+    bit [LINE_BITS-1:0] stored;
+    bit [LINE_BITS-1:0] expected;
+    bit [63:0] old_value;
+    bit err;
+    int flagged;
+    super.run(env);
+    in_target = (name == "at_ded_target");
+    set = 14;
+    line = env.amap.make_line(0, set, 'hB00);
+
+    // A dirty line whose write-back into the array gets two bits flipped
+    request(0, REQ_RD_UNIQUE, line);
+    way = fill_way(line);
+    env.cores[0].store(line);
+    stored = env.cores[0].get_data(line);
+    wait_trackers_idle();
+    pick_bits(2, word, bits);
+    injector.arm(set, way, word, bits);
+    request(0, REQ_WRITEBACK, line);
+    wait_trackers_idle();
+    if (!injector.fired) begin
+      fail($sformatf("the write-back of line %h never reached the array", line));
+      return;
+    end
+    expected = stored ^ injector.line_mask;
+    env.sb.corrupt_array_word(line, expected, word);
+    target_word = in_target ? word : (word + 1 + $urandom_range(6)) % 8;
+    note($sformatf("word %0d of dirty line %h is uncorrectable, the atomic adds to word %0d", word,
+                   line, target_word));
+
+    // The atomic, which the model judges; the error flag is also checked here
+    clear_error_log(0);
+    atomic(1, line, AT_ADD, 3, 8 * target_word, 64'h1234, 0, old_value, err);
+    wait_trackers_idle();
+    if (err != in_target)
+      fail($sformatf("DATA_AT error flag %0d, expected %0d", err, in_target));
+    if (!in_target && old_value != stored[target_word*64+:64])
+      fail($sformatf("old value %h, the core stored %h", old_value, stored[target_word*64+:64]));
+    check_error_log("atomic", ERR_DATA_UE, set, way, line, 1, 0);
+
+    // The bad word stays poisoned, so a read still has the error flag
+    flagged = env.cores[2].data_errors;
+    request(2, REQ_RD_SHARED, line);
+    if (env.cores[2].data_errors != flagged + 1) fail("a read of the line had no error flag");
+    expect_state(2, line, LINE_I);
+
+    // Clean the line: memory gets it with the bad word's bits as they were
+    flush_and_compare('{line});
+    if (env.store.read(line)[word*64+:64] != expected[word*64+:64])
+      fail($sformatf("memory word %0d is %h, expected the flipped value %h", word,
+                     env.store.read(line)[word*64+:64], expected[word*64+:64]));
+    if (!in_target && env.store.read(line)[target_word*64+:64] != stored[target_word*64+:64] + 64'h1234)
+      fail($sformatf("memory word %0d is %h, expected %h", target_word,
+                     env.store.read(line)[target_word*64+:64], stored[target_word*64+:64] + 64'h1234));
+  endtask
+endclass
+
+// An uncorrectable word in a clean line held by another core: the atomic
+// fetches the line again from memory and acts on memory's copy
+class kl_test_at_ded_clean extends kl_test_at_base;
+  virtual task run(kl_env env);
+    super.run(env);
+    one_case(15, 'hC00, 1);
+    one_case(16, 'hC10, 0);
+    if (env.sb.at_refetches != 2)
+      fail($sformatf("%0d atomics fetched their line again, expected 2", env.sb.at_refetches));
+  endtask
+
+  task one_case(int set, longint tag, bit in_target);
+    longint line;
+    int way;
+    int word;
+    int target_word;
+    int bits[$];
+    bit [63:0] old_value;
+    bit err;
+    int flagged;
+    int count;
+    line = env.amap.make_line(0, set, tag);
+    clear_error_log(0);
+
+    // Core 1 reads the line, and the fill reaches the array with two bits
+    // of one word flipped
+    pick_bits(2, word, bits);
+    injector.arm(set, -1, word, bits);
+    request(1, REQ_RD_SHARED, line);
+    way = fill_way(line);
+    wait_trackers_idle();
+    if (!injector.fired || injector.fired_way != way) begin
+      fail($sformatf("the fill of line %h never reached the array in way %0d", line, way));
+      return;
+    end
+    env.sb.poison_array_word(line, word);
+    expect_state(1, line, LINE_E);
+    target_word = in_target ? word : (word + 1 + $urandom_range(6)) % 8;
+    note($sformatf("word %0d of clean line %h is uncorrectable, core 1 holds it, core 0 adds to word %0d",
+                   word, line, target_word));
+
+    atomic(0, line, AT_ADD, 3, 8 * target_word, 64'h77, 0, old_value, err);
+    wait_trackers_idle();
+    expect_state(1, line, LINE_I);
+    if (err) fail("the atomic answered with the error flag");
+    if (old_value != kl_mem_init(line)[target_word*64+:64])
+      fail($sformatf("old value %h, memory holds %h", old_value, kl_mem_init(line)[target_word*64+:64]));
+    read_error_count(ERR_DATA_UE, count);
+    if (count != 1) fail($sformatf("%0d uncorrectable data errors counted, expected 1", count));
+
+    // The line now reads without error, with the new value
+    flagged = env.cores[2].data_errors;
+    request(2, REQ_RD_SHARED, line);
+    if (env.cores[2].data_errors != flagged) fail("a read after the atomic had the error flag");
+    if (env.cores[2].get_data(line)[target_word*64+:64] != kl_mem_init(line)[target_word*64+:64] + 64'h77)
+      fail("a read after the atomic does not show its new value");
+    request(2, REQ_EVICT, line);
+
+    // Evict it through a one-way class and read it back from memory
+    set_way_mask(7, 1 << way);
+    request(3, REQ_RD_SHARED, env.amap.make_line(0, set, tag + 1), 7);
+    request(3, REQ_EVICT, env.amap.make_line(0, set, tag + 1));
+    set_way_mask(7, (1 << env.num_ways) - 1);
+    wait_trackers_idle();
+    expect_memory(line, env.sb.value_of(line), "after the eviction");
+    flagged = env.cores[2].data_errors;
+    request(2, REQ_RD_SHARED, line);
+    if (env.cores[2].data_errors != flagged) fail("the read from memory had the error flag");
+    request(2, REQ_EVICT, line);
+  endtask
+endclass
+
+// A fill that fails while the core holds its AT_DATA back: the tracker
+// waits for the AT_DATA, and another core's atomic follows
+class kl_test_at_fill_error_late extends kl_test_at_base;
+  int hold = 600;
+
+  virtual task run(kl_env env);
+    longint line;
+    longint other;
+    bit [63:0] old_value;
+    bit err;
+    longint answered_cyc;
+    int count;
+    super.run(env);
+    must_cover('{"DATA_AT with error"});
+    env.sb.set_env_limits(256, hold + 64, 16);
+    line = env.amap.make_line(0, 22, 'hD00);
+    other = env.amap.make_line(0, 23, 'hD01);
+    env.mems[0].cfg.rd_err_line[line] = AXI_SLVERR;
+    env.cores[0].cfg.at_hold_line[line] = hold;
+    note($sformatf("core 0: atomic on line %h, memory refuses the fill, AT_DATA held %0d cycles",
+                   line, hold));
+    env.cores[0].issue_atomic(line, AT_ADD, 3, 0, 1);
+    while (!env.cores[0].last_atomic(line, old_value, err) && !env.hung) env.wait_cycles(1);
+    answered_cyc = env.cyc;
+    if (!err) fail("DATA_AT after a failed fill had no error flag");
+    if (env.cores[0].at_data_sent != 0) fail("the AT_DATA left before the DATA_AT arrived");
+    note($sformatf("DATA_AT with the error flag at cycle %0d, AT_DATA still held", answered_cyc));
+
+    // Another core's atomic while the first tracker waits for its operand
+    env.cores[1].cfg.at_delay_pct = 0;
+    atomic(1, other, AT_SWAP, 3, 8, 64'hABCD, 0, old_value, err);
+    if (err) fail("the second atomic answered with the error flag");
+    if (env.active_trackers() == 0) fail("the failed atomic's tracker retired before its AT_DATA");
+    wait_core_idle(0, hold + 200);
+    wait_trackers_idle();
+    note($sformatf("AT_DATA sent, trackers idle at cycle %0d", env.cyc));
+    read_error_count(ERR_MEM_RD, count);
+    if (count != 1) fail($sformatf("%0d memory read errors counted, expected 1", count));
+
+    // The way returned to invalid: the next read misses and gets memory's copy
+    env.mems[0].cfg.rd_err_line.delete(line);
+    request(2, REQ_RD_SHARED, line);
+    if (env.probes[0].last_kind != KIND_MISS) fail("a read after the failed atomic did not miss");
+    if (env.cores[2].get_data(line) != kl_mem_init(line)) fail("the line changed after the failed atomic");
+    request(2, REQ_EVICT, line);
+  endtask
+endclass
+
+// AT_DATA from a core that no AT_GO asked
+class kl_test_at_stray extends kl_test_at_base;
+  virtual task run(kl_env env);
+    longint line;
+    bit [63:0] old_value;
+    bit err;
+    kl_at_op_t op;
+    int slice;
+    int trk;
+    int count;
+    super.run(env);
+    line = env.amap.make_line(0, 25, 'hE00);
+    env.cores[0].cfg.at_hold_line[line] = 200;
+    clear_error_log(0);
+
+    // Core 0's atomic waits for its own AT_DATA while core 1 sends one
+    // with the same slice and tracker
+    env.cores[0].issue_atomic(line, AT_SWAP, 3, 16, 64'h1111_2222_3333_4444);
+    while (!env.cores[0].at_go_slice.exists(line) && !env.hung) env.wait_cycles(1);
+    slice = env.cores[0].at_go_slice[line];
+    trk = env.cores[0].at_go_trk[line];
+    op.func = AT_SWAP;
+    op.size = 3;
+    op.offset = 16;
+    op.operand = 64'hDEAD_BEEF_0BAD_F00D;
+    op.compare = 0;
+    note($sformatf("core 1 sends AT_DATA for slice %0d tracker %0d, which asked core 0", slice, trk));
+    env.cores[1].inject_at_data(slice, trk, op);
+
+    // And one for an idle tracker
+    env.cores[2].inject_at_data(0, (trk + 7) % TRK_GEN_NUM, op);
+    wait_core_idle(0, 2000);
+    wait_trackers_idle();
+    if (!env.cores[0].last_atomic(line, old_value, err) || err)
+      fail("core 0's atomic did not complete without error");
+    read_error_count(ERR_PROTOCOL, count);
+    if (count != 2) fail($sformatf("%0d protocol errors counted, expected 2", count));
+    expect_protocol_log(PERR_DAT_UP, -1, "stray AT_DATA");
+
+    // The line holds core 0's operand
+    request(3, REQ_RD_SHARED, line);
+    if (env.cores[3].get_data(line)[16*8+:64] != 64'h1111_2222_3333_4444)
+      fail($sformatf("line holds %h, not core 0's operand", env.cores[3].get_data(line)[16*8+:64]));
+    request(3, REQ_EVICT, line);
+  endtask
+endclass
+
+// A partial stash write that finds an uncorrectable word in a clean line
+class kl_test_stash_ded_clean extends kl_test_stash_base;
+  kl_ded_injector injector;
+
+  virtual task run(kl_env env);
+    super.run(env);
+    injector = new(env);
+    set_stash_class(2);
+    one_case(30, 'hF00, 1);
+    one_case(31, 'hF10, 0);
+    stash_summary();
+    if (env.sb.stash_refetches != 2)
+      fail($sformatf("%0d stash writes fetched their line again, expected 2", env.sb.stash_refetches));
+  endtask
+
+  task one_case(int set, longint tag, bit cover_word);
+    longint line;
+    int word;
+    int bits[$];
+    bit [511:0] dev_data;
+    bit [63:0] strb;
+    bit [511:0] value;
+    int resp[2];
+    int flagged;
+    line = env.amap.make_line(0, set, tag);
+
+    // Fill the line clean with two bits of one word flipped in the array
+    word = $urandom_range(7);
+    bits = '{$urandom_range(31), 32 + $urandom_range(31)};
+    injector.arm(set, -1, word, bits);
+    request(0, REQ_RD_SHARED, line);
+    env.wait_cycles(2);
+    if (!injector.fired) fail($sformatf("no array write of line %h to corrupt", line));
+    env.sb.poison_array_word(line, word);
+    request(0, REQ_EVICT, line);
+
+    // A partial write, covering the bad word or leaving one byte of it
+    dev_data = random_line();
+    strb = {$urandom(), $urandom()};
+    strb[word*8+:8] = cover_word ? 8'hFF : 8'h7F;
+    strb[0] = 1'b0;
+    note($sformatf("line %h: word %0d uncorrectable in a clean line, device strobes %h", line, word,
+                   strb));
+    write_and_wait(4, line, dev_data, strb, 1);
+
+    // Served from memory's copy: reads have no error and see the merge
+    read_line(5, line, value, resp);
+    if (resp[0] != AXI_OKAY || resp[1] != AXI_OKAY)
+      fail($sformatf("device read of line %h answered %0d %0d", line, resp[0], resp[1]));
+    if (value != merge(kl_mem_init(line), dev_data, strb))
+      fail($sformatf("line %h is not the device's bytes over memory's copy", line));
+    flagged = env.cores[1].data_errors;
+    request(1, REQ_RD_SHARED, line);
+    if (env.cores[1].data_errors != flagged) fail("a core read had the error flag");
+    request(1, REQ_EVICT, line);
+  endtask
+endclass
+
+// Atomics that meet a write-back, a back-invalidation of their line, range
+// maintenance and patrol scrub, at every distance of a few cycles
+class kl_test_at_race extends kl_test_at_base;
+  int cls = 3;
+  int set = 18;
+
+  virtual task run(kl_env env);
+    longint lines[$];
+    super.run(env);
+    must_cover('{"snoop meets write-back buffer", "result CHAIN", "WB_STALE", "WB_GO"});
+    writeback_race(lines);
+    backinv_race(lines);
+    maintenance_race(lines);
+    wait_trackers_idle();
+    flush_and_compare(lines);
+  endtask
+
+  // Core 1 writes a dirty line back while core 0 sends an atomic for it
+  task writeback_race(ref longint lines[$]);
+    longint line;
+    bit [LINE_BITS-1:0] value;
+    for (int distance = -4; distance <= 4; distance++) begin
+      line = env.amap.make_line(0, 30 + (distance + 4) % 4, 'h600 + distance + 4);
+      lines.push_back(line);
+      make_modified(1, line, 0, value);
+      wait_trackers_idle();
+      note($sformatf("WRITEBACK and ATOMIC of line %h, atomic %0d cycles later", line, distance));
+      if (distance < 0) begin
+        env.cores[0].issue_atomic(line, AT_ADD, 3, 8 * (distance + 4), 5);
+        env.wait_cycles(-distance);
+        env.cores[1].issue(REQ_WRITEBACK, line);
+      end else begin
+        env.cores[1].issue(REQ_WRITEBACK, line);
+        env.wait_cycles(distance);
+        env.cores[0].issue_atomic(line, AT_ADD, 3, 8 * (distance % 8), 5);
+      end
+      env.wait_cycles(1);
+      wait_core_idle(0);
+      wait_core_idle(1);
+      wait_trackers_idle();
+    end
+  endtask
+
+  // A miss of a one-way class evicts the line that an atomic targets
+  task backinv_race(ref longint lines[$]);
+    longint line;
+    longint other;
+    set_way_mask(cls, 'b10);
+    for (int distance = -3; distance <= 3; distance++) begin
+      line = env.amap.make_line(0, set, 'h640 + 2 * (distance + 3));
+      other = env.amap.make_line(0, set, 'h641 + 2 * (distance + 3));
+      lines.push_back(line);
+      lines.push_back(other);
+      request(2, REQ_RD_SHARED, line, cls);
+      note($sformatf("core 2 holds line %h, core 1 evicts it with a miss %0d cycles from core 0's atomic",
+                     line, distance));
+      if (distance < 0) begin
+        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * (distance + 3), 32'h8000_0001, 0, cls);
+        env.wait_cycles(-distance);
+        env.cores[1].issue(REQ_RD_SHARED, other, cls);
+      end else begin
+        env.cores[1].issue(REQ_RD_SHARED, other, cls);
+        env.wait_cycles(distance);
+        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * (distance + 3), 32'h8000_0001, 0, cls);
+      end
+      env.wait_cycles(1);
+      wait_core_idle(0);
+      wait_core_idle(1);
+      request(1, REQ_EVICT, other);
+      env.cores[2].drop(line);
+      wait_trackers_idle();
+    end
+    set_way_mask(cls, (1 << env.num_ways) - 1);
+  endtask
+
+  // Range operations and scrub while every core sends atomics and reads
+  task maintenance_race(ref longint lines[$]);
+    longint first;
+    longint last;
+    int ops[3];
+    ops = '{kl_mnt_seq::OP_CLEAN, kl_mnt_seq::OP_CLEAN_INV, kl_mnt_seq::OP_INV};
+    foreach (env.cores[c]) begin
+      kl_core_seq core_seq;
+      core_seq = env.cores[c].seq;
+      core_seq.shared_lines = 16;
+      core_seq.shared_span = 2;
+      core_seq.shared_set_base = 40;
+      core_seq.shared_tag_base = 'h680;
+      core_seq.own_lines = 0;
+      core_seq.w_atomic = 6;
+      core_seq.store_pct = 30;
+    end
+    for (int i = 0; i < 16; i++) lines.push_back(env.amap.make_line(0, 40 + i % 2, 'h680 + i / 2));
+    first = lines[lines.size()-16];
+    last = first;
+    foreach (lines[i]) begin
+      if (i < lines.size() - 16) continue;
+      if (lines[i] < first) first = lines[i];
+      if (lines[i] > last) last = lines[i];
+    end
+    foreach (ops[o]) begin
+      note($sformatf("range operation %0d over lines %h to %h under atomics", ops[o], first, last));
+      env.random_traffic(1);
+      env.wait_cycles(200);
+      seq.run_op(ops[o], kl_mnt_seq::SCOPE_RANGE, 0, 0, 0, first, last);
+      env.wait_cycles(200);
+      env.drain();
+    end
+    note("patrol scrub at interval 0 under atomics");
+    seq.scrub(1, 0);
+    env.random_traffic(1);
+    env.wait_cycles(3000);
+    env.drain();
+    seq.scrub(0);
+  endtask
+endclass
+
+// Atomics and stash writes of the same lines
+class kl_test_at_stash extends kl_test_stash_base;
+  virtual task run(kl_env env);
+    longint lines[$];
+    super.run(env);
+    set_stash_class(1);
+    must_cover('{"AT_GO", "DATA_AT"});
+    for (int i = 0; i < 4; i++) lines.push_back(env.amap.make_line(0, 50, 'h6C0 + i));
+    foreach (env.cores[c]) begin
+      env.cores[c].cfg.at_delay_max = 16;
+      for (int i = 0; i < 4; i++) env.cores[c].cfg.at_hold_line[lines[i]] = 4 * i;
+    end
+    for (int round = 0; round < 40 && !env.hung; round++) begin
+      int pick;
+      bit [63:0] strb;
+      kl_dev_burst b;
+      pick = $urandom_range(3);
+      foreach (env.cores[c])
+        env.cores[c].issue_atomic(lines[(pick + c) % 4], $urandom_range(AT_FUNC_LAST), 3, 8 * $urandom_range(7),
+                                  {$urandom(), $urandom()}, 0);
+      env.wait_cycles($urandom_range(6));
+      strb = (round % 2) ? '1 : {$urandom(), $urandom()};
+      b = line_write(round % 4, lines[pick], random_line(), strb, round % 3 != 0);
+      env.dev.send(b);
+      wait_burst(b);
+      foreach (env.cores[c]) wait_core_idle(c);
+    end
+    env.drain();
+    stash_summary();
+  endtask
+endclass
+
+// The class quota reached and the way mask shrunk with atomics pending
+class kl_test_at_quota extends kl_test_at_base;
+  int cls = 2;
+
+  virtual task run(kl_env env);
+    longint lines[$];
+    int held;
+    super.run(env);
+    set_quota(cls, 2);
+    for (int i = 0; i < 12; i++) lines.push_back(env.amap.make_line(0, 6 + i % 3, 'h900 + i));
+    foreach (env.cores[c]) begin
+      env.cores[c].cfg.at_hold = 60;
+      env.cores[c].set_class(cls);
+    end
+
+    // Every core sends three atomics; only two trackers of the class exist
+    note("12 atomics of one class against a quota of 2");
+    foreach (lines[i]) env.cores[i % env.num_cores].issue_atomic(lines[i], AT_ADD, 2, 4 * (i % 16), i);
+    env.wait_cycles(40);
+    held = env.active_trackers();
+    if (held > 2) fail($sformatf("%0d trackers active against a quota of 2", held));
+
+    // Shrink the mask while those atomics wait, raising the quota again
+    note("way mask of the class shrinks to two ways with atomics pending");
+    set_way_mask(cls, 'b0011);
+    set_quota(cls, QUOTA_RESET);
+    foreach (lines[i]) env.cores[i % env.num_cores].issue_atomic(lines[i] + 'h10000, AT_EOR, 3, 0, i);
+    foreach (env.cores[c]) wait_core_idle(c, 20000);
+    wait_trackers_idle();
+    foreach (lines[i]) begin
+      longint line;
+      line = lines[i] + 'h10000;
+      if (env.sb.slices[0].where.exists(line) && !(env.sb.slices[0].where[line] % env.num_ways < 2))
+        fail($sformatf("line %h filled outside the shrunk mask", line));
+    end
+    foreach (env.cores[c]) env.cores[c].cfg.at_hold = 0;
+    set_way_mask(cls, (1 << env.num_ways) - 1);
+    foreach (lines[i]) lines.push_back(lines[i] + 'h10000);
+    flush_and_compare(lines);
+  endtask
+endclass
+
+// Reset with atomics in flight, then an atomic in the first cycle it can go
+class kl_test_at_reset extends kl_test_at_base;
+  virtual task run(kl_env env);
+    longint line;
+    bit [63:0] old_value;
+    bit err;
+    super.run(env);
+    foreach (env.cores[c]) env.cores[c].cfg.at_delay_max = 30;
+    for (int i = 0; i < 16; i++)
+      env.cores[i % env.num_cores].issue_atomic(env.amap.make_line(0, i, 'hA00 + i), AT_ADD, 3, 0, 1);
+    env.wait_cycles(150 + $urandom_range(20));
+    note($sformatf("reset with %0d trackers active", env.active_trackers()));
+    if (env.active_trackers() == 0) fail("no atomic in flight at the reset");
+    env.reset();
+
+    // The first request after the reset is an atomic
+    line = env.amap.make_line(0, 3, 'hA00 + 3);
+    env.cores[0].cfg.at_delay_pct = 0;
+    env.cores[0].issue_atomic(line, AT_SWAP, 3, 0, 64'h77);
+    env.wait_ready();
+    wait_core_idle(0);
+    note($sformatf("first credit at cycle %0d, first request at cycle %0d",
+                   env.cores[0].first_req_credit_cyc, env.cores[0].first_req_cyc));
+    if (env.cores[0].first_req_cyc != env.cores[0].first_req_credit_cyc + 1)
+      fail("the atomic did not go in the cycle after the first credit");
+    if (!env.cores[0].last_atomic(line, old_value, err) || err)
+      fail("the atomic after the reset did not complete without error");
+    else if (old_value != kl_mem_init(line)[63:0])
+      fail($sformatf("the atomic after the reset returned %h, memory holds %h", old_value,
+                     kl_mem_init(line)[63:0]));
+    atomic(1, line, AT_SWAP, 3, 0, 0, 0, old_value, err);
+    if (old_value != 64'h77) fail($sformatf("line holds %h after the reset's atomic", old_value));
+  endtask
+endclass
+
 // Test selection for the atomic tests
 function automatic kl_test_base kl_make_at_test(string name);
   case (name)
@@ -560,6 +1134,46 @@ function automatic kl_test_base kl_make_at_test(string name);
     end
     "at_hotline": begin
       kl_test_at_hotline t = new();
+      return t;
+    end
+    "at_proto_error": begin
+      kl_test_at_proto_error t = new();
+      return t;
+    end
+    "at_ded_target", "at_ded_other": begin
+      kl_test_at_ded_dirty t = new();
+      return t;
+    end
+    "at_ded_clean": begin
+      kl_test_at_ded_clean t = new();
+      return t;
+    end
+    "at_fill_error_late": begin
+      kl_test_at_fill_error_late t = new();
+      return t;
+    end
+    "at_stray": begin
+      kl_test_at_stray t = new();
+      return t;
+    end
+    "at_race": begin
+      kl_test_at_race t = new();
+      return t;
+    end
+    "at_stash": begin
+      kl_test_at_stash t = new();
+      return t;
+    end
+    "at_quota": begin
+      kl_test_at_quota t = new();
+      return t;
+    end
+    "at_reset": begin
+      kl_test_at_reset t = new();
+      return t;
+    end
+    "stash_ded_clean": begin
+      kl_test_stash_ded_clean t = new();
       return t;
     end
     default: return null;

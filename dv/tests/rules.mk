@@ -245,7 +245,18 @@ AT_TESTS := \
   tb-at-hotline:at_hotline:1:64:16:16:204 \
   tb-at-hotline-s2:at_hotline:2:64:8:16:205 \
   tb-at-hotline-s4:at_hotline:4:128:8:16:206 \
-  tb-at-hotline-s8:at_hotline:8:64:16:16:207
+  tb-at-hotline-s8:at_hotline:8:64:16:16:207 \
+  tb-at-proto-error:at_proto_error:1:64:8:4:208 \
+  tb-at-ded-target:at_ded_target:1:64:8:4:209 \
+  tb-at-ded-other:at_ded_other:1:64:8:4:210 \
+  tb-at-ded-clean:at_ded_clean:1:64:8:4:211 \
+  tb-stash-ded-clean:stash_ded_clean:1:64:8:4:212 \
+  tb-at-fill-error-late:at_fill_error_late:1:64:8:4:213 \
+  tb-at-stray:at_stray:1:64:8:4:214 \
+  tb-at-race:at_race:1:64:8:4:215 \
+  tb-at-stash:at_stash:2:64:8:4:216 \
+  tb-at-quota:at_quota:1:64:8:4:217 \
+  tb-at-reset:at_reset:1:64:8:4:218
 
 AT_TARGETS := $(foreach t,$(AT_TESTS),$(call tb_field,$(t),1))
 
