@@ -368,21 +368,25 @@ class kl_test_stash_poison extends kl_test_stash_base;
     stash_summary();
   endtask
 
-  // Fill a line in slice 0 with two bits of one word flipped
+  // A dirty line in slice 0 with two bits of one word flipped on its way
+  // into the array. A clean line would be fetched again by the merge.
   task fill_with_error(longint line, output int word);
     int bits[$];
     int set;
+    bit [511:0] stored;
     set  = kl_line_set(line, env.num_slices, env.num_sets);
     word = $urandom_range(7);
     bits.delete();
     bits.push_back($urandom_range(31));
     bits.push_back(32 + $urandom_range(31));
+    request(0, REQ_RD_UNIQUE, line);
+    env.cores[0].store(line);
+    stored = env.cores[0].get_data(line);
     injector.arm(set, -1, word, bits);
-    request(0, REQ_RD_SHARED, line);
+    request(0, REQ_WRITEBACK, line);
     env.wait_cycles(2);
     if (!injector.fired) fail($sformatf("no array write of line %h to corrupt", line));
-    env.sb.stash.mark_ue(line, word);
-    request(0, REQ_EVICT, line);
+    env.sb.corrupt_array_word(line, stored ^ injector.line_mask, word);
   endtask
 
   task one_case(int index, int set, bit leave_partial);
