@@ -27,12 +27,15 @@ slice/kl_stq.v
 slice/kl_tag.v
 slice/kl_tag_bank.v
 slice/kl_trk.v
+slice/kl_trk_ans.v
+slice/kl_trk_at.v
 slice/kl_trk_buf.v
 slice/kl_trk_chain.v
 slice/kl_trk_entry.v
 slice/kl_trk_err.v
 slice/kl_trk_fin.v
 slice/kl_trk_flow.v
+slice/kl_trk_opnd.v
 slice/kl_trk_port.v
 slice/kl_trk_req.v
 slice/kl_trk_stash.v

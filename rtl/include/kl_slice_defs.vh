@@ -37,6 +37,10 @@ localparam [ACT_W-1:0] ACT_DEV_MEM = 5'd15;
 localparam [ACT_W-1:0] ACT_STASH_HIT = 5'd16;
 localparam [ACT_W-1:0] ACT_STASH_FILL = 5'd17;
 
+// Far atomics: on a resident line, or on a way allocated for the miss
+localparam [ACT_W-1:0] ACT_AT_HIT = 5'd18;
+localparam [ACT_W-1:0] ACT_AT_FILL = 5'd19;
+
 // Data-array request tag, carried from the read request to D4
 localparam DK_W = 2;
 localparam [DK_W-1:0] DK_CORE = 2'd0;

@@ -30,6 +30,11 @@ module kl_dout #(
     trk_fwd_data,
     trk_fwd_err,
     dout_fwd_take,
+    trk_at_valid,
+    trk_at_tag,
+    trk_at_old,
+    trk_at_err,
+    dout_at_take,
     slice_dout_req,
     fab_dout_gnt,
     slice_dout_valid,
@@ -71,6 +76,11 @@ module kl_dout #(
   input wire [LINE_BITS-1:0] trk_fwd_data;
   input wire trk_fwd_err;
   output wire dout_fwd_take;
+  input wire trk_at_valid;
+  input wire [DTAG_W-1:0] trk_at_tag;
+  input wire [AT_OPND_W-1:0] trk_at_old;
+  input wire trk_at_err;
+  output wire dout_at_take;
 
   // Request and grant with the fabric
   output reg [NUM_DEST-1:0] slice_dout_req;
@@ -126,6 +136,8 @@ module kl_dout #(
   wire                      write;
   wire    [     DTAG_W-1:0] wr_tag;
   wire    [  LINE_BITS-1:0] wr_data;
+  wire    [  DDAT_OP_W-1:0] wr_op;
+  wire    [  LINE_BITS-1:0] at_line;
   wire                      wr_err;
   wire    [     RB_NUM-1:0] wr_onehot;
   wire    [       RB_W-1:0] wr_idx;
@@ -182,7 +194,7 @@ module kl_dout #(
       {{(CNT_W - 1) {1'b0}}, trk_rb_release} - {{(CNT_W - 1) {1'b0}}, d4_core};
   assign reserved_next = reserved_hold - {{(CNT_W - 1) {1'b0}}, pipe_rb_release_p4};
   assign used_next = used_q + {{(CNT_W - 1) {1'b0}}, write} - {{(CNT_W - 1) {1'b0}}, accept};
-  assign trk_wait_next = trk_dout_valid && !dout_trk_ready;
+  assign trk_wait_next = (trk_dout_valid || trk_at_valid) && !dout_trk_ready;
   assign dout_rb_avail = rb_avail_q;
 
   // Form the free count with and without the release of P4, which comes
@@ -202,14 +214,22 @@ module kl_dout #(
 
   assign d4_core = dat_rsp_valid_d4 && (dat_rsp_tag_d4[DT_KIND_LSB+:DK_W] == DK_CORE);
   assign trk_write = trk_dout_valid && dout_trk_ready;
-  assign write = d4_core || trk_write || dout_fwd_take;
-  assign wr_tag = d4_core ? dat_rsp_tag_d4 : (trk_write ? trk_dout_tag : trk_fwd_tag);
-  assign wr_data = d4_core ? dat_rsp_data_d4 : (trk_write ? trk_dout_data : trk_fwd_data);
-  assign wr_err = d4_core ? dat_rsp_ue_d4 : (trk_write ? trk_dout_err : trk_fwd_err);
+  assign write = d4_core || trk_write || dout_fwd_take || dout_at_take;
+  assign wr_tag = d4_core ? dat_rsp_tag_d4 : (trk_write ? trk_dout_tag :
+      (dout_fwd_take ? trk_fwd_tag : trk_at_tag));
+  assign wr_data = d4_core ? dat_rsp_data_d4 : (trk_write ? trk_dout_data :
+      (dout_fwd_take ? trk_fwd_data : at_line));
+  assign wr_err = d4_core ? dat_rsp_ue_d4 : (trk_write ? trk_dout_err :
+      (dout_fwd_take ? trk_fwd_err : trk_at_err));
+  assign wr_op = dout_at_take ? DDAT_DATA_AT : {{(DDAT_OP_W - 1) {1'b0}}, wr_tag[DT_OP_BIT]};
 
   // Take a forwarded fill line on the tracker terms, when no buffered
   // tracker line is written in the same cycle
   assign dout_fwd_take = trk_fwd_valid && dout_trk_ready && !trk_write;
+
+  // Take an atomic answer last, as its old value zero-extended in beat 0
+  assign dout_at_take = trk_at_valid && dout_trk_ready && !trk_write && !trk_fwd_valid;
+  assign at_line = {{(LINE_BITS - AT_OPND_W) {1'b0}}, trk_at_old};
 
   assign pre_core = dat_pre_valid_d3 && (dat_pre_tag_d3[DT_KIND_LSB+:DK_W] == DK_CORE);
 
@@ -431,7 +451,7 @@ module kl_dout #(
       if (write && wr_onehot[i]) begin
         hit_q[i] <= wr_tag[DT_HIT_BIT];
         dest_q[i] <= wr_tag[DT_DEST_LSB+:DOUT_DEST_W];
-        op_q[i] <= wr_tag[DT_OP_BIT];
+        op_q[i] <= wr_op;
         err_q[i] <= wr_err;
         rid_q[i] <= wr_tag[DT_RID_LSB+:MSG_RID_W];
         trk_q[i] <= wr_tag[DT_TRK_LSB+:TRK_W];

@@ -188,11 +188,12 @@ module kl_ingress #(
     end
   endfunction
 
-  // Flag core reads, which need a return-buffer entry
+  // Flag core reads and atomics, which need a return-buffer entry
   function op_is_read;
     input [OP_W-1:0] op;
     begin
-      op_is_read = (op == OP_RD_SHARED) || (op == OP_RD_UNIQUE) || (op == OP_UPGRADE);
+      op_is_read = (op == OP_RD_SHARED) || (op == OP_RD_UNIQUE) || (op == OP_UPGRADE) ||
+          (op == OP_ATOMIC);
     end
   endfunction
 
@@ -262,9 +263,9 @@ module kl_ingress #(
       assign ing_req_ready[c] = (buf_count_q[c] != 2'd2);
       assign buf_push[c] = fab_req_valid[c] & ing_req_ready[c];
       assign head_valid[c] = (buf_count_q[c] != 2'd0);
-      assign head_bad[c] = head_valid[c] & (head_op > REQ_EVICT);
+      assign head_bad[c] = head_valid[c] & (head_op > REQ_ATOMIC);
       assign head_read[c] = (head_op == REQ_RD_SHARED) || (head_op == REQ_RD_UNIQUE) ||
-          (head_op == REQ_UPGRADE);
+          (head_op == REQ_UPGRADE) || (head_op == REQ_ATOMIC);
       assign head_wb_pool[c] = head_is_wb & free_wb;
       assign head_set[c*SET_W+:SET_W] = set;
 
@@ -368,7 +369,9 @@ module kl_ingress #(
   end
 
   wire [LINE_W-1:0] win_line = win_flit[REQ_LINE_LSB+:LINE_W];
-  wire [OP_W-1:0] win_op = {{(OP_W - REQ_OP_W) {1'b0}}, win_flit[REQ_OP_LSB+:REQ_OP_W]};
+  wire [REQ_OP_W-1:0] win_req_op = win_flit[REQ_OP_LSB+:REQ_OP_W];
+  wire [OP_W-1:0] win_op = (win_req_op == REQ_ATOMIC) ? OP_ATOMIC :
+      {{(OP_W - REQ_OP_W) {1'b0}}, win_req_op};
   wire win_wb_pool = |(core_win_onehot & head_wb_pool);
   wire [POOL_W-1:0] win_pool = win_wb_pool ? POOL_WB : POOL_GEN;
   wire [TRK_W-1:0] win_trk = win_wb_pool ? free_wb_idx : free_gen_idx;

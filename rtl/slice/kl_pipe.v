@@ -498,7 +498,7 @@ module kl_pipe #(
   wire vic_double_p3 = (|free_cand_p3) & (lowest_way(free_cand_p3) == double_way_p3);
 
   wire op_read_p3 = (p3_op == OP_RD_SHARED) || (p3_op == OP_RD_UNIQUE) || (p3_op == OP_UPGRADE);
-  wire demand_p3 = (p3_src == SRC_CORE) & op_read_p3;
+  wire demand_p3 = (p3_src == SRC_CORE) & (op_read_p3 | (p3_op == OP_ATOMIC));
   wire stash_p3 = (p3_src == SRC_STASH);
   wire dev_rd_p3 = stash_p3 & (p3_op == OP_DEV_RD);
 

@@ -65,7 +65,17 @@ module kl_pipe_hit #(
     hp_wr_cv_p3 = hit_cv_p3;
     hp_wr_excl_p3 = hit_excl_p3;
     hp_alloc_p3 = 1'b0;
-    if (hp_demand_p3 && !hp_hit_p3) begin
+    if (hp_demand_p3 && (hp_op_p3 == OP_ATOMIC)) begin
+      // Atomic: every holder is invalidated, the requester included
+      if (hp_hit_p3) begin
+        hp_act_p3 = ACT_AT_HIT;
+        hp_snp_p3 = hit_cv_p3;
+      end else begin
+        hp_kind_p3  = RES_MISS;
+        hp_act_p3   = ACT_AT_FILL;
+        hp_alloc_p3 = 1'b1;
+      end
+    end else if (hp_demand_p3 && !hp_hit_p3) begin
       hp_kind_p3  = RES_MISS;
       hp_act_p3   = ACT_FILL;
       hp_alloc_p3 = 1'b1;

@@ -571,7 +571,7 @@ module kl_pipe_res #(
     dat_tag_p4[DT_KIND_LSB+:DK_W] = DK_CORE;
     dat_tag_p4[DT_TRK_LSB+:TRK_W] = p4_trk;
     dat_tag_p4[DT_DEST_LSB+:DOUT_DEST_W] = {{(DOUT_DEST_W - CORE_W) {1'b0}}, p4_core};
-    dat_tag_p4[DT_OP_BIT] = res_data_op_p4;
+    dat_tag_p4[DT_OP_BIT] = res_data_op_p4[0];
     dat_tag_p4[DT_RID_LSB+:MSG_RID_W] = p4_rid;
     dat_tag_p4[DT_HIT_BIT] = 1'b1;
   end

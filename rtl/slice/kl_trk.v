@@ -96,9 +96,16 @@ module kl_trk #(
     trk_mrg_full,
     trk_mrg_strb,
     trk_mrg_data,
+    trk_mrg_atomic,
+    trk_mrg_at,
+    trk_mrg_dirty,
     dat_mrg_ready,
     dat_mrg_done_valid,
     dat_mrg_done_trk,
+    dat_mrg_done_wrote,
+    dat_mrg_done_refetch,
+    dat_mrg_done_at_err,
+    dat_mrg_done_old,
     dat_rsp_valid_d4,
     dat_rsp_tag_d4,
     dat_rsp_ue_d4,
@@ -117,6 +124,13 @@ module kl_trk #(
     trk_fwd_data,
     trk_fwd_err,
     dout_fwd_take,
+    trk_at_valid,
+    trk_at_tag,
+    trk_at_old,
+    trk_at_err,
+    dout_at_take,
+    trk_atom_done,
+    trk_atom_err,
     trk_rb_release,
     trk_snp_job_valid,
     trk_snp_job_trk,
@@ -285,9 +299,16 @@ module kl_trk #(
   output wire trk_mrg_full;
   output wire [LINE_BYTES-1:0] trk_mrg_strb;
   output wire [LINE_BITS-1:0] trk_mrg_data;
+  output wire trk_mrg_atomic;
+  output wire [AT_W-1:0] trk_mrg_at;
+  output wire trk_mrg_dirty;
   input wire dat_mrg_ready;
   input wire dat_mrg_done_valid;
   input wire [TRK_W-1:0] dat_mrg_done_trk;
+  input wire dat_mrg_done_wrote;
+  input wire dat_mrg_done_refetch;
+  input wire dat_mrg_done_at_err;
+  input wire [AT_OPND_W-1:0] dat_mrg_done_old;
   input wire dat_rsp_ce_d4;
   output wire [LINE_W-1:0] trk_d4_line;
   output wire trk_mnt_active;
@@ -305,6 +326,13 @@ module kl_trk #(
   output wire [LINE_BITS-1:0] trk_fwd_data;
   output wire trk_fwd_err;
   input wire dout_fwd_take;
+  output wire trk_at_valid;
+  output wire [DTAG_W-1:0] trk_at_tag;
+  output wire [AT_OPND_W-1:0] trk_at_old;
+  output wire trk_at_err;
+  input wire dout_at_take;
+  output wire trk_atom_done;
+  output wire trk_atom_err;
   output wire trk_rb_release;
 
   // Snoop engine
@@ -461,6 +489,29 @@ module kl_trk #(
   wire [TRK_W-1:0] out_release_trk;
   wire dout_acc_valid;
 
+  // Atomic operands and answers
+  wire [TRK_NUM-1:0] at_op_all;
+  wire [TRK_NUM-1:0] at_expect_all;
+  wire [TRK_NUM-1:0] rq_aerr;
+  wire [TRK_NUM-1:0] gnt_aerr;
+  wire [TRK_NUM-1:0] mrg_dirty_all;
+  wire [TRK_NUM-1:0] refetch_all;
+  wire [TRK_NUM*CLS_W-1:0] inv_cls_all;
+  wire at_in_valid;
+  wire [TRK_W-1:0] at_in_trk;
+  wire at_in_bad;
+  wire at_wr_valid;
+  wire [TRK_W-1:0] at_wr_trk;
+  wire [AT_W-1:0] at_wr_data;
+  wire at_err_valid;
+  wire [3:0] at_err_kind;
+  wire [CORE_W-1:0] at_err_core;
+  wire [TRK_W-1:0] at_err_trk;
+  wire ans_done_valid;
+  wire [TRK_W-1:0] ans_done_trk;
+  wire at_mrg_room;
+  wire at_mrg_fire;
+
   kl_trk_table #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -530,6 +581,14 @@ module kl_trk #(
       .dat_wr_done_trk(dat_wr_done_trk),
       .dat_mrg_done_valid(dat_mrg_done_valid),
       .dat_mrg_done_trk(dat_mrg_done_trk),
+      .dat_mrg_done_wrote(dat_mrg_done_wrote),
+      .dat_mrg_done_refetch(dat_mrg_done_refetch),
+      .at_in_valid(at_in_valid),
+      .at_in_trk(at_in_trk),
+      .at_in_bad(at_in_bad),
+      .gnt_aerr(gnt_aerr),
+      .ans_done_valid(ans_done_valid),
+      .ans_done_trk(ans_done_trk),
       .snp_done_valid(snp_done_valid),
       .snp_done_trk(snp_done_trk),
       .snp_done_data(snp_done_data),
@@ -613,7 +672,13 @@ module kl_trk #(
       .arr_ok_all(arr_ok_all),
       .fin_all(fin_all),
       .sdat_to_evb(sdat_to_evb),
-      .stc_resp_all(stc_resp_all)
+      .stc_resp_all(stc_resp_all),
+      .at_op_all(at_op_all),
+      .at_expect_all(at_expect_all),
+      .rq_aerr(rq_aerr),
+      .mrg_dirty_all(mrg_dirty_all),
+      .refetch_all(refetch_all),
+      .inv_cls_all(inv_cls_all)
   );
 
   // Request ports
@@ -749,7 +814,14 @@ module kl_trk #(
       .sdat_evb_idx(evb_idx_all),
       .sdat_set(set_all),
       .sdat_way(own_way_all),
+      .sdat_atomic(at_op_all),
+      .sdat_dirty(mrg_dirty_all),
       .gnt_sdat(gnt_sdat),
+      .at_wr_valid(at_wr_valid),
+      .at_wr_trk(at_wr_trk),
+      .at_wr_data(at_wr_data),
+      .at_mrg_room(at_mrg_room),
+      .at_mrg_fire(at_mrg_fire),
       .trk_mrg_valid(trk_mrg_valid),
       .trk_mrg_set(trk_mrg_set),
       .trk_mrg_way(trk_mrg_way),
@@ -757,6 +829,9 @@ module kl_trk #(
       .trk_mrg_full(trk_mrg_full),
       .trk_mrg_strb(trk_mrg_strb),
       .trk_mrg_data(trk_mrg_data),
+      .trk_mrg_atomic(trk_mrg_atomic),
+      .trk_mrg_at(trk_mrg_at),
+      .trk_mrg_dirty(trk_mrg_dirty),
       .dat_mrg_ready(dat_mrg_ready),
       .sdat_evb_valid(sdat_evb_valid),
       .sdat_evb_idx_out(sdat_evb_idx),
@@ -809,7 +884,7 @@ module kl_trk #(
       .trk_fwd_data(trk_fwd_data),
       .trk_fwd_err(trk_fwd_err),
       .dout_fwd_take(dout_fwd_take),
-      .fab_udat_valid(fab_udat_valid),
+      .fab_udat_valid(fab_udat_valid & ~fab_udat_flit[UDAT_KIND_BIT]),
       .fab_udat_flit(fab_udat_flit),
       .fab_udat_core(fab_udat_core),
       .udat_expect(udat_expect),
@@ -865,6 +940,79 @@ module kl_trk #(
       .dout_acc_valid(dout_acc_valid)
   );
 
+  // Atomic operands from DAT up
+  kl_trk_opnd #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_opnd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fab_udat_valid(fab_udat_valid),
+      .fab_udat_flit(fab_udat_flit),
+      .fab_udat_core(fab_udat_core),
+      .at_expect_all(at_expect_all),
+      .core_all(core_all),
+      .at_in_valid(at_in_valid),
+      .at_in_trk(at_in_trk),
+      .at_in_bad(at_in_bad),
+      .at_wr_valid(at_wr_valid),
+      .at_wr_trk(at_wr_trk),
+      .at_wr_data(at_wr_data),
+      .at_err_valid(at_err_valid),
+      .at_err_kind(at_err_kind),
+      .at_err_core(at_err_core),
+      .at_err_trk(at_err_trk)
+  );
+
+  // Atomic answers toward data out
+  kl_trk_ans #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_ans (
+      .clk(clk),
+      .rst_n(rst_n),
+      .at_op_all(at_op_all),
+      .core_all(core_all),
+      .rid_all(rid_all),
+      .dat_mrg_done_valid(dat_mrg_done_valid),
+      .dat_mrg_done_trk(dat_mrg_done_trk),
+      .dat_mrg_done_refetch(dat_mrg_done_refetch),
+      .dat_mrg_done_at_err(dat_mrg_done_at_err),
+      .dat_mrg_done_old(dat_mrg_done_old),
+      .at_mrg_fire(at_mrg_fire),
+      .at_mrg_room(at_mrg_room),
+      .rq_aerr(rq_aerr),
+      .gnt_aerr(gnt_aerr),
+      .ans_done_valid(ans_done_valid),
+      .ans_done_trk(ans_done_trk),
+      .trk_at_valid(trk_at_valid),
+      .trk_at_tag(trk_at_tag),
+      .trk_at_old(trk_at_old),
+      .trk_at_err(trk_at_err),
+      .dout_at_take(dout_at_take),
+      .trk_atom_done(trk_atom_done),
+      .trk_atom_err(trk_atom_err)
+  );
+
+  // Name the way a refetch invalidates, by its finish write
+  wire [TRK_NUM-1:0] inv_bit = gnt_tag & refetch_all;
+  wire inv_valid;
+  wire [TRK_W-1:0] inv_trk;
+  wire [TRK_NUM-1:0] unused_inv_onehot;
+
+  kl_lib_ffs #(
+      .N(TRK_NUM)
+  ) u_inv_ffs (
+      .req(inv_bit),
+      .found(inv_valid),
+      .idx(inv_trk),
+      .onehot(unused_inv_onehot)
+  );
+
   // Occupancy returns and error log
   wire ack_err = ursp_ack_valid & ~ack_ok;
 
@@ -890,6 +1038,12 @@ module kl_trk #(
       .udat_err_valid(udat_err_valid),
       .udat_err_trk(udat_err_trk),
       .udat_err_core(udat_err_core),
+      .at_err_valid(at_err_valid),
+      .at_err_kind(at_err_kind),
+      .at_err_core(at_err_core),
+      .at_err_trk(at_err_trk),
+      .inv_valid(inv_valid),
+      .inv_cls(inv_cls_all[inv_trk*CLS_W+:CLS_W]),
       .trk_occ_dec_valid(trk_occ_dec_valid),
       .trk_occ_dec_cls(trk_occ_dec_cls),
       .trk_err_valid(trk_err_valid),

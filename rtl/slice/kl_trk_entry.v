@@ -83,7 +83,13 @@ module kl_trk_entry #(
     d4_bad_en,
     d4_core_en,
     mrg_done_en,
+    mrg_wrote,
+    mrg_refetch,
     sdat_evb_en,
+    at_in_en,
+    at_in_bad,
+    gnt_aerr,
+    ans_done_en,
     gnt_sdat,
     gnt_stc,
     evb_free_err,
@@ -141,7 +147,13 @@ module kl_trk_entry #(
     rq_sdat,
     sdat_to_evb,
     rq_stc,
-    stc_resp
+    stc_resp,
+    at_op,
+    at_expect,
+    rq_aerr,
+    mrg_dirty,
+    rerun,
+    inv_cls
 );
 
   `include "kl_params.vh"
@@ -242,10 +254,18 @@ module kl_trk_entry #(
   // Stash line operations
   input wire d4_core_en;
   input wire mrg_done_en;
+  input wire mrg_wrote;
+  input wire mrg_refetch;
   input wire sdat_evb_en;
   input wire gnt_sdat;
   input wire gnt_stc;
   input wire evb_free_err;
+
+  // Atomic operand and answer
+  input wire at_in_en;
+  input wire at_in_bad;
+  input wire gnt_aerr;
+  input wire ans_done_en;
 
   // State
   output wire active;
@@ -307,6 +327,14 @@ module kl_trk_entry #(
   output wire sdat_to_evb;
   output wire rq_stc;
   output wire [1:0] stc_resp;
+
+  // Atomic requests, merge dirty bit and refetch
+  output wire at_op;
+  output wire at_expect;
+  output wire rq_aerr;
+  output wire mrg_dirty;
+  output wire rerun;
+  output wire [CLS_W-1:0] inv_cls;
 
   localparam TS_W = 3;
   localparam [TS_W-1:0] TS_IDLE = 3'd0;
@@ -431,7 +459,7 @@ module kl_trk_entry #(
     end else if ((state == TS_WAIT) & wake) begin
       state_step = TS_REENT;
     end else if (run & finished) begin
-      state_step = TS_DONE;
+      state_step = rerun ? TS_REENT : TS_DONE;
     end
   end
 
@@ -486,6 +514,8 @@ module kl_trk_entry #(
       endcase
     end else if (rechain) begin
       wait_kind <= WK_CHAIN;
+    end else if (run & finished & rerun) begin
+      own <= 1'b0;
     end
   end
 
@@ -564,8 +594,15 @@ module kl_trk_entry #(
       .d4_scrub_en(d4_scrub_en),
       .d4_scrub_fix(d4_scrub_fix),
       .mrg_done_en(mrg_done_en),
+      .mrg_wrote(mrg_wrote),
+      .mrg_refetch(mrg_refetch),
       .sdat_evb_en(sdat_evb_en),
+      .at_in_en(at_in_en),
+      .at_in_bad(at_in_bad),
+      .gnt_aerr(gnt_aerr),
+      .ans_done_en(ans_done_en),
       .finished(finished),
+      .rerun(rerun),
       .rq_drsp(rq_drsp),
       .drsp_op(drsp_op),
       .rq_snp(rq_snp),
@@ -600,7 +637,12 @@ module kl_trk_entry #(
       .rq_sdat(rq_sdat),
       .sdat_to_evb(sdat_to_evb),
       .rq_stc(rq_stc),
-      .stc_resp(stc_resp)
+      .stc_resp(stc_resp),
+      .at_op(at_op),
+      .at_expect(at_expect),
+      .rq_aerr(rq_aerr),
+      .mrg_dirty(mrg_dirty),
+      .inv_cls(inv_cls)
   );
 
 endmodule

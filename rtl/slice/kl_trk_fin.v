@@ -18,6 +18,8 @@ module kl_trk_fin #(
     snp_mask,
     st_fail,
     data_bad,
+    at_wrote,
+    refetch,
     fin_entry
 );
 
@@ -38,6 +40,8 @@ module kl_trk_fin #(
   input wire [NUM_CORES-1:0] snp_mask;
   input wire st_fail;
   input wire data_bad;
+  input wire at_wrote;
+  input wire refetch;
   output wire [TE_DATA_W-1:0] fin_entry;
 
   wire [NUM_CORES-1:0] core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core;
@@ -98,12 +102,30 @@ module kl_trk_fin #(
         fin[TE_DIRTY_BIT] = ~st_fail;
         fin[TE_CLS_LSB+:CLS_W] = cls;
       end
+
+      // An atomic leaves the line with no holder. Only its own write or
+      // dirty snoop data makes the line dirty.
+      ACT_AT_HIT: begin
+        fin[TE_DIRTY_BIT] = entry[TE_DIRTY_BIT] | snp_data | at_wrote;
+        fin[TE_EXCL_BIT] = 1'b0;
+        fin[TE_CV_LSB+:NUM_CORES] = {NUM_CORES{1'b0}};
+      end
+      ACT_AT_FILL: begin
+        fin = {TE_DATA_W{1'b0}};
+        fin[TE_TAG_LSB+:TAG_W] = line_tag;
+        fin[TE_STATE_LSB+:ST_W] = r_err ? ST_INVALID : ST_VALID;
+        fin[TE_DIRTY_BIT] = ~r_err & at_wrote;
+        fin[TE_CLS_LSB+:CLS_W] = cls;
+      end
       default: fin = entry;
     endcase
 
     // Leave out a requester whose data had an uncorrectable word. A device
     // read has no requester in the vector.
     if (data_bad & ~stash) fin[TE_CV_LSB+:NUM_CORES] = fin[TE_CV_LSB+:NUM_CORES] & ~core_bit;
+
+    // Invalidate a line whose merge found an uncorrectable word in clean data
+    if (refetch) fin = {TE_DATA_W{1'b0}};
   end
   assign fin_entry = fin;
 

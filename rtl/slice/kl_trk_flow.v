@@ -74,8 +74,15 @@ module kl_trk_flow #(
     d4_scrub_en,
     d4_scrub_fix,
     mrg_done_en,
+    mrg_wrote,
+    mrg_refetch,
     sdat_evb_en,
+    at_in_en,
+    at_in_bad,
+    gnt_aerr,
+    ans_done_en,
     finished,
+    rerun,
     rq_drsp,
     drsp_op,
     rq_snp,
@@ -110,7 +117,12 @@ module kl_trk_flow #(
     rq_sdat,
     sdat_to_evb,
     rq_stc,
-    stc_resp
+    stc_resp,
+    at_op,
+    at_expect,
+    rq_aerr,
+    mrg_dirty,
+    inv_cls
 );
 
   `include "kl_params.vh"
@@ -198,14 +210,23 @@ module kl_trk_flow #(
   input wire d4_scrub_en;
   input wire d4_scrub_fix;
   input wire mrg_done_en;
+  input wire mrg_wrote;
+  input wire mrg_refetch;
   input wire sdat_evb_en;
 
-  // Flow complete, finish write included
+  // Atomic operand and answer
+  input wire at_in_en;
+  input wire at_in_bad;
+  input wire gnt_aerr;
+  input wire ans_done_en;
+
+  // Flow complete, finish write included, and whether it runs again
   output wire finished;
+  output wire rerun;
 
   // Requests
   output wire rq_drsp;
-  output reg [DRSP_OP_W-1:0] drsp_op;
+  output wire [DRSP_OP_W-1:0] drsp_op;
   output wire rq_snp;
   output wire [SNP_OP_W-1:0] snp_op;
   output wire [LINE_W-1:0] snp_line;
@@ -244,7 +265,24 @@ module kl_trk_flow #(
   output wire rq_stc;
   output wire [1:0] stc_resp;
 
+  // Atomic requests, merge dirty bit and the class of a refetched line
+  output wire at_op;
+  output wire at_expect;
+  output wire rq_aerr;
+  output wire mrg_dirty;
+  output wire [CLS_W-1:0] inv_cls;
+
   reg [DDAT_OP_W-1:0] res_op;
+  reg [DRSP_OP_W-1:0] res_drsp_op;
+  reg st_refetch;
+  wire restart;
+  wire rq_go;
+  wire at_buf_arr_go;
+  wire f_amrg;
+  wire at_final;
+  wire at_end;
+  wire at_wrote;
+  wire at_refetch;
   wire buf_arr_go;
   wire commit_go;
   wire ealloc_go;
@@ -308,6 +346,8 @@ module kl_trk_flow #(
   wire stash_wr = (act == ACT_STASH_HIT) | (act == ACT_STASH_FILL);
   wire vic_done = ~vic_pend & ~f_vrd & ~vrd_wait;
   wire is_mnt = (act == ACT_MNT_CLEAN) | (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH);
+  wire at_act = (act == ACT_AT_HIT) | (act == ACT_AT_FILL);
+  wire fill_way = is_fill | (act == ACT_AT_FILL) | (act == ACT_STASH_FILL);
   wire snp_evict = snp_backinv | (act == ACT_MNT_FLUSH);
 
   // Steps of snooped hits, device writes and cleans
@@ -322,6 +362,7 @@ module kl_trk_flow #(
       .active(active),
       .run(run),
       .retiring(retiring),
+      .restart(restart),
       .res_en(res_en),
       .start_merge_full(start_merge_full),
       .act(act),
@@ -346,6 +387,7 @@ module kl_trk_flow #(
       .evb_free_idx(evb_free_idx),
       .evb_free_err(evb_free_err),
       .mrg_done_en(mrg_done_en),
+      .mrg_refetch(mrg_refetch),
       .sdat_evb_en(sdat_evb_en),
       .gnt_sdat(gnt_sdat),
       .gnt_stc(gnt_stc),
@@ -364,6 +406,61 @@ module kl_trk_flow #(
       .stc_resp(stc_resp),
       .st_fail(st_fail)
   );
+
+  // Steps of an atomic
+  kl_trk_at #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_at (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(active),
+      .run(run),
+      .retiring(retiring),
+      .restart(restart),
+      .res_en(res_en),
+      .act(act),
+      .op(op),
+      .snp_complete(snp_complete),
+      .vic_done(vic_done),
+      .snp_data(snp_data),
+      .r_got(r_got),
+      .r_err(r_err),
+      .arr_sent(arr_sent),
+      .buf_quiet(buf_quiet),
+      .arr_done(arr_done),
+      .at_in_en(at_in_en),
+      .at_in_bad(at_in_bad),
+      .gnt_drsp(gnt_drsp),
+      .gnt_sdat(gnt_sdat),
+      .mrg_done_en(mrg_done_en),
+      .mrg_wrote(mrg_wrote),
+      .mrg_refetch(mrg_refetch),
+      .gnt_aerr(gnt_aerr),
+      .ans_done_en(ans_done_en),
+      .at_op(at_op),
+      .rq_go(rq_go),
+      .at_expect(at_expect),
+      .f_amrg(f_amrg),
+      .buf_arr_go(at_buf_arr_go),
+      .rq_aerr(rq_aerr),
+      .at_final(at_final),
+      .at_end(at_end),
+      .at_wrote(at_wrote),
+      .at_refetch(at_refetch)
+  );
+
+  // The merge reads the line's dirty bit as it stands after any snoop data.
+  // A fill is clean.
+  assign mrg_dirty = ~fill_way & (entry[TE_DIRTY_BIT] | snp_data);
+  assign inv_cls = fill_way ? cls : entry[TE_CLS_LSB+:CLS_W];
+
+  // A merge into a clean line with an uncorrectable word writes nothing. The
+  // way is then invalidated without a write-back and the request runs again.
+  assign rerun = st_refetch | at_refetch;
+  assign restart = run & finished & rerun;
 
   // A shared read whose holder kept nothing gets the line exclusive
   wire kept_other = |(snp_keep & ~core_bit);
@@ -388,6 +485,7 @@ module kl_trk_flow #(
       ACT_DEV_MEM: flow_done = ss_end & ~f_stc & ~f_commit;
       ACT_STASH_HIT, ACT_STASH_FILL:
       flow_done = ss_end & ~f_stc & buf_quiet & vic_quiet & snp_quiet;
+      ACT_AT_HIT, ACT_AT_FILL: flow_done = at_end & buf_quiet & vic_quiet & snp_quiet;
       ACT_MNT_CLEAN: flow_done = ms_done & vic_quiet & buf_quiet;
       ACT_MNT_INV: flow_done = snp_complete;
       ACT_MNT_FLUSH: flow_done = vic_quiet & snp_complete;
@@ -397,7 +495,7 @@ module kl_trk_flow #(
   end
 
   wire needs_fin = is_fill | is_snoop | is_mnt | (act == ACT_WB_GO) |
-      ((act == ACT_DATA) & data_bad) | stash_wr | dev_rd_hit;
+      ((act == ACT_DATA) & data_bad) | stash_wr | dev_rd_hit | at_act;
   assign finished = flow_done & (~needs_fin | tag_done);
 
   // Issue the finish write as soon as its entry is final. It does not wait
@@ -406,14 +504,16 @@ module kl_trk_flow #(
   reg fin_ready;
   always @* begin
     case (act)
-      ACT_FILL:  fin_ready = r_got & vic_quiet & snp_quiet;
+      ACT_FILL: fin_ready = r_got & vic_quiet & snp_quiet;
       ACT_WB_GO: fin_ready = udat_got;
-      default:   fin_ready = flow_done;
+      ACT_AT_HIT, ACT_AT_FILL: fin_ready = at_final & buf_quiet & vic_quiet & snp_quiet;
+      default: fin_ready = flow_done;
     endcase
   end
 
   // Requests
-  assign rq_drsp = run & f_drsp;
+  assign rq_drsp = (run & f_drsp) | rq_go;
+  assign drsp_op = at_op ? DRSP_AT_GO : res_drsp_op;
   assign rq_snp = run & f_snp & (~snp_evict | ~vic_evb | evb_have);
   assign snp_op = (snp_backinv | (act == ACT_SNP_INV) | (act == ACT_STASH_HIT) |
       (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH)) ? SNP_INV : SNP_SHARED;
@@ -432,11 +532,11 @@ module kl_trk_flow #(
 
   // A memory line for the requester can go to data out as it arrives
   assign fwd_ok = run & ~r_got & (is_fill | ((act == ACT_DEV_RD) & ~own));
-  assign arr_ok = run & ~r_got & is_fill & vic_clear;
+  assign arr_ok = run & ~r_got & (is_fill | (act == ACT_AT_FILL)) & vic_clear;
   wire line_out = dout_acc | (buf_wr_en & buf_wr_r & buf_wr_fwd);
   assign ack_expect = active & ack_open & ~ack_got;
   assign evb_line = ((act == ACT_DEV_MEM) | st_fail) ? line : vic_line;
-  assign rq_sdat = run & f_sdat;
+  assign rq_sdat = run & (f_sdat | f_amrg);
   assign rq_stc = run & f_stc;
 
   // Finish write
@@ -458,6 +558,8 @@ module kl_trk_flow #(
       .snp_mask(snp_mask),
       .st_fail(st_fail),
       .data_bad(data_bad),
+      .at_wrote(at_wrote),
+      .refetch(rerun),
       .fin_entry(fin_entry)
   );
 
@@ -470,11 +572,22 @@ module kl_trk_flow #(
     end
   end
 
+  // Note a refetch of a device line merge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_refetch <= 1'b0;
+    end else if (~active | retiring | restart) begin
+      st_refetch <= 1'b0;
+    end else if (mrg_done_en & mrg_refetch & stash_wr) begin
+      st_refetch <= 1'b1;
+    end
+  end
+
   // Flow progress
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f_drsp <= 1'b0;
-      drsp_op <= DRSP_COMP;
+      res_drsp_op <= DRSP_COMP;
       f_snp <= 1'b0;
       snp_mask <= {NUM_CORES{1'b0}};
       snp_backinv <= 1'b0;
@@ -515,7 +628,7 @@ module kl_trk_flow #(
       srd_wait <= 1'b0;
       scrub_fix <= 1'b0;
       crd_wait <= 1'b0;
-    end else if (~active | retiring) begin
+    end else if (~active | retiring | restart) begin
       f_drsp <= 1'b0;
       f_snp <= 1'b0;
       snp_backinv <= 1'b0;
@@ -554,7 +667,7 @@ module kl_trk_flow #(
       // Start the flow chosen at P4
       ack_open <= start_ack_open;
       f_drsp <= start_drsp;
-      drsp_op <= start_drsp_op;
+      res_drsp_op <= start_drsp_op;
       f_snp <= start_snp;
       snp_mask <= start_snp_mask;
       snp_backinv <= start_backinv;
@@ -567,10 +680,10 @@ module kl_trk_flow #(
       f_srd <= start_srd;
     end else begin
       // Outgoing messages
-      if (gnt_drsp) begin
+      if (gnt_drsp & ~at_op) begin
         f_drsp <= 1'b0;
-        if (drsp_op == DRSP_COMP) ack_open <= 1'b1;
-        if (drsp_op == DRSP_WB_GO) begin
+        if (res_drsp_op == DRSP_COMP) ack_open <= 1'b1;
+        if (res_drsp_op == DRSP_WB_GO) begin
           udat_open <= 1'b1;
           udat_mask <= core_bit;
           udat_evb  <= 1'b0;
@@ -689,7 +802,7 @@ module kl_trk_flow #(
       end
 
       // Requests raised by the step machines
-      if (buf_arr_go) begin
+      if (buf_arr_go | at_buf_arr_go) begin
         f_buf <= 1'b1;
         buf_issued <= 1'b1;
         buf_to_arr <= 1'b1;
@@ -704,8 +817,8 @@ module kl_trk_flow #(
         evb_have <= 1'b0;
       end
       if (comp_go) begin
-        f_drsp  <= 1'b1;
-        drsp_op <= DRSP_COMP;
+        f_drsp <= 1'b1;
+        res_drsp_op <= DRSP_COMP;
         f_rbrel <= 1'b1;
       end
       if (crd_go) f_crd <= 1'b1;

@@ -226,7 +226,11 @@ module kl_trk_req #(
     for (t = 0; t < TRK_NUM; t = t + 1) begin : g_pay
       reg [DTAG_W-1:0] e_drd_tag;
       reg [DTAG_W-1:0] e_dout_tag;
+      // A line is sent S or E, which the low bit of the opcode tells apart
       wire [DDAT_OP_W-1:0] e_data_op = data_op_all[t*DDAT_OP_W+:DDAT_OP_W];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_op = e_data_op[DDAT_OP_W-1];
+      /* verilator lint_on UNUSEDSIGNAL */
 
       // Device reads go to the stash destination with the handle as RID
       wire e_stash = src_all[t*SRC_W+:SRC_W] == SRC_STASH;
@@ -247,7 +251,7 @@ module kl_trk_req #(
         end else begin
           e_drd_tag[DT_KIND_LSB+:DK_W] = DK_CORE;
           e_drd_tag[DT_DEST_LSB+:DOUT_DEST_W] = e_dest;
-          e_drd_tag[DT_OP_BIT] = e_data_op;
+          e_drd_tag[DT_OP_BIT] = e_data_op[0];
           e_drd_tag[DT_RID_LSB+:MSG_RID_W] = e_rid;
           e_drd_tag[DT_HIT_BIT] = 1'b1;
         end
@@ -255,7 +259,7 @@ module kl_trk_req #(
         e_dout_tag[DT_KIND_LSB+:DK_W] = DK_TRK;
         e_dout_tag[DT_TRK_LSB+:TRK_W] = t;
         e_dout_tag[DT_DEST_LSB+:DOUT_DEST_W] = e_dest;
-        e_dout_tag[DT_OP_BIT] = e_data_op;
+        e_dout_tag[DT_OP_BIT] = e_data_op[0];
         e_dout_tag[DT_RID_LSB+:MSG_RID_W] = e_rid;
       end
 

@@ -85,7 +85,7 @@ module kl_trk_start #(
         start_snp = 1'b1;
         start_udat_open = 1'b1;
       end
-      ACT_FILL: begin
+      ACT_FILL, ACT_AT_FILL: begin
         start_ar = 1'b1;
         start_ealloc = vic_evb;
         start_vic_pend = vic_evb;
@@ -123,6 +123,10 @@ module kl_trk_start #(
         start_udat_open = snp_any;
       end
       ACT_DEV_MEM: start_ealloc = 1'b1;
+      ACT_AT_HIT: begin
+        start_snp = snp_any;
+        start_udat_open = snp_any;
+      end
       ACT_STASH_HIT: begin
         start_snp = snp_any;
         start_udat_open = snp_any;

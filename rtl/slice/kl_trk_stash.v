@@ -19,7 +19,14 @@ module kl_trk_stash #(
     sdat_evb_idx,
     sdat_set,
     sdat_way,
+    sdat_atomic,
+    sdat_dirty,
     gnt_sdat,
+    at_wr_valid,
+    at_wr_trk,
+    at_wr_data,
+    at_mrg_room,
+    at_mrg_fire,
     trk_mrg_valid,
     trk_mrg_set,
     trk_mrg_way,
@@ -27,6 +34,9 @@ module kl_trk_stash #(
     trk_mrg_full,
     trk_mrg_strb,
     trk_mrg_data,
+    trk_mrg_atomic,
+    trk_mrg_at,
+    trk_mrg_dirty,
     dat_mrg_ready,
     sdat_evb_valid,
     sdat_evb_idx_out,
@@ -45,7 +55,7 @@ module kl_trk_stash #(
   `include "kl_msg.vh"
 
   localparam STORE_W = LINE_BYTES + LINE_BITS;
-  localparam SDAT_PW = 1 + EVB_W + WAY_W + SET_W;
+  localparam SDAT_PW = 3 + EVB_W + WAY_W + SET_W;
   localparam STC_PW = 2 + STQ_HANDLE_W;
 
   input wire clk;
@@ -65,7 +75,16 @@ module kl_trk_stash #(
   input wire [TRK_NUM*EVB_W-1:0] sdat_evb_idx;
   input wire [TRK_NUM*SET_W-1:0] sdat_set;
   input wire [TRK_NUM*WAY_W-1:0] sdat_way;
+  input wire [TRK_NUM-1:0] sdat_atomic;
+  input wire [TRK_NUM-1:0] sdat_dirty;
   output wire [TRK_NUM-1:0] gnt_sdat;
+
+  // Atomic operands, written as they arrive and read for the merge
+  input wire at_wr_valid;
+  input wire [TRK_W-1:0] at_wr_trk;
+  input wire [AT_W-1:0] at_wr_data;
+  input wire at_mrg_room;
+  output wire at_mrg_fire;
 
   // Merge write into the data array
   output wire trk_mrg_valid;
@@ -75,6 +94,9 @@ module kl_trk_stash #(
   output reg trk_mrg_full;
   output wire [LINE_BYTES-1:0] trk_mrg_strb;
   output wire [LINE_BITS-1:0] trk_mrg_data;
+  output reg trk_mrg_atomic;
+  output wire [AT_W-1:0] trk_mrg_at;
+  output reg trk_mrg_dirty;
   input wire dat_mrg_ready;
 
   // Device line into the eviction buffer
@@ -138,6 +160,8 @@ module kl_trk_stash #(
   generate
     for (t = 0; t < TRK_NUM; t = t + 1) begin : g_req
       assign sdat_pay[t*SDAT_PW+:SDAT_PW] = {
+        sdat_atomic[t],
+        sdat_dirty[t],
         sdat_to_evb[t],
         sdat_evb_idx[t*EVB_W+:EVB_W],
         sdat_way[t*WAY_W+:WAY_W],
@@ -172,6 +196,23 @@ module kl_trk_stash #(
 
   wire rd_fire = rd_valid & rd_ready;
   wire [STORE_W-1:0] ram_rd_data;
+  wire [AT_W-1:0] at_rd_data;
+  wire rd_atomic = rd_pay[SDAT_PW-1];
+  assign at_mrg_fire = rd_fire & rd_atomic;
+
+  // Operand store beside the line store
+  kl_lib_ram_1r1w #(
+      .DEPTH(TRK_NUM),
+      .WIDTH(AT_W)
+  ) u_at_ram (
+      .clk(clk),
+      .rd_en(rd_fire & rd_atomic),
+      .rd_addr(rd_trk),
+      .rd_data(at_rd_data),
+      .wr_en(at_wr_valid),
+      .wr_addr(at_wr_trk),
+      .wr_data(at_wr_data)
+  );
 
   kl_lib_ram_1r1w #(
       .DEPTH(TRK_NUM),
@@ -188,6 +229,9 @@ module kl_trk_stash #(
 
   // Hold the line read until its destination takes it
   reg rd_pend;
+  reg rd_pend_atomic;
+  reg rd_pend_dirty;
+  reg [AT_W-1:0] out_at;
   reg rd_pend_evb;
   reg [EVB_W-1:0] rd_pend_idx;
   reg [SET_W-1:0] rd_pend_set;
@@ -198,11 +242,14 @@ module kl_trk_stash #(
   reg [STORE_W-1:0] out_line;
 
   wire out_fire = out_valid & (out_evb ? sdat_evb_ready : dat_mrg_ready);
-  assign rd_ready = ~rd_pend & (~out_valid | out_fire);
+  // An atomic merge also waits for room for its answer
+  assign rd_ready = ~rd_pend & (~out_valid | out_fire) & (~rd_atomic | at_mrg_room);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_pend <= 1'b0;
+      rd_pend_atomic <= 1'b0;
+      rd_pend_dirty <= 1'b0;
       rd_pend_evb <= 1'b0;
       rd_pend_idx <= {EVB_W{1'b0}};
       rd_pend_set <= {SET_W{1'b0}};
@@ -211,7 +258,7 @@ module kl_trk_stash #(
     end else begin
       rd_pend <= rd_fire;
       if (rd_fire) begin
-        {rd_pend_evb, rd_pend_idx, rd_pend_way, rd_pend_set} <= rd_pay;
+        {rd_pend_atomic, rd_pend_dirty, rd_pend_evb, rd_pend_idx, rd_pend_way, rd_pend_set} <= rd_pay;
         rd_pend_trk <= rd_trk;
       end
     end
@@ -226,9 +273,16 @@ module kl_trk_stash #(
       trk_mrg_way <= {WAY_W{1'b0}};
       trk_mrg_trk <= {TRK_W{1'b0}};
       trk_mrg_full <= 1'b0;
+      trk_mrg_atomic <= 1'b0;
+      trk_mrg_dirty <= 1'b0;
+      out_at <= {AT_W{1'b0}};
       sdat_evb_idx_out <= {EVB_W{1'b0}};
     end else if (rd_pend) begin
-      trk_mrg_full <= &ram_rd_data[LINE_BITS+:LINE_BYTES];
+      // The line store of an atomic tracker holds whatever was offered to it
+      trk_mrg_full <= ~rd_pend_atomic & (&ram_rd_data[LINE_BITS+:LINE_BYTES]);
+      trk_mrg_atomic <= rd_pend_atomic;
+      trk_mrg_dirty <= rd_pend_dirty;
+      out_at <= at_rd_data;
       out_valid <= 1'b1;
       out_evb <= rd_pend_evb;
       out_line <= ram_rd_data;
@@ -244,6 +298,7 @@ module kl_trk_stash #(
   assign trk_mrg_valid  = out_valid & ~out_evb;
   assign trk_mrg_strb   = out_line[LINE_BITS+:LINE_BYTES];
   assign trk_mrg_data   = out_line[LINE_BITS-1:0];
+  assign trk_mrg_at     = out_at;
   assign sdat_evb_valid = out_valid & out_evb;
   assign sdat_evb_trk   = trk_mrg_trk;
   assign sdat_evb_strb  = out_line[LINE_BITS+:LINE_BYTES];

@@ -11,6 +11,7 @@ module kl_trk_step #(
     active,
     run,
     retiring,
+    restart,
     res_en,
     start_merge_full,
     act,
@@ -35,6 +36,7 @@ module kl_trk_step #(
     evb_free_idx,
     evb_free_err,
     mrg_done_en,
+    mrg_refetch,
     sdat_evb_en,
     gnt_sdat,
     gnt_stc,
@@ -65,6 +67,7 @@ module kl_trk_step #(
   input wire active;
   input wire run;
   input wire retiring;
+  input wire restart;
   input wire res_en;
   input wire start_merge_full;
   input wire [ACT_W-1:0] act;
@@ -91,6 +94,7 @@ module kl_trk_step #(
   input wire [EVB_W-1:0] evb_free_idx;
   input wire evb_free_err;
   input wire mrg_done_en;
+  input wire mrg_refetch;
   input wire sdat_evb_en;
   input wire gnt_sdat;
   input wire gnt_stc;
@@ -225,8 +229,11 @@ module kl_trk_step #(
           sdat_set = 1'b1;
           ss_next  = SS_MERGE;
         end
+        // A refetch answers nothing, because the request runs again
         SS_MERGE:
-        if (mrg_done_en & snp_quiet & vic_quiet) begin
+        if (mrg_done_en & mrg_refetch) begin
+          ss_next = SS_END;
+        end else if (mrg_done_en & snp_quiet & vic_quiet) begin
           stc_set = 1'b1;
           ss_next = SS_END;
         end else if (mrg_done_en) begin
@@ -322,7 +329,7 @@ module kl_trk_step #(
       f_stc <= 1'b0;
       stc_resp <= STC_OKAY;
       st_fail <= 1'b0;
-    end else if (~active | retiring) begin
+    end else if (~active | retiring | restart) begin
       hs_step <= HS_SNOOP;
       ss_step <= SS_WAIT;
       ms_step <= MS_SNOOP;

@@ -69,6 +69,14 @@ module kl_trk_table #(
     dat_wr_done_trk,
     dat_mrg_done_valid,
     dat_mrg_done_trk,
+    dat_mrg_done_wrote,
+    dat_mrg_done_refetch,
+    at_in_valid,
+    at_in_trk,
+    at_in_bad,
+    gnt_aerr,
+    ans_done_valid,
+    ans_done_trk,
     snp_done_valid,
     snp_done_trk,
     snp_done_data,
@@ -152,7 +160,13 @@ module kl_trk_table #(
     arr_ok_all,
     fin_all,
     sdat_to_evb,
-    stc_resp_all
+    stc_resp_all,
+    at_op_all,
+    at_expect_all,
+    rq_aerr,
+    mrg_dirty_all,
+    refetch_all,
+    inv_cls_all
 );
 
   `include "kl_params.vh"
@@ -223,6 +237,14 @@ module kl_trk_table #(
   input wire [TRK_W-1:0] dat_wr_done_trk;
   input wire dat_mrg_done_valid;
   input wire [TRK_W-1:0] dat_mrg_done_trk;
+  input wire dat_mrg_done_wrote;
+  input wire dat_mrg_done_refetch;
+  input wire at_in_valid;
+  input wire [TRK_W-1:0] at_in_trk;
+  input wire at_in_bad;
+  input wire [TRK_NUM-1:0] gnt_aerr;
+  input wire ans_done_valid;
+  input wire [TRK_W-1:0] ans_done_trk;
   input wire snp_done_valid;
   input wire [TRK_W-1:0] snp_done_trk;
   input wire snp_done_data;
@@ -307,6 +329,12 @@ module kl_trk_table #(
   output wire [TRK_NUM*TE_DATA_W-1:0] fin_all;
   output wire [TRK_NUM-1:0] sdat_to_evb;
   output wire [TRK_NUM*2-1:0] stc_resp_all;
+  output wire [TRK_NUM-1:0] at_op_all;
+  output wire [TRK_NUM-1:0] at_expect_all;
+  output wire [TRK_NUM-1:0] rq_aerr;
+  output wire [TRK_NUM-1:0] mrg_dirty_all;
+  output wire [TRK_NUM-1:0] refetch_all;
+  output wire [TRK_NUM*CLS_W-1:0] inv_cls_all;
 
   localparam [TRK_NUM-1:0] ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
 
@@ -358,6 +386,8 @@ module kl_trk_table #(
   wire [TRK_NUM-1:0] mrg_done_bit = dat_mrg_done_valid ? (ONE << dat_mrg_done_trk) :
       {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] sdat_evb_bit = sdat_evb_fire ? (ONE << sdat_evb_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] at_in_bit = at_in_valid ? (ONE << at_in_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] ans_done_bit = ans_done_valid ? (ONE << ans_done_trk) : {TRK_NUM{1'b0}};
 
   wire [TRK_NUM-1:0] buf_wr_bit = buf_wr_valid ? (ONE << buf_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] evb_wr_bit = evb_wr_done_valid ? (ONE << evb_wr_done_trk) : {TRK_NUM{1'b0}};
@@ -502,7 +532,13 @@ module kl_trk_table #(
           .d4_bad_en(d4_bad_bit[t]),
           .d4_core_en(d4_core_bit[t]),
           .mrg_done_en(mrg_done_bit[t]),
+          .mrg_wrote(dat_mrg_done_wrote),
+          .mrg_refetch(dat_mrg_done_refetch),
           .sdat_evb_en(sdat_evb_bit[t]),
+          .at_in_en(at_in_bit[t]),
+          .at_in_bad(at_in_bad),
+          .gnt_aerr(gnt_aerr[t]),
+          .ans_done_en(ans_done_bit[t]),
           .gnt_sdat(gnt_sdat[t]),
           .gnt_stc(gnt_stc[t]),
           .evb_free_err(evb_free_err),
@@ -560,7 +596,13 @@ module kl_trk_table #(
           .rq_sdat(rq_sdat[t]),
           .sdat_to_evb(sdat_to_evb[t]),
           .rq_stc(rq_stc[t]),
-          .stc_resp(stc_resp_all[t*2+:2])
+          .stc_resp(stc_resp_all[t*2+:2]),
+          .at_op(at_op_all[t]),
+          .at_expect(at_expect_all[t]),
+          .rq_aerr(rq_aerr[t]),
+          .mrg_dirty(mrg_dirty_all[t]),
+          .rerun(refetch_all[t]),
+          .inv_cls(inv_cls_all[t*CLS_W+:CLS_W])
       );
     end
   endgenerate

@@ -332,7 +332,7 @@ class pipe_env;
     others = cv & ~rbit;
     excl = e[TE_EXCL_BIT];
     rin = (cv & rbit) != 0;
-    demand = (L.src == SRC_CORE) && op_read(L.op);
+    demand = (L.src == SRC_CORE) && op_demand(L.op);
 
     E.kind = hit ? RES_HIT : RES_NOALLOC_MISS;
     E.act = ACT_NONE;
@@ -391,11 +391,17 @@ class pipe_env;
         stash_result(L, E, hit, hw, ones);
       end else if (L.src == SRC_MNT || L.src == SRC_SCRUB) begin
         mnt_result(L, E, hit, hw, ones);
+      end else if (demand && L.op == OP_ATOMIC && hit) begin
+        // Atomic hit: every holder is invalidated, the requester included
+        E.commit = 1;
+        E.ev_hit = 1;
+        E.act = ACT_AT_HIT;
+        E.snp = cv;
       end else if (demand && !hit) begin
         if (L.vic_valid) begin
           vw = L.vic_way;
           E.kind = RES_MISS;
-          E.act = ACT_FILL;
+          E.act = (L.op == OP_ATOMIC) ? ACT_AT_FILL : ACT_FILL;
           E.way = vw;
           E.chk_data_op = 1;
           E.wr = 1;
@@ -761,7 +767,7 @@ class pipe_env;
     E = expect_result(L);
     check_eq("P3 set", pipe_rp_set_p3, L.set);
     check_eq("P3 class", pipe_rp_cls_p3, L.cls);
-    check_eq("P3 demand", pipe_rp_demand_p3, (L.src == SRC_CORE) && op_read(L.op));
+    check_eq("P3 demand", pipe_rp_demand_p3, (L.src == SRC_CORE) && op_demand(L.op));
     check_eq("P3 candidates", pipe_rp_cand_p3, L.mask & ~L.busy);
     checks++;
     if (pipe_rp_rs_p3 !== L.rs) fail("P3 replacement state differs from the read");
@@ -939,7 +945,8 @@ class pipe_env;
               now + trks.min_work + ($urandom % (trks.max_work - trks.min_work + 1));
           trks.t[i].own = (E.kind == RES_MISS) || (E.kind == RES_HIT && (E.act == ACT_DATA ||
               E.act == ACT_COMP || E.act == ACT_SNP_SHARED || E.act == ACT_SNP_INV ||
-              E.act == ACT_WB_GO || E.act == ACT_STASH_HIT || E.act == ACT_DEV_RD)) ||
+              E.act == ACT_WB_GO || E.act == ACT_STASH_HIT || E.act == ACT_DEV_RD ||
+              E.act == ACT_AT_HIT)) ||
               (E.kind == RES_MNT && E.act != ACT_NONE);
           trks.t[i].own_set = L.set;
           trks.t[i].own_way = E.way;
@@ -987,9 +994,14 @@ class pipe_env;
         if (r.kind == RES_MISS && r.src == SRC_STASH) begin
           e = mk_entry(line_tag(r.line), ST_VALID, 1, 0, r.cls, '0);
           if (r.fill_fails) e = '0;
+        end else if (r.kind == RES_MISS && r.act == ACT_AT_FILL) begin
+          e = mk_entry(line_tag(r.line), ST_VALID, $urandom % 2, 0, r.cls, '0);
+          if (r.fill_fails) e = '0;
         end else if (r.kind == RES_MISS) begin
           e = mk_entry(line_tag(r.line), r.fill_fails ? ST_INVALID : ST_VALID, 0, 1, r.cls, rbit);
           if (r.fill_fails) e = '0;
+        end else if (r.act == ACT_AT_HIT) begin
+          e = mk_entry(e_tag(e), ST_VALID, e[TE_DIRTY_BIT] | ($urandom % 2), 0, e_cls(e), '0);
         end else if (r.act == ACT_STASH_HIT) begin
           e = mk_entry(e_tag(e), ST_VALID, 1, 0, e_cls(e), '0);
         end else if (r.act == ACT_DEV_RD && r.kind == RES_HIT) begin
@@ -1091,13 +1103,13 @@ class pipe_env;
         bit   trk_ok;
         h   = bufm[c][0];
         set = line_set(h.line);
-        if (h.op > REQ_EVICT) begin
+        if (h.op > REQ_ATOMIC) begin
           drop = c;
         end else begin
           trk_ok = drv_free_v[POOL_GEN] && !drv_cls_full[h.cls];
           if (h.op == REQ_WRITEBACK || h.op == REQ_EVICT) trk_ok = trk_ok || drv_free_v[POOL_WB];
           core_ok[c] = trk_ok && !in_flight(set) && drv_bank_ok[set%TAG_BANKS] &&
-              !(drv_block_v && drv_block_set == set) && (!op_read(h.op) || drv_rb_avail);
+              !(drv_block_v && drv_block_set == set) && (!op_demand(req_op(h.op)) || drv_rb_avail);
         end
       end
       any_core |= core_ok[c];
@@ -1159,12 +1171,12 @@ class pipe_env;
       check_eq("admitted core", ing_alloc_core, win);
       check_eq("allocation pool", ing_alloc_pool, pool);
       check_eq("allocated tracker", ing_alloc_trk, drv_free_i[pool]);
-      check_eq("allocation op", ing_alloc_op, h.op);
+      check_eq("allocation op", ing_alloc_op, req_op(h.op));
       check_eq("allocation line", ing_alloc_line, h.line);
       check_eq("allocation class", ing_alloc_cls, h.cls);
       check_eq("allocation rid", ing_alloc_rid, h.rid);
       check_eq("allocation source", ing_alloc_src, SRC_CORE);
-      check_eq("return buffer reserve", ing_rb_reserve, op_read(h.op));
+      check_eq("return buffer reserve", ing_rb_reserve, op_demand(req_op(h.op)));
       exp_set = line_set(h.line);
     end
     if (exp_aux) begin
@@ -1207,7 +1219,7 @@ class pipe_env;
         if (trks.active(i)) fail($sformatf("tracker %0d allocated while busy", i));
         trks.t[i].st = T_LOOKUP;
         trks.t[i].pool = ing_alloc_pool;
-        trks.t[i].op = h.op;
+        trks.t[i].op = req_op(h.op);
         trks.t[i].src = SRC_CORE;
         trks.t[i].line = h.line;
         trks.t[i].cls = h.cls;
@@ -1486,8 +1498,9 @@ class pipe_env;
     else if (r < 55) op = REQ_RD_UNIQUE;
     else if (r < 70) op = REQ_UPGRADE;
     else if (r < 84) op = REQ_WRITEBACK;
-    else if (r < 97) op = REQ_EVICT;
-    else op = 5 + ($urandom % 3);
+    else if (r < 93) op = REQ_EVICT;
+    else if (r < 97) op = REQ_ATOMIC;
+    else op = 6 + ($urandom % 2);
     set = (sets == 8) ? pool_set() : ($urandom % NUM_SETS);
     send(core, op, make_line(set, 1 + ($urandom % tags_per_set)), $urandom % 4);
   endfunction
@@ -1574,7 +1587,7 @@ class pipe_env;
     trks.max_work = 3;
     start();
     set = 9;
-    for (int op = REQ_RD_SHARED; op <= REQ_EVICT; op++) begin
+    for (int op = REQ_RD_SHARED; op <= REQ_ATOMIC; op++) begin
       for (int cvk = 0; cvk < 4; cvk++) begin
         for (int ex = 0; ex < 2; ex++) begin
           for (int d = 0; d < 2; d++) begin
@@ -1627,7 +1640,8 @@ class pipe_env;
     report_seen();
     if (seen_act[ACT_SNP_SHARED] == 0 || seen_act[ACT_SNP_INV] == 0 || seen_act[ACT_COMP] == 0 ||
         seen_act[ACT_DATA] == 0 || seen_act[ACT_FILL] == 0 || seen_act[ACT_WB_GO] == 0 ||
-        seen_act[ACT_WB_STALE] == 0 || seen_act[ACT_EVICT] == 0 || seen_act[ACT_WAIT] == 0) begin
+        seen_act[ACT_WB_STALE] == 0 || seen_act[ACT_EVICT] == 0 || seen_act[ACT_WAIT] == 0 ||
+        seen_act[ACT_AT_HIT] == 0 || seen_act[ACT_AT_FILL] == 0) begin
       fail("table test did not reach every action");
     end
   endtask

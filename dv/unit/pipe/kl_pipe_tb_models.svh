@@ -69,6 +69,16 @@ function automatic bit op_read(int op);
   return (op == OP_RD_SHARED) || (op == OP_RD_UNIQUE) || (op == OP_UPGRADE);
 endfunction
 
+// Core lookups that reserve a return-buffer entry and count as demand
+function automatic bit op_demand(int op);
+  return op_read(op) || (op == OP_ATOMIC);
+endfunction
+
+// Lookup operation of a core request
+function automatic int req_op(int op);
+  return (op == REQ_ATOMIC) ? OP_ATOMIC : op;
+endfunction
+
 // Set/way operations name their way and carry only their set as line
 function automatic bit op_set_way(int op);
   return (op == OP_SW_CLEAN) || (op == OP_SW_INV) || (op == OP_SW_CLEAN_INV) || (op == OP_SCRUB);
@@ -78,9 +88,9 @@ function automatic line_t set_line(int set);
   return line_t'(set) << SLICE_BITS;
 endfunction
 
-// Core reads and device reads reserve a return-buffer entry
+// Core reads, atomics and device reads reserve a return-buffer entry
 function automatic bit takes_rb(int src, int op);
-  return ((src == SRC_CORE) && op_read(op)) || ((src == SRC_STASH) && (op == OP_DEV_RD));
+  return ((src == SRC_CORE) && op_demand(op)) || ((src == SRC_STASH) && (op == OP_DEV_RD));
 endfunction
 
 // Tag and replacement-state array with per-bank write queues

@@ -35,6 +35,20 @@ module tb_kl_trk_directed;
   logic [TRK_W-1:0] dat_mrg_done_trk;
   logic [LINE_BYTES-1:0] trk_evb_wr_strb;
   logic evb_free_err;
+  logic trk_mrg_atomic;
+  logic [AT_W-1:0] trk_mrg_at;
+  logic trk_mrg_dirty;
+  logic dat_mrg_done_wrote;
+  logic dat_mrg_done_refetch;
+  logic dat_mrg_done_at_err;
+  logic [AT_OPND_W-1:0] dat_mrg_done_old;
+  logic trk_at_valid;
+  logic [DTAG_W-1:0] trk_at_tag;
+  logic [AT_OPND_W-1:0] trk_at_old;
+  logic trk_at_err;
+  logic dout_at_take;
+  logic trk_atom_done;
+  logic trk_atom_err;
 
   kl_trk_tb_dut u_dut (
       .clk               (clk),
@@ -55,6 +69,20 @@ module tb_kl_trk_directed;
       .dat_mrg_ready     (dat_mrg_ready),
       .dat_mrg_done_valid(dat_mrg_done_valid),
       .dat_mrg_done_trk  (dat_mrg_done_trk),
+      .trk_mrg_atomic    (trk_mrg_atomic),
+      .trk_mrg_at        (trk_mrg_at),
+      .trk_mrg_dirty     (trk_mrg_dirty),
+      .dat_mrg_done_wrote(dat_mrg_done_wrote),
+      .dat_mrg_done_refetch(dat_mrg_done_refetch),
+      .dat_mrg_done_at_err(dat_mrg_done_at_err),
+      .dat_mrg_done_old  (dat_mrg_done_old),
+      .trk_at_valid      (trk_at_valid),
+      .trk_at_tag        (trk_at_tag),
+      .trk_at_old        (trk_at_old),
+      .trk_at_err        (trk_at_err),
+      .dout_at_take      (dout_at_take),
+      .trk_atom_done     (trk_atom_done),
+      .trk_atom_err      (trk_atom_err),
       .trk_evb_wr_strb   (trk_evb_wr_strb),
       .evb_free_err      (evb_free_err)
   );
@@ -212,6 +240,11 @@ module tb_kl_trk_directed;
     dat_mrg_ready = 1;
     dat_mrg_done_valid = 0;
     dat_mrg_done_trk = '0;
+    dat_mrg_done_wrote = 0;
+    dat_mrg_done_refetch = 0;
+    dat_mrg_done_at_err = 0;
+    dat_mrg_done_old = '0;
+    dout_at_take = 0;
     evb_free_err = 0;
   endtask
 
@@ -507,6 +540,7 @@ module tb_kl_trk_directed;
     if (mrg_done_at >= 0 && mrg_done_at <= cycle) begin
       dat_mrg_done_valid = 1;
       dat_mrg_done_trk = trk;
+      dat_mrg_done_wrote = 1;
       mrg_done_at = -1;
       merge_done = 1;
     end

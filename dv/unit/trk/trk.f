@@ -3,6 +3,7 @@
 ../../../rtl/slice/kl_trk_entry.v
 ../../../rtl/slice/kl_trk_fin.v
 ../../../rtl/slice/kl_trk_flow.v
+../../../rtl/slice/kl_trk_at.v
 ../../../rtl/slice/kl_trk_step.v
 ../../../rtl/slice/kl_trk_start.v
 ../../../rtl/slice/kl_trk_err.v
@@ -11,6 +12,8 @@
 ../../../rtl/slice/kl_trk_chain.v
 ../../../rtl/slice/kl_trk_buf.v
 ../../../rtl/slice/kl_trk_stash.v
+../../../rtl/slice/kl_trk_opnd.v
+../../../rtl/slice/kl_trk_ans.v
 ../../../rtl/slice/kl_trk.v
 ../../../rtl/slice/kl_snp.v
 ../../checkers/kl_chk_lib_fifo.sv
