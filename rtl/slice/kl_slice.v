@@ -385,6 +385,10 @@ module kl_slice #(
   wire dat_mrg_ready;
   wire dat_mrg_done_valid;
   wire [TRK_W-1:0] dat_mrg_done_trk;
+  wire dat_mrg_done_wrote;
+  wire dat_mrg_done_refetch;
+  wire dat_mrg_done_at_err;
+  wire [AT_OPND_W-1:0] dat_mrg_done_old;
   wire dat_pre_valid_d3;
   wire [DTAG_W-1:0] dat_pre_tag_d3;
   wire dat_rsp_valid_d4;
@@ -467,6 +471,16 @@ module kl_slice #(
   wire trk_mrg_full;
   wire [LINE_BYTES-1:0] trk_mrg_strb;
   wire [LINE_BITS-1:0] trk_mrg_data;
+  wire trk_mrg_atomic;
+  wire [AT_W-1:0] trk_mrg_at;
+  wire trk_mrg_dirty;
+  wire trk_at_valid;
+  wire [DTAG_W-1:0] trk_at_tag;
+  wire [AT_OPND_W-1:0] trk_at_old;
+  wire trk_at_err;
+  wire dout_at_take;
+  wire trk_atom_done;
+  wire trk_atom_err;
   wire trk_evb_commit_valid;
   wire [EVB_W-1:0] trk_evb_commit_idx;
   wire trk_evb_commit_drop;
@@ -972,9 +986,16 @@ module kl_slice #(
       .trk_mrg_full(trk_mrg_full),
       .trk_mrg_strb(trk_mrg_strb),
       .trk_mrg_data(trk_mrg_data),
+      .trk_mrg_atomic(trk_mrg_atomic),
+      .trk_mrg_at(trk_mrg_at),
+      .trk_mrg_dirty(trk_mrg_dirty),
       .dat_mrg_ready(dat_mrg_ready),
       .dat_mrg_done_valid(dat_mrg_done_valid),
       .dat_mrg_done_trk(dat_mrg_done_trk),
+      .dat_mrg_done_wrote(dat_mrg_done_wrote),
+      .dat_mrg_done_refetch(dat_mrg_done_refetch),
+      .dat_mrg_done_at_err(dat_mrg_done_at_err),
+      .dat_mrg_done_old(dat_mrg_done_old),
       .dat_pre_valid_d3(dat_pre_valid_d3),
       .dat_pre_tag_d3(dat_pre_tag_d3),
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
@@ -1087,9 +1108,16 @@ module kl_slice #(
       .trk_mrg_full(trk_mrg_full),
       .trk_mrg_strb(trk_mrg_strb),
       .trk_mrg_data(trk_mrg_data),
+      .trk_mrg_atomic(trk_mrg_atomic),
+      .trk_mrg_at(trk_mrg_at),
+      .trk_mrg_dirty(trk_mrg_dirty),
       .dat_mrg_ready(dat_mrg_ready),
       .dat_mrg_done_valid(dat_mrg_done_valid),
       .dat_mrg_done_trk(dat_mrg_done_trk),
+      .dat_mrg_done_wrote(dat_mrg_done_wrote),
+      .dat_mrg_done_refetch(dat_mrg_done_refetch),
+      .dat_mrg_done_at_err(dat_mrg_done_at_err),
+      .dat_mrg_done_old(dat_mrg_done_old),
       .dat_rsp_valid_d4(dat_rsp_valid_d4),
       .dat_rsp_tag_d4(dat_rsp_tag_d4),
       .dat_rsp_ue_d4(dat_rsp_ue_d4),
@@ -1108,6 +1136,13 @@ module kl_slice #(
       .trk_fwd_data(trk_fwd_data),
       .trk_fwd_err(trk_fwd_err),
       .dout_fwd_take(dout_fwd_take),
+      .trk_at_valid(trk_at_valid),
+      .trk_at_tag(trk_at_tag),
+      .trk_at_old(trk_at_old),
+      .trk_at_err(trk_at_err),
+      .dout_at_take(dout_at_take),
+      .trk_atom_done(trk_atom_done),
+      .trk_atom_err(trk_atom_err),
       .trk_rb_release(trk_rb_release),
       .trk_snp_job_valid(trk_snp_job_valid),
       .trk_snp_job_trk(trk_snp_job_trk),
@@ -1347,6 +1382,11 @@ module kl_slice #(
       .trk_fwd_data(trk_fwd_data),
       .trk_fwd_err(trk_fwd_err),
       .dout_fwd_take(dout_fwd_take),
+      .trk_at_valid(trk_at_valid),
+      .trk_at_tag(trk_at_tag),
+      .trk_at_old(trk_at_old),
+      .trk_at_err(trk_at_err),
+      .dout_at_take(dout_at_take),
       .slice_dout_req(slice_dout_req),
       .fab_dout_gnt(fab_dout_gnt),
       .slice_dout_valid(slice_dout_valid),
