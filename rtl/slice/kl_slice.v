@@ -1420,6 +1420,8 @@ module kl_slice #(
       .ev_miss(pipe_ev_miss),
       .ev_fill(pipe_ev_fill),
       .ev_evict(pipe_ev_evict),
+      .trk_atom_done(trk_atom_done),
+      .trk_atom_err(trk_atom_err),
       .ev_writeback(evb_ev_writeback),
       .ev_snoop(snp_ev_snoop),
       .ev_backinv(snp_ev_backinv),
