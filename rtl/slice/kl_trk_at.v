@@ -13,6 +13,8 @@ module kl_trk_at #(
     retiring,
     restart,
     res_en,
+    res_act,
+    start_snp,
     act,
     op,
     snp_complete,
@@ -57,6 +59,8 @@ module kl_trk_at #(
   input wire retiring;
   input wire restart;
   input wire res_en;
+  input wire [ACT_W-1:0] res_act;
+  input wire start_snp;
   input wire [ACT_W-1:0] act;
   input wire [OP_W-1:0] op;
 
@@ -162,15 +166,23 @@ module kl_trk_at #(
     end
   end
 
+  // A hit that no core holds, with its operand in, asks for the merge with
+  // its lookup result, which saves the steps on the hot line
+  wire res_direct = (res_act == ACT_AT_HIT) & ~start_snp & at_now & ~bad_now;
+
   // Step registers, cleared again for a re-run as a miss
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step <= AS_WAIT;
       f_amrg <= 1'b0;
       at_wrote <= 1'b0;
-    end else if (~active | retiring | restart | res_en) begin
+    end else if (~active | retiring | restart) begin
       step <= AS_WAIT;
       f_amrg <= 1'b0;
+      at_wrote <= 1'b0;
+    end else if (res_en) begin
+      step <= res_direct ? AS_MERGE : AS_WAIT;
+      f_amrg <= res_direct;
       at_wrote <= 1'b0;
     end else begin
       step <= step_next;

@@ -532,6 +532,7 @@ module kl_trk_entry #(
       .run(run),
       .retiring(retiring),
       .res_en(res_en),
+      .res_act(res_act),
       .res_data_op(res_data_op),
       .start_ack_open(start_ack_open),
       .start_drsp(start_drsp),

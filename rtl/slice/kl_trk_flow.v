@@ -12,6 +12,7 @@ module kl_trk_flow #(
     run,
     retiring,
     res_en,
+    res_act,
     res_data_op,
     start_ack_open,
     start_drsp,
@@ -140,6 +141,7 @@ module kl_trk_flow #(
 
   // Lookup result
   input wire res_en;
+  input wire [ACT_W-1:0] res_act;
   input wire [DDAT_OP_W-1:0] res_data_op;
 
   // Flow start, decoded once for every tracker
@@ -421,6 +423,8 @@ module kl_trk_flow #(
       .retiring(retiring),
       .restart(restart),
       .res_en(res_en),
+      .res_act(res_act),
+      .start_snp(start_snp),
       .act(act),
       .op(op),
       .snp_complete(snp_complete),
@@ -496,7 +500,9 @@ module kl_trk_flow #(
 
   wire needs_fin = is_fill | is_snoop | is_mnt | (act == ACT_WB_GO) |
       ((act == ACT_DATA) & data_bad) | stash_wr | dev_rd_hit | at_act;
-  assign finished = flow_done & (~needs_fin | tag_done);
+  // An atomic counts its finish write in the cycle it is taken, so that the
+  // next atomic of a hot line re-enters a cycle sooner
+  assign finished = flow_done & (~needs_fin | tag_done | (at_act & gnt_tag));
 
   // Issue the finish write as soon as its entry is final. It does not wait
   // for the array write or the COMP_ACK, because the tracker still holds the
@@ -506,7 +512,8 @@ module kl_trk_flow #(
     case (act)
       ACT_FILL: fin_ready = r_got & vic_quiet & snp_quiet;
       ACT_WB_GO: fin_ready = udat_got;
-      ACT_AT_HIT, ACT_AT_FILL: fin_ready = at_final & buf_quiet & vic_quiet & snp_quiet;
+      ACT_AT_HIT, ACT_AT_FILL:
+      fin_ready = (at_final | (mrg_done_en & ~mrg_refetch)) & buf_quiet & vic_quiet & snp_quiet;
       default: fin_ready = flow_done;
     endcase
   end
@@ -516,7 +523,7 @@ module kl_trk_flow #(
   assign drsp_op = at_op ? DRSP_AT_GO : res_drsp_op;
   assign rq_snp = run & f_snp & (~snp_evict | ~vic_evb | evb_have);
   assign snp_op = (snp_backinv | (act == ACT_SNP_INV) | (act == ACT_STASH_HIT) |
-      (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH)) ? SNP_INV : SNP_SHARED;
+      (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH) | (act == ACT_AT_HIT)) ? SNP_INV : SNP_SHARED;
   assign snp_line = snp_backinv ? vic_line : line;
   assign rq_ar = run & f_ar;
   assign rq_ealloc = run & f_ealloc;
