@@ -45,10 +45,18 @@ module kl_chk_trk #(
     input logic trk_evb_alloc_valid,
     input logic evb_alloc_ready,
     input logic buf_r_line_valid,
-    input logic buf_skid_valid
+    input logic buf_skid_valid,
+    input logic [63:0] at_op,
+    input logic [63:0] ack_expect,
+    input logic at_in_valid,
+    input logic [5:0] at_in_trk,
+    input logic trk_at_valid,
+    input logic dout_at_take,
+    input logic [5:0] at_take_trk
 );
 
   `include "kl_params.vh"
+  `include "kl_msg.vh"
 
   // Cycles each tracker has been active
   logic [15:0] age[64];
@@ -183,6 +191,75 @@ module kl_chk_trk #(
       trk_evb_alloc_valid && !evb_alloc_ready |=> trk_evb_alloc_valid)
   else $error("kl_chk_trk: eviction-buffer reservation withdrawn");
 
+  // Atomic messages of each tracker since its allocation
+  logic [63:0] at_go_seen;
+  logic [63:0] at_opnd_seen;
+  logic [63:0] at_answer_seen;
+  logic drsp_take;
+  logic [5:0] drsp_trk;
+  logic drsp_at_go;
+
+  assign drsp_take  = slice_drsp_valid && fab_drsp_ready;
+  assign drsp_trk   = slice_drsp_flit[DRSP_TRK_LSB+:6];
+  assign drsp_at_go = slice_drsp_flit[DRSP_OP_LSB+:DRSP_OP_W] == DRSP_AT_GO;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_go_seen <= '0;
+      at_opnd_seen <= '0;
+      at_answer_seen <= '0;
+    end else begin
+      for (int t = 0; t < 64; t++) begin
+        if (ing_alloc_valid && ing_alloc_trk == t) begin
+          at_go_seen[t] <= 1'b0;
+          at_opnd_seen[t] <= 1'b0;
+          at_answer_seen[t] <= 1'b0;
+        end else begin
+          if (drsp_take && drsp_at_go && drsp_trk == t) at_go_seen[t] <= 1'b1;
+          if (at_in_valid && at_in_trk == t) at_opnd_seen[t] <= 1'b1;
+          if (dout_at_take && at_take_trk == t) at_answer_seen[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // AT_GO once, and only for an atomic
+  a_at_go_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drsp_take && drsp_at_go |-> at_op[drsp_trk] && !at_go_seen[drsp_trk])
+  else $error("kl_chk_trk: AT_GO from tracker %0d that is no atomic or sent one", drsp_trk);
+
+  // Take an operand only after AT_GO and only once
+  a_at_opnd_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_in_valid |-> at_op[at_in_trk] && at_go_seen[at_in_trk] && !at_opnd_seen[at_in_trk])
+  else $error("kl_chk_trk: operand taken by tracker %0d out of turn", at_in_trk);
+
+  // DATA_AT once per atomic
+  a_at_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dout_at_take |-> at_op[at_take_trk] && !at_answer_seen[at_take_trk])
+  else $error("kl_chk_trk: second DATA_AT from tracker %0d", at_take_trk);
+
+  // An atomic retires only after its AT_DATA and its DATA_AT
+  a_at_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_retire_valid && at_op[trk_retire_idx] |->
+      at_opnd_seen[trk_retire_idx] && at_answer_seen[trk_retire_idx])
+  else
+    $error("kl_chk_trk: atomic tracker %0d retires before its AT_DATA or DATA_AT", trk_retire_idx);
+
+  // No COMP_ACK is waited for after DATA_AT
+  a_at_no_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(at_op & ack_expect)))
+  else $error("kl_chk_trk: an atomic tracker waits for a COMP_ACK");
+
+  // The answer is held until data out takes it
+  a_at_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_at_valid && !dout_at_take |=> trk_at_valid)
+  else $error("kl_chk_trk: DATA_AT withdrawn");
+
   // R and DAT up always sink: an R line never finds the skid busy
   a_buf_sink :
   assert property (@(posedge clk) disable iff (!rst_n) !(buf_r_line_valid && buf_skid_valid))
@@ -234,5 +311,12 @@ bind kl_trk kl_chk_trk #(
     .trk_evb_alloc_valid(trk_evb_alloc_valid),
     .evb_alloc_ready    (evb_alloc_ready),
     .buf_r_line_valid   (u_buf.r_line_valid),
-    .buf_skid_valid     (u_buf.skid_valid)
+    .buf_skid_valid     (u_buf.skid_valid),
+    .at_op              (at_op_all),
+    .ack_expect         (u_table.ack_expect),
+    .at_in_valid        (at_in_valid),
+    .at_in_trk          (at_in_trk),
+    .trk_at_valid       (trk_at_valid),
+    .dout_at_take       (dout_at_take),
+    .at_take_trk        (trk_at_tag[DT_TRK_LSB+:TRK_W])
 );
