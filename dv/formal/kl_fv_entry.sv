@@ -14,12 +14,17 @@ module kl_fv_entry #(
     parameter LIM_DATA = 2,
     parameter LIM_WAKE = 3,
     parameter LIM_RETRY = 1,
+    // A merge that finds an uncorrectable word in a clean line makes the
+    // request run again as a miss. Set to 0 to leave that out.
+    parameter REFETCH = 1,
+    // Allow any request (2), leave atomics out (0) or take atomics alone (1)
+    parameter ATOMICS = 2,
     // The longest flow is a partial stash write whose memory read fails. After
     // its lookups and retries it snoops and reads out a victim, takes a second
     // eviction-buffer entry, sends the device bytes to memory and waits for
-    // their write response, with ten grants in a row.
-    parameter BOUND      = LIM_PIPE + LIM_RETRY * (LIM_WAKE + 2 * LIM_PIPE - 1) + 10 * LIM_GRANT +
-        LIM_CORE + 2 * LIM_DATA + LIM_MEM + 5
+    // their write response, with ten grants in a row. A re-run doubles it.
+    parameter BOUND      = (REFETCH + 1) * (LIM_PIPE + LIM_RETRY * (LIM_WAKE + 2 * LIM_PIPE - 1) +
+        10 * LIM_GRANT + LIM_CORE + 2 * LIM_DATA + LIM_MEM + 5)
 ) (
     clk,
     rst_n,
@@ -64,7 +69,11 @@ module kl_fv_entry #(
     d4_scrub_en,
     d4_scrub_fix,
     mrg_done_en,
+    mrg_refetch,
     sdat_evb_en,
+    at_in_en,
+    gnt_aerr,
+    ans_done_en,
     active,
     reent_ready,
     evb_waiting,
@@ -92,7 +101,11 @@ module kl_fv_entry #(
     ack_expect,
     rq_sdat,
     sdat_to_evb,
-    rq_stc
+    rq_stc,
+    at_op,
+    at_expect,
+    rq_aerr,
+    rerun
 );
 
   `include "kl_params.vh"
@@ -142,7 +155,11 @@ module kl_fv_entry #(
   input logic d4_scrub_en;
   input logic d4_scrub_fix;
   input logic mrg_done_en;
+  input logic mrg_refetch;
   input logic sdat_evb_en;
+  input logic at_in_en;
+  input logic gnt_aerr;
+  input logic ans_done_en;
   input logic active;
   input logic reent_ready;
   input logic evb_waiting;
@@ -171,6 +188,10 @@ module kl_fv_entry #(
   input logic rq_sdat;
   input logic sdat_to_evb;
   input logic rq_stc;
+  input logic at_op;
+  input logic at_expect;
+  input logic rq_aerr;
+  input logic rerun;
 
   function automatic int larger(int first, int second);
     return first > second ? first : second;
@@ -185,14 +206,16 @@ module kl_fv_entry #(
   localparam BUSY_W = $clog2(BOUND + 2);
 
   // Request ports in one order: drsp, snp, ar, ealloc, commit, dat_rd, buf,
-  // tag, rbrel, sdat, stc, retire
-  localparam NUM_PORTS = 12;
-  localparam [NUM_PORTS-1:0] PORTS_ONCE = 12'b1000_1000_0111;
+  // tag, rbrel, sdat, stc, atomic error answer, retire. A re-run as a miss
+  // sends its messages again, except AT_GO.
+  localparam NUM_PORTS = 13;
+  localparam [NUM_PORTS-1:0] PORTS_ONCE = 13'b1_1000_1000_0111;
+  localparam [NUM_PORTS-1:0] PORTS_KEPT = 13'b0_0000_0000_0001;
 
   // Waits in one order: lookup, re-entry, wake, AR, B, snoop, core data,
   // COMP_ACK, buffer, data out, array write, victim read, scrub read, core
-  // read, merge, device line
-  localparam NUM_WAITS = 16;
+  // read, merge, device line, AT_DATA, atomic answer
+  localparam NUM_WAITS = 18;
   localparam W_LOOK = 0;
   localparam W_REENT = 1;
   localparam W_WAKE = 2;
@@ -209,6 +232,8 @@ module kl_fv_entry #(
   localparam W_CRD = 13;
   localparam W_MRG = 14;
   localparam W_SEVB = 15;
+  localparam W_OPND = 16;
+  localparam W_ANS = 17;
 
   logic [NUM_PORTS-1:0] rq;
   logic [NUM_PORTS-1:0] gnt;
@@ -234,6 +259,12 @@ module kl_fv_entry #(
   logic [RETRY_W-1:0] retries;
   logic [ACT_W-1:0] final_act;
   logic [NUM_PORTS-1:0] granted;
+  logic ans_owed;
+  logic opnd_seen;
+  logic answered;
+  logic reent_ready_q;
+  logic rerun_q;
+  logic restart_seen;
 
   logic [NUM_PORTS-1:0] rq_q;
   logic [NUM_PORTS-1:0] gnt_q;
@@ -252,13 +283,15 @@ module kl_fv_entry #(
 
   assign wait_kind = (res_kind == RES_CHAIN) || (res_kind == RES_EVB_WAIT) ||
       (res_kind == RES_NO_WAY) || (res_kind == RES_REPLAY);
-  assign retry_now = (res_en && wait_kind) || (rechain && !reent_take);
+  assign restart_seen = reent_ready && !reent_ready_q && rerun_q;
+  assign retry_now = (res_en && wait_kind) || (rechain && !reent_take) || restart_seen;
   assign udat_event = (buf_wr_en && !buf_wr_r) || evb_wr_en || wq_take_en;
   assign r_line = buf_wr_en && buf_wr_r;
   assign bresp_now = evb_free_valid && evb_free_idx == bresp_idx;
 
   assign rq = {
     rq_retire,
+    rq_aerr,
     rq_stc,
     rq_sdat,
     rq_rbrel,
@@ -273,6 +306,7 @@ module kl_fv_entry #(
   };
   assign gnt = {
     retiring,
+    gnt_aerr,
     gnt_stc,
     gnt_sdat,
     gnt_rbrel,
@@ -305,6 +339,9 @@ module kl_fv_entry #(
       crd_out <= 1'b0;
       mrg_out <= 1'b0;
       sevb_out <= 1'b0;
+      ans_owed <= 1'b0;
+      opnd_seen <= 1'b0;
+      answered <= 1'b0;
       retries <= '0;
       final_act <= ACT_NONE;
     end else if (alloc_en) begin
@@ -323,6 +360,9 @@ module kl_fv_entry #(
       crd_out <= 1'b0;
       mrg_out <= 1'b0;
       sevb_out <= 1'b0;
+      ans_owed <= 1'b0;
+      opnd_seen <= 1'b0;
+      answered <= 1'b0;
       retries <= '0;
       final_act <= ACT_NONE;
     end else begin
@@ -372,6 +412,12 @@ module kl_fv_entry #(
       else if (mrg_done_en) mrg_out <= 1'b0;
       if (gnt_sdat && sdat_to_evb) sevb_out <= 1'b1;
       else if (sdat_evb_en) sevb_out <= 1'b0;
+
+      // Atomic operand and answer
+      if (at_in_en) opnd_seen <= 1'b1;
+      if (mrg_done_en && at_op && !mrg_refetch) ans_owed <= 1'b1;
+      else if (ans_done_en) ans_owed <= 1'b0;
+      if (ans_done_en || gnt_aerr) answered <= 1'b1;
     end
   end
 
@@ -392,12 +438,16 @@ module kl_fv_entry #(
   assign open[W_CRD] = crd_out && !d4_core_en;
   assign open[W_MRG] = mrg_out && !mrg_done_en;
   assign open[W_SEVB] = sevb_out && !sdat_evb_en;
+  assign open[W_OPND] = at_expect && !at_in_en;
+  assign open[W_ANS] = ans_owed && !ans_done_en;
 
 
   // Count how long each grant and each answer has been waited for, and flag
   // a count that has reached its limit
   localparam NUM_COUNTS = NUM_PORTS + NUM_WAITS;
   localparam [NUM_COUNTS*LIM_W-1:0] LIMIT = {
+    LIM_W'(LIM_DATA),
+    LIM_W'(LIM_CORE),
     {8{LIM_W'(LIM_DATA)}},
     {3{LIM_W'(LIM_CORE)}},
     {2{LIM_W'(LIM_MEM)}},
@@ -437,6 +487,8 @@ module kl_fv_entry #(
       active_q <= 1'b0;
       alloc_q <= 1'b0;
       retiring_q <= 1'b0;
+      reent_ready_q <= 1'b0;
+      rerun_q <= 1'b0;
       granted <= '0;
       retired <= 1'b0;
       busy_count <= '0;
@@ -447,7 +499,10 @@ module kl_fv_entry #(
       active_q <= active;
       alloc_q <= alloc_en;
       retiring_q <= retiring;
+      reent_ready_q <= reent_ready;
+      rerun_q <= rerun;
       if (alloc_en) granted <= '0;
+      else if (restart_seen) granted <= (granted & PORTS_KEPT) | gnt;
       else granted <= granted | gnt;
       if (alloc_en) retired <= 1'b0;
       else if (retiring) retired <= 1'b1;
@@ -460,7 +515,7 @@ module kl_fv_entry #(
 
   // Input rules of the entry. A proof assumes them, and a simulation checks
   // them against the neighbouring units.
-  localparam NUM_RULES = 30;
+  localparam NUM_RULES = 35;
   logic [NUM_RULES-1:0] rule;
 
   // Offer only an idle tracker, and allocate only the offer
@@ -477,7 +532,7 @@ module kl_fv_entry #(
   assign rule[5] = !(rechain && !reent_ready && !evb_waiting);
 
   // Give every result a defined action, and a waiting result none
-  assign rule[6] = !(res_en && res_act > ACT_STASH_FILL);
+  assign rule[6] = !(res_en && res_act > ACT_AT_FILL);
   assign rule[7] = !(res_en && wait_kind && res_act != ACT_NONE && res_act != ACT_WAIT);
 
   // Snoop no core for a device read that misses, since no core holds the line
@@ -485,7 +540,8 @@ module kl_fv_entry #(
 
   // Pair kinds and actions as the pipeline does: a miss fills, and a set and
   // way result carries a maintenance or scrub action or none
-  assign rule[9] = !(res_en && (res_kind == RES_MISS) != (res_act == ACT_FILL || res_act == ACT_STASH_FILL));
+  assign rule[9] = !(res_en && (res_kind == RES_MISS) != (res_act == ACT_FILL ||
+      res_act == ACT_STASH_FILL || res_act == ACT_AT_FILL));
   assign rule[10] = !(res_en && (res_kind == RES_MNT) != (res_act == ACT_MNT_CLEAN ||
       res_act == ACT_MNT_INV || res_act == ACT_MNT_FLUSH || res_act == ACT_SCRUB ||
       (res_kind == RES_MNT && res_act == ACT_NONE)));
@@ -522,6 +578,15 @@ module kl_fv_entry #(
 
   // Acknowledge a line read from the array only after the read returned
   assign rule[29] = !(ack_en && crd_out && !d4_core_en);
+
+  // Give an atomic the atomic actions alone, send AT_DATA only to an entry
+  // that expects it, and hand over an answer only when one is queued
+  assign rule[30] = !(res_en && !wait_kind && ((res_act == ACT_AT_HIT ||
+      res_act == ACT_AT_FILL) != at_op));
+  assign rule[31] = !(at_in_en && !at_expect);
+  assign rule[32] = !(ans_done_en && !ans_owed);
+  assign rule[33] = !(mrg_done_en && mrg_refetch && REFETCH == 0);
+  assign rule[34] = !(active && ((ATOMICS == 0 && at_op) || (ATOMICS == 1 && !at_op)));
 
   logic limits_ok;
   assign limits_ok = !(|late) && retries <= RETRY_W'(LIM_RETRY) &&
@@ -578,7 +643,22 @@ module kl_fv_entry #(
     a_entry_retire_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
         !retiring || !(snp_out || ar_out || buf_out || arr_owed || vrd_out || srd_out ||
-                       crd_out || mrg_out || sevb_out || udat_expect || ack_expect || look_pend));
+                       crd_out || mrg_out || sevb_out || udat_expect || ack_expect || look_pend ||
+                       ans_owed));
+
+    // Retire an atomic only after its AT_DATA and its one DATA_AT
+    a_entry_at_after_opnd :
+    assert property (@(posedge clk) disable iff (!rst_n) !(retiring && at_op && !opnd_seen));
+
+    a_entry_at_answered :
+    assert property (@(posedge clk) disable iff (!rst_n) !(retiring && at_op && !answered));
+
+    a_entry_at_answer_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(answered && (ans_done_en || gnt_aerr)));
+
+    // Never wait for a COMP_ACK on an atomic
+    a_entry_at_no_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) !(at_op && ack_expect));
   end
 
   // Retire within the bound while the environment keeps to the limits
@@ -593,7 +673,7 @@ module kl_fv_entry #(
   if (FORMAL != 0) begin : g_cover
     // Show a retirement of every action, one after a retry, and one that takes
     // the whole bound
-    for (genvar a = 0; a <= ACT_STASH_FILL; a++) begin : g_act
+    for (genvar a = 0; a <= ACT_AT_FILL; a++) begin : g_act
       c_entry_retire_act :
       cover property (@(posedge clk) disable iff (!rst_n) retiring && final_act == ACT_W'(a));
     end

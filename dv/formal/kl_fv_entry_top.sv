@@ -12,7 +12,9 @@ module kl_fv_entry_top #(
     parameter LIM_PIPE   = 3,
     parameter LIM_DATA   = 2,
     parameter LIM_WAKE   = 3,
-    parameter LIM_RETRY  = 1
+    parameter LIM_RETRY  = 1,
+    parameter REFETCH    = 1,
+    parameter ATOMICS    = 2
 ) (
     clk,
     rst_n,
@@ -81,6 +83,12 @@ module kl_fv_entry_top #(
     d4_scrub_fix,
     d4_core_en,
     mrg_done_en,
+    mrg_wrote,
+    mrg_refetch,
+    at_in_en,
+    at_in_bad,
+    gnt_aerr,
+    ans_done_en,
     sdat_evb_en,
     gnt_sdat,
     gnt_stc,
@@ -137,7 +145,13 @@ module kl_fv_entry_top #(
     sdat_to_evb,
     rq_stc,
     stc_resp,
-    evb_waiting
+    evb_waiting,
+    at_op,
+    at_expect,
+    rq_aerr,
+    mrg_dirty,
+    rerun,
+    inv_cls
 );
 
   `include "kl_params.vh"
@@ -222,6 +236,12 @@ module kl_fv_entry_top #(
   input wire d4_scrub_fix;
   input wire d4_core_en;
   input wire mrg_done_en;
+  input wire mrg_wrote;
+  input wire mrg_refetch;
+  input wire at_in_en;
+  input wire at_in_bad;
+  input wire gnt_aerr;
+  input wire ans_done_en;
   input wire sdat_evb_en;
   input wire gnt_sdat;
   input wire gnt_stc;
@@ -289,6 +309,14 @@ module kl_fv_entry_top #(
 
   // Wait for an eviction-buffer write
   output wire evb_waiting;
+
+  // Atomic requests, merge dirty bit and refetch
+  output wire at_op;
+  output wire at_expect;
+  output wire rq_aerr;
+  output wire mrg_dirty;
+  output wire rerun;
+  output wire [CLS_W-1:0] inv_cls;
 
   // Flow start of the result
   wire start_ack_open;
@@ -358,7 +386,9 @@ module kl_fv_entry_top #(
       .LIM_PIPE  (LIM_PIPE),
       .LIM_DATA  (LIM_DATA),
       .LIM_WAKE  (LIM_WAKE),
-      .LIM_RETRY (LIM_RETRY)
+      .LIM_RETRY (LIM_RETRY),
+      .REFETCH   (REFETCH),
+      .ATOMICS   (ATOMICS)
   ) u_fv_entry (
       .*
   );

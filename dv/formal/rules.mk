@@ -12,6 +12,7 @@ FORMAL_PROOFS := \
   trk-chain-wake:trk_chain.sby:wake:330 \
   trk-pool:trk_pool.sby::330 \
   trk-entry-bound:trk_entry.sby:bound:300 \
+  trk-entry-atomic:trk_entry.sby:atomic:300 \
   trk-entry-cover:trk_entry.sby:cover:150 \
   trk-entry-safe:trk_entry.sby:safe:150 \
   trk-chain-pool:trk_chain.sby:pool:240 \
