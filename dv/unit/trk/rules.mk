@@ -55,3 +55,13 @@ test-trk-mnt:
 
 test-trk-probe-offer:
 	$(call sim_run,trk-probe-offer,$(TRK_DIR_F),tb_kl_trk_directed,45,+test=probe_offer)
+
+# Atomic flows: lookup outcomes, operand timing, errors and the refetch
+TRK_AT_F := dv/unit/trk/trk_atomic.f
+
+TEST_TARGETS += test-trk-atomic
+
+.PHONY: test-trk-atomic
+
+test-trk-atomic:
+	$(call sim_run,trk-atomic,$(TRK_AT_F),tb_kl_trk_atomic,46,)
