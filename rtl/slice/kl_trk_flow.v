@@ -512,7 +512,12 @@ module kl_trk_flow #(
     case (act)
       ACT_FILL: fin_ready = r_got & vic_quiet & snp_quiet;
       ACT_WB_GO: fin_ready = udat_got;
-      ACT_AT_HIT, ACT_AT_FILL:
+      // A dirty line that no core holds any more has its final entry
+      // whatever the operation does, which takes the write off the hot line
+      ACT_AT_HIT:
+      fin_ready = (entry[TE_DIRTY_BIT] & snp_quiet) |
+          ((at_final | (mrg_done_en & ~mrg_refetch)) & buf_quiet & snp_quiet);
+      ACT_AT_FILL:
       fin_ready = (at_final | (mrg_done_en & ~mrg_refetch)) & buf_quiet & vic_quiet & snp_quiet;
       default: fin_ready = flow_done;
     endcase

@@ -88,15 +88,15 @@ module kl_trk_stash #(
 
   // Merge write into the data array
   output wire trk_mrg_valid;
-  output reg [SET_W-1:0] trk_mrg_set;
-  output reg [WAY_W-1:0] trk_mrg_way;
-  output reg [TRK_W-1:0] trk_mrg_trk;
-  output reg trk_mrg_full;
+  output wire [SET_W-1:0] trk_mrg_set;
+  output wire [WAY_W-1:0] trk_mrg_way;
+  output wire [TRK_W-1:0] trk_mrg_trk;
+  output wire trk_mrg_full;
   output wire [LINE_BYTES-1:0] trk_mrg_strb;
   output wire [LINE_BITS-1:0] trk_mrg_data;
-  output reg trk_mrg_atomic;
+  output wire trk_mrg_atomic;
   output wire [AT_W-1:0] trk_mrg_at;
-  output reg trk_mrg_dirty;
+  output wire trk_mrg_dirty;
   input wire dat_mrg_ready;
 
   // Device line into the eviction buffer
@@ -240,6 +240,19 @@ module kl_trk_stash #(
   reg out_valid;
   reg out_evb;
   reg [STORE_W-1:0] out_line;
+  reg [SET_W-1:0] out_set;
+  reg [WAY_W-1:0] out_way;
+  reg [TRK_W-1:0] out_trk;
+  reg out_full;
+  reg out_atomic;
+  reg out_dirty;
+
+  // Offer an atomic's operand to the merge slot straight from its store,
+  // which saves a cycle on a hot line. It is registered only when the slot
+  // is busy. The operand store is small, and the slot registers what it
+  // takes.
+  wire bypass = rd_pend & rd_pend_atomic;
+  wire bypass_take = bypass & dat_mrg_ready;
 
   wire out_fire = out_valid & (out_evb ? sdat_evb_ready : dat_mrg_ready);
   // An atomic merge also waits for room for its answer
@@ -269,38 +282,44 @@ module kl_trk_stash #(
       out_valid <= 1'b0;
       out_evb <= 1'b0;
       out_line <= {STORE_W{1'b0}};
-      trk_mrg_set <= {SET_W{1'b0}};
-      trk_mrg_way <= {WAY_W{1'b0}};
-      trk_mrg_trk <= {TRK_W{1'b0}};
-      trk_mrg_full <= 1'b0;
-      trk_mrg_atomic <= 1'b0;
-      trk_mrg_dirty <= 1'b0;
+      out_set <= {SET_W{1'b0}};
+      out_way <= {WAY_W{1'b0}};
+      out_trk <= {TRK_W{1'b0}};
+      out_full <= 1'b0;
+      out_atomic <= 1'b0;
+      out_dirty <= 1'b0;
       out_at <= {AT_W{1'b0}};
       sdat_evb_idx_out <= {EVB_W{1'b0}};
     end else if (rd_pend) begin
       // The line store of an atomic tracker holds whatever was offered to it
-      trk_mrg_full <= ~rd_pend_atomic & (&ram_rd_data[LINE_BITS+:LINE_BYTES]);
-      trk_mrg_atomic <= rd_pend_atomic;
-      trk_mrg_dirty <= rd_pend_dirty;
+      out_full <= ~rd_pend_atomic & (&ram_rd_data[LINE_BITS+:LINE_BYTES]);
+      out_atomic <= rd_pend_atomic;
+      out_dirty <= rd_pend_dirty;
       out_at <= at_rd_data;
-      out_valid <= 1'b1;
+      out_valid <= ~bypass_take;
       out_evb <= rd_pend_evb;
       out_line <= ram_rd_data;
-      trk_mrg_set <= rd_pend_set;
-      trk_mrg_way <= rd_pend_way;
-      trk_mrg_trk <= rd_pend_trk;
+      out_set <= rd_pend_set;
+      out_way <= rd_pend_way;
+      out_trk <= rd_pend_trk;
       sdat_evb_idx_out <= rd_pend_idx;
     end else if (out_fire) begin
       out_valid <= 1'b0;
     end
   end
 
-  assign trk_mrg_valid  = out_valid & ~out_evb;
+  assign trk_mrg_valid  = (out_valid & ~out_evb) | bypass;
+  assign trk_mrg_set    = bypass ? rd_pend_set : out_set;
+  assign trk_mrg_way    = bypass ? rd_pend_way : out_way;
+  assign trk_mrg_trk    = bypass ? rd_pend_trk : out_trk;
+  assign trk_mrg_full   = ~bypass & out_full;
+  assign trk_mrg_atomic = bypass | out_atomic;
+  assign trk_mrg_dirty  = bypass ? rd_pend_dirty : out_dirty;
+  assign trk_mrg_at     = bypass ? at_rd_data : out_at;
   assign trk_mrg_strb   = out_line[LINE_BITS+:LINE_BYTES];
   assign trk_mrg_data   = out_line[LINE_BITS-1:0];
-  assign trk_mrg_at     = out_at;
   assign sdat_evb_valid = out_valid & out_evb;
-  assign sdat_evb_trk   = trk_mrg_trk;
+  assign sdat_evb_trk   = out_trk;
   assign sdat_evb_strb  = out_line[LINE_BITS+:LINE_BYTES];
   assign sdat_evb_data  = out_line[LINE_BITS-1:0];
 
