@@ -687,7 +687,7 @@ sends one request to the merge slot of ``kl_data`` with
 ``trk_mrg_atomic`` set, the operand fields on ``trk_mrg_at`` and the line's
 dirty bit on ``trk_mrg_dirty``. An atomic with a bad func or alignment makes
 no merge request. The merge slot treats the request as a partial line whose
-new bytes come from ``kl_atom``: it reads the way in the read slot, corrects
+new bytes come from ``kl_atom``. It reads the way in the read slot, corrects
 the line at D4, passes the target word to ``kl_atom``, and writes the line
 back with the result in place and the poison code in any other word that
 was uncorrectable. The bank takes no other write between the read and the
@@ -713,22 +713,24 @@ write. The slot answers on ``dat_mrg_done_valid`` with these flags.
 
 A ``CAS`` that does not match answers with none of the first three flags
 set. The tracker hands ``DATA_AT`` to ``kl_dout`` and issues its final
-directory write: the line valid, no core recorded, the exclusive bit clear,
-and the dirty bit set when the slot wrote. Partial stash merges use the
+directory write, which leaves the line valid with no core recorded and the
+exclusive bit clear, and sets the dirty bit when the slot wrote. Partial stash merges use the
 same ``trk_mrg_dirty`` and ``dat_mrg_done_refetch``, so a clean line with
 an uncorrectable word is fetched again for them too, instead of being
 written back with poison and marked dirty.
 
-``kl_atom`` has two register stages and takes one operation per cycle. The
-first selects the 64-bit word by ``offset[5:3]``, shifts the operand bytes
-down by ``offset[2:0]``, masks old value, operand and compare to the size,
-and computes the 64-bit sum and one 65-bit compare. The compare extends
-both values by bit *w* - 1 for ``SMAX`` and ``SMIN`` and by zero for the
-unsigned forms, so one subtractor serves every size. The second stage picks
-the result by func, detects a ``CAS`` mismatch and merges the new bytes into
-the word under the size mask. The first stage is the longer one, a shift
-followed by a 64-bit add and compare, put at about 2.0 ns of the 2.604 ns
-clock at the slow corner by the design review's count.
+``kl_data`` picks the target word of the corrected line by ``offset[5:3]``
+and hands it to ``kl_atom``, which has two register stages and takes one
+operation per cycle. The first stage shifts the old value down by
+``offset[2:0]`` bytes, masks it and both operands to the size, and registers
+the sum, the equality compare of ``CAS`` and one unsigned less-than compare.
+For ``SMAX`` and ``SMIN`` the sign bit of the size is inverted on both sides
+of that compare, which turns the signed order into the unsigned one, so one
+comparator serves both kinds at every size. The second stage picks the
+result by func, clears the write flag of a ``CAS`` that does not match and
+places the new bytes into the word under the size mask. The first stage is
+the longer, a shift followed by a 64-bit add or compare, put at about 2.0 ns
+of the 2.604 ns clock at the slow corner by the design review's count.
 
 The tracker holds the chain of its line from admission until the array
 write is done, so every other request for the line, from any source, sees
@@ -769,12 +771,12 @@ Budgets
        beat, core answering ``AT_GO`` in one cycle
      - lookup P0 to P4 beside the ``AT_GO`` and ``AT_DATA`` round trip, then
        the operand read, the merge read, D1 to D4, two ``kl_atom`` stages
-       and R0 to F0, about 18 cycles by count; target at most 24
+       and R0 to F0, about 18 cycles by count. Target at most 24
    * - Atomics from 16 cores to one line
      - one per chain step: re-entry, P0 to P4, merge read, D1 to D4, two
        ``kl_atom`` stages, write and retirement, about 15 cycles by count,
        with a lost cycle for a hit read on the bank, slot arbitration or the
-       set interlock; target at least one per 20 cycles
+       set interlock. Target at least one per 20 cycles
 
 The measured figures, with the make target that measured each, are in the
 README.

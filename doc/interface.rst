@@ -1347,7 +1347,8 @@ that the build does not have are unmapped.
 
 Counters are 32 bits, count up from 0 after reset and wrap from 0xFFFFFFFF to
 0. A write of 1 to bit 0 of ``SREG_CNT_CLEAR`` clears every event counter of
-the slice (words 0x00 to 0x07 and the per-class hit and miss counters). A
+the slice (words 0x00 to 0x07, 0x0A and 0x0B and the per-class hit and miss
+counters). A
 write of 1 to bit 0 of ``SREG_ERR_CLEAR`` clears the error log and its
 counters. Occupancy, escape points and winners are state and are not
 cleared. A counter that counts in the cycle in which it is cleared reads 0
@@ -1404,6 +1405,16 @@ after the clear.
      - RO
      - Winning policy of class *c* in bits ``[2c+1:2c]``: 0 P0, 1 P1, 2 P2,
        3 LRU
+   * - 0x0A
+     - ``SREG_ATOMICS``
+     - RO
+     - Atomics performed, counted as each ``DATA_AT`` without the error flag
+       enters the slice's data-out queue. A ``CAS`` that does not match
+       counts here
+   * - 0x0B
+     - ``SREG_ATOMIC_ERRORS``
+     - RO
+     - Atomics answered with a ``DATA_AT`` that has the error flag
    * - 0x0F
      - ``SREG_CNT_CLEAR``
      - WO
@@ -2062,11 +2073,13 @@ when that tracker retires. These rules decide where it is chained:
    * - ``ATOMIC`` and a device read of the line
      - Admission order. A device read that comes later returns the new
        value
-   * - ``ATOMIC`` and a maintenance operation by address on the line
+   * - ``ATOMIC`` and a maintenance operation or scrub step on the line
      - Admission order. A clean that comes later writes the new value to
        memory. An invalidate that comes later discards it, so memory keeps
-       its older copy. An operation that is first acts on the line before
-       the atomic, which then hits a clean line or misses
+       its older copy. A set/way operation or scrub step that comes later
+       waits for the atomic's tracker to retire, as for any owned way. An
+       operation or step that is first acts on the line before the atomic,
+       which then finds the line as that operation left it
    * - ``AT_DATA`` sent while its ``ATOMIC`` waits behind another request
        for the line
      - The operand is kept by the tracker, and the operation is performed
@@ -2081,8 +2094,7 @@ when that tracker retires. These rules decide where it is chained:
      - The operation is chained behind the tracker and acts on the line as
        that tracker leaves it. A clean completes only after memory has
        acknowledged the data
-   * - Set/way maintenance or scrub of a way that a tracker owns, an
-       atomic's included
+   * - Set/way maintenance or scrub of a way that a tracker owns
      - The operation waits for that tracker to retire and then re-enters
    * - Way-mask change versus lines outside the new mask
      - The lines stay and keep hitting until they are replaced. A victim
