@@ -40,7 +40,19 @@ package kl_cov_pkg;
     RACE_QUOTA_LOWERED    = 14,
     RACE_EPOCH_FILL       = 15,
     RACE_NO_WAY           = 16,
-    RACE_COUNTER_READ     = 17
+    RACE_COUNTER_READ     = 17,
+    RACE_AT_CORES         = 18,
+    RACE_AT_OWN_COPY      = 19,
+    RACE_AT_OWNER         = 20,
+    RACE_AT_READ          = 21,
+    RACE_AT_WRITEBACK     = 22,
+    RACE_AT_EVICT         = 23,
+    RACE_AT_VICTIM        = 24,
+    RACE_AT_OWNED_WAY     = 25,
+    RACE_AT_STASH         = 26,
+    RACE_AT_DEV_READ      = 27,
+    RACE_AT_MNT           = 28,
+    RACE_AT_DATA_CHAINED  = 29
   } kl_race_e;
 
   // Corner cases of the requirements
@@ -197,6 +209,18 @@ package kl_cov_pkg;
         bins epoch_fill = {RACE_EPOCH_FILL};
         bins no_way = {RACE_NO_WAY};
         bins counter_read = {RACE_COUNTER_READ};
+        bins atomic_cores = {RACE_AT_CORES};
+        bins atomic_own_copy = {RACE_AT_OWN_COPY};
+        bins atomic_owner = {RACE_AT_OWNER};
+        bins atomic_read = {RACE_AT_READ};
+        bins atomic_writeback = {RACE_AT_WRITEBACK};
+        bins atomic_evict = {RACE_AT_EVICT};
+        bins atomic_victim = {RACE_AT_VICTIM};
+        bins atomic_owned_way = {RACE_AT_OWNED_WAY};
+        bins atomic_stash = {RACE_AT_STASH};
+        bins atomic_dev_read = {RACE_AT_DEV_READ};
+        bins atomic_maintenance = {RACE_AT_MNT};
+        bins atomic_data_chained = {RACE_AT_DATA_CHAINED};
       }
     endgroup
 
@@ -589,6 +613,7 @@ package kl_cov_pkg;
         if (kind == int'(RES_HIT) && t.op <= int'(OP_UPGRADE) && sb.poisoned.exists(t.line))
           hit_error(ERR_DATA_UE, FOUND_HIT_DATA);
       end
+      judge_atomic(sb, s, t, kind, way);
       if (kind == int'(RES_EVB_WAIT)) hit_race(RACE_EVB_LINE);
       if (kind == int'(RES_NO_WAY)) hit_race(RACE_NO_WAY);
       if (kind == int'(RES_CHAIN) && (is_mnt_line_op(t.op) || t.op == int'(OP_SCRUB)))
@@ -638,6 +663,52 @@ package kl_cov_pkg;
         end
         if (!t.dev.write && resident && sb.poisoned.exists(t.line))
           hit_error(ERR_DATA_UE, FOUND_DEV_HIT);
+      end
+    endfunction
+
+    // Same-line cases of an atomic that the specification resolves
+    function void judge_atomic(kl_scoreboard sb, kl_sb_slice s, kl_sb_trk t, int kind, int way);
+      int index;
+      if (kind == int'(RES_CHAIN)) begin
+        foreach (t.chain_with[i]) begin
+          kl_sb_trk other;
+          kl_sb_trk atomic;
+          kl_sb_trk peer;
+          other = s.trk[t.chain_with[i]];
+          if (other.state == KL_TS_IDLE) continue;
+          if (t.op == int'(OP_ATOMIC) && other.vic_valid && other.vic_line == t.line)
+            hit_race(RACE_AT_VICTIM);
+          if (other.line != t.line) continue;
+          if (t.op == int'(OP_ATOMIC)) begin
+            atomic = t;
+            peer = other;
+          end else if (other.op == int'(OP_ATOMIC)) begin
+            atomic = other;
+            peer = t;
+          end else continue;
+          if (peer.op == int'(OP_ATOMIC) && peer.core != atomic.core) hit_race(RACE_AT_CORES);
+          else if (peer.op <= int'(OP_UPGRADE) && peer.core != atomic.core) hit_race(RACE_AT_READ);
+          else if (peer.op == int'(OP_WRITEBACK)) hit_race(RACE_AT_WRITEBACK);
+          else if (peer.op == int'(OP_EVICT)) hit_race(RACE_AT_EVICT);
+          else if (peer.dev != null && peer.dev.write) hit_race(RACE_AT_STASH);
+          else if (peer.dev != null) hit_race(RACE_AT_DEV_READ);
+          else if (is_mnt_line_op(peer.op)) hit_race(RACE_AT_MNT);
+        end
+      end
+      if (t.op == int'(OP_ATOMIC) && kind == int'(RES_HIT) && s.where.exists(t.line)) begin
+        index = s.where[t.line];
+        if (s.dir_cv[index][t.core]) hit_race(RACE_AT_OWN_COPY);
+        else if (s.dir_excl[index] && s.dir_cv[index] != 0) hit_race(RACE_AT_OWNER);
+      end
+
+      // A miss whose set holds a way under an atomic
+      if (t.op != int'(OP_ATOMIC) && (kind == int'(RES_MISS) || kind == int'(RES_NO_WAY))) begin
+        foreach (s.trk[o])
+          if (s.trk[o].state != KL_TS_IDLE && s.trk[o].op == int'(OP_ATOMIC) &&
+              s.trk[o].owns_way && s.trk[o].set == t.set) begin
+            hit_race(RACE_AT_OWNED_WAY);
+            break;
+          end
       end
     endfunction
 
@@ -758,6 +829,12 @@ package kl_cov_pkg;
           end
         end
         if (model.wb_data.exists(m.line)) hit_race(RACE_WB_SNOOP);
+        if (t != null && t.op == int'(OP_ATOMIC) && model.wb_data.exists(m.line))
+          hit_race(RACE_AT_WRITEBACK);
+        if (t != null && t.op == int'(OP_ATOMIC))
+          for (int i = 0; i < sb.requests[core].size(); i++)
+            if (sb.requests[core][i].op == int'(REQ_EVICT) && sb.requests[core][i].line == m.line)
+              hit_race(RACE_AT_EVICT);
         for (int i = 0; i < sb.requests[core].size(); i++) begin
           if (sb.requests[core][i].op == int'(REQ_EVICT) && sb.requests[core][i].line == m.line)
             hit_race(RACE_EVICT_SNOOP);
@@ -771,6 +848,20 @@ package kl_cov_pkg;
         if (t != null && t.dev != null && t.dev.write) hit_race(RACE_STASH_COPY);
         if (t != null && t.dev != null && !t.dev.write && m.op == SNP_SHARED)
           hit_race(RACE_DEV_READ_OWNER);
+      end
+
+      // Operands that arrive while their atomic waits in a chain
+      if (vif.udat_valid === 1'b1) begin
+        bit [UDAT_W-1:0] flit;
+        int slice;
+        int trk;
+        flit = vif.udat_flit;
+        slice = flit[UDAT_SLICE_LSB+:MSG_SLICE_W];
+        trk = flit[UDAT_TRK_LSB+:MSG_TRK_W];
+        if (flit[UDAT_KIND_BIT] == UDAT_KIND_AT && slice < num_slices && trk < TRK_NUM &&
+            sb.slices[slice].trk[trk].op == int'(OP_ATOMIC) &&
+            sb.slices[slice].trk[trk].state == KL_TS_WAIT)
+          hit_race(RACE_AT_DATA_CHAINED);
       end
 
       // Answers that overtake an older request of the core

@@ -263,117 +263,131 @@ class kl_test_at_ops extends kl_test_at_base;
   endtask
 endclass
 
-// Each lookup outcome of an atomic, with the directory after it
+// Each lookup outcome of an atomic for every func, with the directory after it
 class kl_test_at_lookup extends kl_test_at_base;
   int cls = 5;
   int set = 12;
 
   virtual task run(kl_env env);
     longint lines[$];
-    longint line;
-    bit [63:0] old_value;
-    bit err;
-    bit [LINE_BITS-1:0] value;
     super.run(env);
     must_cover('{"snoop meets own ATOMIC", "SNP_INV in M", "SNP_INV in S"});
-
-    // Hit, no holder
-    line = env.amap.make_line(0, 3, 'h400);
-    lines.push_back(line);
-    request(1, REQ_RD_SHARED, line);
-    request(1, REQ_EVICT, line);
-    outcome(0, line, "hit with no holder", 1);
-
-    // Hit, two cores in S
-    line = env.amap.make_line(0, 4, 'h401);
-    lines.push_back(line);
-    request(1, REQ_RD_SHARED, line);
-    request(2, REQ_RD_SHARED, line);
-    outcome(0, line, "hit with S holders", 3);
-
-    // Hit, another core in M
-    line = env.amap.make_line(0, 5, 'h402);
-    lines.push_back(line);
-    make_modified(1, line, 0, value);
-    outcome(0, line, "hit held M by another core", 2);
-
-    // The requester holds the line in S, E and M
-    line = env.amap.make_line(0, 6, 'h403);
-    lines.push_back(line);
-    request(0, REQ_RD_SHARED, line);
-    request(1, REQ_RD_SHARED, line);
-    outcome(0, line, "requester in S", 2);
-    line = env.amap.make_line(0, 7, 'h404);
-    lines.push_back(line);
-    request(0, REQ_RD_SHARED, line);
-    expect_state(0, line, LINE_E);
-    outcome(0, line, "requester in E", 1);
-    line = env.amap.make_line(0, 8, 'h405);
-    lines.push_back(line);
-    make_modified(0, line, 0, value);
-    outcome(0, line, "requester in M", 1);
-
-    // Miss with a clean victim and with a dirty victim held M, the class
-    // narrowed to one way so that the victim is known
     set_way_mask(cls, 'b1);
-    line = env.amap.make_line(0, set, 'h410);
-    lines.push_back(line);
-    request(1, REQ_RD_SHARED, line, cls);
-    request(1, REQ_EVICT, line);
-    line = env.amap.make_line(0, set, 'h411);
-    lines.push_back(line);
-    miss(0, line, "miss with a clean victim", 0);
-    line = env.amap.make_line(0, set, 'h412);
-    lines.push_back(line);
-    make_modified(2, line, cls, value);
-    line = env.amap.make_line(0, set, 'h413);
-    lines.push_back(line);
-    miss(0, line, "miss with a dirty victim held M", 1);
-    expect_state(2, env.amap.make_line(0, set, 'h412), LINE_I);
-    expect_memory(env.amap.make_line(0, set, 'h412), value, "dirty victim");
+    for (int func = 0; func <= AT_FUNC_LAST && !env.hung; func++) begin
+      note($sformatf("lookup outcomes of %s", kl_at_name(func)));
+      one_func(func, 'h400 + 'h20 * func, lines);
+    end
     set_way_mask(cls, (1 << env.num_ways) - 1);
-
     wait_trackers_idle();
     flush_and_compare(lines);
   endtask
 
+  task one_func(int func, longint tag, ref longint lines[$]);
+    longint line;
+    bit [LINE_BITS-1:0] value;
+
+    // Hit, no holder
+    line = env.amap.make_line(0, 3, tag);
+    lines.push_back(line);
+    request(1, REQ_RD_SHARED, line);
+    request(1, REQ_EVICT, line);
+    outcome(func, 0, line, "hit with no holder", 1);
+
+    // Hit, two cores in S
+    line = env.amap.make_line(0, 4, tag);
+    lines.push_back(line);
+    request(1, REQ_RD_SHARED, line);
+    request(2, REQ_RD_SHARED, line);
+    outcome(func, 0, line, "hit with S holders", 3);
+
+    // Hit, another core in M
+    line = env.amap.make_line(0, 5, tag);
+    lines.push_back(line);
+    make_modified(1, line, 0, value);
+    outcome(func, 0, line, "hit held M by another core", 2);
+
+    // The requester holds the line in S, E or M, by turns
+    line = env.amap.make_line(0, 6, tag);
+    lines.push_back(line);
+    case (func % 3)
+      0: begin
+        request(0, REQ_RD_SHARED, line);
+        request(1, REQ_RD_SHARED, line);
+        expect_state(0, line, LINE_S);
+      end
+      1: begin
+        request(0, REQ_RD_SHARED, line);
+        expect_state(0, line, LINE_E);
+      end
+      default: make_modified(0, line, 0, value);
+    endcase
+    outcome(func, 0, line, "requester holds the line", 2);
+
+    // Miss into an invalid way
+    line = env.amap.make_line(0, 20 + func, tag);
+    lines.push_back(line);
+    miss(func, 0, line, "miss into an invalid way", 0);
+
+    // Miss over a clean victim, then over a dirty victim held M, in a
+    // class of one way so that the victim is known
+    line = env.amap.make_line(0, set, tag);
+    lines.push_back(line);
+    request(1, REQ_RD_SHARED, line, cls);
+    request(1, REQ_EVICT, line);
+    env.drain();
+    line = env.amap.make_line(0, set, tag + 1);
+    lines.push_back(line);
+    miss(func, 0, line, "miss over a clean victim", 0);
+    line = env.amap.make_line(0, set, tag + 2);
+    lines.push_back(line);
+    make_modified(2, line, cls, value);
+    env.drain();
+    line = env.amap.make_line(0, set, tag + 3);
+    lines.push_back(line);
+    miss(func, 0, line, "miss over a dirty victim held M", 1);
+    expect_state(2, env.amap.make_line(0, set, tag + 2), LINE_I);
+    expect_memory(env.amap.make_line(0, set, tag + 2), value, "dirty victim");
+  endtask
+
   // One atomic, then check that no core holds the line and that a read
   // from another core snoops nobody
-  task outcome(int core, longint line, string what, int reader);
+  task outcome(int func, int core, longint line, string what, int reader);
     bit [63:0] old_value;
     bit err;
     longint snoops[int];
-    note($sformatf("core %0d: atomic ADD on line %h, %s", core, line, what));
-    atomic(core, line, AT_ADD, 3, 8 * $urandom_range(7), 1 + $urandom_range(1000), 0, old_value,
-           err);
-    if (err) fail($sformatf("%s: DATA_AT with the error flag", what));
+    atomic(core, line, func, 3, 8 * $urandom_range(7), {$urandom(), $urandom()},
+           {$urandom(), $urandom()}, old_value, err);
+    if (err) fail($sformatf("%s %s: DATA_AT with the error flag", kl_at_name(func), what));
     foreach (env.cores[c]) expect_state(c, line, LINE_I);
     foreach (env.cores[c]) snoops[c] = env.cores[c].snoops_seen;
     request(reader, REQ_RD_SHARED, line);
     expect_state(reader, line, LINE_E);
     foreach (env.cores[c])
       if (env.cores[c].snoops_seen != snoops[c])
-        fail($sformatf("%s: a read after the atomic snooped core %0d", what, c));
+        fail($sformatf("%s %s: a read after the atomic snooped core %0d", kl_at_name(func), what, c));
     request(reader, REQ_EVICT, line);
   endtask
 
-  task miss(int core, longint line, string what, bit dirty_victim);
+  task miss(int func, int core, longint line, string what, bit dirty_victim);
     bit [63:0] old_value;
     bit err;
     longint writes;
     writes = env.mems[0].writes;
-    note($sformatf("core %0d: atomic SWAP on line %h, %s", core, line, what));
-    atomic(core, line, AT_SWAP, 2, 4, 32'h1234_5678, 0, old_value, err, cls);
-    wait_trackers_idle();
-    if (err) fail($sformatf("%s: DATA_AT with the error flag", what));
+    atomic(core, line, func, 2, 4, 32'h1234_5678, bytes_at(kl_mem_init(line), 2, 4), old_value, err,
+           cls);
+    env.drain();
+    if (err) fail($sformatf("%s %s: DATA_AT with the error flag", kl_at_name(func), what));
     if (old_value != bytes_at(kl_mem_init(line), 2, 4))
-      fail($sformatf("%s: old value %h, memory holds %h", what, old_value,
+      fail($sformatf("%s %s: old value %h, memory holds %h", kl_at_name(func), what, old_value,
                      bytes_at(kl_mem_init(line), 2, 4)));
-    if (env.probes[0].last_kind != KIND_MISS) fail($sformatf("%s: the atomic did not miss", what));
+    if (env.probes[0].last_kind != KIND_MISS)
+      fail($sformatf("%s %s: the atomic did not miss", kl_at_name(func), what));
     if (dirty_victim && env.mems[0].writes != writes + 1)
-      fail($sformatf("%s: %0d memory writes, expected 1", what, env.mems[0].writes - writes));
+      fail($sformatf("%s %s: %0d memory writes, expected 1", kl_at_name(func), what,
+                     env.mems[0].writes - writes));
     if (!dirty_victim && env.mems[0].writes != writes)
-      fail($sformatf("%s: %0d memory writes, expected none", what, env.mems[0].writes - writes));
+      fail($sformatf("%s %s: %0d memory writes, expected none", kl_at_name(func), what,
+                     env.mems[0].writes - writes));
   endtask
 endclass
 
