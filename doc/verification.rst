@@ -54,6 +54,19 @@ a credit is adjusted as a core would do it (an ``UPGRADE`` from I becomes
 (``snoop_delay_pct``, up to ``snoop_delay_max`` cycles) or hold the answer
 for one line (``snoop_hold``).
 
+A core sends ``ATOMIC`` in any state of its line, from its sequence or from
+a test (``issue_atomic``). It answers ``AT_GO`` with one ``AT_DATA`` after a
+drawn delay (``at_delay_pct`` of them late, by up to ``at_delay_max``
+cycles), to which a test can add cycles for every atomic (``at_hold``) or
+for one line (``at_hold_line``). The ``AT_DATA`` joins DAT up behind any
+line already queued, so it never splits two beats. The atomic ends once its
+``DATA_AT`` has arrived and its ``AT_DATA`` has left, in either order, and
+no ``COMP_ACK`` follows. A test can also send an ``AT_DATA`` with the slice
+and tracker of its choice (``inject_at_data``), which the scoreboard then
+expects the block to drop. For ``CAS`` a core takes the compare value from
+the copy it holds or the last value it saw of the line in ``at_seen_pct``
+of the draws, so that random traffic reaches matches.
+
 After reset a core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
 credit per flit it takes, each after the delay its delay sequence draws.
@@ -89,7 +102,14 @@ Every random choice comes from a sequence object with named constraints:
 ``kl_core_seq`` for the request mix, stores, line pool, class and spacing of
 each core, ``kl_delay_seq`` for credit delays, ``kl_axi_seq`` for memory
 waits (0 to 4 cycles) and errors, and ``kl_dev_burst`` with ``kl_dev_cfg``
-for stash bursts and the B and R ready rates. Line *i* of a pool lies in
+for stash bursts and the B and R ready rates. ``kl_core_seq`` sends
+``ATOMIC`` from every line state with weight ``w_atomic`` (1 against 4 for
+``RD_SHARED``, and 0 in the stream sequence of the throughput tests), with a
+func, a size and an aligned offset drawn per item, and operands at a sign or
+carry boundary in ``at_edge_pct`` of the draws. ``at_bad_func_pct`` and
+``at_misalign_pct`` draw undefined funcs and misaligned offsets. The plusarg
+``+AT_WEIGHT=n`` sets the weight in the random and stress tests. Line *i*
+of a pool lies in
 slice *i* mod ``NUM_SLICES``, so a pool covers every slice evenly. A
 sequence draws a batch of 64 items with one ``randomize()`` call, because
 the call is slow in the Verilator build, and a failed ``randomize()`` fails
@@ -169,6 +189,31 @@ back-invalidation of its line is unanswered. A tracker that saw ``NO_WAY``
 waits for any tracker of its set to retire, and one that saw ``EVB_WAIT``
 for the write of its line to be answered.
 
+Atomics
+~~~~~~~
+
+An atomic is performed in the model at its place in the chain of its line,
+which the block shows by its ``DATA_AT`` or its retirement, whichever comes
+first. Nothing else observes the line in between, because the tracker holds
+the chain. By then every snoop must be answered, the fill must be in and the
+``AT_DATA`` must have arrived, except that a failed fill answers at once.
+The model's own implementation of the operation table (``kl_at_model.svh``)
+then gives the old value and the new line, and the directory is left valid
+with no core recorded, dirty when the operation wrote. The ``DATA_AT`` must
+carry exactly the old value, zero-extended, and nothing else, or only zeros
+with the error flag. The flag is expected for an undefined func or a
+misaligned offset, a failed fill and an uncorrectable target word of a
+dirty line. A tracker that retires before its ``DATA_AT`` reaches the core
+leaves the expected answer in a list that ``final_check`` requires empty.
+
+A test names an uncorrectable word with ``corrupt_array_word`` (dirty line)
+or ``poison_array_word`` (clean line). An atomic or a partial stash write
+that reads such a clean line must re-enter as a miss, which the probes show
+as a re-entry of the same tracker, and the model then drops the way and
+serves the request from memory's copy. An atomic's own work is held to
+``T_own_at`` of the specification's Tracker retirement bound, and once an
+atomic has been admitted the chain bound doubles it.
+
 Refused writes
 ~~~~~~~~~~~~~~
 
@@ -207,6 +252,10 @@ Call                 Checked
                      hit of a line that a test made uncorrectable
                      (``corrupt_array``), and clear otherwise
 ``core_data_up``     Write-back and snoop data are the latest value
+``core_at_data``     The tracker sent ``AT_GO`` to this core and has no
+                     operand yet, or the test injected the beat
+``core_data_at``     The tracker's answer follows its snoops and fill, and
+                     carries the model's old value and error flag
 ``core_store``       Only the exclusive holder stores
 ``mem_read``         A read is owed and no write of the line is in flight
 ``mem_write``        A write is owed, carries the latest value under its
@@ -516,6 +565,53 @@ tracker during the flush, when the flush keeps fewer than two line
 operations in flight, or when scrub takes no tracker before or after the
 flush.
 
+Far atomics
+~~~~~~~~~~~
+
+Every random and stress test sends atomics. The directed atomic tests run
+at 1, 64, 8, 4 unless given. ``tb-at-ops`` runs every func at every size
+at the first and last aligned offsets of a word and of a line, with old
+values and operands at the sign and carry boundaries, operand bits above
+the size set, and ``CAS`` that matches and that does not. It checks each
+result against its own reading of the operation table and the worked
+examples of the specification byte for byte. ``tb-at-lookup`` runs every
+func on a line no core holds, held S by two cores, held M by another core,
+held by the requester, and on a miss into an invalid way, over a clean
+victim and over a victim held M. After each, no core may hold the line and
+a read from another core must snoop nobody.
+
+``tb-at-race`` sends ``WRITEBACK`` from 4 cycles before to 4 after an
+atomic of the line, a miss that back-invalidates the atomic's line from 3
+cycles before to 3 after, range clean, clean-and-invalidate and invalidate
+and patrol scrub at interval 0 under atomics from every core.
+``tb-at-stash`` (2 slices) meets atomics with whole and partial stash
+writes, and ``tb-at-quota`` keeps 12 atomics against a quota of 2 and
+shrinks the way mask while they wait. ``tb-at-reset`` resets the block with
+atomics in flight and sends an atomic in the first cycle after the first
+credit.
+
+``tb-at-proto-error`` sends undefined funcs and misaligned offsets, on a hit
+with a holder and on a miss, and checks the log (protocol kind 6).
+``tb-at-ded-target`` and ``tb-at-ded-other`` place a double-bit error in a
+dirty line, in the target word and in another word. ``tb-at-ded-clean`` and
+``tb-stash-ded-clean`` place it in a clean line, held E by another core for
+the atomic, and require the line fetched again with no error flag, the new
+value read back and memory's copy intact after an eviction.
+``tb-at-fill-error-late`` holds the ``AT_DATA`` 600 cycles past a fill that
+memory refuses, while another core's atomic runs, and ``tb-at-stray`` sends
+``AT_DATA`` from a core that no ``AT_GO`` asked and for an idle tracker.
+``tb-stash-poison`` now corrupts a dirty line, because a clean one is
+fetched again.
+
+``tb-at-latency`` (2, 64, 8, 4) measures atomics that hit a line no core
+holds, with ``AT_DATA`` in the cycle after ``AT_GO``, from acceptance to the
+first ``DATA_AT`` beat. ``tb-at-hotline`` (1, 64, 16, 16) and ``-s2``,
+``-s4`` and ``-s8`` first run 6,000 cycles of atomics, reads, stores and
+write-backs from 16 cores on four lines, then let every core keep one
+``ADD`` of 1 outstanding on one line, with a read of another line of its
+set every fourth round. They count atomics over a 4,000-cycle window and
+require the line to hold exactly the number of additions at the end.
+
 Stress and corner tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -696,7 +792,9 @@ Known failures
 ~~~~~~~~~~~~~~
 
 ``make test`` runs ``tb-miss-throughput``, below 0.5 misses per cycle per
-slice as given above, and reports it apart.
+slice as given above, and reports it apart. The atomic tests that fail on
+the present RTL are listed with their reasons in ``KNOWN_FAIL_TARGETS``
+(``dv/tests/rules.mk``).
 
 ``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
 ``randomize()`` of a device burst fails there, so the coverage set leaves it
