@@ -491,7 +491,7 @@ class kl_test_at_hotline extends kl_test_at_base;
   endfunction
 
   // Every core keeps one ADD of 1 on the hot line outstanding and reads
-  // another line of its set now and then
+  // one of four other lines of its set now and then, which stay resident
   task rate_phase();
     longint hot;
     longint start_ops;
@@ -540,7 +540,7 @@ class kl_test_at_hotline extends kl_test_at_base;
     bit [63:0] old_value;
     bit err;
     int round;
-    other = env.amap.make_line(0, 20, 'h810 + core);
+    other = env.amap.make_line(0, 20, 'h810 + core % 4);
     hot_count[core] = 0;
     round = 0;
     while (!stop && !env.hung) begin
