@@ -608,9 +608,10 @@ holds, with ``AT_DATA`` in the cycle after ``AT_GO``, from acceptance to the
 first ``DATA_AT`` beat. ``tb-at-hotline`` (1, 64, 16, 16) and ``-s2``,
 ``-s4`` and ``-s8`` first run 6,000 cycles of atomics, reads, stores and
 write-backs from 16 cores on four lines, then let every core keep one
-``ADD`` of 1 outstanding on one line, with a read of one of four other lines of its
-set every fourth round. They count atomics over a 4,000-cycle window and
-require the line to hold exactly the number of additions at the end.
+``ADD`` of 1 outstanding on one line, with a read of one of four other
+lines of its set every fourth round. They count atomics over a 4,000-cycle
+window and require the line to hold exactly the number of additions at the
+end.
 
 Stress and corner tests
 ~~~~~~~~~~~~~~~~~~~~~~~
