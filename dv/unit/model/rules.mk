@@ -39,3 +39,15 @@ TEST_TARGETS += test-model-mnt-vl
 
 test-model-mnt-vl:
 	$(call vl_run,model-mnt,$(MODEL_MNT_F),tb_model_mnt,1,)
+
+# Atomic flows through the scoreboard, with planted faults
+MODEL_ATOMIC_F := dv/unit/model/model_atomic.f
+TEST_TARGETS += test-model-atomic test-model-atomic-vl
+
+.PHONY: test-model-atomic test-model-atomic-vl
+
+test-model-atomic:
+	$(call sim_run,model-atomic,$(MODEL_ATOMIC_F),tb_model_atomic,1,)
+
+test-model-atomic-vl:
+	$(call vl_run,model-atomic,$(MODEL_ATOMIC_F),tb_model_atomic,1,)

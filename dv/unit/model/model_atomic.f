@@ -1,0 +1,3 @@
++incdir+../../model
+../../model/kl_ref_pkg.sv
+tb_model_atomic.sv
