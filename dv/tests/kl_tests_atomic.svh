@@ -93,6 +93,7 @@ endclass
 // Every operation at every size and at the edges of a word and a line
 class kl_test_at_ops extends kl_test_at_base;
   int checked;
+  int workers;
 
   virtual task run(kl_env env);
     super.run(env);
@@ -102,13 +103,17 @@ class kl_test_at_ops extends kl_test_at_base;
 
     // Split the operations over the cores, each on lines of its own
     note("every operation, size, edge offset and boundary value");
+    workers = env.num_cores;
     for (int c = 0; c < env.num_cores; c++) begin
       automatic int core = c;
       fork
-        sweep(core);
+        begin
+          sweep(core);
+          workers--;
+        end
       join_none
     end
-    wait fork;
+    wait (workers == 0);
     note($sformatf("%0d operations checked against the test's own values", checked));
   endtask
 
@@ -445,6 +450,7 @@ class kl_test_at_hotline extends kl_test_at_base;
   int window = 4000;
   int budget = 20;
   bit stop;
+  int workers;
   longint ops_in_window;
   int hot_count[int];
 
@@ -508,10 +514,14 @@ class kl_test_at_hotline extends kl_test_at_base;
     note($sformatf("%0d cores add 1 to line %h, with reads of its set mixed in", env.num_cores, hot));
     stop = 0;
     total = 0;
+    workers = env.num_cores;
     for (int c = 0; c < env.num_cores; c++) begin
       automatic int core = c;
       fork
-        hot_loop(core, hot);
+        begin
+          hot_loop(core, hot);
+          workers--;
+        end
       join_none
     end
     env.wait_cycles(500);
@@ -520,7 +530,7 @@ class kl_test_at_hotline extends kl_test_at_base;
     env.wait_cycles(window);
     ops_in_window = atomics_done() - start_ops;
     stop = 1;
-    wait fork;
+    wait (workers == 0);
     wait_trackers_idle();
     rate = real'(ops_in_window) / real'(env.cyc - start_cyc);
     $display("[TEST] atomics on one line from %0d cores: %0d in %0d cycles, %.4f per cycle, one per %.1f cycles (budget one per %0d)",
