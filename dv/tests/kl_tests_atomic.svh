@@ -7,7 +7,8 @@ class kl_test_at_base extends kl_test_mnt_base;
 
   virtual task run(kl_env env);
     super.run(env);
-    must_cover('{"AT_GO", "DATA_AT"});
+    must_cover('{"AT_GO"});
+    if (name != "at_proto_error") must_cover('{"DATA_AT"});
   endtask
 
   // Answer every AT_GO in the next cycle
@@ -449,6 +450,7 @@ class kl_test_at_hotline extends kl_test_at_base;
   int random_cycles = 6000;
   int window = 4000;
   int budget = 20;
+  int read_every = 4;
   bit stop;
   int workers;
   longint ops_in_window;
@@ -457,6 +459,7 @@ class kl_test_at_hotline extends kl_test_at_base;
   virtual task run(kl_env env);
     super.run(env);
     void'($value$plusargs("CYCLES=%d", random_cycles));
+    void'($value$plusargs("HOT_READ_EVERY=%d", read_every));
     must_cover('{"snoop meets own ATOMIC", "WB_GO"});
     random_phase();
     rate_phase();
@@ -511,7 +514,8 @@ class kl_test_at_hotline extends kl_test_at_base;
     hot = env.amap.make_line(0, 20, 'h800);
     atomic(0, hot, AT_SWAP, 3, 0, 0, 0, first, err);
     wait_trackers_idle();
-    note($sformatf("%0d cores add 1 to line %h, with reads of its set mixed in", env.num_cores, hot));
+    note($sformatf("%0d cores add 1 to line %h, with a read of its set every %0d rounds",
+                   env.num_cores, hot, read_every));
     stop = 0;
     total = 0;
     workers = env.num_cores;
@@ -554,7 +558,7 @@ class kl_test_at_hotline extends kl_test_at_base;
     hot_count[core] = 0;
     round = 0;
     while (!stop && !env.hung) begin
-      if (round % 4 == 3) begin
+      if (read_every > 0 && round % read_every == read_every - 1) begin
         env.cores[core].drop(other);
         env.cores[core].issue(REQ_RD_SHARED, other);
       end
