@@ -8,7 +8,8 @@ class kl_test_at_base extends kl_test_mnt_base;
   virtual task run(kl_env env);
     super.run(env);
     must_cover('{"AT_GO"});
-    if (name != "at_proto_error") must_cover('{"DATA_AT"});
+    if (name == "at_proto_error" || name == "at_ded_target") must_cover('{"DATA_AT with error"});
+    else must_cover('{"DATA_AT"});
   endtask
 
   // Answer every AT_GO in the next cycle
@@ -941,13 +942,15 @@ class kl_test_at_race extends kl_test_at_base;
     longint line;
     bit [LINE_BITS-1:0] value;
     for (int distance = -4; distance <= 4; distance++) begin
-      line = env.amap.make_line(0, 30 + (distance + 4) % 4, 'h600 + distance + 4);
+      int index;
+      index = distance + 4;
+      line = env.amap.make_line(0, 30 + index % 4, 'h600 + index);
       lines.push_back(line);
       make_modified(1, line, 0, value);
       wait_trackers_idle();
       note($sformatf("WRITEBACK and ATOMIC of line %h, atomic %0d cycles later", line, distance));
       if (distance < 0) begin
-        env.cores[0].issue_atomic(line, AT_ADD, 3, 8 * (distance + 4), 5);
+        env.cores[0].issue_atomic(line, AT_ADD, 3, 8 * index, 5);
         env.wait_cycles(-distance);
         env.cores[1].issue(REQ_WRITEBACK, line);
       end else begin
@@ -968,21 +971,23 @@ class kl_test_at_race extends kl_test_at_base;
     longint other;
     set_way_mask(cls, 'b10);
     for (int distance = -3; distance <= 3; distance++) begin
-      line = env.amap.make_line(0, set, 'h640 + 2 * (distance + 3));
-      other = env.amap.make_line(0, set, 'h641 + 2 * (distance + 3));
+      int index;
+      index = distance + 3;
+      line = env.amap.make_line(0, set, 'h640 + 2 * index);
+      other = env.amap.make_line(0, set, 'h641 + 2 * index);
       lines.push_back(line);
       lines.push_back(other);
       request(2, REQ_RD_SHARED, line, cls);
       note($sformatf("core 2 holds line %h, core 1 evicts it with a miss %0d cycles from core 0's atomic",
                      line, distance));
       if (distance < 0) begin
-        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * (distance + 3), 32'h8000_0001, 0, cls);
+        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * index, 32'h8000_0001, 0, cls);
         env.wait_cycles(-distance);
         env.cores[1].issue(REQ_RD_SHARED, other, cls);
       end else begin
         env.cores[1].issue(REQ_RD_SHARED, other, cls);
         env.wait_cycles(distance);
-        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * (distance + 3), 32'h8000_0001, 0, cls);
+        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * index, 32'h8000_0001, 0, cls);
       end
       env.wait_cycles(1);
       wait_core_idle(0);

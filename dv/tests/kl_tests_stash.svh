@@ -384,7 +384,7 @@ class kl_test_stash_poison extends kl_test_stash_base;
     stored = env.cores[0].get_data(line);
     injector.arm(set, -1, word, bits);
     request(0, REQ_WRITEBACK, line);
-    env.wait_cycles(2);
+    for (int wait_cyc = 0; wait_cyc < 200 && !injector.fired; wait_cyc++) env.wait_cycles(1);
     if (!injector.fired) fail($sformatf("no array write of line %h to corrupt", line));
     env.sb.corrupt_array_word(line, stored ^ injector.line_mask, word);
   endtask
