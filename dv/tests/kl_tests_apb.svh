@@ -83,7 +83,7 @@ class kl_test_apb extends kl_test_base;
     expect_unmapped(16'h0014);
     expect_unmapped(16'h0200);
     expect_unmapped(16'h0FFC);
-    expect_unmapped(slice_reg(0, 'h0A));
+    expect_unmapped(slice_reg(0, 'h0C));
     expect_unmapped(slice_reg(0, 'h5E));
     expect_unmapped(slice_reg(env.num_slices - 1, 'hFF));
     if (env.num_slices < 8) expect_unmapped(slice_reg(env.num_slices, SREG_LOOKUPS));

@@ -441,6 +441,22 @@ class kl_test_at_latency extends kl_test_at_base;
     end
     if (samples != lines.size())
       fail($sformatf("%0d atomic hits measured, expected %0d", samples, lines.size()));
+
+    // The slices counted every atomic as performed and none as failed
+    begin
+      bit [31:0] performed;
+      bit [31:0] failed;
+      longint total;
+      total = 0;
+      for (int s = 0; s < env.num_slices; s++) begin
+        read_slice_reg(s, SREG_ATOMICS, performed);
+        read_slice_reg(s, SREG_ATOMIC_ERRORS, failed);
+        total += performed;
+        if (failed != 0) fail($sformatf("slice %0d counts %0d atomics with an error", s, failed));
+      end
+      if (total != lines.size())
+        fail($sformatf("the slices count %0d atomics performed, expected %0d", total, lines.size()));
+    end
     if (worst > limit) fail($sformatf("atomic latency %0d cycles is above %0d", worst, limit));
   endtask
 endclass
@@ -600,6 +616,11 @@ class kl_test_at_proto_error extends kl_test_at_base;
     wait_trackers_idle();
     read_error_count(ERR_PROTOCOL, count);
     if (count != 1) fail($sformatf("%0d protocol errors counted since the last clear, expected 1", count));
+    begin
+      bit [31:0] failed;
+      read_slice_reg(0, SREG_ATOMIC_ERRORS, failed);
+      if (failed != 5) fail($sformatf("slice 0 counts %0d atomics with an error, expected 5", failed));
+    end
     flush_and_compare('{line, env.amap.make_line(0, 9, 'h500)});
   endtask
 
