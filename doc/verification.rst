@@ -599,7 +599,8 @@ the atomic, and require the line fetched again with no error flag, the new
 value read back and memory's copy intact after an eviction.
 ``tb-at-fill-error-late`` holds the ``AT_DATA`` 600 cycles past a fill that
 memory refuses, while another core's atomic runs, and ``tb-at-stray`` sends
-``AT_DATA`` from a core that no ``AT_GO`` asked and for an idle tracker.
+``AT_DATA`` from a core that no ``AT_GO`` asked, for an idle tracker, with
+beat 1, and a second time from the requester.
 ``tb-stash-poison`` now corrupts a dirty line, because a clean one is
 fetched again.
 

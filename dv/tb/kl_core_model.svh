@@ -43,6 +43,7 @@ class kl_core_at_data;
   int trk;
   bit [MSG_DATA_W-1:0] payload;
   bit injected;
+  int beat;
 endclass
 
 // A snoop answer held back until its cycle comes
@@ -312,9 +313,10 @@ class kl_core_model;
   endfunction
 
   // Send an AT_DATA beat that no AT_GO asked this core for
-  function void inject_at_data(int slice, int trk, kl_at_op_t op);
+  function void inject_at_data(int slice, int trk, kl_at_op_t op, int beat_number = 0);
     kl_core_at_data beat;
     beat = new();
+    beat.beat = beat_number;
     beat.due = cyc;
     beat.slice = slice;
     beat.trk = trk;
@@ -611,7 +613,7 @@ class kl_core_model;
     i = 0;
     while (i < at_waiting.size()) begin
       if (at_waiting[i].due <= cyc) begin
-        beat.beat = 0;
+        beat.beat = at_waiting[i].beat;
         beat.kind = UDAT_KIND_AT;
         beat.slice = at_waiting[i].slice;
         beat.trk = at_waiting[i].trk;
@@ -659,6 +661,7 @@ class kl_core_model;
     beat.trk = trk;
     beat.payload = kl_pack_at(r.at);
     beat.injected = 0;
+    beat.beat = 0;
     at_waiting.push_back(beat);
     at_req_waiting.push_back(r);
   endfunction

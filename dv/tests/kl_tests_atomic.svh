@@ -865,14 +865,20 @@ class kl_test_at_stray extends kl_test_at_base;
     note($sformatf("core 1 sends AT_DATA for slice %0d tracker %0d, which asked core 0", slice, trk));
     env.cores[1].inject_at_data(slice, trk, op);
 
-    // And one for an idle tracker
+    // And one for an idle tracker, and one with beat 1
     env.cores[2].inject_at_data(0, (trk + 7) % TRK_GEN_NUM, op);
+    env.wait_cycles(3);
+    env.cores[1].inject_at_data(slice, trk, op, 1);
+
+    // A second AT_DATA from core 0 once its own has left
+    while (env.cores[0].at_data_sent == 0 && !env.hung) env.wait_cycles(1);
+    env.cores[0].inject_at_data(slice, trk, op);
     wait_core_idle(0, 2000);
     wait_trackers_idle();
     if (!env.cores[0].last_atomic(line, old_value, err) || err)
       fail("core 0's atomic did not complete without error");
     read_error_count(ERR_PROTOCOL, count);
-    if (count != 2) fail($sformatf("%0d protocol errors counted, expected 2", count));
+    if (count != 4) fail($sformatf("%0d protocol errors counted, expected 4", count));
     expect_protocol_log(PERR_DAT_UP, -1, "stray AT_DATA");
 
     // The line holds core 0's operand
