@@ -585,7 +585,7 @@ atomic of the line, a miss that back-invalidates the atomic's line from 3
 cycles before to 3 after, range clean, clean-and-invalidate and invalidate
 and patrol scrub at interval 0 under atomics from every core.
 ``tb-at-stash`` (2 slices) meets atomics with whole and partial stash
-writes, and ``tb-at-quota`` keeps 12 atomics against a quota of 2 and
+writes and device reads, and ``tb-at-quota`` keeps 12 atomics against a quota of 2 and
 shrinks the way mask while they wait. ``tb-at-reset`` resets the block with
 atomics in flight and sends an atomic in the first cycle after the first
 credit.

@@ -1068,7 +1068,7 @@ class kl_test_at_race extends kl_test_at_base;
   endtask
 endclass
 
-// Atomics and stash writes of the same lines
+// Atomics meeting stash writes and device reads of the same lines
 class kl_test_at_stash extends kl_test_stash_base;
   virtual task run(kl_env env);
     longint lines[$];
@@ -1090,7 +1090,8 @@ class kl_test_at_stash extends kl_test_stash_base;
                                   {$urandom(), $urandom()}, 0);
       env.wait_cycles($urandom_range(6));
       strb = (round % 2) ? '1 : {$urandom(), $urandom()};
-      b = line_write(round % 4, lines[pick], random_line(), strb, round % 3 != 0);
+      if (round % 4 == 3) b = line_read(round % 4, lines[pick]);
+      else b = line_write(round % 4, lines[pick], random_line(), strb, round % 3 != 0);
       env.dev.send(b);
       wait_burst(b);
       foreach (env.cores[c]) wait_core_idle(c);
