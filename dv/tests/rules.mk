@@ -273,11 +273,6 @@ VL_TB_TARGETS += $(addprefix vl-,$(AT_TARGETS))
 tb-vl: $(addprefix vl-,$(AT_TARGETS))
 TEST_TARGETS += $(AT_TARGETS)
 
-# Every atomic lookup breaks input rule 6 of the tracker entry checker, which
-# admits no action above ACT_STASH_FILL. These tests fail on that alone.
-KNOWN_FAIL_TARGETS += tb-at-ops tb-at-latency tb-at-ded-target tb-at-ded-other \
-  tb-stash-ded-clean tb-at-fill-error-late tb-at-stray tb-at-reset tb-at-quota tb-at-stash
-
 # An atomic that hits a line held by cores snoops them with SNP_SHARED, not
 # SNP_INV, so they keep S outside the vector. The random tests send atomics.
 KNOWN_FAIL_TARGETS += tb-at-lookup tb-at-race tb-at-ded-clean tb-at-proto-error \
