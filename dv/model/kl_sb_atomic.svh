@@ -248,7 +248,9 @@
     s.dir_state[index] = int'(ST_VALID);
     s.dir_cv[index] = 0;
     s.dir_excl[index] = 0;
-    if (t.snp_dirty) s.dir_dirty[index] = 1;
+
+    // Snoop data of a miss belongs to its victim, not to this line
+    if (t.kind == int'(RES_HIT) && t.snp_dirty) s.dir_dirty[index] = 1;
     dirty = s.dir_dirty[index];
 
     // Undefined func or misaligned offset: nothing read or written
