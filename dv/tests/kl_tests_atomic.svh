@@ -7,7 +7,9 @@ class kl_test_at_base extends kl_test_mnt_base;
 
   virtual task run(kl_env env);
     super.run(env);
-    must_cover('{"AT_GO", "DATA_AT"});
+    must_cover('{"AT_GO"});
+    if (name == "at_proto_error" || name == "at_ded_target") must_cover('{"DATA_AT with error"});
+    else must_cover('{"DATA_AT"});
   endtask
 
   // Answer every AT_GO in the next cycle
@@ -93,6 +95,7 @@ endclass
 // Every operation at every size and at the edges of a word and a line
 class kl_test_at_ops extends kl_test_at_base;
   int checked;
+  int workers;
 
   virtual task run(kl_env env);
     super.run(env);
@@ -102,13 +105,17 @@ class kl_test_at_ops extends kl_test_at_base;
 
     // Split the operations over the cores, each on lines of its own
     note("every operation, size, edge offset and boundary value");
+    workers = env.num_cores;
     for (int c = 0; c < env.num_cores; c++) begin
       automatic int core = c;
       fork
-        sweep(core);
+        begin
+          sweep(core);
+          workers--;
+        end
       join_none
     end
-    wait fork;
+    wait (workers == 0);
     note($sformatf("%0d operations checked against the test's own values", checked));
   endtask
 
@@ -263,117 +270,131 @@ class kl_test_at_ops extends kl_test_at_base;
   endtask
 endclass
 
-// Each lookup outcome of an atomic, with the directory after it
+// Each lookup outcome of an atomic for every func, with the directory after it
 class kl_test_at_lookup extends kl_test_at_base;
   int cls = 5;
   int set = 12;
 
   virtual task run(kl_env env);
     longint lines[$];
-    longint line;
-    bit [63:0] old_value;
-    bit err;
-    bit [LINE_BITS-1:0] value;
     super.run(env);
     must_cover('{"snoop meets own ATOMIC", "SNP_INV in M", "SNP_INV in S"});
-
-    // Hit, no holder
-    line = env.amap.make_line(0, 3, 'h400);
-    lines.push_back(line);
-    request(1, REQ_RD_SHARED, line);
-    request(1, REQ_EVICT, line);
-    outcome(0, line, "hit with no holder", 1);
-
-    // Hit, two cores in S
-    line = env.amap.make_line(0, 4, 'h401);
-    lines.push_back(line);
-    request(1, REQ_RD_SHARED, line);
-    request(2, REQ_RD_SHARED, line);
-    outcome(0, line, "hit with S holders", 3);
-
-    // Hit, another core in M
-    line = env.amap.make_line(0, 5, 'h402);
-    lines.push_back(line);
-    make_modified(1, line, 0, value);
-    outcome(0, line, "hit held M by another core", 2);
-
-    // The requester holds the line in S, E and M
-    line = env.amap.make_line(0, 6, 'h403);
-    lines.push_back(line);
-    request(0, REQ_RD_SHARED, line);
-    request(1, REQ_RD_SHARED, line);
-    outcome(0, line, "requester in S", 2);
-    line = env.amap.make_line(0, 7, 'h404);
-    lines.push_back(line);
-    request(0, REQ_RD_SHARED, line);
-    expect_state(0, line, LINE_E);
-    outcome(0, line, "requester in E", 1);
-    line = env.amap.make_line(0, 8, 'h405);
-    lines.push_back(line);
-    make_modified(0, line, 0, value);
-    outcome(0, line, "requester in M", 1);
-
-    // Miss with a clean victim and with a dirty victim held M, the class
-    // narrowed to one way so that the victim is known
     set_way_mask(cls, 'b1);
-    line = env.amap.make_line(0, set, 'h410);
-    lines.push_back(line);
-    request(1, REQ_RD_SHARED, line, cls);
-    request(1, REQ_EVICT, line);
-    line = env.amap.make_line(0, set, 'h411);
-    lines.push_back(line);
-    miss(0, line, "miss with a clean victim", 0);
-    line = env.amap.make_line(0, set, 'h412);
-    lines.push_back(line);
-    make_modified(2, line, cls, value);
-    line = env.amap.make_line(0, set, 'h413);
-    lines.push_back(line);
-    miss(0, line, "miss with a dirty victim held M", 1);
-    expect_state(2, env.amap.make_line(0, set, 'h412), LINE_I);
-    expect_memory(env.amap.make_line(0, set, 'h412), value, "dirty victim");
+    for (int func = 0; func <= AT_FUNC_LAST && !env.hung; func++) begin
+      note($sformatf("lookup outcomes of %s", kl_at_name(func)));
+      one_func(func, 'h400 + 'h20 * func, lines);
+    end
     set_way_mask(cls, (1 << env.num_ways) - 1);
-
     wait_trackers_idle();
     flush_and_compare(lines);
   endtask
 
+  task one_func(int func, longint tag, ref longint lines[$]);
+    longint line;
+    bit [LINE_BITS-1:0] value;
+
+    // Hit, no holder
+    line = env.amap.make_line(0, 3, tag);
+    lines.push_back(line);
+    request(1, REQ_RD_SHARED, line);
+    request(1, REQ_EVICT, line);
+    outcome(func, 0, line, "hit with no holder", 1);
+
+    // Hit, two cores in S
+    line = env.amap.make_line(0, 4, tag);
+    lines.push_back(line);
+    request(1, REQ_RD_SHARED, line);
+    request(2, REQ_RD_SHARED, line);
+    outcome(func, 0, line, "hit with S holders", 3);
+
+    // Hit, another core in M
+    line = env.amap.make_line(0, 5, tag);
+    lines.push_back(line);
+    make_modified(1, line, 0, value);
+    outcome(func, 0, line, "hit held M by another core", 2);
+
+    // The requester holds the line in S, E or M, by turns
+    line = env.amap.make_line(0, 6, tag);
+    lines.push_back(line);
+    case (func % 3)
+      0: begin
+        request(0, REQ_RD_SHARED, line);
+        request(1, REQ_RD_SHARED, line);
+        expect_state(0, line, LINE_S);
+      end
+      1: begin
+        request(0, REQ_RD_SHARED, line);
+        expect_state(0, line, LINE_E);
+      end
+      default: make_modified(0, line, 0, value);
+    endcase
+    outcome(func, 0, line, "requester holds the line", 2);
+
+    // Miss into an invalid way
+    line = env.amap.make_line(0, 20 + func, tag);
+    lines.push_back(line);
+    miss(func, 0, line, "miss into an invalid way", 0);
+
+    // Miss over a clean victim, then over a dirty victim held M, in a
+    // class of one way so that the victim is known
+    line = env.amap.make_line(0, set, tag);
+    lines.push_back(line);
+    request(1, REQ_RD_SHARED, line, cls);
+    request(1, REQ_EVICT, line);
+    env.drain();
+    line = env.amap.make_line(0, set, tag + 1);
+    lines.push_back(line);
+    miss(func, 0, line, "miss over a clean victim", 0);
+    line = env.amap.make_line(0, set, tag + 2);
+    lines.push_back(line);
+    make_modified(2, line, cls, value);
+    env.drain();
+    line = env.amap.make_line(0, set, tag + 3);
+    lines.push_back(line);
+    miss(func, 0, line, "miss over a dirty victim held M", 1);
+    expect_state(2, env.amap.make_line(0, set, tag + 2), LINE_I);
+    expect_memory(env.amap.make_line(0, set, tag + 2), value, "dirty victim");
+  endtask
+
   // One atomic, then check that no core holds the line and that a read
   // from another core snoops nobody
-  task outcome(int core, longint line, string what, int reader);
+  task outcome(int func, int core, longint line, string what, int reader);
     bit [63:0] old_value;
     bit err;
     longint snoops[int];
-    note($sformatf("core %0d: atomic ADD on line %h, %s", core, line, what));
-    atomic(core, line, AT_ADD, 3, 8 * $urandom_range(7), 1 + $urandom_range(1000), 0, old_value,
-           err);
-    if (err) fail($sformatf("%s: DATA_AT with the error flag", what));
+    atomic(core, line, func, 3, 8 * $urandom_range(7), {$urandom(), $urandom()},
+           {$urandom(), $urandom()}, old_value, err);
+    if (err) fail($sformatf("%s %s: DATA_AT with the error flag", kl_at_name(func), what));
     foreach (env.cores[c]) expect_state(c, line, LINE_I);
     foreach (env.cores[c]) snoops[c] = env.cores[c].snoops_seen;
     request(reader, REQ_RD_SHARED, line);
     expect_state(reader, line, LINE_E);
     foreach (env.cores[c])
       if (env.cores[c].snoops_seen != snoops[c])
-        fail($sformatf("%s: a read after the atomic snooped core %0d", what, c));
+        fail($sformatf("%s %s: a read after the atomic snooped core %0d", kl_at_name(func), what, c));
     request(reader, REQ_EVICT, line);
   endtask
 
-  task miss(int core, longint line, string what, bit dirty_victim);
+  task miss(int func, int core, longint line, string what, bit dirty_victim);
     bit [63:0] old_value;
     bit err;
     longint writes;
     writes = env.mems[0].writes;
-    note($sformatf("core %0d: atomic SWAP on line %h, %s", core, line, what));
-    atomic(core, line, AT_SWAP, 2, 4, 32'h1234_5678, 0, old_value, err, cls);
-    wait_trackers_idle();
-    if (err) fail($sformatf("%s: DATA_AT with the error flag", what));
+    atomic(core, line, func, 2, 4, 32'h1234_5678, bytes_at(kl_mem_init(line), 2, 4), old_value, err,
+           cls);
+    env.drain();
+    if (err) fail($sformatf("%s %s: DATA_AT with the error flag", kl_at_name(func), what));
     if (old_value != bytes_at(kl_mem_init(line), 2, 4))
-      fail($sformatf("%s: old value %h, memory holds %h", what, old_value,
+      fail($sformatf("%s %s: old value %h, memory holds %h", kl_at_name(func), what, old_value,
                      bytes_at(kl_mem_init(line), 2, 4)));
-    if (env.probes[0].last_kind != KIND_MISS) fail($sformatf("%s: the atomic did not miss", what));
+    if (env.probes[0].last_kind != KIND_MISS)
+      fail($sformatf("%s %s: the atomic did not miss", kl_at_name(func), what));
     if (dirty_victim && env.mems[0].writes != writes + 1)
-      fail($sformatf("%s: %0d memory writes, expected 1", what, env.mems[0].writes - writes));
+      fail($sformatf("%s %s: %0d memory writes, expected 1", kl_at_name(func), what,
+                     env.mems[0].writes - writes));
     if (!dirty_victim && env.mems[0].writes != writes)
-      fail($sformatf("%s: %0d memory writes, expected none", what, env.mems[0].writes - writes));
+      fail($sformatf("%s %s: %0d memory writes, expected none", kl_at_name(func), what,
+                     env.mems[0].writes - writes));
   endtask
 endclass
 
@@ -420,6 +441,22 @@ class kl_test_at_latency extends kl_test_at_base;
     end
     if (samples != lines.size())
       fail($sformatf("%0d atomic hits measured, expected %0d", samples, lines.size()));
+
+    // The slices counted every atomic as performed and none as failed
+    begin
+      bit [31:0] performed;
+      bit [31:0] failed;
+      longint total;
+      total = 0;
+      for (int s = 0; s < env.num_slices; s++) begin
+        read_slice_reg(s, SREG_ATOMICS, performed);
+        read_slice_reg(s, SREG_ATOMIC_ERRORS, failed);
+        total += performed;
+        if (failed != 0) fail($sformatf("slice %0d counts %0d atomics with an error", s, failed));
+      end
+      if (total != lines.size())
+        fail($sformatf("the slices count %0d atomics performed, expected %0d", total, lines.size()));
+    end
     if (worst > limit) fail($sformatf("atomic latency %0d cycles is above %0d", worst, limit));
   endtask
 endclass
@@ -430,13 +467,16 @@ class kl_test_at_hotline extends kl_test_at_base;
   int random_cycles = 6000;
   int window = 4000;
   int budget = 20;
+  int read_every = 4;
   bit stop;
+  int workers;
   longint ops_in_window;
   int hot_count[int];
 
   virtual task run(kl_env env);
     super.run(env);
     void'($value$plusargs("CYCLES=%d", random_cycles));
+    void'($value$plusargs("HOT_READ_EVERY=%d", read_every));
     must_cover('{"snoop meets own ATOMIC", "WB_GO"});
     random_phase();
     rate_phase();
@@ -477,7 +517,7 @@ class kl_test_at_hotline extends kl_test_at_base;
   endfunction
 
   // Every core keeps one ADD of 1 on the hot line outstanding and reads
-  // another line of its set now and then
+  // one of four other lines of its set now and then, which stay resident
   task rate_phase();
     longint hot;
     longint start_ops;
@@ -491,13 +531,18 @@ class kl_test_at_hotline extends kl_test_at_base;
     hot = env.amap.make_line(0, 20, 'h800);
     atomic(0, hot, AT_SWAP, 3, 0, 0, 0, first, err);
     wait_trackers_idle();
-    note($sformatf("%0d cores add 1 to line %h, with reads of its set mixed in", env.num_cores, hot));
+    note($sformatf("%0d cores add 1 to line %h, with a read of its set every %0d rounds",
+                   env.num_cores, hot, read_every));
     stop = 0;
     total = 0;
+    workers = env.num_cores;
     for (int c = 0; c < env.num_cores; c++) begin
       automatic int core = c;
       fork
-        hot_loop(core, hot);
+        begin
+          hot_loop(core, hot);
+          workers--;
+        end
       join_none
     end
     env.wait_cycles(500);
@@ -506,7 +551,7 @@ class kl_test_at_hotline extends kl_test_at_base;
     env.wait_cycles(window);
     ops_in_window = atomics_done() - start_ops;
     stop = 1;
-    wait fork;
+    wait (workers == 0);
     wait_trackers_idle();
     rate = real'(ops_in_window) / real'(env.cyc - start_cyc);
     $display("[TEST] atomics on one line from %0d cores: %0d in %0d cycles, %.4f per cycle, one per %.1f cycles (budget one per %0d)",
@@ -526,11 +571,11 @@ class kl_test_at_hotline extends kl_test_at_base;
     bit [63:0] old_value;
     bit err;
     int round;
-    other = env.amap.make_line(0, 20, 'h810 + core);
+    other = env.amap.make_line(0, 20, 'h810 + core % 4);
     hot_count[core] = 0;
     round = 0;
     while (!stop && !env.hung) begin
-      if (round % 4 == 3) begin
+      if (read_every > 0 && round % read_every == read_every - 1) begin
         env.cores[core].drop(other);
         env.cores[core].issue(REQ_RD_SHARED, other);
       end
@@ -571,6 +616,11 @@ class kl_test_at_proto_error extends kl_test_at_base;
     wait_trackers_idle();
     read_error_count(ERR_PROTOCOL, count);
     if (count != 1) fail($sformatf("%0d protocol errors counted since the last clear, expected 1", count));
+    begin
+      bit [31:0] failed;
+      read_slice_reg(0, SREG_ATOMIC_ERRORS, failed);
+      if (failed != 5) fail($sformatf("slice 0 counts %0d atomics with an error, expected 5", failed));
+    end
     flush_and_compare('{line, env.amap.make_line(0, 9, 'h500)});
   endtask
 
@@ -815,14 +865,20 @@ class kl_test_at_stray extends kl_test_at_base;
     note($sformatf("core 1 sends AT_DATA for slice %0d tracker %0d, which asked core 0", slice, trk));
     env.cores[1].inject_at_data(slice, trk, op);
 
-    // And one for an idle tracker
+    // And one for an idle tracker, and one with beat 1
     env.cores[2].inject_at_data(0, (trk + 7) % TRK_GEN_NUM, op);
+    env.wait_cycles(3);
+    env.cores[1].inject_at_data(slice, trk, op, 1);
+
+    // A second AT_DATA from core 0 once its own has left
+    while (env.cores[0].at_data_sent == 0 && !env.hung) env.wait_cycles(1);
+    env.cores[0].inject_at_data(slice, trk, op);
     wait_core_idle(0, 2000);
     wait_trackers_idle();
     if (!env.cores[0].last_atomic(line, old_value, err) || err)
       fail("core 0's atomic did not complete without error");
     read_error_count(ERR_PROTOCOL, count);
-    if (count != 2) fail($sformatf("%0d protocol errors counted, expected 2", count));
+    if (count != 4) fail($sformatf("%0d protocol errors counted, expected 4", count));
     expect_protocol_log(PERR_DAT_UP, -1, "stray AT_DATA");
 
     // The line holds core 0's operand
@@ -913,13 +969,15 @@ class kl_test_at_race extends kl_test_at_base;
     longint line;
     bit [LINE_BITS-1:0] value;
     for (int distance = -4; distance <= 4; distance++) begin
-      line = env.amap.make_line(0, 30 + (distance + 4) % 4, 'h600 + distance + 4);
+      int index;
+      index = distance + 4;
+      line = env.amap.make_line(0, 30 + index % 4, 'h600 + index);
       lines.push_back(line);
       make_modified(1, line, 0, value);
       wait_trackers_idle();
       note($sformatf("WRITEBACK and ATOMIC of line %h, atomic %0d cycles later", line, distance));
       if (distance < 0) begin
-        env.cores[0].issue_atomic(line, AT_ADD, 3, 8 * (distance + 4), 5);
+        env.cores[0].issue_atomic(line, AT_ADD, 3, 8 * index, 5);
         env.wait_cycles(-distance);
         env.cores[1].issue(REQ_WRITEBACK, line);
       end else begin
@@ -940,21 +998,23 @@ class kl_test_at_race extends kl_test_at_base;
     longint other;
     set_way_mask(cls, 'b10);
     for (int distance = -3; distance <= 3; distance++) begin
-      line = env.amap.make_line(0, set, 'h640 + 2 * (distance + 3));
-      other = env.amap.make_line(0, set, 'h641 + 2 * (distance + 3));
+      int index;
+      index = distance + 3;
+      line = env.amap.make_line(0, set, 'h640 + 2 * index);
+      other = env.amap.make_line(0, set, 'h641 + 2 * index);
       lines.push_back(line);
       lines.push_back(other);
       request(2, REQ_RD_SHARED, line, cls);
       note($sformatf("core 2 holds line %h, core 1 evicts it with a miss %0d cycles from core 0's atomic",
                      line, distance));
       if (distance < 0) begin
-        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * (distance + 3), 32'h8000_0001, 0, cls);
+        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * index, 32'h8000_0001, 0, cls);
         env.wait_cycles(-distance);
         env.cores[1].issue(REQ_RD_SHARED, other, cls);
       end else begin
         env.cores[1].issue(REQ_RD_SHARED, other, cls);
         env.wait_cycles(distance);
-        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * (distance + 3), 32'h8000_0001, 0, cls);
+        env.cores[0].issue_atomic(line, AT_SET, 2, 4 * index, 32'h8000_0001, 0, cls);
       end
       env.wait_cycles(1);
       wait_core_idle(0);
@@ -1008,7 +1068,7 @@ class kl_test_at_race extends kl_test_at_base;
   endtask
 endclass
 
-// Atomics and stash writes of the same lines
+// Atomics meeting stash writes and device reads of the same lines
 class kl_test_at_stash extends kl_test_stash_base;
   virtual task run(kl_env env);
     longint lines[$];
@@ -1030,7 +1090,8 @@ class kl_test_at_stash extends kl_test_stash_base;
                                   {$urandom(), $urandom()}, 0);
       env.wait_cycles($urandom_range(6));
       strb = (round % 2) ? '1 : {$urandom(), $urandom()};
-      b = line_write(round % 4, lines[pick], random_line(), strb, round % 3 != 0);
+      if (round % 4 == 3) b = line_read(round % 4, lines[pick]);
+      else b = line_write(round % 4, lines[pick], random_line(), strb, round % 3 != 0);
       env.dev.send(b);
       wait_burst(b);
       foreach (env.cores[c]) wait_core_idle(c);
