@@ -492,6 +492,7 @@ module kl_trk #(
   // Atomic operands and answers
   wire [TRK_NUM-1:0] at_op_all;
   wire [TRK_NUM-1:0] at_expect_all;
+  wire [TRK_NUM-1:0] at_ready_all;
   wire [TRK_NUM-1:0] rq_aerr;
   wire [TRK_NUM-1:0] gnt_aerr;
   wire [TRK_NUM-1:0] mrg_dirty_all;
@@ -675,11 +676,28 @@ module kl_trk #(
       .stc_resp_all(stc_resp_all),
       .at_op_all(at_op_all),
       .at_expect_all(at_expect_all),
+      .at_ready_all(at_ready_all),
       .rq_aerr(rq_aerr),
       .mrg_dirty_all(mrg_dirty_all),
       .refetch_all(refetch_all),
       .inv_cls_all(inv_cls_all)
   );
+
+  // Note an unheld atomic hit with its operand in, which the entry answers by
+  // asking for its merge at once
+  reg fast_valid;
+  reg [TRK_W-1:0] fast_trk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fast_valid <= 1'b0;
+      fast_trk   <= {TRK_W{1'b0}};
+    end else begin
+      fast_valid <= pipe_res_valid_p4 & (pipe_res_act_p4 == ACT_AT_HIT) &
+          ~(|pipe_res_snp_mask_p4) & at_ready_all[pipe_res_trk_p4];
+      fast_trk <= pipe_res_trk_p4;
+    end
+  end
 
   // Request ports
   wire evb_fifo_busy;
@@ -822,6 +840,8 @@ module kl_trk #(
       .at_wr_data(at_wr_data),
       .at_mrg_room(at_mrg_room),
       .at_mrg_fire(at_mrg_fire),
+      .fast_valid(fast_valid),
+      .fast_trk(fast_trk),
       .trk_mrg_valid(trk_mrg_valid),
       .trk_mrg_set(trk_mrg_set),
       .trk_mrg_way(trk_mrg_way),
@@ -975,9 +995,12 @@ module kl_trk #(
   ) u_ans (
       .clk(clk),
       .rst_n(rst_n),
-      .at_op_all(at_op_all),
       .core_all(core_all),
       .rid_all(rid_all),
+      .trk_mrg_valid(trk_mrg_valid),
+      .trk_mrg_trk(trk_mrg_trk),
+      .trk_mrg_atomic(trk_mrg_atomic),
+      .dat_mrg_ready(dat_mrg_ready),
       .dat_mrg_done_valid(dat_mrg_done_valid),
       .dat_mrg_done_trk(dat_mrg_done_trk),
       .dat_mrg_done_refetch(dat_mrg_done_refetch),

@@ -8,9 +8,12 @@ module kl_trk_ans #(
 ) (
     clk,
     rst_n,
-    at_op_all,
     core_all,
     rid_all,
+    trk_mrg_valid,
+    trk_mrg_trk,
+    trk_mrg_atomic,
+    dat_mrg_ready,
     dat_mrg_done_valid,
     dat_mrg_done_trk,
     dat_mrg_done_refetch,
@@ -46,11 +49,14 @@ module kl_trk_ans #(
   input wire rst_n;
 
   // Tracker fields
-  input wire [TRK_NUM-1:0] at_op_all;
   input wire [TRK_NUM*CORE_W-1:0] core_all;
   input wire [TRK_NUM*MSG_RID_W-1:0] rid_all;
 
-  // Read-modify-write results
+  // Read-modify-writes taken by the merge slot, and their results
+  input wire trk_mrg_valid;
+  input wire [TRK_W-1:0] trk_mrg_trk;
+  input wire trk_mrg_atomic;
+  input wire dat_mrg_ready;
   input wire dat_mrg_done_valid;
   input wire [TRK_W-1:0] dat_mrg_done_trk;
   input wire dat_mrg_done_refetch;
@@ -74,21 +80,47 @@ module kl_trk_ans #(
   output reg trk_atom_done;
   output reg trk_atom_err;
 
-  // Queue each result of an atomic merge with its requester. A refetch
-  // answers nothing, because the atomic runs again.
-  wire done_at = dat_mrg_done_valid & at_op_all[dat_mrg_done_trk];
-  wire push = done_at & ~dat_mrg_done_refetch;
-  wire [ANS_W-1:0] push_data = {
-    dat_mrg_done_trk,
-    core_all[dat_mrg_done_trk*CORE_W+:CORE_W],
-    rid_all[dat_mrg_done_trk*MSG_RID_W+:MSG_RID_W],
-    dat_mrg_done_at_err,
-    dat_mrg_done_at_err ? {OLD_W{1'b0}} : dat_mrg_done_old
-  };
+  // Note each atomic the merge slot takes with its requester, in order.
+  // The slot answers in the order it takes, so the result names the oldest.
+  localparam FLIGHT_W = TRK_W + CORE_W + MSG_RID_W;
+  wire flight_push = trk_mrg_valid & dat_mrg_ready & trk_mrg_atomic;
+  wire [FLIGHT_W-1:0] flight_head;
+  wire flight_full;
+  wire flight_empty;
+  wire [$clog2(DEPTH+1)-1:0] flight_count;
+  wire [TRK_W-1:0] flight_trk = flight_head[FLIGHT_W-1-:TRK_W];
+  wire done_at = dat_mrg_done_valid & ~flight_empty & (flight_trk == dat_mrg_done_trk);
+
+  kl_lib_fifo #(
+      .WIDTH(FLIGHT_W),
+      .DEPTH(DEPTH)
+  ) u_flight (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(flight_push),
+      .push_data({
+        trk_mrg_trk, core_all[trk_mrg_trk*CORE_W+:CORE_W], rid_all[trk_mrg_trk*MSG_RID_W+:MSG_RID_W]
+      }),
+      .pop(done_at),
+      .pop_data(flight_head),
+      .full(flight_full),
+      .empty(flight_empty),
+      .count(flight_count)
+  );
+
+  // Hand a result to data out at once when nothing waits before it, and
+  // queue it otherwise. A refetch answers nothing, because the atomic runs
+  // again.
   wire [ANS_W-1:0] head;
   wire fifo_full;
   wire fifo_empty;
   wire [$clog2(DEPTH+1)-1:0] fifo_count;
+  wire direct = done_at & ~dat_mrg_done_refetch & fifo_empty;
+  wire direct_take = direct & dout_at_take;
+  wire push = done_at & ~dat_mrg_done_refetch & ~direct_take;
+  wire [ANS_W-1:0] push_data = {
+    flight_head, dat_mrg_done_at_err, dat_mrg_done_at_err ? {OLD_W{1'b0}} : dat_mrg_done_old
+  };
   wire pop = dout_at_take & ~fifo_empty;
 
   kl_lib_fifo #(
@@ -109,7 +141,7 @@ module kl_trk_ans #(
   // Give an atomic merge a queue entry before it is issued, so that its
   // result always finds room
   reg [CREDIT_W-1:0] credit;
-  wire credit_back = pop | (done_at & dat_mrg_done_refetch);
+  wire credit_back = pop | direct_take | (done_at & dat_mrg_done_refetch);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,24 +180,27 @@ module kl_trk_ans #(
       .rst_n(rst_n),
       .req(rq_aerr),
       .req_data(aerr_pay),
-      .ready(dout_at_take & fifo_empty),
+      .ready(dout_at_take & fifo_empty & ~direct),
       .valid(aerr_valid),
       .trk(aerr_trk),
       .data(aerr_out),
       .grant(gnt_aerr)
   );
 
-  // Offer the queue head first, then the error answer
-  wire [TRK_W-1:0] head_trk = head[ANS_W-1-:TRK_W];
-  wire [CORE_W-1:0] head_core = head[OLD_W+1+MSG_RID_W+:CORE_W];
-  wire [MSG_RID_W-1:0] head_rid = head[OLD_W+1+:MSG_RID_W];
-  wire [TRK_W-1:0] sel_trk = fifo_empty ? aerr_trk : head_trk;
-  wire [CORE_W-1:0] sel_core = fifo_empty ? aerr_out[MSG_RID_W+:CORE_W] : head_core;
-  wire [MSG_RID_W-1:0] sel_rid = fifo_empty ? aerr_out[0+:MSG_RID_W] : head_rid;
+  // Offer the queue head first, then a result as it comes, then the error
+  // answer
+  wire [ANS_W-1:0] first = fifo_empty ? push_data : head;
+  wire [TRK_W-1:0] head_trk = first[ANS_W-1-:TRK_W];
+  wire [CORE_W-1:0] head_core = first[OLD_W+1+MSG_RID_W+:CORE_W];
+  wire [MSG_RID_W-1:0] head_rid = first[OLD_W+1+:MSG_RID_W];
+  wire queued = ~fifo_empty | direct;
+  wire [TRK_W-1:0] sel_trk = queued ? head_trk : aerr_trk;
+  wire [CORE_W-1:0] sel_core = queued ? head_core : aerr_out[MSG_RID_W+:CORE_W];
+  wire [MSG_RID_W-1:0] sel_rid = queued ? head_rid : aerr_out[0+:MSG_RID_W];
 
-  assign trk_at_valid = ~fifo_empty | aerr_valid;
-  assign trk_at_err   = fifo_empty | head[OLD_W];
-  assign trk_at_old   = fifo_empty ? {OLD_W{1'b0}} : head[0+:OLD_W];
+  assign trk_at_valid = queued | aerr_valid;
+  assign trk_at_err   = ~queued | first[OLD_W];
+  assign trk_at_old   = queued ? first[0+:OLD_W] : {OLD_W{1'b0}};
 
   always @* begin
     trk_at_tag = {DTAG_W{1'b0}};
@@ -178,7 +213,7 @@ module kl_trk_ans #(
 
   // Tell the tracker of a queued answer when data out takes it. An error
   // answer learns it from its grant.
-  assign ans_done_valid = pop;
+  assign ans_done_valid = pop | direct_take;
   assign ans_done_trk   = head_trk;
 
   // Count answers with and without the error flag
@@ -194,7 +229,7 @@ module kl_trk_ans #(
 
   // Only the emptiness of the queue is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_fifo = ^{fifo_full, fifo_count};
+  wire unused_fifo = ^{fifo_full, fifo_count, flight_full, flight_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -37,6 +37,7 @@ module kl_trk_at #(
     at_op,
     rq_go,
     at_expect,
+    at_ready,
     f_amrg,
     buf_arr_go,
     rq_aerr,
@@ -89,6 +90,7 @@ module kl_trk_at #(
   output wire at_op;
   output wire rq_go;
   output wire at_expect;
+  output wire at_ready;
   output reg f_amrg;
   output reg buf_arr_go;
   output wire rq_aerr;
@@ -120,6 +122,7 @@ module kl_trk_at #(
   assign at_op = op == OP_ATOMIC;
   assign rq_go = active & at_op & ~go_sent;
   assign at_expect = active & at_op & go_sent & ~at_got;
+  assign at_ready = at_got & ~at_bad;
   assign rq_aerr = run & (step == AS_ANSWER);
   assign at_final = (step == AS_ANSWER) | (step == AS_HANDED) | (step == AS_END) |
       (step == AS_REFETCH);
@@ -128,7 +131,7 @@ module kl_trk_at #(
   // tracker retires as soon after them as after a COMP_ACK
   wire at_now = at_got | at_in_en;
   wire bad_now = at_got ? at_bad : at_in_bad;
-  wire answered = (step == AS_END) | ((step == AS_HANDED) & ans_done_en) |
+  wire answered = (step == AS_END) | (((step == AS_HANDED) | (step == AS_MERGE)) & ans_done_en) |
       ((step == AS_ANSWER) & gnt_aerr);
   assign at_end = (answered & at_now) | (step == AS_REFETCH);
   assign at_refetch = step == AS_REFETCH;
@@ -152,16 +155,18 @@ module kl_trk_at #(
             step_next = AS_OPND;
           end
         end
-        AS_CORE:   if (buf_quiet & arr_done) step_next = AS_OPND;
+        AS_CORE: if (buf_quiet & arr_done) step_next = AS_OPND;
         AS_OPND:
         if (at_now) begin
           amrg_set  = ~bad_now;
           step_next = bad_now ? AS_ANSWER : AS_MERGE;
         end
-        AS_MERGE:  if (mrg_done_en) step_next = mrg_refetch ? AS_REFETCH : AS_HANDED;
+        // Data out can take the answer in the cycle the result comes
+        AS_MERGE:
+        if (mrg_done_en) step_next = mrg_refetch ? AS_REFETCH : (ans_done_en ? AS_END : AS_HANDED);
         AS_ANSWER: if (gnt_aerr) step_next = AS_END;
         AS_HANDED: if (ans_done_en) step_next = AS_END;
-        default:   ;
+        default: ;
       endcase
     end
   end

@@ -150,6 +150,7 @@ module kl_trk_entry #(
     stc_resp,
     at_op,
     at_expect,
+    at_ready,
     rq_aerr,
     mrg_dirty,
     rerun,
@@ -331,6 +332,7 @@ module kl_trk_entry #(
   // Atomic requests, merge dirty bit and refetch
   output wire at_op;
   output wire at_expect;
+  output wire at_ready;
   output wire rq_aerr;
   output wire mrg_dirty;
   output wire rerun;
@@ -641,6 +643,7 @@ module kl_trk_entry #(
       .stc_resp(stc_resp),
       .at_op(at_op),
       .at_expect(at_expect),
+      .at_ready(at_ready),
       .rq_aerr(rq_aerr),
       .mrg_dirty(mrg_dirty),
       .inv_cls(inv_cls)

@@ -121,6 +121,7 @@ module kl_trk_flow #(
     stc_resp,
     at_op,
     at_expect,
+    at_ready,
     rq_aerr,
     mrg_dirty,
     inv_cls
@@ -270,6 +271,7 @@ module kl_trk_flow #(
   // Atomic requests, merge dirty bit and the class of a refetched line
   output wire at_op;
   output wire at_expect;
+  output wire at_ready;
   output wire rq_aerr;
   output wire mrg_dirty;
   output wire [CLS_W-1:0] inv_cls;
@@ -447,6 +449,7 @@ module kl_trk_flow #(
       .at_op(at_op),
       .rq_go(rq_go),
       .at_expect(at_expect),
+      .at_ready(at_ready),
       .f_amrg(f_amrg),
       .buf_arr_go(at_buf_arr_go),
       .rq_aerr(rq_aerr),

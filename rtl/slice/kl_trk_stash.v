@@ -27,6 +27,8 @@ module kl_trk_stash #(
     at_wr_data,
     at_mrg_room,
     at_mrg_fire,
+    fast_valid,
+    fast_trk,
     trk_mrg_valid,
     trk_mrg_set,
     trk_mrg_way,
@@ -85,6 +87,10 @@ module kl_trk_stash #(
   input wire [AT_W-1:0] at_wr_data;
   input wire at_mrg_room;
   output wire at_mrg_fire;
+
+  // An unheld atomic hit whose operand is in, a cycle after its result
+  input wire fast_valid;
+  input wire [TRK_W-1:0] fast_trk;
 
   // Merge write into the data array
   output wire trk_mrg_valid;
@@ -173,8 +179,12 @@ module kl_trk_stash #(
 
   wire rd_valid;
   wire rd_ready;
-  wire [TRK_W-1:0] rd_trk;
-  wire [SDAT_PW-1:0] rd_pay;
+  wire [TRK_W-1:0] port_trk;
+  wire [SDAT_PW-1:0] port_pay;
+  wire [TRK_NUM-1:0] port_grant;
+  wire fast_fire;
+  wire [TRK_NUM-1:0] fast_bit = fast_fire ? ({{(TRK_NUM - 1) {1'b0}}, 1'b1} << fast_trk) :
+      {TRK_NUM{1'b0}};
 
   kl_trk_port #(
       .NUM_SLICES(NUM_SLICES),
@@ -185,16 +195,24 @@ module kl_trk_stash #(
   ) u_sdat (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rq_sdat),
+      .req(rq_sdat & ~fast_bit),
       .req_data(sdat_pay),
       .ready(rd_ready),
       .valid(rd_valid),
-      .trk(rd_trk),
-      .data(rd_pay),
-      .grant(gnt_sdat)
+      .trk(port_trk),
+      .data(port_pay),
+      .grant(port_grant)
   );
 
-  wire rd_fire = rd_valid & rd_ready;
+  // Read an unheld atomic hit's operand a cycle after its lookup result,
+  // past the port, when the port offers nothing and the stage is free. Its
+  // request is kept from the port in that cycle, so it is taken once.
+  wire stage_free;
+  assign fast_fire = fast_valid & ~rd_valid & stage_free & at_mrg_room;
+  assign gnt_sdat  = port_grant | fast_bit;
+  wire [TRK_W-1:0] rd_trk = fast_fire ? fast_trk : port_trk;
+  wire [SDAT_PW-1:0] rd_pay = fast_fire ? sdat_pay[fast_trk*SDAT_PW+:SDAT_PW] : port_pay;
+  wire rd_fire = (rd_valid & rd_ready) | fast_fire;
   wire [STORE_W-1:0] ram_rd_data;
   wire [AT_W-1:0] at_rd_data;
   wire rd_atomic = rd_pay[SDAT_PW-1];
@@ -256,7 +274,8 @@ module kl_trk_stash #(
 
   wire out_fire = out_valid & (out_evb ? sdat_evb_ready : dat_mrg_ready);
   // An atomic merge also waits for room for its answer
-  assign rd_ready = ~rd_pend & (~out_valid | out_fire) & (~rd_atomic | at_mrg_room);
+  assign stage_free = ~rd_pend & (~out_valid | out_fire);
+  assign rd_ready   = stage_free & (~port_pay[SDAT_PW-1] | at_mrg_room);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

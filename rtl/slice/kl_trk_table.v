@@ -163,6 +163,7 @@ module kl_trk_table #(
     stc_resp_all,
     at_op_all,
     at_expect_all,
+    at_ready_all,
     rq_aerr,
     mrg_dirty_all,
     refetch_all,
@@ -331,6 +332,7 @@ module kl_trk_table #(
   output wire [TRK_NUM*2-1:0] stc_resp_all;
   output wire [TRK_NUM-1:0] at_op_all;
   output wire [TRK_NUM-1:0] at_expect_all;
+  output wire [TRK_NUM-1:0] at_ready_all;
   output wire [TRK_NUM-1:0] rq_aerr;
   output wire [TRK_NUM-1:0] mrg_dirty_all;
   output wire [TRK_NUM-1:0] refetch_all;
@@ -599,6 +601,7 @@ module kl_trk_table #(
           .stc_resp(stc_resp_all[t*2+:2]),
           .at_op(at_op_all[t]),
           .at_expect(at_expect_all[t]),
+          .at_ready(at_ready_all[t]),
           .rq_aerr(rq_aerr[t]),
           .mrg_dirty(mrg_dirty_all[t]),
           .rerun(refetch_all[t]),
