@@ -323,12 +323,17 @@ module tb_kl_trk_atomic;
     if (tif.slice_drsp_valid && tif.fab_drsp_ready) begin
       check(tif.slice_drsp_flit[DRSP_OP_LSB+:DRSP_OP_W] == DRSP_AT_GO, $sformatf(
             "%s: RSP down opcode %0d", o.name, tif.slice_drsp_flit[DRSP_OP_LSB+:DRSP_OP_W]));
-      check(tif.slice_drsp_core == o.core && tif.slice_drsp_flit[DRSP_TRK_LSB+:MSG_TRK_W] == trk &&
-            tif.slice_drsp_flit[DRSP_RID_LSB+:MSG_RID_W] == o.rid, $sformatf(
-            "%s: AT_GO to core %0d for tracker %0d", o.name, tif.slice_drsp_core,
-            tif.slice_drsp_flit[DRSP_TRK_LSB+:MSG_TRK_W]));
+      check(
+          tif.slice_drsp_core == o.core && tif.slice_drsp_flit[DRSP_TRK_LSB+:MSG_TRK_W] == trk &&
+            tif.slice_drsp_flit[DRSP_RID_LSB+:MSG_RID_W] == o.rid,
+          $sformatf(
+          "%s: AT_GO to core %0d for tracker %0d",
+          o.name,
+          tif.slice_drsp_core,
+          tif.slice_drsp_flit[DRSP_TRK_LSB+:MSG_TRK_W]
+          ));
       go_count++;
-      go_cycle = cycle;
+      go_cycle   = cycle;
       at_data_at = cycle + o.opnd_delay;
       if (o.stray) stray_at = cycle + 1;
     end
@@ -370,16 +375,16 @@ module tb_kl_trk_atomic;
     if (tif.trk_evb_alloc_valid && tif.evb_alloc_ready) evb_idx = tif.evb_alloc_idx;
     if (tif.trk_evb_commit_valid) begin
       evb_committed = 1;
-      evb_free_at = cycle + 8;
+      evb_free_at   = cycle + 8;
     end
 
     // The read-modify-write in the merge slot
     if (trk_mrg_valid && dat_mrg_ready) begin
-      check(trk_mrg_atomic && !trk_mrg_full && trk_mrg_trk == trk &&
-            trk_mrg_set == line_set(o.line) && trk_mrg_way == o.way, $sformatf(
+      check(trk_mrg_atomic && !trk_mrg_full && trk_mrg_trk == trk && trk_mrg_set == line_set(o.line
+            ) && trk_mrg_way == o.way, $sformatf(
             "%s: merge of tracker %0d into way %0d", o.name, trk_mrg_trk, trk_mrg_way));
-      check(opnd_cycle >= 0 && rsp_q.size() == 0 && udat_q.size() == 0 && !udat_second,
-            $sformatf("%s: merge before the operand or the snoop answers", o.name));
+      check(opnd_cycle >= 0 && rsp_q.size() == 0 && udat_q.size() == 0 && !udat_second, $sformatf(
+            "%s: merge before the operand or the snoop answers", o.name));
       merges++;
       merge_cycle = cycle;
       merge_at = trk_mrg_at;
@@ -387,20 +392,6 @@ module tb_kl_trk_atomic;
       mrg_done_at = cycle + 8;
     end
 
-    // DATA_AT, taken after a few refused cycles
-    dout_at_take = 0;
-    if (trk_at_valid) begin
-      if (answer_stall < 2) begin
-        answer_stall++;
-      end else begin
-        dout_at_take = 1;
-        answers++;
-        answer_cycle = cycle;
-        answer_old = trk_at_old;
-        answer_err = trk_at_err;
-        answer_tag = trk_at_tag;
-      end
-    end
     if (trk_atom_done) done_pulses++;
     if (trk_atom_err) err_pulses++;
 
@@ -516,6 +507,23 @@ module tb_kl_trk_atomic;
       dat_mrg_done_old = 64'h0123_4567_89ab_cdef ^ o.payload[63:0];
       mrg_done_at = -1;
     end
+
+    // DATA_AT, taken at once or after a few refused cycles. Decide once the
+    // answers of this cycle have settled, since a result can go straight out.
+    #0.1;
+    dout_at_take = 0;
+    if (trk_at_valid) begin
+      if (answer_stall < o.rid % 3) begin
+        answer_stall++;
+      end else begin
+        dout_at_take = 1;
+        answers++;
+        answer_cycle = cycle;
+        answer_old   = trk_at_old;
+        answer_err   = trk_at_err;
+        answer_tag   = trk_at_tag;
+      end
+    end
   endtask
 
   // Allocate the atomic, give its lookup result and run it to retirement
@@ -558,8 +566,11 @@ module tb_kl_trk_atomic;
 
     // AT_GO once, at once, and retirement only after the operand
     check(go_count == 1 && go_cycle - start_cycle <= 4, $sformatf(
-          "%s: %0d AT_GO, the first %0d cycles after allocation", o.name, go_count,
-          go_cycle - start_cycle));
+          "%s: %0d AT_GO, the first %0d cycles after allocation",
+          o.name,
+          go_count,
+          go_cycle - start_cycle
+          ));
     check(opnd_cycle >= 0 && retire_cycle > opnd_cycle, $sformatf(
           "%s: retired at %0d, operand at %0d", o.name, retire_cycle, opnd_cycle));
 
@@ -581,8 +592,8 @@ module tb_kl_trk_atomic;
     end else begin
       check(arr_writes == 0, $sformatf("%s: array written outside the merge", o.name));
     end
-    if (o.vic_valid && o.vic_dirty) check(evb_committed, $sformatf(
-          "%s: dirty victim not committed", o.name));
+    if (o.vic_valid && o.vic_dirty)
+      check(evb_committed, $sformatf("%s: dirty victim not committed", o.name));
 
     // The merge carries the operand and the dirty bit before the operation
     if (o.bad || o.mem_err) begin
@@ -591,32 +602,34 @@ module tb_kl_trk_atomic;
       check(merges == ((o.outcome == MO_REFETCH) ? 2 : 1), $sformatf(
             "%s: %0d merges", o.name, merges));
       check(merge_at == o.payload, $sformatf("%s: merge carries another operand", o.name));
-      check(merge_dirty == (o.hit && o.outcome != MO_REFETCH && (o.dirty || core_dirty)),
-            $sformatf("%s: merge dirty flag %0b", o.name, merge_dirty));
+      check(merge_dirty == (o.hit && o.outcome != MO_REFETCH && (o.dirty || core_dirty)), $sformatf(
+            "%s: merge dirty flag %0b", o.name, merge_dirty));
     end
 
     // One DATA_AT with the old value, or with the error flag and no data
     check(answers == 1, $sformatf("%s: %0d DATA_AT", o.name, answers));
-    check(answer_tag[DT_TRK_LSB+:TRK_W] == trk && answer_tag[DT_RID_LSB+:MSG_RID_W] == o.rid &&
-          answer_tag[DT_DEST_LSB+:DOUT_DEST_W] == o.core, $sformatf(
-          "%s: DATA_AT tag %h", o.name, answer_tag));
+    check(
+        answer_tag[DT_TRK_LSB+:TRK_W] == trk && answer_tag[DT_RID_LSB+:MSG_RID_W] == o.rid &&
+          answer_tag[DT_DEST_LSB+:DOUT_DEST_W] == o.core,
+        $sformatf("%s: DATA_AT tag %h", o.name, answer_tag));
     if (o.bad || o.mem_err || o.outcome == MO_TARGET_UE) begin
       check(answer_err && answer_old == '0 && err_pulses == 1 && done_pulses == 0, $sformatf(
             "%s: DATA_AT err %0b old %h", o.name, answer_err, answer_old));
     end else begin
-      check(!answer_err && answer_old == (64'h0123_4567_89ab_cdef ^ o.payload[63:0]) &&
-            done_pulses == 1 && err_pulses == 0, $sformatf(
-            "%s: DATA_AT err %0b old %h", o.name, answer_err, answer_old));
+      check(
+          !answer_err && answer_old == (64'h0123_4567_89ab_cdef ^ o.payload[63:0]) &&
+            done_pulses == 1 && err_pulses == 0,
+          $sformatf("%s: DATA_AT err %0b old %h", o.name, answer_err, answer_old));
       check(answer_cycle > merge_cycle, $sformatf("%s: DATA_AT before the merge", o.name));
     end
 
     // Errors logged by the tracker file
     if (o.stray || o.bad) begin
-      check(err_events == 1 && err_type == ERR_PROTOCOL &&
-            err_syn[3:0] == (o.bad ? 4'd6 : 4'd4), $sformatf(
-            "%s: %0d errors, type %0d syndrome %h", o.name, err_events, err_type, err_syn));
-      if (o.bad) check(err_line == o.line, $sformatf("%s: bad operand logs line %h", o.name,
-                                                     err_line));
+      check(err_events == 1 && err_type == ERR_PROTOCOL && err_syn[3:0] == (o.bad ? 4'd6 : 4'd4),
+            $sformatf("%s: %0d errors, type %0d syndrome %h", o.name, err_events, err_type, err_syn
+            ));
+      if (o.bad)
+        check(err_line == o.line, $sformatf("%s: bad operand logs line %h", o.name, err_line));
       else
         check(err_syn[7:4] == (o.core + 1) % NUM_CORES, $sformatf(
               "%s: stray operand logged for core %0d", o.name, err_syn[7:4]));
@@ -631,13 +644,17 @@ module tb_kl_trk_atomic;
     if (o.outcome == MO_REFETCH) begin
       check(tags == 2 && tag_entry[0] == '0 && occ_decs == 1 && reentries == 1, $sformatf(
             "%s: refetch with %0d finish writes, %0d occupancy returns, %0d re-entries",
-            o.name, tags, occ_decs, reentries));
+            o.name,
+            tags,
+            occ_decs,
+            reentries
+            ));
       exp_entry = entry_of(o.line, ST_VALID, 1, 0, o.cls, '0);
     end else if (o.mem_err) begin
       exp_entry = entry_of(o.line, ST_INVALID, 0, 0, o.cls, '0);
     end else if (o.hit) begin
-      exp_entry = entry_of(o.line, ST_VALID, o.dirty || core_dirty || o.outcome == MO_WROTE &&
-                           !o.bad, 0, o.cls, '0);
+      exp_entry = entry_of(o.line, ST_VALID,
+                           o.dirty || core_dirty || o.outcome == MO_WROTE && !o.bad, 0, o.cls, '0);
     end else begin
       exp_entry = entry_of(o.line, ST_VALID, o.outcome == MO_WROTE && !o.bad, 0, o.cls, '0);
     end
