@@ -415,8 +415,8 @@ module kl_fv_entry #(
 
       // Atomic operand and answer
       if (at_in_en) opnd_seen <= 1'b1;
-      if (mrg_done_en && at_op && !mrg_refetch) ans_owed <= 1'b1;
-      else if (ans_done_en) ans_owed <= 1'b0;
+      if (ans_done_en) ans_owed <= 1'b0;
+      else if (mrg_done_en && at_op && !mrg_refetch) ans_owed <= 1'b1;
       if (ans_done_en || gnt_aerr) answered <= 1'b1;
     end
   end
@@ -584,7 +584,7 @@ module kl_fv_entry #(
   assign rule[30] = !(res_en && !wait_kind && ((res_act == ACT_AT_HIT ||
       res_act == ACT_AT_FILL) != at_op));
   assign rule[31] = !(at_in_en && !at_expect);
-  assign rule[32] = !(ans_done_en && !ans_owed);
+  assign rule[32] = !(ans_done_en && !ans_owed && !(mrg_done_en && at_op && !mrg_refetch));
   assign rule[33] = !(mrg_done_en && mrg_refetch && REFETCH == 0);
   assign rule[34] = !(active && ((ATOMICS == 0 && at_op) || (ATOMICS == 1 && !at_op)));
 

@@ -148,6 +148,7 @@ module kl_fv_entry_top #(
     evb_waiting,
     at_op,
     at_expect,
+    at_ready,
     rq_aerr,
     mrg_dirty,
     rerun,
@@ -313,6 +314,7 @@ module kl_fv_entry_top #(
   // Atomic requests, merge dirty bit and refetch
   output wire at_op;
   output wire at_expect;
+  output wire at_ready;
   output wire rq_aerr;
   output wire mrg_dirty;
   output wire rerun;
