@@ -19,7 +19,16 @@ module kl_trk_stash #(
     sdat_evb_idx,
     sdat_set,
     sdat_way,
+    sdat_atomic,
+    sdat_dirty,
     gnt_sdat,
+    at_wr_valid,
+    at_wr_trk,
+    at_wr_data,
+    at_mrg_room,
+    at_mrg_fire,
+    fast_valid,
+    fast_trk,
     trk_mrg_valid,
     trk_mrg_set,
     trk_mrg_way,
@@ -27,6 +36,9 @@ module kl_trk_stash #(
     trk_mrg_full,
     trk_mrg_strb,
     trk_mrg_data,
+    trk_mrg_atomic,
+    trk_mrg_at,
+    trk_mrg_dirty,
     dat_mrg_ready,
     sdat_evb_valid,
     sdat_evb_idx_out,
@@ -45,7 +57,7 @@ module kl_trk_stash #(
   `include "kl_msg.vh"
 
   localparam STORE_W = LINE_BYTES + LINE_BITS;
-  localparam SDAT_PW = 1 + EVB_W + WAY_W + SET_W;
+  localparam SDAT_PW = 3 + EVB_W + WAY_W + SET_W;
   localparam STC_PW = 2 + STQ_HANDLE_W;
 
   input wire clk;
@@ -65,16 +77,32 @@ module kl_trk_stash #(
   input wire [TRK_NUM*EVB_W-1:0] sdat_evb_idx;
   input wire [TRK_NUM*SET_W-1:0] sdat_set;
   input wire [TRK_NUM*WAY_W-1:0] sdat_way;
+  input wire [TRK_NUM-1:0] sdat_atomic;
+  input wire [TRK_NUM-1:0] sdat_dirty;
   output wire [TRK_NUM-1:0] gnt_sdat;
+
+  // Atomic operands, written as they arrive and read for the merge
+  input wire at_wr_valid;
+  input wire [TRK_W-1:0] at_wr_trk;
+  input wire [AT_W-1:0] at_wr_data;
+  input wire at_mrg_room;
+  output wire at_mrg_fire;
+
+  // An unheld atomic hit whose operand is in, a cycle after its result
+  input wire fast_valid;
+  input wire [TRK_W-1:0] fast_trk;
 
   // Merge write into the data array
   output wire trk_mrg_valid;
-  output reg [SET_W-1:0] trk_mrg_set;
-  output reg [WAY_W-1:0] trk_mrg_way;
-  output reg [TRK_W-1:0] trk_mrg_trk;
-  output reg trk_mrg_full;
+  output wire [SET_W-1:0] trk_mrg_set;
+  output wire [WAY_W-1:0] trk_mrg_way;
+  output wire [TRK_W-1:0] trk_mrg_trk;
+  output wire trk_mrg_full;
   output wire [LINE_BYTES-1:0] trk_mrg_strb;
   output wire [LINE_BITS-1:0] trk_mrg_data;
+  output wire trk_mrg_atomic;
+  output wire [AT_W-1:0] trk_mrg_at;
+  output wire trk_mrg_dirty;
   input wire dat_mrg_ready;
 
   // Device line into the eviction buffer
@@ -138,6 +166,8 @@ module kl_trk_stash #(
   generate
     for (t = 0; t < TRK_NUM; t = t + 1) begin : g_req
       assign sdat_pay[t*SDAT_PW+:SDAT_PW] = {
+        sdat_atomic[t],
+        sdat_dirty[t],
         sdat_to_evb[t],
         sdat_evb_idx[t*EVB_W+:EVB_W],
         sdat_way[t*WAY_W+:WAY_W],
@@ -149,8 +179,12 @@ module kl_trk_stash #(
 
   wire rd_valid;
   wire rd_ready;
-  wire [TRK_W-1:0] rd_trk;
-  wire [SDAT_PW-1:0] rd_pay;
+  wire [TRK_W-1:0] port_trk;
+  wire [SDAT_PW-1:0] port_pay;
+  wire [TRK_NUM-1:0] port_grant;
+  wire fast_fire;
+  wire [TRK_NUM-1:0] fast_bit = fast_fire ? ({{(TRK_NUM - 1) {1'b0}}, 1'b1} << fast_trk) :
+      {TRK_NUM{1'b0}};
 
   kl_trk_port #(
       .NUM_SLICES(NUM_SLICES),
@@ -161,17 +195,42 @@ module kl_trk_stash #(
   ) u_sdat (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rq_sdat),
+      .req(rq_sdat & ~fast_bit),
       .req_data(sdat_pay),
       .ready(rd_ready),
       .valid(rd_valid),
-      .trk(rd_trk),
-      .data(rd_pay),
-      .grant(gnt_sdat)
+      .trk(port_trk),
+      .data(port_pay),
+      .grant(port_grant)
   );
 
-  wire rd_fire = rd_valid & rd_ready;
+  // Read an unheld atomic hit's operand a cycle after its lookup result,
+  // past the port, when the port offers nothing and the stage is free. Its
+  // request is kept from the port in that cycle, so it is taken once.
+  wire stage_free;
+  assign fast_fire = fast_valid & ~rd_valid & stage_free & at_mrg_room;
+  assign gnt_sdat  = port_grant | fast_bit;
+  wire [TRK_W-1:0] rd_trk = fast_fire ? fast_trk : port_trk;
+  wire [SDAT_PW-1:0] rd_pay = fast_fire ? sdat_pay[fast_trk*SDAT_PW+:SDAT_PW] : port_pay;
+  wire rd_fire = (rd_valid & rd_ready) | fast_fire;
   wire [STORE_W-1:0] ram_rd_data;
+  wire [AT_W-1:0] at_rd_data;
+  wire rd_atomic = rd_pay[SDAT_PW-1];
+  assign at_mrg_fire = rd_fire & rd_atomic;
+
+  // Operand store beside the line store
+  kl_lib_ram_1r1w #(
+      .DEPTH(TRK_NUM),
+      .WIDTH(AT_W)
+  ) u_at_ram (
+      .clk(clk),
+      .rd_en(rd_fire & rd_atomic),
+      .rd_addr(rd_trk),
+      .rd_data(at_rd_data),
+      .wr_en(at_wr_valid),
+      .wr_addr(at_wr_trk),
+      .wr_data(at_wr_data)
+  );
 
   kl_lib_ram_1r1w #(
       .DEPTH(TRK_NUM),
@@ -188,6 +247,9 @@ module kl_trk_stash #(
 
   // Hold the line read until its destination takes it
   reg rd_pend;
+  reg rd_pend_atomic;
+  reg rd_pend_dirty;
+  reg [AT_W-1:0] out_at;
   reg rd_pend_evb;
   reg [EVB_W-1:0] rd_pend_idx;
   reg [SET_W-1:0] rd_pend_set;
@@ -196,13 +258,30 @@ module kl_trk_stash #(
   reg out_valid;
   reg out_evb;
   reg [STORE_W-1:0] out_line;
+  reg [SET_W-1:0] out_set;
+  reg [WAY_W-1:0] out_way;
+  reg [TRK_W-1:0] out_trk;
+  reg out_full;
+  reg out_atomic;
+  reg out_dirty;
+
+  // Offer an atomic's operand to the merge slot straight from its store,
+  // which saves a cycle on a hot line. It is registered only when the slot
+  // is busy. The operand store is small, and the slot registers what it
+  // takes.
+  wire bypass = rd_pend & rd_pend_atomic;
+  wire bypass_take = bypass & dat_mrg_ready;
 
   wire out_fire = out_valid & (out_evb ? sdat_evb_ready : dat_mrg_ready);
-  assign rd_ready = ~rd_pend & (~out_valid | out_fire);
+  // An atomic merge also waits for room for its answer
+  assign stage_free = ~rd_pend & (~out_valid | out_fire);
+  assign rd_ready   = stage_free & (~port_pay[SDAT_PW-1] | at_mrg_room);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_pend <= 1'b0;
+      rd_pend_atomic <= 1'b0;
+      rd_pend_dirty <= 1'b0;
       rd_pend_evb <= 1'b0;
       rd_pend_idx <= {EVB_W{1'b0}};
       rd_pend_set <= {SET_W{1'b0}};
@@ -211,7 +290,7 @@ module kl_trk_stash #(
     end else begin
       rd_pend <= rd_fire;
       if (rd_fire) begin
-        {rd_pend_evb, rd_pend_idx, rd_pend_way, rd_pend_set} <= rd_pay;
+        {rd_pend_atomic, rd_pend_dirty, rd_pend_evb, rd_pend_idx, rd_pend_way, rd_pend_set} <= rd_pay;
         rd_pend_trk <= rd_trk;
       end
     end
@@ -222,30 +301,44 @@ module kl_trk_stash #(
       out_valid <= 1'b0;
       out_evb <= 1'b0;
       out_line <= {STORE_W{1'b0}};
-      trk_mrg_set <= {SET_W{1'b0}};
-      trk_mrg_way <= {WAY_W{1'b0}};
-      trk_mrg_trk <= {TRK_W{1'b0}};
-      trk_mrg_full <= 1'b0;
+      out_set <= {SET_W{1'b0}};
+      out_way <= {WAY_W{1'b0}};
+      out_trk <= {TRK_W{1'b0}};
+      out_full <= 1'b0;
+      out_atomic <= 1'b0;
+      out_dirty <= 1'b0;
+      out_at <= {AT_W{1'b0}};
       sdat_evb_idx_out <= {EVB_W{1'b0}};
     end else if (rd_pend) begin
-      trk_mrg_full <= &ram_rd_data[LINE_BITS+:LINE_BYTES];
-      out_valid <= 1'b1;
+      // The line store of an atomic tracker holds whatever was offered to it
+      out_full <= ~rd_pend_atomic & (&ram_rd_data[LINE_BITS+:LINE_BYTES]);
+      out_atomic <= rd_pend_atomic;
+      out_dirty <= rd_pend_dirty;
+      out_at <= at_rd_data;
+      out_valid <= ~bypass_take;
       out_evb <= rd_pend_evb;
       out_line <= ram_rd_data;
-      trk_mrg_set <= rd_pend_set;
-      trk_mrg_way <= rd_pend_way;
-      trk_mrg_trk <= rd_pend_trk;
+      out_set <= rd_pend_set;
+      out_way <= rd_pend_way;
+      out_trk <= rd_pend_trk;
       sdat_evb_idx_out <= rd_pend_idx;
     end else if (out_fire) begin
       out_valid <= 1'b0;
     end
   end
 
-  assign trk_mrg_valid  = out_valid & ~out_evb;
+  assign trk_mrg_valid  = (out_valid & ~out_evb) | bypass;
+  assign trk_mrg_set    = bypass ? rd_pend_set : out_set;
+  assign trk_mrg_way    = bypass ? rd_pend_way : out_way;
+  assign trk_mrg_trk    = bypass ? rd_pend_trk : out_trk;
+  assign trk_mrg_full   = ~bypass & out_full;
+  assign trk_mrg_atomic = bypass | out_atomic;
+  assign trk_mrg_dirty  = bypass ? rd_pend_dirty : out_dirty;
+  assign trk_mrg_at     = bypass ? at_rd_data : out_at;
   assign trk_mrg_strb   = out_line[LINE_BITS+:LINE_BYTES];
   assign trk_mrg_data   = out_line[LINE_BITS-1:0];
   assign sdat_evb_valid = out_valid & out_evb;
-  assign sdat_evb_trk   = trk_mrg_trk;
+  assign sdat_evb_trk   = out_trk;
   assign sdat_evb_strb  = out_line[LINE_BITS+:LINE_BYTES];
   assign sdat_evb_data  = out_line[LINE_BITS-1:0];
 
