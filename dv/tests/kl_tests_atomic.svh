@@ -477,7 +477,7 @@ class kl_test_at_hotline extends kl_test_at_base;
     super.run(env);
     void'($value$plusargs("CYCLES=%d", random_cycles));
     void'($value$plusargs("HOT_READ_EVERY=%d", read_every));
-    must_cover('{"snoop meets own ATOMIC", "WB_GO"});
+    must_cover('{"snoop meets own ATOMIC", "WRITEBACK"});
     random_phase();
     rate_phase();
   endtask
