@@ -273,11 +273,7 @@ VL_TB_TARGETS += $(addprefix vl-,$(AT_TARGETS))
 tb-vl: $(addprefix vl-,$(AT_TARGETS))
 TEST_TARGETS += $(AT_TARGETS)
 
-# An atomic that hits a line held by cores snoops them with SNP_SHARED, not
-# SNP_INV, so they keep S outside the vector. The random tests send atomics.
-KNOWN_FAIL_TARGETS += tb-at-lookup tb-at-race tb-at-ded-clean tb-at-proto-error \
-  tb-random tb-random-s8 tb-stress-s1 tb-stress-s2
-
-# Atomics from 16 cores to one line run at one per 28.6 cycles at one slice,
-# below the budget of one per 20, besides the snoop fault above
+# Atomics from 16 cores to one line run at one per 23.9 cycles, below the
+# budget of one per 20. Each step of the chain takes 22 cycles, 16 of them
+# from the lookup result to the retirement.
 KNOWN_FAIL_TARGETS += tb-at-hotline tb-at-hotline-s2 tb-at-hotline-s4 tb-at-hotline-s8
