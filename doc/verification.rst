@@ -777,9 +777,17 @@ Make target                Quantity                    Limit       Measured
                            at interval 0
 ``tb-random``              Longest tracker busy        5,825       399 cycles
                            period                      cycles
+``tb-at-latency``          Unloaded atomic hit,        24 cycles   23 cycles
+                           acceptance to first
+                           ``DATA_AT`` beat
+``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 23.9
+                           16 cores, reads of its set  cycles      cycles
+                           mixed in
 =========================  ==========================  ==========  ============
 
-The miss rate is set by the general trackers, all 61 of which stay in use.
+The two atomic rows come from the runs that added them, on the RTL of the
+far-atomics branches. The miss rate is set by the general trackers, all 61
+of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64 trackers
 would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
 flush keeps two line operations in flight, one for each snoop-driven
@@ -794,9 +802,12 @@ Known failures
 ~~~~~~~~~~~~~~
 
 ``make test`` runs ``tb-miss-throughput``, below 0.5 misses per cycle per
-slice as given above, and reports it apart. The atomic tests that fail on
-the present RTL are listed with their reasons in ``KNOWN_FAIL_TARGETS``
-(``dv/tests/rules.mk``).
+slice as given above, and reports it apart, and it does the same with
+``tb-at-hotline`` and its siblings at 2, 4 and 8 slices, whose atomics on
+one line run at one per 23.9 cycles at every size against one per 20. The
+chain takes 22 cycles per atomic: 3 from the retirement of one atomic to
+the re-entry of the next, 3 to its lookup result and 16 from there to its
+retirement, one cycle after its ``DATA_AT`` beat reaches the core.
 
 ``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
 ``randomize()`` of a device burst fails there, so the coverage set leaves it
