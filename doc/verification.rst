@@ -777,10 +777,10 @@ Make target                Quantity                    Limit       Measured
                            at interval 0
 ``tb-random``              Longest tracker busy        5,825       399 cycles
                            period                      cycles
-``tb-at-latency``          Unloaded atomic hit,        24 cycles   23 cycles
+``tb-at-latency``          Unloaded atomic hit,        24 cycles   22 cycles
                            acceptance to first
                            ``DATA_AT`` beat
-``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 23.9
+``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 21.8
                            16 cores, reads of its set  cycles      cycles
                            mixed in
 =========================  ==========================  ==========  ============
@@ -804,10 +804,10 @@ Known failures
 ``make test`` runs ``tb-miss-throughput``, below 0.5 misses per cycle per
 slice as given above, and reports it apart, and it does the same with
 ``tb-at-hotline`` and its siblings at 2, 4 and 8 slices, whose atomics on
-one line run at one per 23.9 cycles at every size against one per 20. The
-chain takes 22 cycles per atomic: 3 from the retirement of one atomic to
-the re-entry of the next, 3 to its lookup result and 16 from there to its
-retirement, one cycle after its ``DATA_AT`` beat reaches the core.
+one line run at one per 21.8 cycles at every size against one per 20. A
+step of the chain takes 20 cycles at best: 3 from the retirement of one
+atomic to the re-entry of the next, 3 to its lookup result and 14 from
+there to its retirement.
 
 ``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
 ``randomize()`` of a device burst fails there, so the coverage set leaves it
