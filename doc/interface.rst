@@ -763,8 +763,8 @@ The channels are kept from deadlocking each other by these rules:
 * A core always sinks RSP down and DAT down. It reserves space for the answer
   when it sends a request.
 * A core always answers every snoop, whatever it has outstanding, and sends
-  ``AT_DATA`` for every ``AT_GO``. Neither may wait for a response, a data
-  line or a credit on REQ up.
+  ``AT_DATA`` for every ``AT_GO``, whatever it has received. Neither may wait
+  for a response, a data line or a credit on REQ up.
 * Only REQ up may wait for tracker space inside the block.
 
 A core therefore needs RSP up and DAT up credits to answer a snoop or an
@@ -879,10 +879,19 @@ is filled from memory first, as for a read, with the same victim choice and
 back-invalidation. After the operation the line is valid in the cache and no
 core is recorded, so the requester ends in I.
 
-``AT_GO`` and ``DATA_AT`` can reach the core in either order, because a
-``DATA_AT`` with the error flag may be sent before the operand has arrived
-(see `Errors`_). The core sends ``AT_DATA`` for every ``AT_GO``, also after
-such a ``DATA_AT``.
+An ``ATOMIC`` stays outstanding at the core until the core has both taken
+its ``DATA_AT`` and sent its ``AT_DATA``. Until then its request ID stays in
+use, and it is the one outstanding request of its line, so the core sends no
+``WRITEBACK`` or ``EVICT`` of the line meanwhile. A core that holds the line
+in E or M may still store to it until the atomic's ``SNP_INV`` arrives, and
+it answers that snoop with the data as the snoop table says.
+
+The core answers every ``AT_GO`` with exactly one ``AT_DATA`` and waits for
+nothing else before it sends it. ``AT_GO`` and ``DATA_AT`` can reach the core
+in either order, because a ``DATA_AT`` with the error flag may be sent before
+the operand has arrived (see `Errors`_). ``AT_GO`` and the ``SNP_INV`` of the
+requester's own copy can also arrive in either order. The tracker retires
+only after the ``AT_DATA`` has arrived, whatever the outcome.
 
 The block ignores the requester's own bit in the core-valid vector for
 ``RD_SHARED`` and ``RD_UNIQUE``. A core that sends a read holds no copy, so
@@ -1074,13 +1083,17 @@ A core model must keep these rules. A test that breaks one is not valid.
 * It has at most one outstanding request per line. A read or upgrade is
   outstanding until its ``COMP_ACK`` is sent. A ``WRITEBACK`` is outstanding
   until its ``WB_GO`` data is sent or its ``WB_STALE`` has arrived. An
-  ``ATOMIC`` is outstanding until its ``AT_DATA`` is sent and its
-  ``DATA_AT`` has arrived.
+  ``ATOMIC`` is outstanding until its ``DATA_AT`` has arrived and its
+  ``AT_DATA`` is sent, in either order. No ``WRITEBACK`` or ``EVICT`` of its
+  line is sent meanwhile.
 * Request IDs are unique among the core's outstanding requests.
 * It sends ``RD_SHARED`` and ``RD_UNIQUE`` from I, ``UPGRADE`` from S,
   ``WRITEBACK`` from M, ``EVICT`` from E or S and ``ATOMIC`` from any state.
 * It sends exactly one ``AT_DATA`` for each ``AT_GO``, after the ``AT_GO``
-  has arrived, with its slice and tracker IDs.
+  has arrived, with its slice and tracker IDs. It sends it also when the
+  ``DATA_AT`` came first.
+* It sends no other flit on DAT up between the two beats of a line, and so
+  never an ``AT_DATA``.
 * It sends each ``COMP_ACK`` after it has installed the line, or at once when
   the error flag is set.
 * It answers every snoop as the snoop table says, and sends each ``AT_DATA``,
@@ -1588,7 +1601,8 @@ read of the line returns afterwards depends on where the write came from:
        without the device's bytes. The line was performed when it entered
        the eviction buffer, so its ``BRESP`` can be ``OKAY`` and only the
        error log reports the loss
-   * - Device's bytes after a failed merge read
+   * - Device's bytes after a failed merge read, or after a re-run that
+       found an uncorrectable word again
      - The way was already invalid. Reads return memory's older copy
        without the device's bytes, and ``BRESP`` is ``SLVERR``
 
@@ -2064,7 +2078,20 @@ when that tracker retires. These rules decide where it is chained:
        when it was dirty. It then misses and fills the line from memory
    * - Victim choice versus a line under an atomic
      - A way that an atomic's tracker owns is never a candidate, so the line
-       is not back-invalidated or evicted until that tracker retires
+       is not back-invalidated or evicted until that tracker retires. After
+       a fill read error the tracker still owns the invalid way until its
+       ``AT_DATA`` arrives
+   * - Re-run of an atomic or partial stash write after an uncorrectable
+       word in a clean line
+     - The tracker gives up the invalidated way before it re-enters, so the
+       re-run can choose that way as its victim and, with a one-way class
+       mask, does not wait on itself. The request re-runs at most once. The
+       outcome of a second uncorrectable word is given under `Errors`_
+   * - ``AT_GO`` versus ``DATA_AT`` and versus the ``SNP_INV`` of the
+       requester's own copy
+     - Either order. A ``DATA_AT`` with the error flag can arrive before
+       ``AT_GO``, and the core still answers the ``AT_GO`` with its
+       ``AT_DATA``
    * - ``ATOMIC`` and a stash write of the line
      - Admission order. A stash write that is first is performed before the
        operation, which acts on the device's bytes. One that comes later
@@ -2147,9 +2174,18 @@ Errors
        an uncorrectable word
      - Nothing is written. The way is invalidated without a write-back, which
        lowers the occupancy of its class, and the error is logged
-       (``ERR_DATA_UE``). The request is then looked up again, misses and is
-       served from memory's copy as a miss of its kind. An atomic gets no
-       second ``AT_GO``
+       (``ERR_DATA_UE``). The tracker gives up the way before the request is
+       looked up again, so the re-run's victim choice can take that way. The
+       request then misses and is served from memory's copy as a miss of its
+       kind. An atomic gets no second ``AT_GO``
+   * - The re-run finds an uncorrectable word again in the clean line it has
+       just filled
+     - A request re-runs at most once. Nothing is written, the way is
+       invalidated without a write-back and the error is logged
+       (``ERR_DATA_UE``) again. An atomic is answered with a ``DATA_AT`` that
+       has the error flag. A partial stash write sends the device's bytes to
+       memory with their own strobes through the eviction buffer, as after a
+       failed merge read
    * - Atomic whose 64-bit word holding the operand is uncorrectable in a
        dirty line
      - Nothing is written, the word stays poisoned and the line stays dirty.
@@ -2170,7 +2206,8 @@ Errors
      - ``DATA_E`` with the error flag, or ``DATA_AT`` with the error flag for
        an atomic, which is then not performed. The way returns to invalid,
        logged (``ERR_MEM_RD``). The requester is not recorded. An atomic's
-       tracker keeps the line until its ``AT_DATA`` has arrived
+       tracker keeps the line, and owns its invalid way, until its
+       ``AT_DATA`` has arrived
    * - Memory write error
      - Logged (``ERR_MEM_WR``), the eviction-buffer entry is freed and the
        data written is lost. What later reads return is given under
@@ -2186,10 +2223,9 @@ vector, so an ``UPGRADE`` answered that way leaves the core out of it too.
 The holders that an atomic invalidated stay invalidated whatever its
 outcome.
 
-An uncorrectable error of the fill itself (the line that a re-run reads
-from memory and writes to the array) is handled the same way again, so a
-way with a permanent double-bit fault makes the request re-run for as long as
-the miss chooses that way.
+Because a request re-runs at most once, a way with a permanent double-bit
+fault costs an atomic or a partial stash write one extra fill. The atomic is
+then answered with the error flag, and the stash write's bytes go to memory.
 
 Maintenance
 ===========
@@ -2549,8 +2585,8 @@ own work is bounded by:
 The same bound holds when the atomic ends with an error, because its
 tracker still waits for the ``AT_DATA``. An atomic or partial stash write
 that is looked up again after an uncorrectable error in a clean line does
-its own work twice and waits for one re-entry in between, unless the way has
-the permanent fault described under `Errors`_. Use the larger of these
+its own work twice and waits for one re-entry in between. It re-runs at most
+once, also when the way has a permanent fault. Use the larger of these
 values for ``T_own`` wherever atomics can occur.
 
 A request that is ready to re-enter is passed over only by older ones. When
@@ -2572,3 +2608,9 @@ tracker retires within:
 The no-candidate wait adds at most ``(5 + TRK_NUM - 1) * T_own``. A set/way
 maintenance or scrub operation that waits for the tracker owning its way
 follows the same rule as a no-candidate wait, so it adds the same term.
+
+After a fill read error an atomic keeps its invalid way until it retires.
+A miss in that set that waits for a way therefore also waits for the core's
+``AT_DATA``. ``T_own_at`` covers that wait through its ``T_out + L_core``
+term, so the no-candidate term above holds when ``T_own`` is taken as the
+larger value wherever atomics can occur.
