@@ -420,8 +420,15 @@ part in it and read the requirements and the whole plan. The same-line
 races with reads, upgrades, write-backs, evicts, back-invalidation, stash
 writes, flushes and scrub were found sound through the chain, no new credit
 deadlock was found, and stage 1 of ``kl_atom`` was put at about 2.0 ns of
-the 2.604 ns clock. Three faults were shown and the plan was fixed. None of
-the tests below has been run yet.
+the 2.604 ns clock. Three faults were shown and the plan was fixed. The
+protocol model of the atomic flow and a later reading of the specification
+found three more, given in rows 37 to 39 with the rules that settle them.
+
+The tests and proofs of rows 34 to 36 are in the build. ``tb-at-ded-clean``,
+``tb-stash-ded-clean``, ``tb-at-ded-target``, ``tb-at-ded-other``,
+``tb-at-fill-error-late`` and ``tb-at-stray`` pass. ``tb-at-hotline`` and
+its siblings are known failures, as the verification guide gives. The tests
+of rows 37 to 39 are added with their fixes and are not yet in the build.
 
 .. list-table::
    :header-rows: 1
@@ -443,10 +450,11 @@ the tests below has been run yet.
        uncorrectable word in a clean line invalidates the way without a
        write-back, and the request runs again as a miss. Partial stash
        merges follow the same rule.
-     - ``tb-at-ded-clean`` (double-bit error in a clean line held S by
+     - ``tb-at-ded-clean`` (double-bit error in a clean line held E by
        another core, an ``ATOMIC`` to the bad word and to another word, then
-       eviction and a read, checking memory and the error flags) and
-       ``tb-stash-ded-clean`` (the same with a partial stash write)
+       eviction and a read, checking memory and the error flags),
+       ``tb-stash-ded-clean`` (the same with a partial stash write) and
+       ``tb-at-ded-target`` and ``tb-at-ded-other`` for a dirty line
    * - 35
      - The plan put 16 cores' atomics to one line at one per 12 cycles, with
        a budget of one per 16. A chain step (re-entry, P0 to P4, merge read,
@@ -456,8 +464,9 @@ the tests below has been run yet.
      - medium
      - The figure is about 15 cycles and the target at least one per 20
        cycles.
-     - ``tb-at-hotline`` (16 cores on one line with reads to the same set
-       mixed in, atomics per cycle measured)
+     - ``tb-at-hotline`` and ``-s2``, ``-s4`` and ``-s8`` (16 cores on one
+       line with reads to the same set mixed in, atomics per cycle
+       measured). They run at one per 21.8 cycles and are known failures
    * - 36
      - An atomic misses and gets ``AT_GO`` at once, its core is slow to send
        ``AT_DATA``, memory answers the fill with ``SLVERR``, and the tracker
@@ -469,5 +478,42 @@ the tests below has been run yet.
        any path. ``AT_DATA`` from a core the tracker sent no ``AT_GO`` is
        dropped and logged.
      - ``tb-at-fill-error-late`` (fill read error with ``AT_DATA`` held back
-       past it, then another core's atomic) and ``formal-trk-entry`` (the
-       retirement rule in the proof of the tracker entry)
+       past it, then another core's atomic), ``tb-at-stray``, and the tracker
+       entry proofs ``formal-trk-entry-safe``, ``formal-trk-entry-bound``,
+       ``formal-trk-entry-atomic`` (no retirement before the ``AT_DATA``)
+       and ``formal-trk-entry-cover``
+   * - 37
+     - An atomic misses, memory refuses the fill, and ``DATA_AT`` with the
+       error flag reaches the core while its ``AT_GO`` is still on its way.
+       A core that took ``DATA_AT`` as the end of its atomic sent a new
+       ``ATOMIC`` of the line, whose ``AT_GO`` met the first at the core. A
+       core that drops the late ``AT_GO`` leaves the tracker waiting for
+       ``AT_DATA``.
+     - high
+     - The core rule settles it. An ``ATOMIC`` stays outstanding at the
+       core, its request ID in use and its line's one outstanding request,
+       until the core has both taken ``DATA_AT`` and sent ``AT_DATA``. A
+       core answers every ``AT_GO`` with exactly one ``AT_DATA``, whatever
+       else it has received. The tracker still retires only after the
+       ``AT_DATA``.
+     - ``tb-cex-at-error-before-operand``, added with the fix
+   * - 38
+     - An atomic or partial stash write finds an uncorrectable word in a
+       clean line, and its tracker invalidates the way but keeps owning it
+       when it re-enters. With a one-way class mask the re-run finds no
+       candidate and waits for a retirement in its set, its own included.
+     - high
+     - The tracker gives up the way before it re-enters, so the re-run's
+       victim choice can take it.
+     - ``tb-cex-at-refetch-own-way`` and ``tb-cex-stash-refetch-own-way``,
+       added with the fix
+   * - 39
+     - A way with a permanent double-bit fault makes an atomic or partial
+       stash write re-run as a miss for as long as the victim choice takes
+       that way, so its tracker may never retire.
+     - high
+     - A request re-runs at most once. When the re-run finds an
+       uncorrectable word again, an atomic is answered with the error flag
+       and a partial stash write sends its bytes to memory with their
+       strobes. The way is invalidated in both cases.
+     - ``tb-at-ded-stuck`` and ``tb-stash-ded-stuck``, added with the fix
