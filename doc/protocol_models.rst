@@ -491,9 +491,9 @@ Far-atomic findings
 -------------------
 
 The atomic runs found the cases below before the RTL of the atomic tracker
-was written. The model keeps the rule in the middle column, which the
-interface specification must state. Their directed tests are not yet in the
-testbench, so ``make`` has no target for them yet.
+was written. The middle column gives the rule that settles each one in the
+interface specification. The directed tests are added to the testbench with
+the fixes, and ``make`` on this branch has no target for them yet.
 
 .. list-table::
    :header-rows: 1
@@ -507,9 +507,13 @@ testbench, so ``make`` has no target for them yet.
        as the end of its atomic sent a new ``ATOMIC`` of the line, and a
        second ``AT_GO`` of the line met the first at the core. A core that
        drops the late ``AT_GO`` leaves the tracker waiting for ``AT_DATA``
-     - ``DATA_AT`` is sent only after the atomic's ``AT_DATA`` has arrived,
-       on every path, so a core always has sent its operand when
-       ``DATA_AT`` arrives
+     - The core rule settles it. An ``ATOMIC`` stays outstanding at the
+       core, its request ID in use and its line's one outstanding request,
+       until the core has both taken ``DATA_AT`` and sent ``AT_DATA``. A core
+       answers every ``AT_GO`` with exactly one ``AT_DATA``, whatever else it
+       has received. The RTL may send an error-flagged ``DATA_AT`` before the
+       operand has arrived, and its tracker still retires only after the
+       ``AT_DATA``
      - ``tb-cex-at-error-before-operand``: core A's ``ATOMIC`` misses, memory
        answers the fill with ``SLVERR`` at its shortest latency, and core
        A's model sends its ``AT_DATA`` 1 to 64 cycles after the R beats.
@@ -520,14 +524,16 @@ testbench, so ``make`` has no target for them yet.
        invalidated its way and re-entered as a miss while it still owned
        the way. With no other candidate way it waited for a retirement in
        its set, its own included, and hung
-     - The atomic gives up its way when it invalidates it, before it
-       re-enters
+     - The tracker gives up its way when it invalidates it, before it
+       re-enters, so the re-run's victim choice can take that way. A partial
+       stash write does the same. A request re-runs at most once
      - ``tb-cex-at-refetch-own-way``: a one-way mask for core A's class,
        line X clean in that way with a double-bit error in one word, and
        core A's ``ATOMIC`` to X. The way must be invalidated without a
        write-back, X read from memory again, the operation performed on
        the memory value and answered without the error flag, and
-       ``ERR_DATA_UE`` logged
+       ``ERR_DATA_UE`` logged. ``tb-cex-stash-refetch-own-way`` runs the
+       same case with a partial stash write
 
 Decisions
 =========
@@ -560,13 +566,15 @@ the interface specification:
 The atomic runs needed these further decisions:
 
 * An ``ATOMIC`` is the outstanding request of its line at the core until
-  ``DATA_AT`` arrives. The core sends no other request for the line
-  meanwhile, ``WRITEBACK`` and ``EVICT`` included. It may still store to an
+  the core has both taken ``DATA_AT`` and sent ``AT_DATA``, in either order.
+  Its request ID stays in use, and the core sends no other request for the
+  line meanwhile, ``WRITEBACK`` and ``EVICT`` included. It may still store to an
   E or M copy until the ``SNP_INV`` of the atomic arrives, and answers that
   snoop with the data.
 * The core answers every ``AT_GO`` with exactly one ``AT_DATA``, without
   waiting for ``DATA_AT``, a snoop or a credit on REQ up. The ``AT_GO`` and
-  the ``SNP_INV`` to the requester arrive in either order.
+  the ``SNP_INV`` to the requester arrive in either order, and so do the
+  ``AT_GO`` and the ``DATA_AT``.
 * A request of the line chained behind an atomic re-enters when the atomic
   retires, that is after its array write, its ``DATA_AT`` and its
   ``AT_DATA``.
@@ -577,3 +585,12 @@ The atomic runs needed these further decisions:
   A miss of the set that needs that way waits for the core's ``AT_DATA``,
   so its retirement bound adds the core's response limit for ``AT_GO``.
 * A refused atomic writes nothing and leaves the dirty bit as it was.
+* A request runs again as a miss at most once. When the re-run finds an
+  uncorrectable word again, an atomic is answered with the error flag and
+  a partial stash write sends its bytes to memory with their strobes. The
+  model does not count re-runs, so it does not check this limit.
+
+The model sends ``DATA_AT`` only after the ``AT_DATA`` has arrived
+(``AT_ANSWER_WAITS``), and its core fails an assertion on a ``DATA_AT``
+that comes first. The RTL may send an error-flagged ``DATA_AT`` earlier,
+which the core rule above allows, so the model does not cover that order.
