@@ -342,7 +342,7 @@ reaches a core that owes the ``COMP_ACK`` of its answer.
 
 The tracker checkers hold the properties of the tracker proofs (see
 Formal proofs) with looser limits. ``kl_fv_entry`` is bound into every
-``kl_trk_entry`` and checks its 30 input rules as one property, and a busy
+``kl_trk_entry`` and checks its 35 input rules as one property, and a busy
 bound of 5,825 cycles worked from limits of 64 cycles for a grant, 256 for
 memory, 128 for a core, 64 for the pipeline result and for the internal
 data paths, 1,024 for a wake-up and 4 retries. A busy period in which the
@@ -604,6 +604,32 @@ beat 1, and a second time from the requester.
 ``tb-stash-poison`` now corrupts a dirty line, because a clean one is
 fetched again.
 
+Three findings have tests that are added with their fixes and are not in
+the build yet. ``tb-cex-at-error-before-operand`` lets memory refuse an
+atomic's fill at its shortest latency while the core sends its ``AT_DATA``
+1 to 64 cycles after the R beats. The core must answer the ``AT_GO`` also
+when the error-flagged ``DATA_AT`` came first, a second atomic of the line
+must then be performed with its own operand, and no tracker may be busy at
+the end. ``tb-cex-at-refetch-own-way`` and ``tb-cex-stash-refetch-own-way``
+give the requester's class a one-way mask over a clean line with a
+double-bit error, so the re-run must take the way its tracker gave up.
+``tb-at-ded-stuck`` and ``tb-stash-ded-stuck`` keep the fault in the way
+across the fill, so the re-run finds it again and must end with the error
+flag, or with the device's bytes in memory under their strobes.
+
+Atomic checks
+~~~~~~~~~~~~~
+
+An atomic is checked at four levels. ``formal-atom-ops`` proves
+``kl_atom`` against the reference ``kl_chk_atom_ref``, which the checker
+``kl_chk_atom`` also binds into every simulation of the unit. ``kl_fv_entry`` holds every tracker to the
+rule that an atomic retires only after its ``AT_DATA`` and its one
+``DATA_AT``. The reference model performs each atomic at its place in the
+chain of its line with its own operation table (``kl_at_model.svh``), as
+given under Atomics. The atomic runs of the message protocol model check
+for lost updates, unexpected messages and deadlock with every core sending
+atomics, and the protocol-model guide lists what they leave out.
+
 ``tb-at-latency`` (2, 64, 8, 4) measures atomics that hit a line no core
 holds, with ``AT_DATA`` in the cycle after ``AT_GO``, from acceptance to the
 first ``DATA_AT`` beat. ``tb-at-hotline`` (1, 64, 16, 16) and ``-s2``,
@@ -733,6 +759,11 @@ neighbours and checks it against values worked from the specification.
 * ``test-stash`` drives the stash unit against stand-ins for the slices'
   stash queues in ten runs, from burst splitting and ordering to reset and
   a held slice.
+* ``test-atom`` drives ``kl_atom`` with every func, size and offset at the
+  sign and carry boundaries and at random, and checks it against its own
+  model of the operation table. ``test-data`` runs atomics and device merges
+  in the merge slot among hit reads, over clean and dirty lines with
+  injected single and double errors.
 
 Results
 -------
@@ -916,14 +947,18 @@ Target                  Unit, method        Properties
                         or 2 slices, PDR    ``CREDITS_REQ``, no credit before
                                             the sweep ends, a freed credit back
                                             within 2 cycles, every flit
-                                            delivered once and in order
+                                            delivered once and in order, and a
+                                            reserved opcode only to slice 0
 ``formal-fab-ursp-b*``  ``kl_fab_ursp``,    As for REQ up, every flit at its
                         BMC 15              slice, a waiting flit within 8
                                             cycles
 ``formal-fab-udat-b*``  ``kl_fab_udat``,    As for RSP up, a whole line within
-                        BMC 15              16 cycles, and beat 1 with an
-                                            out-of-range slice flagged by the
-                                            slice of its beat 0
+                        BMC 15, 630 s       16 cycles, an ``AT_DATA`` within 8
+                        limit               cycles, the slice held for beat 1
+                                            of a line from the same core and
+                                            never for an ``AT_DATA``, and beat
+                                            1 with an out-of-range slice
+                                            flagged by the slice of its beat 0
 ``formal-apb``          ``kl_regs`` and     Ready and error low in reset, error
                         ``kl_sregs``, PDR   only with ready, no wait state for
                                             a global register, at most 16 for a
@@ -958,17 +993,26 @@ Target                  Unit, method        Properties
 ``formal-evb-reach``    Cover 13            A second write-back from one
                                             entry, and a stray line parked
                                             while its entry is reserved again
+``formal-atom-ops``     ``kl_atom``,        Against the reference
+                        k-induction 8,      ``kl_chk_atom_ref``, every
+                        120 s limit         operation leaves two cycles after
+                                            it entered, a defined aligned one
+                                            with the reference word, old value
+                                            and write flag, and an undefined
+                                            one writes nothing
 ======================  ==================  ===================================
 
-Every proof passes in its own target. ``make formal`` holds 34 proofs and
-proved all of them in about 5 minutes with three jobs.
+``make formal`` holds 36 proofs. The REQ up route is proved for reserved
+opcodes only, because the unbounded proof did not close with the hash term
+within its limit. The fabric checker and ``test-fab`` check the hash route
+of every other opcode, ``ATOMIC`` included, in simulation.
 
 Tracker proofs
 ~~~~~~~~~~~~~~
 
 The entry proofs take one ``kl_trk_entry`` with its flow start decode
 (``kl_fv_entry_top``) at 1, 64, 8, 4, with every input free but for the
-entry's 30 input rules. The chain proofs take ``kl_trk_chain`` with 8
+entry's 35 input rules. The chain proofs take ``kl_trk_chain`` with 8
 trackers (``KL_TRK_NUM``), of which 3 take work, and replace the entries,
 the pipeline and the ingress by the entry's contract
 (``kl_fv_chain_env``, ``kl_fv_order_top``).
@@ -976,16 +1020,23 @@ the pipeline and the ingress by the entry's contract
 ===========================  ===============  =================================
 Target                       Engine, depth    Properties
 ===========================  ===============  =================================
-``formal-trk-entry-safe``    PDR, unbounded,  Busy only from an allocation,
-                             about 20 s       retirement only while busy and
+``formal-trk-entry-safe``    PDR, unbounded   Busy only from an allocation,
+                                              retirement only while busy and
                                               once, every request held until
                                               its grant, one response, snoop
                                               job, AR, finish write and
-                                              retirement per allocation, and
-                                              nothing owed at retirement
+                                              retirement per allocation,
+                                              nothing owed at retirement, and
+                                              an atomic retired only after its
+                                              ``AT_DATA`` and its one
+                                              ``DATA_AT``, re-run included
 ``formal-trk-entry-bound``   scorr and PDR,   Busy for at most 38 cycles under
-                             unbounded,       the entry limits
-                             about 100 s
+                             unbounded        the entry limits, atomics left
+                                              out
+``formal-trk-entry-atomic``  scorr and PDR,   An entry that takes atomics
+                             unbounded        alone is busy for at most 38
+                                              cycles under the same limits,
+                                              without the re-run as a miss
 ``formal-trk-entry-cover``   Cover 44         20 covers, among them a
                                               retirement after exactly 38
                                               cycles, so the bound is tight
@@ -1050,7 +1101,7 @@ Eviction buffer   A reserved entry is written and committed once and answered
                   after dropping it, until the entry is freed, and such a
                   stray line carries a mark. Victim writes from D4 always
                   target an owned entry
-Tracker entry     The 30 input rules. For the bound also the limits above
+Tracker entry     The 35 input rules. For the bound also the limits above
 Tracker chain     Entries keep their contract, and the ingress takes an
                   offered re-entry within 6 cycles (wake proof)
 ================  =============================================================
@@ -1161,19 +1212,26 @@ may be waived.
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 55 rows, M01 to M62.
+The table holds 70 rows, numbered M01 to M80. The later draws added M63 to
+M80, limited to the fabric's REQ up and DAT up files, the slice register
+block, the atomic unit and the merge slot. M73 and M79 were removed before
+the atomic unit landed, because their lines are gone. M46 was
+removed, with its proof, because the stash merge stage that held its line
+now also carries atomics. The outcome of every row stands in
+``dv/mutants/mutants.tsv``.
 
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
 ========================  =====  ==============================================
-Killed by the row's test  44     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+Killed by the row's test  59     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
-                                 to M62
-Killed by a new test      4      M30 (``test-data-events``), M41
+                                 to M72, M74, M75, M77, M78, M80
+Killed by a new test      5      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
-                                 its cycle watchdog)
-Equivalent                6      M38, M43, M46, M48, M57, M59
+                                 its cycle watchdog), M76 (a check added to
+                                 ``test-data``)
+Equivalent                5      M38, M43, M48, M57, M59
 Waived                    1      M29
 ========================  =====  ==============================================
 
