@@ -642,7 +642,8 @@ line, but every chained request holds a tracker, so a chain holds at most 64.
 An atomic waits for its operand and the merge slot, and its own work takes
 at most ``T_own_at`` = 6 + 384 + max(256, 80, 224) + 1,024 + 160 = 1,830
 cycles. One that is fetched again after an uncorrectable error in a clean
-line does that twice, 3,660 cycles and one re-entry wait. Every tracker
+line does that twice, 3,660 cycles and one re-entry wait, and it is fetched
+again at most once. Every tracker
 therefore retires within 64 x 3,660 = 234,240 cycles plus the re-entry
 waits, and a miss that waits for a candidate way adds at most 68 x 3,660 =
 248,880 cycles. The
@@ -708,8 +709,11 @@ write. The slot answers on ``dat_mrg_done_valid`` with these flags.
      - The line was written. The final directory write sets the dirty bit
    * - ``dat_mrg_done_refetch``
      - Uncorrectable word in a clean line, nothing written. The tracker
-       rewrites the tag invalid without a write-back and re-enters ingress
-       as a miss, keeping its operand and sending no second ``AT_GO``
+       rewrites the tag invalid without a write-back, gives up the way and
+       re-enters ingress as a miss, keeping its operand and sending no
+       second ``AT_GO``. On the re-run the flag is taken as a failure: an
+       atomic answers with the error flag, and a partial stash write sends
+       its bytes to memory through the eviction buffer
    * - ``dat_mrg_done_at_err``
      - Uncorrectable target word in a dirty line, nothing written. The
        ``DATA_AT`` carries the error flag

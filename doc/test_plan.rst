@@ -422,7 +422,13 @@ Corner cases
      - ``tb-at-fill-error-late``
    * - A ``DATA_AT`` with the error flag that reaches the core before its
        ``AT_GO``, because the core holds back RSP down credits
-     - No directed test yet
+     - ``tb-cex-at-error-before-operand``, added with the fix
+   * - An atomic or partial stash write that re-runs after an uncorrectable
+       word in a clean line, with a one-way class mask
+     - ``tb-cex-at-refetch-own-way`` and ``tb-cex-stash-refetch-own-way``,
+       added with the fix
+   * - The re-run finds an uncorrectable word again in the line it filled
+     - ``tb-at-ded-stuck`` and ``tb-stash-ded-stuck``, added with the fix
 
 Design-review findings
 ----------------------
