@@ -479,9 +479,10 @@ of rows 37 to 39 are added with their fixes and are not yet in the build.
        dropped and logged.
      - ``tb-at-fill-error-late`` (fill read error with ``AT_DATA`` held back
        past it, then another core's atomic), ``tb-at-stray``, and the tracker
-       entry proofs ``formal-trk-entry-safe``, ``formal-trk-entry-bound``,
-       ``formal-trk-entry-atomic`` (no retirement before the ``AT_DATA``)
-       and ``formal-trk-entry-cover``
+       entry proofs ``formal-trk-entry-safe`` (no retirement before the
+       ``AT_DATA``, re-run included), ``formal-trk-entry-atomic`` (the busy
+       bound of an atomic), ``formal-trk-entry-bound`` and
+       ``formal-trk-entry-cover``
    * - 37
      - An atomic misses, memory refuses the fill, and ``DATA_AT`` with the
        error flag reaches the core while its ``AT_GO`` is still on its way.
