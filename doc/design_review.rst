@@ -426,7 +426,9 @@ found three more, given in rows 37 to 39 with the rules that settle them.
 
 The tests and proofs of rows 34 to 36 are in the build. ``tb-at-ded-clean``,
 ``tb-stash-ded-clean``, ``tb-at-ded-target``, ``tb-at-ded-other``,
-``tb-at-fill-error-late`` and ``tb-at-stray`` pass. ``tb-at-hotline`` and
+``tb-at-fill-error-late`` and ``tb-at-stray`` pass, and so do
+``formal-trk-entry-safe``, ``formal-trk-entry-atomic`` and
+``formal-trk-entry-cover``. ``tb-at-hotline`` and
 its siblings are known failures, as the verification guide gives. The tests
 of rows 37 to 39 are added with their fixes and are not yet in the build.
 
