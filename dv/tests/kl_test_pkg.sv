@@ -30,6 +30,7 @@ package kl_test_pkg;
   `include "kl_tests_stress.svh"
   `include "kl_tests_corner.svh"
   `include "kl_tests_atomic.svh"
+  `include "kl_tests_at_refetch.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -419,7 +420,10 @@ package kl_test_pkg;
         kl_test_victim_chain t = new();
         test = t;
       end
-      default: test = kl_make_at_test(name);
+      default: begin
+        test = kl_make_at_test(name);
+        if (test == null) test = kl_make_refetch_test(name);
+      end
     endcase
     if (test != null) test.name = name;
     return test;

@@ -277,3 +277,25 @@ TEST_TARGETS += $(AT_TARGETS)
 # budget of one per 20. A step of the chain takes 20 cycles at best, 14 of
 # them from the lookup result to the retirement.
 KNOWN_FAIL_TARGETS += tb-at-hotline tb-at-hotline-s2 tb-at-hotline-s4 tb-at-hotline-s8
+
+# Refetch tests of atomics and partial stash writes, as target:test:slices:sets:ways:cores:seed
+AT_REFETCH_TESTS := \
+  tb-cex-at-refetch-own-way:at_refetch_own_way:1:64:8:4:221 \
+  tb-cex-stash-refetch-own-way:stash_refetch_own_way:1:64:8:4:222 \
+  tb-at-ded-stuck:at_ded_stuck:1:64:8:4:223 \
+  tb-stash-ded-stuck:stash_ded_stuck:1:64:8:4:224
+
+AT_REFETCH_TARGETS := $(foreach t,$(AT_REFETCH_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(AT_REFETCH_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(AT_REFETCH_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: $(AT_REFETCH_TARGETS) $(addprefix vl-,$(AT_REFETCH_TARGETS))
+tb-at: $(AT_REFETCH_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(AT_REFETCH_TARGETS))
+tb-vl: $(addprefix vl-,$(AT_REFETCH_TARGETS))
+TEST_TARGETS += $(AT_REFETCH_TARGETS)
