@@ -105,7 +105,7 @@ module kl_fv_entry #(
     at_op,
     at_expect,
     rq_aerr,
-    rerun
+    inv_way
 );
 
   `include "kl_params.vh"
@@ -191,7 +191,7 @@ module kl_fv_entry #(
   input logic at_op;
   input logic at_expect;
   input logic rq_aerr;
-  input logic rerun;
+  input logic inv_way;
 
   function automatic int larger(int first, int second);
     return first > second ? first : second;
@@ -265,6 +265,8 @@ module kl_fv_entry #(
   logic reent_ready_q;
   logic rerun_q;
   logic restart_seen;
+  logic rerun_done;
+  logic refetch_now;
 
   logic [NUM_PORTS-1:0] rq_q;
   logic [NUM_PORTS-1:0] gnt_q;
@@ -284,6 +286,9 @@ module kl_fv_entry #(
   assign wait_kind = (res_kind == RES_CHAIN) || (res_kind == RES_EVB_WAIT) ||
       (res_kind == RES_NO_WAY) || (res_kind == RES_REPLAY);
   assign restart_seen = reent_ready && !reent_ready_q && rerun_q;
+
+  // A merge result that sends the request round again, the first time only
+  assign refetch_now = mrg_refetch && !rerun_done;
   assign retry_now = (res_en && wait_kind) || (rechain && !reent_take) || restart_seen;
   assign udat_event = (buf_wr_en && !buf_wr_r) || evb_wr_en || wq_take_en;
   assign r_line = buf_wr_en && buf_wr_r;
@@ -416,7 +421,7 @@ module kl_fv_entry #(
       // Atomic operand and answer
       if (at_in_en) opnd_seen <= 1'b1;
       if (ans_done_en) ans_owed <= 1'b0;
-      else if (mrg_done_en && at_op && !mrg_refetch) ans_owed <= 1'b1;
+      else if (mrg_done_en && at_op && !refetch_now) ans_owed <= 1'b1;
       if (ans_done_en || gnt_aerr) answered <= 1'b1;
     end
   end
@@ -489,6 +494,7 @@ module kl_fv_entry #(
       retiring_q <= 1'b0;
       reent_ready_q <= 1'b0;
       rerun_q <= 1'b0;
+      rerun_done <= 1'b0;
       granted <= '0;
       retired <= 1'b0;
       busy_count <= '0;
@@ -500,7 +506,9 @@ module kl_fv_entry #(
       alloc_q <= alloc_en;
       retiring_q <= retiring;
       reent_ready_q <= reent_ready;
-      rerun_q <= rerun;
+      rerun_q <= inv_way;
+      if (alloc_en) rerun_done <= 1'b0;
+      else if (restart_seen) rerun_done <= 1'b1;
       if (alloc_en) granted <= '0;
       else if (restart_seen) granted <= (granted & PORTS_KEPT) | gnt;
       else granted <= granted | gnt;
@@ -584,7 +592,7 @@ module kl_fv_entry #(
   assign rule[30] = !(res_en && !wait_kind && ((res_act == ACT_AT_HIT ||
       res_act == ACT_AT_FILL) != at_op));
   assign rule[31] = !(at_in_en && !at_expect);
-  assign rule[32] = !(ans_done_en && !ans_owed && !(mrg_done_en && at_op && !mrg_refetch));
+  assign rule[32] = !(ans_done_en && !ans_owed && !(mrg_done_en && at_op && !refetch_now));
   assign rule[33] = !(mrg_done_en && mrg_refetch && REFETCH == 0);
   assign rule[34] = !(active && ((ATOMICS == 0 && at_op) || (ATOMICS == 1 && !at_op)));
 
@@ -638,6 +646,10 @@ module kl_fv_entry #(
     // finish write per allocation
     a_entry_message_once :
     assert property (@(posedge clk) disable iff (!rst_n) !(|(gnt & granted & PORTS_ONCE)));
+
+    // Run again as a miss at most once per allocation
+    a_entry_rerun_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(restart_seen && rerun_done));
 
     // Retire with no message or answer still owed to the entry
     a_entry_retire_clean :

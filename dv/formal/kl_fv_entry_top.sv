@@ -151,7 +151,8 @@ module kl_fv_entry_top #(
     at_ready,
     rq_aerr,
     mrg_dirty,
-    rerun,
+    reran,
+    inv_way,
     inv_cls
 );
 
@@ -317,7 +318,8 @@ module kl_fv_entry_top #(
   output wire at_ready;
   output wire rq_aerr;
   output wire mrg_dirty;
-  output wire rerun;
+  output wire reran;
+  output wire inv_way;
   output wire [CLS_W-1:0] inv_cls;
 
   // Flow start of the result

@@ -497,6 +497,7 @@ module kl_trk #(
   wire [TRK_NUM-1:0] gnt_aerr;
   wire [TRK_NUM-1:0] mrg_dirty_all;
   wire [TRK_NUM-1:0] refetch_all;
+  wire [TRK_NUM-1:0] reran_all;
   wire [TRK_NUM*CLS_W-1:0] inv_cls_all;
   wire at_in_valid;
   wire [TRK_W-1:0] at_in_trk;
@@ -680,6 +681,7 @@ module kl_trk #(
       .rq_aerr(rq_aerr),
       .mrg_dirty_all(mrg_dirty_all),
       .refetch_all(refetch_all),
+      .reran_all(reran_all),
       .inv_cls_all(inv_cls_all)
   );
 
@@ -986,6 +988,10 @@ module kl_trk #(
       .at_err_trk(at_err_trk)
   );
 
+  // Answer a second uncorrectable word in a re-run's line with the error
+  // flag, because the request does not run again
+  wire mrg_stuck = dat_mrg_done_refetch & reran_all[dat_mrg_done_trk];
+
   // Atomic answers toward data out
   kl_trk_ans #(
       .NUM_SLICES(NUM_SLICES),
@@ -1003,8 +1009,8 @@ module kl_trk #(
       .dat_mrg_ready(dat_mrg_ready),
       .dat_mrg_done_valid(dat_mrg_done_valid),
       .dat_mrg_done_trk(dat_mrg_done_trk),
-      .dat_mrg_done_refetch(dat_mrg_done_refetch),
-      .dat_mrg_done_at_err(dat_mrg_done_at_err),
+      .dat_mrg_done_refetch(dat_mrg_done_refetch & ~mrg_stuck),
+      .dat_mrg_done_at_err(dat_mrg_done_at_err | mrg_stuck),
       .dat_mrg_done_old(dat_mrg_done_old),
       .at_mrg_fire(at_mrg_fire),
       .at_mrg_room(at_mrg_room),

@@ -153,7 +153,8 @@ module kl_trk_entry #(
     at_ready,
     rq_aerr,
     mrg_dirty,
-    rerun,
+    reran,
+    inv_way,
     inv_cls
 );
 
@@ -335,7 +336,8 @@ module kl_trk_entry #(
   output wire at_ready;
   output wire rq_aerr;
   output wire mrg_dirty;
-  output wire rerun;
+  output reg reran;
+  output wire inv_way;
   output wire [CLS_W-1:0] inv_cls;
 
   localparam TS_W = 3;
@@ -371,6 +373,7 @@ module kl_trk_entry #(
   reg full;
 
   wire finished;
+  wire rerun;
 
   assign set = line[SLICE_BITS+:SET_W];
   assign active = active_q;
@@ -521,6 +524,17 @@ module kl_trk_entry #(
     end
   end
 
+  // Note the re-run as a miss, which happens at most once
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reran <= 1'b0;
+    end else if (~active) begin
+      reran <= 1'b0;
+    end else if (run & finished & rerun) begin
+      reran <= 1'b1;
+    end
+  end
+
   // Flow of the action
   kl_trk_flow #(
       .NUM_SLICES(NUM_SLICES),
@@ -598,7 +612,8 @@ module kl_trk_entry #(
       .d4_scrub_fix(d4_scrub_fix),
       .mrg_done_en(mrg_done_en),
       .mrg_wrote(mrg_wrote),
-      .mrg_refetch(mrg_refetch),
+      .mrg_refetch(mrg_refetch & ~reran),
+      .mrg_stuck(mrg_refetch & reran),
       .sdat_evb_en(sdat_evb_en),
       .at_in_en(at_in_en),
       .at_in_bad(at_in_bad),
@@ -606,6 +621,7 @@ module kl_trk_entry #(
       .ans_done_en(ans_done_en),
       .finished(finished),
       .rerun(rerun),
+      .inv_way(inv_way),
       .rq_drsp(rq_drsp),
       .drsp_op(drsp_op),
       .rq_snp(rq_snp),

@@ -77,6 +77,7 @@ module kl_trk_flow #(
     mrg_done_en,
     mrg_wrote,
     mrg_refetch,
+    mrg_stuck,
     sdat_evb_en,
     at_in_en,
     at_in_bad,
@@ -84,6 +85,7 @@ module kl_trk_flow #(
     ans_done_en,
     finished,
     rerun,
+    inv_way,
     rq_drsp,
     drsp_op,
     rq_snp,
@@ -215,6 +217,7 @@ module kl_trk_flow #(
   input wire mrg_done_en;
   input wire mrg_wrote;
   input wire mrg_refetch;
+  input wire mrg_stuck;
   input wire sdat_evb_en;
 
   // Atomic operand and answer
@@ -226,6 +229,7 @@ module kl_trk_flow #(
   // Flow complete, finish write included, and whether it runs again
   output wire finished;
   output wire rerun;
+  output wire inv_way;
 
   // Requests
   output wire rq_drsp;
@@ -279,6 +283,7 @@ module kl_trk_flow #(
   reg [DDAT_OP_W-1:0] res_op;
   reg [DRSP_OP_W-1:0] res_drsp_op;
   reg st_refetch;
+  reg dropped;
   wire restart;
   wire rq_go;
   wire at_buf_arr_go;
@@ -392,6 +397,7 @@ module kl_trk_flow #(
       .evb_free_err(evb_free_err),
       .mrg_done_en(mrg_done_en),
       .mrg_refetch(mrg_refetch),
+      .mrg_stuck(mrg_stuck),
       .sdat_evb_en(sdat_evb_en),
       .gnt_sdat(gnt_sdat),
       .gnt_stc(gnt_stc),
@@ -468,6 +474,10 @@ module kl_trk_flow #(
   // way is then invalidated without a write-back and the request runs again.
   assign rerun = st_refetch | at_refetch;
   assign restart = run & finished & rerun;
+
+  // A re-run that again finds an uncorrectable word in the clean line runs
+  // no more. The way is invalidated without a write-back all the same.
+  assign inv_way = rerun | dropped | (mrg_done_en & mrg_stuck);
 
   // A shared read whose holder kept nothing gets the line exclusive
   wire kept_other = |(snp_keep & ~core_bit);
@@ -574,7 +584,7 @@ module kl_trk_flow #(
       .st_fail(st_fail),
       .data_bad(data_bad),
       .at_wrote(at_wrote),
-      .refetch(rerun),
+      .refetch(inv_way),
       .fin_entry(fin_entry)
   );
 
@@ -595,6 +605,17 @@ module kl_trk_flow #(
       st_refetch <= 1'b0;
     end else if (mrg_done_en & mrg_refetch & stash_wr) begin
       st_refetch <= 1'b1;
+    end
+  end
+
+  // Note a second uncorrectable word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped <= 1'b0;
+    end else if (~active | retiring | restart) begin
+      dropped <= 1'b0;
+    end else if (mrg_done_en & mrg_stuck) begin
+      dropped <= 1'b1;
     end
   end
 

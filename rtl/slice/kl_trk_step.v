@@ -37,6 +37,7 @@ module kl_trk_step #(
     evb_free_err,
     mrg_done_en,
     mrg_refetch,
+    mrg_stuck,
     sdat_evb_en,
     gnt_sdat,
     gnt_stc,
@@ -95,6 +96,7 @@ module kl_trk_step #(
   input wire evb_free_err;
   input wire mrg_done_en;
   input wire mrg_refetch;
+  input wire mrg_stuck;
   input wire sdat_evb_en;
   input wire gnt_sdat;
   input wire gnt_stc;
@@ -233,6 +235,9 @@ module kl_trk_step #(
         SS_MERGE:
         if (mrg_done_en & mrg_refetch) begin
           ss_next = SS_END;
+        end else if (mrg_done_en & mrg_stuck) begin
+          fail_set = 1'b1;
+          ss_next  = SS_FAIL;
         end else if (mrg_done_en & snp_quiet & vic_quiet) begin
           stc_set = 1'b1;
           ss_next = SS_END;

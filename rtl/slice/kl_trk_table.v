@@ -167,6 +167,7 @@ module kl_trk_table #(
     rq_aerr,
     mrg_dirty_all,
     refetch_all,
+    reran_all,
     inv_cls_all
 );
 
@@ -336,6 +337,7 @@ module kl_trk_table #(
   output wire [TRK_NUM-1:0] rq_aerr;
   output wire [TRK_NUM-1:0] mrg_dirty_all;
   output wire [TRK_NUM-1:0] refetch_all;
+  output wire [TRK_NUM-1:0] reran_all;
   output wire [TRK_NUM*CLS_W-1:0] inv_cls_all;
 
   localparam [TRK_NUM-1:0] ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
@@ -604,7 +606,8 @@ module kl_trk_table #(
           .at_ready(at_ready_all[t]),
           .rq_aerr(rq_aerr[t]),
           .mrg_dirty(mrg_dirty_all[t]),
-          .rerun(refetch_all[t]),
+          .reran(reran_all[t]),
+          .inv_way(refetch_all[t]),
           .inv_cls(inv_cls_all[t*CLS_W+:CLS_W])
       );
     end
