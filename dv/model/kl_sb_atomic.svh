@@ -212,8 +212,9 @@
     t.at_wrote = 0;
     error = (t.at_refetches != 0) ? KL_AT_REFETCH : KL_AT_OK;
 
-    // A failed fill answers with the error flag and leaves the way invalid
-    if (t.kind == int'(RES_MISS) && t.rd_error) begin
+    // A failed fill answers with the error flag and leaves the way invalid,
+    // and so does a re-run that finds an uncorrectable word again
+    if (t.kind == int'(RES_MISS) && (t.rd_error || (t.at_refetches != 0 && stuck.exists(t.line)))) begin
       t.at_err = 1;
       atomic_errors++;
       if (t.way >= 0) begin

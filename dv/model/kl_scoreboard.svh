@@ -30,6 +30,9 @@ class kl_scoreboard;
   // Lines whose array copy holds an uncorrectable word
   bit poisoned[longint];
 
+  // Lines whose every fill gets an uncorrectable word, as a stuck fault does
+  bit stuck[longint];
+
   // Lines kept clean in the array after memory refused their write. The
   // array copy stays the line's value until the slice probes show the line
   // leaving, and memory's older copy is its value from then on.

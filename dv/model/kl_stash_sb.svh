@@ -490,10 +490,11 @@ class kl_stash_sb;
       t.dev.beat_err = err ? 2'b11 : 2'b00;
       if (err) t.dev.mem_error = 1;
       t.dev.applied = 1;
-    end else if (!err) begin
+    end else if (!err && !(t.dev.refetches != 0 && sb.stuck.exists(t.line))) begin
       fill_line(s, t, t.set * sb.num_ways + t.way, sb.memory_of(t.line));
     end else begin
-      // The way returns to invalid and the device's bytes go to memory
+      // The way returns to invalid and the device's bytes go to memory. A
+      // re-run that finds an uncorrectable word again does the same.
       index = t.set * sb.num_ways + t.way;
       if (t.way >= 0 && s.dir_line[index] == t.line) begin
         s.dir_state[index] = int'(ST_INVALID);

@@ -7,9 +7,15 @@ class kl_test_at_refetch extends kl_test_at_base;
   bit stuck;
 
   virtual task run(kl_env env);
-    super.run(env);
     stuck = name == "at_ded_stuck";
-    if (stuck) must_cover('{"DATA_AT with error"});
+
+    // Expect no DATA_AT without the error flag from a stuck word
+    if (stuck) begin
+      kl_test_mnt_base::run(env);
+      must_cover('{"AT_GO", "DATA_AT with error"});
+    end else begin
+      super.run(env);
+    end
     one_case(40, 'hA40, 1);
     one_case(41, 'hA50, 0);
     if (env.sb.at_refetches != 2)
@@ -47,7 +53,10 @@ class kl_test_at_refetch extends kl_test_at_base;
                    line, way, word, stuck ? " in every fill" : "", cls));
 
     // Corrupt the refetch fill too for a stuck fault
-    if (stuck) injector.arm(set, way, word, bits);
+    if (stuck) begin
+      injector.arm(set, way, word, bits);
+      env.sb.stuck[line] = 1;
+    end
     atomic(0, line, AT_ADD, 3, 8 * target_word, 64'h55, 0, old_value, err, cls);
     wait_trackers_idle();
     if (env.hung) return;
@@ -60,7 +69,7 @@ class kl_test_at_refetch extends kl_test_at_base;
       if (!err) fail("the atomic on a stuck word answered without the error flag");
       if (old_value != 0) fail($sformatf("error answer carries %h", old_value));
       if (count != 2) fail($sformatf("%0d uncorrectable data errors counted, expected 2", count));
-      env.sb.poison_array_word(line, word);
+      env.sb.stuck.delete(line);
       request(2, REQ_RD_SHARED, line);
       if (env.probes[0].last_kind != KIND_MISS) fail("a read after the failed atomic did not miss");
       if (env.cores[2].get_data(line) != kl_mem_init(line)) fail("memory's copy changed");
@@ -126,11 +135,14 @@ class kl_test_stash_refetch extends kl_test_stash_base;
     strb[0] = 1'b0;
     note($sformatf("line %h in way %0d: word %0d uncorrectable%s, device strobes %h", line, way, word,
                    stuck ? " in every fill" : "", strb));
-    if (stuck) injector.arm(set, way, word, bits);
+    if (stuck) begin
+      injector.arm(set, way, word, bits);
+      env.sb.stuck[line] = 1;
+    end
     write_and_wait(4, line, dev_data, strb, 1);
     if (env.hung) return;
     if (stuck && !injector.fired) fail("the refetch fill was not corrupted");
-    if (stuck) env.sb.poison_array_word(line, word);
+    env.sb.stuck.delete(line);
 
     // Either way memory or the line holds the device's bytes over memory's copy
     read_line(5, line, value, resp);
