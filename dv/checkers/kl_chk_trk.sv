@@ -52,7 +52,10 @@ module kl_chk_trk #(
     input logic [5:0] at_in_trk,
     input logic trk_at_valid,
     input logic dout_at_take,
-    input logic [5:0] at_take_trk
+    input logic [5:0] at_take_trk,
+    input logic mrg_done_valid,
+    input logic [5:0] mrg_done_trk,
+    input logic mrg_done_refetch
 );
 
   `include "kl_params.vh"
@@ -260,6 +263,38 @@ module kl_chk_trk #(
       trk_at_valid && !dout_at_take |=> trk_at_valid)
   else $error("kl_chk_trk: DATA_AT withdrawn");
 
+  // Count the merge results that found an uncorrectable word in a clean
+  // line, per allocation. The first sends the request round again, the
+  // second ends it.
+  logic [63:0] refetch_once;
+  logic [63:0] refetch_twice;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refetch_once  <= '0;
+      refetch_twice <= '0;
+    end else begin
+      if (mrg_done_valid && mrg_done_refetch) begin
+        if (refetch_once[mrg_done_trk]) refetch_twice[mrg_done_trk] <= 1'b1;
+        refetch_once[mrg_done_trk] <= 1'b1;
+      end
+      if (ing_alloc_valid) begin
+        refetch_once[ing_alloc_trk]  <= 1'b0;
+        refetch_twice[ing_alloc_trk] <= 1'b0;
+      end
+    end
+  end
+
+  a_refetch_at_most_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrg_done_valid && mrg_done_refetch |-> !refetch_twice[mrg_done_trk])
+  else $error("kl_chk_trk: tracker %0d found an uncorrectable word in a third merge", mrg_done_trk);
+
+  a_no_reent_after_second_refetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_reent_valid |-> !refetch_twice[trk_reent_trk])
+  else $error("kl_chk_trk: tracker %0d re-enters after its re-run found an uncorrectable word",
+              trk_reent_trk);
+
   // R and DAT up always sink: an R line never finds the skid busy
   a_buf_sink :
   assert property (@(posedge clk) disable iff (!rst_n) !(buf_r_line_valid && buf_skid_valid))
@@ -318,5 +353,8 @@ bind kl_trk kl_chk_trk #(
     .at_in_trk          (at_in_trk),
     .trk_at_valid       (trk_at_valid),
     .dout_at_take       (dout_at_take),
-    .at_take_trk        (trk_at_tag[DT_TRK_LSB+:TRK_W])
+    .at_take_trk        (trk_at_tag[DT_TRK_LSB+:TRK_W]),
+    .mrg_done_valid     (dat_mrg_done_valid),
+    .mrg_done_trk       (dat_mrg_done_trk),
+    .mrg_done_refetch   (dat_mrg_done_refetch)
 );

@@ -1,7 +1,8 @@
 # One tracker entry with its flow start decode, every other input free but
 # for the entry's input rules. The safe task proves retirement and the
 # per-flow properties under those rules alone, unbounded, atomics and their
-# re-run as a miss included. The bound task adds the limits (grant 2, memory
+# re-run as a miss included, and that the re-run happens at most once per
+# allocation. The bound task adds the limits (grant 2, memory
 # 2, core 2, pipeline 2, data path 1, wake 2, one retry) and proves,
 # unbounded, that an entry with any request but an atomic is busy for at most
 # 38 cycles. The atomic task proves the same bound for atomics, without the
