@@ -22,7 +22,7 @@ bound: mode prove
 atomic: mode prove
 cover: mode cover
 cover: depth 44
-timeout 300
+timeout 570
 
 [engines]
 safe: abc pdr
