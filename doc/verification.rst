@@ -1111,7 +1111,9 @@ valid, ready, enable, state, counter or pointer. Every other line is
 datapath. The first draw took 15 of each, one line from every unit group
 first and then at most four lines per group. A later draw can be limited to
 a unit group (``MUTANT_UNIT``) or a pattern of file paths
-(``MUTANT_FILES``), which is how units without a row get one. Each line gets
+(``MUTANT_FILES``), which is how units without a row get one, and to the
+lines changed since a commit (``MUTANT_SINCE``), which is how a feature
+added to older files gets rows. Each line gets
 the first of these operators that applies to its expression:
 ``eq-to-ne`` and ``ne-to-eq`` (``==`` and ``!=`` swap), ``and-to-or`` and
 ``or-to-and`` (``&&`` and ``||`` swap), ``relational`` (``<`` with ``<=``,

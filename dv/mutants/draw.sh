@@ -10,6 +10,7 @@ control=${MUTANT_CONTROL:-15}
 datapath=${MUTANT_DATAPATH:-15}
 unit=${MUTANT_UNIT:-}
 files=${MUTANT_FILES:-}
+since=${MUTANT_SINCE:-}
 table=dv/mutants/mutants.tsv
 work=$(realpath -m "${MUTANT_OUT:-build/mutants}")/draw
 
@@ -24,7 +25,7 @@ mkdir -p "$work"
 
 # List every logic line with its fault
 echo "[draw] listing candidate lines at $commit"
-python3 dv/mutants/mutants.py candidates --commit "$commit" > "$work/candidates.tsv"
+python3 dv/mutants/mutants.py candidates --commit "$commit" ${since:+--since "$since"} > "$work/candidates.tsv"
 total=$(wc -l < "$work/candidates.tsv")
 echo "[draw] $total candidates"
 
@@ -32,6 +33,6 @@ echo "[draw] $total candidates"
 shuf --random-source=<(random_source) "$work/candidates.tsv" > "$work/shuffled.tsv"
 python3 dv/mutants/mutants.py pick --table "$table" --control "$control" --datapath "$datapath" \
   --unit "$unit" --files "$files" \
-  --note "# Draw at commit $commit, seed $seed, $total candidate lines${unit:+, group $unit only}${files:+, files matching $files only}" \
+  --note "# Draw at commit $commit, seed $seed, $total candidate lines${unit:+, group $unit only}${files:+, files matching $files only}${since:+, lines changed since $since only}" \
   < "$work/shuffled.tsv"
 echo "[draw] table written to $table"

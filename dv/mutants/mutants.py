@@ -17,6 +17,7 @@ UNIT_RULES = [
     (r"kl_repl(_\w+)?$", "repl", "test-repl"),
     (r"kl_data(_mrg)?$", "data", "test-data"),
     (r"kl_atom$", "data", "test-atom"),
+    (r"kl_trk_(at|opnd|ans)$", "atomic", "test-trk-atomic"),
     (r"kl_trk(_\w+)?$", "trk", "test-trk"),
     (r"kl_snp$", "snp", "test-trk"),
     (r"kl_(evb|axim)$", "evb", "test-evb"),
@@ -509,6 +510,17 @@ def git_lines(commit, path):
     return out.stdout.split("\n")
 
 
+# Numbers of the lines that a commit range added or changed in a file
+def changed_lines(since, commit, path):
+    out = subprocess.run(["git", "diff", "-U0", since, commit, "--", path],
+                         check=True, capture_output=True, text=True).stdout
+    numbers = set()
+    for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.MULTILINE):
+        start, count = int(m.group(1)), int(m.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def cmd_candidates(args):
     listing = subprocess.run(["git", "ls-tree", "-r", "--name-only", args.commit, "rtl"],
                              check=True, capture_output=True, text=True).stdout.split()
@@ -520,7 +532,10 @@ def cmd_candidates(args):
             continue
         lines = git_lines(args.commit, path)
         flow = stash_flow_lines(lines) if unit in STASH_FLOW_GROUPS else set()
+        changed = changed_lines(args.since, args.commit, path) if args.since else None
         for number, kind, op, old, new in file_candidates(lines):
+            if changed is not None and number not in changed:
+                continue
             line_unit, line_test = STASH_FLOW_UNIT if number in flow else (unit, test)
             print("\t".join([path, str(number), line_unit, kind, op, line_test, old, new]))
 
@@ -733,6 +748,7 @@ def main():
     sub = parser.add_subparsers(dest="cmd", required=True)
     p = sub.add_parser("candidates")
     p.add_argument("--commit", default="HEAD")
+    p.add_argument("--since", default="", help="list only lines changed since this commit")
     p.set_defaults(func=cmd_candidates)
     p = sub.add_parser("pick")
     p.add_argument("--table", required=True)
