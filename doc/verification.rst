@@ -1155,8 +1155,8 @@ not compile is retried once. A row whose old text is no longer in its file
 is reported as line gone and must be removed.
 
 ``make mutants`` fails when a row survives without ``equivalent`` or
-``waived`` in its outcome, when a row does not build or times out, or when
-a proof fails. A survivor gets a new test that kills it, a proof of
+``waived`` in its outcome, when a row does not build or times out, when a
+row's target fails unchanged, or when a proof fails. A survivor gets a new test that kills it, a proof of
 equivalence in ``dv/mutants/proofs``, or a written waiver. At most two rows
 may be waived.
 

@@ -184,8 +184,8 @@ summary() {
   local bad=0 killed=0 skipped=0 accepted=0 id test outcome result
   while read -r id test outcome; do
     if [ ! -f "$out/base-$test.result" ] || [ "$(cat "$out/base-$test.result")" != pass ]; then
-      echo "[mutant] $id: not run, $test does not pass unchanged"
-      skipped=$((skipped + 1))
+      echo "[mutant] $id: NOT RUN, $test does not pass unchanged"
+      bad=$((bad + 1))
       continue
     fi
     result=$(cat "$out/$id.result" 2>/dev/null || echo "no result")
