@@ -555,13 +555,16 @@ def read_table(path):
     return header, rows
 
 
+# Replace the table in one step, because a running mutant run reads it row by row
 def write_table(path, header, rows):
-    with open(path, "w") as handle:
+    temp = path + ".new"
+    with open(temp, "w") as handle:
         for line in header:
             handle.write(line + "\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+    os.replace(temp, path)
 
 
 # Take shuffled candidates: one per required group first, then in shuffled order
