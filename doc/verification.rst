@@ -1163,19 +1163,22 @@ may be waived.
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 55 rows, M01 to M62.
+The table holds 79 rows, M01 to M89. Rows M81 to M89 were drawn on the
+lines that far atomics changed in the tracker, data out and ingress. M89
+sits in the stash file of the tracker but acts only on atomic merges, so its
+test is ``test-trk-atomic`` rather than the stash flows.
 
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
 ========================  =====  ==============================================
-Killed by the row's test  44     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+Killed by the row's test  68     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
-                                 to M62
-Killed by a new test      4      M30 (``test-data-events``), M41
+                                 to M72, M74, M75, M77, M78, M80 to M89
+Killed by a new test      5      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
-                                 its cycle watchdog)
-Equivalent                6      M38, M43, M46, M48, M57, M59
+                                 its cycle watchdog), M76 (``test-data``)
+Equivalent                5      M38, M43, M48, M57, M59
 Waived                    1      M29
 ========================  =====  ==============================================
 
