@@ -1158,7 +1158,9 @@ valid, ready, enable, state, counter or pointer. Every other line is
 datapath. The first draw took 15 of each, one line from every unit group
 first and then at most four lines per group. A later draw can be limited to
 a unit group (``MUTANT_UNIT``) or a pattern of file paths
-(``MUTANT_FILES``), which is how units without a row get one. Each line gets
+(``MUTANT_FILES``), which is how units without a row get one, and to the
+lines changed since a commit (``MUTANT_SINCE``), which is how a feature
+added to older files gets rows. Each line gets
 the first of these operators that applies to its expression:
 ``eq-to-ne`` and ``ne-to-eq`` (``==`` and ``!=`` swap), ``and-to-or`` and
 ``or-to-and`` (``&&`` and ``||`` swap), ``relational`` (``<`` with ``<=``,
@@ -1200,33 +1202,34 @@ not compile is retried once. A row whose old text is no longer in its file
 is reported as line gone and must be removed.
 
 ``make mutants`` fails when a row survives without ``equivalent`` or
-``waived`` in its outcome, when a row does not build or times out, or when
-a proof fails. A survivor gets a new test that kills it, a proof of
+``waived`` in its outcome, when a row does not build or times out, when a
+row's target fails unchanged, or when a proof fails. A survivor gets a new test that kills it, a proof of
 equivalence in ``dv/mutants/proofs``, or a written waiver. At most two rows
 may be waived.
 
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 70 rows, numbered M01 to M80. The later draws added M63 to
+The table holds 79 rows, numbered M01 to M89. The later draws added M63 to
 M80, limited to the fabric's REQ up and DAT up files, the slice register
-block, the atomic unit and the merge slot. M73 and M79 were removed before
-the atomic unit landed, because their lines are gone. M46 was
+block, the atomic unit and the merge slot, and M81 to M89 on the lines that
+far atomics changed in the tracker, data out and ingress. M73 and M79 were
+removed before the atomic unit landed, because their lines are gone. M46 was
 removed, with its proof, because the stash merge stage that held its line
-now also carries atomics. The outcome of every row stands in
-``dv/mutants/mutants.tsv``.
+now also carries atomics. M89 sits in the stash file of the tracker but acts
+only on atomic merges, so its test is ``test-trk-atomic`` rather than the
+stash flows. The outcome of every row stands in ``dv/mutants/mutants.tsv``.
 
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
 ========================  =====  ==============================================
-Killed by the row's test  59     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+Killed by the row's test  68     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
-                                 to M72, M74, M75, M77, M78, M80
+                                 to M72, M74, M75, M77, M78, M80 to M89
 Killed by a new test      5      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
-                                 its cycle watchdog), M76 (a check added to
-                                 ``test-data``)
+                                 its cycle watchdog), M76 (``test-data``)
 Equivalent                5      M38, M43, M48, M57, M59
 Waived                    1      M29
 ========================  =====  ==============================================
