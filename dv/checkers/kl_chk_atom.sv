@@ -8,6 +8,7 @@ module kl_chk_atom (
     input logic [ 3:0] dat_atom_func,
     input logic [ 1:0] dat_atom_size,
     input logic [ 2:0] dat_atom_offset,
+    input logic [63:0] dat_atom_field,
     input logic [63:0] dat_atom_operand,
     input logic [63:0] dat_atom_compare,
     input logic        atom_valid_a2,
@@ -40,6 +41,13 @@ module kl_chk_atom (
   a_atom_valid :
   assert property (@(posedge clk) disable iff (!rst_n) dat_atom_valid |-> ##2 atom_valid_a2)
   else $error("kl_chk_atom: operation lost in %m");
+
+  // The data array hands over the old word and its field already aligned
+  a_atom_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_atom_valid |-> dat_atom_field == (dat_atom_word >> {dat_atom_offset, 3'b000}))
+  else $error("kl_chk_atom: field %h does not match word %h at offset %0d in %m",
+              dat_atom_field, dat_atom_word, dat_atom_offset);
 
   a_atom_no_extra :
   assert property (@(posedge clk) disable iff (!rst_n) !dat_atom_valid |-> ##2 !atom_valid_a2)
@@ -104,6 +112,7 @@ bind kl_atom kl_chk_atom u_chk_atom (
     .dat_atom_func   (dat_atom_func),
     .dat_atom_size   (dat_atom_size),
     .dat_atom_offset (dat_atom_offset),
+    .dat_atom_field  (dat_atom_field),
     .dat_atom_operand(dat_atom_operand),
     .dat_atom_compare(dat_atom_compare),
     .atom_valid_a2   (atom_valid_a2),

@@ -8,6 +8,7 @@ bind kl_atom kl_fv_atom u_fv_atom (
     .dat_atom_func   (dat_atom_func),
     .dat_atom_size   (dat_atom_size),
     .dat_atom_offset (dat_atom_offset),
+    .dat_atom_field  (dat_atom_field),
     .dat_atom_operand(dat_atom_operand),
     .dat_atom_compare(dat_atom_compare),
     .atom_valid_a2   (atom_valid_a2),

@@ -8,6 +8,7 @@ module kl_fv_atom (
     input logic [ 3:0] dat_atom_func,
     input logic [ 1:0] dat_atom_size,
     input logic [ 2:0] dat_atom_offset,
+    input logic [63:0] dat_atom_field,
     input logic [63:0] dat_atom_operand,
     input logic [63:0] dat_atom_compare,
     input logic        atom_valid_a2,
@@ -61,6 +62,11 @@ module kl_fv_atom (
     expect_old_q <= {expect_old_q[0], ref_old};
     expect_write_q <= {expect_write_q[0], ref_write};
   end
+
+  // Take the aligned field as the data array forms it
+  m_atom_field :
+  assume property (@(posedge clk)
+    !dat_atom_valid || dat_atom_field == (dat_atom_word >> {dat_atom_offset, 3'b000}));
 
   // Every operation leaves two cycles after it entered
   a_atom_valid :

@@ -13,6 +13,7 @@ module kl_atom #(
     dat_atom_func,
     dat_atom_size,
     dat_atom_offset,
+    dat_atom_field,
     dat_atom_operand,
     dat_atom_compare,
     atom_valid_a2,
@@ -38,6 +39,7 @@ module kl_atom #(
   input wire [AT_FUNC_W-1:0] dat_atom_func;
   input wire [AT_SIZE_W-1:0] dat_atom_size;
   input wire [BYTE_W-1:0] dat_atom_offset;
+  input wire [WORD_W-1:0] dat_atom_field;
   input wire [WORD_W-1:0] dat_atom_operand;
   input wire [WORD_W-1:0] dat_atom_compare;
   output reg atom_valid_a2;
@@ -123,8 +125,10 @@ module kl_atom #(
     endcase
   end
 
-  // Align the old value and trim the operands to the size
-  assign old_field = (dat_atom_word >> {dat_atom_offset, 3'b000}) & size_mask;
+  // Trim the old value and the operands to the size. The data array aligns
+  // the old value a stage ahead, because the offset shift in front of the
+  // adder missed the clock.
+  assign old_field = dat_atom_field & size_mask;
   assign operand_field = dat_atom_operand & size_mask;
   assign compare_field = dat_atom_compare & size_mask;
 

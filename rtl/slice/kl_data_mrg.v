@@ -132,6 +132,7 @@ module kl_data_mrg #(
 
   // Atomic unit
   reg [WORD_DATA_W-1:0] atom_old_d4;
+  reg [WORD_DATA_W-1:0] atom_field_d4;
   reg [WORD_SEL_W-1:0] atom_byte_d4;
   reg [AT_SIZE_W-1:0] atom_size_d4;
   reg [AT_FUNC_W-1:0] atom_func_d4;
@@ -225,16 +226,18 @@ module kl_data_mrg #(
     end
   endgenerate
 
-  // Take the target word at D3, so the atomic unit starts from a register
-  // and not from a word select behind the line register. The offset, size
-  // and operation are copied at D3 too, because they steer every bit of
-  // stage 1 and the slot's own copies have many other loads.
+  // Take the target word at D3, and its field shifted down to bit 0, so the
+  // atomic unit starts from registers and not from a word select and a
+  // shift behind the line register. The offset, size and operation are
+  // copied at D3 too, because they steer every bit of stage 1 and the slot's
+  // own copies have many other loads.
   always @(posedge clk) begin
     if (rd_mrg_d3) begin
-      atom_old_d4  <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W];
-      atom_byte_d4 <= at_byte;
-      atom_size_d4 <= at_size;
-      atom_func_d4 <= at_func;
+      atom_old_d4   <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W];
+      atom_field_d4 <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W] >> {at_byte, 3'b000};
+      atom_byte_d4  <= at_byte;
+      atom_size_d4  <= at_size;
+      atom_func_d4  <= at_func;
     end
   end
 
@@ -252,6 +255,7 @@ module kl_data_mrg #(
       .dat_atom_func   (atom_func_d4),
       .dat_atom_size   (atom_size_d4),
       .dat_atom_offset (atom_byte_d4),
+      .dat_atom_field  (atom_field_d4),
       .dat_atom_operand(at_operand),
       .dat_atom_compare(at_compare),
       .atom_valid_a2   (atom_valid_a2),

@@ -27,6 +27,7 @@ module tb_kl_atom;
   logic [ 3:0] dat_atom_func;
   logic [ 1:0] dat_atom_size;
   logic [ 2:0] dat_atom_offset;
+  logic [63:0] dat_atom_field;
   logic [63:0] dat_atom_operand;
   logic [63:0] dat_atom_compare;
   logic        atom_valid_a2;
@@ -42,6 +43,7 @@ module tb_kl_atom;
       .dat_atom_func   (dat_atom_func),
       .dat_atom_size   (dat_atom_size),
       .dat_atom_offset (dat_atom_offset),
+      .dat_atom_field  (dat_atom_field),
       .dat_atom_operand(dat_atom_operand),
       .dat_atom_compare(dat_atom_compare),
       .atom_valid_a2   (atom_valid_a2),
@@ -142,6 +144,7 @@ module tb_kl_atom;
     dat_atom_func = func;
     dat_atom_size = size;
     dat_atom_offset = offset;
+    dat_atom_field = word >> {offset, 3'b000};
     dat_atom_operand = operand;
     dat_atom_compare = compare;
     if (send) begin
@@ -260,6 +263,7 @@ module tb_kl_atom;
     dat_atom_func = '0;
     dat_atom_size = '0;
     dat_atom_offset = '0;
+    dat_atom_field = '0;
     dat_atom_operand = '0;
     dat_atom_compare = '0;
 
