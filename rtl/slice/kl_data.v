@@ -203,8 +203,6 @@ module kl_data #(
   wire [ENTRY_W-1:0] write_entry;
   wire unused_entry_bits = ^{read_entry[ENTRY_W-1], write_entry[ENTRY_W-1], write_entry[DTAG_W-1:TRK_W]};
   wire [WORDS*WORD_CHECK_W-1:0] wr_check;
-  wire [Q_W-1:0] kept;
-  wire [Q_W-1:0] push_base;
   wire push_read = trk_dat_rd_valid & dat_trk_rd_ready;
   wire push_write = trk_dat_wr_valid & dat_trk_wr_ready;
 
@@ -313,17 +311,24 @@ module kl_data #(
   assign take_head = read_head | write_head;
   assign take_second = read_second | write_second;
 
-  // Remove the taken entries, then append a read and a write
-  assign kept = queue_count - {{(Q_W - 1) {1'b0}}, take_head} - {{(Q_W - 1) {1'b0}}, take_second};
-  assign push_base = kept + {{(Q_W - 1) {1'b0}}, push_read};
   assign dat_trk_rd_ready = queue_count <= Q_ROOM;
   assign dat_trk_wr_ready = queue_count <= Q_ROOM;
+
+  // Remove the taken entries, then append a read and a write. The next count
+  // and the slot compares are formed for each number of entries taken, so
+  // the late take strobes only pick one.
+  wire [Q_W-1:0] pushed = {{(Q_W - 1) {1'b0}}, push_read} + {{(Q_W - 1) {1'b0}}, push_write};
+  wire [Q_W-1:0] count_none = queue_count + pushed;
+  wire [Q_W-1:0] count_one = count_none - {{(Q_W - 1) {1'b0}}, 1'b1};
+  wire [Q_W-1:0] count_two = count_none - {{(Q_W - 2) {1'b0}}, 2'd2};
+  wire take_one = take_head ^ take_second;
+  wire take_two = take_head & take_second;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count <= {Q_W{1'b0}};
     end else begin
-      queue_count <= push_base + {{(Q_W - 1) {1'b0}}, push_write};
+      queue_count <= take_two ? count_two : (take_one ? count_one : count_none);
     end
   end
 
@@ -335,6 +340,18 @@ module kl_data #(
       wire [ENTRY_W-1:0] from_2 = (k + 2 < QUEUE) ? queue[((k+2)%QUEUE)*ENTRY_W+:ENTRY_W] :
           {ENTRY_W{1'b0}};
       reg [ENTRY_W-1:0] shifted;
+
+      // Match the slot against the count less each number of entries taken
+      localparam [Q_W-1:0] SLOT_ONE = SLOT + 1'b1;
+      localparam [Q_W-1:0] SLOT_TWO = SLOT + 2'd2;
+      localparam [Q_W-1:0] SLOT_BACK = SLOT - 1'b1;
+      wire count_at_back = queue_count == SLOT_BACK;
+      wire count_at_slot = queue_count == SLOT;
+      wire count_at_one = queue_count == SLOT_ONE;
+      wire count_at_two = queue_count == SLOT_TWO;
+      wire kept_here = take_two ? count_at_two : (take_one ? count_at_one : count_at_slot);
+      wire base_here = push_read ? (take_two ? count_at_one : (take_one ? count_at_slot : count_at_back)) :
+          kept_here;
 
       // Close the gaps left by the taken entries
       always @(*) begin
@@ -350,9 +367,9 @@ module kl_data #(
       end
 
       always @(posedge clk) begin
-        if (push_read && kept == SLOT) begin
+        if (push_read && kept_here) begin
           queue[k*ENTRY_W+:ENTRY_W] <= {1'b0, trk_dat_rd_set, trk_dat_rd_way, trk_dat_rd_tag};
-        end else if (push_write && push_base == SLOT) begin
+        end else if (push_write && base_here) begin
           queue[k*ENTRY_W+:ENTRY_W] <= {
             1'b1, trk_dat_wr_set, trk_dat_wr_way, {(DTAG_W - TRK_W) {1'b0}}, trk_dat_wr_trk
           };
