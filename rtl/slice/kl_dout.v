@@ -104,13 +104,13 @@ module kl_dout #(
   reg     [      CNT_W-1:0] used_q;
   reg     [     RB_NUM-1:0] valid_q;
   reg     [     RB_NUM-1:0] hit_q;
-  reg     [DOUT_DEST_W-1:0] dest_q           [  0:RB_NUM-1];
-  reg     [  DDAT_OP_W-1:0] op_q             [  0:RB_NUM-1];
+  reg     [DOUT_DEST_W-1:0] dest_q          [  0:RB_NUM-1];
+  reg     [  DDAT_OP_W-1:0] op_q            [  0:RB_NUM-1];
   reg     [     RB_NUM-1:0] err_q;
-  reg     [  MSG_RID_W-1:0] rid_q            [  0:RB_NUM-1];
-  reg     [      TRK_W-1:0] trk_q            [  0:RB_NUM-1];
-  reg     [  BEAT_BITS-1:0] beat0_q          [  0:RB_NUM-1];
-  reg     [     RB_NUM-1:0] older_q          [  0:RB_NUM-1];
+  reg     [  MSG_RID_W-1:0] rid_q           [  0:RB_NUM-1];
+  reg     [      TRK_W-1:0] trk_q           [  0:RB_NUM-1];
+  reg     [  BEAT_BITS-1:0] beat0_q         [  0:RB_NUM-1];
+  reg     [     RB_NUM-1:0] older_q         [  0:RB_NUM-1];
 
   // Line in flight toward the fabric
   reg                       beat1_q;
@@ -153,16 +153,14 @@ module kl_dout #(
   wire    [      ARB_W-1:0] arb_idx;
   wire                      arb_valid;
   wire                      accept;
-  wire    [       RB_W-1:0] sel_idx;
-  wire                      unused_sel_found;
-  wire    [     RB_NUM-1:0] unused_sel_first;
+  reg     [       RB_W-1:0] sel_idx;
   wire    [     RB_NUM-1:0] free_onehot;
   wire    [     RB_NUM-1:0] valid_next;
   wire    [  BEAT_BITS-1:0] beat1_data;
   wire                      pre_core;
   wire    [DOUT_DEST_W-1:0] fwd_pre_dest;
   wire    [DOUT_DEST_W-1:0] pre_dest;
-  wire    [     RB_NUM-1:0] dest_match       [0:NUM_DEST-1];
+  wire    [     RB_NUM-1:0] dest_match      [0:NUM_DEST-1];
   wire                      unused_tags;
   wire    [   NUM_DEST-1:0] req_next;
   reg     [     RB_NUM-1:0] sel_first;
@@ -172,13 +170,15 @@ module kl_dout #(
   wire    [   NUM_DEST-1:0] wr_to_dest;
   wire    [   NUM_DEST-1:0] has_pref;
   wire    [   NUM_DEST-1:0] head_take_wr;
-  wire    [     RB_NUM-1:0] head_old         [0:NUM_DEST-1];
+  wire    [     RB_NUM-1:0] head_old        [0:NUM_DEST-1];
   wire    [   NUM_DEST-1:0] has_line_next;
   wire    [   NUM_DEST-1:0] has_pref_next;
-  wire    [     RB_NUM-1:0] head_next        [0:NUM_DEST-1];
+  wire    [     RB_NUM-1:0] head_next       [0:NUM_DEST-1];
   reg     [   NUM_DEST-1:0] has_line_q;
   reg     [   NUM_DEST-1:0] has_pref_q;
-  reg     [     RB_NUM-1:0] head_q           [0:NUM_DEST-1];
+  reg     [     RB_NUM-1:0] head_q          [0:NUM_DEST-1];
+  wire    [       RB_W-1:0] head_idx_next   [0:NUM_DEST-1];
+  reg     [       RB_W-1:0] head_idx_q      [0:NUM_DEST-1];
   reg     [DOUT_DEST_W-1:0] arb_dest;
   reg     [  DDAT_OP_W-1:0] sel_op;
   reg     [  MSG_RID_W-1:0] sel_rid;
@@ -189,6 +189,7 @@ module kl_dout #(
   integer                   j;
   integer                   k;
   integer                   n;
+  integer                   g;
 
   // Hold off new reads while a tracker line waits for room. The flag is
   // formed from the counts of the next cycle and registered, because
@@ -323,6 +324,24 @@ module kl_dout #(
 
       assign head_take_wr[d] = wr_to_dest[d] && (!has_line[d] || (!has_pref[d] && wr_pref));
       assign head_next[d] = head_take_wr[d] ? wr_onehot : head_old[d];
+
+      // Encode the next head too, so the grant reaches the beat 1 read
+      // address through one select rather than a priority encoder. The
+      // waiting head is encoded before the late write strobe picks.
+      wire unused_head_found;
+      wire [RB_NUM-1:0] unused_head_onehot;
+      wire [RB_W-1:0] head_old_idx;
+
+      kl_lib_ffs #(
+          .N(RB_NUM)
+      ) u_head_ffs (
+          .req   (head_old[d]),
+          .found (unused_head_found),
+          .idx   (head_old_idx),
+          .onehot(unused_head_onehot)
+      );
+
+      assign head_idx_next[d] = head_take_wr[d] ? wr_idx : head_old_idx;
       assign has_line_next[d] = has_line[d] || wr_to_dest[d];
       assign has_pref_next[d] = has_pref[d] || (wr_to_dest[d] && wr_pref);
     end
@@ -360,14 +379,12 @@ module kl_dout #(
     end
   end
 
-  kl_lib_ffs #(
-      .N(RB_NUM)
-  ) u_sel_ffs (
-      .req   (sel_first),
-      .found (unused_sel_found),
-      .idx   (sel_idx),
-      .onehot(unused_sel_first)
-  );
+  always @(*) begin
+    sel_idx = {RB_W{1'b0}};
+    for (g = 0; g < NUM_DEST; g = g + 1) begin
+      sel_idx = sel_idx | ({RB_W{arb_grant[g]}} & head_idx_q[g]);
+    end
+  end
 
   // Read the chosen entry through its one-hot select
   always @(*) begin
@@ -423,7 +440,10 @@ module kl_dout #(
       slice_dout_req <= {NUM_DEST{1'b0}};
       has_line_q <= {NUM_DEST{1'b0}};
       has_pref_q <= {NUM_DEST{1'b0}};
-      for (n = 0; n < NUM_DEST; n = n + 1) head_q[n] <= {RB_NUM{1'b0}};
+      for (n = 0; n < NUM_DEST; n = n + 1) begin
+        head_q[n] <= {RB_NUM{1'b0}};
+        head_idx_q[n] <= {RB_W{1'b0}};
+      end
     end else begin
       reserved_q <= reserved_next;
       used_q <= used_next;
@@ -441,7 +461,10 @@ module kl_dout #(
       slice_dout_req <= req_next;
       has_line_q <= has_line_next;
       has_pref_q <= has_pref_next;
-      for (n = 0; n < NUM_DEST; n = n + 1) head_q[n] <= head_next[n];
+      for (n = 0; n < NUM_DEST; n = n + 1) begin
+        head_q[n] <= head_next[n];
+        head_idx_q[n] <= head_idx_next[n];
+      end
     end
   end
 
