@@ -227,6 +227,18 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 * The tracker ports search their 64 requests in four groups of 16, and
   the RSP down port has a skid register, so ``fab_drsp_ready`` reaches no
   search.
+* The merge slot of ``kl_data`` registers the old field of an atomic at D3
+  already shifted down to bit 0 (``atom_field_d4``) beside the whole word,
+  so the adder and the compare of ``kl_atom`` start from a register and not
+  from the byte offset shift. ``a_atom_field`` in ``kl_chk_atom`` checks
+  that the field matches the word and offset.
+* The tracker queue of ``kl_data`` forms its next count and every slot's
+  push match for no, one and two entries taken, so the late take strobes
+  (``take_head``, ``take_second``) only pick among finished values.
+* ``kl_dout`` keeps the index of each destination's next line in a
+  register beside its one-hot choice (``head_idx_q``), so a grant reaches
+  the beat 1 read address through one select rather than a priority
+  encoder.
 * ``kl_lib_ffs`` isolates the lowest set bit through a prefix OR, because
   synthesis builds the two's-complement form as a ripple chain of 64 gates.
 * The stash unit registers each W beat before it is placed in a slot and
@@ -236,44 +248,85 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 Synthesis results
 -----------------
 
-Each row is the last run of its target on the present RTL. Slack is in ps.
+Each row is the last run of its target on the present RTL, which includes
+the far atomics. Slack is in ps.
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
-``make synth``         3,977,243  774,248    7,723,447   +5      +3.7    0
-``make synth-slice``   452,958    89,088     224,388     +8      +63.9   0
-``make synth-stash``   32,133     7,666      6,682       +34     +16.2   0
+``make synth-slice``   478,167    91,450     227,829     +8      -336.5  1,001
+``make synth-stash``   32,081     7,666      6,679       +49     -9.7    2
 =====================  =========  =========  ==========  ======  ======  ======
 
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
-the macros. All three targets pass. ``make synth`` and ``make synth-slice``
-each passed in two runs in a row on this RTL, with the same figures in both
-runs. ``make synth`` took 831 s of CPU time and 9.2 GB of memory,
-``make synth-slice`` 178 s and 1.3 GB, and ``make synth-stash`` 9 s.
+the macros. Neither target passes the netlist report, although both
+estimates meet the clock. ``make synth-slice`` took 194 s of CPU time and
+1.4 GB of memory.
 
-The margins of ``make synth`` are thin. The worst path of the netlist report
-is the beat address step of the stash write side (``u_stash.u_wr.w_next_q``),
-and the worst path of the estimate runs from the scrub correction flag of
-``kl_data`` (``fix_valid``) through the write encoder into ``wr_code_d1``.
-You should expect either to fail first when other RTL changes.
+The failing endpoints of ``make synth-slice`` fall into these groups. All
+of them but the last end in the flow registers of the 64 tracker entries
+(``u_trk.u_table.g_entry[*].u_entry.u_flow``).
 
-The top-level units keep these margins, each the worst slack of a path
-that ends in the unit. ``make synth`` lists them in ``units.txt``.
+=======================================  ======================  ======  ====
+Start                                    End                     Slack   Ends
+=======================================  ======================  ======  ====
+Head of the atomic answer flight queue   Entry flow flags, such  -336.5  73
+(``u_trk.u_ans.u_flight.rd_ptr``)        as ``udat_open``
+``fab_ursp_flit``                        Entry flow and step     -261.3  655
+                                         flags
+``fab_udat_flit``                        Entry flow flags        -140.5  138
+Snoop response register                  Snoop done registers    -132.7  28
+(``u_snp.rsp_trk_q``)                    and entry flags
+P4 maintenance result                    Entry flow flags        -32.4   103
+(``u_pipe.u_res.p4_mnt_res``)
+Victim queue count                       Stash device line       -10.7   4
+(``u_trk.u_buf.u_vq.count``)             register
+                                         (``u_trk.u_stash``)
+=======================================  ======================  ======  ====
 
-================================  ===========  ================================
-Unit                              Slack (ps)   Target
-================================  ===========  ================================
-Fabric (``u_fab``)                +481         ``make synth``
-Register block (``u_regs``)       +542         ``make synth``
-Maintenance (``u_mnt``)           +818         ``make synth``
-Stash (``u_stash``)               +3.7         ``make synth``
-Stash (``u_stash``)               +16          ``make synth-stash``
-================================  ===========  ================================
+The worst path matches the flight queue head against the merge slot's
+report, offers the result to data out, takes it there and returns the take
+to all 64 entries, where the answer ends the entry in the same cycle
+(``ans_done_valid`` into the atomic step of each entry). Only about 1,340 ps
+of the cycle are left for the entry logic after that round trip. The port
+paths reach the same entry end logic.
 
-Paths into and out of the fabric keep over 400 ps, so the port budgets of
-``syn/kl_slice.sdc`` do not limit the block at full size.
+The stash unit misses the netlist report on ``u_stash.u_rd.split_next_q``,
+the beat address step of the read side, which follows the request queue
+head read (``u_rd.u_rq.rd_ptr``) and a 39-bit increment. Synthesis joins the
+two increments of a one-beat and a two-beat step into one, so forming both
+in the RTL does not change the netlist.
+
+Slice units alone
+~~~~~~~~~~~~~~~~~
+
+``make synth-unit-U`` times one unit with ``syn/kl_slice.sdc``, so every
+port between units gets the 40% budget of the block boundary, which is more
+than the slice leaves it. A failing path that starts at such a port is
+therefore timed whole only by ``make synth-slice``.
+
+=============================  ======  ======  ====  ===========================
+Target                         Est.    Report  Ends  Failing paths
+=============================  ======  ======  ====  ===========================
+``make synth-unit-kl_atom``    +115    +46.9   0
+``make synth-unit-kl_data``    +30     -30.0   18    ``trk_mrg_set`` to the
+                                                     tracker queue through the
+                                                     direct merge write
+``make synth-unit-kl_dout``    +6      +192.1  0
+``make synth-unit-kl_trk``     -30     -271.8  2,794 Every one from a port
+                                                     (``ursp_flit``,
+                                                     ``tag_trk_wr_ready``,
+                                                     ``evb_trk_wr_ready`` and
+                                                     others)
+=============================  ======  ======  ====  ===========================
+
+``make synth`` has no figures on this RTL. Its one run was killed in the
+mapping step after about 12 minutes, with other jobs running on the
+machine, so the full-size block and its top-level units (fabric, register
+block, maintenance engine and stash unit) were not timed. The failing
+slice paths lie inside the tracker, so ``make synth`` is expected to fail
+on them too.
 
 Layout results
 --------------
@@ -324,4 +377,5 @@ keep the read by index and gave the same figures as before. The rows of
 register at D0, the data-out flag pick and the copy of the maintenance flag.
 The full-size block is not laid out, and neither is the top level outside
 the slices (fabric, register block, maintenance engine and stash unit),
-which only ``make synth`` times.
+which only ``make synth`` times. Every layout row above predates the far atomics. No unit was laid out
+again on the present RTL.
