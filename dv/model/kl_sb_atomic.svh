@@ -51,9 +51,10 @@
   endfunction
 
   // AT_DATA as the block takes it. A beat the test injected must find no
-  // tracker that expects it, and the block drops it without a trace.
+  // tracker that expects it, and the block drops it without a trace. Beat 1
+  // is never expected, even by the tracker that asked the core.
   function void core_at_data(int core, longint cyc, int slice, int trk, kl_at_op_t op,
-                             bit injected);
+                             bit injected, int beat = 0);
     kl_sb_trk t;
     bit expected;
     tick(cyc);
@@ -62,7 +63,7 @@
     if (slice < num_slices && trk < TRK_NUM) begin
       t = slices[slice].trk[trk];
       expected = t.state != KL_TS_IDLE && t.op == int'(OP_ATOMIC) && t.core == core && t.at_go &&
-          !t.at_in;
+          !t.at_in && beat == 0;
     end
     if (!expected) begin
       if (injected) begin

@@ -396,7 +396,7 @@ class kl_core_model;
       last_activity = cyc;
       at_data_sent++;
       sb.core_at_data(id, cyc, out_udat.slice, out_udat.trk, kl_unpack_at(out_udat.data),
-                      out_udat_injected);
+                      out_udat_injected, out_udat.beat);
       if (out_udat_req != null) begin
         out_udat_req.at_sent = 1;
         if (out_udat_req.at_answered) finish_atomic(out_udat_req);
