@@ -185,13 +185,21 @@ Functions
    * - Atomic errors: undefined func and misaligned offset, uncorrectable
        target word and other word of a dirty line, uncorrectable word in a
        clean line, fill read error, and ``AT_DATA`` from a core that no
-       ``AT_GO`` asked or for an idle tracker
+       ``AT_GO`` asked or for an idle tracker, a second ``AT_DATA`` for one
+       tracker and an ``AT_DATA`` with beat 1
      - ``tb-at-proto-error``, ``tb-at-ded-target``, ``tb-at-ded-other``,
        ``tb-at-ded-clean``, ``tb-stash-ded-clean``,
-       ``tb-at-fill-error-late``, ``tb-at-stray``. A second ``AT_DATA`` for
-       one tracker and an ``AT_DATA`` with beat 1 have no directed test yet
+       ``tb-at-fill-error-late``, ``tb-at-stray``, ``tb-at-data-twice``,
+       ``tb-at-data-beat1``
+   * - A refused fill answered at the shortest memory latency while the
+       core holds ``AT_DATA`` from 4 cycles before the ``DATA_AT`` to 64
+       after it, then a second ``ATOMIC`` to the line from the same core.
+       Both are answered and no tracker stays busy
+     - ``tb-cex-at-error-before-operand``
    * - Per-slice counters of atomics performed and answered with an error
-     - ``test-regs`` at the register block
+     - ``test-regs`` at the register block, and ``tb-at-counters`` at the
+       top level against the model's counts after performed atomics (CAS
+       that matches and one that does not among them) and refused ones
    * - Reset with atomics in flight, and an ``ATOMIC`` in the first cycle
        after credits return
      - ``tb-at-reset``

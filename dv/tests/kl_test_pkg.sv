@@ -30,6 +30,7 @@ package kl_test_pkg;
   `include "kl_tests_stress.svh"
   `include "kl_tests_corner.svh"
   `include "kl_tests_atomic.svh"
+  `include "kl_tests_at_gaps.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -421,6 +422,7 @@ package kl_test_pkg;
       end
       default: test = kl_make_at_test(name);
     endcase
+    if (test == null) test = kl_make_at_gap_test(name);
     if (test != null) test.name = name;
     return test;
   endfunction

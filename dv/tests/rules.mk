@@ -277,3 +277,25 @@ TEST_TARGETS += $(AT_TARGETS)
 # budget of one per 20. A step of the chain takes 20 cycles at best, 14 of
 # them from the lookup result to the retirement.
 KNOWN_FAIL_TARGETS += tb-at-hotline tb-at-hotline-s2 tb-at-hotline-s4 tb-at-hotline-s8
+
+# Far atomic corners with no other directed test
+AT_GAP_TESTS := \
+  tb-cex-at-error-before-operand:at_error_before_operand:1:64:8:4:231 \
+  tb-at-data-twice:at_data_twice:1:64:8:4:232 \
+  tb-at-data-beat1:at_data_beat1:1:64:8:4:233 \
+  tb-at-counters:at_counters:2:64:8:4:234
+
+AT_GAP_TARGETS := $(foreach t,$(AT_GAP_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(AT_GAP_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(AT_GAP_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: $(AT_GAP_TARGETS) $(addprefix vl-,$(AT_GAP_TARGETS))
+tb-at: $(AT_GAP_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(AT_GAP_TARGETS))
+tb-vl: $(addprefix vl-,$(AT_GAP_TARGETS))
+TEST_TARGETS += $(AT_GAP_TARGETS)
