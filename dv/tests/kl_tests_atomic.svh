@@ -477,13 +477,13 @@ class kl_test_at_hotline extends kl_test_at_base;
     super.run(env);
     void'($value$plusargs("CYCLES=%d", random_cycles));
     void'($value$plusargs("HOT_READ_EVERY=%d", read_every));
-    must_cover('{"snoop meets own ATOMIC", "WRITEBACK"});
+    must_cover('{"snoop meets own ATOMIC", "WRITEBACK", "WB_GO"});
     random_phase();
     rate_phase();
   endtask
 
   task random_phase();
-    note($sformatf("atomics, reads and write-backs on 4 lines from %0d cores for %0d cycles",
+    note($sformatf("atomics, reads and write-backs on 4 shared and 1 own line from %0d cores for %0d cycles",
                    env.num_cores, random_cycles));
     foreach (env.cores[c]) begin
       kl_core_seq seq;
@@ -492,9 +492,12 @@ class kl_test_at_hotline extends kl_test_at_base;
       seq.shared_span = 1;
       seq.shared_set_base = 9;
       seq.shared_tag_base = 'h700;
+
+      // Keep each core's own line alone in its set, so that no victim
+      // choice snoops it and its write-backs can win
       seq.own_lines = 1;
       seq.own_span = 1;
-      seq.own_set_base = 9;
+      seq.own_set_base = 30 + c;
       seq.own_tag_base = 'h740 + c;
       seq.w_atomic = 6;
       seq.w_writeback = 3;
