@@ -600,7 +600,17 @@ value read back and memory's copy intact after an eviction.
 ``tb-at-fill-error-late`` holds the ``AT_DATA`` 600 cycles past a fill that
 memory refuses, while another core's atomic runs, and ``tb-at-stray`` sends
 ``AT_DATA`` from a core that no ``AT_GO`` asked, for an idle tracker, with
-beat 1, and a second time from the requester.
+beat 1, and a second time from the requester. ``tb-at-data-twice`` and
+``tb-at-data-beat1`` each send one such ``AT_DATA`` alone, to the tracker
+that asked the core, and check the protocol log and the line.
+``tb-cex-at-error-before-operand`` refuses the fill of an atomic at a memory
+latency of 0 and holds its ``AT_DATA`` from 4 cycles before the error
+``DATA_AT`` to 64 cycles after it, with a second ``ATOMIC`` to the line from
+the same core queued behind it. Both must be answered and every tracker
+must be idle at the end. ``tb-at-counters`` (2, 64, 8, 4) reads
+``SREG_ATOMICS`` and ``SREG_ATOMIC_ERRORS`` of both slices after five
+performed and three refused atomics on each and compares them with the
+model's counts.
 ``tb-stash-poison`` now corrupts a dirty line, because a clean one is
 fetched again.
 
@@ -608,9 +618,10 @@ fetched again.
 holds, with ``AT_DATA`` in the cycle after ``AT_GO``, from acceptance to the
 first ``DATA_AT`` beat. ``tb-at-hotline`` (1, 64, 16, 16) and ``-s2``,
 ``-s4`` and ``-s8`` first run 6,000 cycles of atomics, reads, stores and
-write-backs from 16 cores on four lines, then let every core keep one
-``ADD`` of 1 outstanding on one line, with a read of one of four other
-lines of its set every fourth round. They count atomics over a 4,000-cycle
+write-backs from 16 cores on four shared lines and one own line per core,
+each own line alone in its set so that its write-backs can get ``WB_GO``.
+Then every core keeps one ``ADD`` of 1 outstanding on one line, with a read
+of one of four other lines of its set every fourth round. They count atomics over a 4,000-cycle
 window and require the line to hold exactly the number of additions at the
 end.
 
