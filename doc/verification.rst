@@ -791,13 +791,15 @@ Make target                Quantity                    Limit       Measured
 ``tb-at-latency``          Unloaded atomic hit,        24 cycles   22 cycles
                            acceptance to first
                            ``DATA_AT`` beat
-``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 21.8
+``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 19.3
                            16 cores, reads of its set  cycles      cycles
                            mixed in
 =========================  ==========================  ==========  ============
 
-The two atomic rows come from the runs that added them, on the RTL of the
-far-atomics branches. The miss rate is set by the general trackers, all 61
+The atomic latency row comes from the run that added it, on the RTL of the
+far-atomics branches. The hot-line row is of the present RTL, and
+``tb-at-hotline-s2``, ``-s4`` and ``-s8`` measure the same 222 atomics in
+4,284 cycles. The miss rate is set by the general trackers, all 61
 of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64 trackers
 would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
@@ -813,12 +815,7 @@ Known failures
 ~~~~~~~~~~~~~~
 
 ``make test`` runs ``tb-miss-throughput``, below 0.5 misses per cycle per
-slice as given above, and reports it apart, and it does the same with
-``tb-at-hotline`` and its siblings at 2, 4 and 8 slices, whose atomics on
-one line run at one per 21.8 cycles at every size against one per 20. A
-step of the chain takes 20 cycles at best: 3 from the retirement of one
-atomic to the re-entry of the next, 3 to its lookup result and 14 from
-there to its retirement.
+slice as given above, and reports it apart.
 
 ``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
 ``randomize()`` of a device burst fails there, so the coverage set leaves it

@@ -273,10 +273,6 @@ VL_TB_TARGETS += $(addprefix vl-,$(AT_TARGETS))
 tb-vl: $(addprefix vl-,$(AT_TARGETS))
 TEST_TARGETS += $(AT_TARGETS)
 
-# Atomics from 16 cores to one line run at one per 21.8 cycles, below the
-# budget of one per 20. A step of the chain takes 20 cycles at best, 14 of
-# them from the lookup result to the retirement.
-KNOWN_FAIL_TARGETS += tb-at-hotline tb-at-hotline-s2 tb-at-hotline-s4 tb-at-hotline-s8
 
 # Far atomic corners with no other directed test
 AT_GAP_TESTS := \
