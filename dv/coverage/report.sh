@@ -23,7 +23,7 @@ fail() {
 units=(
   "ingress, pipeline, QoS|rtl/slice/kl_ingress.v rtl/slice/kl_pipe*.v rtl/slice/kl_qos.v"
   "tag array|rtl/slice/kl_tag.v rtl/slice/kl_tag_bank.v"
-  "data array|rtl/slice/kl_data.v"
+  "data array|rtl/slice/kl_data.v rtl/slice/kl_data_mrg.v rtl/slice/kl_atom.v"
   "trackers|rtl/slice/kl_trk.v rtl/slice/kl_trk_*.v"
   "snoop engine|rtl/slice/kl_snp.v"
   "replacement|rtl/slice/kl_repl*.v"
