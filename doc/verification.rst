@@ -827,7 +827,8 @@ Line and branch coverage
 ``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
 2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM and
 slice-register unit testbenches in Verilator with line, branch and
-covergroup coverage. It runs about 90 tests on them, merges the data of
+covergroup coverage. It runs about 105 tests on them, the atomic tests of
+the two small sizes among them, merges the data of
 every passing run and reports lines, branches and every covergroup bin per
 unit and in total in ``build/coverage/report.txt``. ``lines.info`` in
 ``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
@@ -876,7 +877,8 @@ Runs passed          93 of 93               ``make coverage``
 Builds and runs      395 s                  ``make -j8 coverage``
 ===================  =====================  ===============================
 
-These figures are of the CI run of ``.ci/run`` on 8 cores. The eight-slice
+These figures are of the CI run of ``.ci/run`` on 8 cores, from before the
+atomic tests joined the set. The eight-slice
 build is the longest step, most of it verilation on one thread. With two
 jobs the set would take about 25 minutes, which is an estimate, not a
 measurement. ``tb-mnt-inv-all``,
