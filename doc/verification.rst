@@ -600,7 +600,17 @@ value read back and memory's copy intact after an eviction.
 ``tb-at-fill-error-late`` holds the ``AT_DATA`` 600 cycles past a fill that
 memory refuses, while another core's atomic runs, and ``tb-at-stray`` sends
 ``AT_DATA`` from a core that no ``AT_GO`` asked, for an idle tracker, with
-beat 1, and a second time from the requester.
+beat 1, and a second time from the requester. ``tb-at-data-twice`` and
+``tb-at-data-beat1`` each send one such ``AT_DATA`` alone, to the tracker
+that asked the core, and check the protocol log and the line.
+``tb-cex-at-error-before-operand`` refuses the fill of an atomic at a memory
+latency of 0 and holds its ``AT_DATA`` from 4 cycles before the error
+``DATA_AT`` to 64 cycles after it, with a second ``ATOMIC`` to the line from
+the same core queued behind it. Both must be answered and every tracker
+must be idle at the end. ``tb-at-counters`` (2, 64, 8, 4) reads
+``SREG_ATOMICS`` and ``SREG_ATOMIC_ERRORS`` of both slices after five
+performed and three refused atomics on each and compares them with the
+model's counts.
 ``tb-stash-poison`` now corrupts a dirty line, because a clean one is
 fetched again.
 
@@ -634,9 +644,10 @@ atomics, and the protocol-model guide lists what they leave out.
 holds, with ``AT_DATA`` in the cycle after ``AT_GO``, from acceptance to the
 first ``DATA_AT`` beat. ``tb-at-hotline`` (1, 64, 16, 16) and ``-s2``,
 ``-s4`` and ``-s8`` first run 6,000 cycles of atomics, reads, stores and
-write-backs from 16 cores on four lines, then let every core keep one
-``ADD`` of 1 outstanding on one line, with a read of one of four other
-lines of its set every fourth round. They count atomics over a 4,000-cycle
+write-backs from 16 cores on four shared lines and one own line per core,
+each own line alone in its set so that its write-backs can get ``WB_GO``.
+Then every core keeps one ``ADD`` of 1 outstanding on one line, with a read
+of one of four other lines of its set every fourth round. They count atomics over a 4,000-cycle
 window and require the line to hold exactly the number of additions at the
 end.
 
@@ -811,14 +822,15 @@ Make target                Quantity                    Limit       Measured
 ``tb-at-latency``          Unloaded atomic hit,        24 cycles   22 cycles
                            acceptance to first
                            ``DATA_AT`` beat
-``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 19.6
+``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 19.3
                            16 cores, reads of its set  cycles      cycles
                            mixed in
 =========================  ==========================  ==========  ============
 
-The two atomic rows come from runs on the RTL of the far-atomics branches
-as merged for these tests, and ``tb-at-hotline-s2``, ``-s4`` and ``-s8``
-measured the same rate. The miss rate is set by the general trackers, all 61
+The atomic latency row comes from the run that added it, on the RTL of the
+far-atomics branches. The hot-line row is of the present RTL, and
+``tb-at-hotline-s2``, ``-s4`` and ``-s8`` measure the same 222 atomics in
+4,284 cycles. The miss rate is set by the general trackers, all 61
 of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64 trackers
 would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
@@ -846,7 +858,8 @@ Line and branch coverage
 ``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
 2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM and
 slice-register unit testbenches in Verilator with line, branch and
-covergroup coverage. It runs about 90 tests on them, merges the data of
+covergroup coverage. It runs about 105 tests on them, the atomic tests of
+the two small sizes among them, merges the data of
 every passing run and reports lines, branches and every covergroup bin per
 unit and in total in ``build/coverage/report.txt``. ``lines.info`` in
 ``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
@@ -895,7 +908,8 @@ Runs passed          93 of 93               ``make coverage``
 Builds and runs      395 s                  ``make -j8 coverage``
 ===================  =====================  ===============================
 
-These figures are of the CI run of ``.ci/run`` on 8 cores. The eight-slice
+These figures are of the CI run of ``.ci/run`` on 8 cores, from before the
+atomic tests joined the set. The eight-slice
 build is the longest step, most of it verilation on one thread. With two
 jobs the set would take about 25 minutes, which is an estimate, not a
 measurement. ``tb-mnt-inv-all``,
