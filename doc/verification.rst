@@ -54,6 +54,19 @@ a credit is adjusted as a core would do it (an ``UPGRADE`` from I becomes
 (``snoop_delay_pct``, up to ``snoop_delay_max`` cycles) or hold the answer
 for one line (``snoop_hold``).
 
+A core sends ``ATOMIC`` in any state of its line, from its sequence or from
+a test (``issue_atomic``). It answers ``AT_GO`` with one ``AT_DATA`` after a
+drawn delay (``at_delay_pct`` of them late, by up to ``at_delay_max``
+cycles), to which a test can add cycles for every atomic (``at_hold``) or
+for one line (``at_hold_line``). The ``AT_DATA`` joins DAT up behind any
+line already queued, so it never splits two beats. The atomic ends once its
+``DATA_AT`` has arrived and its ``AT_DATA`` has left, in either order, and
+no ``COMP_ACK`` follows. A test can also send an ``AT_DATA`` with the slice
+and tracker of its choice (``inject_at_data``), which the scoreboard then
+expects the block to drop. For ``CAS`` a core takes the compare value from
+the copy it holds or the last value it saw of the line in ``at_seen_pct``
+of the draws, so that random traffic reaches matches.
+
 After reset a core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
 credit per flit it takes, each after the delay its delay sequence draws.
@@ -89,7 +102,14 @@ Every random choice comes from a sequence object with named constraints:
 ``kl_core_seq`` for the request mix, stores, line pool, class and spacing of
 each core, ``kl_delay_seq`` for credit delays, ``kl_axi_seq`` for memory
 waits (0 to 4 cycles) and errors, and ``kl_dev_burst`` with ``kl_dev_cfg``
-for stash bursts and the B and R ready rates. Line *i* of a pool lies in
+for stash bursts and the B and R ready rates. ``kl_core_seq`` sends
+``ATOMIC`` from every line state with weight ``w_atomic`` (1 against 4 for
+``RD_SHARED``, and 0 in the stream sequence of the throughput tests), with a
+func, a size and an aligned offset drawn per item, and operands at a sign or
+carry boundary in ``at_edge_pct`` of the draws. ``at_bad_func_pct`` and
+``at_misalign_pct`` draw undefined funcs and misaligned offsets. The plusarg
+``+AT_WEIGHT=n`` sets the weight in the random and stress tests. Line *i*
+of a pool lies in
 slice *i* mod ``NUM_SLICES``, so a pool covers every slice evenly. A
 sequence draws a batch of 64 items with one ``randomize()`` call, because
 the call is slow in the Verilator build, and a failed ``randomize()`` fails
@@ -169,6 +189,31 @@ back-invalidation of its line is unanswered. A tracker that saw ``NO_WAY``
 waits for any tracker of its set to retire, and one that saw ``EVB_WAIT``
 for the write of its line to be answered.
 
+Atomics
+~~~~~~~
+
+An atomic is performed in the model at its place in the chain of its line,
+which the block shows by its ``DATA_AT`` or its retirement, whichever comes
+first. Nothing else observes the line in between, because the tracker holds
+the chain. By then every snoop must be answered, the fill must be in and the
+``AT_DATA`` must have arrived, except that a failed fill answers at once.
+The model's own implementation of the operation table (``kl_at_model.svh``)
+then gives the old value and the new line, and the directory is left valid
+with no core recorded, dirty when the operation wrote. The ``DATA_AT`` must
+carry exactly the old value, zero-extended, and nothing else, or only zeros
+with the error flag. The flag is expected for an undefined func or a
+misaligned offset, a failed fill and an uncorrectable target word of a
+dirty line. A tracker that retires before its ``DATA_AT`` reaches the core
+leaves the expected answer in a list that ``final_check`` requires empty.
+
+A test names an uncorrectable word with ``corrupt_array_word`` (dirty line)
+or ``poison_array_word`` (clean line). An atomic or a partial stash write
+that reads such a clean line must re-enter as a miss, which the probes show
+as a re-entry of the same tracker, and the model then drops the way and
+serves the request from memory's copy. An atomic's own work is held to
+``T_own_at`` of the specification's Tracker retirement bound, and once an
+atomic has been admitted the chain bound doubles it.
+
 Refused writes
 ~~~~~~~~~~~~~~
 
@@ -207,6 +252,10 @@ Call                 Checked
                      hit of a line that a test made uncorrectable
                      (``corrupt_array``), and clear otherwise
 ``core_data_up``     Write-back and snoop data are the latest value
+``core_at_data``     The tracker sent ``AT_GO`` to this core and has no
+                     operand yet, or the test injected the beat
+``core_data_at``     The tracker's answer follows its snoops and fill, and
+                     carries the model's old value and error flag
 ``core_store``       Only the exclusive holder stores
 ``mem_read``         A read is owed and no write of the line is in flight
 ``mem_write``        A write is owed, carries the latest value under its
@@ -293,7 +342,7 @@ reaches a core that owes the ``COMP_ACK`` of its answer.
 
 The tracker checkers hold the properties of the tracker proofs (see
 Formal proofs) with looser limits. ``kl_fv_entry`` is bound into every
-``kl_trk_entry`` and checks its 30 input rules as one property, and a busy
+``kl_trk_entry`` and checks its 35 input rules as one property, and a busy
 bound of 5,825 cycles worked from limits of 64 cycles for a grant, 256 for
 memory, 128 for a core, 64 for the pipeline result and for the internal
 data paths, 1,024 for a wake-up and 4 retries. A busy period in which the
@@ -516,6 +565,92 @@ tracker during the flush, when the flush keeps fewer than two line
 operations in flight, or when scrub takes no tracker before or after the
 flush.
 
+Far atomics
+~~~~~~~~~~~
+
+Every random and stress test sends atomics. The directed atomic tests run
+at 1, 64, 8, 4 unless given. ``tb-at-ops`` runs every func at every size
+at the first and last aligned offsets of a word and of a line, with old
+values and operands at the sign and carry boundaries, operand bits above
+the size set, and ``CAS`` that matches and that does not. It checks each
+result against its own reading of the operation table and the worked
+examples of the specification byte for byte. ``tb-at-lookup`` runs every
+func on a line no core holds, held S by two cores, held M by another core,
+held by the requester, and on a miss into an invalid way, over a clean
+victim and over a victim held M. After each, no core may hold the line and
+a read from another core must snoop nobody.
+
+``tb-at-race`` sends ``WRITEBACK`` from 4 cycles before to 4 after an
+atomic of the line, a miss that back-invalidates the atomic's line from 3
+cycles before to 3 after, range clean, clean-and-invalidate and invalidate
+and patrol scrub at interval 0 under atomics from every core.
+``tb-at-stash`` (2 slices) meets atomics with whole and partial stash
+writes and device reads, and ``tb-at-quota`` keeps 12 atomics against a quota of 2 and
+shrinks the way mask while they wait. ``tb-at-reset`` resets the block with
+atomics in flight and sends an atomic in the first cycle after the first
+credit.
+
+``tb-at-proto-error`` sends undefined funcs and misaligned offsets, on a hit
+with a holder and on a miss, and checks the log (protocol kind 6).
+``tb-at-ded-target`` and ``tb-at-ded-other`` place a double-bit error in a
+dirty line, in the target word and in another word. ``tb-at-ded-clean`` and
+``tb-stash-ded-clean`` place it in a clean line, held E by another core for
+the atomic, and require the line fetched again with no error flag, the new
+value read back and memory's copy intact after an eviction.
+``tb-at-fill-error-late`` holds the ``AT_DATA`` 600 cycles past a fill that
+memory refuses, while another core's atomic runs, and ``tb-at-stray`` sends
+``AT_DATA`` from a core that no ``AT_GO`` asked, for an idle tracker, with
+beat 1, and a second time from the requester. ``tb-at-data-twice`` and
+``tb-at-data-beat1`` each send one such ``AT_DATA`` alone, to the tracker
+that asked the core, and check the protocol log and the line.
+``tb-cex-at-error-before-operand`` refuses the fill of an atomic at a memory
+latency of 0 and holds its ``AT_DATA`` from 4 cycles before the error
+``DATA_AT`` to 64 cycles after it, with a second ``ATOMIC`` to the line from
+the same core queued behind it. Both must be answered and every tracker
+must be idle at the end. ``tb-at-counters`` (2, 64, 8, 4) reads
+``SREG_ATOMICS`` and ``SREG_ATOMIC_ERRORS`` of both slices after five
+performed and three refused atomics on each and compares them with the
+model's counts.
+``tb-stash-poison`` now corrupts a dirty line, because a clean one is
+fetched again.
+
+Three findings have tests that are added with their fixes and are not in
+the build yet. ``tb-cex-at-error-before-operand`` lets memory refuse an
+atomic's fill at its shortest latency while the core sends its ``AT_DATA``
+1 to 64 cycles after the R beats. The core must answer the ``AT_GO`` also
+when the error-flagged ``DATA_AT`` came first, a second atomic of the line
+must then be performed with its own operand, and no tracker may be busy at
+the end. ``tb-cex-at-refetch-own-way`` and ``tb-cex-stash-refetch-own-way``
+give the requester's class a one-way mask over a clean line with a
+double-bit error, so the re-run must take the way its tracker gave up.
+``tb-at-ded-stuck`` and ``tb-stash-ded-stuck`` keep the fault in the way
+across the fill, so the re-run finds it again and must end with the error
+flag, or with the device's bytes in memory under their strobes.
+
+Atomic checks
+~~~~~~~~~~~~~
+
+An atomic is checked at four levels. ``formal-atom-ops`` proves
+``kl_atom`` against the reference ``kl_chk_atom_ref``, which the checker
+``kl_chk_atom`` also binds into every simulation of the unit. ``kl_fv_entry`` holds every tracker to the
+rule that an atomic retires only after its ``AT_DATA`` and its one
+``DATA_AT``. The reference model performs each atomic at its place in the
+chain of its line with its own operation table (``kl_at_model.svh``), as
+given under Atomics. The atomic runs of the message protocol model check
+for lost updates, unexpected messages and deadlock with every core sending
+atomics, and the protocol-model guide lists what they leave out.
+
+``tb-at-latency`` (2, 64, 8, 4) measures atomics that hit a line no core
+holds, with ``AT_DATA`` in the cycle after ``AT_GO``, from acceptance to the
+first ``DATA_AT`` beat. ``tb-at-hotline`` (1, 64, 16, 16) and ``-s2``,
+``-s4`` and ``-s8`` first run 6,000 cycles of atomics, reads, stores and
+write-backs from 16 cores on four shared lines and one own line per core,
+each own line alone in its set so that its write-backs can get ``WB_GO``.
+Then every core keeps one ``ADD`` of 1 outstanding on one line, with a read
+of one of four other lines of its set every fourth round. They count atomics over a 4,000-cycle
+window and require the line to hold exactly the number of additions at the
+end.
+
 Stress and corner tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -635,6 +770,11 @@ neighbours and checks it against values worked from the specification.
 * ``test-stash`` drives the stash unit against stand-ins for the slices'
   stash queues in ten runs, from burst splitting and ordering to reset and
   a held slice.
+* ``test-atom`` drives ``kl_atom`` with every func, size and offset at the
+  sign and carry boundaries and at random, and checks it against its own
+  model of the operation table. ``test-data`` runs atomics and device merges
+  in the merge slot among hit reads, over clean and dirty lines with
+  injected single and double errors.
 
 Results
 -------
@@ -679,9 +819,19 @@ Make target                Quantity                    Limit       Measured
                            at interval 0
 ``tb-random``              Longest tracker busy        5,825       399 cycles
                            period                      cycles
+``tb-at-latency``          Unloaded atomic hit,        24 cycles   22 cycles
+                           acceptance to first
+                           ``DATA_AT`` beat
+``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 19.3
+                           16 cores, reads of its set  cycles      cycles
+                           mixed in
 =========================  ==========================  ==========  ============
 
-The miss rate is set by the general trackers, all 61 of which stay in use.
+The atomic latency row comes from the run that added it, on the RTL of the
+far-atomics branches. The hot-line row is of the present RTL, and
+``tb-at-hotline-s2``, ``-s4`` and ``-s8`` measure the same 222 atomics in
+4,284 cycles. The miss rate is set by the general trackers, all 61
+of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64 trackers
 would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
 flush keeps two line operations in flight, one for each snoop-driven
@@ -708,7 +858,8 @@ Line and branch coverage
 ``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
 2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM and
 slice-register unit testbenches in Verilator with line, branch and
-covergroup coverage. It runs about 90 tests on them, merges the data of
+covergroup coverage. It runs about 105 tests on them, the atomic tests of
+the two small sizes among them, merges the data of
 every passing run and reports lines, branches and every covergroup bin per
 unit and in total in ``build/coverage/report.txt``. ``lines.info`` in
 ``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
@@ -757,7 +908,8 @@ Runs passed          93 of 93               ``make coverage``
 Builds and runs      395 s                  ``make -j8 coverage``
 ===================  =====================  ===============================
 
-These figures are of the CI run of ``.ci/run`` on 8 cores. The eight-slice
+These figures are of the CI run of ``.ci/run`` on 8 cores, from before the
+atomic tests joined the set. The eight-slice
 build is the longest step, most of it verilation on one thread. With two
 jobs the set would take about 25 minutes, which is an estimate, not a
 measurement. ``tb-mnt-inv-all``,
@@ -805,14 +957,18 @@ Target                  Unit, method        Properties
                         or 2 slices, PDR    ``CREDITS_REQ``, no credit before
                                             the sweep ends, a freed credit back
                                             within 2 cycles, every flit
-                                            delivered once and in order
+                                            delivered once and in order, and a
+                                            reserved opcode only to slice 0
 ``formal-fab-ursp-b*``  ``kl_fab_ursp``,    As for REQ up, every flit at its
                         BMC 15              slice, a waiting flit within 8
                                             cycles
 ``formal-fab-udat-b*``  ``kl_fab_udat``,    As for RSP up, a whole line within
-                        BMC 15              16 cycles, and beat 1 with an
-                                            out-of-range slice flagged by the
-                                            slice of its beat 0
+                        BMC 15, 630 s       16 cycles, an ``AT_DATA`` within 8
+                        limit               cycles, the slice held for beat 1
+                                            of a line from the same core and
+                                            never for an ``AT_DATA``, and beat
+                                            1 with an out-of-range slice
+                                            flagged by the slice of its beat 0
 ``formal-apb``          ``kl_regs`` and     Ready and error low in reset, error
                         ``kl_sregs``, PDR   only with ready, no wait state for
                                             a global register, at most 16 for a
@@ -847,17 +1003,26 @@ Target                  Unit, method        Properties
 ``formal-evb-reach``    Cover 13            A second write-back from one
                                             entry, and a stray line parked
                                             while its entry is reserved again
+``formal-atom-ops``     ``kl_atom``,        Against the reference
+                        k-induction 8,      ``kl_chk_atom_ref``, every
+                        120 s limit         operation leaves two cycles after
+                                            it entered, a defined aligned one
+                                            with the reference word, old value
+                                            and write flag, and an undefined
+                                            one writes nothing
 ======================  ==================  ===================================
 
-Every proof passes in its own target. ``make formal`` holds 34 proofs and
-proved all of them in about 5 minutes with three jobs.
+``make formal`` holds 36 proofs. The REQ up route is proved for reserved
+opcodes only, because the unbounded proof did not close with the hash term
+within its limit. The fabric checker and ``test-fab`` check the hash route
+of every other opcode, ``ATOMIC`` included, in simulation.
 
 Tracker proofs
 ~~~~~~~~~~~~~~
 
 The entry proofs take one ``kl_trk_entry`` with its flow start decode
 (``kl_fv_entry_top``) at 1, 64, 8, 4, with every input free but for the
-entry's 30 input rules. The chain proofs take ``kl_trk_chain`` with 8
+entry's 35 input rules. The chain proofs take ``kl_trk_chain`` with 8
 trackers (``KL_TRK_NUM``), of which 3 take work, and replace the entries,
 the pipeline and the ingress by the entry's contract
 (``kl_fv_chain_env``, ``kl_fv_order_top``).
@@ -865,16 +1030,23 @@ the pipeline and the ingress by the entry's contract
 ===========================  ===============  =================================
 Target                       Engine, depth    Properties
 ===========================  ===============  =================================
-``formal-trk-entry-safe``    PDR, unbounded,  Busy only from an allocation,
-                             about 20 s       retirement only while busy and
+``formal-trk-entry-safe``    PDR, unbounded   Busy only from an allocation,
+                                              retirement only while busy and
                                               once, every request held until
                                               its grant, one response, snoop
                                               job, AR, finish write and
-                                              retirement per allocation, and
-                                              nothing owed at retirement
+                                              retirement per allocation,
+                                              nothing owed at retirement, and
+                                              an atomic retired only after its
+                                              ``AT_DATA`` and its one
+                                              ``DATA_AT``, re-run included
 ``formal-trk-entry-bound``   scorr and PDR,   Busy for at most 38 cycles under
-                             unbounded,       the entry limits
-                             about 100 s
+                             unbounded        the entry limits, atomics left
+                                              out
+``formal-trk-entry-atomic``  scorr and PDR,   An entry that takes atomics
+                             unbounded        alone is busy for at most 38
+                                              cycles under the same limits,
+                                              without the re-run as a miss
 ``formal-trk-entry-cover``   Cover 44         20 covers, among them a
                                               retirement after exactly 38
                                               cycles, so the bound is tight
@@ -939,7 +1111,7 @@ Eviction buffer   A reserved entry is written and committed once and answered
                   after dropping it, until the entry is freed, and such a
                   stray line carries a mark. Victim writes from D4 always
                   target an owned entry
-Tracker entry     The 30 input rules. For the bound also the limits above
+Tracker entry     The 35 input rules. For the bound also the limits above
 Tracker chain     Entries keep their contract, and the ingress takes an
                   offered re-entry within 6 cycles (wake proof)
 ================  =============================================================
@@ -1000,7 +1172,9 @@ valid, ready, enable, state, counter or pointer. Every other line is
 datapath. The first draw took 15 of each, one line from every unit group
 first and then at most four lines per group. A later draw can be limited to
 a unit group (``MUTANT_UNIT``) or a pattern of file paths
-(``MUTANT_FILES``), which is how units without a row get one. Each line gets
+(``MUTANT_FILES``), which is how units without a row get one, and to the
+lines changed since a commit (``MUTANT_SINCE``), which is how a feature
+added to older files gets rows. Each line gets
 the first of these operators that applies to its expression:
 ``eq-to-ne`` and ``ne-to-eq`` (``==`` and ``!=`` swap), ``and-to-or`` and
 ``or-to-and`` (``&&`` and ``||`` swap), ``relational`` (``<`` with ``<=``,
@@ -1042,27 +1216,35 @@ not compile is retried once. A row whose old text is no longer in its file
 is reported as line gone and must be removed.
 
 ``make mutants`` fails when a row survives without ``equivalent`` or
-``waived`` in its outcome, when a row does not build or times out, or when
-a proof fails. A survivor gets a new test that kills it, a proof of
+``waived`` in its outcome, when a row does not build or times out, when a
+row's target fails unchanged, or when a proof fails. A survivor gets a new test that kills it, a proof of
 equivalence in ``dv/mutants/proofs``, or a written waiver. At most two rows
 may be waived.
 
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 55 rows, M01 to M62.
+The table holds 79 rows, numbered M01 to M89. The later draws added M63 to
+M80, limited to the fabric's REQ up and DAT up files, the slice register
+block, the atomic unit and the merge slot, and M81 to M89 on the lines that
+far atomics changed in the tracker, data out and ingress. M73 and M79 were
+removed before the atomic unit landed, because their lines are gone. M46 was
+removed, with its proof, because the stash merge stage that held its line
+now also carries atomics. M89 sits in the stash file of the tracker but acts
+only on atomic merges, so its test is ``test-trk-atomic`` rather than the
+stash flows. The outcome of every row stands in ``dv/mutants/mutants.tsv``.
 
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
 ========================  =====  ==============================================
-Killed by the row's test  44     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+Killed by the row's test  68     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
-                                 to M62
-Killed by a new test      4      M30 (``test-data-events``), M41
+                                 to M72, M74, M75, M77, M78, M80 to M89
+Killed by a new test      5      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
-                                 its cycle watchdog)
-Equivalent                6      M38, M43, M46, M48, M57, M59
+                                 its cycle watchdog), M76 (``test-data``)
+Equivalent                5      M38, M43, M48, M57, M59
 Waived                    1      M29
 ========================  =====  ==============================================
 

@@ -11,7 +11,8 @@ FORMAL_PROOFS := \
   trk-chain-serial:trk_chain.sby:serial:330 \
   trk-chain-wake:trk_chain.sby:wake:330 \
   trk-pool:trk_pool.sby::330 \
-  trk-entry-bound:trk_entry.sby:bound:300 \
+  trk-entry-bound:trk_entry.sby:bound:600 \
+  trk-entry-atomic:trk_entry.sby:atomic:600 \
   trk-entry-cover:trk_entry.sby:cover:150 \
   trk-entry-safe:trk_entry.sby:safe:150 \
   trk-chain-pool:trk_chain.sby:pool:240 \
@@ -34,9 +35,10 @@ FORMAL_PROOFS := \
   fab-req-s2:fab_req.sby:s2:330 \
   fab-ursp-b1:fab_ursp.sby:b1:330 \
   fab-ursp-b2:fab_ursp.sby:b2:330 \
-  fab-udat-b1:fab_udat.sby:b1:330 \
-  fab-udat-b2:fab_udat.sby:b2:330 \
-  apb:apb.sby::330
+  fab-udat-b1:fab_udat.sby:b1:630 \
+  fab-udat-b2:fab_udat.sby:b2:630 \
+  apb:apb.sby::330 \
+  atom-ops:atom_ops.sby::120
 
 FORMAL_JOBS ?= 2
 

@@ -236,3 +236,83 @@ tb-stress: $(STRESS_TARGETS)
 
 VL_TB_TARGETS += $(addprefix vl-,$(STRESS_TARGETS))
 TEST_TARGETS += $(STRESS_TARGETS)
+
+# Far atomic tests, as target:test:slices:sets:ways:cores:seed
+AT_TESTS := \
+  tb-at-ops:at_ops:1:64:8:4:201 \
+  tb-at-lookup:at_lookup:1:64:8:4:202 \
+  tb-at-latency:at_latency:2:64:8:4:203 \
+  tb-at-hotline:at_hotline:1:64:16:16:204 \
+  tb-at-hotline-s2:at_hotline:2:64:8:16:205 \
+  tb-at-hotline-s4:at_hotline:4:128:8:16:206 \
+  tb-at-hotline-s8:at_hotline:8:64:16:16:207 \
+  tb-at-proto-error:at_proto_error:1:64:8:4:208 \
+  tb-at-ded-target:at_ded_target:1:64:8:4:209 \
+  tb-at-ded-other:at_ded_other:1:64:8:4:210 \
+  tb-at-ded-clean:at_ded_clean:1:64:8:4:211 \
+  tb-stash-ded-clean:stash_ded_clean:1:64:8:4:212 \
+  tb-at-fill-error-late:at_fill_error_late:1:64:8:4:213 \
+  tb-at-stray:at_stray:1:64:8:4:214 \
+  tb-at-race:at_race:1:64:8:4:215 \
+  tb-at-stash:at_stash:2:64:8:4:216 \
+  tb-at-quota:at_quota:1:64:8:4:217 \
+  tb-at-reset:at_reset:1:64:8:4:218
+
+AT_TARGETS := $(foreach t,$(AT_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(AT_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(AT_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: tb-at $(AT_TARGETS) $(addprefix vl-,$(AT_TARGETS))
+tb-at: $(AT_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(AT_TARGETS))
+tb-vl: $(addprefix vl-,$(AT_TARGETS))
+TEST_TARGETS += $(AT_TARGETS)
+
+# Refetch tests of atomics and partial stash writes, as target:test:slices:sets:ways:cores:seed
+AT_REFETCH_TESTS := \
+  tb-cex-at-refetch-own-way:at_refetch_own_way:1:64:8:4:221 \
+  tb-cex-stash-refetch-own-way:stash_refetch_own_way:1:64:8:4:222 \
+  tb-at-ded-stuck:at_ded_stuck:1:64:8:4:223 \
+  tb-stash-ded-stuck:stash_ded_stuck:1:64:8:4:224
+
+AT_REFETCH_TARGETS := $(foreach t,$(AT_REFETCH_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(AT_REFETCH_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(AT_REFETCH_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: $(AT_REFETCH_TARGETS) $(addprefix vl-,$(AT_REFETCH_TARGETS))
+tb-at: $(AT_REFETCH_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(AT_REFETCH_TARGETS))
+tb-vl: $(addprefix vl-,$(AT_REFETCH_TARGETS))
+TEST_TARGETS += $(AT_REFETCH_TARGETS)
+
+# Far atomic corners with no other directed test
+AT_GAP_TESTS := \
+  tb-cex-at-error-before-operand:at_error_before_operand:1:64:8:4:231 \
+  tb-at-data-twice:at_data_twice:1:64:8:4:232 \
+  tb-at-data-beat1:at_data_beat1:1:64:8:4:233 \
+  tb-at-counters:at_counters:2:64:8:4:234
+
+AT_GAP_TARGETS := $(foreach t,$(AT_GAP_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(AT_GAP_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(AT_GAP_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: $(AT_GAP_TARGETS) $(addprefix vl-,$(AT_GAP_TARGETS))
+tb-at: $(AT_GAP_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(AT_GAP_TARGETS))
+tb-vl: $(addprefix vl-,$(AT_GAP_TARGETS))
+TEST_TARGETS += $(AT_GAP_TARGETS)
