@@ -248,8 +248,33 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 Synthesis results
 -----------------
 
-Each row is the last run of its target on the present RTL, which includes
-the far atomics. Slack is in ps.
+The RTL was synthesized at two points: before far atomics were merged
+(commit ``c3399dd``), where the timing fixes above were closed, and on the
+present RTL, which includes far atomics. Slack is in ps.
+
+Before far atomics:
+
+=====================  =========  =========  ==========  ======  ======  ======
+Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
+=====================  =========  =========  ==========  ======  ======  ======
+``make synth``         3,977,243  774,248    7,723,447   +5      +3.7    0
+``make synth-slice``   452,958    89,088     224,388     +8      +63.9   0
+``make synth-stash``   32,133     7,666      6,682       +34     +16.2   0
+=====================  =========  =========  ==========  ======  ======  ======
+
+All three targets pass there. ``make synth`` and ``make synth-slice`` each
+passed in two runs in a row, with the same figures in both runs.
+``make synth`` took 831 s of CPU time and 9.2 GB of memory,
+``make synth-slice`` 178 s and 1.3 GB, and ``make synth-stash`` 9 s. The
+margins of ``make synth`` were thin: the worst path of its netlist report
+was the beat address step of the stash write side (``u_stash.u_wr.w_next_q``),
+and the worst path of its estimate ran from the scrub correction flag of
+``kl_data`` (``fix_valid``) through the write encoder into ``wr_code_d1``.
+The top-level units kept these margins in that run: fabric +481 ps,
+register block +542 ps, maintenance +818 ps and stash +3.7 ps.
+
+On the present RTL (``make synth`` was not timed, because its run was
+stopped before it finished):
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
