@@ -156,13 +156,16 @@ has no budget at this level.
 
 ``pnr/config.mk`` places each unit at 40% utilization with a 2 µm halo
 around every macro. Repair keeps 10 ps of setup margin and 10 ps of hold
-margin, and 40 ps of hold in units with macros. The macros ask 50 ps of
-hold on every input pin, the rows beside their pins have no room left for
-repair after global routing, and detailed routing took up to 16 ps of the
-hold slack that global routing had left at the register inputs of
-``kl_data``. The clock-tree hook lets hold repair add up to 60% more cells,
-past the flow's default cap of 20%, because short register-to-register
-paths of wide units need that many hold buffers at the fast corner.
+margin, 40 ps of hold in units with macros and 60 ps in ``kl_data``. The
+macros ask 50 ps of hold on every input pin, the rows beside their pins have
+no room left for repair after global routing, and detailed routing took up
+to 16 ps of the hold slack that global routing had left at the register
+inputs of ``kl_data``. With 40 ps, the macro inputs of ``kl_data`` missed
+hold at the fast corner by 8.9 ps once the hit read register at D0 was
+added, because that register sits a short path from them. The clock-tree
+hook lets hold repair add up to 60% more cells, past the flow's default cap
+of 20%, because short register-to-register paths of wide units need that
+many hold buffers at the fast corner.
 
 RTL structure for timing
 ------------------------
@@ -359,9 +362,34 @@ Layout results
 ``make pnr`` synthesizes each of the 16 slice units with
 ``make synth-unit-U`` when its netlist is older than the RTL, and lays it
 out. WC is the slow corner and BC the fast one, and slack is the worst in
-ps. Every unit passes, and ``make pnr-summary`` reports 16 passing and none
-failing. No unit has a negative total slack, an unrouted net or a router
-DRC violation. Areas are of the standard cells and macros placed.
+ps. Areas are of the standard cells and macros placed. Every row below
+passes. No unit has a negative total slack, an unrouted net or a router
+DRC violation.
+
+These three rows are of the far atomics RTL at commit ``38e1534``. Each
+unit was laid out with ``make pnr-U`` on 3 cores and its routed netlist
+proved equal to that RTL with ``make equiv-U``.
+
+===============  =======  ======  ========  =====  =====  =====  =====  ======
+Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
+                                            WC     BC     WC     BC
+===============  =======  ======  ========  =====  =====  =====  =====  ======
+``kl_ingress``   11,231   0       1,436     264    630    26.0   9.5    pass
+``kl_sregs``     12,620   0       1,772     769    1,422  30.6   9.9    pass
+``kl_data``      78,935   48      142,772   751    1,265  65.5   16.9   pass
+===============  =======  ======  ========  =====  =====  =====  =====  ======
+
+The layouts took 205 s for ``kl_ingress``, 139 s for ``kl_sregs`` and
+1,164 s for ``kl_data``, on a machine loaded with other jobs. The cells
+fill 46.2%, 46.3% and 41.1% of the core. In ``kl_data``, 32,147 of the
+78,935 cells are hold buffers (17,791 added after the clock tree and 14,356
+after global routing), against a synthesized netlist of 32,371 cells. Its
+worst hold slack at the fast corner is on the chip enable of a data macro.
+
+The rows below predate the far atomics, and the notes after the table say
+which RTL they are of. ``make pnr-summary`` reported 16 passing and none
+failing on them, with the earlier rows of ``kl_ingress``, ``kl_sregs`` and
+``kl_data``.
 
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
 Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
@@ -373,12 +401,9 @@ Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
 ``kl_mnt_walk``  3,385    0       480       651    846    25.7   9.8    pass
 ``kl_axim``      5,294    0       665       1,179  1,351  24.5   9.0    pass
 ``kl_stq``       11,105   0       1,483     1,328  1,440  29.9   11.5   pass
-``kl_ingress``   11,171   0       1,439     261    625    22.9   8.4    pass
-``kl_sregs``     11,943   0       1,703     906    1,432  28.3   9.5    pass
 ``kl_repl``      13,106   0       1,813     646    1,221  45.2   9.8    pass
 ``kl_pipe``      24,774   0       3,428     489    740    19.8   5.9    pass
 ``kl_snp``       26,957   0       4,320     993    1,079  46.3   10.5   pass
-``kl_data``      62,228   48      141,222   752    1,267  25.5   11.8   pass
 ``kl_evb``       54,380   2       9,934     633    839    96.9   38.2   pass
 ``kl_dout``      43,435   0       6,012     298    899    40.2   11.8   pass
 ``kl_tag``       72,946   76      27,505    576    793    92.9   24.5   pass
@@ -398,9 +423,9 @@ power of two, the six units that hold one (``kl_axim``, ``kl_stq``,
 ``kl_mnt_walk`` and ``kl_repl``, to prove their routed netlists with x values
 kept. Only ``kl_stq``, whose queue holds three entries, changed. The others
 keep the read by index and gave the same figures as before. The rows of
-``kl_data``, ``kl_dout`` and ``kl_pipe`` are of their RTL before the hit read
-register at D0, the data-out flag pick and the copy of the maintenance flag.
-The full-size block is not laid out, and neither is the top level outside
-the slices (fabric, register block, maintenance engine and stash unit),
-which only ``make synth`` times. Every layout row above predates the far atomics. No unit was laid out
-again on the present RTL.
+``kl_dout`` and ``kl_pipe`` are of their RTL before the data-out flag pick
+and the copy of the maintenance flag. The far atomics also changed the RTL
+of ``kl_dout``, ``kl_pipe`` and ``kl_trk``, which were not laid out again on
+it, because their timing is still being changed. The full-size block is not
+laid out, and neither is the top level outside the slices (fabric, register
+block, maintenance engine and stash unit), which only ``make synth`` times.

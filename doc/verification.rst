@@ -1277,15 +1277,24 @@ three units. ``make gate`` runs outside CI.
 ===================  ==========================================================
 Target               Result
 ===================  ==========================================================
-``gate-netlist``     450,183 cells, 93,243 registers
-``gate-smoke``       Passes, 213 cycles checked
-``gate-random``      Passes, 20,275 cycles and 5,674 requests. The scoreboard
-                     checked 7,686 lookup results, 4,823 grants, 4,372 snoops
-                     and 140 memory writes with 0 errors
+``gate-netlist``     474,881 cells, 95,729 registers
+``gate-smoke``       Passes, 214 cycles checked
+``gate-random``      Passes, 20,334 cycles and 5,367 requests, 1,036 of them
+                     atomics. The scoreboard checked 7,426 lookup results,
+                     4,120 grants, 3,955 snoops, 818 memory writes and 1,036
+                     atomic answers (986 of which wrote) with 0 errors
 ``gate-xprop-fail``  Passes. The smoke test runs with ``irq`` forced to X, and
                      the target passes only when the check fires
-``gate``             All of the above in 371 s on the present RTL
+``gate``             All of the above in 282 s (371 s at release 1.0)
 ===================  ==========================================================
+
+These figures are of the far atomics RTL at commit ``38e1534``. The random
+test sends atomics from every core by default, and fails unless it reaches
+``AT_GO``, ``DATA_AT`` and a snoop that meets the core's own atomic, so the
+merge slot and the atomic unit of the data array run from X in this test.
+Note that the testbench unpacks every flit into two-valued fields, so an x
+in a data payload is read as 0 and fails only where the expected bit is 1.
+Only the 19 control outputs are checked for x.
 
 Equivalence
 -----------
@@ -1307,9 +1316,11 @@ or ``case`` leaves a register unchanged, the reference writes that choice
 as an x behind the register's own enable, which is why ten units still show
 an ``x`` finding. The proofs below show that it never reaches the register.
 
-These units were laid out again from the present RTL and their routed
-netlists proved with x values kept. Time is that of the whole
-``make equiv-UNIT`` run, with its synthesis and reference, in seconds.
+These units were laid out again and their routed netlists proved with x
+values kept. The rows of ``kl_ingress``, ``kl_sregs`` and ``kl_data`` are of
+the far atomics RTL at commit ``38e1534``, and the others of the RTL before
+the far atomics. Time is that of the whole ``make equiv-UNIT`` run, with its
+synthesis and reference, in seconds.
 
 ================  ========  =====
 Unit              Result    Time
@@ -1319,16 +1330,21 @@ Unit              Result    Time
 ``kl_mnt_walk``   proved    4
 ``kl_axim``       proved    4
 ``kl_stq``        proved    10
+``kl_ingress``    proved    26
+``kl_sregs``      proved    21
 ``kl_repl``       proved    18
 ``kl_snp``        proved    25
-``kl_data``       proved    45
+``kl_data``       proved    86
 ``kl_evb``        proved    45
 ``kl_trk``        proved    246
 ================  ========  =====
 
-The other six units (``kl_qos``, ``kl_ingress``, ``kl_sregs``,
-``kl_pipe``, ``kl_dout`` and ``kl_tag``) have no x finding, so their proofs
-of release 1.0 already kept x values, and they were not run again.
+On the far atomics RTL, the reference of ``kl_data`` still shows an ``x``
+finding, and those of ``kl_ingress`` and ``kl_sregs`` show none. The other
+four units (``kl_qos``, ``kl_pipe``, ``kl_dout`` and ``kl_tag``) have no x
+finding, so their proofs of release 1.0 already kept x values, and they
+were not run again. The far atomics changed the RTL of ``kl_pipe``,
+``kl_dout`` and ``kl_trk``, whose routed netlists are not proved against it.
 ``make equiv EQUIV_SOURCE=synth`` was not run in full with x values
 kept. It proved ``kl_aux_arb``, ``kl_scrub``, ``kl_mnt_walk``, ``kl_stq``
 and ``kl_repl`` in at most 20 s of checking each.
