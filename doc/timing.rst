@@ -376,11 +376,11 @@ Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
 ``kl_ingress``   11,171   0       1,439     261    625    22.9   8.4    pass
 ``kl_sregs``     11,943   0       1,703     906    1,432  28.3   9.5    pass
 ``kl_repl``      13,106   0       1,813     646    1,221  45.2   9.8    pass
-``kl_pipe``      24,774   0       3,428     489    740    19.8   5.9    pass
+``kl_pipe``      25,133   0       3,451     464    729    18.5   8.8    pass
 ``kl_snp``       26,957   0       4,320     993    1,079  46.3   10.5   pass
-``kl_data``      62,228   48      141,222   752    1,267  25.5   11.8   pass
+``kl_data``      77,612   48      142,402   691    1,243  104.0  25.4   pass
 ``kl_evb``       54,380   2       9,934     633    839    96.9   38.2   pass
-``kl_dout``      43,435   0       6,012     298    899    40.2   11.8   pass
+``kl_dout``      44,024   0       6,054     282    904    31.1   9.4    pass
 ``kl_tag``       72,946   76      27,505    576    793    92.9   24.5   pass
 ``kl_trk``       291,769  17      40,580    167    538    88.0   31.4   pass
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
@@ -398,8 +398,19 @@ power of two, the six units that hold one (``kl_axim``, ``kl_stq``,
 ``kl_mnt_walk`` and ``kl_repl``, to prove their routed netlists with x values
 kept. Only ``kl_stq``, whose queue holds three entries, changed. The others
 keep the read by index and gave the same figures as before. The rows of
-``kl_data``, ``kl_dout`` and ``kl_pipe`` are of their RTL before the hit read
-register at D0, the data-out flag pick and the copy of the maintenance flag.
+``kl_data``, ``kl_dout`` and ``kl_pipe`` are of their RTL after the timing
+changes above (commit ``c3399dd``): the hit read register at D0, the data-out
+flag pick and the copy of the maintenance flag. ``kl_pipe`` and ``kl_dout``
+passed at their first layout. The first layout of ``kl_data`` failed hold at
+the fast corner by 8.9 ps (19.2 ps in total) on the address and write-data
+pins of its macros, so ``pnr/config.mk`` gives ``kl_data`` a hold margin of
+60 ps (``HOLD_SLACK_MARGIN``), after which it passed twice with the same
+figures, in 13 and 11 minutes. ``make equiv`` proved the three routed
+netlists equal to that RTL with x values kept: ``kl_pipe`` in 74 s,
+``kl_dout`` in 103 s and ``kl_data`` in 66 s. The reference of ``kl_data``
+holds two x constants, which the reference gives two selects for the case
+in which none of their conditions holds, and the proof holds for every
+value they take.
 The full-size block is not laid out, and neither is the top level outside
 the slices (fabric, register block, maintenance engine and stash unit),
 which only ``make synth`` times. Every layout row above predates the far atomics. No unit was laid out
