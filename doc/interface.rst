@@ -931,7 +931,8 @@ of the operand and compare fields above *w* are ignored.
    * - 4
      - ``AT_SMAX``
      - The larger of *old* and *a*, both read as *w*-bit two's complement
-       numbers whose sign is bit *w* - 1
+       numbers whose sign is bit *w* - 1 (bit 7, 15, 31 or 63 for a size
+       of 0, 1, 2 or 3)
    * - 5
      - ``AT_SMIN``
      - The smaller of *old* and *a*, read as for ``AT_SMAX``
@@ -1968,9 +1969,15 @@ Same-address and same-resource outcomes
 =======================================
 
 A slice looks up one request per cycle. Requests for one line are served one
-at a time, in the order in which the slice admits them. Which of several
-ready requests the slice admits first is decided by its arbiter and is free,
+at a time, in the order in which the slice admits them, whether they come
+from a core, the stash port, maintenance or scrub. Which of several ready
+requests the slice admits first is decided by its arbiter and is free,
 except that the requests of one core to one slice keep their order.
+
+An ``ATOMIC`` is one step of this order like any other request. From its
+lookup until its tracker retires, no other request for the line is served
+and no other tracker takes the atomic's way as its victim, so nothing
+observes the line between the read and the write of the operation.
 
 A request that finds an active tracker for its line is chained and re-enters
 when that tracker retires. These rules decide where it is chained:
@@ -2092,11 +2099,17 @@ when that tracker retires. These rules decide where it is chained:
      - Either order. A ``DATA_AT`` with the error flag can arrive before
        ``AT_GO``, and the core still answers the ``AT_GO`` with its
        ``AT_DATA``
-   * - ``ATOMIC`` and a stash write of the line
-     - Admission order. A stash write that is first is performed before the
+   * - ``ATOMIC`` and a device write of the line, with or without the stash
+       hint
+     - Admission order. A write that is first is performed before the
        operation, which acts on the device's bytes. One that comes later
        waits until the atomic's tracker retires and is merged over the new
        value
+   * - Snoop of another request reaching a core whose ``ATOMIC`` of the line
+       is outstanding
+     - The core answers from its state as the snoop table gives, and the
+       ``ATOMIC`` goes on unchanged. The atomic is served after that
+       request and acts on the line as that request left it
    * - ``ATOMIC`` and a device read of the line
      - Admission order. A device read that comes later returns the new
        value
