@@ -57,7 +57,14 @@ the time limit.
      - 74 s
 
 Run times were measured with two threads. The machine was shared with other
-jobs, and under such load the main message run took up to 256 s.
+jobs, and under such load the main message run took up to 256 s. At a load
+average of about 40 on eight cores, one ``make model`` took 169, 29, 119 and
+172 s for the four message runs, and the main pipeline run then failed on the
+time limit. Run again without the limit at the same load, it passed in 799 s
+(286 s of processor time), and at a load of about 35 ``make
+model-kl_pipeline`` passed in 240 s. The data-array run passed in 108 s. At
+that load the six runs take about 14 minutes in a row.
+
 ``make model`` makes the pool run and the two atomic runs from the message
 model, and the data-array run from the pipeline model, by setting their
 constants.
@@ -253,6 +260,10 @@ The atomic runs leave out these cases to stay within the time limit:
 * stash writes and maintenance that meet an atomic
 * the timing of the atomic in the slice (its re-entry, the merge slot and
   the array write), which the pipeline model does not cover either
+* the re-run limit, because the model does not count re-runs, and a
+  ``DATA_AT`` with the error flag sent before the operand has arrived (see
+  Decisions)
+* everything that the main run leaves out, listed above
 
 The model file has two switches that remove one atomic rule each. The
 atomic run fails with either of them off:
@@ -492,8 +503,8 @@ Far-atomic findings
 
 The atomic runs found the cases below before the RTL of the atomic tracker
 was written. The middle column gives the rule that settles each one in the
-interface specification. The directed tests are added to the testbench with
-the fixes, and ``make`` on this branch has no target for them yet.
+interface specification, and the last column the make target of its
+directed top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -514,12 +525,14 @@ the fixes, and ``make`` on this branch has no target for them yet.
        has received. The RTL may send an error-flagged ``DATA_AT`` before the
        operand has arrived, and its tracker still retires only after the
        ``AT_DATA``
-     - ``tb-cex-at-error-before-operand``: core A's ``ATOMIC`` misses, memory
-       answers the fill with ``SLVERR`` at its shortest latency, and core
-       A's model sends its ``AT_DATA`` 1 to 64 cycles after the R beats.
-       ``DATA_AT`` with the error flag must arrive after ``AT_DATA`` was
-       sent, a second ``ATOMIC`` of the line must then be performed with
-       its own operand, and no tracker may be busy at the end
+     - ``tb-cex-at-error-before-operand``: core A's ``ATOMIC`` misses,
+       memory answers the fill with ``SLVERR`` at a latency of 0, and core
+       A's model holds its ``AT_DATA`` from 4 cycles before the
+       error-flagged ``DATA_AT`` to 64 cycles after it, with a second
+       ``ATOMIC`` of the line queued behind the first. Core A must answer
+       the ``AT_GO`` also when ``DATA_AT`` came first, the second
+       ``ATOMIC`` must be performed on memory's value with its own operand,
+       and no tracker may be busy at the end
    * - An atomic that found an uncorrectable word in a clean line
        invalidated its way and re-entered as a miss while it still owned
        the way. With no other candidate way it waited for a retirement in
