@@ -424,13 +424,15 @@ the 2.604 ns clock. Three faults were shown and the plan was fixed. The
 protocol model of the atomic flow and a later reading of the specification
 found three more, given in rows 37 to 39 with the rules that settle them.
 
-The tests and proofs of rows 34 to 36 are in the build. ``tb-at-ded-clean``,
-``tb-stash-ded-clean``, ``tb-at-ded-target``, ``tb-at-ded-other``,
-``tb-at-fill-error-late`` and ``tb-at-stray`` pass, and so do
-``formal-trk-entry-safe``, ``formal-trk-entry-atomic`` and
-``formal-trk-entry-cover``. ``tb-at-hotline`` and
-its siblings are known failures, as the verification guide gives. The tests
-of rows 37 to 39 are added with their fixes and are not yet in the build.
+The tests and proofs of rows 34 to 39 are in the build. On the present RTL,
+``tb-at-ded-clean``, ``tb-stash-ded-clean``, ``tb-at-ded-target``,
+``tb-at-ded-other``, ``tb-at-fill-error-late``, ``tb-at-stray``,
+``tb-at-hotline`` with its three siblings, ``tb-cex-at-error-before-operand``,
+``tb-cex-at-refetch-own-way``, ``tb-cex-stash-refetch-own-way``,
+``tb-at-ded-stuck`` and ``tb-stash-ded-stuck`` pass. The proofs
+``formal-trk-entry-safe``, ``formal-trk-entry-atomic``,
+``formal-trk-entry-bound`` and ``formal-trk-entry-cover`` passed on the RTL
+of the atomic tracker and were not run again with these figures.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +470,7 @@ of rows 37 to 39 are added with their fixes and are not yet in the build.
        cycles.
      - ``tb-at-hotline`` and ``-s2``, ``-s4`` and ``-s8`` (16 cores on one
        line with reads to the same set mixed in, atomics per cycle
-       measured). They run at one per 21.8 cycles and are known failures
+       measured). All four run at one per 19.3 cycles
    * - 36
      - An atomic misses and gets ``AT_GO`` at once, its core is slow to send
        ``AT_DATA``, memory answers the fill with ``SLVERR``, and the tracker
@@ -499,7 +501,7 @@ of rows 37 to 39 are added with their fixes and are not yet in the build.
        core answers every ``AT_GO`` with exactly one ``AT_DATA``, whatever
        else it has received. The tracker still retires only after the
        ``AT_DATA``.
-     - ``tb-cex-at-error-before-operand``, added with the fix
+     - ``tb-cex-at-error-before-operand``
    * - 38
      - An atomic or partial stash write finds an uncorrectable word in a
        clean line, and its tracker invalidates the way but keeps owning it
@@ -508,8 +510,7 @@ of rows 37 to 39 are added with their fixes and are not yet in the build.
      - high
      - The tracker gives up the way before it re-enters, so the re-run's
        victim choice can take it.
-     - ``tb-cex-at-refetch-own-way`` and ``tb-cex-stash-refetch-own-way``,
-       added with the fix
+     - ``tb-cex-at-refetch-own-way`` and ``tb-cex-stash-refetch-own-way``
    * - 39
      - A way with a permanent double-bit fault makes an atomic or partial
        stash write re-run as a miss for as long as the victim choice takes
@@ -519,4 +520,4 @@ of rows 37 to 39 are added with their fixes and are not yet in the build.
        uncorrectable word again, an atomic is answered with the error flag
        and a partial stash write sends its bytes to memory with their
        strobes. The way is invalidated in both cases.
-     - ``tb-at-ded-stuck`` and ``tb-stash-ded-stuck``, added with the fix
+     - ``tb-at-ded-stuck`` and ``tb-stash-ded-stuck``
