@@ -156,16 +156,14 @@ has no budget at this level.
 
 ``pnr/config.mk`` places each unit at 40% utilization with a 2 µm halo
 around every macro. Repair keeps 10 ps of setup margin and 10 ps of hold
-margin, 40 ps of hold in units with macros and 60 ps in ``kl_data``. The
-macros ask 50 ps of hold on every input pin, the rows beside their pins have
-no room left for repair after global routing, and detailed routing took up
-to 16 ps of the hold slack that global routing had left at the register
-inputs of ``kl_data``. With 40 ps, the macro inputs of ``kl_data`` missed
-hold at the fast corner by 8.9 ps once the hit read register at D0 was
-added, because that register sits a short path from them. The clock-tree
-hook lets hold repair add up to 60% more cells, past the flow's default cap
-of 20%, because short register-to-register paths of wide units need that
-many hold buffers at the fast corner.
+margin, and 40 ps of hold in units with macros, with the exception of
+``kl_data`` given below. The macros ask 50 ps of hold on every input pin,
+the rows beside their pins have no room left for repair after global
+routing, and detailed routing took up to 16 ps of the hold slack that global
+routing had left at the register inputs of ``kl_data``. The clock-tree hook
+lets hold repair add up to 60% more cells, past the flow's default cap of
+20%, because short register-to-register paths of wide units need that many
+hold buffers at the fast corner.
 
 RTL structure for timing
 ------------------------
@@ -387,9 +385,7 @@ after global routing), against a synthesized netlist of 32,371 cells. Its
 worst hold slack at the fast corner is on the chip enable of a data macro.
 
 The rows below predate the far atomics, and the notes after the table say
-which RTL they are of. ``make pnr-summary`` reported 16 passing and none
-failing on them, with the earlier rows of ``kl_ingress``, ``kl_sregs`` and
-``kl_data``.
+which RTL they are of.
 
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
 Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
@@ -401,11 +397,14 @@ Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
 ``kl_mnt_walk``  3,385    0       480       651    846    25.7   9.8    pass
 ``kl_axim``      5,294    0       665       1,179  1,351  24.5   9.0    pass
 ``kl_stq``       11,105   0       1,483     1,328  1,440  29.9   11.5   pass
+``kl_ingress``   11,171   0       1,439     261    625    22.9   8.4    pass
+``kl_sregs``     11,943   0       1,703     906    1,432  28.3   9.5    pass
 ``kl_repl``      13,106   0       1,813     646    1,221  45.2   9.8    pass
-``kl_pipe``      24,774   0       3,428     489    740    19.8   5.9    pass
+``kl_pipe``      25,133   0       3,451     464    729    18.5   8.8    pass
 ``kl_snp``       26,957   0       4,320     993    1,079  46.3   10.5   pass
+``kl_data``      77,612   48      142,402   691    1,243  104.0  25.4   pass
 ``kl_evb``       54,380   2       9,934     633    839    96.9   38.2   pass
-``kl_dout``      43,435   0       6,012     298    899    40.2   11.8   pass
+``kl_dout``      44,024   0       6,054     282    904    31.1   9.4    pass
 ``kl_tag``       72,946   76      27,505    576    793    92.9   24.5   pass
 ``kl_trk``       291,769  17      40,580    167    538    88.0   31.4   pass
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
@@ -423,9 +422,22 @@ power of two, the six units that hold one (``kl_axim``, ``kl_stq``,
 ``kl_mnt_walk`` and ``kl_repl``, to prove their routed netlists with x values
 kept. Only ``kl_stq``, whose queue holds three entries, changed. The others
 keep the read by index and gave the same figures as before. The rows of
-``kl_dout`` and ``kl_pipe`` are of their RTL before the data-out flag pick
-and the copy of the maintenance flag. The far atomics also changed the RTL
-of ``kl_dout``, ``kl_pipe`` and ``kl_trk``, which were not laid out again on
-it, because their timing is still being changed. The full-size block is not
-laid out, and neither is the top level outside the slices (fabric, register
-block, maintenance engine and stash unit), which only ``make synth`` times.
+``kl_data``, ``kl_dout`` and ``kl_pipe`` are of their RTL after the timing
+changes above (commit ``c3399dd``): the hit read register at D0, the data-out
+flag pick and the copy of the maintenance flag. ``kl_pipe`` and ``kl_dout``
+passed at their first layout. The first layout of ``kl_data`` failed hold at
+the fast corner by 8.9 ps (19.2 ps in total) on the address and write-data
+pins of its macros, so ``pnr/config.mk`` gives ``kl_data`` a hold margin of
+60 ps (``HOLD_SLACK_MARGIN``), after which it passed twice with the same
+figures, in 13 and 11 minutes. ``make equiv`` proved the three routed
+netlists equal to that RTL with x values kept: ``kl_pipe`` in 74 s,
+``kl_dout`` in 103 s and ``kl_data`` in 66 s. The reference of ``kl_data``
+holds two x constants, which the reference gives two selects for the case
+in which none of their conditions holds, and the proof holds for every
+value they take.
+
+The far atomics also changed the RTL of ``kl_dout``, ``kl_pipe`` and
+``kl_trk``, which were not laid out again on it, because their timing is
+still being changed. The full-size block is not laid out, and neither is the
+top level outside the slices (fabric, register block, maintenance engine and
+stash unit), which only ``make synth`` times.
