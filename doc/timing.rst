@@ -332,20 +332,20 @@ port between units gets the 40% budget of the block boundary, which is more
 than the slice leaves it. A failing path that starts at such a port is
 therefore timed whole only by ``make synth-slice``.
 
-=============================  ======  ======  ====  ===========================
-Target                         Est.    Report  Ends  Failing paths
-=============================  ======  ======  ====  ===========================
+=============================  ======  ======  =====  ===========================
+Target                         Est.    Report  Ends   Failing paths
+=============================  ======  ======  =====  ===========================
 ``make synth-unit-kl_atom``    +115    +46.9   0
-``make synth-unit-kl_data``    +30     -30.0   18    ``trk_mrg_set`` to the
-                                                     tracker queue through the
-                                                     direct merge write
+``make synth-unit-kl_data``    +30     -30.0   18     ``trk_mrg_set`` to the
+                                                      tracker queue through the
+                                                      direct merge write
 ``make synth-unit-kl_dout``    +6      +192.1  0
-``make synth-unit-kl_trk``     -30     -271.8  2,794 Every one from a port
-                                                     (``ursp_flit``,
-                                                     ``tag_trk_wr_ready``,
-                                                     ``evb_trk_wr_ready`` and
-                                                     others)
-=============================  ======  ======  ====  ===========================
+``make synth-unit-kl_trk``     -30     -271.8  2,794  Every one from a port
+                                                      (``ursp_flit``,
+                                                      ``tag_trk_wr_ready``,
+                                                      ``evb_trk_wr_ready`` and
+                                                      others)
+=============================  ======  ======  =====  ===========================
 
 ``make synth`` has no figures on this RTL. Its one run was killed in the
 mapping step after about 12 minutes, with other jobs running on the
