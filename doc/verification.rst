@@ -1274,27 +1274,94 @@ checkers, formal binds and tag and data fault injection are left out,
 because the netlist keeps no internal names apart from the ports of those
 three units. ``make gate`` runs outside CI.
 
-===================  ==========================================================
-Target               Result
-===================  ==========================================================
-``gate-netlist``     474,881 cells, 95,729 registers
-``gate-smoke``       Passes, 214 cycles checked
-``gate-random``      Passes, 20,334 cycles and 5,367 requests, 1,036 of them
-                     atomics. The scoreboard checked 7,426 lookup results,
-                     4,120 grants, 3,955 snoops, 818 memory writes and 1,036
-                     atomic answers (986 of which wrote) with 0 errors
-``gate-xprop-fail``  Passes. The smoke test runs with ``irq`` forced to X, and
-                     the target passes only when the check fires
-``gate``             All of the above in 282 s (371 s at release 1.0)
-===================  ==========================================================
+The testbench reads every flit, AXI and APB payload into two-valued fields, so
+an x in a payload is read as 0 and the scoreboard catches it only where
+the expected bit is 1. For this reason ``kl_chk_xprop`` also asserts that
+every bit of an output payload is known (neither x nor z) in each cycle in
+which the payload's valid condition holds. A failure names the field, the
+core or slice, the number of unknown bits, the lowest of them and the
+cycle, counted from 1 on the first rising edge after reset, and the
+simulator then exits with an error.
 
-These figures are of the far atomics RTL at commit ``38e1534``. The random
+=============  =====================================================  ==========================================
+Channel        Payload                                                Checked when
+=============  =====================================================  ==========================================
+SNP down       ``core_snp_flit`` of the core (48 bits)                ``core_snp_valid`` of the core
+RSP down       ``core_drsp_flit`` of the core (16 bits)               ``core_drsp_valid`` of the core
+DAT down       ``core_ddat_flit`` of the core (274 bits)              ``core_ddat_valid`` of the core
+AR             ``mem_arid``, ``mem_araddr``, ``mem_arlen``,           ``mem_arvalid`` of the slice
+               ``mem_arsize``, ``mem_arburst``
+AW             ``mem_awid``, ``mem_awaddr``, ``mem_awlen``,           ``mem_awvalid`` of the slice
+               ``mem_awsize``, ``mem_awburst``
+W              ``mem_wdata``, ``mem_wstrb``, ``mem_wlast``            ``mem_wvalid`` of the slice
+Stash B        ``stash_bid``, ``stash_bresp``                         ``stash_bvalid``
+Stash R        ``stash_rid``, ``stash_rdata``, ``stash_rresp``,       ``stash_rvalid``
+               ``stash_rlast``
+APB read       ``apb_prdata``                                         ``apb_psel``, ``apb_penable`` and
+                                                                      ``apb_pready`` high, ``apb_pwrite`` low
+=============  =====================================================  ==========================================
+
+A payload held under backpressure is checked in every cycle of the hold.
+The smoke and random tests send no stash traffic and read no register, so
+``gate-stash`` and ``gate-apb`` run the ``stash_random`` and ``apb`` tests
+on the netlist as well. ``gate-payloads`` adds up the cycles checked on
+each channel over the four passing runs and fails when a channel has none,
+because its check has then not run.
+
+========================  =====================================================
+Target                    Result
+========================  =====================================================
+``gate-netlist``          474,881 cells, 95,729 registers
+``gate-smoke``            Passes, 214 cycles checked
+``gate-random``           Passes, 20,334 cycles and 5,367 requests, 1,036 of
+                          them atomics. The scoreboard checked 7,426 lookup
+                          results, 4,120 grants, 3,955 snoops, 818 memory
+                          writes and 1,036 atomic answers (986 of which wrote)
+                          with 0 errors
+``gate-stash``            Passes, 18,382 cycles and 4,639 requests from the
+                          cores beside 703 device line operations, with 123
+                          write responses and 487 read beats checked on the
+                          stash port, and 0 scoreboard errors
+``gate-apb``              Passes, 793 cycles and 61 register reads
+``gate-xprop-fail``       Passes. The smoke test runs with ``irq`` forced to
+                          X, and the target passes only when the check fires
+``gate-xprop-data-fail``  Passes. The smoke test runs with bit 200 of core 0's
+                          DAT down flit (data bit 182) forced to X for one
+                          beat, and the target passes only when the payload
+                          check fires on that bit
+``gate-payloads``         Passes, every channel checked (table below)
+``gate``                  All of the above in 451 s, of which synthesis took
+                          211 s
+========================  =====================================================
+
+==========  =====  ======  =====  ===  =====
+Channel     smoke  random  stash  apb  Total
+==========  =====  ======  =====  ===  =====
+SNP down    0      3,955   3,528  0    7,483
+RSP down    0      1,182   940    0    2,122
+DAT down    4      9,710   8,438  6    18,158
+AR          1      2,501   2,334  3    4,839
+AW          0      818     909    0    1,727
+W           0      1,636   1,818  0    3,454
+Stash B     0      0       123    0    123
+Stash R     0      0       487    0    487
+APB read    0      0       0      61   61
+==========  =====  ======  =====  ===  =====
+
+The table gives the cycles in which each payload was checked, summed over
+the cores or slices. No unknown payload bit was found in any of them. In
+the run of ``gate-xprop-data-fail`` the scoreboard reported 0 errors and
+the test printed ``TEST PASSED``, so only the payload check failed the run.
+With the DAT down assertion disabled, the same run exited without error
+and the target failed.
+
+These figures are of the far atomics RTL at commit ``44cfe1a``. The random
 test sends atomics from every core by default, and fails unless it reaches
 ``AT_GO``, ``DATA_AT`` and a snoop that meets the core's own atomic, so the
 merge slot and the atomic unit of the data array run from X in this test.
-Note that the testbench unpacks every flit into two-valued fields, so an x
-in a data payload is read as 0 and fails only where the expected bit is 1.
-Only the 19 control outputs are checked for x.
+The netlist runs cover only the smallest build and the four tests above,
+so an unknown payload that only another size or test reaches is not
+checked.
 
 Equivalence
 -----------
