@@ -350,6 +350,7 @@ module kl_tb #(
       end
     join_none
     test.run(env);
+    test.wind_up();
     env.finish();
   end
 endmodule

@@ -10,6 +10,26 @@ class kl_test_base;
     start();
   endtask
 
+  // Steps after the test body and before the final checks
+  virtual task wind_up();
+  endtask
+
+  // Compare memory with the model's value of every line it knows. Call it
+  // once every line is clean, because a dirty line is ahead of memory.
+  function int compare_memory_image();
+    int compared;
+    compared = 0;
+    foreach (env.sb.latest[line]) begin
+      if (env.sb.unknown.exists(line) || env.sb.refused.exists(line)) continue;
+      compared++;
+      if (env.store.read(line) != env.sb.value_of(line))
+        fail($sformatf("memory holds line %h with bits %h differing from the model", line,
+                       env.store.read(line) ^ env.sb.value_of(line)));
+    end
+    note($sformatf("memory image: %0d lines compared with the model", compared));
+    return compared;
+  endfunction
+
   function void fail(string msg);
     errors++;
     env.errors++;

@@ -12,6 +12,20 @@ class kl_test_at_base extends kl_test_mnt_base;
     else must_cover('{"DATA_AT"});
   endtask
 
+  // Clean every line and compare the whole memory image with the model
+  virtual task wind_up();
+    if (env.hung) return;
+    env.drain();
+    if (env.hung) return;
+    note("cleaning every line to compare the memory image");
+
+    // Enable the done interrupt again, which a reset in the test clears
+    seq.setup();
+    seq.run_op(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_ALL);
+    wait_trackers_idle();
+    void'(compare_memory_image());
+  endtask
+
   // Answer every AT_GO in the next cycle
   function void prompt_cores();
     foreach (env.cores[c]) begin
