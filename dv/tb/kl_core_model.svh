@@ -71,6 +71,7 @@ class kl_core_req;
   kl_at_op_t at;
   bit at_use_copy;
   bit at_go;
+  longint at_go_cyc;
   bit at_sent;
   bit at_answered;
   bit at_err;
@@ -398,6 +399,9 @@ class kl_core_model;
       sb.core_at_data(id, cyc, out_udat.slice, out_udat.trk, kl_unpack_at(out_udat.data),
                       out_udat_injected, out_udat.beat);
       if (out_udat_req != null) begin
+        if (sb.core_limit > 0 && cyc - out_udat_req.at_go_cyc > sb.core_limit)
+          fail($sformatf("AT_DATA of line %h left %0d cycles after its AT_GO, past the core limit of %0d",
+                         out_udat_req.line, cyc - out_udat_req.at_go_cyc, sb.core_limit));
         out_udat_req.at_sent = 1;
         if (out_udat_req.at_answered) finish_atomic(out_udat_req);
       end
@@ -717,6 +721,7 @@ class kl_core_model;
           return;
         end
         r.at_go = 1;
+        r.at_go_cyc = cyc;
         at_go_slice[r.line] = m.slice;
         at_go_trk[r.line] = m.trk;
         count("AT_GO");

@@ -141,6 +141,7 @@ class kl_test_at_data_beat1 extends kl_test_at_base;
     int trk;
     int count;
     super.run(env);
+    env.sb.set_env_limits(256, 144, 16);
     line = env.amap.make_line(0, 27, 'hE50);
     env.cores[0].cfg.at_hold_line[line] = 80;
     clear_error_log(0);

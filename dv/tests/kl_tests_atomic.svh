@@ -864,6 +864,7 @@ class kl_test_at_stray extends kl_test_at_base;
     int trk;
     int count;
     super.run(env);
+    env.sb.set_env_limits(256, 264, 16);
     line = env.amap.make_line(0, 25, 'hE00);
     env.cores[0].cfg.at_hold_line[line] = 200;
     clear_error_log(0);
@@ -1126,6 +1127,7 @@ class kl_test_at_quota extends kl_test_at_base;
     longint lines[$];
     int held;
     super.run(env);
+    env.sb.set_env_limits(256, 128, 16);
     set_quota(cls, 2);
     for (int i = 0; i < 12; i++) lines.push_back(env.amap.make_line(0, 6 + i % 3, 'h900 + i));
     foreach (env.cores[c]) begin
