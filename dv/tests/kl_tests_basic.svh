@@ -112,7 +112,18 @@ class kl_test_random extends kl_test_base;
     return n;
   endfunction
 
+  // A mix that draws atomics must send them
+  function void expect_atomics();
+    foreach (env.cores[c]) begin
+      if (env.cores[c].cfg.random_on && env.cores[c].seq.w_atomic > 0) begin
+        must_cover('{"AT_GO", "DATA_AT"});
+        return;
+      end
+    end
+  endfunction
+
   task traffic(int length);
+    expect_atomics();
     for (int i = 0; i < length / 1000 && !env.hung; i++) begin
       env.wait_cycles(1000);
       note($sformatf(
