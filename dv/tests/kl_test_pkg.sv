@@ -32,6 +32,7 @@ package kl_test_pkg;
   `include "kl_tests_atomic.svh"
   `include "kl_tests_at_refetch.svh"
   `include "kl_tests_at_gaps.svh"
+  `include "kl_tests_at_meet.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -427,6 +428,7 @@ package kl_test_pkg;
       end
     endcase
     if (test == null) test = kl_make_at_gap_test(name);
+    if (test == null) test = kl_make_at_meet_test(name);
     if (test != null) test.name = name;
     return test;
   endfunction

@@ -316,3 +316,27 @@ tb-at: $(AT_GAP_TARGETS)
 VL_TB_TARGETS += $(addprefix vl-,$(AT_GAP_TARGETS))
 tb-vl: $(addprefix vl-,$(AT_GAP_TARGETS))
 TEST_TARGETS += $(AT_GAP_TARGETS)
+
+# Atomics meeting back-invalidation, maintenance, scrub, a shrinking mask
+# and device traffic on their line, each order asserted
+AT_MEET_TESTS := \
+  tb-at-backinv:at_backinv:1:64:8:4:241 \
+  tb-at-flush:at_flush:1:64:8:4:242 \
+  tb-at-scrub:at_scrub:1:64:8:4:243 \
+  tb-at-mask-keep:at_mask_keep:1:64:8:4:244 \
+  tb-at-stash-order:at_stash_order:1:64:8:4:245
+
+AT_MEET_TARGETS := $(foreach t,$(AT_MEET_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(AT_MEET_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(AT_MEET_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: $(AT_MEET_TARGETS) $(addprefix vl-,$(AT_MEET_TARGETS))
+tb-at: $(AT_MEET_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(AT_MEET_TARGETS))
+tb-vl: $(addprefix vl-,$(AT_MEET_TARGETS))
+TEST_TARGETS += $(AT_MEET_TARGETS)
