@@ -795,6 +795,69 @@ class kl_test_at_stash_order extends kl_test_stash_base;
   endtask
 endclass
 
+// A core that holds the line in E or M stores into it after its ATOMIC has
+// left and before the atomic's own SNP_INV arrives. The snoop returns the
+// stored line, and the atomic acts on it.
+class kl_test_at_own_store extends kl_test_at_meet_base;
+  virtual task run(kl_env env);
+    int stored;
+    bit in_window;
+    super.run(env);
+    must_cover('{"snoop meets own ATOMIC", "SNP_INV in M"});
+    prompt_cores();
+    stored = 0;
+    for (int i = 0; i < 16 && !env.hung; i++) begin
+      one_case(i, in_window);
+      stored += in_window;
+    end
+    note($sformatf("%0d of 16 cases stored between the ATOMIC and its snoop", stored));
+    if (stored == 0) fail("no store fell between the ATOMIC and its own snoop");
+  endtask
+
+  // Tell whether the store fell in the window
+  task one_case(int index, output bit hit_window);
+    longint line;
+    longint sent;
+    int offset;
+    bit [63:0] operand;
+    bit [63:0] old_value;
+    bit err;
+    bit [LINE_BITS-1:0] value;
+    line = env.amap.make_line(0, 32 + index % 16, 'hF80 + index);
+    offset = 8 * (index % 8);
+    operand = 64'h1_0000 + index;
+    request(0, REQ_RD_UNIQUE, line);
+    if (index % 2) env.cores[0].store(line);
+    wait_trackers_idle();
+    note($sformatf("core 0 holds line %h in %s and stores after its ATOMIC leaves", line,
+                   env.cores[0].get_state(line).name()));
+
+    // Store in the cycle the ATOMIC leaves, while the copy is still held
+    sent = env.cores[0].reqs_sent;
+    env.cores[0].issue_atomic(line, AT_ADD, 3, offset, operand);
+    while (env.cores[0].reqs_sent == sent && !env.hung) env.wait_cycles(1);
+    hit_window = env.cores[0].get_state(line) == LINE_E || env.cores[0].get_state(line) == LINE_M;
+    if (hit_window) env.cores[0].store(line);
+    value = env.cores[0].get_data(line);
+    wait_core_idle(0);
+    wait_trackers_idle();
+    if (!hit_window) return;
+
+    // The atomic saw the store, and the line holds both
+    if (!env.cores[0].last_atomic(line, old_value, err) || err)
+      fail($sformatf("the atomic on line %h did not complete without error", line));
+    else if (old_value != word_of(value, offset))
+      fail($sformatf("the atomic on line %h returned %h, the core's copy held %h", line, old_value,
+                     word_of(value, offset)));
+    expect_state(0, line, LINE_I);
+    value[offset*8+:64] = word_of(value, offset) + operand;
+    request(1, REQ_RD_SHARED, line);
+    if (env.cores[1].get_data(line) != value)
+      fail($sformatf("line %h does not hold the store with the atomic's sum", line));
+    request(1, REQ_EVICT, line);
+  endtask
+endclass
+
 function automatic kl_test_base kl_make_at_meet_test(string name);
   case (name)
     "at_backinv": begin
@@ -811,6 +874,10 @@ function automatic kl_test_base kl_make_at_meet_test(string name);
     end
     "at_mask_keep": begin
       kl_test_at_mask_keep t = new();
+      return t;
+    end
+    "at_own_store": begin
+      kl_test_at_own_store t = new();
       return t;
     end
     "at_stash_order": begin

@@ -324,7 +324,8 @@ AT_MEET_TESTS := \
   tb-at-flush:at_flush:1:64:8:4:242 \
   tb-at-scrub:at_scrub:1:64:8:4:243 \
   tb-at-mask-keep:at_mask_keep:1:64:8:4:244 \
-  tb-at-stash-order:at_stash_order:1:64:8:4:245
+  tb-at-stash-order:at_stash_order:1:64:8:4:245 \
+  tb-at-own-store:at_own_store:1:64:8:4:246
 
 AT_MEET_TARGETS := $(foreach t,$(AT_MEET_TESTS),$(call tb_field,$(t),1))
 
