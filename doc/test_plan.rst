@@ -7,8 +7,9 @@ cover points that the top-level tests must reach. The tests themselves are
 described under Testbench and tests in the verification guide. A target
 named ``tb-*`` is a top-level test, ``test-model`` and ``test-repl-target``
 are tests of the reference model, and a ``kl_chk_*`` name is a bound
-checker that runs in every simulation. None of the far-atomic tests named
-below has been run on the whole block yet.
+checker that runs in every simulation. Every far-atomic test named below
+has been run on the whole block, and the verification guide gives the
+figures of the measured ones.
 
 Targets
 -------
@@ -179,9 +180,11 @@ Functions
      - ``tb-at-race`` (a ``WRITEBACK`` from 4 cycles before to 4 after the
        atomic, a back-invalidation from 3 before to 3 after, range
        operations and scrub under atomics and reads from every core),
-       ``tb-at-stash``
+       ``tb-at-stash``, and ``tb-at-backinv``, ``tb-at-flush``,
+       ``tb-at-scrub`` and ``tb-at-stash-order``, which assert each order
+       (see Far atomics)
    * - Class quota reached and way mask shrunk with atomics waiting
-     - ``tb-at-quota``
+     - ``tb-at-quota``, ``tb-at-mask-keep``
    * - Atomic errors: undefined func and misaligned offset, uncorrectable
        target word and other word of a dirty line, uncorrectable word in a
        clean line, fill read error, and ``AT_DATA`` from a core that no
@@ -419,7 +422,9 @@ Corner cases
        the miss is active
    * - An ``ATOMIC`` from a core that holds the line in S, E or M, which
        answers its own ``SNP_INV`` while the atomic is outstanding
-     - ``tb-at-lookup``
+     - ``tb-at-lookup``, ``tb-at-own-store`` (a store between the
+       ``ATOMIC`` and its snoop), and ``tb-at-backinv`` for a
+       back-invalidation that reaches the requester
    * - An ``ATOMIC`` while another core holds the line in M, and while that
        core's ``WRITEBACK`` of the line is in flight
      - ``tb-at-lookup`` for the M holder, ``tb-at-race`` for the
@@ -524,6 +529,163 @@ Design-review findings
        victim
      - ``formal-trk-chain-serial`` fails with either old rule, and
        ``kl_fv_chain`` in every top-level test
+
+Far atomics
+-----------
+
+The table maps each item of far-atomic verification to the tests that
+stimulate it and to the check that decides it. A test named here reaches its
+case on purpose and fails when it does not, unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Item
+     - Tests
+     - Check that decides it
+   * - The core model sends ``ATOMIC`` from any line state, answers
+       ``AT_GO`` with one ``AT_DATA`` after a drawn delay within the core
+       limit, takes ``DATA_AT``, and answers snoops of the line while its
+       atomic is outstanding, its own copy included
+     - Every test with atomics. ``tb-at-lookup``, ``tb-at-backinv``,
+       ``tb-at-hotline`` and ``tb-random`` for the own copy, and
+       ``tb-at-own-store`` for a store into it after the ``ATOMIC`` has
+       left
+     - The core model fails an ``AT_DATA`` that leaves more than
+       ``L_core`` cycles after its ``AT_GO`` (the limit the test gives the
+       scoreboard), a second ``AT_GO``, ``DATA_AT`` for another request,
+       ``DATA_AT`` while it still holds the line, and beats that disagree
+       on the error flag. ``snoop meets own ATOMIC`` is a required cover
+       point of these tests, and ``tb-at-own-store`` requires the old value
+       to hold the store
+   * - The reference model performs each atomic at its place in the
+       slice's admission order
+     - Every test with atomics
+     - The scoreboard performs an atomic when its ``DATA_AT`` arrives or
+       its tracker retires, and fails a chained tracker that re-enters
+       before its predecessor retires, so a later request of the line sees
+       the atomic's result. ``tb-at-hotline`` requires the hot line to hold
+       exactly the number of additions, and ``tb-at-backinv``,
+       ``tb-at-flush`` and ``tb-at-stash-order`` assert each order of a
+       pair through the probes
+   * - Every old value and error flag
+     - Every test with atomics
+     - ``core_data_at`` compares the error flag, the old value and the
+       zero bits above it with the model, and ``final_check`` fails a
+       ``DATA_AT`` that never arrived
+   * - The memory image at the end of every test
+     - Every top-level test, and a whole clean at the end of every test
+       built on the atomic test base
+     - ``final_check`` compares the model's memory, built from the block's
+       writes as each is checked, with the latest value of every line that
+       no one holds dirty. The atomic tests also clean every line after
+       their body and compare the memory model's store with the model's
+       value of every line that changed. ``tb-at-stash-order`` does the
+       same for its lines. ``tb-at-stash``, ``tb-stash-ded-clean``,
+       ``tb-cex-stash-refetch-own-way`` and ``tb-stash-ded-stuck`` have
+       ``final_check`` only
+   * - Atomics in the random traffic of every top-level random test
+     - ``tb-random`` and its sizes, ``tb-rand-init`` and its sizes,
+       ``tb-backpressure``, ``tb-mem-error``, ``tb-dirty-victims``,
+       ``tb-reset-mid``, ``tb-narrow-random``, ``tb-mnt-all-random``,
+       ``tb-mnt-traffic``, ``tb-mnt-mem-error``, the random stash tests
+       and the stress tests
+     - ``AT_GO`` and ``DATA_AT`` are required cover points of every test
+       whose random mix draws atomics. The throughput and hit tests use
+       stream and hit sequences without atomics
+   * - A hot-line random test with atomics, reads and write-backs from
+       every core on a few lines at 1, 2, 4 and 8 slices
+     - ``tb-at-hotline``, ``-s2``, ``-s4`` and ``-s8``
+     - The scoreboard, the required points ``snoop meets own ATOMIC``,
+       ``WRITEBACK`` and ``WB_GO``, and the sum on the hot line
+   * - Every func at every size, at the first and last aligned offsets of
+       a word and of a line, at the sign and carry boundaries, and ``CAS``
+       that matches and that does not
+     - ``tb-at-ops``
+     - The test's own reading of the operation table for the old value
+       and the value read back, and the worked examples of the
+       specification byte for byte
+   * - Hit with no holder, with S holders, held M by another core, held by
+       the requester, and a miss over a clean and over a dirty victim held
+       M
+     - ``tb-at-lookup``
+     - No error flag, no core left holding the line, a later read that
+       snoops nobody, a ``MISS`` result, and exactly one memory write with
+       the victim's data for the dirty victim and none for the clean one
+   * - A back-invalidation of the atomic's line
+     - ``tb-at-backinv``, ``tb-at-race``
+     - ``tb-at-backinv`` sweeps the miss that evicts the line from 3
+       cycles after to 6 before the atomic, with the line held M by another
+       core or by the requester. Both orders must occur for each holder.
+       Atomic first: it hits, the miss sees ``NO_WAY`` and then evicts the
+       line with the atomic's sum. Eviction first: the atomic is chained
+       (at least once per holder) or waits for the buffer, then misses, and
+       returns the holder's data. The requester must answer the
+       back-invalidation with its ``ATOMIC`` outstanding
+   * - A write-back in flight
+     - ``tb-at-race``
+     - ``WB_GO``, ``WB_STALE`` and ``snoop meets write-back buffer`` are
+       required, and the scoreboard checks the data of each order
+   * - A range flush
+     - ``tb-at-flush``, ``tb-at-race``
+     - For clean, invalidate and clean-and-invalidate in each order: with
+       the atomic first, done after its retirement and memory and the next
+       read as the operation leaves the atomic's value. With the operation
+       first, the atomic chained behind the line operation and its old
+       value the data the operation left
+   * - A stash write and a device read
+     - ``tb-at-stash-order``, ``tb-at-stash``
+     - With the atomic first, the device write chained, ``BRESP`` after
+       the atomic retired and the line the device's bytes over the
+       atomic's result. With the write first, the atomic chained and its
+       old value the device's bytes over memory's or the M holder's data.
+       A device read that comes later returns the atomic's value
+   * - Patrol scrub
+     - ``tb-at-scrub``, ``tb-at-race``
+     - Scrub must reach the atomic's set while the atomic owns the way,
+       exactly one corrected error is logged (the atomic's own read of the
+       line), and the line holds the atomic's sum
+   * - The way mask shrinking and the quota reached with atomics pending
+     - ``tb-at-quota``, ``tb-at-mask-keep``
+     - Exactly 2 trackers active against a quota of 2. Atomics admitted
+       after the mask shrinks hit their lines in their old ways outside the
+       mask, and atomics that miss fill inside it, after ``NO_WAY`` when
+       pending atomics own those ways
+   * - Reset in mid-atomic, and an atomic in the first cycle after reset
+     - ``tb-at-reset``
+     - Trackers active at the reset, the ``ATOMIC`` sent in the cycle after
+       the first credit, and its old value memory's
+   * - Undefined func, misaligned size and offset
+     - ``tb-at-proto-error``
+     - Error flag with zero data, protocol kind 6 with the line logged,
+       the holder still invalidated, the miss still filled, the line
+       unchanged and the error counters
+   * - Uncorrectable target word, and another word, of a dirty line
+     - ``tb-at-ded-target``, ``tb-at-ded-other``
+     - Error flag only for the target word, ``ERR_DATA_UE`` logged, the bad
+       word still flagged on a read and written to memory with its flipped
+       bits, and the sum in memory for the other word
+   * - Refetch of a clean line with an uncorrectable word, for an atomic
+       and for a partial stash write
+     - ``tb-at-ded-clean``, ``tb-stash-ded-clean``,
+       ``tb-cex-at-refetch-own-way``, ``tb-cex-stash-refetch-own-way``,
+       ``tb-at-ded-stuck``, ``tb-stash-ded-stuck``
+     - The refetch count of the model, old value and later reads from
+       memory's copy without the error flag, and for a stuck word the
+       error flag or the device's bytes in memory
+   * - Memory read error with ``AT_DATA`` held back past it
+     - ``tb-at-fill-error-late``, ``tb-cex-at-error-before-operand``
+     - Error flag, the tracker still active after the ``DATA_AT`` until
+       the ``AT_DATA`` arrives, one ``ERR_MEM_RD``, the next read a miss
+       with memory's data, and a second atomic of the line performed
+   * - ``AT_DATA`` from a wrong core
+     - ``tb-at-stray``, ``tb-at-data-twice``, ``tb-at-data-beat1``
+     - Protocol kind 4 counted once per stray beat and the line holding
+       the requester's own operand
+   * - Unloaded atomic latency and atomics on one line from 16 cores
+     - ``tb-at-latency``, ``tb-at-hotline``, ``-s2``, ``-s4`` and ``-s8``
+     - See Targets
 
 Formal proofs
 -------------
@@ -667,7 +829,12 @@ requires of it, because the point then shows a hole in the test.
    * - ``AT_GO``, ``DATA_AT``
      - every ``tb-at-*`` test, and ``tb-random``
    * - ``snoop meets own ATOMIC``
-     - ``tb-at-lookup``, ``tb-at-hotline``, ``tb-random``
+     - ``tb-at-lookup``, ``tb-at-hotline``, ``tb-at-backinv``,
+       ``tb-at-own-store``, ``tb-random``
+   * - ``AT_GO``, ``DATA_AT``
+     - Every test that runs random traffic with atomics in its mix
+   * - ``result NO_WAY``, ``result CHAIN``
+     - ``tb-at-backinv``, and ``tb-at-mask-keep`` for ``NO_WAY``
    * - ``DATA_AT with error``
      - ``tb-at-fill-error-late``
 

@@ -64,8 +64,11 @@ line already queued, so it never splits two beats. The atomic ends once its
 no ``COMP_ACK`` follows. A test can also send an ``AT_DATA`` with the slice
 and tracker of its choice (``inject_at_data``), which the scoreboard then
 expects the block to drop. For ``CAS`` a core takes the compare value from
-the copy it holds or the last value it saw of the line in ``at_seen_pct``
-of the draws, so that random traffic reaches matches.
+the copy it holds or the last value it saw of the line in ``at_seen_pct`` of
+the draws, so that random traffic reaches matches. The core model fails an
+``AT_DATA`` that leaves more than ``L_core`` cycles after its ``AT_GO``, so
+a test that holds ``AT_DATA`` back must raise the core limit it gives the
+scoreboard (``set_env_limits``).
 
 After reset a core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
@@ -127,10 +130,13 @@ The environment fails the test when nothing moves for 20,000 cycles while a
 request, a burst or a tracker is outstanding. At the end of a test, random
 traffic stops and the environment waits until every core is idle, every
 burst is answered and every tracker has retired. It then calls
-``final_check``, checks that every core holds all the credits the block
-gave it, and adds up the errors. A reset in mid-test starts a new
-scoreboard and clears the backing store, because the block loses every line
-on reset. Errors of the replaced scoreboard still count.
+``final_check``, checks that every core holds all the credits the block gave
+it, and adds up the errors. Before that, the tests built on the atomic test
+base clean every line and compare the memory model's store with the model's
+value of every line that changed during the test (``wind_up``). A reset in
+mid-test starts a new scoreboard and clears the backing store, because the
+block loses every line on reset. Errors of the replaced scoreboard still
+count.
 
 Reference model
 ---------------
@@ -568,17 +574,18 @@ flush.
 Far atomics
 ~~~~~~~~~~~
 
-Every random and stress test sends atomics. The directed atomic tests run
-at 1, 64, 8, 4 unless given. ``tb-at-ops`` runs every func at every size
-at the first and last aligned offsets of a word and of a line, with old
-values and operands at the sign and carry boundaries, operand bits above
-the size set, and ``CAS`` that matches and that does not. It checks each
-result against its own reading of the operation table and the worked
-examples of the specification byte for byte. ``tb-at-lookup`` runs every
-func on a line no core holds, held S by two cores, held M by another core,
-held by the requester, and on a miss into an invalid way, over a clean
-victim and over a victim held M. After each, no core may hold the line and
-a read from another core must snoop nobody.
+Every random and stress test sends atomics, and ``AT_GO`` and ``DATA_AT``
+are required cover points of every test whose random mix draws them. The
+directed atomic tests run at 1, 64, 8, 4 unless given. ``tb-at-ops`` runs
+every func at every size at the first and last aligned offsets of a word and
+of a line, with old values and operands at the sign and carry boundaries,
+operand bits above the size set, and ``CAS`` that matches and that does not.
+It checks each result against its own reading of the operation table and the
+worked examples of the specification byte for byte. ``tb-at-lookup`` runs
+every func on a line no core holds, held S by two cores, held M by another
+core, held by the requester, and on a miss into an invalid way, over a clean
+victim and over a victim held M. After each, no core may hold the line and a
+read from another core must snoop nobody.
 
 ``tb-at-race`` sends ``WRITEBACK`` from 4 cycles before to 4 after an
 atomic of the line, a miss that back-invalidates the atomic's line from 3
@@ -614,18 +621,40 @@ model's counts.
 ``tb-stash-poison`` now corrupts a dirty line, because a clean one is
 fetched again.
 
-Three findings have tests that are added with their fixes and are not in
-the build yet. ``tb-cex-at-error-before-operand`` lets memory refuse an
-atomic's fill at its shortest latency while the core sends its ``AT_DATA``
-1 to 64 cycles after the R beats. The core must answer the ``AT_GO`` also
-when the error-flagged ``DATA_AT`` came first, a second atomic of the line
-must then be performed with its own operand, and no tracker may be busy at
-the end. ``tb-cex-at-refetch-own-way`` and ``tb-cex-stash-refetch-own-way``
-give the requester's class a one-way mask over a clean line with a
-double-bit error, so the re-run must take the way its tracker gave up.
-``tb-at-ded-stuck`` and ``tb-stash-ded-stuck`` keep the fault in the way
-across the fill, so the re-run finds it again and must end with the error
-flag, or with the device's bytes in memory under their strobes.
+Five tests make an atomic meet other work on its line in each order and read
+the order from the probes. ``tb-at-backinv`` gives a class one way, lets
+another core or the requester hold the line in M and answer snoops 40 cycles
+late, and sends a miss that evicts the line from 3 cycles after the atomic
+to 6 cycles before it. With the atomic first, the miss must see ``NO_WAY``
+and then write the atomic's sum to memory. With the eviction first, the
+atomic must be chained or wait for the buffer, miss, and return the holder's
+data. ``tb-at-flush`` starts a range clean, invalidate and
+clean-and-invalidate over a line whose atomic waits for its ``AT_DATA``, and
+sends an atomic while such an operation waits for a late snoop answer from
+an M holder. ``tb-at-scrub`` holds the ``AT_DATA`` of an atomic to a line
+with a single-bit error while scrub runs at interval 0, and only the
+atomic's own read may log the corrected error. ``tb-at-mask-keep`` sends
+four atomics against a quota of two, shrinks the way mask while two of them
+wait, and requires hits in the old ways outside the mask and misses inside
+it. ``tb-at-stash-order`` meets atomics with plain, hinted, partial and
+whole-line device writes and a device read, each order asserted through the
+chain result, ``BRESP`` after the atomic's retirement and the merged line.
+In ``tb-at-own-store`` a core that holds the line in E or M stores into it
+in the cycle its ``ATOMIC`` leaves, before the atomic's own ``SNP_INV``
+arrives, and the atomic must return the stored data.
+
+Three findings of the far-atomics review have tests of their own.
+``tb-cex-at-error-before-operand`` lets memory refuse an atomic's fill at
+its shortest latency while the core sends its ``AT_DATA`` 1 to 64 cycles
+after the R beats. The core must answer the ``AT_GO`` also when the
+error-flagged ``DATA_AT`` came first, a second atomic of the line must then
+be performed with its own operand, and no tracker may be busy at the end.
+``tb-cex-at-refetch-own-way`` and ``tb-cex-stash-refetch-own-way`` give the
+requester's class a one-way mask over a clean line with a double-bit error,
+so the re-run must take the way its tracker gave up. ``tb-at-ded-stuck`` and
+``tb-stash-ded-stuck`` keep the fault in the way across the fill, so the
+re-run finds it again and must end with the error flag, or with the device's
+bytes in memory under their strobes.
 
 Atomic checks
 ~~~~~~~~~~~~~
@@ -819,7 +848,7 @@ Make target                Quantity                    Limit       Measured
                            at interval 0
 ``tb-random``              Longest tracker busy        5,825       399 cycles
                            period                      cycles
-``tb-at-latency``          Unloaded atomic hit,        24 cycles   22 cycles
+``tb-at-latency``          Unloaded atomic hit,        24 cycles   21 cycles
                            acceptance to first
                            ``DATA_AT`` beat
 ``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 19.3
@@ -827,11 +856,14 @@ Make target                Quantity                    Limit       Measured
                            mixed in
 =========================  ==========================  ==========  ============
 
-The atomic latency row comes from the run that added it, on the RTL of the
-far-atomics branches. The hot-line row is of the present RTL, and
-``tb-at-hotline-s2``, ``-s4`` and ``-s8`` measure the same 222 atomics in
-4,284 cycles. The miss rate is set by the general trackers, all 61
-of which stay in use.
+The rows of the two atomic targets and of the four targets of the
+requirements (``tb-hit-latency-s8``, ``tb-hit-bandwidth``,
+``tb-hit-isolation``, ``tb-miss-throughput``, ``test-repl-target`` and
+``tb-loop-trace``) were measured again on the present RTL with the
+far-atomic tests of the test plan. ``tb-at-hotline-s2``, ``-s4`` and
+``-s8`` measure the same 222 atomics in 4,284 cycles, because the measured
+phase runs on one line and one set of slice 0 at every size. The miss rate
+is set by the general trackers, all 61 of which stay in use.
 The memory part of a miss lifetime alone is 129 cycles, so even 64 trackers
 would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
 flush keeps two line operations in flight, one for each snoop-driven
