@@ -12,6 +12,20 @@ class kl_test_at_base extends kl_test_mnt_base;
     else must_cover('{"DATA_AT"});
   endtask
 
+  // Clean every line and compare the whole memory image with the model
+  virtual task wind_up();
+    if (env.hung) return;
+    env.drain();
+    if (env.hung) return;
+    note("cleaning every line to compare the memory image");
+
+    // Enable the done interrupt again, which a reset in the test clears
+    seq.setup();
+    seq.run_op(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_ALL);
+    wait_trackers_idle();
+    void'(compare_memory_image());
+  endtask
+
   // Answer every AT_GO in the next cycle
   function void prompt_cores();
     foreach (env.cores[c]) begin
@@ -850,6 +864,7 @@ class kl_test_at_stray extends kl_test_at_base;
     int trk;
     int count;
     super.run(env);
+    env.sb.set_env_limits(256, 264, 16);
     line = env.amap.make_line(0, 25, 'hE00);
     env.cores[0].cfg.at_hold_line[line] = 200;
     clear_error_log(0);
@@ -1112,6 +1127,7 @@ class kl_test_at_quota extends kl_test_at_base;
     longint lines[$];
     int held;
     super.run(env);
+    env.sb.set_env_limits(256, 128, 16);
     set_quota(cls, 2);
     for (int i = 0; i < 12; i++) lines.push_back(env.amap.make_line(0, 6 + i % 3, 'h900 + i));
     foreach (env.cores[c]) begin
