@@ -239,6 +239,16 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
   register beside its one-hot choice (``head_idx_q``), so a grant reaches
   the beat 1 read address through one select rather than a priority
   encoder.
+* The answer unit of the tracker file holds the oldest atomic in flight in a
+  register beside its queue (``flight_head``), so a merge result is matched
+  against flops and not against a read of the queue. Data out gives the
+  atomic answer a ready that does not wait for the offer (``dout_at_ready``).
+  When a result is taken in the cycle it arrives, each of the 64 entries
+  finds itself in the decode of the merge report and in the decode of the
+  oldest atomic in flight (``ans_flight_trk``), so neither the match of the
+  two nor the offer to data out reaches the entries. The answer still ends
+  the entry in the cycle its ``DATA_AT`` is taken, so neither the latency nor
+  the rate of atomics on one line changes.
 * ``kl_lib_ffs`` isolates the lowest set bit through a prefix OR, because
   synthesis builds the two's-complement form as a ripple chain of 64 gates.
 * The stash unit registers each W beat before it is placed in a slot and

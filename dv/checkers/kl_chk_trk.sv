@@ -53,6 +53,9 @@ module kl_chk_trk #(
     input logic trk_at_valid,
     input logic dout_at_take,
     input logic [5:0] at_take_trk,
+    input logic at_queued,
+    input logic at_head_done,
+    input logic [63:0] ans_done_bit,
     input logic mrg_done_valid,
     input logic [5:0] mrg_done_trk,
     input logic mrg_done_refetch
@@ -263,6 +266,19 @@ module kl_chk_trk #(
       trk_at_valid && !dout_at_take |=> trk_at_valid)
   else $error("kl_chk_trk: DATA_AT withdrawn");
 
+  // The tracker told that its answer is taken is the one whose result or
+  // queued answer data out takes, and no other
+  a_at_done_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ans_done_bit == ((dout_at_take && at_queued) ? (64'd1 << at_take_trk) : 64'd0))
+  else $error("kl_chk_trk: answer strobe %h does not match the DATA_AT taken", ans_done_bit);
+
+  // Every merge result of an atomic meets the oldest atomic in flight
+  a_at_result_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrg_done_valid && at_op[mrg_done_trk] |-> at_head_done)
+  else $error("kl_chk_trk: merge result of tracker %0d is not the oldest in flight", mrg_done_trk);
+
   // Count the merge results that found an uncorrectable word in a clean
   // line, per allocation. The first sends the request round again, the
   // second ends it.
@@ -352,8 +368,11 @@ bind kl_trk kl_chk_trk #(
     .at_in_valid        (at_in_valid),
     .at_in_trk          (at_in_trk),
     .trk_at_valid       (trk_at_valid),
-    .dout_at_take       (dout_at_take),
+    .dout_at_take       (trk_at_valid && dout_at_ready),
     .at_take_trk        (trk_at_tag[DT_TRK_LSB+:TRK_W]),
+    .at_queued          (u_ans.queued),
+    .at_head_done       (u_ans.done_at),
+    .ans_done_bit       (u_table.ans_done_bit),
     .mrg_done_valid     (dat_mrg_done_valid),
     .mrg_done_trk       (dat_mrg_done_trk),
     .mrg_done_refetch   (dat_mrg_done_refetch)

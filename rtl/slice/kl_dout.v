@@ -34,7 +34,7 @@ module kl_dout #(
     trk_at_tag,
     trk_at_old,
     trk_at_err,
-    dout_at_take,
+    dout_at_ready,
     slice_dout_req,
     fab_dout_gnt,
     slice_dout_valid,
@@ -80,7 +80,7 @@ module kl_dout #(
   input wire [DTAG_W-1:0] trk_at_tag;
   input wire [AT_OPND_W-1:0] trk_at_old;
   input wire trk_at_err;
-  output wire dout_at_take;
+  output wire dout_at_ready;
 
   // Request and grant with the fabric
   output reg [NUM_DEST-1:0] slice_dout_req;
@@ -140,6 +140,7 @@ module kl_dout #(
   wire    [     DTAG_W-1:0] wr_tag;
   wire    [  LINE_BITS-1:0] wr_data;
   wire    [  DDAT_OP_W-1:0] wr_op;
+  wire                      dout_at_take;
   wire    [  LINE_BITS-1:0] at_line;
   wire                      wr_err;
   wire    [     RB_NUM-1:0] wr_onehot;
@@ -238,8 +239,11 @@ module kl_dout #(
   // tracker line is written in the same cycle
   assign dout_fwd_take = trk_fwd_valid && dout_trk_ready && !trk_write;
 
-  // Take an atomic answer last, as its old value zero-extended in beat 0
-  assign dout_at_take = trk_at_valid && dout_trk_ready && !trk_write && !trk_fwd_valid;
+  // Take an atomic answer last, as its old value zero-extended in beat 0. The
+  // ready does not wait for the offer, because the tracker file passes it to
+  // the 64 entries.
+  assign dout_at_ready = dout_trk_ready && !trk_write && !trk_fwd_valid;
+  assign dout_at_take = trk_at_valid && dout_at_ready;
   assign at_line = {{(LINE_BITS - AT_OPND_W) {1'b0}}, trk_at_old};
 
   assign pre_core = dat_pre_valid_d3 && (dat_pre_tag_d3[DT_KIND_LSB+:DK_W] == DK_CORE);

@@ -478,7 +478,7 @@ module kl_slice #(
   wire [DTAG_W-1:0] trk_at_tag;
   wire [AT_OPND_W-1:0] trk_at_old;
   wire trk_at_err;
-  wire dout_at_take;
+  wire dout_at_ready;
   wire trk_atom_done;
   wire trk_atom_err;
   wire trk_evb_commit_valid;
@@ -1140,7 +1140,7 @@ module kl_slice #(
       .trk_at_tag(trk_at_tag),
       .trk_at_old(trk_at_old),
       .trk_at_err(trk_at_err),
-      .dout_at_take(dout_at_take),
+      .dout_at_ready(dout_at_ready),
       .trk_atom_done(trk_atom_done),
       .trk_atom_err(trk_atom_err),
       .trk_rb_release(trk_rb_release),
@@ -1386,7 +1386,7 @@ module kl_slice #(
       .trk_at_tag(trk_at_tag),
       .trk_at_old(trk_at_old),
       .trk_at_err(trk_at_err),
-      .dout_at_take(dout_at_take),
+      .dout_at_ready(dout_at_ready),
       .slice_dout_req(slice_dout_req),
       .fab_dout_gnt(fab_dout_gnt),
       .slice_dout_valid(slice_dout_valid),

@@ -128,7 +128,7 @@ module kl_trk #(
     trk_at_tag,
     trk_at_old,
     trk_at_err,
-    dout_at_take,
+    dout_at_ready,
     trk_atom_done,
     trk_atom_err,
     trk_rb_release,
@@ -330,7 +330,7 @@ module kl_trk #(
   output wire [DTAG_W-1:0] trk_at_tag;
   output wire [AT_OPND_W-1:0] trk_at_old;
   output wire trk_at_err;
-  input wire dout_at_take;
+  input wire dout_at_ready;
   output wire trk_atom_done;
   output wire trk_atom_err;
   output wire trk_rb_release;
@@ -511,6 +511,8 @@ module kl_trk #(
   wire [TRK_W-1:0] at_err_trk;
   wire ans_done_valid;
   wire [TRK_W-1:0] ans_done_trk;
+  wire ans_done_direct;
+  wire [TRK_W-1:0] ans_flight_trk;
   wire at_mrg_room;
   wire at_mrg_fire;
 
@@ -591,6 +593,8 @@ module kl_trk #(
       .gnt_aerr(gnt_aerr),
       .ans_done_valid(ans_done_valid),
       .ans_done_trk(ans_done_trk),
+      .ans_done_direct(ans_done_direct),
+      .ans_flight_trk(ans_flight_trk),
       .snp_done_valid(snp_done_valid),
       .snp_done_trk(snp_done_trk),
       .snp_done_data(snp_done_data),
@@ -1018,11 +1022,13 @@ module kl_trk #(
       .gnt_aerr(gnt_aerr),
       .ans_done_valid(ans_done_valid),
       .ans_done_trk(ans_done_trk),
+      .ans_done_direct(ans_done_direct),
+      .ans_flight_trk(ans_flight_trk),
       .trk_at_valid(trk_at_valid),
       .trk_at_tag(trk_at_tag),
       .trk_at_old(trk_at_old),
       .trk_at_err(trk_at_err),
-      .dout_at_take(dout_at_take),
+      .dout_at_ready(dout_at_ready),
       .trk_atom_done(trk_atom_done),
       .trk_atom_err(trk_atom_err)
   );

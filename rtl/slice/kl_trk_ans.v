@@ -25,11 +25,13 @@ module kl_trk_ans #(
     gnt_aerr,
     ans_done_valid,
     ans_done_trk,
+    ans_done_direct,
+    ans_flight_trk,
     trk_at_valid,
     trk_at_tag,
     trk_at_old,
     trk_at_err,
-    dout_at_take,
+    dout_at_ready,
     trk_atom_done,
     trk_atom_err
 );
@@ -72,41 +74,60 @@ module kl_trk_ans #(
   // Answers handed to data out
   output wire ans_done_valid;
   output wire [TRK_W-1:0] ans_done_trk;
+  output wire ans_done_direct;
+  output wire [TRK_W-1:0] ans_flight_trk;
   output wire trk_at_valid;
   output reg [DTAG_W-1:0] trk_at_tag;
   output wire [OLD_W-1:0] trk_at_old;
   output wire trk_at_err;
-  input wire dout_at_take;
+  input wire dout_at_ready;
   output reg trk_atom_done;
   output reg trk_atom_err;
 
   // Note each atomic the merge slot takes with its requester, in order.
   // The slot answers in the order it takes, so the result names the oldest.
+  // The oldest is held in a register of its own, so the result is matched
+  // against flops and not against a read of the queue.
   localparam FLIGHT_W = TRK_W + CORE_W + MSG_RID_W;
   wire flight_push = trk_mrg_valid & dat_mrg_ready & trk_mrg_atomic;
-  wire [FLIGHT_W-1:0] flight_head;
+  wire [FLIGHT_W-1:0] flight_data = {
+    trk_mrg_trk, core_all[trk_mrg_trk*CORE_W+:CORE_W], rid_all[trk_mrg_trk*MSG_RID_W+:MSG_RID_W]
+  };
+  reg flight_valid;
+  reg [FLIGHT_W-1:0] flight_head;
+  wire [FLIGHT_W-1:0] flight_next;
   wire flight_full;
   wire flight_empty;
-  wire [$clog2(DEPTH+1)-1:0] flight_count;
+  wire [$clog2(DEPTH)-1:0] flight_count;
   wire [TRK_W-1:0] flight_trk = flight_head[FLIGHT_W-1-:TRK_W];
-  wire done_at = dat_mrg_done_valid & ~flight_empty & (flight_trk == dat_mrg_done_trk);
+  wire done_at = dat_mrg_done_valid & flight_valid & (flight_trk == dat_mrg_done_trk);
+  wire flight_load = ~flight_valid | done_at;
 
   kl_lib_fifo #(
       .WIDTH(FLIGHT_W),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH - 1)
   ) u_flight (
       .clk(clk),
       .rst_n(rst_n),
-      .push(flight_push),
-      .push_data({
-        trk_mrg_trk, core_all[trk_mrg_trk*CORE_W+:CORE_W], rid_all[trk_mrg_trk*MSG_RID_W+:MSG_RID_W]
-      }),
-      .pop(done_at),
-      .pop_data(flight_head),
+      .push(flight_push & ~(flight_load & flight_empty)),
+      .push_data(flight_data),
+      .pop(flight_load & ~flight_empty),
+      .pop_data(flight_next),
       .full(flight_full),
       .empty(flight_empty),
       .count(flight_count)
   );
+
+  // Refill the head from the queue, or from the merge taken now
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_valid <= 1'b0;
+      flight_head  <= {FLIGHT_W{1'b0}};
+    end else if (flight_load) begin
+      flight_valid <= ~flight_empty | flight_push;
+      flight_head  <= flight_empty ? flight_data : flight_next;
+    end
+  end
 
   // Hand a result to data out at once when nothing waits before it, and
   // queue it otherwise. A refetch answers nothing, because the atomic runs
@@ -116,12 +137,12 @@ module kl_trk_ans #(
   wire fifo_empty;
   wire [$clog2(DEPTH+1)-1:0] fifo_count;
   wire direct = done_at & ~dat_mrg_done_refetch & fifo_empty;
-  wire direct_take = direct & dout_at_take;
+  wire direct_take = direct & dout_at_ready;
   wire push = done_at & ~dat_mrg_done_refetch & ~direct_take;
   wire [ANS_W-1:0] push_data = {
     flight_head, dat_mrg_done_at_err, dat_mrg_done_at_err ? {OLD_W{1'b0}} : dat_mrg_done_old
   };
-  wire pop = dout_at_take & ~fifo_empty;
+  wire pop = dout_at_ready & ~fifo_empty;
 
   kl_lib_fifo #(
       .WIDTH(ANS_W),
@@ -180,7 +201,7 @@ module kl_trk_ans #(
       .rst_n(rst_n),
       .req(rq_aerr),
       .req_data(aerr_pay),
-      .ready(dout_at_take & fifo_empty & ~direct),
+      .ready(dout_at_ready & fifo_empty & ~direct),
       .valid(aerr_valid),
       .trk(aerr_trk),
       .data(aerr_out),
@@ -211,19 +232,27 @@ module kl_trk_ans #(
     trk_at_tag[DT_HIT_BIT] = 1'b1;
   end
 
-  // Tell the tracker of a queued answer when data out takes it. An error
-  // answer learns it from its grant.
-  assign ans_done_valid = pop | direct_take;
-  assign ans_done_trk   = head_trk;
+  // Tell the tracker when data out takes its answer. A result taken at once
+  // is found by each entry as its own merge report and the oldest atomic in
+  // flight, both decoded from flops, because the match of the two and the
+  // offer to data out come too late for the 64 entries. An error answer
+  // learns it from its grant.
+  assign ans_done_valid = pop;
+  assign ans_done_trk = head[ANS_W-1-:TRK_W];
+  assign ans_done_direct = dat_mrg_done_valid & flight_valid & ~dat_mrg_done_refetch & fifo_empty &
+      dout_at_ready;
+  assign ans_flight_trk = flight_trk;
 
   // Count answers with and without the error flag
+  wire at_take = trk_at_valid & dout_at_ready;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_atom_done <= 1'b0;
       trk_atom_err  <= 1'b0;
     end else begin
-      trk_atom_done <= dout_at_take & ~trk_at_err;
-      trk_atom_err  <= dout_at_take & trk_at_err;
+      trk_atom_done <= at_take & ~trk_at_err;
+      trk_atom_err  <= at_take & trk_at_err;
     end
   end
 

@@ -77,6 +77,8 @@ module kl_trk_table #(
     gnt_aerr,
     ans_done_valid,
     ans_done_trk,
+    ans_done_direct,
+    ans_flight_trk,
     snp_done_valid,
     snp_done_trk,
     snp_done_data,
@@ -247,6 +249,8 @@ module kl_trk_table #(
   input wire [TRK_NUM-1:0] gnt_aerr;
   input wire ans_done_valid;
   input wire [TRK_W-1:0] ans_done_trk;
+  input wire ans_done_direct;
+  input wire [TRK_W-1:0] ans_flight_trk;
   input wire snp_done_valid;
   input wire [TRK_W-1:0] snp_done_trk;
   input wire snp_done_data;
@@ -391,7 +395,8 @@ module kl_trk_table #(
       {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] sdat_evb_bit = sdat_evb_fire ? (ONE << sdat_evb_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] at_in_bit = at_in_valid ? (ONE << at_in_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] ans_done_bit = ans_done_valid ? (ONE << ans_done_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] ans_done_bit = (ans_done_valid ? (ONE << ans_done_trk) : {TRK_NUM{1'b0}}) |
+      (ans_done_direct ? (mrg_done_bit & (ONE << ans_flight_trk)) : {TRK_NUM{1'b0}});
 
   wire [TRK_NUM-1:0] buf_wr_bit = buf_wr_valid ? (ONE << buf_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] evb_wr_bit = evb_wr_done_valid ? (ONE << evb_wr_done_trk) : {TRK_NUM{1'b0}};

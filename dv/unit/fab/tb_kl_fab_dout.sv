@@ -159,7 +159,7 @@ module tb_kl_fab_dout;
           .trk_at_tag        ({DTAG_W{1'b0}}),
           .trk_at_old        ({AT_OPND_W{1'b0}}),
           .trk_at_err        (1'b0),
-          .dout_at_take      (),
+          .dout_at_ready     (),
           .slice_dout_req    (slice_dout_req[gs*NUM_DEST+:NUM_DEST]),
           .fab_dout_gnt      (fab_dout_gnt[gs*NUM_DEST+:NUM_DEST]),
           .slice_dout_valid  (slice_dout_valid[gs]),

@@ -47,7 +47,7 @@ module tb_kl_trk;
       .trk_at_tag        (),
       .trk_at_old        (),
       .trk_at_err        (),
-      .dout_at_take      (1'b0),
+      .dout_at_ready     (1'b0),
       .trk_atom_done     (),
       .trk_atom_err      (),
       .trk_evb_wr_strb   (),

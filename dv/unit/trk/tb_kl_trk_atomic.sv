@@ -39,7 +39,7 @@ module tb_kl_trk_atomic;
   logic [DTAG_W-1:0] trk_at_tag;
   logic [AT_OPND_W-1:0] trk_at_old;
   logic trk_at_err;
-  logic dout_at_take;
+  logic dout_at_ready;
   logic trk_atom_done;
   logic trk_atom_err;
   logic [LINE_BYTES-1:0] trk_evb_wr_strb;
@@ -75,7 +75,7 @@ module tb_kl_trk_atomic;
       .trk_at_tag          (trk_at_tag),
       .trk_at_old          (trk_at_old),
       .trk_at_err          (trk_at_err),
-      .dout_at_take        (dout_at_take),
+      .dout_at_ready       (dout_at_ready),
       .trk_atom_done       (trk_atom_done),
       .trk_atom_err        (trk_atom_err),
       .trk_evb_wr_strb     (trk_evb_wr_strb),
@@ -225,7 +225,7 @@ module tb_kl_trk_atomic;
     dat_mrg_done_refetch = 0;
     dat_mrg_done_at_err = 0;
     dat_mrg_done_old = '0;
-    dout_at_take = 0;
+    dout_at_ready = 0;
   endtask
 
   task automatic clear_record();
@@ -511,12 +511,12 @@ module tb_kl_trk_atomic;
     // DATA_AT, taken at once or after a few refused cycles. Decide once the
     // answers of this cycle have settled, since a result can go straight out.
     #0.1;
-    dout_at_take = 0;
+    dout_at_ready = 0;
     if (trk_at_valid) begin
       if (answer_stall < o.rid % 3) begin
         answer_stall++;
       end else begin
-        dout_at_take = 1;
+        dout_at_ready = 1;
         answers++;
         answer_cycle = cycle;
         answer_old   = trk_at_old;

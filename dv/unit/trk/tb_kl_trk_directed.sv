@@ -46,7 +46,7 @@ module tb_kl_trk_directed;
   logic [DTAG_W-1:0] trk_at_tag;
   logic [AT_OPND_W-1:0] trk_at_old;
   logic trk_at_err;
-  logic dout_at_take;
+  logic dout_at_ready;
   logic trk_atom_done;
   logic trk_atom_err;
 
@@ -80,7 +80,7 @@ module tb_kl_trk_directed;
       .trk_at_tag        (trk_at_tag),
       .trk_at_old        (trk_at_old),
       .trk_at_err        (trk_at_err),
-      .dout_at_take      (dout_at_take),
+      .dout_at_ready     (dout_at_ready),
       .trk_atom_done     (trk_atom_done),
       .trk_atom_err      (trk_atom_err),
       .trk_evb_wr_strb   (trk_evb_wr_strb),
@@ -244,7 +244,7 @@ module tb_kl_trk_directed;
     dat_mrg_done_refetch = 0;
     dat_mrg_done_at_err = 0;
     dat_mrg_done_old = '0;
-    dout_at_take = 0;
+    dout_at_ready = 0;
     evb_free_err = 0;
   endtask
 
