@@ -249,6 +249,14 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
   two nor the offer to data out reaches the entries. The answer still ends
   the entry in the cycle its ``DATA_AT`` is taken, so neither the latency nor
   the rate of atomics on one line changes.
+* The victim queue of the tracker buffer registers its own valid from the
+  next queue state (``vq_valid``), so the select of each eviction-buffer
+  write between a victim and a device line starts from a flop.
+* The stash unit keeps the fast operand read of an atomic out of the port
+  search whenever that read is tried (``fast_try``), not only when it is
+  made. Whether the read stage is free settles late, after the
+  eviction-buffer ready, and no longer reaches the search. A request that is
+  kept out but not read joins the port a cycle later.
 * ``kl_lib_ffs`` isolates the lowest set bit through a prefix OR, because
   synthesis builds the two's-complement form as a ripple chain of 64 gates.
 * The stash unit registers each W beat before it is placed in a slot and

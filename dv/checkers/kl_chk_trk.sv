@@ -46,6 +46,8 @@ module kl_chk_trk #(
     input logic evb_alloc_ready,
     input logic buf_r_line_valid,
     input logic buf_skid_valid,
+    input logic vq_valid,
+    input logic vq_empty,
     input logic [63:0] at_op,
     input logic [63:0] ack_expect,
     input logic at_in_valid,
@@ -311,6 +313,11 @@ module kl_chk_trk #(
   else $error("kl_chk_trk: tracker %0d re-enters after its re-run found an uncorrectable word",
               trk_reent_trk);
 
+  // The registered valid of the victim queue follows its count
+  a_vq_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) vq_valid == !vq_empty)
+  else $error("kl_chk_trk: victim queue valid %0b with empty %0b", vq_valid, vq_empty);
+
   // R and DAT up always sink: an R line never finds the skid busy
   a_buf_sink :
   assert property (@(posedge clk) disable iff (!rst_n) !(buf_r_line_valid && buf_skid_valid))
@@ -363,6 +370,8 @@ bind kl_trk kl_chk_trk #(
     .evb_alloc_ready    (evb_alloc_ready),
     .buf_r_line_valid   (u_buf.r_line_valid),
     .buf_skid_valid     (u_buf.skid_valid),
+    .vq_valid           (u_buf.vq_valid),
+    .vq_empty           (u_buf.vq_empty),
     .at_op              (at_op_all),
     .ack_expect         (u_table.ack_expect),
     .at_in_valid        (at_in_valid),

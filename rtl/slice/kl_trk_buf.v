@@ -385,7 +385,8 @@ module kl_trk_buf #(
   wire vq_full;
   wire [VQ_W-1:0] vq_head;
   wire [$clog2(VQ_DEPTH+1)-1:0] vq_count;
-  wire vq_pop = ~vq_empty & evb_trk_wr_ready;
+  reg vq_valid;
+  wire vq_pop = vq_valid & evb_trk_wr_ready;
 
   kl_lib_fifo #(
       .WIDTH(VQ_W),
@@ -402,23 +403,31 @@ module kl_trk_buf #(
       .count(vq_count)
   );
 
-  assign trk_evb_wr_valid = ~vq_empty;
+  assign trk_evb_wr_valid = vq_valid;
   assign trk_evb_wr_idx = vq_head[TRK_W+LINE_BITS+:EVB_W];
   assign trk_evb_wr_data = vq_head[LINE_BITS-1:0];
   assign evb_wr_done_valid = vq_pop;
   assign evb_wr_done_trk = vq_head[LINE_BITS+:TRK_W];
 
-  // Register the victim-read pause from the next queue state, so that a
-  // flop gates the 64 read requests
+  // Register the victim-read pause and the queue's own valid from the next
+  // queue state, so that a flop gates the 64 read requests and a flop
+  // selects the eviction-buffer write between a victim and a device line
   wire vq_stays = (vq_push & ~vq_full) | (vq_count > 1) | ((vq_count == 1) & ~vq_pop);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evb_fifo_busy <= 1'b0;
+      vq_valid <= 1'b0;
     end else begin
       evb_fifo_busy <= vq_stays | u_second | u_first;
+      vq_valid <= vq_stays;
     end
   end
+
+  // The empty flag of the victim queue is checked against vq_valid only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_vq_empty = vq_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Buffer RAM
   wire [LINE_BITS-1:0] ram_rd_data;

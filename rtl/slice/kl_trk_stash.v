@@ -182,9 +182,10 @@ module kl_trk_stash #(
   wire [TRK_W-1:0] port_trk;
   wire [SDAT_PW-1:0] port_pay;
   wire [TRK_NUM-1:0] port_grant;
+  wire fast_try;
   wire fast_fire;
-  wire [TRK_NUM-1:0] fast_bit = fast_fire ? ({{(TRK_NUM - 1) {1'b0}}, 1'b1} << fast_trk) :
-      {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] fast_onehot = {{(TRK_NUM - 1) {1'b0}}, 1'b1} << fast_trk;
+  wire [TRK_NUM-1:0] fast_mask = fast_try ? fast_onehot : {TRK_NUM{1'b0}};
 
   kl_trk_port #(
       .NUM_SLICES(NUM_SLICES),
@@ -195,7 +196,7 @@ module kl_trk_stash #(
   ) u_sdat (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rq_sdat & ~fast_bit),
+      .req(rq_sdat & ~fast_mask),
       .req_data(sdat_pay),
       .ready(rd_ready),
       .valid(rd_valid),
@@ -206,10 +207,15 @@ module kl_trk_stash #(
 
   // Read an unheld atomic hit's operand a cycle after its lookup result,
   // past the port, when the port offers nothing and the stage is free. Its
-  // request is kept from the port in that cycle, so it is taken once.
+  // request is kept from the port in that cycle, so it is taken once. The
+  // request is kept out whether or not the stage is free, because the stage
+  // settles late, after the eviction-buffer ready, and must not reach the
+  // port search. A request kept out but not read joins the port a cycle
+  // later.
   wire stage_free;
-  assign fast_fire = fast_valid & ~rd_valid & stage_free & at_mrg_room;
-  assign gnt_sdat  = port_grant | fast_bit;
+  assign fast_try  = fast_valid & ~rd_valid & at_mrg_room;
+  assign fast_fire = fast_try & stage_free;
+  assign gnt_sdat  = port_grant | (fast_fire ? fast_onehot : {TRK_NUM{1'b0}});
   wire [TRK_W-1:0] rd_trk = fast_fire ? fast_trk : port_trk;
   wire [SDAT_PW-1:0] rd_pay = fast_fire ? sdat_pay[fast_trk*SDAT_PW+:SDAT_PW] : port_pay;
   wire rd_fire = (rd_valid & rd_ready) | fast_fire;
