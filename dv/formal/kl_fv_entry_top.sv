@@ -327,6 +327,7 @@ module kl_fv_entry_top #(
   wire start_drsp;
   wire [DRSP_OP_W-1:0] start_drsp_op;
   wire start_snp;
+  wire start_hit_snp;
   wire [NUM_CORES-1:0] start_snp_mask;
   wire start_backinv;
   wire start_udat_open;
@@ -337,6 +338,7 @@ module kl_fv_entry_top #(
   wire start_vic_pend;
   wire start_srd;
   wire start_merge_full;
+  wire start_merge_vic;
 
   // Decode the flow start as the tracker table does
   kl_trk_start #(
@@ -355,6 +357,7 @@ module kl_fv_entry_top #(
       .start_drsp(start_drsp),
       .start_drsp_op(start_drsp_op),
       .start_snp(start_snp),
+      .start_hit_snp(start_hit_snp),
       .start_snp_mask(start_snp_mask),
       .start_backinv(start_backinv),
       .start_udat_open(start_udat_open),
@@ -364,7 +367,8 @@ module kl_fv_entry_top #(
       .start_ealloc(start_ealloc),
       .start_vic_pend(start_vic_pend),
       .start_srd(start_srd),
-      .start_merge_full(start_merge_full)
+      .start_merge_full(start_merge_full),
+      .start_merge_vic(start_merge_vic)
   );
 
   kl_trk_entry #(

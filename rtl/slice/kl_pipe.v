@@ -471,11 +471,22 @@ module kl_pipe #(
     end
   endgenerate
 
-  wire hit_p3 = |match_p3;
-  wire [WAY_W-1:0] hit_way_p3 = lowest_way(match_p3);
-  wire [NUM_WAYS-1:0] hit_first_p3 = match_p3 & (~match_p3 + 1'b1);
+  // Isolate the first matching way through a prefix OR, because the match
+  // follows the syndrome check and a two's-complement form is a carry chain
+  wire hit_p3;
+  wire [WAY_W-1:0] hit_way_p3;
+  wire [NUM_WAYS-1:0] hit_first_p3;
   reg [TE_DATA_W-1:0] hit_entry_p3;
   integer r;
+
+  kl_lib_ffs #(
+      .N(NUM_WAYS)
+  ) u_hit_ffs (
+      .req(match_p3),
+      .found(hit_p3),
+      .idx(hit_way_p3),
+      .onehot(hit_first_p3)
+  );
 
   // Read the hit entry through the one-hot first match
   always @* begin

@@ -373,6 +373,21 @@ module kl_pipe_res #(
   wire [TE_DATA_W-1:0] vic_entry_p4 = p4_entry[repl_victim_way_p4*TE_DATA_W+:TE_DATA_W];
   wire vic_ok_p4 = p4_vic_ok[repl_victim_way_p4];
   wire [NUM_CORES-1:0] vic_cv_p4 = vic_entry_p4[TE_CV_LSB+:NUM_CORES];
+
+  // Form each way's need of an eviction-buffer entry beside the victim
+  // choice, so that the late victim way only selects a finished flag
+  wire [NUM_WAYS-1:0] way_evb_p4;
+
+  genvar w;
+  generate
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_way_evb
+      wire [TE_DATA_W-1:0] way_entry = p4_entry[w*TE_DATA_W+:TE_DATA_W];
+      assign way_evb_p4[w] = p4_vic_ok[w] & (way_entry[TE_DIRTY_BIT] |
+          (way_entry[TE_EXCL_BIT] & (|way_entry[TE_CV_LSB+:NUM_CORES])));
+    end
+  endgenerate
+
+  wire vic_evb_p4 = way_evb_p4[repl_victim_way_p4];
   wire [TE_DATA_W-1:0] single_entry_p4 = p4_entry[p4_single_way*TE_DATA_W+:TE_DATA_W];
   reg [TE_DATA_W-1:0] fill_entry_p4;
 
@@ -557,8 +572,7 @@ module kl_pipe_res #(
   assign pipe_res_vic_line_p4 = p4_vic_line[repl_victim_way_p4*LINE_W+:LINE_W];
   assign pipe_res_vic_dirty_p4 = p4_mnt ? p4_m_entry[TE_DIRTY_BIT] :
       (vic_ok_p4 & vic_entry_p4[TE_DIRTY_BIT]);
-  assign pipe_res_vic_evb_p4 = p4_mnt ? p4_m_evb : (vic_ok_p4 & (vic_entry_p4[TE_DIRTY_BIT] |
-      (vic_entry_p4[TE_EXCL_BIT] & (|vic_cv_p4))));
+  assign pipe_res_vic_evb_p4 = p4_mnt ? p4_m_evb : vic_evb_p4;
   assign pipe_res_vic_mask_p4 = p4_mnt ? p4_m_mask : (vic_ok_p4 ? vic_cv_p4 : {NUM_CORES{1'b0}});
   assign pipe_res_vic_cls_p4 = p4_mnt ? p4_m_entry[TE_CLS_LSB+:CLS_W] :
       vic_entry_p4[TE_CLS_LSB+:CLS_W];

@@ -1027,20 +1027,20 @@ module kl_trk #(
       .trk_atom_err(trk_atom_err)
   );
 
-  // Name the way a refetch invalidates, by its finish write
+  // Name the class of the way a refetch invalidates, by its finish write.
+  // The tag port grants one tracker at a time, so the class is an AND-OR of
+  // the one-hot grant rather than a priority search.
   wire [TRK_NUM-1:0] inv_bit = gnt_tag & refetch_all;
-  wire inv_valid;
-  wire [TRK_W-1:0] inv_trk;
-  wire [TRK_NUM-1:0] unused_inv_onehot;
+  wire inv_valid = |inv_bit;
+  reg [CLS_W-1:0] inv_cls;
+  integer inv_t;
 
-  kl_lib_ffs #(
-      .N(TRK_NUM)
-  ) u_inv_ffs (
-      .req(inv_bit),
-      .found(inv_valid),
-      .idx(inv_trk),
-      .onehot(unused_inv_onehot)
-  );
+  always @* begin
+    inv_cls = {CLS_W{1'b0}};
+    for (inv_t = 0; inv_t < TRK_NUM; inv_t = inv_t + 1) begin
+      inv_cls = inv_cls | ({CLS_W{inv_bit[inv_t]}} & inv_cls_all[inv_t*CLS_W+:CLS_W]);
+    end
+  end
 
   // Occupancy returns and error log
   wire ack_err = ursp_ack_valid & ~ack_ok;
@@ -1072,7 +1072,7 @@ module kl_trk #(
       .at_err_core(at_err_core),
       .at_err_trk(at_err_trk),
       .inv_valid(inv_valid),
-      .inv_cls(inv_cls_all[inv_trk*CLS_W+:CLS_W]),
+      .inv_cls(inv_cls),
       .trk_occ_dec_valid(trk_occ_dec_valid),
       .trk_occ_dec_cls(trk_occ_dec_cls),
       .trk_err_valid(trk_err_valid),

@@ -36,6 +36,7 @@ module kl_trk_entry #(
     start_drsp,
     start_drsp_op,
     start_snp,
+    start_hit_snp,
     start_snp_mask,
     start_backinv,
     start_udat_open,
@@ -46,6 +47,7 @@ module kl_trk_entry #(
     start_vic_pend,
     start_srd,
     start_merge_full,
+    start_merge_vic,
     rechain,
     rechain_pred,
     retire_valid,
@@ -199,6 +201,7 @@ module kl_trk_entry #(
   input wire start_drsp;
   input wire [DRSP_OP_W-1:0] start_drsp_op;
   input wire start_snp;
+  input wire start_hit_snp;
   input wire [NUM_CORES-1:0] start_snp_mask;
   input wire start_backinv;
   input wire start_udat_open;
@@ -209,6 +212,7 @@ module kl_trk_entry #(
   input wire start_vic_pend;
   input wire start_srd;
   input wire start_merge_full;
+  input wire start_merge_vic;
   input wire rechain;
   input wire [TRK_W-1:0] rechain_pred;
 
@@ -373,7 +377,7 @@ module kl_trk_entry #(
   reg full;
 
   wire finished;
-  wire rerun;
+  wire restart;
 
   assign set = line[SLICE_BITS+:SET_W];
   assign active = active_q;
@@ -463,8 +467,10 @@ module kl_trk_entry #(
       state_step = TS_WAIT;
     end else if ((state == TS_WAIT) & wake) begin
       state_step = TS_REENT;
+    end else if (restart) begin
+      state_step = TS_REENT;
     end else if (run & finished) begin
-      state_step = rerun ? TS_REENT : TS_DONE;
+      state_step = TS_DONE;
     end
   end
 
@@ -519,7 +525,7 @@ module kl_trk_entry #(
       endcase
     end else if (rechain) begin
       wait_kind <= WK_CHAIN;
-    end else if (run & finished & rerun) begin
+    end else if (restart) begin
       own <= 1'b0;
     end
   end
@@ -530,7 +536,7 @@ module kl_trk_entry #(
       reran <= 1'b0;
     end else if (~active) begin
       reran <= 1'b0;
-    end else if (run & finished & rerun) begin
+    end else if (restart) begin
       reran <= 1'b1;
     end
   end
@@ -550,10 +556,12 @@ module kl_trk_entry #(
       .res_en(res_en),
       .res_act(res_act),
       .res_data_op(res_data_op),
+      .res_vic_evb(res_vic_valid & res_vic_evb),
       .start_ack_open(start_ack_open),
       .start_drsp(start_drsp),
       .start_drsp_op(start_drsp_op),
       .start_snp(start_snp),
+      .start_hit_snp(start_hit_snp),
       .start_snp_mask(start_snp_mask),
       .start_backinv(start_backinv),
       .start_udat_open(start_udat_open),
@@ -564,6 +572,7 @@ module kl_trk_entry #(
       .start_vic_pend(start_vic_pend),
       .start_srd(start_srd),
       .start_merge_full(start_merge_full),
+      .start_merge_vic(start_merge_vic),
       .act(act),
       .own(own),
       .entry(entry),
@@ -620,7 +629,7 @@ module kl_trk_entry #(
       .gnt_aerr(gnt_aerr),
       .ans_done_en(ans_done_en),
       .finished(finished),
-      .rerun(rerun),
+      .restart(restart),
       .inv_way(inv_way),
       .rq_drsp(rq_drsp),
       .drsp_op(drsp_op),

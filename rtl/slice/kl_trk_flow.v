@@ -14,10 +14,12 @@ module kl_trk_flow #(
     res_en,
     res_act,
     res_data_op,
+    res_vic_evb,
     start_ack_open,
     start_drsp,
     start_drsp_op,
     start_snp,
+    start_hit_snp,
     start_snp_mask,
     start_backinv,
     start_udat_open,
@@ -28,6 +30,7 @@ module kl_trk_flow #(
     start_vic_pend,
     start_srd,
     start_merge_full,
+    start_merge_vic,
     act,
     own,
     entry,
@@ -84,7 +87,7 @@ module kl_trk_flow #(
     gnt_aerr,
     ans_done_en,
     finished,
-    rerun,
+    restart,
     inv_way,
     rq_drsp,
     drsp_op,
@@ -146,12 +149,14 @@ module kl_trk_flow #(
   input wire res_en;
   input wire [ACT_W-1:0] res_act;
   input wire [DDAT_OP_W-1:0] res_data_op;
+  input wire res_vic_evb;
 
   // Flow start, decoded once for every tracker
   input wire start_ack_open;
   input wire start_drsp;
   input wire [DRSP_OP_W-1:0] start_drsp_op;
   input wire start_snp;
+  input wire start_hit_snp;
   input wire [NUM_CORES-1:0] start_snp_mask;
   input wire start_backinv;
   input wire start_udat_open;
@@ -162,6 +167,7 @@ module kl_trk_flow #(
   input wire start_vic_pend;
   input wire start_srd;
   input wire start_merge_full;
+  input wire start_merge_vic;
 
   // Request and result record
   input wire [ACT_W-1:0] act;
@@ -226,9 +232,9 @@ module kl_trk_flow #(
   input wire gnt_aerr;
   input wire ans_done_en;
 
-  // Flow complete, finish write included, and whether it runs again
+  // Flow complete, finish write included, or run again
   output wire finished;
-  output wire rerun;
+  output wire restart;
   output wire inv_way;
 
   // Requests
@@ -284,7 +290,6 @@ module kl_trk_flow #(
   reg [DRSP_OP_W-1:0] res_drsp_op;
   reg st_refetch;
   reg dropped;
-  wire restart;
   wire rq_go;
   wire at_buf_arr_go;
   wire f_amrg;
@@ -373,7 +378,9 @@ module kl_trk_flow #(
       .retiring(retiring),
       .restart(restart),
       .res_en(res_en),
+      .res_vic_evb(res_vic_evb),
       .start_merge_full(start_merge_full),
+      .start_merge_vic(start_merge_vic),
       .act(act),
       .own(own),
       .full(full),
@@ -432,7 +439,7 @@ module kl_trk_flow #(
       .restart(restart),
       .res_en(res_en),
       .res_act(res_act),
-      .start_snp(start_snp),
+      .start_snp(start_hit_snp),
       .act(act),
       .op(op),
       .snp_complete(snp_complete),
@@ -468,12 +475,16 @@ module kl_trk_flow #(
   // The merge reads the line's dirty bit as it stands after any snoop data.
   // A fill is clean.
   assign mrg_dirty = ~fill_way & (entry[TE_DIRTY_BIT] | snp_data);
-  assign inv_cls = fill_way ? cls : entry[TE_CLS_LSB+:CLS_W];
+  assign inv_cls   = fill_way ? cls : entry[TE_CLS_LSB+:CLS_W];
 
   // A merge into a clean line with an uncorrectable word writes nothing. The
   // way is then invalidated without a write-back and the request runs again.
-  assign rerun = st_refetch | at_refetch;
-  assign restart = run & finished & rerun;
+  // The re-run waits for its finish write to be done and is decided from
+  // registers alone, because it clears every flow register and must not
+  // follow a grant or a completion port.
+  wire rerun = st_refetch | at_refetch;
+  wire rerun_ready = (st_refetch & stash_wr & ss_end & ~f_stc) | (at_refetch & at_act);
+  assign restart = run & rerun_ready & tag_done & buf_quiet & vic_quiet & snp_quiet;
 
   // A re-run that again finds an uncorrectable word in the clean line runs
   // no more. The way is invalidated without a write-back all the same.
@@ -515,7 +526,7 @@ module kl_trk_flow #(
       ((act == ACT_DATA) & data_bad) | stash_wr | dev_rd_hit | at_act;
   // An atomic counts its finish write in the cycle it is taken, so that the
   // next atomic of a hot line re-enters a cycle sooner
-  assign finished = flow_done & (~needs_fin | tag_done | (at_act & gnt_tag));
+  assign finished = flow_done & (~needs_fin | tag_done | (at_act & gnt_tag)) & ~rerun;
 
   // Issue the finish write as soon as its entry is final. It does not wait
   // for the array write or the COMP_ACK, because the tracker still holds the

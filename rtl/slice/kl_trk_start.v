@@ -16,6 +16,7 @@ module kl_trk_start #(
     start_drsp,
     start_drsp_op,
     start_snp,
+    start_hit_snp,
     start_snp_mask,
     start_backinv,
     start_udat_open,
@@ -25,7 +26,8 @@ module kl_trk_start #(
     start_ealloc,
     start_vic_pend,
     start_srd,
-    start_merge_full
+    start_merge_full,
+    start_merge_vic
 );
 
   `include "kl_params.vh"
@@ -45,6 +47,7 @@ module kl_trk_start #(
   output reg start_drsp;
   output reg [DRSP_OP_W-1:0] start_drsp_op;
   output reg start_snp;
+  output wire start_hit_snp;
   output reg [NUM_CORES-1:0] start_snp_mask;
   output reg start_backinv;
   output reg start_udat_open;
@@ -55,10 +58,20 @@ module kl_trk_start #(
   output reg start_vic_pend;
   output reg start_srd;
   output reg start_merge_full;
+  output wire start_merge_vic;
 
   wire snp_any = |res_snp_mask;
   wire vic_evb = res_vic_valid & res_vic_evb;
   wire vic_snp = res_vic_valid & (|res_vic_mask);
+
+  // Give the snoop flag of a hit apart from the shared decode, which also
+  // carries the victim's holders. The atomic step reads it with the result.
+  assign start_hit_snp   = snp_any;
+
+  // A whole-line stash fill merges at once unless its victim needs an
+  // eviction-buffer entry. The tracker applies that condition last, because
+  // the victim's entry follows the victim choice and settles late.
+  assign start_merge_vic = res_act == ACT_STASH_FILL;
 
   // Decode the action once for every tracker. Flags that an action leaves
   // alone start at zero, and the snoop and data-up masks, the response
@@ -141,7 +154,7 @@ module kl_trk_start #(
         start_backinv = 1'b1;
         start_udat_open = vic_evb & (|res_vic_mask);
         start_udat_evb = 1'b1;
-        start_merge_full = ~vic_evb;
+        start_merge_full = 1'b1;
       end
       default: ;
     endcase

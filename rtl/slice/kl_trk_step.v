@@ -13,7 +13,9 @@ module kl_trk_step #(
     retiring,
     restart,
     res_en,
+    res_vic_evb,
     start_merge_full,
+    start_merge_vic,
     act,
     own,
     full,
@@ -70,7 +72,9 @@ module kl_trk_step #(
   input wire retiring;
   input wire restart;
   input wire res_en;
+  input wire res_vic_evb;
   input wire start_merge_full;
+  input wire start_merge_vic;
   input wire [ACT_W-1:0] act;
   input wire own;
   input wire full;
@@ -166,6 +170,11 @@ module kl_trk_step #(
 
   assign hs_ack = hs_step == HS_ACK;
   assign ss_end = ss_step == SS_END;
+
+  // A whole line with nothing to wait for goes straight to the array. The
+  // victim's eviction-buffer flag comes last, because it settles late.
+  wire merge_early = full & start_merge_full;
+  wire merge_now = merge_early & ~(start_merge_vic & res_vic_evb);
 
   // Advance the step of the running action
   always @* begin
@@ -345,14 +354,12 @@ module kl_trk_step #(
       st_fail <= 1'b0;
     end else if (res_en) begin
       hs_step <= HS_SNOOP;
-      ss_step <= SS_WAIT;
       ms_step <= MS_SNOOP;
       ms_done <= 1'b0;
 
-      // A whole line with nothing to wait for goes straight to the array
-      f_sdat <= full & start_merge_full;
+      f_sdat <= merge_now;
       sdat_to_evb <= 1'b0;
-      if (full & start_merge_full) ss_step <= SS_MERGE;
+      ss_step <= merge_now ? SS_MERGE : SS_WAIT;
     end else begin
       hs_step <= hs_next;
       ss_step <= ss_next;

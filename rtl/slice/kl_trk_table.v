@@ -410,6 +410,7 @@ module kl_trk_table #(
   wire start_drsp;
   wire [DRSP_OP_W-1:0] start_drsp_op;
   wire start_snp;
+  wire start_hit_snp;
   wire [NUM_CORES-1:0] start_snp_mask;
   wire start_backinv;
   wire start_udat_open;
@@ -420,6 +421,7 @@ module kl_trk_table #(
   wire start_vic_pend;
   wire start_srd;
   wire start_merge_full;
+  wire start_merge_vic;
 
   kl_trk_start #(
       .NUM_SLICES(NUM_SLICES),
@@ -437,6 +439,7 @@ module kl_trk_table #(
       .start_drsp(start_drsp),
       .start_drsp_op(start_drsp_op),
       .start_snp(start_snp),
+      .start_hit_snp(start_hit_snp),
       .start_snp_mask(start_snp_mask),
       .start_backinv(start_backinv),
       .start_udat_open(start_udat_open),
@@ -446,7 +449,8 @@ module kl_trk_table #(
       .start_ealloc(start_ealloc),
       .start_vic_pend(start_vic_pend),
       .start_srd(start_srd),
-      .start_merge_full(start_merge_full)
+      .start_merge_full(start_merge_full),
+      .start_merge_vic(start_merge_vic)
   );
 
   // Tracker entries
@@ -489,6 +493,7 @@ module kl_trk_table #(
           .start_drsp(start_drsp),
           .start_drsp_op(start_drsp_op),
           .start_snp(start_snp),
+          .start_hit_snp(start_hit_snp),
           .start_snp_mask(start_snp_mask),
           .start_backinv(start_backinv),
           .start_udat_open(start_udat_open),
@@ -499,6 +504,7 @@ module kl_trk_table #(
           .start_vic_pend(start_vic_pend),
           .start_srd(start_srd),
           .start_merge_full(start_merge_full),
+          .start_merge_vic(start_merge_vic),
           .rechain(rechain[t]),
           .rechain_pred(rechain_trk),
           .retire_valid(trk_retire_valid),
