@@ -140,8 +140,8 @@ First review
      - Set interlock removes the same-set loop; the fill-stack update moves
        to P5; the compare moves to P1; grant and accept are registered with
        the hit's request posted from D4.
-     - ``make synth-slice``; the clock is not met yet (see the timing
-       guide and the README)
+     - ``make synth-slice``, which meets the clock on the layout estimate
+       and the netlist report (see the timing guide)
    * - 12
      - With no far hits in an epoch every escape point falls to A-1 and
        every policy becomes FIFO; re-hits at the same position add nothing,

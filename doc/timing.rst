@@ -244,13 +244,36 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 * The stash unit registers each W beat before it is placed in a slot and
   hashes the line from that register, keeps the next free slot one-hot, and
   keeps a first-line flag beside the read split count.
+* A tracker that runs again after a refetch restarts from registers once its
+  finish write is done (``restart`` in ``kl_trk_flow``), because the restart
+  clears every flow register and must not follow a completion port or a
+  grant. An atomic that is fetched again therefore re-enters one cycle after
+  its finish write is taken, not in the same cycle.
+* The direct merge of an atomic hit reads the snoop flag of the hit alone
+  (``start_hit_snp``). The shared flow start decode also carries the victim's
+  holders, which settle after the victim choice.
+* A whole-line stash fill starts its merge with its lookup result unless the
+  victim needs an eviction-buffer entry, and the tracker applies that victim
+  flag last (``start_merge_vic``).
+* The pipeline forms at P4, from registers and beside the victim choice,
+  whether each way would need an eviction-buffer entry (``way_evb_p4``), so
+  the victim way only selects a finished flag.
+* The class of a way that a refetch invalidates is read through the one-hot
+  grant of the tag port, not found by a priority search over the 64
+  trackers.
+* The P3 hit way is isolated through the prefix OR of ``kl_lib_ffs``, because
+  the match follows the syndrome check and the two's-complement form is a
+  carry chain. The new holders of a hit entry are chosen by the request
+  alone, because only a shared read, another demand read or an evict writes
+  the entry.
 
 Synthesis results
 -----------------
 
-The RTL was synthesized at two points: before far atomics were merged
-(commit ``c3399dd``), where the timing fixes above were closed, and on the
-present RTL, which includes far atomics. Slack is in ps.
+The RTL was synthesized at three points: before far atomics were merged
+(commit ``c3399dd``), with far atomics as merged (commit ``8534be3``), and on
+the present RTL, which adds the last six measures of the list above. Slack is
+in ps.
 
 Before far atomics:
 
@@ -273,8 +296,8 @@ and the worst path of its estimate ran from the scrub correction flag of
 The top-level units kept these margins in that run: fabric +481 ps,
 register block +542 ps, maintenance +818 ps and stash +3.7 ps.
 
-On the present RTL (``make synth`` was not timed, because its run was
-stopped before it finished):
+With far atomics as merged (``make synth`` was not timed, because its run
+was stopped before it finished):
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
@@ -285,12 +308,12 @@ Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
-the macros. Neither target passes the netlist report, although both
-estimates meet the clock. ``make synth-slice`` took 194 s of CPU time and
+the macros. Neither target passed the netlist report, although both
+estimates met the clock. ``make synth-slice`` took 194 s of CPU time and
 1.4 GB of memory.
 
-The failing endpoints of ``make synth-slice`` fall into these groups. All
-of them but the last end in the flow registers of the 64 tracker entries
+The failing endpoints of ``make synth-slice`` fell into these groups. All
+of them but the last ended in the flow registers of the 64 tracker entries
 (``u_trk.u_table.g_entry[*].u_entry.u_flow``).
 
 =======================================  ======================  ======  ====
@@ -310,12 +333,13 @@ Victim queue count                       Stash device line       -10.7   4
                                          (``u_trk.u_stash``)
 =======================================  ======================  ======  ====
 
-The worst path matches the flight queue head against the merge slot's
-report, offers the result to data out, takes it there and returns the take
-to all 64 entries, where the answer ends the entry in the same cycle
-(``ans_done_valid`` into the atomic step of each entry). Only about 1,340 ps
-of the cycle are left for the entry logic after that round trip. The port
-paths reach the same entry end logic.
+The worst path matched the flight queue head against the merge slot's
+report, offered the result to data out, took it there and returned the take
+to all 64 entries, where the answer ended the entry in the same cycle
+(``ans_done_valid`` into the atomic step of each entry). The port paths
+reached the same entry end logic. Every one of them then ran on through the
+re-run of a refetched tracker, which cleared all flow registers of the
+entry, so the last levels of each path drove nets of 20 to 50 loads.
 
 The stash unit misses the netlist report on ``u_stash.u_rd.split_next_q``,
 the beat address step of the read side, which follows the request queue
@@ -323,13 +347,32 @@ head read (``u_rd.u_rq.rd_ptr``) and a 39-bit increment. Synthesis joins the
 two increments of a one-beat and a two-beat step into one, so forming both
 in the RTL does not change the netlist.
 
+On the present RTL (``make synth`` and ``make synth-stash`` were not run
+again, and the stash unit's RTL did not change):
+
+=====================  =========  =========  ==========  ======  ======  ======
+Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
+=====================  =========  =========  ==========  ======  ======  ======
+``make synth-slice``   481,839    91,578     228,050     +16     +91.0   0
+=====================  =========  =========  ==========  ======  ======  ======
+
+``make synth-slice`` passes, with none of the groups above failing. A
+second synthesis of the same RTL, with one more report, gave the same
+figures. The run took 174 s of CPU time and 1.4 GB of memory. Only 63
+endpoints have less than 120 ps of slack, and all of them lie in the
+tracker: the eviction-buffer request flag (``f_ealloc``) of 60 entries,
+from +91.0 ps, and the snoop request flag (``f_snp``) of one entry at
++119.0 ps, both after the victim choice, and the payload register of the
+memory read port (``u_req.u_ar``) at +118.2 ps.
+
 Slice units alone
 ~~~~~~~~~~~~~~~~~
 
 ``make synth-unit-U`` times one unit with ``syn/kl_slice.sdc``, so every
 port between units gets the 40% budget of the block boundary, which is more
 than the slice leaves it. A failing path that starts at such a port is
-therefore timed whole only by ``make synth-slice``.
+therefore timed whole only by ``make synth-slice``. These rows are of the
+RTL with far atomics as merged, and none was run again on the present RTL.
 
 =============================  ======  ======  ====  ===========================
 Target                         Est.    Report  Ends  Failing paths
