@@ -42,6 +42,7 @@ module kl_repl_epoch #(
   output wire [3*4-1:0] escape_points;
 
   reg [LOG_W-1:0] epoch_log2;
+  reg [LOG_W-1:0] epoch_log2_up;
   reg [COUNT_W-1:0] fill_count;
   reg epoch_end_p5;
   reg [NUM_WAYS*HIST_W-1:0] hist;
@@ -88,6 +89,16 @@ module kl_repl_epoch #(
       epoch_log2 <= LOG_MAX;
     end else begin
       epoch_log2 <= cfg_epoch_log2;
+    end
+  end
+
+  // Keep the escape value of an empty histogram in a register of its own, so
+  // that the increment stays out of the rise search at the epoch end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_log2_up <= LOG_MIN + 1'b1;
+    end else begin
+      epoch_log2_up <= log2_next + 1'b1;
     end
   end
 
@@ -172,7 +183,7 @@ module kl_repl_epoch #(
       end
 
       // Form the escape value with and without this cycle's increment
-      assign escape_stay[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 + 1'b1 :
+      assign escape_stay[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2_up :
           escape_q[k*LOG_W+:LOG_W];
       assign escape_bump[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 :
           (hist_pow2[k] && !hist_sat[k]) ? escape_up_q[k*LOG_W+:LOG_W] : escape_q[k*LOG_W+:LOG_W];
