@@ -46,6 +46,8 @@ module kl_chk_trk #(
     input logic evb_alloc_ready,
     input logic buf_r_line_valid,
     input logic buf_skid_valid,
+    input logic vq_valid,
+    input logic vq_empty,
     input logic [63:0] at_op,
     input logic [63:0] ack_expect,
     input logic at_in_valid,
@@ -53,6 +55,9 @@ module kl_chk_trk #(
     input logic trk_at_valid,
     input logic dout_at_take,
     input logic [5:0] at_take_trk,
+    input logic at_queued,
+    input logic at_head_done,
+    input logic [63:0] ans_done_bit,
     input logic mrg_done_valid,
     input logic [5:0] mrg_done_trk,
     input logic mrg_done_refetch
@@ -263,6 +268,19 @@ module kl_chk_trk #(
       trk_at_valid && !dout_at_take |=> trk_at_valid)
   else $error("kl_chk_trk: DATA_AT withdrawn");
 
+  // The tracker told that its answer is taken is the one whose result or
+  // queued answer data out takes, and no other
+  a_at_done_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ans_done_bit == ((dout_at_take && at_queued) ? (64'd1 << at_take_trk) : 64'd0))
+  else $error("kl_chk_trk: answer strobe %h does not match the DATA_AT taken", ans_done_bit);
+
+  // Every merge result of an atomic meets the oldest atomic in flight
+  a_at_result_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrg_done_valid && at_op[mrg_done_trk] |-> at_head_done)
+  else $error("kl_chk_trk: merge result of tracker %0d is not the oldest in flight", mrg_done_trk);
+
   // Count the merge results that found an uncorrectable word in a clean
   // line, per allocation. The first sends the request round again, the
   // second ends it.
@@ -294,6 +312,11 @@ module kl_chk_trk #(
       trk_reent_valid |-> !refetch_twice[trk_reent_trk])
   else $error("kl_chk_trk: tracker %0d re-enters after its re-run found an uncorrectable word",
               trk_reent_trk);
+
+  // The registered valid of the victim queue follows its count
+  a_vq_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) vq_valid == !vq_empty)
+  else $error("kl_chk_trk: victim queue valid %0b with empty %0b", vq_valid, vq_empty);
 
   // R and DAT up always sink: an R line never finds the skid busy
   a_buf_sink :
@@ -347,13 +370,18 @@ bind kl_trk kl_chk_trk #(
     .evb_alloc_ready    (evb_alloc_ready),
     .buf_r_line_valid   (u_buf.r_line_valid),
     .buf_skid_valid     (u_buf.skid_valid),
+    .vq_valid           (u_buf.vq_valid),
+    .vq_empty           (u_buf.vq_empty),
     .at_op              (at_op_all),
     .ack_expect         (u_table.ack_expect),
     .at_in_valid        (at_in_valid),
     .at_in_trk          (at_in_trk),
     .trk_at_valid       (trk_at_valid),
-    .dout_at_take       (dout_at_take),
+    .dout_at_take       (trk_at_valid && dout_at_ready),
     .at_take_trk        (trk_at_tag[DT_TRK_LSB+:TRK_W]),
+    .at_queued          (u_ans.queued),
+    .at_head_done       (u_ans.done_at),
+    .ans_done_bit       (u_table.ans_done_bit),
     .mrg_done_valid     (dat_mrg_done_valid),
     .mrg_done_trk       (dat_mrg_done_trk),
     .mrg_done_refetch   (dat_mrg_done_refetch)

@@ -77,6 +77,8 @@ module kl_trk_table #(
     gnt_aerr,
     ans_done_valid,
     ans_done_trk,
+    ans_done_direct,
+    ans_flight_trk,
     snp_done_valid,
     snp_done_trk,
     snp_done_data,
@@ -247,6 +249,8 @@ module kl_trk_table #(
   input wire [TRK_NUM-1:0] gnt_aerr;
   input wire ans_done_valid;
   input wire [TRK_W-1:0] ans_done_trk;
+  input wire ans_done_direct;
+  input wire [TRK_W-1:0] ans_flight_trk;
   input wire snp_done_valid;
   input wire [TRK_W-1:0] snp_done_trk;
   input wire snp_done_data;
@@ -391,7 +395,8 @@ module kl_trk_table #(
       {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] sdat_evb_bit = sdat_evb_fire ? (ONE << sdat_evb_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] at_in_bit = at_in_valid ? (ONE << at_in_trk) : {TRK_NUM{1'b0}};
-  wire [TRK_NUM-1:0] ans_done_bit = ans_done_valid ? (ONE << ans_done_trk) : {TRK_NUM{1'b0}};
+  wire [TRK_NUM-1:0] ans_done_bit = (ans_done_valid ? (ONE << ans_done_trk) : {TRK_NUM{1'b0}}) |
+      (ans_done_direct ? (mrg_done_bit & (ONE << ans_flight_trk)) : {TRK_NUM{1'b0}});
 
   wire [TRK_NUM-1:0] buf_wr_bit = buf_wr_valid ? (ONE << buf_wr_trk) : {TRK_NUM{1'b0}};
   wire [TRK_NUM-1:0] evb_wr_bit = evb_wr_done_valid ? (ONE << evb_wr_done_trk) : {TRK_NUM{1'b0}};
@@ -410,6 +415,7 @@ module kl_trk_table #(
   wire start_drsp;
   wire [DRSP_OP_W-1:0] start_drsp_op;
   wire start_snp;
+  wire start_hit_snp;
   wire [NUM_CORES-1:0] start_snp_mask;
   wire start_backinv;
   wire start_udat_open;
@@ -420,6 +426,7 @@ module kl_trk_table #(
   wire start_vic_pend;
   wire start_srd;
   wire start_merge_full;
+  wire start_merge_vic;
 
   kl_trk_start #(
       .NUM_SLICES(NUM_SLICES),
@@ -437,6 +444,7 @@ module kl_trk_table #(
       .start_drsp(start_drsp),
       .start_drsp_op(start_drsp_op),
       .start_snp(start_snp),
+      .start_hit_snp(start_hit_snp),
       .start_snp_mask(start_snp_mask),
       .start_backinv(start_backinv),
       .start_udat_open(start_udat_open),
@@ -446,7 +454,8 @@ module kl_trk_table #(
       .start_ealloc(start_ealloc),
       .start_vic_pend(start_vic_pend),
       .start_srd(start_srd),
-      .start_merge_full(start_merge_full)
+      .start_merge_full(start_merge_full),
+      .start_merge_vic(start_merge_vic)
   );
 
   // Tracker entries
@@ -489,6 +498,7 @@ module kl_trk_table #(
           .start_drsp(start_drsp),
           .start_drsp_op(start_drsp_op),
           .start_snp(start_snp),
+          .start_hit_snp(start_hit_snp),
           .start_snp_mask(start_snp_mask),
           .start_backinv(start_backinv),
           .start_udat_open(start_udat_open),
@@ -499,6 +509,7 @@ module kl_trk_table #(
           .start_vic_pend(start_vic_pend),
           .start_srd(start_srd),
           .start_merge_full(start_merge_full),
+          .start_merge_vic(start_merge_vic),
           .rechain(rechain[t]),
           .rechain_pred(rechain_trk),
           .retire_valid(trk_retire_valid),
