@@ -33,6 +33,7 @@ package kl_test_pkg;
   `include "kl_tests_at_refetch.svh"
   `include "kl_tests_at_gaps.svh"
   `include "kl_tests_at_meet.svh"
+  `include "kl_tests_at_cross.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -429,6 +430,7 @@ package kl_test_pkg;
     endcase
     if (test == null) test = kl_make_at_gap_test(name);
     if (test == null) test = kl_make_at_meet_test(name);
+    if (test == null) test = kl_make_at_cross_test(name);
     if (test != null) test.name = name;
     return test;
   endfunction

@@ -341,3 +341,23 @@ tb-at: $(AT_MEET_TARGETS)
 VL_TB_TARGETS += $(addprefix vl-,$(AT_MEET_TARGETS))
 tb-vl: $(addprefix vl-,$(AT_MEET_TARGETS))
 TEST_TARGETS += $(AT_MEET_TARGETS)
+
+# Atomics crossing an UPGRADE or an EVICT of their line, each order asserted
+AT_CROSS_TESTS := \
+  tb-at-upgrade:at_upgrade:1:64:8:4:247 \
+  tb-at-evict:at_evict:1:64:8:4:248
+
+AT_CROSS_TARGETS := $(foreach t,$(AT_CROSS_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(AT_CROSS_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(AT_CROSS_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: $(AT_CROSS_TARGETS) $(addprefix vl-,$(AT_CROSS_TARGETS))
+tb-at: $(AT_CROSS_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(AT_CROSS_TARGETS))
+tb-vl: $(addprefix vl-,$(AT_CROSS_TARGETS))
+TEST_TARGETS += $(AT_CROSS_TARGETS)
