@@ -88,7 +88,7 @@ class kl_test_at_refetch extends kl_test_at_base;
 endclass
 
 // The same for a partial stash write through a one-way stash class
-class kl_test_stash_refetch extends kl_test_stash_base;
+class kl_test_stash_refetch extends kl_test_stash_image_base;
   kl_ded_injector injector;
   int cls = 6;
   bit stuck;

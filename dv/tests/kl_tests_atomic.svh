@@ -907,8 +907,41 @@ class kl_test_at_stray extends kl_test_at_base;
   endtask
 endclass
 
+// Stash tests that end by cleaning every line and comparing the memory image
+class kl_test_stash_image_base extends kl_test_stash_base;
+  // Clean every line and compare the whole memory image with the model
+  virtual task wind_up();
+    kl_mnt_seq mnt;
+    if (env.hung) return;
+    env.drain();
+    wait_device_idle();
+    if (env.hung) return;
+    note("cleaning every line to compare the memory image");
+    mnt = new(env, name);
+    fork
+      mnt.monitor();
+    join_none
+    mnt.setup();
+    mnt.run_op(kl_mnt_seq::OP_CLEAN, kl_mnt_seq::SCOPE_ALL);
+    wait_trackers_idle();
+    void'(compare_memory_image());
+  endtask
+
+  task wait_trackers_idle(int limit = 20000);
+    longint start_cyc;
+    start_cyc = env.cyc;
+    while ((env.active_trackers() != 0 || !env.quiet()) && !env.hung) begin
+      if (env.cyc - start_cyc > limit) begin
+        fail("trackers or memory still busy");
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+endclass
+
 // A partial stash write that finds an uncorrectable word in a clean line
-class kl_test_stash_ded_clean extends kl_test_stash_base;
+class kl_test_stash_ded_clean extends kl_test_stash_image_base;
   kl_ded_injector injector;
 
   virtual task run(kl_env env);
@@ -1087,7 +1120,7 @@ class kl_test_at_race extends kl_test_at_base;
 endclass
 
 // Atomics meeting stash writes and device reads of the same lines
-class kl_test_at_stash extends kl_test_stash_base;
+class kl_test_at_stash extends kl_test_stash_image_base;
   virtual task run(kl_env env);
     longint lines[$];
     super.run(env);
