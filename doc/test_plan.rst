@@ -175,14 +175,15 @@ Functions
        afterwards and written to memory only when dirty
      - ``tb-at-lookup``, and ``tb-random`` and ``tb-at-hotline``, which mix
        atomics with reads and write-backs from every core
-   * - Same-line outcomes of an atomic with write-backs, back-invalidation,
-       range maintenance and scrub, and with stash writes
+   * - Same-line outcomes of an atomic with write-backs, upgrades,
+       ``EVICT``, back-invalidation, range maintenance and scrub, and with
+       stash writes
      - ``tb-at-race`` (a ``WRITEBACK`` from 4 cycles before to 4 after the
        atomic, a back-invalidation from 3 before to 3 after, range
        operations and scrub under atomics and reads from every core),
        ``tb-at-stash``, and ``tb-at-backinv``, ``tb-at-flush``,
-       ``tb-at-scrub`` and ``tb-at-stash-order``, which assert each order
-       (see Far atomics)
+       ``tb-at-scrub``, ``tb-at-stash-order``, ``tb-at-upgrade`` and
+       ``tb-at-evict``, which assert each order (see Far atomics)
    * - Class quota reached and way mask shrunk with atomics waiting
      - ``tb-at-quota``, ``tb-at-mask-keep``
    * - Atomic errors: undefined func and misaligned offset, uncorrectable
@@ -567,8 +568,8 @@ case on purpose and fails when it does not, unless the row says otherwise.
        before its predecessor retires, so a later request of the line sees
        the atomic's result. ``tb-at-hotline`` requires the hot line to hold
        exactly the number of additions, and ``tb-at-backinv``,
-       ``tb-at-flush`` and ``tb-at-stash-order`` assert each order of a
-       pair through the probes
+       ``tb-at-flush``, ``tb-at-stash-order``, ``tb-at-upgrade`` and
+       ``tb-at-evict`` assert each order of a pair through the probes
    * - Every old value and error flag
      - Every test with atomics
      - ``core_data_at`` compares the error flag, the old value and the
@@ -582,9 +583,9 @@ case on purpose and fails when it does not, unless the row says otherwise.
        no one holds dirty. The atomic tests also clean every line after
        their body and compare the memory model's store with the model's
        value of every line that changed. ``tb-at-stash-order`` does the
-       same for its lines. ``tb-at-stash``, ``tb-stash-ded-clean``,
-       ``tb-cex-stash-refetch-own-way`` and ``tb-stash-ded-stuck`` have
-       ``final_check`` only
+       same for its lines, and ``tb-at-stash``, ``tb-stash-ded-clean``,
+       ``tb-cex-stash-refetch-own-way`` and ``tb-stash-ded-stuck`` clean
+       every line after their body and compare every line that changed
    * - Atomics in the random traffic of every top-level random test
      - ``tb-random`` and its sizes, ``tb-rand-init`` and its sizes,
        ``tb-backpressure``, ``tb-mem-error``, ``tb-dirty-victims``,
@@ -623,6 +624,31 @@ case on purpose and fails when it does not, unless the row says otherwise.
        (at least once per holder) or waits for the buffer, then misses, and
        returns the holder's data. The requester must answer the
        back-invalidation with its ``ATOMIC`` outstanding
+   * - An ``UPGRADE`` from the only S holder of the atomic's line, sent
+       from 24 cycles after another core's ``ATOMIC`` to 6 cycles before
+       it, with the holder answering snoops at once or 30 cycles late
+     - ``tb-at-upgrade``
+     - Both orders must occur with an ``UPGRADE`` admitted, and each must
+       be chained at least once. Upgrade first: ``COMP``, then exactly one
+       ``SNP_INV`` reaching the holder in E, the atomic looked up again
+       only after the upgrade retired, and a later read that hits, snoops
+       nobody and gets ``DATA_E`` with the sum. Atomic first: the snoop
+       meets the upgrade in flight, no ``COMP``, ``DATA_E`` with the line
+       and the sum, served after the atomic retired. In both the old
+       value is the clean line's word. An upgrade that the snoop turned
+       into ``RD_UNIQUE`` before it left is counted apart
+   * - An ``EVICT`` of a clean copy and an ``ATOMIC`` of the line
+     - ``tb-at-evict``
+     - Another core in E, and in S beside a third core, evicts from 24
+       cycles after the atomic to 6 before it. Both orders must occur for
+       each state, and the crossing ``EVICT`` must be chained at least
+       once. ``EVICT`` first: the evicting core gets no snoop. Atomic
+       first: it gets exactly one ``SNP_INV``, answered from I. The old
+       value is the clean word, the S holder beside it is snooped once,
+       and a later read hits, snoops nobody and gets ``DATA_E`` with the
+       sum. The requester's own ``EVICT`` 0 to 3 cycles ahead of its
+       ``ATOMIC`` is the one order that the core rules allow, and the
+       ``EVICT`` must be looked up first with no snoop to the requester
    * - A write-back in flight
      - ``tb-at-race``
      - ``WB_GO``, ``WB_STALE`` and ``snoop meets write-back buffer`` are
@@ -819,7 +845,11 @@ requires of it, because the point then shows a hole in the test.
    * - ``COMP``, ``DATA_E for UPGRADE``, ``snoop meets own UPGRADE``
      - ``tb-upgrade-race``
    * - ``DATA_E for UPGRADE``, ``snoop meets own UPGRADE``
-     - ``tb-backinv-upgrade``
+     - ``tb-backinv-upgrade``, ``tb-at-upgrade``
+   * - ``COMP``, ``SNP_INV in E``
+     - ``tb-at-upgrade``
+   * - ``SNP_INV in I``, ``SNP_INV in S``
+     - ``tb-at-evict``
    * - ``DATA_E for RD_SHARED with error``
      - ``tb-fill-error``
    * - ``memory read error``, ``memory write error``, an error flag at a core

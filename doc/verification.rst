@@ -132,8 +132,10 @@ traffic stops and the environment waits until every core is idle, every
 burst is answered and every tracker has retired. It then calls
 ``final_check``, checks that every core holds all the credits the block gave
 it, and adds up the errors. Before that, the tests built on the atomic test
-base clean every line and compare the memory model's store with the model's
-value of every line that changed during the test (``wind_up``). A reset in
+base, and ``tb-at-stash``, ``tb-stash-ded-clean``,
+``tb-cex-stash-refetch-own-way`` and ``tb-stash-ded-stuck``, clean every
+line and compare the memory model's store with the model's value of every
+line that changed during the test (``wind_up``). A reset in
 mid-test starts a new scoreboard and clears the backing store, because the
 block loses every line on reset. Errors of the replaced scoreboard still
 count.
@@ -642,6 +644,23 @@ chain result, ``BRESP`` after the atomic's retirement and the merged line.
 In ``tb-at-own-store`` a core that holds the line in E or M stores into it
 in the cycle its ``ATOMIC`` leaves, before the atomic's own ``SNP_INV``
 arrives, and the atomic must return the stored data.
+
+``tb-at-upgrade`` and ``tb-at-evict`` send a request of another core from 24
+cycles after an ``ADD`` to the line to 6 cycles before it, and both orders
+must occur. In ``tb-at-upgrade`` the only S holder upgrades, answering
+snoops at once and then 30 cycles late. Admitted first, the upgrade must get
+``COMP`` and lose the line to the atomic from E. Admitted second, it must
+have crossed the atomic's ``SNP_INV`` and get ``DATA_E`` with the sum. In
+``tb-at-evict`` a core in E, or in S beside another core, evicts. Admitted
+first, the ``EVICT`` spares its core the snoop. Admitted second, it must be
+chained and its core must answer the snoop from I. Each trial ends with a
+read that must hit and snoop nobody, and ``tb-at-evict`` also checks a
+requester that evicts its own copy just before its atomic. With the RTL of
+commit ``cf769e3``, ``make tb-at`` ran all 34 atomic tests, these two and
+the four stash tests with their new memory image check included, and every
+one passed. ``tb-at-upgrade`` reached 12 trials with the upgrade first and
+26 with the atomic first, and ``tb-at-evict`` 6 with the ``EVICT`` first and
+13 with the atomic first for each holder state.
 
 Three findings of the far-atomics review have tests of their own.
 ``tb-cex-at-error-before-operand`` lets memory refuse an atomic's fill at
