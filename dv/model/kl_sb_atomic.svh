@@ -72,7 +72,11 @@
         e.func = op.func;
         e.size = op.size;
         e.offset = op.offset;
-        e.error = KL_AT_STRAY_DATA;
+        if (beat != 0) e.error = KL_AT_DATA_BEAT1;
+        else if (t == null) e.error = KL_AT_STRAY_DATA;
+        else if (t.state == KL_TS_IDLE) e.error = KL_AT_IDLE_DATA;
+        else if (t.op == int'(OP_ATOMIC) && t.core == core && t.at_in) e.error = KL_AT_DATA_TWICE;
+        else e.error = KL_AT_STRAY_DATA;
         if (at_events.size() < 4096) at_events.push_back(e);
         at_stray++;
         note($sformatf("%0d: stray AT_DATA from core %0d for slice %0d tracker %0d", cyc, core,
@@ -225,7 +229,7 @@
         s.where.delete(t.line);
         mnt_line_gone(s.id, t.line);
       end
-      at_event(t, KL_AT_FILL_ERROR, 0);
+      at_event(t, t.rd_error ? KL_AT_FILL_ERROR : KL_AT_REFETCH_UE, 0);
       return;
     end
     if (!t.at_in) begin

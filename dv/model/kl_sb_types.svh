@@ -67,7 +67,11 @@ typedef enum int {
   KL_AT_OTHER_UE    = 4,
   KL_AT_REFETCH     = 5,
   KL_AT_FILL_ERROR  = 6,
-  KL_AT_STRAY_DATA  = 7
+  KL_AT_STRAY_DATA  = 7,
+  KL_AT_IDLE_DATA   = 8,
+  KL_AT_DATA_TWICE  = 9,
+  KL_AT_DATA_BEAT1  = 10,
+  KL_AT_REFETCH_UE  = 11
 } kl_at_error_e;
 
 // One atomic as the model performed it

@@ -336,8 +336,14 @@ package kl_cov_pkg;
         bins miss_clean_victim = {KL_AT_MISS_CLEAN};
         bins miss_dirty_victim = {KL_AT_MISS_DIRTY};
       }
+      cp_lookup: coverpoint outcome {
+        bins hit_no_holder = {KL_AT_HIT_NONE};
+        bins hit_holders = {KL_AT_HIT_SHARED, KL_AT_HIT_OWNER, KL_AT_HIT_OWN};
+        bins miss = {KL_AT_MISS_EMPTY, KL_AT_MISS_CLEAN, KL_AT_MISS_DIRTY};
+      }
       cx_func_size: cross cp_func, cp_size;
       cx_func_outcome: cross cp_func, cp_outcome;
+      cx_func_size_lookup: cross cp_func, cp_size, cp_lookup;
     endgroup
 
     covergroup cg_at_cas with function sample (bit match);
@@ -351,8 +357,12 @@ package kl_cov_pkg;
         bins target_word_ue = {KL_AT_TARGET_UE};
         bins other_word_ue = {KL_AT_OTHER_UE};
         bins clean_refetch = {KL_AT_REFETCH};
+        bins refetch_ue_again = {KL_AT_REFETCH_UE};
         bins fill_error = {KL_AT_FILL_ERROR};
         bins stray_at_data = {KL_AT_STRAY_DATA};
+        bins idle_at_data = {KL_AT_IDLE_DATA};
+        bins second_at_data = {KL_AT_DATA_TWICE};
+        bins beat1_at_data = {KL_AT_DATA_BEAT1};
       }
     endgroup
 
@@ -482,13 +492,20 @@ package kl_cov_pkg;
       sample_atomics(sb);
     endfunction
 
+    // Atomics that read their line, whether they wrote it or not
+    function bit at_read_line(kl_at_error_e error);
+      case (error)
+        KL_AT_OK, KL_AT_TARGET_UE, KL_AT_OTHER_UE, KL_AT_REFETCH: return 1;
+        default: return 0;
+      endcase
+    endfunction
+
     // Atomics the model performed since the last cycle
     function void sample_atomics(kl_scoreboard sb);
       kl_sb_at_event e;
       while (sb.at_events.size() != 0) begin
         e = sb.at_events.pop_front();
-        if (e.error != KL_AT_STRAY_DATA && e.error != KL_AT_BAD_FUNC &&
-            e.error != KL_AT_MISALIGNED && e.error != KL_AT_FILL_ERROR) begin
+        if (at_read_line(e.error)) begin
           cg_atomic.sample(e.func, e.size, int'(e.outcome));
           count($sformatf("atomic %s size %0d %s", kl_at_name(e.func), 1 << e.size, e.outcome.name()));
         end
