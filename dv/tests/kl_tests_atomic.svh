@@ -8,7 +8,9 @@ class kl_test_at_base extends kl_test_mnt_base;
   virtual task run(kl_env env);
     super.run(env);
     must_cover('{"AT_GO"});
-    if (name == "at_proto_error" || name == "at_ded_target") must_cover('{"DATA_AT with error"});
+    // Tests whose every atomic ends with the error flag
+    if (name == "at_proto_error" || name == "at_ded_target" || name == "at_ded_stuck")
+      must_cover('{"DATA_AT with error"});
     else must_cover('{"DATA_AT"});
   endtask
 
@@ -270,7 +272,8 @@ class kl_test_at_ops extends kl_test_at_base;
   endtask
 endclass
 
-// Each lookup outcome of an atomic for every func, with the directory after it
+// Each lookup outcome of an atomic for every func and size, with the
+// directory after it
 class kl_test_at_lookup extends kl_test_at_base;
   int cls = 5;
   int set = 12;
@@ -281,15 +284,22 @@ class kl_test_at_lookup extends kl_test_at_base;
     must_cover('{"snoop meets own ATOMIC", "SNP_INV in M", "SNP_INV in S"});
     set_way_mask(cls, 'b1);
     for (int func = 0; func <= AT_FUNC_LAST && !env.hung; func++) begin
-      note($sformatf("lookup outcomes of %s", kl_at_name(func)));
-      one_func(func, 'h400 + 'h20 * func, lines);
+      for (int size = 0; size < 4 && !env.hung; size++) begin
+        note($sformatf("lookup outcomes of %s size %0d", kl_at_name(func), 1 << size));
+        one_func(func, size, 'h400 + 'h20 * func + 4 * size, lines);
+      end
     end
     set_way_mask(cls, (1 << env.num_ways) - 1);
     wait_trackers_idle();
     flush_and_compare(lines);
   endtask
 
-  task one_func(int func, longint tag, ref longint lines[$]);
+  // Aligned offset anywhere in the line
+  function int any_offset(int size);
+    return (1 << size) * $urandom_range((64 >> size) - 1);
+  endfunction
+
+  task one_func(int func, int size, longint tag, ref longint lines[$]);
     longint line;
     bit [LINE_BITS-1:0] value;
 
@@ -298,20 +308,20 @@ class kl_test_at_lookup extends kl_test_at_base;
     lines.push_back(line);
     request(1, REQ_RD_SHARED, line);
     request(1, REQ_EVICT, line);
-    outcome(func, 0, line, "hit with no holder", 1);
+    outcome(func, size, 0, line, "hit with no holder", 1);
 
     // Hit, two cores in S
     line = env.amap.make_line(0, 4, tag);
     lines.push_back(line);
     request(1, REQ_RD_SHARED, line);
     request(2, REQ_RD_SHARED, line);
-    outcome(func, 0, line, "hit with S holders", 3);
+    outcome(func, size, 0, line, "hit with S holders", 3);
 
     // Hit, another core in M
     line = env.amap.make_line(0, 5, tag);
     lines.push_back(line);
     make_modified(1, line, 0, value);
-    outcome(func, 0, line, "hit held M by another core", 2);
+    outcome(func, size, 0, line, "hit held M by another core", 2);
 
     // The requester holds the line in S, E or M, by turns
     line = env.amap.make_line(0, 6, tag);
@@ -328,12 +338,13 @@ class kl_test_at_lookup extends kl_test_at_base;
       end
       default: make_modified(0, line, 0, value);
     endcase
-    outcome(func, 0, line, "requester holds the line", 2);
+    outcome(func, size, 0, line, "requester holds the line", 2);
 
-    // Miss into an invalid way
-    line = env.amap.make_line(0, 20 + func, tag);
+    // Miss into an invalid way, in a set of its own because the class
+    // has one way
+    line = env.amap.make_line(0, 20 + 4 * func + size, tag);
     lines.push_back(line);
-    miss(func, 0, line, "miss into an invalid way", 0);
+    miss(func, size, 0, line, "miss into an invalid way", 0);
 
     // Miss over a clean victim, then over a dirty victim held M, in a
     // class of one way so that the victim is known
@@ -344,25 +355,25 @@ class kl_test_at_lookup extends kl_test_at_base;
     env.drain();
     line = env.amap.make_line(0, set, tag + 1);
     lines.push_back(line);
-    miss(func, 0, line, "miss over a clean victim", 0);
+    miss(func, size, 0, line, "miss over a clean victim", 0);
     line = env.amap.make_line(0, set, tag + 2);
     lines.push_back(line);
     make_modified(2, line, cls, value);
     env.drain();
     line = env.amap.make_line(0, set, tag + 3);
     lines.push_back(line);
-    miss(func, 0, line, "miss over a dirty victim held M", 1);
+    miss(func, size, 0, line, "miss over a dirty victim held M", 1);
     expect_state(2, env.amap.make_line(0, set, tag + 2), LINE_I);
     expect_memory(env.amap.make_line(0, set, tag + 2), value, "dirty victim");
   endtask
 
   // One atomic, then check that no core holds the line and that a read
   // from another core snoops nobody
-  task outcome(int func, int core, longint line, string what, int reader);
+  task outcome(int func, int size, int core, longint line, string what, int reader);
     bit [63:0] old_value;
     bit err;
     longint snoops[int];
-    atomic(core, line, func, 3, 8 * $urandom_range(7), {$urandom(), $urandom()},
+    atomic(core, line, func, size, any_offset(size), {$urandom(), $urandom()},
            {$urandom(), $urandom()}, old_value, err);
     if (err) fail($sformatf("%s %s: DATA_AT with the error flag", kl_at_name(func), what));
     foreach (env.cores[c]) expect_state(c, line, LINE_I);
@@ -375,18 +386,22 @@ class kl_test_at_lookup extends kl_test_at_base;
     request(reader, REQ_EVICT, line);
   endtask
 
-  task miss(int func, int core, longint line, string what, bit dirty_victim);
+  task miss(int func, int size, int core, longint line, string what, bit dirty_victim);
     bit [63:0] old_value;
     bit err;
     longint writes;
+    int offset;
+    bit [63:0] memory_value;
     writes = env.mems[0].writes;
-    atomic(core, line, func, 2, 4, 32'h1234_5678, bytes_at(kl_mem_init(line), 2, 4), old_value, err,
+    offset = any_offset(size);
+    memory_value = bytes_at(kl_mem_init(line), size, offset);
+    atomic(core, line, func, size, offset, 64'h1234_5678_9ABC_DEF0, memory_value, old_value, err,
            cls);
     env.drain();
     if (err) fail($sformatf("%s %s: DATA_AT with the error flag", kl_at_name(func), what));
-    if (old_value != bytes_at(kl_mem_init(line), 2, 4))
-      fail($sformatf("%s %s: old value %h, memory holds %h", kl_at_name(func), what, old_value,
-                     bytes_at(kl_mem_init(line), 2, 4)));
+    if (old_value != memory_value)
+      fail($sformatf("%s size %0d %s: old value %h, memory holds %h", kl_at_name(func), 1 << size,
+                     what, old_value, memory_value));
     if (env.probes[0].last_kind != KIND_MISS)
       fail($sformatf("%s %s: the atomic did not miss", kl_at_name(func), what));
     if (dirty_victim && env.mems[0].writes != writes + 1)
@@ -1110,6 +1125,7 @@ class kl_test_at_quota extends kl_test_at_base;
 
   virtual task run(kl_env env);
     longint lines[$];
+    longint both[$];
     int held;
     super.run(env);
     set_quota(cls, 2);
@@ -1141,8 +1157,12 @@ class kl_test_at_quota extends kl_test_at_base;
     end
     foreach (env.cores[c]) env.cores[c].cfg.at_hold = 0;
     set_way_mask(cls, (1 << env.num_ways) - 1);
-    foreach (lines[i]) lines.push_back(lines[i] + 'h10000);
-    flush_and_compare(lines);
+
+    // Collect both rounds apart, because Verilator's foreach over a queue
+    // reads its size again after every push
+    foreach (lines[i]) both.push_back(lines[i]);
+    foreach (lines[i]) both.push_back(lines[i] + 'h10000);
+    flush_and_compare(both);
   endtask
 endclass
 
