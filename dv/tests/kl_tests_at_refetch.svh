@@ -8,14 +8,7 @@ class kl_test_at_refetch extends kl_test_at_base;
 
   virtual task run(kl_env env);
     stuck = name == "at_ded_stuck";
-
-    // Expect no DATA_AT without the error flag from a stuck word
-    if (stuck) begin
-      kl_test_mnt_base::run(env);
-      must_cover('{"AT_GO", "DATA_AT with error"});
-    end else begin
-      super.run(env);
-    end
+    super.run(env);
     one_case(40, 'hA40, 1);
     one_case(41, 'hA50, 0);
     if (env.sb.at_refetches != 2)

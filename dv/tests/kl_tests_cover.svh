@@ -81,9 +81,10 @@ class kl_test_errlog_kinds extends kl_test_base;
     kl_udat_msg_t beat;
     start_test(env);
 
-    // Reserved opcode, logged by slice 0 with the line of the flit
+    // Reserved opcode, logged by slice 0 with the line of the flit. Opcode
+    // 5 is ATOMIC, so 6 is the lowest reserved one.
     line = env.amap.make_line(1, 7, 'h4D1);
-    req.op = 5;
+    req.op = 6;
     req.rid = 3;
     req.cls = 0;
     req.line = line;
