@@ -73,6 +73,8 @@ COV_UNIT_RUNS := \
   data-merge:data:7:+TEST=merge \
   data-poison:data:8:+TEST=poison \
   data-scrub:data:9:+TEST=scrub \
+  data-atomic:data:10:+TEST=atomic \
+  data-atomic-ue:data:11:+TEST=atomic-ue \
   lib-ram-masked:lib-ram-masked:43: \
   sregs-default:sregs:11:
 
@@ -93,7 +95,8 @@ cov_top_build = $(if $(call cov_moved,$(1)),$(call cov_moved_to,$(1)),$(call cov
 cov_top_run = $(if $(call cov_top_build,$(1)), \
   $(call cov_field,$(1),1):$(call cov_top_build,$(1)):$(call cov_field,$(1),7):+TEST=$(call cov_field,$(1),2)$(if \
   $(call cov_moved_args,$(1)),$(COV_COMMA)$(call cov_moved_args,$(1))))
-COV_TOP_RUNS := $(strip $(foreach t,$(TB_TESTS) $(STASH_TB_TESTS) $(MNT_TESTS) $(AT_TESTS), \
+COV_TOP_RUNS := $(strip $(foreach t,$(TB_TESTS) $(STASH_TB_TESTS) $(MNT_TESTS) $(AT_TESTS) \
+  $(AT_REFETCH_TESTS) $(AT_GAP_TESTS), \
   $(if $(filter $(call cov_field,$(t),1),$(KNOWN_FAIL_TARGETS)),,$(call cov_top_run,$(t)))))
 
 # Long runs start first, as soon as their build is done
