@@ -7,8 +7,7 @@ cover points that the top-level tests must reach. The tests themselves are
 described under Testbench and tests in the verification guide. A target
 named ``tb-*`` is a top-level test, ``test-model`` and ``test-repl-target``
 are tests of the reference model, and a ``kl_chk_*`` name is a bound
-checker that runs in every simulation. None of the far-atomic tests named
-below has been run on the whole block yet.
+checker that runs in every simulation.
 
 Targets
 -------
@@ -170,8 +169,9 @@ Functions
        beside the model
    * - Each lookup outcome of an atomic (hit with no holder, with cores in
        S, with another core in M, with the requester in S, E or M, and a
-       miss over a clean and over a dirty victim), the line held by no core
-       afterwards and written to memory only when dirty
+       miss over a clean and over a dirty victim) for every func at every
+       size, the line held by no core afterwards and written to memory
+       only when dirty
      - ``tb-at-lookup``, and ``tb-random`` and ``tb-at-hotline``, which mix
        atomics with reads and write-backs from every core
    * - Same-line outcomes of an atomic with write-backs, back-invalidation,
@@ -741,21 +741,30 @@ bins in Verilator's coverage database. Both simulators also print a
        kind 5 (slice ID), ``tb-at-proto-error`` for kind 6 and
        ``tb-at-stray`` for an unexpected ``AT_DATA`` (kind 4)
    * - ``cg_atomic``
-     - Each func against each size (40 bins), and each func against each
+     - Each func against each size (40 bins), each func against each
        lookup outcome (hit with no holder, with cores in S, with another
        core in M, with the requester holding the line, and a miss into an
-       invalid way, over a clean victim and over a dirty victim, 70 bins)
-     - ``tb-at-ops`` for func and size, ``tb-at-lookup``, ``tb-random``
-       and ``tb-at-hotline`` for the outcomes
+       invalid way, over a clean victim and over a dirty victim, 70 bins),
+       and each func against each size and each of three outcomes (hit with
+       no holder, hit with holders, miss, 120 bins). An atomic counts once
+       the model has read its line, also when an uncorrectable target word
+       stops it
+     - ``tb-at-ops`` for func and size, ``tb-at-lookup`` for the outcomes
+       at every size
    * - ``cg_at_cas``
      - ``CAS`` that matches and ``CAS`` that does not
      - ``tb-at-ops``
    * - ``cg_at_error``
-     - Undefined func, misaligned offset, uncorrectable target word and
-       other word of a dirty line, uncorrectable word in a clean line, fill
-       read error, ``AT_DATA`` that no tracker expects
+     - Every atomic case of the specification's error table: undefined
+       func, misaligned offset, uncorrectable target word and other word of
+       a dirty line, uncorrectable word in a clean line, the same word
+       found again after the line is fetched again, and fill read error.
+       Also each kind of unexpected ``AT_DATA``: from a core that no
+       ``AT_GO`` asked, for an idle tracker, a second one for one tracker
+       and one with beat 1
      - ``tb-at-proto-error``, ``tb-at-ded-target``, ``tb-at-ded-other``,
-       ``tb-at-ded-clean``, ``tb-at-fill-error-late``, ``tb-at-stray``
+       ``tb-at-ded-clean``, ``tb-at-ded-stuck``, ``tb-at-fill-error-late``,
+       ``tb-at-stray``
    * - ``cg_mnt``
      - Each operation against each scope, as accepted starts
      - ``tb-mnt-clean-m``, ``tb-mnt-inv-dirty``, ``tb-mnt-ded-flush``,
@@ -803,3 +812,9 @@ aims at them.
 A parity error in the replacement state (type 9) cannot be planted through
 the ports, so it has no bin here. The unit test ``repl-w8-parity`` plants
 it.
+
+``make coverage`` counts these bins together with the bins of the data
+array testbench, and fails when any of them is never hit. On the present
+RTL, with far atomics, its 117 runs hit all 537 bins. A run in which
+``tb-at-ded-stuck`` crashed left the bin of a re-run that finds its word
+again unhit, and the target failed on it, as it must.

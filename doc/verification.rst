@@ -399,6 +399,13 @@ during reset (``a_apb_reset_quiet``) therefore skips only the samples
 before the block has taken its reset, and the RAM checkers, which have no
 reset, skip only the first clock edge of the run.
 
+Two constructs run in the simulator but not in the Verilator build. A
+call that names a base class's task (``kl_test_mnt_base::run(env)``)
+dispatches to the override there and recurses until the stack overflows,
+so call ``super`` instead. A ``foreach`` over a queue reads the queue's size
+again after every ``push_back`` in its body and never ends, so collect into
+a second queue.
+
 Top-level tests
 ---------------
 
@@ -575,10 +582,11 @@ values and operands at the sign and carry boundaries, operand bits above
 the size set, and ``CAS`` that matches and that does not. It checks each
 result against its own reading of the operation table and the worked
 examples of the specification byte for byte. ``tb-at-lookup`` runs every
-func on a line no core holds, held S by two cores, held M by another core,
-held by the requester, and on a miss into an invalid way, over a clean
-victim and over a victim held M. After each, no core may hold the line and
-a read from another core must snoop nobody.
+func at every size, at a drawn aligned offset, on a line no core holds,
+held S by two cores, held M by another core, held by the requester, and on
+a miss into an invalid way, over a clean victim and over a victim held M.
+After each, no core may hold the line and a read from another core must
+snoop nobody.
 
 ``tb-at-race`` sends ``WRITEBACK`` from 4 cycles before to 4 after an
 atomic of the line, a miss that back-invalidates the atomic's line from 3
@@ -614,8 +622,8 @@ model's counts.
 ``tb-stash-poison`` now corrupts a dirty line, because a clean one is
 fetched again.
 
-Three findings have tests that are added with their fixes and are not in
-the build yet. ``tb-cex-at-error-before-operand`` lets memory refuse an
+Three findings have tests of their own, which also run in the coverage
+set. ``tb-cex-at-error-before-operand`` lets memory refuse an
 atomic's fill at its shortest latency while the core sends its ``AT_DATA``
 1 to 64 cycles after the R beats. The core must answer the ``AT_GO`` also
 when the error-flagged ``DATA_AT`` came first, a second atomic of the line
@@ -858,10 +866,11 @@ Line and branch coverage
 ``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
 2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM and
 slice-register unit testbenches in Verilator with line, branch and
-covergroup coverage. It runs about 105 tests on them, the atomic tests of
-the two small sizes among them, merges the data of
-every passing run and reports lines, branches and every covergroup bin per
-unit and in total in ``build/coverage/report.txt``. ``lines.info`` in
+covergroup coverage. It runs 117 tests on them, among them every far-atomic
+test of the two small sizes (the refetch and gap tests too) and the data
+array's atomic tests, merges the data of every passing run and reports
+lines, branches and every covergroup bin per unit and in total in
+``build/coverage/report.txt``. ``lines.info`` in
 ``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
 CI runs the target after ``lint``, ``test`` and ``elab``.
 
@@ -899,22 +908,24 @@ elaborates.
 ===================  =====================  ===============================
 Measured             Value                  Target
 ===================  =====================  ===============================
-Lines                99.4% (3,674 of        ``make coverage``
-                     3,697)
-Branches             99.2% (1,346 of        ``make coverage``
-                     1,357)
-Cover points         198 of 198             ``make coverage``
-Runs passed          93 of 93               ``make coverage``
-Builds and runs      395 s                  ``make -j8 coverage``
+Lines                99.7% (4,040 of        ``make coverage``
+                     4,053)
+Branches             99.5% (1,532 of        ``make coverage``
+                     1,539)
+Cover points         537 of 537             ``make coverage``
+Runs passed          117 of 117             ``make coverage``
+Builds and runs      1,874 s                ``make -j4 coverage``
 ===================  =====================  ===============================
 
-These figures are of the CI run of ``.ci/run`` on 8 cores, from before the
-atomic tests joined the set. The eight-slice
-build is the longest step, most of it verilation on one thread. With two
-jobs the set would take about 25 minutes, which is an estimate, not a
-measurement. ``tb-mnt-inv-all``,
-``tb-stash-read-fail`` and ``tb-epoch-leader`` were written for cover
-points that no run of the set reached in Verilator.
+These figures are of ``make -j4 coverage`` on the present RTL, with far
+atomics, on an 8-core machine that other jobs kept loaded. The three
+top-level builds were made in that run, and the three unit builds were
+taken from an earlier run of the same sources. The eight-slice build is
+the longest step, 1,685 s, of which 548 s is verilation on one thread. The
+13 lines left are in the tracker ports, the epoch unit of replacement, QoS
+and the eviction buffer. ``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
+``tb-epoch-leader`` were written for cover points that no run of the set
+reached in Verilator.
 
 Formal proofs
 -------------
