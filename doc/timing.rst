@@ -244,6 +244,11 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 * The stash unit registers each W beat before it is placed in a slot and
   hashes the line from that register, keeps the next free slot one-hot, and
   keeps a first-line flag beside the read split count.
+* The read side of the stash unit keeps its oldest burst in a register
+  (``rq_head_q``) in front of a queue of three, so the beat address step
+  (``split_next_q``) starts from flops rather than from a read of the queue
+  by its pointer. A burst that meets an empty queue is written straight
+  into that register, which keeps the latency and the room of four bursts.
 
 Synthesis results
 -----------------
@@ -280,13 +285,14 @@ stopped before it finished):
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
 ``make synth-slice``   478,167    91,450     227,829     +8      -336.5  1,001
-``make synth-stash``   32,081     7,666      6,679       +49     -9.7    2
+``make synth-stash``   32,099     7,666      6,682       +104    +55.6   0
 =====================  =========  =========  ==========  ======  ======  ======
 
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
-the macros. Neither target passes the netlist report, although both
-estimates meet the clock. ``make synth-slice`` took 194 s of CPU time and
+the macros. ``make synth-stash`` passes, with the same figures in two runs
+in a row, and took 10 s of CPU time. ``make synth-slice`` meets the clock on
+the estimate but fails the netlist report. It took 194 s of CPU time and
 1.4 GB of memory.
 
 The failing endpoints of ``make synth-slice`` fall into these groups. All
@@ -317,11 +323,13 @@ to all 64 entries, where the answer ends the entry in the same cycle
 of the cycle are left for the entry logic after that round trip. The port
 paths reach the same entry end logic.
 
-The stash unit misses the netlist report on ``u_stash.u_rd.split_next_q``,
-the beat address step of the read side, which follows the request queue
-head read (``u_rd.u_rq.rd_ptr``) and a 39-bit increment. Synthesis joins the
-two increments of a one-beat and a two-beat step into one, so forming both
-in the RTL does not change the netlist.
+Before the head register of its read side, the stash unit missed the
+netlist report by 9.7 ps on ``u_stash.u_rd.split_next_q``, which followed
+the read of the queue by its pointer (``u_rd.u_rq.rd_ptr``) and a 39-bit
+increment. Synthesis joins the two increments of a one-beat and a two-beat
+step into one, so forming both in the RTL did not change the netlist. Its
+worst path now runs into the slot arbiter of the write side
+(``u_wr.u_issue_arb.prio_mask``).
 
 Slice units alone
 ~~~~~~~~~~~~~~~~~

@@ -339,3 +339,40 @@ bind kl_stash kl_chk_stash #(
     .stash_ddat_flit  (stash_ddat_flit),
     .stash_ddat_credit(stash_ddat_credit)
 );
+
+// Read burst queue of the stash read path
+
+module kl_chk_stash_rd #(
+    parameter RQ_W = 8
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            rq_head_valid_q,
+    input logic [RQ_W-1:0] rq_head_q,
+    input logic            rq_body_empty,
+    input logic            rq_pop
+);
+
+  // Keep the oldest burst in the head register
+  a_rq_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) !rq_body_empty |-> rq_head_valid_q)
+  else $error("kl_chk_stash_rd: burst queued behind an empty head register in %m");
+
+  // Hold the head burst until its last line is split
+  a_rq_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rq_head_valid_q && !rq_pop) |=> (rq_head_valid_q && $stable(rq_head_q)))
+  else $error("kl_chk_stash_rd: head burst dropped or changed before its last line in %m");
+
+endmodule
+
+bind kl_stash_rd kl_chk_stash_rd #(
+    .RQ_W(RQ_W)
+) u_chk_stash_rd (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rq_head_valid_q(rq_head_valid_q),
+    .rq_head_q      (rq_head_q),
+    .rq_body_empty  (rq_body_empty),
+    .rq_pop         (rq_pop)
+);

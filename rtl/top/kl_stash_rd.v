@@ -76,13 +76,22 @@ module kl_stash_rd #(
 
   integer                    i;
 
-  // Read bursts waiting to be split
+  // Read bursts waiting to be split, the oldest in a register
   wire                       ar_refused;
+  wire                       rq_push;
   wire    [        RQ_W-1:0] rq_push_data;
-  wire    [        RQ_W-1:0] rq_head;
+  wire                       rq_pop;
+  wire                       rq_load;
+  reg                        rq_head_valid_q;
+  reg     [        RQ_W-1:0] rq_head_q;
+  wire                       rq_body_push;
+  wire                       rq_body_pop;
+  wire    [        RQ_W-1:0] rq_body_head;
+  wire                       rq_body_full;
+  wire                       rq_body_empty;
+  wire    [             1:0] unused_rq_count;
   wire                       rq_full;
   wire                       rq_empty;
-  wire    [             2:0] unused_rq_count;
   wire    [    AXI_ID_W-1:0] rq_id;
   wire    [ BEAT_ADDR_W-1:0] rq_start;
   wire    [   AXI_LEN_W-1:0] rq_len;
@@ -159,22 +168,48 @@ module kl_stash_rd #(
     ar_refused
   };
 
+  // Keep the head burst in a register, so that the beat address step starts
+  // from flops rather than from a read of the queue by its pointer. A burst
+  // goes straight to the head register when the queue behind it is empty,
+  // which keeps the latency and the room of a four-entry queue.
+  assign rq_push = stash_arvalid && stash_arready;
+  assign rq_pop = split_go && split_final;
+  assign rq_load = !rq_head_valid_q || rq_pop;
+  assign rq_body_pop = rq_load && !rq_body_empty;
+  assign rq_body_push = rq_push && !(rq_load && rq_body_empty);
+  assign rq_full = rq_head_valid_q && rq_body_full;
+  assign rq_empty = !rq_head_valid_q;
+
   kl_lib_fifo #(
       .WIDTH(RQ_W),
-      .DEPTH(STR_BURST_NUM)
+      .DEPTH(STR_BURST_NUM - 1)
   ) u_rq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (stash_arvalid && stash_arready),
+      .push     (rq_body_push),
       .push_data(rq_push_data),
-      .pop      (split_go && split_final),
-      .pop_data (rq_head),
-      .full     (rq_full),
-      .empty    (rq_empty),
+      .pop      (rq_body_pop),
+      .pop_data (rq_body_head),
+      .full     (rq_body_full),
+      .empty    (rq_body_empty),
       .count    (unused_rq_count)
   );
 
-  assign {rq_id, rq_start, rq_len, rq_wrap, rq_refused} = rq_head;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_head_valid_q <= 1'b0;
+    end else if (rq_load) begin
+      rq_head_valid_q <= !rq_body_empty || rq_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rq_load && (rq_push || !rq_body_empty)) begin
+      rq_head_q <= rq_body_empty ? rq_push_data : rq_body_head;
+    end
+  end
+
+  assign {rq_id, rq_start, rq_len, rq_wrap, rq_refused} = rq_head_q;
 
   // Split the head burst one line at a time into the ring
   assign split_more = (split_beat_q != rq_len);
