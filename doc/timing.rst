@@ -242,13 +242,16 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 * ``kl_lib_ffs`` isolates the lowest set bit through a prefix OR, because
   synthesis builds the two's-complement form as a ripple chain of 64 gates.
 * The stash unit registers each W beat before it is placed in a slot and
-  hashes the line from that register, keeps the next free slot one-hot, and
-  keeps a first-line flag beside the read split count.
-* The read side of the stash unit keeps its oldest burst in a register
-  (``rq_head_q``) in front of a queue of three, so the beat address step
-  (``split_next_q``) starts from flops rather than from a read of the queue
-  by its pointer. A burst that meets an empty queue is written straight
-  into that register, which keeps the latency and the room of four bursts.
+  hashes the line from that register, and keeps the next free slot one-hot.
+* Each side of the stash unit keeps its oldest burst in registers in front
+  of its burst queue, and a burst that meets an empty queue is written
+  straight into them, so the latency and the room of the queue are
+  unchanged. The beat address is one of these registers and steps in place
+  (``split_addr_q``, ``w_beat_addr_q``), so its 39-bit increment starts from
+  a flop rather than from a read of the queue by its pointer. The W
+  handshake only enables the write address register, and the read side
+  writes the line of a slot from the hash register (``hash_line_q``), which
+  keeps the fan-out of both address registers low.
 
 Synthesis results
 -----------------

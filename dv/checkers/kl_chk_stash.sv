@@ -340,39 +340,65 @@ bind kl_stash kl_chk_stash #(
     .stash_ddat_credit(stash_ddat_credit)
 );
 
-// Read burst queue of the stash read path
+// Head registers of a stash burst queue
 
-module kl_chk_stash_rd #(
-    parameter RQ_W = 8
+module kl_chk_stash_head #(
+    parameter FIELD_W = 8,
+    parameter ADDR_W  = 39
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            rq_head_valid_q,
-    input logic [RQ_W-1:0] rq_head_q,
-    input logic            rq_body_empty,
-    input logic            rq_pop
+    input logic               clk,
+    input logic               rst_n,
+    input logic               head_valid,
+    input logic [FIELD_W-1:0] head_fields,
+    input logic [ ADDR_W-1:0] head_addr,
+    input logic               body_empty,
+    input logic               step,
+    input logic               pop
 );
 
-  // Keep the oldest burst in the head register
-  a_rq_head_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) !rq_body_empty |-> rq_head_valid_q)
-  else $error("kl_chk_stash_rd: burst queued behind an empty head register in %m");
+  // Keep the oldest burst in the head registers
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) !body_empty |-> head_valid)
+  else $error("kl_chk_stash_head: burst queued behind an empty head in %m");
 
-  // Hold the head burst until its last line is split
-  a_rq_head_held :
+  // Hold the head burst until it is popped, and its beat address until it
+  // steps
+  a_head_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rq_head_valid_q && !rq_pop) |=> (rq_head_valid_q && $stable(rq_head_q)))
-  else $error("kl_chk_stash_rd: head burst dropped or changed before its last line in %m");
+      (head_valid && !pop) |=> (head_valid && $stable(head_fields)))
+  else $error("kl_chk_stash_head: head burst dropped or changed before its pop in %m");
+
+  a_head_addr_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_valid && !step) |=> $stable(head_addr))
+  else $error("kl_chk_stash_head: beat address changed without a step in %m");
 
 endmodule
 
-bind kl_stash_rd kl_chk_stash_rd #(
-    .RQ_W(RQ_W)
-) u_chk_stash_rd (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .rq_head_valid_q(rq_head_valid_q),
-    .rq_head_q      (rq_head_q),
-    .rq_body_empty  (rq_body_empty),
-    .rq_pop         (rq_pop)
+bind kl_stash_rd kl_chk_stash_head #(
+    .FIELD_W(AXI_ID_W + AXI_LEN_W + 2),
+    .ADDR_W (BEAT_ADDR_W)
+) u_chk_stash_head (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .head_valid (rq_head_valid_q),
+    .head_fields({rq_id, rq_len, rq_wrap, rq_refused}),
+    .head_addr  (split_addr_q),
+    .body_empty (rq_body_empty),
+    .step       (split_go),
+    .pop        (rq_pop)
+);
+
+bind kl_stash_wr kl_chk_stash_head #(
+    .FIELD_W(STW_BURST_W + AXI_ID_W + AXI_LEN_W + 3),
+    .ADDR_W (BEAT_ADDR_W)
+) u_chk_stash_head (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .head_valid (wq_head_valid_q),
+    .head_fields({wq_burst, wq_id, wq_len, wq_wrap, wq_hint, wq_refused}),
+    .head_addr  (w_beat_addr_q),
+    .body_empty (wq_body_empty),
+    .step       (w_fire),
+    .pop        (wq_pop)
 );

@@ -14,20 +14,37 @@ function burst_refused;
   end
 endfunction
 
-// Address of the next beat, one or two beats on, in 32-byte units; a WRAP
-// burst only turns its low four bits, because its length is at most 16 beats
+// Address of the next beat, in 32-byte units; a WRAP burst only turns its
+// low four bits, because its length is at most 16 beats
 function [BEAT_ADDR_W-1:0] beat_step;
   input [BEAT_ADDR_W-1:0] addr;
   input [3:0] wrap_mask;
   input wrap;
-  input two;
   reg [3:0] turned;
   begin
-    turned = addr[3:0] + {2'b00, two, !two};
+    turned = addr[3:0] + 4'd1;
     if (wrap) begin
       beat_step = {addr[BEAT_ADDR_W-1:4], (addr[3:0] & ~wrap_mask) | (turned & wrap_mask)};
     end else begin
-      beat_step = addr + {{(BEAT_ADDR_W - 2) {1'b0}}, two, !two};
+      beat_step = addr + 1'b1;
+    end
+  end
+endfunction
+
+// Line after the one split, in 64-byte units. Only the last line of a burst
+// can end on its first half, so every other step lands on a line start. A
+// WRAP burst turns only the line bits under bits [3:1] of its length.
+function [BEAT_ADDR_W-2:0] line_step;
+  input [BEAT_ADDR_W-2:0] line;
+  input [2:0] wrap_mask;
+  input wrap;
+  reg [2:0] turned;
+  begin
+    turned = line[2:0] + 3'd1;
+    if (wrap) begin
+      line_step = {line[BEAT_ADDR_W-2:3], (line[2:0] & ~wrap_mask) | (turned & wrap_mask)};
+    end else begin
+      line_step = line + 1'b1;
     end
   end
 endfunction

@@ -83,7 +83,7 @@ module kl_stash_rd #(
   wire                       rq_pop;
   wire                       rq_load;
   reg                        rq_head_valid_q;
-  reg     [        RQ_W-1:0] rq_head_q;
+  wire    [        RQ_W-1:0] rq_load_data;
   wire                       rq_body_push;
   wire                       rq_body_pop;
   wire    [        RQ_W-1:0] rq_body_head;
@@ -92,16 +92,14 @@ module kl_stash_rd #(
   wire    [             1:0] unused_rq_count;
   wire                       rq_full;
   wire                       rq_empty;
-  wire    [    AXI_ID_W-1:0] rq_id;
-  wire    [ BEAT_ADDR_W-1:0] rq_start;
-  wire    [   AXI_LEN_W-1:0] rq_len;
-  wire                       rq_wrap;
-  wire                       rq_refused;
+  reg     [    AXI_ID_W-1:0] rq_id;
+  reg     [   AXI_LEN_W-1:0] rq_len;
+  reg                        rq_wrap;
+  reg                        rq_refused;
   reg     [   AXI_LEN_W-1:0] split_beat_q;
-  wire    [ BEAT_ADDR_W-1:0] split_addr;
-  reg                        split_first;
+  reg     [ BEAT_ADDR_W-1:0] split_addr_q;
+  wire    [      LINE_W-1:0] split_line_next;
   wire                       split_more;
-  reg     [ BEAT_ADDR_W-1:0] split_next_q;
   wire                       split_two;
   wire                       split_final;
   wire                       split_go;
@@ -168,9 +166,9 @@ module kl_stash_rd #(
     ar_refused
   };
 
-  // Keep the head burst in a register, so that the beat address step starts
-  // from flops rather than from a read of the queue by its pointer. A burst
-  // goes straight to the head register when the queue behind it is empty,
+  // Keep the head burst in registers, its beat address among them, so that
+  // the address step starts from a flop rather than from a read of the queue.
+  // A burst goes straight to the head when the queue behind it is empty,
   // which keeps the latency and the room of a four-entry queue.
   assign rq_push = stash_arvalid && stash_arready;
   assign rq_pop = split_go && split_final;
@@ -179,6 +177,7 @@ module kl_stash_rd #(
   assign rq_body_push = rq_push && !(rq_load && rq_body_empty);
   assign rq_full = rq_head_valid_q && rq_body_full;
   assign rq_empty = !rq_head_valid_q;
+  assign rq_load_data = rq_body_empty ? rq_push_data : rq_body_head;
 
   kl_lib_fifo #(
       .WIDTH(RQ_W),
@@ -203,21 +202,23 @@ module kl_stash_rd #(
     end
   end
 
+  // Step the beat address in place after every line but the last, so only
+  // the load of a new burst reads its start
   always @(posedge clk) begin
-    if (rq_load && (rq_push || !rq_body_empty)) begin
-      rq_head_q <= rq_body_empty ? rq_push_data : rq_body_head;
+    if (rq_load && (stash_arvalid || !rq_body_empty)) begin
+      {rq_id, split_addr_q, rq_len, rq_wrap, rq_refused} <= rq_load_data;
+    end else if (split_go) begin
+      split_addr_q <= {split_line_next, 1'b0};
     end
   end
 
-  assign {rq_id, rq_start, rq_len, rq_wrap, rq_refused} = rq_head_q;
-
   // Split the head burst one line at a time into the ring
   assign split_more = (split_beat_q != rq_len);
-  assign split_addr = split_first ? rq_start : split_next_q;
-  assign split_two = !split_addr[0] && split_more;
+  assign split_two = !split_addr_q[0] && split_more;
   assign split_final = split_two ? (split_beat_q + 1'b1 == rq_len) : (split_beat_q == rq_len);
   assign split_go = !rq_empty && (count_q != COUNT_FULL);
-  assign split_line = split_addr[BEAT_ADDR_W-1:1];
+  assign split_line = split_addr_q[BEAT_ADDR_W-1:1];
+  assign split_line_next = line_step(split_line, rq_len[3:1], rq_wrap);
 
   // Hash each split line to its home slice in the next cycle, off the
   // beat address adder. The line read is offered from then on.
@@ -247,27 +248,16 @@ module kl_stash_rd #(
   );
 
 
-  // Keep a flag of the first line of a burst beside the beat count, so that
-  // the start select does not wait on a compare of the count
+  // Count the beats split from the head burst
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       split_beat_q <= {AXI_LEN_W{1'b0}};
-      split_first  <= 1'b1;
     end else if (split_go) begin
-      split_first <= split_final;
       if (split_final) begin
         split_beat_q <= {AXI_LEN_W{1'b0}};
       end else begin
         split_beat_q <= split_beat_q + (split_two ? 8'd2 : 8'd1);
       end
-    end
-  end
-
-  // Step the beat address in a register, so that only the first line of a
-  // burst reads its start
-  always @(posedge clk) begin
-    if (split_go) begin
-      split_next_q <= beat_step(split_addr, rq_len[3:0], rq_wrap, split_two);
     end
   end
 
@@ -322,11 +312,11 @@ module kl_stash_rd #(
     end
   end
 
+  // Write the line with its slice, from the hash register, because the
+  // beat address register also feeds its own step
   always @(posedge clk) begin
-    if (split_go) begin
-      ent_line_q[tail_q] <= split_line;
-    end
     if (hash_pend_q) begin
+      ent_line_q[hash_slot_q]  <= hash_line_q;
       ent_slice_q[hash_slot_q] <= hash_slice[SLICE_W-1:0];
     end
   end
@@ -411,7 +401,7 @@ module kl_stash_rd #(
       if (split_go) begin
         tail_q <= tail_q + 1'b1;
         ent_two_q[tail_q] <= split_two;
-        ent_half_q[tail_q] <= split_addr[0];
+        ent_half_q[tail_q] <= split_addr_q[0];
         ent_last_q[tail_q] <= split_final;
         ent_zero_q[tail_q] <= rq_refused;
         ent_got0_q[tail_q] <= rq_refused;

@@ -92,22 +92,35 @@ module kl_stash_wr #(
   wire                        bst_match_found;
   reg     [  STW_BURST_W-1:0] bst_match_idx;
 
-  // W beats
+  // W beats, the oldest burst in registers
   wire    [         WQ_W-1:0] wq_push_data;
-  wire    [         WQ_W-1:0] wq_head;
-  wire                        wq_full;
+  wire                        wq_pop;
+  wire                        wq_load;
+  reg                         wq_head_valid_q;
+  wire    [         WQ_W-1:0] wq_load_data;
+  wire                        wq_load_ready;
+  wire    [  STW_BURST_W-1:0] load_burst;
+  wire    [     AXI_ID_W-1:0] load_id;
+  wire    [  BEAT_ADDR_W-1:0] load_addr;
+  wire    [    AXI_LEN_W-1:0] load_len;
+  wire                        load_wrap;
+  wire                        load_hint;
+  wire                        load_refused;
+  wire                        wq_body_push;
+  wire                        wq_body_pop;
+  wire    [         WQ_W-1:0] wq_body_head;
+  wire                        wq_body_full;
+  wire                        wq_body_empty;
+  wire    [              3:0] unused_wq_count;
   wire                        wq_empty;
-  wire    [              4:0] unused_wq_count;
-  wire    [  STW_BURST_W-1:0] wq_burst;
-  wire    [     AXI_ID_W-1:0] wq_id;
-  wire    [  BEAT_ADDR_W-1:0] wq_start;
-  wire    [    AXI_LEN_W-1:0] wq_len;
-  wire                        wq_wrap;
-  wire                        wq_hint;
-  wire                        wq_refused;
+  reg     [  STW_BURST_W-1:0] wq_burst;
+  reg     [     AXI_ID_W-1:0] wq_id;
+  reg     [    AXI_LEN_W-1:0] wq_len;
+  reg                         wq_wrap;
+  reg                         wq_hint;
+  reg                         wq_refused;
   reg     [    AXI_LEN_W-1:0] w_beat_q;
-  wire    [  BEAT_ADDR_W-1:0] w_beat_addr;
-  reg     [  BEAT_ADDR_W-1:0] w_next_q;
+  reg     [  BEAT_ADDR_W-1:0] w_beat_addr_q;
   wire                        w_fire;
   wire                        w_last;
   wire                        w_seg_end;
@@ -218,31 +231,69 @@ module kl_stash_wr #(
     aw_refused
   };
 
+  // Keep the head burst in registers, its beat address among them, so that
+  // the address step starts from a flop rather than from a read of the queue.
+  // A burst goes straight to the head when the queue behind it is empty,
+  // which keeps the latency of a single queue.
+  assign wq_pop = w_fire && w_last;
+  assign wq_load = !wq_head_valid_q || wq_pop;
+  assign wq_body_pop = wq_load && !wq_body_empty;
+  assign wq_body_push = aw_fire && !(wq_load && wq_body_empty);
+  assign wq_empty = !wq_head_valid_q;
+  assign wq_load_data = wq_body_empty ? wq_push_data : wq_body_head;
+  assign wq_load_ready = stash_awvalid || !wq_body_empty;
+  assign {load_burst, load_id, load_addr, load_len, load_wrap, load_hint, load_refused} =
+      wq_load_data;
+
   kl_lib_fifo #(
       .WIDTH(WQ_W),
-      .DEPTH(STW_BURST_NUM)
+      .DEPTH(STW_BURST_NUM - 1)
   ) u_wq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (aw_fire),
+      .push     (wq_body_push),
       .push_data(wq_push_data),
-      .pop      (w_fire && w_last),
-      .pop_data (wq_head),
-      .full     (wq_full),
-      .empty    (wq_empty),
+      .pop      (wq_body_pop),
+      .pop_data (wq_body_head),
+      .full     (wq_body_full),
+      .empty    (wq_body_empty),
       .count    (unused_wq_count)
   );
 
-  assign {wq_burst, wq_id, wq_start, wq_len, wq_wrap, wq_hint, wq_refused} = wq_head;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_head_valid_q <= 1'b0;
+    end else if (wq_load) begin
+      wq_head_valid_q <= !wq_body_empty || aw_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wq_load && wq_load_ready) begin
+      {wq_burst, wq_id, wq_len, wq_wrap, wq_hint, wq_refused} <= {
+        load_burst, load_id, load_len, load_wrap, load_hint, load_refused
+      };
+    end
+  end
+
+  // Step the beat address in place after every beat, so only the load of a
+  // new burst reads its start and no adder lies between the beat and the
+  // slots. The W handshake only enables the register and never selects its
+  // input, because it settles late and reaches every address bit.
+  always @(posedge clk) begin
+    if (w_fire || (!wq_head_valid_q && wq_load_ready)) begin
+      w_beat_addr_q <= (w_last || !wq_head_valid_q) ? load_addr :
+          beat_step(w_beat_addr_q, wq_len[3:0], wq_wrap);
+    end
+  end
 
   // Take a beat while a line slot is free, or drop it for a refused burst.
   // A slot taken by the beat register in this cycle is not free.
   assign slot_room = wb_alloc_q ? free_found_other : slot_free_found;
   assign stash_wready = stash_open && !wq_empty && (wq_refused || slot_room);
   assign w_fire = stash_wvalid && stash_wready;
-  assign w_beat_addr = (w_beat_q == {AXI_LEN_W{1'b0}}) ? wq_start : w_next_q;
   assign w_last = (w_beat_q == wq_len);
-  assign w_seg_end = w_last || w_beat_addr[0];
+  assign w_seg_end = w_last || w_beat_addr_q[0];
   assign w_alloc = w_fire && w_seg_end && !wq_refused;
 
   always @(posedge clk or negedge rst_n) begin
@@ -250,14 +301,6 @@ module kl_stash_wr #(
       w_beat_q <= {AXI_LEN_W{1'b0}};
     end else if (w_fire) begin
       w_beat_q <= w_last ? {AXI_LEN_W{1'b0}} : w_beat_q + 1'b1;
-    end
-  end
-
-  // Step the beat address in a register, so that only the first beat of a
-  // burst reads its start and no adder lies between the beat and the slots
-  always @(posedge clk) begin
-    if (w_fire) begin
-      w_next_q <= beat_step(w_beat_addr, wq_len[3:0], wq_wrap, 1'b0);
     end
   end
 
@@ -277,11 +320,11 @@ module kl_stash_wr #(
   always @(posedge clk) begin
     wb_data_q    <= stash_wdata;
     wb_strb_q    <= stash_wstrb;
-    wb_high_q    <= w_beat_addr[0];
+    wb_high_q    <= w_beat_addr_q[0];
     wb_seg_end_q <= w_seg_end;
     wb_last_q    <= w_last;
     wb_refused_q <= wq_refused;
-    wb_line_q    <= w_beat_addr[BEAT_ADDR_W-1:1];
+    wb_line_q    <= w_beat_addr_q[BEAT_ADDR_W-1:1];
     wb_burst_q   <= wq_burst;
     wb_id_q      <= wq_id;
     wb_hint_q    <= wq_hint;
@@ -636,6 +679,6 @@ module kl_stash_wr #(
 
   // Keep the FIFO flags the burst table makes redundant, and the slice bits
   // that a build of fewer than eight slices leaves unread
-  wire unused_wr = ^{wq_full, bst_free_found, stash_awaddr[4:0], hash_slice};
+  wire unused_wr = ^{wq_body_full, bst_free_found, stash_awaddr[4:0], hash_slice};
 
 endmodule
