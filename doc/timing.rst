@@ -261,8 +261,16 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 * ``kl_lib_ffs`` isolates the lowest set bit through a prefix OR, because
   synthesis builds the two's-complement form as a ripple chain of 64 gates.
 * The stash unit registers each W beat before it is placed in a slot and
-  hashes the line from that register, keeps the next free slot one-hot, and
-  keeps a first-line flag beside the read split count.
+  hashes the line from that register, and keeps the next free slot one-hot.
+* Each side of the stash unit keeps its oldest burst in registers in front
+  of its burst queue, and a burst that meets an empty queue is written
+  straight into them, so the latency and the room of the queue are
+  unchanged. The beat address is one of these registers and steps in place
+  (``split_addr_q``, ``w_beat_addr_q``), so its 39-bit increment starts from
+  a flop rather than from a read of the queue by its pointer. The W
+  handshake only enables the write address register, and the read side
+  writes the line of a slot from the hash register (``hash_line_q``), which
+  keeps the fan-out of both address registers low.
 * A tracker that runs again after a refetch restarts from registers once its
   finish write is done (``restart`` in ``kl_trk_flow``), because the restart
   clears every flow register and must not follow a completion port or a
@@ -322,13 +330,14 @@ was stopped before it finished):
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
 ``make synth-slice``   478,167    91,450     227,829     +8      -336.5  1,001
-``make synth-stash``   32,081     7,666      6,679       +49     -9.7    2
+``make synth-stash``   32,099     7,666      6,682       +104    +55.6   0
 =====================  =========  =========  ==========  ======  ======  ======
 
 Est. is the worst slack of the layout estimate, Report the worst slack of
 the netlist report, and Ends the number of failing endpoints. Areas include
-the macros. Neither target passed the netlist report, although both
-estimates met the clock. ``make synth-slice`` took 194 s of CPU time and
+the macros. ``make synth-stash`` passes, with the same figures in two runs
+in a row, and took 10 s of CPU time. ``make synth-slice`` meets the clock on
+the estimate but fails the netlist report. It took 194 s of CPU time and
 1.4 GB of memory.
 
 The failing endpoints of ``make synth-slice`` fell into these groups. All
@@ -360,11 +369,13 @@ reached the same entry end logic. Every one of them then ran on through the
 re-run of a refetched tracker, which cleared all flow registers of the
 entry, so the last levels of each path drove nets of 20 to 50 loads.
 
-The stash unit misses the netlist report on ``u_stash.u_rd.split_next_q``,
-the beat address step of the read side, which follows the request queue
-head read (``u_rd.u_rq.rd_ptr``) and a 39-bit increment. Synthesis joins the
-two increments of a one-beat and a two-beat step into one, so forming both
-in the RTL does not change the netlist.
+Before the head register of its read side, the stash unit missed the
+netlist report by 9.7 ps on ``u_stash.u_rd.split_next_q``, which followed
+the read of the queue by its pointer (``u_rd.u_rq.rd_ptr``) and a 39-bit
+increment. Synthesis joins the two increments of a one-beat and a two-beat
+step into one, so forming both in the RTL did not change the netlist. Its
+worst path now runs into the slot arbiter of the write side
+(``u_wr.u_issue_arb.prio_mask``).
 
 On the present RTL (``make synth`` and ``make synth-stash`` were not run
 again, and the stash unit's RTL did not change):
