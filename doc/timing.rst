@@ -293,6 +293,10 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
   carry chain. The new holders of a hit entry are chosen by the request
   alone, because only a shared read, another demand read or an evict writes
   the entry.
+* The escape value of an empty histogram, one more than the epoch size, is
+  kept in a register beside the epoch size (``epoch_log2_up`` in
+  ``kl_repl_epoch``), so the increment no longer lies in front of the rise
+  search at the end of an epoch.
 
 Synthesis results
 -----------------
