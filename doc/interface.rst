@@ -1189,7 +1189,7 @@ Global registers
    * - 0x004
      - ``REG_VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - Major version in ``[31:16]``, minor in ``[15:0]``
    * - 0x008
      - ``REG_BUILD``

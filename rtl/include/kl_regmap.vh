@@ -2,7 +2,7 @@
 
 // Identification values
 localparam [31:0] REG_ID_VALUE = 32'h4B4C_4C43;
-localparam [31:0] REG_VERSION_VALUE = 32'h0001_0000;
+localparam [31:0] REG_VERSION_VALUE = 32'h0001_0001;
 
 // Global registers, byte offsets
 localparam [15:0] REG_ID = 16'h0000;

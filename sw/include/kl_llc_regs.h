@@ -5,7 +5,7 @@
 
 /* Identification values */
 #define KL_REG_ID_VALUE             0x4B4C4C43u
-#define KL_REG_VERSION_VALUE        0x00010000u
+#define KL_REG_VERSION_VALUE        0x00010001u
 
 /* Global registers, byte offsets */
 #define KL_REG_ID                   0x0000u

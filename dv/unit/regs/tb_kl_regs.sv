@@ -259,7 +259,7 @@ module tb_kl_regs;
       end
       case (word)
         16'h0000 >> 2: rdata = 32'h4B4C4C43;
-        16'h0004 >> 2: rdata = 32'h00010000;
+        16'h0004 >> 2: rdata = 32'h00010001;
         16'h0008 >> 2: rdata = {8'(log2(NUM_SETS)), 8'(NUM_CORES), 8'(NUM_WAYS), 8'(NUM_SLICES)};
         16'h0010 >> 2: rdata = {&slice_init_done, 31'(slice_init_done)};
         16'h0020 >> 2: rdata = 32'(irq_status);
