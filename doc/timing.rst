@@ -425,9 +425,44 @@ ps. Areas are of the standard cells and macros placed. Every row below
 passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
 
-These three rows are of the far atomics RTL at commit ``38e1534``. Each
-unit was laid out with ``make pnr-U`` on 3 cores and its routed netlist
-proved equal to that RTL with ``make equiv-U``.
+These four rows are of the far atomics RTL with the timing fixes, at
+commit ``9259474``, which is the present RTL. Each unit was laid out with
+``make pnr-U PNR_CORES=4`` and its routed netlist proved equal to that RTL
+with ``make equiv-U``, with x values kept. All four passed at their first
+layout with the settings of ``pnr/config.mk``. Layout is the time of the
+whole ``make pnr-U`` run in minutes, and Proof that of the whole
+``make equiv-U`` run in seconds, with its synthesis and reference.
+
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
+                                          WC     BC     WC     BC
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+``kl_repl``    13,375   0       1,829     631    1,221  46.1   10.0   pass    2       21
+``kl_pipe``    24,886   0       3,445     535    765    16.7   7.7    pass    3       39
+``kl_dout``    44,465   0       6,136     274    903    52.9   14.3   pass    5       34
+``kl_trk``     302,414  20      42,779    217    600    81.0   29.6   pass    24      337
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+
+The layouts took 119 s, 207 s, 286 s and 1,434 s, and a synthesis of the
+full block ran on the same machine during most of the ``kl_trk`` layout.
+The cells fill 42.8%, 46.1%, 43.9% and 47.3% of the core. Hold repair
+added 291 buffers in ``kl_repl``, 1,770 in ``kl_pipe``, 656 in ``kl_dout``
+and 36,480 in ``kl_trk`` (28,846 after the clock tree and 7,634 after
+global routing), against 15,284 in the layout of ``kl_trk`` before the far
+atomics. The three macros that ``kl_trk`` adds hold the atomic operands
+(``u_stash.u_at_ram``). The worst setup path of ``kl_trk`` at the slow
+corner ends at the output ``trk_fwd_tag``, and its worst hold slack at the
+fast corner is on the write data of an operand macro. The fast-corner hold slack of
+``kl_pipe``, 7.7 ps at a P3 register, is less than the 10 ps that repair
+keeps, as it was in the earlier layout of the unit (8.8 ps). The references
+of ``kl_repl`` and ``kl_trk`` each hold one ``x`` finding, and those of
+``kl_pipe`` and ``kl_dout`` none.
+
+These three rows are of the far atomics RTL at commit ``38e1534``. The RTL
+of the three units did not change after that commit, so the rows also
+stand for the present RTL. Each unit was laid out with ``make pnr-U`` on 3
+cores and its routed netlist proved equal to that RTL with
+``make equiv-U``.
 
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
 Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
@@ -497,8 +532,15 @@ holds two x constants, which the reference gives two selects for the case
 in which none of their conditions holds, and the proof holds for every
 value they take.
 
-The far atomics also changed the RTL of ``kl_dout``, ``kl_pipe`` and
-``kl_trk``, which were not laid out again on it, because their timing is
-still being changed. The full-size block is not laid out, and neither is the
+The rows of ``kl_repl``, ``kl_pipe``, ``kl_dout`` and ``kl_trk`` in this
+table are of earlier RTL, and the present RTL has the rows at the top of
+this section. The other nine units (``kl_aux_arb``, ``kl_scrub``,
+``kl_qos``, ``kl_mnt_walk``, ``kl_axim``, ``kl_stq``, ``kl_snp``,
+``kl_evb`` and ``kl_tag``) were not laid out again, because neither their
+modules nor the library modules that they hold changed after commit
+``c3399dd``. The far atomics added names to ``kl_msg.vh``, ``kl_regmap.vh``
+and ``kl_slice_defs.vh`` and moved the fields of the up and down data
+messages (``UDAT_*``, ``DDAT_*``), and none of the nine units reads an
+added or moved name. The full-size block is not laid out, and neither is the
 top level outside the slices (fabric, register block, maintenance engine and
 stash unit), which only ``make synth`` times.

@@ -1384,10 +1384,12 @@ as an x behind the register's own enable, which is why ten units still show
 an ``x`` finding. The proofs below show that it never reaches the register.
 
 These units were laid out again and their routed netlists proved with x
-values kept. The rows of ``kl_ingress``, ``kl_sregs`` and ``kl_data`` are of
-the far atomics RTL at commit ``38e1534``, and the others of the RTL before
-the far atomics. Time is that of the whole ``make equiv-UNIT`` run, with its
-synthesis and reference, in seconds.
+values kept. The rows of ``kl_repl``, ``kl_pipe``, ``kl_dout`` and
+``kl_trk`` are of the present RTL (commit ``9259474``), those of
+``kl_ingress``, ``kl_sregs`` and ``kl_data`` of the far atomics RTL at
+commit ``38e1534``, and the others of the RTL before the far atomics. Time
+is that of the whole ``make equiv-UNIT`` run, with its synthesis and
+reference, in seconds.
 
 ================  ========  =====
 Unit              Result    Time
@@ -1399,19 +1401,21 @@ Unit              Result    Time
 ``kl_stq``        proved    10
 ``kl_ingress``    proved    26
 ``kl_sregs``      proved    21
-``kl_repl``       proved    18
+``kl_repl``       proved    21
+``kl_pipe``       proved    39
 ``kl_snp``        proved    25
 ``kl_data``       proved    86
 ``kl_evb``        proved    45
-``kl_trk``        proved    246
+``kl_dout``       proved    34
+``kl_trk``        proved    337
 ================  ========  =====
 
-On the far atomics RTL, the reference of ``kl_data`` still shows an ``x``
-finding, and those of ``kl_ingress`` and ``kl_sregs`` show none. The other
-four units (``kl_qos``, ``kl_pipe``, ``kl_dout`` and ``kl_tag``) have no x
-finding, so their proofs of release 1.0 already kept x values, and they
-were not run again. The far atomics changed the RTL of ``kl_pipe``,
-``kl_dout`` and ``kl_trk``, whose routed netlists are not proved against it.
+On the far atomics RTL, the references of ``kl_data``, ``kl_repl`` and
+``kl_trk`` still show an ``x`` finding, and those of ``kl_ingress``,
+``kl_sregs``, ``kl_pipe`` and ``kl_dout`` show none. ``kl_qos`` and
+``kl_tag`` have no x finding, so their proofs of release 1.0 already kept x
+values, and they were not run again. The far atomics did not change their
+RTL.
 ``make equiv EQUIV_SOURCE=synth`` was not run in full with x values
 kept. It proved ``kl_aux_arb``, ``kl_scrub``, ``kl_mnt_walk``, ``kl_stq``
 and ``kl_repl`` in at most 20 s of checking each.
