@@ -235,6 +235,8 @@ bind kl_trk_flow kl_fv_fin #(
     .snp_keep (u_fin.snp_keep),
     .snp_mask (u_fin.snp_mask),
     .data_bad (u_fin.data_bad),
+    .at_wrote (u_fin.at_wrote),
+    .refetch  (u_fin.refetch),
     .fin_entry(u_fin.fin_entry)
 );
 

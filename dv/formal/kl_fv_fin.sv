@@ -16,6 +16,8 @@ module kl_fv_fin #(
     snp_keep,
     snp_mask,
     data_bad,
+    at_wrote,
+    refetch,
     fin_entry
 );
 
@@ -34,6 +36,8 @@ module kl_fv_fin #(
   input logic [NUM_CORES-1:0] snp_keep;
   input logic [NUM_CORES-1:0] snp_mask;
   input logic data_bad;
+  input logic at_wrote;
+  input logic refetch;
   input logic [TE_DATA_W-1:0] fin_entry;
 
   logic [NUM_CORES-1:0] me;
@@ -43,6 +47,7 @@ module kl_fv_fin #(
   logic new_excl;
   logic snoop;
   logic grant;
+  logic atomic;
 
   assign me = NUM_CORES'(1) << core;
   assign old_cv = entry[TE_CV_LSB+:NUM_CORES];
@@ -51,6 +56,7 @@ module kl_fv_fin #(
   assign still_held = (old_cv & ~snp_mask) | (snp_keep & snp_mask);
   assign snoop = act == ACT_SNP_SHARED || act == ACT_SNP_INV;
   assign grant = (act == ACT_FILL && !r_err) || snoop;
+  assign atomic = act == ACT_AT_HIT || act == ACT_AT_FILL;
 
   // Write an exclusive entry with at most one holder
   a_fin_entry_ok :
@@ -65,17 +71,36 @@ module kl_fv_fin #(
   // Record the requester of every grant that carries good data
   a_fin_grant_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !check || !grant || data_bad || (new_cv & me) != '0);
+      !check || !grant || data_bad || refetch || (new_cv & me) != '0);
 
   // Keep every core that was not snooped or that kept its copy
   a_fin_keep_shared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !check || !(act == ACT_SNP_SHARED || act == ACT_DEV_RD || act == ACT_MNT_CLEAN) ||
+      !check || refetch ||
+      !(act == ACT_SNP_SHARED || act == ACT_DEV_RD || act == ACT_MNT_CLEAN) ||
       (still_held & ~me & ~new_cv) == '0);
 
   // Drop only the core whose write-back is taken
   a_fin_wb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !check || act != ACT_WB_GO || new_cv == (old_cv & ~me));
+      !check || refetch || act != ACT_WB_GO || new_cv == (old_cv & ~me));
+
+  // Invalidate a way that is fetched again, with no holder and no dirty data
+  a_fin_refetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !check || !refetch ||
+      (fin_entry[TE_STATE_LSB+:ST_W] == ST_INVALID && new_cv == '0 &&
+       !fin_entry[TE_DIRTY_BIT]));
+
+  // Leave the line of an atomic with no holder
+  a_fin_at_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !check || !atomic || (new_cv == '0 && !new_excl));
+
+  // Make a filled atomic line dirty exactly when the atomic wrote it
+  a_fin_at_fill_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !check || refetch || act != ACT_AT_FILL ||
+      fin_entry[TE_DIRTY_BIT] == (!r_err && at_wrote));
 
 endmodule

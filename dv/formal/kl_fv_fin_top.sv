@@ -20,7 +20,9 @@ module kl_fv_fin_top #(
     snp_keep,
     snp_mask,
     st_fail,
-    data_bad
+    data_bad,
+    at_wrote,
+    refetch
 );
 
   `include "kl_params.vh"
@@ -43,6 +45,8 @@ module kl_fv_fin_top #(
   input wire [NUM_CORES-1:0] snp_mask;
   input wire st_fail;
   input wire data_bad;
+  input wire at_wrote;
+  input wire refetch;
 
   wire [TE_DATA_W-1:0] fin_entry;
 
