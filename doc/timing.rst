@@ -303,8 +303,8 @@ Synthesis results
 
 The RTL was synthesized at three points: before far atomics were merged
 (commit ``c3399dd``), with far atomics as merged (commit ``8534be3``), and on
-the present RTL, which adds the last six measures of the list above. Slack is
-in ps.
+the present RTL, which adds the measures from the answer unit's
+``flight_head`` to the end of the list above. Slack is in ps.
 
 Before far atomics:
 
@@ -381,23 +381,37 @@ step into one, so forming both in the RTL did not change the netlist. Its
 worst path now runs into the slot arbiter of the write side
 (``u_wr.u_issue_arb.prio_mask``).
 
-On the present RTL (``make synth`` and ``make synth-stash`` were not run
-again, and the stash unit's RTL did not change):
+On the present RTL:
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
-``make synth-slice``   481,839    91,578     228,050     +16     +91.0   0
+``make synth``         4,192,684  794,865    7,753,345   +15     +48.9   0
+``make synth-slice``   479,958    91,582     228,172     +8      +59.9   0
+``make synth-stash``   31,900     7,587      6,640       +187    +101.0  0
 =====================  =========  =========  ==========  ======  ======  ======
 
-``make synth-slice`` passes, with none of the groups above failing. A
-second synthesis of the same RTL, with one more report, gave the same
-figures. The run took 174 s of CPU time and 1.4 GB of memory. Only 63
-endpoints have less than 120 ps of slack, and all of them lie in the
-tracker: the eviction-buffer request flag (``f_ealloc``) of 60 entries,
-from +91.0 ps, and the snoop request flag (``f_snp``) of one entry at
-+119.0 ps, both after the victim choice, and the payload register of the
-memory read port (``u_req.u_ar``) at +118.2 ps.
+All three targets pass. ``make synth-slice`` gave the same figures in three
+runs in a row. ``make synth`` passed in two runs in a row, the first
+(+58 ps estimate, +67.7 ps report, 4,193,748 cells) on the RTL before
+``REG_VERSION`` took its present value, which changes one constant of the
+register block, and the second, in the table, on the present RTL. It took
+988 s of CPU time and 9.9 GB of memory, ``make synth-slice`` 200 s and
+1.4 GB, and ``make synth-stash`` 10 s. The worst path of the estimate of
+``make synth`` runs from the victim line of P4 (``p4_vic_line``) into the
+re-entry source of the tracker chain (``trk_reent_src``), and in the first
+run from the set of P2 into the chain's re-entry line. That of
+``make synth-slice`` runs from the beat 1 flag of data out (``beat1_q``) to
+the data-out flit output. The top-level units kept these margins in the
+second run of ``make synth``: fabric +517 ps, register block +516 ps,
+maintenance +430 ps and stash +212.9 ps (+321 ps, +645 ps, +750 ps and
++93.7 ps in the first).
+
+While the tracker paths were fixed, one run of ``make synth-slice`` failed
+a path of the tag array that had not changed (``rs_drain`` to
+``rs_wr_word``, -176.6 ps), which the next run no longer showed, and the
+stash read side's beat address passed ``make synth-stash`` while it failed
+``make synth`` by 260 ps before it was kept in place in its head registers.
 
 Slice units alone
 ~~~~~~~~~~~~~~~~~
@@ -423,12 +437,11 @@ Target                         Est.    Report  Ends   Failing paths
                                                       others)
 =============================  ======  ======  =====  ===========================
 
-``make synth`` has no figures on this RTL. Its one run was killed in the
-mapping step after about 12 minutes, with other jobs running on the
-machine, so the full-size block and its top-level units (fabric, register
-block, maintenance engine and stash unit) were not timed. The failing
-slice paths lie inside the tracker, so ``make synth`` is expected to fail
-on them too.
+On the present RTL, ``make synth-unit-kl_trk`` reports -196.9 ps
+(-7,258 ps in total) with the block budgets on its ports, and
+``make synth-unit-kl_repl``, ``-kl_pipe`` and ``-kl_dout`` meet the clock
+with +62.2 ps, +98.6 ps and +260.6 ps. The layout of each unit is judged on
+its own constraints, below.
 
 Layout results
 --------------
@@ -441,8 +454,9 @@ passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
 
 These four rows are of the far atomics RTL with the timing fixes, at
-commit ``9259474``, which is the present RTL. Each unit was laid out with
-``make pnr-U PNR_CORES=4`` and its routed netlist proved equal to that RTL
+commit ``9259474``, and the RTL of these units has not changed since. Each
+unit was laid out with ``make pnr-U PNR_CORES=4`` and its routed netlist
+proved equal to that RTL
 with ``make equiv-U``, with x values kept. All four passed at their first
 layout with the settings of ``pnr/config.mk``. Layout is the time of the
 whole ``make pnr-U`` run in minutes, and Proof that of the whole

@@ -960,22 +960,23 @@ elaborates.
 ===================  =====================  ===============================
 Measured             Value                  Target
 ===================  =====================  ===============================
-Lines                99.7% (4,040 of        ``make coverage``
-                     4,053)
-Branches             99.5% (1,532 of        ``make coverage``
-                     1,539)
+Lines                99.7% (4,077 of        ``make coverage``
+                     4,091)
+Branches             98.8% (1,539 of        ``make coverage``
+                     1,558)
 Cover points         537 of 537             ``make coverage``
 Runs passed          117 of 117             ``make coverage``
-Builds and runs      1,874 s                ``make -j4 coverage``
+Builds and runs      818 s                  ``make -j8 coverage``
 ===================  =====================  ===============================
 
-These figures are of ``make -j4 coverage`` on the present RTL, with far
-atomics, on an 8-core machine that other jobs kept loaded. The three
-top-level builds were made in that run, and the three unit builds were
-taken from an earlier run of the same sources. The eight-slice build is
-the longest step, 1,685 s, of which 548 s is verilation on one thread. The
-13 lines left are in the tracker ports, the epoch unit of replacement, QoS
-and the eviction buffer. ``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
+These figures are of ``make -j8 coverage`` in the CI run of the present
+RTL, with far atomics, on an 8-core machine. The eight-slice build is the
+longest step, 805 s. Of the 14 lines left, 9 are in the tracker ports, 3
+in the epoch unit of replacement, and one each in QoS and the eviction
+buffer. Of the 19 branches left, 10 are in the library group of the report,
+which also counts the include files, among them the functions of the stash
+include file that the new beat address registers use.
+``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
 ``tb-epoch-leader`` were written for cover points that no run of the set
 reached in Verilator.
 
