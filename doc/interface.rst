@@ -1189,7 +1189,7 @@ Global registers
    * - 0x004
      - ``REG_VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - Major version in ``[31:16]``, minor in ``[15:0]``
    * - 0x008
      - ``REG_BUILD``
@@ -1243,6 +1243,13 @@ Global registers
      - RW
      - 61
      - General-tracker quota of class *c* in ``[6:0]``, 1 to 61
+   * - 0x0C0 + 4\ *c*
+     - ``REG_MBW``\ (*c*)
+     - RW
+     - 0x00003FFF
+     - Memory bandwidth regulator of class *c*: ``RATE`` in ``[7:0]``,
+       ``BURST`` in ``[13:8]``, ``EN`` in bit 16 (see `Memory bandwidth
+       regulator`_)
    * - 0x100
      - ``REG_MNT_CTRL``
      - RW
@@ -1361,8 +1368,8 @@ that the build does not have are unmapped.
 
 Counters are 32 bits, count up from 0 after reset and wrap from 0xFFFFFFFF to
 0. A write of 1 to bit 0 of ``SREG_CNT_CLEAR`` clears every event counter of
-the slice (words 0x00 to 0x07, 0x0A and 0x0B and the per-class hit and miss
-counters). A
+the slice (words 0x00 to 0x07, 0x0A and 0x0B, the per-class hit and miss
+counters and the regulator counters). A
 write of 1 to bit 0 of ``SREG_ERR_CLEAR`` clears the error log and its
 counters. Occupancy, escape points and winners are state and are not
 cleared. A counter that counts in the cycle in which it is cleared reads 0
@@ -1471,6 +1478,19 @@ after the clear.
      - ``SREG_ERR_CLEAR``
      - WO
      - Bit 0 clears the error log and its counters
+   * - 0x60 + *c*
+     - ``SREG_MBW_RD``\ (*c*)
+     - RO
+     - Lines charged to class *c* for memory reads
+   * - 0x70 + *c*
+     - ``SREG_MBW_WR``\ (*c*)
+     - RO
+     - Lines charged to class *c* for memory writes
+   * - 0x80 + *c*
+     - ``SREG_MBW_HELD``\ (*c*)
+     - RO
+     - Cycles in which class *c* had an ask waiting while it was not
+       allowed
 
 Every other word of a window is unmapped.
 
@@ -1984,8 +2004,10 @@ when that tracker retires. These rules decide where it is chained:
 
 * It is chained behind the youngest tracker that requested the same line.
   When there is none, it is chained behind the tracker whose victim is the
-  line. A tracker that allocates a way therefore heads two chains, one for
-  its own line and one for its victim line.
+  line, until that victim has left its way (see `Waiting for a grant`_). A
+  tracker that allocates a way therefore heads two chains, one for its own
+  line and one for its victim line, and releases the second once its victim
+  is in the eviction buffer or needed no write.
 * Every retirement releases the trackers chained behind it, also when the
   tracker finished at its own lookup (an ``EVICT``, or a ``WRITEBACK``
   answered with ``WB_STALE``).
@@ -2521,6 +2543,209 @@ keeps each request for its line chained until the tag array has taken its
 final directory write, so a request for the line admitted after a retirement
 always sees the new entry.
 
+Memory bandwidth regulator
+==========================
+
+Each slice limits the memory bandwidth that each class of service takes
+through its memory master, so that a class that streams misses cannot fill
+the memory's queues and raise the miss latency of the other classes. The
+limit is a token bucket per class in every slice. A tracker whose work sends
+lines to or from memory asks the regulator once and is charged at its grant
+for every line of that work. While its class is over its limit, the ask is
+held. A held read waits before its AXI read is issued, and a held device
+write waits before it enters the eviction buffer. A write that has entered
+the eviction buffer is never held, so the buffer always drains.
+
+The limit applies per slice. Lines hash evenly over the slices, so a class
+can take up to ``NUM_SLICES`` times its rate from the whole block. After
+reset every class is unregulated, and a class that is not regulated still
+asks and is granted as soon as the arbiter reaches it.
+
+Settings
+--------
+
+Each class has one register, ``REG_MBW``\ (*c*) (see `Global registers`_),
+with three fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``RATE``
+     - ``[7:0]``
+     - Refill of (``RATE`` + 1)/256 lines per cycle in each slice
+   * - ``BURST``
+     - ``[13:8]``
+     - Largest balance, ``BURST`` + 1 lines
+   * - ``EN``
+     - 16
+     - Regulate the class. While it is clear, the class is never held and its
+       balance stays full
+
+Every value is legal. The smallest rate is 1/256 of a line per cycle, so no
+setting stops a class. A write whose APB access phase completes in cycle *t*
+is used by every slice from cycle *t* + 2 on.
+
+Balance
+-------
+
+Each slice keeps a balance per class in units of 1/256 of a line. A grant
+charges its class *k* lines, where *k* is 1 or 2, and the charge and the
+refill are applied together at the end of the cycle. With ``CAP`` =
+256 * (``BURST`` + 1):
+
+* While ``EN`` is clear, the next balance is ``CAP``.
+* While ``EN`` is set, the next balance is
+  min(balance + ``RATE`` + 1 - 256 * *k*, ``CAP``), with *k* = 0 in a cycle
+  in which the class is not granted.
+
+A class is allowed in a cycle when ``EN`` is clear or its balance is zero or
+more. Only an allowed class is granted, and at most one grant is made per
+slice and cycle, so the balance never falls below -512 (two lines). Over any
+*n* consecutive cycles in which the settings of a regulated class do not
+change, a slice charges that class at most ``BURST`` + 3 +
+*n* (``RATE`` + 1)/256 lines. A class that has been charged becomes allowed
+again within 2 * ceil(256/(``RATE`` + 1)) cycles.
+
+The charge is counted at the grant. A read's AXI read is issued in the cycle
+of its grant, so each ``AR`` handshake at the memory port of a slice follows
+the grant of its tracker (``ARID``). A victim's write can reach memory before
+the grant that pays for it (see `Waiting for a grant`_).
+
+Charges
+-------
+
+A tracker asks once its lookup has decided the work, and the victim, if
+any, is known. A request that is chained, or that waits for a way or an
+eviction-buffer write, asks only after the lookup that decides its work.
+The charge is the sum of a read line and a write line from this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Work of the tracker
+     - Read line
+     - Write line
+   * - A core read (``RD_SHARED``, ``RD_UNIQUE``, or ``UPGRADE`` served as
+       a read) or an ``ATOMIC`` that misses, and the re-run as a miss after
+       an uncorrectable error in a clean line
+     - 1
+     - 1 when the victim needs an eviction-buffer entry
+   * - Device read that misses
+     - 1
+     - 0
+   * - Partial device write with the stash hint that misses
+     - 1
+     - 1 when the victim needs an eviction-buffer entry
+   * - Whole-line device write with the stash hint that misses
+     - 0
+     - 1 when the victim needs an eviction-buffer entry, and no ask
+       otherwise
+   * - Device write without the stash hint whose line is not resident
+     - 0
+     - 1
+   * - ``WRITEBACK``, ``EVICT``, any hit, device writes that find the line,
+       maintenance and scrub
+     - no ask
+     - no ask
+
+A victim needs an eviction-buffer entry when it is dirty or a core holds it
+in E or M, as recorded in the directory at the lookup. Such a victim is
+charged even when its holder answers the back-invalidation with clean data.
+Every write is charged to the class of the tracker whose work caused it, so
+one class's writes never hold back another class.
+
+Every device line operation, read or write, with or without the stash hint,
+takes its tracker in the class held in ``REG_STASH_CLASS`` when the stash
+unit issues the operation. It counts against that class's tracker quota and
+is charged to that class.
+
+A re-run as a miss after an uncorrectable error asks again and is charged
+again. An AXI error response gives no charge back. When the merge read of a
+partial device write fails, the device's bytes go to memory with no further
+ask.
+
+Grant order
+-----------
+
+Each slice grants at most one ask per cycle. It chooses, in round-robin
+order, among the allowed classes that have asks, and then, in round-robin
+order with a pointer of that class's own, among the class's asks. A grant
+whose work reads memory also needs the memory master to take the AXI read.
+Between two grants of a class that asks and is allowed throughout, at most
+15 grants go to other classes. An ask waits behind at most *Q* - 1 grants of
+its own class, where *Q* is the number of trackers that the class holds in
+the slice, which is at most its tracker quota unless the quota was lowered
+(see `Global registers`_).
+
+Waiting for a grant
+-------------------
+
+A held ask delays only the work that follows its grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Work
+     - What waits for the grant
+   * - Core read, ``ATOMIC``, device read or partial hinted device write
+       that misses
+     - The AXI read of the line, and so the fill and the answer
+   * - Device write without the stash hint whose line is not resident
+     - Its entry into the eviction buffer, and so the moment it is
+       performed and its ``BRESP``
+   * - Whole-line hinted device write that misses with a victim that needs
+       an eviction-buffer entry
+     - The retirement of its tracker
+
+Hits, snoops, ``WRITEBACK`` and ``EVICT``, the choice of a victim and its
+eviction-buffer entry, the back-invalidation of the victim, the victim's
+move into the eviction buffer and its write to memory never wait for a
+grant.
+
+A tracker whose ask is held keeps its own line, so a request for that line
+is chained behind it as behind any miss. Its victim line is released as
+soon as the victim has left its way: every back-invalidation is answered and
+the victim's data is in the eviction buffer, or the victim turned out to
+need no write. From then on the tracker is no longer compared with requests
+for the victim line, and the requests that were chained behind it for that
+line re-enter as they would at its retirement. Such a request waits for the eviction-buffer write of
+the line when the buffer holds it, and otherwise misses and reads memory.
+This release is made for every tracker, whether its ask is held or not.
+
+Changing the settings
+---------------------
+
+A settings change never loses, repeats or charges twice an ask. From the
+cycle in which a slice uses new settings:
+
+* a new ``RATE`` applies to the next refill;
+* a smaller ``BURST`` clamps the balance at the next update;
+* setting ``EN`` starts the class with a full balance, because its balance
+  was full while ``EN`` was clear;
+* clearing ``EN`` allows the class at once, so its held asks can be granted
+  in that cycle.
+
+A reset of the block returns every register to its reset value and every
+balance to full. Held asks are lost with their trackers, as all tracker
+state is.
+
+Counters
+--------
+
+Each slice counts, per class, the lines charged for reads
+(``SREG_MBW_RD``), the lines charged for writes (``SREG_MBW_WR``), and the
+cycles in which the class had an ask waiting while it was not allowed
+(``SREG_MBW_HELD``). They are event counters of the slice window (see
+`Slice windows`_). The read and write counters count at the grant, so once
+the block is idle they hold exactly the sums of the table in `Charges`_.
+``SREG_MBW_HELD`` stays 0 for a class that is not regulated.
+
 Tracker retirement bound
 ========================
 
@@ -2580,6 +2805,15 @@ memory and core models, not properties of the block.
 One tracker's own work, from its first lookup to retirement, is bounded by:
 
 ``T_own = T_pipe + T_evb + max(L_mem, T_snp) + T_out + L_core``
+
+A tracker of a regulated class also waits for its grant (see `Memory
+bandwidth regulator`_). Each ask of such a tracker adds
+
+``T_mbw = (Q + 1) * (2 * ceil(256 / (RATE + 1)) + 16)``
+
+to ``T_own``, where ``Q`` is the class's tracker quota and ``RATE`` its
+setting. A re-run as a miss asks twice and adds it twice. A class that is
+not regulated adds nothing.
 
 A stash write whose memory read fails also waits for a second eviction-buffer
 entry and for memory to answer its write, so for it ``T_own`` grows by
