@@ -2674,13 +2674,14 @@ Grant order
 
 Each slice grants at most one ask per cycle. It chooses, in round-robin
 order, among the allowed classes that have asks, and then, in round-robin
-order with a pointer of that class's own, among the class's asks. A grant
-whose work reads memory also needs the memory master to take the AXI read.
-Between two grants of a class that asks and is allowed throughout, at most
-15 grants go to other classes. An ask waits behind at most *Q* - 1 grants of
-its own class, where *Q* is the number of trackers that the class holds in
-the slice, which is at most its tracker quota unless the quota was lowered
-(see `Global registers`_).
+order over the tracker numbers with a pointer of that class's own, among the
+class's asks. A grant whose work reads memory also needs the memory master
+to take the AXI read. Between two grants of a class that asks and is allowed
+throughout, at most 15 grants go to other classes. The pointer of a class
+passes each tracker at most once before it reaches a waiting ask, so an ask
+waits behind at most 63 grants of its own class. Trackers are allocated
+afresh as the class's misses retire, so an ask can wait behind more grants
+of its class than the class holds trackers at any one time.
 
 Waiting for a grant
 -------------------
@@ -2809,10 +2810,12 @@ One tracker's own work, from its first lookup to retirement, is bounded by:
 A tracker of a regulated class also waits for its grant (see `Memory
 bandwidth regulator`_). Each ask of such a tracker adds
 
-``T_mbw = (Q + 1) * (2 * ceil(256 / (RATE + 1)) + 16)``
+``T_mbw = TRK_NUM * (2 * ceil(256 / (RATE + 1)) + 20)``
 
-to ``T_own``, where ``Q`` is the class's tracker quota and ``RATE`` its
-setting. A re-run as a miss asks twice and adds it twice. A class that is
+to ``T_own``, where ``RATE`` is the class's setting. It counts at most 63
+grants of the class ahead of the ask and the ask's own, each after a refill
+of up to two lines, up to 15 grants of other classes and the arbiter's
+stages, while the memory master takes every AXI read at once. A re-run as a miss asks twice and adds it twice. A class that is
 not regulated adds nothing.
 
 A stash write whose memory read fails also waits for a second eviction-buffer
