@@ -521,3 +521,89 @@ of the atomic tracker and were not run again with these figures.
        and a partial stash write sends its bytes to memory with their
        strobes. The way is invalidated in both cases.
      - ``tb-at-ded-stuck`` and ``tb-stash-ded-stuck``
+
+Regulator review
+----------------
+
+The plan of the memory bandwidth regulator was reviewed in the same way by a
+reviewer who had no part in it and read the requirements and the whole plan.
+Enabling and disabling a class with held reads, burst clamping, reset, read
+error responses, re-runs and the balance arithmetic were found sound, and
+hits, snoops and the eviction buffer were found never to wait on the
+regulator. Five faults were shown and the plan was fixed. Rows 40 to 44 keep
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 40
+     - Writes were charged at ``AW`` and never held. With the stash class at
+       ``RATE`` 0, a stream of device writes without the hint keeps its
+       balance at the floor, and a device read that misses waits as long as
+       the stream lasts. Victims charged to the line's owning class let
+       class 0's fills, or a set/way clean, keep class 1's reads waiting
+       although class 1 sends nothing.
+     - high
+     - A tracker whose flow touches memory asks once and is charged at its
+       grant for all its lines. Writes are paid by the class that caused
+       them, the balance never falls below -2 lines, and maintenance cleans
+       are not regulated.
+     - ``tb-mbw-dev-stream`` (held device writes without the hint with a
+       stash-class read waiting) and ``tb-mbw-victim-class`` (class 0 fills
+       evicting class 1's dirty lines with a class 1 read waiting)
+   * - 41
+     - One round-robin pointer over 64 trackers, masked by class: class 0's
+       lone tracker 0 is granted between every allowed cycle of class 1, so
+       the pointer is always at tracker 1 when class 1 is allowed, tracker 1
+       is reused by class 1's next miss, and trackers 2 to 40 are never
+       granted.
+     - high
+     - Two-level arbitration: round-robin over allowed classes with asks,
+       then round-robin within the class with a pointer of its own.
+     - ``tb-mbw-lone-tracker`` and ``-s4``, and ``formal-mbw-arb-order``,
+       ``formal-mbw-arb-classes`` and their bounded siblings (fairness
+       within and across classes)
+   * - 42
+     - A class with ``HARD`` clear could borrow any AR slot that no allowed
+       class wanted. In the isolation run class 0's misses are sparse, so
+       class 1 borrows in almost every cycle and the memory queue grows as
+       in the unregulated run.
+     - medium
+     - No borrowing: the AR port is not the scarce resource and the slice
+       cannot see the memory's headroom. ``HARD`` is not in the register.
+     - ``tb-mbw-isolation`` (regulated) and ``tb-mbw-isolation-open``
+       (unregulated, which must exceed the limit so that the run can fail)
+   * - 43
+     - Class 1 at ``RATE`` 0 holds 40 trackers, and its 40th picks class 0's
+       dirty line X as victim. X's eviction ends in about 150 cycles, but the
+       tracker keeps matching X while its own read waits about 26,000
+       cycles, so class 0's re-read of X and a racing ``WRITEBACK`` or
+       ``EVICT`` of X wait as long.
+     - medium
+     - The tracker stops matching its victim line once the victim has left
+       its way and wakes the requests chained behind it for that line. The
+       eviction-buffer compare orders the line from then on.
+     - ``tb-mbw-victim-release`` (a dirty, an M-held and a clean victim,
+       each re-read, written back and evicted while the held read waits)
+   * - 44
+     - The window bound ignored write debt and counted at AR handshakes. A
+       rate of 0.375 lines per cycle needs about 56 trackers, more than a
+       quota of 52 gives. The unregulated isolation run reached only about
+       1.07 with a 2-line memory and quota 40. An allow bit formed from this
+       cycle's charges closes a loop of about 2.9 ns.
+     - medium
+     - The bound is stated at the grant with charges of up to two lines,
+       the rate range is tied to the quota, the isolation run uses a
+       1-line-per-cycle memory with class 1 quota 56, and next balances for
+       charges of 0, 1 and 2 lines are formed from flops so that the grant
+       only selects.
+     - ``tb-mbw-rate-s1``, ``-s2``, ``-s4``, ``-s8`` and ``tb-mbw-rate-steps``,
+       the isolation runs, the window check of the testbench in every test,
+       ``formal-mbw-lo`` and ``formal-mbw-hi``, ``make synth-slice``, ``make synth`` and the layout of
+       ``kl_mbw``, ``kl_sregs`` and ``kl_trk``
