@@ -2019,15 +2019,17 @@ when that tracker retires. These rules decide where it is chained:
 * A re-entry is not compared with trackers again, because it heads its
   chain. Its line can still have been chosen as another tracker's victim
   while it waited, with the back-invalidation in flight. Such a request is
-  held and re-enters only after the evicting tracker retires, so it then
-  misses, or waits for the eviction-buffer write of its line. This holds
+  held and re-enters only after the evicting tracker has released the
+  victim line or retired, so it then misses, or waits for the
+  eviction-buffer write of its line. This holds
   also for a request that was waiting for an eviction-buffer write of the
   line when the victim was chosen, because a clean operation leaves the line
   in its way.
 * Requests that are ready to re-enter are offered oldest first, in the
   order in which their trackers were allocated. A request whose set is
   blocked by a no-candidate waiter is passed over.
-* A wait never misses its wake-up. When the predecessor retired, the
+* A wait never misses its wake-up. When the predecessor retired or
+  released the victim line, the
   eviction-buffer write completed or a tracker of the set retired between
   the lookup's compare and the recording of its wait, the request re-enters
   at once.
@@ -2103,8 +2105,9 @@ when that tracker retires. These rules decide where it is chained:
    * - ``ATOMIC`` of a line that another tracker has chosen as its victim
      - The holders of the line, the requester included, answer the
        back-invalidation as any snoop. The atomic waits until the evicting
-       tracker retires, and until memory has answered the write of the line
-       when it was dirty. It then misses and fills the line from memory
+       tracker has released the victim line or retired, and until memory
+       has answered the write of the line when it was dirty. It then misses
+       and fills the line from memory
    * - Victim choice versus a line under an atomic
      - A way that an atomic's tracker owns is never a candidate, so the line
        is not back-invalidated or evicted until that tracker retires. After
