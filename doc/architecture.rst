@@ -752,6 +752,87 @@ land on a reused tracker. The tracker file gives ``kl_sregs`` a one-cycle
 pulse as each ``DATA_AT`` is handed over, ``trk_atom_done`` without the
 error flag and ``trk_atom_err`` with it.
 
+Memory bandwidth regulator
+--------------------------
+
+Each slice holds a token bucket per class in ``kl_mbw`` and grants memory
+work through one arbiter in the tracker file, ``kl_trk_mgnt``, which
+replaces the plain AR arbiter. A tracker raises one ask per flow, after the
+lookup that decides its work, with two charge bits: ``mem_rd`` when the
+grant issues the line's AXI read, and ``mem_wr`` when the flow causes a
+memory write (a victim that needed an eviction-buffer entry, or a device
+write without the hint that goes to memory). The ask and both bits hold
+until the grant. The interface specification gives the charge of every
+flow.
+
+Settings
+~~~~~~~~
+
+The register block keeps ``REG_MBW`` of each class and sends the 16
+settings of 15 bits (``EN``, ``BURST``, ``RATE``) on ``cfg_mbw``. Every
+slice registers them once at its input, so a write is used two cycles after
+its APB access phase in every slice.
+
+Balances
+~~~~~~~~
+
+``kl_mbw`` keeps a 16-bit signed balance per class in 1/256 of a line.
+Every cycle it forms three next balances per class from flops, for charges
+of zero, one and two lines, each clamped at the class's cap, and the grant
+of the cycle only selects among them. The allow bit of a class is the
+inverse of the balance's sign bit, or set while ``EN`` is clear, so it is a
+flop output too. No loop runs from a grant through the adders back into the
+arbiter in one cycle.
+
+Grant arbiter
+~~~~~~~~~~~~~
+
+``kl_trk_mgnt`` works in three register stages. The first registers a flag
+per class that has asks, formed as an OR over the class's own trackers. In
+the second, the class pointer picks the next allowed class after the last
+one searched that has asks, and the arbiter registers that class's tracker
+match and the trackers above its own pointer. In the third, the registered
+match selects the class's asks, a search in groups of 16 trackers finds the
+first ask above the class's pointer (or the first one when none is above),
+and the found tracker with its line and charge bits is loaded into an offer
+register. The offer is granted
+while its class is allowed and, for a read, while the memory master takes
+the AR. An offer whose class has lost its allow to the grant before it is
+dropped and searched again, so that a held class never stalls the others.
+Each grant moves the pointer of its class to the granted tracker, so the
+pointer passes every tracker at most once before it reaches a waiting ask.
+A miss takes three cycles from its ask to its AR, two more than through the
+plain AR arbiter of earlier releases.
+
+Held work
+~~~~~~~~~
+
+An ask that is held delays only what follows its grant. Fills, atomic
+misses, device reads and partial hinted writes wait with their AR. A device
+write without the hint commits to its eviction-buffer entry only after the
+grant, and a whole-line hinted write whose victim needs an entry retires
+only after it. Victim choice, the eviction-buffer reservation, the
+back-invalidation and the victim's move and write never wait.
+
+Victim release
+~~~~~~~~~~~~~~
+
+Once a fill's victim has left its way (every back-invalidation answered and
+its data committed to the eviction buffer, or the entry dropped), the
+tracker sets ``vic_gone``. The chain unit then stops matching the victim
+line at P1 and wakes the trackers that were chained behind it on that line.
+From then on the eviction-buffer compare orders requests for the line, so a
+held read of one class never locks another class's evicted line for its
+whole wait.
+
+Counters
+~~~~~~~~
+
+``kl_sregs`` counts, per class, the read and write lines of every grant and
+the cycles in which the class has an ask (``mbw_ask_cls``, registered in the
+arbiter, so one cycle late) while its allow bit is clear. The grant and
+held inputs are registered once, and each counter has its own increment.
+
 Budgets
 -------
 
