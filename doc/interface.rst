@@ -1489,8 +1489,8 @@ after the clear.
    * - 0x80 + *c*
      - ``SREG_MBW_HELD``\ (*c*)
      - RO
-     - Cycles in which class *c* had an ask waiting while it was not
-       allowed
+     - Cycles in which class *c* was not allowed and had an ask waiting
+       in the cycle before
 
 Every other word of a window is unmapped.
 
@@ -2744,8 +2744,10 @@ Counters
 
 Each slice counts, per class, the lines charged for reads
 (``SREG_MBW_RD``), the lines charged for writes (``SREG_MBW_WR``), and the
-cycles in which the class had an ask waiting while it was not allowed
-(``SREG_MBW_HELD``). They are event counters of the slice window (see
+cycles in which the class was not allowed and had an ask waiting in the
+cycle before (``SREG_MBW_HELD``). The held count therefore includes the
+cycle after a grant that took the class's last waiting ask and its
+balance below zero. They are event counters of the slice window (see
 `Slice windows`_). The read and write counters count at the grant, so once
 the block is idle they hold exactly the sums of the table in `Charges`_.
 ``SREG_MBW_HELD`` stays 0 for a class that is not regulated.
