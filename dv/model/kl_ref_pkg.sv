@@ -27,6 +27,22 @@ package kl_ref_pkg;
   // the buffer sees the response.
   localparam longint KL_EVB_FREE_LAG = 4;
 
+  // Memory bandwidth regulator: register offsets, fields and reset value
+  localparam int KL_REG_MBW_BASE = 'h0C0;
+  localparam int KL_REG_STASH_CLASS = 'h030;
+  localparam int KL_REG_QUOTA_BASE = 'h080;
+  localparam int KL_REG_SLICE_BASE = 'h1000;
+  localparam int KL_REG_SLICE_STRIDE = 'h400;
+  localparam int KL_SREG_CNT_CLEAR = 'h0F;
+  localparam int KL_SREG_MBW_RD = 'h60;
+  localparam int KL_SREG_MBW_WR = 'h70;
+  localparam int KL_SREG_MBW_HELD = 'h80;
+  localparam int KL_MBW_RATE_LSB = 0;
+  localparam int KL_MBW_BURST_LSB = 8;
+  localparam int KL_MBW_EN_BIT = 16;
+  localparam int KL_MBW_RESET = 'h0000_3FFF;
+  localparam int KL_MAX_SLICES = 8;
+
   // Initial memory content of a line never written
   function automatic bit [511:0] kl_mem_init(longint line);
     bit [511:0] data;

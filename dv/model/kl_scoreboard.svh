@@ -93,6 +93,7 @@ class kl_scoreboard;
 
   `include "kl_sb_mnt.svh"
   `include "kl_sb_atomic.svh"
+  `include "kl_sb_mbw.svh"
 
   function new(int num_slices, int num_sets, int num_ways, int num_cores);
     this.num_slices = num_slices;
@@ -143,6 +144,7 @@ class kl_scoreboard;
     void'($value$plusargs("SB_MAX_REPORTS=%d", max_reports));
     silent  = 0;
     verbose = $test$plusargs("SB_VERBOSE");
+    mbw_init();
     set_env_limits(256, 64, 16);
   endfunction
 

@@ -16,6 +16,11 @@ class kl_env;
   kl_probe_mon probes[];
   kl_apb_agent apb;
   kl_perf_mon perf;
+  kl_mem_service mem_service;
+  kl_mbw_checker mbw;
+
+  // Bucket checker of the bandwidth regulator, on in every test
+  bit mbw_checker_on = 1;
   virtual kl_stash_if stash;
   kl_dev_agent dev;
 
@@ -56,6 +61,8 @@ class kl_env;
     probes = new[num_slices];
     apb = new(apb_vif);
     perf = new(num_slices, num_cores);
+    mem_service = new();
+    mbw = new(num_slices, apb_vif, sb);
     errors = 0;
     retired_sb_errors = 0;
     resets = 0;
@@ -97,6 +104,7 @@ class kl_env;
 
   function void add_slice(int slice, virtual kl_mem_if mem_vif, virtual kl_probe_if probe_vif);
     mems[slice] = new(slice, mem_vif, store, sb);
+    mems[slice].service = mem_service;
     probes[slice] = new(slice, probe_vif, sb, stats);
     perf.mem_vifs[slice] = mem_vif;
     perf.probe_vifs[slice] = probe_vif;
@@ -114,6 +122,7 @@ class kl_env;
     foreach (probes[s]) probes[s].verbose = on;
     if (dev != null) dev.verbose = on;
     apb.verbose = on;
+    mbw.verbose = on;
   endfunction
 
   // Drive after each edge and sample just before the next
@@ -132,6 +141,7 @@ class kl_env;
         foreach (cores[c]) cores[c].sample(cyc);
         perf.sample(cyc);
         if (dev != null) dev.sample(cyc);
+        if (mbw_checker_on) mbw.sample(cyc);
         watchdog();
       end else if (dev != null) dev.check_held("while rst_n is low");
     end
@@ -187,6 +197,9 @@ class kl_env;
       dev.set_scoreboard(sb);
       dev.reset();
     end
+    mbw.set_scoreboard(sb);
+    mbw.reset();
+    mem_service.reset();
     apb.idle();
     repeat (cycles) @(posedge sys.clk);
     #(DRIVE_DELAY);
@@ -239,6 +252,16 @@ class kl_env;
     return active_trackers() == 0;
   endfunction
 
+  // Shared service limit of the memory model across every slice's port, in
+  // lines per cycle times 256, with at most queue_depth lines waiting for
+  // service (0 for no limit). A rate of 0 turns the limit off.
+  function void mem_shared_limit(int lines_per_cycle_x256, int queue_depth);
+    mem_service.rate_x256 = lines_per_cycle_x256;
+    mem_service.depth = queue_depth;
+    $display("[ENV] memory service limit %0d/256 lines per cycle, queue depth %0d",
+             lines_per_cycle_x256, queue_depth);
+  endfunction
+
   function void random_traffic(bit on);
     foreach (cores[c]) cores[c].cfg.random_on = on;
   endfunction
@@ -281,7 +304,7 @@ class kl_env;
 
   function int total_errors();
     int n;
-    n = errors + apb.errors + perf.errors;
+    n = errors + apb.errors + perf.errors + mbw.errors;
     if (sb_counted) n += retired_sb_errors + sb.error_count();
     foreach (cores[c]) n += cores[c].errors;
     foreach (mems[s]) n += mems[s].errors;
@@ -345,6 +368,40 @@ class kl_env;
     foreach (must_cover[i])
     if (!merged.exists(must_cover[i]) || merged[must_cover[i]] == 0)
       fail($sformatf("cover point '%s' was never reached", must_cover[i]));
+  endfunction
+
+  // Compare every slice's charged-line counters with the model once idle.
+  // Grants close to a counter clear may count on either side of it.
+  task check_mbw_counters();
+    bit [31:0] got_rd;
+    bit [31:0] got_wr;
+    longint want_rd;
+    longint want_wr;
+    int compared;
+    compared = 0;
+    for (int s = 0; s < num_slices; s++) begin
+      for (int c = 0; c < KL_NUM_CLASSES; c++) begin
+        apb.read_ok(16'(KL_REG_SLICE_BASE + KL_REG_SLICE_STRIDE * s + 4 * (KL_SREG_MBW_RD + c)),
+                    got_rd);
+        apb.read_ok(16'(KL_REG_SLICE_BASE + KL_REG_SLICE_STRIDE * s + 4 * (KL_SREG_MBW_WR + c)),
+                    got_wr);
+        want_rd = sb.mbw_rd[s][c];
+        want_wr = sb.mbw_wr[s][c];
+        if (!counter_fits(got_rd, want_rd, sb.mbw_rd_slack[s][c]))
+          fail($sformatf("slice %0d SREG_MBW_RD(%0d) is %0d, model %0d (up to %0d more near a clear)",
+                         s, c, got_rd, want_rd, sb.mbw_rd_slack[s][c]));
+        if (!counter_fits(got_wr, want_wr, sb.mbw_wr_slack[s][c]))
+          fail($sformatf("slice %0d SREG_MBW_WR(%0d) is %0d, model %0d (up to %0d more near a clear)",
+                         s, c, got_wr, want_wr, sb.mbw_wr_slack[s][c]));
+        compared += 2;
+      end
+    end
+    $display("[ENV] %0d regulator counters compared with the model", compared);
+  endtask
+
+  function bit counter_fits(bit [31:0] got, longint want, longint slack);
+    for (longint extra = 0; extra <= slack; extra++) if (got == 32'(want + extra)) return 1;
+    return 0;
   endfunction
 
   // Final checks and the verdict

@@ -21,6 +21,57 @@ class kl_mem_store;
   endfunction
 endclass
 
+// Service limit shared by every slice's port: each line burst waits in one
+// queue and is served at a line rate for the whole block, on top of the
+// round trip
+class kl_mem_service;
+  int rate_x256;
+  int depth;
+  real free_at;
+  longint done_q[$];
+  longint served;
+  longint peak;
+
+  function new();
+    rate_x256 = 0;
+    depth = 0;
+    reset();
+  endfunction
+
+  function void reset();
+    free_at = 0.0;
+    done_q.delete();
+    served = 0;
+    peak = 0;
+  endfunction
+
+  function bit on();
+    return rate_x256 > 0;
+  endfunction
+
+  // Bursts still queued for service in cycle cyc
+  function int queued(longint cyc);
+    while (done_q.size() != 0 && done_q[0] <= cyc) void'(done_q.pop_front());
+    return done_q.size();
+  endfunction
+
+  function bit full(longint cyc);
+    return on() && depth > 0 && queued(cyc) >= depth;
+  endfunction
+
+  // Queue one line and return the cycle its service ends
+  function longint admit(longint cyc);
+    longint done;
+    if (free_at < real'(cyc)) free_at = real'(cyc);
+    free_at += 256.0 / real'(rate_x256);
+    done = longint'($ceil(free_at));
+    done_q.push_back(done);
+    served++;
+    if (queued(cyc) > peak) peak = queued(cyc);
+    return done;
+  endfunction
+endclass
+
 class kl_mem_cfg;
   int rd_latency = 128;
   int wr_latency = 128;
@@ -68,6 +119,7 @@ class kl_mem_model;
   kl_mem_store store;
   kl_scoreboard sb;
   kl_mem_cfg cfg;
+  kl_mem_service service;
   kl_axi_seq seq;
   longint cyc;
   int errors;
@@ -112,6 +164,7 @@ class kl_mem_model;
     this.store = store;
     this.sb = sb;
     cfg = new();
+    service = new();
     seq = new();
     errors = 0;
     verbose = 0;
@@ -146,6 +199,7 @@ class kl_mem_model;
     write_errors = 0;
     last_activity = 0;
     cyc = 0;
+    service.reset();
     drive();
   endfunction
 
@@ -199,6 +253,12 @@ class kl_mem_model;
     choose_outputs();
   endfunction
 
+  // Cycle from which a new burst's round trip counts
+  function longint start_of_trip();
+    if (!service.on()) return cyc;
+    return service.admit(cyc);
+  endfunction
+
   // Take the read data from the store when the address is accepted
   function void take_ar();
     kl_axi_burst b;
@@ -220,7 +280,8 @@ class kl_mem_model;
       b.first_resp = AXI_OKAY;
       b.data = store.read(b.addr >> 6);
     end
-    b.due = cyc + cfg.rd_latency + ((cfg.rd_jitter > 0) ? $urandom_range(cfg.rd_jitter) : 0);
+    b.due = start_of_trip() + cfg.rd_latency +
+        ((cfg.rd_jitter > 0) ? $urandom_range(cfg.rd_jitter) : 0);
     rd_q.push_back(b);
     if (writes_out.exists(b.addr >> 6))
       fail($sformatf("read of line %h while a write of the line is outstanding", b.addr >> 6));
@@ -289,7 +350,8 @@ class kl_mem_model;
       end
       b.resp = pick_resp(b.addr >> 6, 1);
       if (b.resp == AXI_OKAY) store.write(b.addr >> 6, b.data, b.strb);
-      b.due = cyc + cfg.wr_latency + ((cfg.wr_jitter > 0) ? $urandom_range(cfg.wr_jitter) : 0);
+      b.due = start_of_trip() + cfg.wr_latency +
+          ((cfg.wr_jitter > 0) ? $urandom_range(cfg.wr_jitter) : 0);
       b_q.push_back(b);
       writes++;
       if (verbose) $display("[MEM%0d] %0d: write id %0d addr %h", slice, cyc, b.id, b.addr);
@@ -325,8 +387,8 @@ class kl_mem_model;
         cfg.r_beat_gap > wait_left[AXI_R])
       wait_left[AXI_R] = cfg.r_beat_gap;
     if (b_taken) next_wait(AXI_B);
-    out_arready = wait_left[AXI_AR] == 0;
-    out_awready = wait_left[AXI_AW] == 0;
+    out_arready = wait_left[AXI_AR] == 0 && !service.full(cyc + 1);
+    out_awready = wait_left[AXI_AW] == 0 && !service.full(cyc + 1);
     out_wready  = wait_left[AXI_W] == 0;
     if (!out_rvalid || r_taken) begin
       out_rvalid = 0;

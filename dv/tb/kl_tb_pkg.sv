@@ -214,5 +214,6 @@ package kl_tb_pkg;
   `include "kl_probe_mon.svh"
   `include "kl_perf_mon.svh"
   `include "kl_dev_agent.svh"
+  `include "kl_mbw_checker.svh"
   `include "kl_env.svh"
 endpackage

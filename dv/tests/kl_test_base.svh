@@ -108,6 +108,35 @@ class kl_test_base;
     else env.sb.set_epoch_log2(n);
   endtask
 
+  // Regulator settings of one class: RATE, BURST and EN
+  task mbw_set(int cls, bit en, int rate, int burst);
+    bit err;
+    bit [31:0] value;
+    value = 0;
+    value[KL_MBW_RATE_LSB+:8] = rate[7:0];
+    value[KL_MBW_BURST_LSB+:6] = burst[5:0];
+    value[KL_MBW_EN_BIT] = en;
+    env.apb.write(16'(KL_REG_MBW_BASE + 4 * cls), value, err);
+    if (err) fail($sformatf("regulator settings %h of class %0d refused", value, cls));
+    else note($sformatf("class %0d regulator EN %0d RATE %0d BURST %0d", cls, en, rate, burst));
+  endtask
+
+  // Charged-line and held-cycle counters of one class in one slice
+  task mbw_read(int slice, int cls, output longint rd, output longint wr, output longint held);
+    bit [31:0] value;
+    read_slice_reg(slice, KL_SREG_MBW_RD + cls, value);
+    rd = value;
+    read_slice_reg(slice, KL_SREG_MBW_WR + cls, value);
+    wr = value;
+    read_slice_reg(slice, KL_SREG_MBW_HELD + cls, value);
+    held = value;
+  endtask
+
+  // Counters against the model's prediction, once the block is idle
+  task mbw_expect_counters();
+    env.check_mbw_counters();
+  endtask
+
   function bit [15:0] slice_reg(int slice, int word);
     return REG_SLICE_BASE + REG_SLICE_STRIDE * slice + 4 * word;
   endfunction
