@@ -348,8 +348,9 @@ class kl_core_model;
     end
   endfunction
 
+  // Requests holding a request ID, queued or sent. The ID pool allows 32.
   function int outstanding();
-    return by_rid.size() + req_q.size();
+    return by_rid.size();
   endfunction
 
   function bit idle();
