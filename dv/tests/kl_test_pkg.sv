@@ -34,6 +34,7 @@ package kl_test_pkg;
   `include "kl_tests_at_gaps.svh"
   `include "kl_tests_at_meet.svh"
   `include "kl_tests_at_cross.svh"
+  `include "kl_tests_mbw_perf.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -431,6 +432,7 @@ package kl_test_pkg;
     if (test == null) test = kl_make_at_gap_test(name);
     if (test == null) test = kl_make_at_meet_test(name);
     if (test == null) test = kl_make_at_cross_test(name);
+    if (test == null) test = kl_make_mbw_perf_test(name);
     if (test != null) test.name = name;
     return test;
   endfunction

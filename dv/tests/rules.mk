@@ -361,3 +361,30 @@ tb-at: $(AT_CROSS_TARGETS)
 VL_TB_TARGETS += $(addprefix vl-,$(AT_CROSS_TARGETS))
 tb-vl: $(addprefix vl-,$(AT_CROSS_TARGETS))
 TEST_TARGETS += $(AT_CROSS_TARGETS)
+
+# Regulator measurements: rate accuracy at each slice count, the bound over
+# setting changes, and class 0's miss latency beside a streaming class 1
+# with and without its regulator, as target:test:slices:sets:ways:cores:seed
+MBW_PERF_TESTS := \
+  tb-mbw-rate-s1:mbw_rate:1:64:8:4:301 \
+  tb-mbw-rate-s2:mbw_rate:2:64:8:8:302 \
+  tb-mbw-rate-s4:mbw_rate:4:64:8:16:303 \
+  tb-mbw-rate-s8:mbw_rate:8:64:16:16:304 \
+  tb-mbw-rate-steps:mbw_rate_steps:1:64:8:4:305 \
+  tb-mbw-isolation:mbw_isolation:8:64:16:16:306 \
+  tb-mbw-isolation-open:mbw_isolation_open:8:64:16:16:307
+
+MBW_PERF_TARGETS := $(foreach t,$(MBW_PERF_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(MBW_PERF_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(MBW_PERF_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: tb-mbw-perf $(MBW_PERF_TARGETS) $(addprefix vl-,$(MBW_PERF_TARGETS))
+tb-mbw-perf: $(MBW_PERF_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(MBW_PERF_TARGETS))
+tb-vl: $(addprefix vl-,$(MBW_PERF_TARGETS))
+TEST_TARGETS += $(MBW_PERF_TARGETS)
