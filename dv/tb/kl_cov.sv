@@ -95,6 +95,23 @@ package kl_cov_pkg;
     SCRUB_DED       = 2
   } kl_scrub_e;
 
+  // Regulator events at the grant probes and on APB
+  typedef enum int {
+    MBW_HELD              = 0,
+    MBW_REFILLED          = 1,
+    MBW_CHARGE_RD         = 2,
+    MBW_CHARGE_WR         = 3,
+    MBW_CHARGE_RD_WR      = 4,
+    MBW_EN_SET            = 5,
+    MBW_EN_CLEARED        = 6,
+    MBW_RATE_RAISED       = 7,
+    MBW_RATE_LOWERED      = 8,
+    MBW_BURST_BELOW       = 9,
+    MBW_GRANT_AR          = 10,
+    MBW_GRANT_CHARGE_ONLY = 11,
+    MBW_EN_CLEARED_HELD   = 12
+  } kl_mbw_event_e;
+
   class kl_cov;
     kl_env env;
     int num_slices;
@@ -123,6 +140,16 @@ package kl_cov_pkg;
 
     // Epochs seen per slice
     longint epochs[];
+
+    // Regulator settings as written and as used by the slices, writes on
+    // their way, and each class's balance and held state per slice
+    int mbw_written[KL_NUM_CLASSES];
+    int mbw_used[KL_NUM_CLASSES];
+    int mbw_next_value[$];
+    int mbw_next_cls[$];
+    longint mbw_next_cyc[$];
+    int mbw_balance[][KL_NUM_CLASSES];
+    bit mbw_held[][KL_NUM_CLASSES];
 
     // Hits per bin, for the closing report
     longint counts[string];
@@ -366,6 +393,24 @@ package kl_cov_pkg;
       }
     endgroup
 
+    covergroup cg_mbw with function sample (int event_kind);
+      cp_event: coverpoint event_kind {
+        bins held = {MBW_HELD};
+        bins refilled_to_cap = {MBW_REFILLED};
+        bins charge_rd = {MBW_CHARGE_RD};
+        bins charge_wr = {MBW_CHARGE_WR};
+        bins charge_rd_wr = {MBW_CHARGE_RD_WR};
+        bins en_set = {MBW_EN_SET};
+        bins en_cleared = {MBW_EN_CLEARED};
+        bins rate_raised = {MBW_RATE_RAISED};
+        bins rate_lowered = {MBW_RATE_LOWERED};
+        bins burst_below_balance = {MBW_BURST_BELOW};
+        bins grant_ar = {MBW_GRANT_AR};
+        bins grant_charge_only = {MBW_GRANT_CHARGE_ONLY};
+        bins en_cleared_held = {MBW_EN_CLEARED_HELD};
+      }
+    endgroup
+
     function new(kl_env env);
       this.env = env;
       num_slices = env.num_slices;
@@ -380,6 +425,8 @@ package kl_cov_pkg;
       read_failed = new[num_slices];
       write_origin = new[num_slices];
       epochs = new[num_slices];
+      mbw_balance = new[num_slices];
+      mbw_held = new[num_slices];
       cg_dir = new();
       cg_race = new();
       cg_corner = new();
@@ -394,6 +441,7 @@ package kl_cov_pkg;
       cg_atomic = new();
       cg_at_cas = new();
       cg_at_error = new();
+      cg_mbw = new();
       clear();
     endfunction
 
@@ -412,6 +460,17 @@ package kl_cov_pkg;
       foreach (read_failed[s]) for (int id = 0; id < 64; id++) read_failed[s][id] = 0;
       foreach (write_origin[s]) write_origin[s].delete();
       foreach (epochs[s]) epochs[s] = 0;
+      for (int c = 0; c < KL_NUM_CLASSES; c++) begin
+        mbw_written[c] = KL_MBW_RESET;
+        mbw_used[c] = KL_MBW_RESET;
+        foreach (mbw_balance[s]) begin
+          mbw_balance[s][c] = mbw_cap(KL_MBW_RESET);
+          mbw_held[s][c] = 0;
+        end
+      end
+      mbw_next_value.delete();
+      mbw_next_cls.delete();
+      mbw_next_cyc.delete();
     endfunction
 
     function void count(string name);
@@ -423,6 +482,11 @@ package kl_cov_pkg;
       st = kl_dir_class_e'(state);
       cg_dir.sample(op, state);
       count($sformatf("dir %s %s", kl_req_name(op), st.name()));
+    endfunction
+
+    function void hit_mbw(kl_mbw_event_e event_kind);
+      cg_mbw.sample(int'(event_kind));
+      count({"regulator ", event_kind.name()});
     endfunction
 
     function void hit_race(kl_race_e race);
@@ -482,13 +546,15 @@ package kl_cov_pkg;
         was_in_reset = 0;
       end
       sb = env.sb;
+      mbw_settings(cyc);
       for (int s = 0; s < num_slices; s++) begin
+        sample_mbw(s);
         sample_probe(sb, s);
         sample_memory(sb, s);
         sample_epoch(sb, s);
       end
       for (int c = 0; c < num_cores; c++) sample_core(sb, c);
-      sample_apb(sb);
+      sample_apb(sb, cyc);
       sample_atomics(sb);
     endfunction
 
@@ -905,8 +971,90 @@ package kl_cov_pkg;
       end
     endfunction
 
+    function int mbw_cap(int value);
+      return 256 * (((value >> KL_MBW_BURST_LSB) & 'h3F) + 1);
+    endfunction
+
+    function int mbw_rate(int value);
+      return (value >> KL_MBW_RATE_LSB) & 'hFF;
+    endfunction
+
+    // A settings write, used by every slice two cycles after it completes
+    function void mbw_write(int cls, int value, longint cyc);
+      int old;
+      old = mbw_written[cls];
+      if (!old[KL_MBW_EN_BIT] && value[KL_MBW_EN_BIT]) hit_mbw(MBW_EN_SET);
+      if (old[KL_MBW_EN_BIT] && !value[KL_MBW_EN_BIT]) hit_mbw(MBW_EN_CLEARED);
+      if (old[KL_MBW_EN_BIT] && value[KL_MBW_EN_BIT] && mbw_rate(value) > mbw_rate(old))
+        hit_mbw(MBW_RATE_RAISED);
+      if (old[KL_MBW_EN_BIT] && value[KL_MBW_EN_BIT] && mbw_rate(value) < mbw_rate(old))
+        hit_mbw(MBW_RATE_LOWERED);
+      mbw_written[cls] = value;
+      mbw_next_cls.push_back(cls);
+      mbw_next_value.push_back(value);
+      mbw_next_cyc.push_back(cyc + 2);
+    endfunction
+
+    // Settings that the slices use from this cycle, against the balances
+    // and held states of the cycle before
+    function void mbw_settings(longint cyc);
+      while (mbw_next_cyc.size() != 0 && mbw_next_cyc[0] <= cyc) begin
+        int cls;
+        int value;
+        int old;
+        cls = mbw_next_cls.pop_front();
+        value = mbw_next_value.pop_front();
+        void'(mbw_next_cyc.pop_front());
+        old = mbw_used[cls];
+        foreach (mbw_balance[s]) begin
+          if (value[KL_MBW_EN_BIT] && old[KL_MBW_EN_BIT] && mbw_cap(value) < mbw_cap(old) &&
+              mbw_balance[s][cls] > mbw_cap(value))
+            hit_mbw(MBW_BURST_BELOW);
+          if (old[KL_MBW_EN_BIT] && !value[KL_MBW_EN_BIT] && mbw_held[s][cls])
+            hit_mbw(MBW_EN_CLEARED_HELD);
+        end
+        mbw_used[cls] = value;
+      end
+    endfunction
+
+    // Held classes, grants and the balance each slice keeps
+    function void sample_mbw(int slice);
+      virtual kl_probe_if vif;
+      int granted;
+      int charge;
+      vif = env.probes[slice].vif;
+      granted = -1;
+      charge = 0;
+      if (vif.mbw_gnt_valid === 1'b1) begin
+        granted = vif.mbw_gnt_cls;
+        charge  = vif.mbw_gnt_rd + vif.mbw_gnt_wr;
+        if (vif.mbw_gnt_rd === 1'b1 && vif.mbw_gnt_wr === 1'b1) hit_mbw(MBW_CHARGE_RD_WR);
+        else if (vif.mbw_gnt_rd === 1'b1) hit_mbw(MBW_CHARGE_RD);
+        else if (vif.mbw_gnt_wr === 1'b1) hit_mbw(MBW_CHARGE_WR);
+        if (vif.mbw_gnt_rd === 1'b1) hit_mbw(MBW_GRANT_AR);
+        else hit_mbw(MBW_GRANT_CHARGE_ONLY);
+      end
+      for (int c = 0; c < KL_NUM_CLASSES; c++) begin
+        bit held;
+        int value;
+        int next;
+        held = vif.mbw_ask_cls[c] === 1'b1 && vif.mbw_allow[c] === 1'b0;
+        if (held && !mbw_held[slice][c]) hit_mbw(MBW_HELD);
+        mbw_held[slice][c] = held;
+        value = mbw_used[c];
+        if (!value[KL_MBW_EN_BIT]) next = mbw_cap(value);
+        else begin
+          next = mbw_balance[slice][c] + mbw_rate(value) + 1 - ((c == granted) ? 256 * charge : 0);
+          if (next > mbw_cap(value)) next = mbw_cap(value);
+          if (c != granted && mbw_balance[slice][c] < mbw_cap(value) && next == mbw_cap(value))
+            hit_mbw(MBW_REFILLED);
+        end
+        mbw_balance[slice][c] = next;
+      end
+    endfunction
+
     // Register transfers as they complete
-    function void sample_apb(kl_scoreboard sb);
+    function void sample_apb(kl_scoreboard sb, longint cyc);
       virtual kl_apb_if vif;
       bit [15:0] addr;
       bit [31:0] wdata;
@@ -917,15 +1065,18 @@ package kl_cov_pkg;
       addr  = vif.paddr & 16'hFFFC;
       wdata = vif.pwdata;
       rdata = vif.prdata;
-      if (vif.pwrite === 1'b1) apb_write(sb, addr, wdata);
+      if (vif.pwrite === 1'b1) apb_write(sb, addr, wdata, cyc);
       else apb_read(sb, addr, rdata);
     endfunction
 
-    function void apb_write(kl_scoreboard sb, bit [15:0] addr, bit [31:0] wdata);
+    function void apb_write(kl_scoreboard sb, bit [15:0] addr, bit [31:0] wdata, longint cyc);
       int cls;
       int slice;
       int word;
-      if (addr >= REG_WAY_MASK_BASE && addr < REG_WAY_MASK_BASE + 4 * KL_NUM_CLASSES) begin
+      if (addr >= KL_REG_MBW_BASE && addr < KL_REG_MBW_BASE + 4 * KL_NUM_CLASSES) begin
+        cls = (addr - KL_REG_MBW_BASE) / 4;
+        mbw_write(cls, int'(wdata) & ((1 << (KL_MBW_EN_BIT + 1)) - 1) & ~'hC000, cyc);
+      end else if (addr >= REG_WAY_MASK_BASE && addr < REG_WAY_MASK_BASE + 4 * KL_NUM_CLASSES) begin
         cls = (addr - REG_WAY_MASK_BASE) / 4;
         if (lines_outside(sb, cls, int'(wdata) & ((1 << num_ways) - 1)))
           hit_corner(CORNER_MASK_SHRINK);
