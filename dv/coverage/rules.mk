@@ -96,7 +96,7 @@ cov_top_run = $(if $(call cov_top_build,$(1)), \
   $(call cov_field,$(1),1):$(call cov_top_build,$(1)):$(call cov_field,$(1),7):+TEST=$(call cov_field,$(1),2)$(if \
   $(call cov_moved_args,$(1)),$(COV_COMMA)$(call cov_moved_args,$(1))))
 COV_TOP_RUNS := $(strip $(foreach t,$(TB_TESTS) $(STASH_TB_TESTS) $(MNT_TESTS) $(AT_TESTS) \
-  $(AT_REFETCH_TESTS) $(AT_GAP_TESTS), \
+  $(AT_REFETCH_TESTS) $(AT_GAP_TESTS) $(MBW_PERF_TESTS), \
   $(if $(filter $(call cov_field,$(t),1),$(KNOWN_FAIL_TARGETS)),,$(call cov_top_run,$(t)))))
 
 # Long runs start first, as soon as their build is done
