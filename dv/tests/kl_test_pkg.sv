@@ -35,6 +35,7 @@ package kl_test_pkg;
   `include "kl_tests_at_meet.svh"
   `include "kl_tests_at_cross.svh"
   `include "kl_tests_mbw_perf.svh"
+  `include "kl_tests_mbw.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -433,6 +434,7 @@ package kl_test_pkg;
     if (test == null) test = kl_make_at_meet_test(name);
     if (test == null) test = kl_make_at_cross_test(name);
     if (test == null) test = kl_make_mbw_perf_test(name);
+    if (test == null) test = kl_make_mbw_test(name);
     if (test != null) test.name = name;
     return test;
   endfunction
