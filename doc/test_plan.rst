@@ -529,6 +529,20 @@ Design-review findings
        victim
      - ``formal-trk-chain-serial`` fails with either old rule, and
        ``kl_fv_chain`` in every top-level test
+   * - A stream of device writes without the hint in the stash class at
+       ``RATE`` 0 while a device read of the class waits, and class 0's
+       fills evicting class 1's dirty lines while a read of class 1 waits
+     - ``tb-mbw-dev-stream`` and ``tb-mbw-victim-class``
+   * - One round-robin pointer over every tracker, which never reaches
+       most trackers of a held class of 40 beside the lone tracker of an
+       unregulated class
+     - ``tb-mbw-lone-tracker`` and ``tb-mbw-lone-tracker-s4``
+   * - A class over its limit borrowing bandwidth that no allowed class
+       uses
+     - ``tb-mbw-isolation`` and ``tb-mbw-isolation-open``
+   * - A held read keeping its victim line, another class's line X, locked
+       for the whole wait
+     - ``tb-mbw-victim-release`` for X dirty, held M, held E and clean
 
 Far atomics
 -----------
@@ -711,6 +725,128 @@ case on purpose and fails when it does not, unless the row says otherwise.
    * - Unloaded atomic latency and atomics on one line from 16 cores
      - ``tb-at-latency``, ``tb-at-hotline``, ``-s2``, ``-s4`` and ``-s8``
      - See Targets
+
+Memory bandwidth regulator
+--------------------------
+
+The directed regulator tests watch the grant probes of every slice. Their
+grant monitor fails a grant to a tracker that holds no request or has no
+lookup result since its admission or its last grant, a grant in a class
+other than its request's, a grant that charges no line, and a tracker of a
+class granted twice while another ask of the class waits. In the tests
+whose class gets no new trackers during a wait it also fails an ask that
+waits behind ``Q`` or more grants of its class, with ``Q`` the most trackers
+the class held meanwhile. The bucket checker of the environment runs in
+each of them, and every test ends by comparing the read and write counters
+of every slice with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Item
+     - Tests
+     - Check that decides it
+   * - Design review: device writes without the hint at ``RATE`` 0 with a
+       device read of the stash class waiting
+     - ``tb-mbw-dev-stream``
+     - Ten IDs write 40 lines that are not resident. The read must meet
+       at least four trackers of the class, take a tracker of the stash
+       class, charge one read line, and be granted behind at most ``Q`` - 1
+       grants of its class and within ``T_mbw``. Every write line reaches
+       memory after its grant. The counters read 1 and 40 lines and a
+       nonzero held count
+   * - Design review: class 0's fills evicting class 1's dirty lines while
+       class 1 reads at ``RATE`` 0
+     - ``tb-mbw-victim-class``
+     - Sixteen fills of class 0 each charge a read and a write line to
+       class 0. Class 1 is granted within 2 * 256 + 16 cycles of its
+       previous grant whenever an ask of it waited, so none of class 0's
+       victims was charged to it. ``SREG_MBW_WR``\ (1) does not change,
+       class 0 counts no held cycle, and memory holds class 1's data
+   * - Design review: the lone tracker of an unregulated class beside a
+       class of 40 trackers held at ``RATE`` 0
+     - ``tb-mbw-lone-tracker``, ``-s4``
+     - In every slice each of the 40 trackers is granted once and the lone
+       tracker at least 10 times over the run. Every class 1 read is
+       answered within ``T_own`` + ``T_mbw`` and every class 0 read within
+       ``T_own``, and the class keeps the window bound
+   * - Design review: a held read of class 1 whose victim is class 0's line
+       X, with a re-read, a ``WRITEBACK`` and an ``EVICT`` of X racing the
+       eviction
+     - ``tb-mbw-victim-release``
+     - Cases for X dirty (re-read at 0 and 40 cycles), held M with a
+       ``WRITEBACK`` and held E with an ``EVICT`` at 0 to 8 cycles, and
+       clean. The read's victim must be X. The re-read is answered within
+       200 cycles plus both memory latencies, the ``WRITEBACK`` answered
+       and the ``EVICT`` retired within 200 cycles plus the read latency,
+       all before the held read's grant and AXI read. At least one
+       ``WRITEBACK`` and one ``EVICT`` must reach the slice, and the model
+       checks the data of every line
+   * - ``EN`` set and cleared with asks held
+     - ``tb-mbw-enable``, ``-s4``
+     - After ``EN`` is set on an idle class, the first ``BURST`` + 1 asks
+       of every slice are each granted within 6 cycles, the rest are held
+       and counted as held. After ``EN`` is cleared every held ask is
+       granted within 20 cycles and the held counter stops. Setting
+       ``EN`` again gives a full balance again, and setting it in the
+       middle of a stream keeps the window bound at 100 and 400 cycles
+   * - ``RATE`` lowered and raised, and ``BURST`` shrunk, in mid-stream
+     - ``tb-mbw-rate-change``
+     - Windows of 2,000 cycles at ``RATE`` 63, 7 and 47 and of 1,000 cycles
+       after ``BURST`` shrinks to 0, each from the cycle the slice uses
+       the setting. Each keeps the window bound and, with asks waiting in
+       at least 95% of it, takes its refill less ``BURST`` + 4 lines. A
+       ``BURST`` shrunk from 63 to 1 over a full balance keeps the bound of
+       ``BURST`` 1 in the next 150 cycles. The rates are printed
+   * - The smallest rate with the class's whole quota held
+     - ``tb-mbw-slowest``, ``-s4``
+     - 61 misses per slice at ``RATE`` 0 and ``BURST`` 0, the watchdog at
+       ``T_own`` + ``T_mbw``. Every read answered within that bound, none
+       of the last finishing sooner than (61 - 3) * 256 cycles after the
+       first was sent, and counters of 61 read lines, no write line and a
+       held count of every slice
+   * - The stash class regulated
+     - ``tb-mbw-stash-order``, ``-s2``
+     - Four IDs of unhinted bursts, hinted whole-line and partial writes
+       and reads at ``RATE`` 7. Every unhinted line is granted once, in
+       burst and beat order within its ID, and reaches memory after its
+       grant. Each ``BRESP`` comes after the grants of all its lines. Every
+       device operation takes a tracker of the stash class, whole-line
+       hinted writes over invalid ways make no ask, and the counters read
+       48 write lines and a read line for the partial write and each read.
+       The stash model checks the order of every ID and each ``BRESP``
+   * - Atomics of a regulated class, and the re-run after an
+       uncorrectable word in a clean line
+     - ``tb-mbw-atomic``
+     - Eight atomic misses charge 8 read lines and 4 write lines for their
+       4 dirty victims and return memory's value. A clean line with an
+       uncorrectable word costs two memory reads and two charged read
+       lines, the fill and the atomic's re-run, with one grant for the
+       atomic, also when the word is stuck and the atomic ends with the
+       error flag
+   * - A range flush meeting held reads of its lines and sets
+     - ``tb-mbw-flush``
+     - Both classes held at ``RATE`` 0. The flush completes after the
+       grants of the held reads it met, writes every dirty line of the
+       range with the right data and leaves the reads' lines with no
+       holder. No maintenance tracker is ever granted
+   * - Reset with asks held, then an access in the first cycle after it
+     - ``tb-mbw-reset``, ``-s4``
+     - A read of ``REG_MBW``\ (1) set up in the first cycle after the
+       reset returns 0x00003FFF within 19 cycles, every class reads its
+       reset value and every counter 0. After a second reset, a read of
+       the class that was held goes out in the cycle after the first
+       credit and is granted within 4 cycles of its ask
+   * - Registers and counters
+     - ``tb-mbw-regs``, ``-s1``, ``-s8``
+     - ``REG_VERSION`` reads 0x00010002. ``REG_MBW`` of every class resets
+       to 0x00003FFF and reads back every pattern with the reserved bits
+       0, with no refusal. Word 0x90 of a window is unmapped, and a write
+       to a counter is ignored. Every counter of every slice starts at 0,
+       the held counter grows only while an ask of a regulated class
+       waits, and ``SREG_CNT_CLEAR`` of one slice clears its own counters
+       alone
 
 Formal proofs
 -------------
