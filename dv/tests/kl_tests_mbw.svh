@@ -849,6 +849,9 @@ class kl_test_mbw_dev_stream extends kl_test_mbw_directed_base;
          ));
     if (!grant.rd || grant.wr)
       fail($sformatf("device read charged rd %0d wr %0d", grant.rd, grant.wr));
+    if (grant.ahead > QUOTA - 1)
+      fail($sformatf(
+           "the read waited behind %0d grants of its class, the quota is %0d", grant.ahead, QUOTA));
     if (grant.holders < 4)
       fail($sformatf(
            "the read met only %0d trackers of the stash class, the stream was not held",
@@ -1493,6 +1496,9 @@ class kl_test_mbw_rate_change extends kl_test_mbw_directed_base;
   virtual task run(kl_env env);
     longint lines;
     super.run(env);
+
+    // New trackers join the class during every wait
+    watch.check_order = 0;
     foreach (env.mems[s]) env.mems[s].cfg.rd_latency = 64;
     foreach (env.cores[c]) env.cores[c].cfg.drop_after_read = 1;
     regulate(1, 63, 3);
@@ -1697,7 +1703,8 @@ class kl_test_mbw_stash_order extends kl_test_mbw_directed_base;
     longint wr;
     longint held;
     super.run(env);
-    env.dev.enabled = 1;
+    env.dev.enabled   = 1;
+    watch.check_order = 0;
     set_stash_class(STASH_CLS);
     regulate(STASH_CLS, 7, 1);
     fork
