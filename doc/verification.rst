@@ -70,6 +70,11 @@ the draws, so that random traffic reaches matches. The core model fails an
 a test that holds ``AT_DATA`` back must raise the core limit it gives the
 scoreboard (``set_env_limits``).
 
+A core holds at most ``max_outstanding`` requests (8 by default), queued or
+sent, and never more than its 32 request IDs. With ``max_outstanding`` at 32
+and a stream sequence, 15 cores keep up to 480 misses in flight, which is
+enough to hold a class at a quota of 56 trackers in each of 8 slices.
+
 After reset a core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
 credit per flit it takes, each after the delay its delay sequence draws.
@@ -98,6 +103,18 @@ or drawn per burst as ``SLVERR`` or ``DECERR``. A failed read returns random
 data. A failed write leaves the backing store unchanged, so memory keeps its
 older copy of the line.
 
+A test can limit the line rate of the memory as a whole with
+``env.mem_shared_limit(rate, depth)``, where *rate* is in 1/256 of a line
+per cycle. Every read burst from its address and every write burst from its
+last beat then joins one queue shared by all slices' ports. The queue
+serves one line every 256/*rate* cycles, and the burst's latency counts from
+the end of its service, so an unloaded read takes ``rd_latency`` plus one
+service time. While *depth* lines wait for service, every port holds
+``ARREADY`` and ``AWREADY`` low. A port whose address arrives in the same
+cycle as another port's can still take it, so the queue can exceed *depth*
+by up to one line per slice. A *rate* of 0 turns the limit off, which is
+the default, so the other tests keep their timing.
+
 Stimulus
 ~~~~~~~~
 
@@ -117,8 +134,13 @@ slice *i* mod ``NUM_SLICES``, so a pool covers every slice evenly. A
 sequence draws a batch of 64 items with one ``randomize()`` call, because
 the call is slow in the Verilator build, and a failed ``randomize()`` fails
 the test. A test narrows the stimulus through the knobs that the
-constraints read, or with a subclass that replaces a named constraint. In
-the Verilator build an inline constraint on a field that has a ``dist`` can
+constraints read, or with a subclass that replaces a named constraint.
+``kl_mbw_seq`` draws regulator settings with ``$urandom``: ``EN`` in half of
+the draws, ``RATE`` from 1 to 7 in a tenth of them, from 8 to 63 in three
+tenths and from 64 to 255 otherwise, and ``BURST`` from 0 to 3 in a quarter
+of them and from 0 to 63 otherwise. ``RATE`` 0 is left out, because a class
+at 1/256 of a line per cycle drains a queue of misses over tens of
+thousands of cycles. In the Verilator build an inline constraint on a field that has a ``dist`` can
 fail, so replace the named constraint instead. Adding an object to the
 testbench changes the seeds of the objects made after it, and with them the
 stimulus of a test on the same seed.
@@ -127,11 +149,14 @@ Watchdog and end of test
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The environment fails the test when nothing moves for 20,000 cycles while a
-request, a burst or a tracker is outstanding. At the end of a test, random
-traffic stops and the environment waits until every core is idle, every
-burst is answered and every tracker has retired. It then calls
+request, a burst or a tracker is outstanding. A regulator grant counts as a
+move, and the limit grows by the longest grant wait ``T_mbw`` that any
+class has had in the run (see `Regulator charges`_). At the end of a test,
+random traffic stops and the environment waits until every core is idle,
+every burst is answered and every tracker has retired. It then calls
 ``final_check``, checks that every core holds all the credits the block gave
-it, and adds up the errors. Before that, the tests built on the atomic test
+it, compares the regulator counters of every slice with the model
+(``mbw_expect_counters``), and adds up the errors. Before that, the tests built on the atomic test
 base, and ``tb-at-stash``, ``tb-stash-ded-clean``,
 ``tb-cex-stash-refetch-own-way`` and ``tb-stash-ded-stuck``, clean every
 line and compare the memory model's store with the model's value of every
@@ -234,6 +259,46 @@ copy, and a whole-line write answered ``OKAY`` takes the line off the set.
 No check is loosened for these lines. A maintenance probe may wait on an
 invalid way whose failed fill still owns it.
 
+Regulator charges
+~~~~~~~~~~~~~~~~~
+
+The model decides every ask from the lookup result and the directory state
+of the victim, by the charge table of the specification's Memory bandwidth
+regulator section. A victim needs an eviction-buffer entry when the model's
+directory holds it dirty, or exclusive with a core in its vector, at the
+lookup.
+
+==================================================  ======  ======
+Result in the model                                  Read    Write
+==================================================  ======  ======
+``MISS`` of a core read, ``UPGRADE`` or ``ATOMIC``   1       victim
+``MISS`` of a partial hinted device write            1       victim
+``MISS`` of a whole-line hinted device write         0       victim
+``NOALLOC_MISS`` of a device read                    1       0
+``NOALLOC_MISS`` of a device write                   0       1
+Any other result                                     no ask
+==================================================  ======  ======
+
+A result whose charge is 0 makes no ask. An atomic or partial write that
+runs again as a miss gets a second ``MISS`` and so a second ask. Every ask
+is charged to the tracker's class, which for a device operation must be a
+value of ``REG_STASH_CLASS`` held between the burst's acceptance and the
+admission. The model adds each ask to its predicted ``SREG_MBW_RD`` and
+``SREG_MBW_WR`` of the slice and class (``sb.mbw_rd``, ``sb.mbw_wr``).
+
+A grant seen at the probes must find its tracker with an ask that is not
+yet granted, in the class and with the read and write lines that the model
+expects. A tracker must not ask twice before its grant, nor retire with its
+ask not granted. A device write without the hint that goes to memory is
+performed only after its grant, and its memory write must not come before
+it.
+
+A write of 1 to ``SREG_CNT_CLEAR`` of a slice sets the prediction to the
+asks of that slice still waiting for their grant. The slice can take the
+clear up to 20 cycles before the APB write completes, so the counters may
+also hold the charges of grants made in those 20 cycles. A reset starts a
+new model, and with it a new prediction.
+
 Checks
 ~~~~~~
 
@@ -268,7 +333,9 @@ Call                 Checked
 ``mem_read``         A read is owed and no write of the line is in flight
 ``mem_write``        A write is owed, carries the latest value under its
                      strobes, no core holds the line dirty, and its ``AWID`` is
-                     free
+                     free. A device write that goes to memory has its grant
+``mbw_grant``        The tracker has an ask with the class and charge of the
+                     grant, and its grant is not yet made
 ``final_check``      Nothing is outstanding, memory holds the latest value of
                      every line that nobody holds dirty, every core copy is in
                      its line's vector, and the array copy of a line that no
@@ -286,8 +353,15 @@ re-entry wait ``T_reent`` to each step of a chain. The scoreboard leaves it
 out, because ``T_reent`` depends on the ingress take limit ``R``, which has no
 stated bound, so its check is the tighter one. You give the limits of the
 environment with ``set_env_limits(l_mem, l_core, l_cred)``, 256, 64 and 16
-cycles by default. The bound checker ``kl_chk_trk`` also fails any tracker that
-stays allocated for more than 4,000 cycles.
+cycles by default. For a tracker of a class that was regulated in the run,
+the bound from its last lookup grows by ``T_mbw`` = (*Q* + 1) * (2 *
+ceil(256/(``RATE`` + 1)) + 16), with the largest value that the class's
+settings have given in the run. The chain bound grows by ``C`` times the
+largest ``T_mbw`` of any class, twice that once an atomic or a stash write
+can run again as a miss, and the no-candidate wait by (5 + ``TRK_NUM`` - 1)
+times it. *Q* is the highest quota the class has had, 61 after reset. The
+bound checker ``kl_chk_trk`` also fails any tracker that stays allocated
+for more than 4,000 cycles.
 
 The plusarg ``+SB_VERBOSE`` prints every event, and ``+SB_MAX_REPORTS=n``
 sets how many errors are printed (50 by default). Every error is counted
@@ -335,6 +409,54 @@ no line operation is active, and that memory has answered every write the
 slice owed when its last line operation finished. A tag double-bit error
 drops a line without a message, so a test that places one calls
 ``tag_lost(slice, set, way)``.
+
+Regulator checker
+~~~~~~~~~~~~~~~~~
+
+The bucket checker ``kl_mbw_checker`` runs in every test and recomputes the
+balance of every class in every slice, cycle by cycle, as the
+specification's Balance section gives it. It reads the grants from the
+probes (``mbw_gnt_valid``, ``mbw_gnt_cls``, ``mbw_gnt_rd``, ``mbw_gnt_wr``
+and ``mbw_gnt_trk``) and takes each grant's charge from the model. It
+watches the APB bus itself, so a write of ``REG_MBW`` from any test thread
+counts, and uses its settings from the second cycle after the write's
+access phase completes. After reset every class has the reset settings and
+a full balance of 16,384.
+
+=========================  ==================================================
+Check                      Fails when
+=========================  ==================================================
+Allow                      ``mbw_allow`` of a slice differs from the
+                           recomputed allow bits (``EN`` clear or balance 0
+                           or more)
+Grant                      A grant goes to a class that is not allowed, to a
+                           tracker with no ask in the model, or with a class
+                           or charge other than the model's
+Balance                    A recomputed balance leaves -512 to ``CAP``
+Window                     A slice charges a regulated class more than
+                           ``BURST`` + 3 + *n* (``RATE`` + 1)/256 lines in
+                           some window of *n* cycles since the class's
+                           settings last changed
+Memory read                An ``AR`` handshake at a slice's memory port
+                           finds no read grant of its ``ARID`` since that
+                           tracker's last ``AR``, or a read grant has no
+                           ``AR`` at the end of the test
+Held cycles                ``SREG_MBW_HELD`` at the end of the test lies
+                           outside the count of cycles in which the class was
+                           not allowed and had an ask in the model. For the
+                           high end an ask granted in the cycle before also
+                           counts, and for the low end only asks made at
+                           least 16 cycles earlier
+=========================  ==================================================
+
+The window check does not use the balances. It keeps, per slice and class,
+256 times the lines charged so far less the cycle count times (``RATE`` +
+1), and fails when that value rises more than 256 * (``BURST`` + 3) above
+its lowest value since the settings changed. This covers every window at
+once.
+
+Set ``env.mbw_checker_on`` to 0 to turn the checks off. Grants still reach
+the model, so the charge and counter checks of the model keep working.
 
 Checkers and cover
 ------------------
