@@ -1,5 +1,39 @@
 // Regulator measurements
 
+// Read misses over consecutive new lines. The lines are set after the draw
+// in this class, because the Verilator build calls the base class's
+// post_randomize from the base class's draw.
+class kl_mbw_stream_seq extends kl_stream_seq;
+  longint next_line;
+
+  function new(kl_addr_map amap, longint first_line);
+    super.new(amap);
+    next_line = first_line;
+    w_rd_shared = 1;
+    w_rd_unique = 0;
+    gap_max = 0;
+  endfunction
+
+  virtual function bit draw();
+    bit drawn;
+    drawn = randomize();
+    foreach (line[i]) line[i] = next_line++;
+    return drawn;
+  endfunction
+endclass
+
+// Let a core stream read misses in one class, up to 32 outstanding
+function automatic void kl_mbw_stream(kl_env env, int core, int cls, longint first_line);
+  kl_mbw_stream_seq seq;
+  env.cores[core].set_class(cls);
+  seq = new(env.amap, first_line);
+  seq.cls_lo = cls;
+  seq.cls_hi = cls;
+  env.cores[core].seq = seq;
+  env.cores[core].cfg.drop_after_read = 1;
+  env.cores[core].cfg.max_outstanding = 32;
+endfunction
+
 // Lines that each slice charges each class, seen at the grant probes. The
 // meter keeps the settings that every slice uses, from the APB writes, and
 // checks the charge bound over each stretch between two setting changes.
@@ -282,7 +316,7 @@ class kl_mbw_meter;
 endclass
 
 // Steps shared by the rate and isolation runs
-class kl_test_mbw_base extends kl_test_perf_base;
+class kl_test_mbw_base extends kl_test_base;
   kl_mbw_meter meter;
 
   virtual task run(kl_env env);
@@ -292,12 +326,6 @@ class kl_test_mbw_base extends kl_test_perf_base;
       meter.run();
     join_none
   endtask
-
-  // Stream read misses over new lines in the core's class
-  function void stream_class(int core, int cls, longint first_line);
-    env.cores[core].set_class(cls);
-    streamer(core, 32, first_line);
-  endfunction
 
   // Charged-line counters of a class in a slice, read together
   task read_charged(int slice, int cls, output longint lines, output longint held,
@@ -386,7 +414,7 @@ class kl_test_mbw_rate extends kl_test_mbw_base;
 
     share_cores(owner);
     foreach (owner[c]) begin
-      stream_class(c, classes[owner[c]], longint'(phase * 16 + c + 1) << 24);
+      kl_mbw_stream(env, c, classes[owner[c]], longint'(phase * 16 + c + 1) << 24);
       env.cores[c].cfg.random_on = 1;
     end
     foreach (classes[i]) begin
@@ -616,7 +644,7 @@ class kl_test_mbw_isolation extends kl_test_mbw_base;
          ));
     env.cores[0].set_class(0);
     env.cores[0].cfg.drop_after_read = 1;
-    for (int c = 1; c < env.num_cores; c++) stream_class(c, 1, longint'(c + 1) << 24);
+    for (int c = 1; c < env.num_cores; c++) kl_mbw_stream(env, c, 1, longint'(c + 1) << 24);
 
     sparse_misses("unloaded", 'h3000, unloaded);
 
@@ -680,21 +708,6 @@ class kl_test_mbw_rate_steps extends kl_test_stash_base;
   int device_lines = 48;
   int release_limit = 20;
 
-  function void stream(int core, int cls);
-    kl_stream_seq seq;
-    env.cores[core].set_class(cls);
-    seq = new(env.amap);
-    seq.w_rd_shared = 1;
-    seq.w_rd_unique = 0;
-    seq.gap_max = 0;
-    seq.stream_next = longint'(core + 1) << 24;
-    seq.cls_lo = cls;
-    seq.cls_hi = cls;
-    env.cores[core].seq = seq;
-    env.cores[core].cfg.drop_after_read = 1;
-    env.cores[core].cfg.max_outstanding = 32;
-  endfunction
-
   // Unhinted whole-line writes to lines that are not resident, each only charged
   task device_writes();
     for (int i = 0; i < device_lines && !env.hung; i++) begin
@@ -727,7 +740,7 @@ class kl_test_mbw_rate_steps extends kl_test_stash_base;
     set_stash_class(2);
     set_quota(1, 48);
     set_quota(2, 8);
-    foreach (env.cores[c]) stream(c, 1);
+    foreach (env.cores[c]) kl_mbw_stream(env, c, 1, longint'(c + 1) << 24);
 
     // Full balance of 64 lines, cut to 4 before any traffic
     mbw_set(1, 1, 31, 63);
