@@ -2,7 +2,7 @@
 
 // Identification values
 localparam [31:0] REG_ID_VALUE = 32'h4B4C_4C43;
-localparam [31:0] REG_VERSION_VALUE = 32'h0001_0001;
+localparam [31:0] REG_VERSION_VALUE = 32'h0001_0002;
 
 // Global registers, byte offsets
 localparam [15:0] REG_ID = 16'h0000;
@@ -19,6 +19,7 @@ localparam [15:0] REG_SCRUB_INTERVAL = 16'h003C;
 // Class tables, one word per class from the base
 localparam [15:0] REG_WAY_MASK_BASE = 16'h0040;
 localparam [15:0] REG_QUOTA_BASE = 16'h0080;
+localparam [15:0] REG_MBW_BASE = 16'h00C0;
 localparam REG_CLASS_STRIDE = 4;
 
 // Maintenance
@@ -63,6 +64,17 @@ localparam EPOCH_LOG2_W = 5;
 localparam STASH_CLASS_RESET = 0;
 localparam SCRUB_INTERVAL_W = 16;
 localparam [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = 16'h0400;
+
+// REG_MBW fields
+localparam MBW_RATE_LSB = 0;
+localparam MBW_RATE_W = 8;
+localparam MBW_BURST_LSB = 8;
+localparam MBW_BURST_W = 6;
+localparam MBW_EN_BIT = 16;
+localparam [31:0] MBW_RESET = 32'h0000_3FFF;
+
+// Bandwidth settings of one class as sent to the slices, {EN, BURST, RATE}
+localparam MBW_CFG_W = 15;
 
 // REG_MNT_CTRL fields
 localparam MNT_OP_LSB = 0;
@@ -112,6 +124,9 @@ localparam [7:0] SREG_ERR_LINE_LO = 8'h42;
 localparam [7:0] SREG_ERR_LINE_HI = 8'h43;
 localparam [7:0] SREG_ERR_CNT_BASE = 8'h48;
 localparam [7:0] SREG_ERR_CLEAR = 8'h5F;
+localparam [7:0] SREG_MBW_RD_BASE = 8'h60;
+localparam [7:0] SREG_MBW_WR_BASE = 8'h70;
+localparam [7:0] SREG_MBW_HELD_BASE = 8'h80;
 
 // SREG_ESCAPE fields, four bits per escape point
 localparam SREG_ESCAPE_EP_W = 4;
