@@ -33,7 +33,7 @@ module kl_fv_apb #(
       REG_MNT_STATUS, REG_MNT_SETWAY, REG_MNT_START_LO, REG_MNT_START_HI, REG_MNT_END_LO,
       REG_MNT_END_HI:
       global_register = 1'b1;
-      default: global_register = apb_paddr >= REG_WAY_MASK_BASE && apb_paddr < REG_QUOTA_BASE + 16'h40;
+      default: global_register = apb_paddr >= REG_WAY_MASK_BASE && apb_paddr < REG_MBW_BASE + 16'h40;
     endcase
   end
 

@@ -25,6 +25,7 @@ module kl_regs #(
     output wire [              4:0] cfg_epoch_log2,
     output wire                     cfg_scrub_enable,
     output wire [             15:0] cfg_scrub_interval,
+    output wire [        16*15-1:0] cfg_mbw,
     output reg  [   NUM_SLICES-1:0] regs_req_valid,
     output reg                      regs_req_write,
     output reg  [              7:0] regs_req_addr,
@@ -92,51 +93,61 @@ module kl_regs #(
   localparam [4:0] EPOCH_INIT = EPOCH_INIT_INT[4:0];
   localparam integer STASH_INIT_INT = STASH_CLASS_RESET;
   localparam [3:0] STASH_INIT = STASH_INIT_INT[3:0];
+  localparam [MBW_CFG_W-1:0] MBW_INIT = {
+    MBW_RESET[MBW_EN_BIT],
+    MBW_RESET[MBW_BURST_LSB+:MBW_BURST_W],
+    MBW_RESET[MBW_RATE_LSB+:MBW_RATE_W]
+  };
 
-  reg  [                ST_W-1:0] state_q;
-  reg                             pready_q;
-  reg                             pslverr_q;
-  reg  [                    31:0] prdata_q;
-  reg  [         SLICE_IDX_W-1:0] slice_sel_q;
-  reg  [           TIMEOUT_W-1:0] wait_q;
+  reg  [                 ST_W-1:0] state_q;
+  reg                              pready_q;
+  reg                              pslverr_q;
+  reg  [                     31:0] prdata_q;
+  reg  [          SLICE_IDX_W-1:0] slice_sel_q;
+  reg  [            TIMEOUT_W-1:0] wait_q;
 
-  reg  [NUM_CLASSES*NUM_WAYS-1:0] way_mask_q;
-  reg  [ NUM_CLASSES*QUOTA_W-1:0] quota_q;
-  reg  [                     3:0] stash_class_q;
-  reg  [                     4:0] epoch_log2_q;
-  reg                             scrub_enable_q;
-  reg  [                    15:0] scrub_interval_q;
-  reg  [               IRQ_W-1:0] irq_status_q;
-  reg  [               IRQ_W-1:0] irq_enable_q;
-  reg  [          NUM_SLICES-1:0] init_done_q;
-  reg                             init_all_q;
-  reg  [            MNT_OP_W-1:0] mnt_op_q;
-  reg  [         MNT_SCOPE_W-1:0] mnt_scope_q;
-  reg  [           MNT_SET_W-1:0] mnt_set_q;
-  reg  [           MNT_WAY_W-1:0] mnt_way_q;
-  reg  [         MNT_SLICE_W-1:0] mnt_slice_q;
-  reg  [                    31:6] mnt_start_lo_q;
-  reg  [                    11:0] mnt_start_hi_q;
-  reg  [                    31:6] mnt_end_lo_q;
-  reg  [                    11:0] mnt_end_hi_q;
+  reg  [ NUM_CLASSES*NUM_WAYS-1:0] way_mask_q;
+  reg  [  NUM_CLASSES*QUOTA_W-1:0] quota_q;
+  reg  [                      3:0] stash_class_q;
+  reg  [                      4:0] epoch_log2_q;
+  reg                              scrub_enable_q;
+  reg  [                     15:0] scrub_interval_q;
+  reg  [                IRQ_W-1:0] irq_status_q;
+  reg  [                IRQ_W-1:0] irq_enable_q;
+  reg  [           NUM_SLICES-1:0] init_done_q;
+  reg                              init_all_q;
+  reg  [             MNT_OP_W-1:0] mnt_op_q;
+  reg  [          MNT_SCOPE_W-1:0] mnt_scope_q;
+  reg  [            MNT_SET_W-1:0] mnt_set_q;
+  reg  [            MNT_WAY_W-1:0] mnt_way_q;
+  reg  [          MNT_SLICE_W-1:0] mnt_slice_q;
+  reg  [                     31:6] mnt_start_lo_q;
+  reg  [                     11:0] mnt_start_hi_q;
+  reg  [                     31:6] mnt_end_lo_q;
+  reg  [                     11:0] mnt_end_hi_q;
 
-  wire                            setup;
-  wire [          NUM_SLICES-1:0] slice_onehot;
-  wire                            finish;
-  wire [                    15:0] addr;
-  wire [                     3:0] cls;
-  wire [            WINDOW_W-1:0] window;
-  wire [            WINDOW_W-1:0] window_slice;
-  wire                            in_window;
-  wire [         SLICE_IDX_W-1:0] slice_idx;
-  wire                            slice_ack;
-  wire                            slice_err;
-  wire [                    31:0] slice_rdata;
-  wire                            init_all;
-  wire [               IRQ_W-1:0] irq_set;
-  reg                             global_hit;
-  reg                             global_bad;
-  reg  [                    31:0] global_rdata;
+  // Bandwidth settings, {EN, BURST, RATE} per class
+  reg  [NUM_CLASSES*MBW_CFG_W-1:0] mbw_q;
+  wire [            MBW_CFG_W-1:0] mbw_sel;
+  wire                             mbw_hit;
+
+  wire                             setup;
+  wire [           NUM_SLICES-1:0] slice_onehot;
+  wire                             finish;
+  wire [                     15:0] addr;
+  wire [                      3:0] cls;
+  wire [             WINDOW_W-1:0] window;
+  wire [             WINDOW_W-1:0] window_slice;
+  wire                             in_window;
+  wire [          SLICE_IDX_W-1:0] slice_idx;
+  wire                             slice_ack;
+  wire                             slice_err;
+  wire [                     31:0] slice_rdata;
+  wire                             init_all;
+  wire [                IRQ_W-1:0] irq_set;
+  reg                              global_hit;
+  reg                              global_bad;
+  reg  [                     31:0] global_rdata;
 
   genvar g;
 
@@ -146,6 +157,8 @@ module kl_regs #(
   assign finish = pready_q & apb_psel & apb_penable;
   assign addr = {apb_paddr[15:2], 2'b00};
   assign cls = apb_paddr[5:2];
+  assign mbw_sel = mbw_q[cls*MBW_CFG_W+:MBW_CFG_W];
+  assign mbw_hit = (addr[15:8] == 8'h00) && (addr[7:6] == REG_MBW_BASE[7:6]);
 
   // Decode the slice windows
   assign window = apb_paddr[15:10];
@@ -170,6 +183,10 @@ module kl_regs #(
     end else if (addr[15:8] == 8'h00 && addr[7:6] == 2'b10) begin
       global_rdata[QUOTA_W-1:0] = quota_q[cls*QUOTA_W+:QUOTA_W];
       global_bad = (apb_pwdata[6:0] < QUOTA_LOW) || (apb_pwdata[6:0] > QUOTA_HIGH);
+    end else if (mbw_hit) begin
+      global_rdata[MBW_RATE_LSB+:MBW_RATE_W] = mbw_sel[MBW_RATE_W-1:0];
+      global_rdata[MBW_BURST_LSB+:MBW_BURST_W] = mbw_sel[MBW_RATE_W+:MBW_BURST_W];
+      global_rdata[MBW_EN_BIT] = mbw_sel[MBW_CFG_W-1];
     end else begin
       case (addr)
         REG_ID: global_rdata = REG_ID_VALUE;
@@ -297,6 +314,7 @@ module kl_regs #(
       epoch_log2_q     <= EPOCH_INIT;
       scrub_enable_q   <= 1'b0;
       scrub_interval_q <= SCRUB_INTERVAL_RESET;
+      mbw_q            <= {NUM_CLASSES{MBW_INIT}};
       irq_enable_q     <= {IRQ_W{1'b0}};
       mnt_op_q         <= {MNT_OP_W{1'b0}};
       mnt_scope_q      <= {MNT_SCOPE_W{1'b0}};
@@ -313,6 +331,13 @@ module kl_regs #(
       end
       if (addr[15:8] == 8'h00 && addr[7:6] == 2'b10) begin
         quota_q[cls*QUOTA_W+:QUOTA_W] <= apb_pwdata[QUOTA_W-1:0];
+      end
+      if (mbw_hit) begin
+        mbw_q[cls*MBW_CFG_W+:MBW_CFG_W] <= {
+          apb_pwdata[MBW_EN_BIT],
+          apb_pwdata[MBW_BURST_LSB+:MBW_BURST_W],
+          apb_pwdata[MBW_RATE_LSB+:MBW_RATE_W]
+        };
       end
       case (addr)
         REG_IRQ_ENABLE: irq_enable_q <= apb_pwdata[IRQ_W-1:0];
@@ -381,5 +406,6 @@ module kl_regs #(
   assign cfg_epoch_log2 = epoch_log2_q;
   assign cfg_scrub_enable = scrub_enable_q;
   assign cfg_scrub_interval = scrub_interval_q;
+  assign cfg_mbw = mbw_q;
 
 endmodule

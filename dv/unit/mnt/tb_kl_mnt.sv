@@ -76,6 +76,7 @@ module tb_kl_mnt;
       .cfg_epoch_log2     (cfg_epoch_log2),
       .cfg_scrub_enable   (cfg_scrub_enable),
       .cfg_scrub_interval (cfg_scrub_interval),
+      .cfg_mbw            (),
       .regs_req_valid     (regs_req_valid),
       .regs_req_write     (regs_req_write),
       .regs_req_addr      (regs_req_addr),

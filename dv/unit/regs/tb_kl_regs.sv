@@ -24,6 +24,7 @@ module tb_kl_regs;
   logic [                     4:0] cfg_epoch_log2;
   logic                            cfg_scrub_enable;
   logic [                    15:0] cfg_scrub_interval;
+  logic [        NUM_CLASSES*15-1:0] cfg_mbw;
   logic [          NUM_SLICES-1:0] regs_req_valid;
   logic                            regs_req_write;
   logic [                     7:0] regs_req_addr;
@@ -63,6 +64,7 @@ module tb_kl_regs;
       .cfg_epoch_log2    (cfg_epoch_log2),
       .cfg_scrub_enable  (cfg_scrub_enable),
       .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_mbw           (cfg_mbw),
       .regs_req_valid    (regs_req_valid),
       .regs_req_write    (regs_req_write),
       .regs_req_addr     (regs_req_addr),
@@ -202,6 +204,7 @@ module tb_kl_regs;
   class regmap_model;
     logic [NUM_WAYS-1:0] way_mask[NUM_CLASSES];
     logic [6:0] quota[NUM_CLASSES];
+    logic [31:0] mbw[NUM_CLASSES];
     logic [3:0] stash_class;
     logic [4:0] epoch_log2;
     logic scrub_enable;
@@ -218,6 +221,7 @@ module tb_kl_regs;
     function void reset();
       foreach (way_mask[c]) way_mask[c] = '1;
       foreach (quota[c]) quota[c] = 61;
+      foreach (mbw[c]) mbw[c] = 32'h0000_3FFF;
       stash_class = 0;
       epoch_log2 = 12;
       scrub_enable = 0;
@@ -257,9 +261,14 @@ module tb_kl_regs;
         if (write && !err) quota[cls] = wdata[6:0];
         return 1;
       end
+      if (addr >= 16'h00C0 && addr < 16'h0100) begin
+        rdata = mbw[cls];
+        if (write) mbw[cls] = wdata & 32'h0001_3FFF;
+        return 1;
+      end
       case (word)
         16'h0000 >> 2: rdata = 32'h4B4C4C43;
-        16'h0004 >> 2: rdata = 32'h00010001;
+        16'h0004 >> 2: rdata = 32'h00010002;
         16'h0008 >> 2: rdata = {8'(log2(NUM_SETS)), 8'(NUM_CORES), 8'(NUM_WAYS), 8'(NUM_SLICES)};
         16'h0010 >> 2: rdata = {&slice_init_done, 31'(slice_init_done)};
         16'h0020 >> 2: rdata = 32'(irq_status);
@@ -327,6 +336,8 @@ module tb_kl_regs;
                ));
         if (cfg_quota[c*7+:7] !== quota[c])
           fail($sformatf("cfg_quota class %0d is %0d, model %0d", c, cfg_quota[c*7+:7], quota[c]));
+        if (cfg_mbw[c*15+:15] !== {mbw[c][16], mbw[c][13:0]})
+          fail($sformatf("cfg_mbw class %0d is %h, model %h", c, cfg_mbw[c*15+:15], mbw[c]));
       end
       if (cfg_stash_class !== stash_class) fail("cfg_stash_class differs");
       if (cfg_epoch_log2 !== epoch_log2) fail("cfg_epoch_log2 differs");
@@ -427,7 +438,7 @@ module tb_kl_regs;
   function automatic logic [15:0] random_addr();
     int pick = $urandom_range(99);
     logic [15:0] addr;
-    if (pick < 25) addr = 16'h0040 + 16'($urandom_range(31) * 4);
+    if (pick < 25) addr = 16'h0040 + 16'($urandom_range(47) * 4);
     else if (pick < 45) addr = 16'($urandom_range(16'h011F));
     else if (pick < 85) addr = 16'h1000 + 16'($urandom_range(NUM_SLICES * 16'h400 + 16'h3FF));
     else addr = 16'($urandom());
