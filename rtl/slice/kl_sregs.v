@@ -30,6 +30,12 @@ module kl_sregs #(
     input  wire [              16*2-1:0] repl_winners,
     input  wire                          trk_atom_done,
     input  wire                          trk_atom_err,
+    input  wire                          mbw_gnt_valid,
+    input  wire [                   3:0] mbw_gnt_cls,
+    input  wire                          mbw_gnt_rd,
+    input  wire                          mbw_gnt_wr,
+    input  wire [                  15:0] mbw_ask_cls,
+    input  wire [                  15:0] mbw_allow,
     input  wire [                   8:0] err_valid,
     input  wire [               9*4-1:0] err_type,
     input  wire [9*$clog2(NUM_SETS)-1:0] err_set,
@@ -65,6 +71,16 @@ module kl_sregs #(
   reg                                   atom_err_q;
   reg     [                  CNT_W-1:0] atom_done_cnt_q;
   reg     [                  CNT_W-1:0] atom_err_cnt_q;
+
+  // Bandwidth grants and held classes, registered before counting
+  reg                                   mbw_gnt_valid_q;
+  reg     [                  CLS_W-1:0] mbw_gnt_cls_q;
+  reg                                   mbw_gnt_rd_q;
+  reg                                   mbw_gnt_wr_q;
+  reg     [            NUM_CLASSES-1:0] mbw_held_q;
+  reg     [      NUM_CLASSES*CNT_W-1:0] mbw_rd_cnt_q;
+  reg     [      NUM_CLASSES*CNT_W-1:0] mbw_wr_cnt_q;
+  reg     [      NUM_CLASSES*CNT_W-1:0] mbw_held_cnt_q;
 
   // Error inputs, registered before logging
   reg     [                NUM_SRC-1:0] err_valid_q;
@@ -201,6 +217,52 @@ module kl_sregs #(
     end
   end
 
+  // Register the bandwidth grant and the classes held with asks waiting
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbw_gnt_valid_q <= 1'b0;
+      mbw_gnt_cls_q   <= {CLS_W{1'b0}};
+      mbw_gnt_rd_q    <= 1'b0;
+      mbw_gnt_wr_q    <= 1'b0;
+      mbw_held_q      <= {NUM_CLASSES{1'b0}};
+    end else begin
+      mbw_gnt_valid_q <= mbw_gnt_valid;
+      mbw_gnt_cls_q   <= mbw_gnt_cls;
+      mbw_gnt_rd_q    <= mbw_gnt_rd;
+      mbw_gnt_wr_q    <= mbw_gnt_wr;
+      mbw_held_q      <= mbw_ask_cls & ~mbw_allow;
+    end
+  end
+
+  // Count charged lines and held cycles per class
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_mbw_cnt
+      wire granted = mbw_gnt_valid_q && (mbw_gnt_cls_q == g);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mbw_rd_cnt_q[g*CNT_W+:CNT_W]   <= {CNT_W{1'b0}};
+          mbw_wr_cnt_q[g*CNT_W+:CNT_W]   <= {CNT_W{1'b0}};
+          mbw_held_cnt_q[g*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        end else if (cnt_clear) begin
+          mbw_rd_cnt_q[g*CNT_W+:CNT_W]   <= {CNT_W{1'b0}};
+          mbw_wr_cnt_q[g*CNT_W+:CNT_W]   <= {CNT_W{1'b0}};
+          mbw_held_cnt_q[g*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        end else begin
+          if (granted && mbw_gnt_rd_q) begin
+            mbw_rd_cnt_q[g*CNT_W+:CNT_W] <= mbw_rd_cnt_q[g*CNT_W+:CNT_W] + 1'b1;
+          end
+          if (granted && mbw_gnt_wr_q) begin
+            mbw_wr_cnt_q[g*CNT_W+:CNT_W] <= mbw_wr_cnt_q[g*CNT_W+:CNT_W] + 1'b1;
+          end
+          if (mbw_held_q[g]) begin
+            mbw_held_cnt_q[g*CNT_W+:CNT_W] <= mbw_held_cnt_q[g*CNT_W+:CNT_W] + 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
   // Register the error reports
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,6 +397,15 @@ module kl_sregs #(
     end else if (req_addr_q >= SREG_CLS_MISSES_BASE &&
                  req_addr_q < SREG_CLS_MISSES_BASE + NUM_CLASSES) begin
       read_data = cls_miss_cnt_q[req_addr_q[3:0]*CNT_W+:CNT_W];
+    end else if (req_addr_q >= SREG_MBW_RD_BASE &&
+                 req_addr_q < SREG_MBW_RD_BASE + NUM_CLASSES) begin
+      read_data = mbw_rd_cnt_q[req_addr_q[3:0]*CNT_W+:CNT_W];
+    end else if (req_addr_q >= SREG_MBW_WR_BASE &&
+                 req_addr_q < SREG_MBW_WR_BASE + NUM_CLASSES) begin
+      read_data = mbw_wr_cnt_q[req_addr_q[3:0]*CNT_W+:CNT_W];
+    end else if (req_addr_q >= SREG_MBW_HELD_BASE &&
+                 req_addr_q < SREG_MBW_HELD_BASE + NUM_CLASSES) begin
+      read_data = mbw_held_cnt_q[req_addr_q[3:0]*CNT_W+:CNT_W];
     end else if (req_addr_q >= SREG_ERR_CNT_BASE &&
                  req_addr_q < SREG_ERR_CNT_BASE + NUM_ERR_TYPES) begin
       read_data = err_cnt_pad[err_idx*CNT_W+:CNT_W];

@@ -43,6 +43,12 @@ module tb_kl_sregs;
   logic [    NUM_SRC*LINE_W-1:0] err_line;
   logic [ NUM_SRC*ERR_SYN_W-1:0] err_syn;
   logic                          slice_err_event;
+  logic                          mbw_gnt_valid;
+  logic [                   3:0] mbw_gnt_cls;
+  logic                          mbw_gnt_rd;
+  logic                          mbw_gnt_wr;
+  logic [       NUM_CLASSES-1:0] mbw_ask_cls;
+  logic [       NUM_CLASSES-1:0] mbw_allow;
 
   kl_sregs #(
       .NUM_SLICES(NUM_SLICES),
@@ -74,6 +80,12 @@ module tb_kl_sregs;
       .repl_winners      (repl_winners),
       .trk_atom_done     (events[8]),
       .trk_atom_err      (events[9]),
+      .mbw_gnt_valid     (mbw_gnt_valid),
+      .mbw_gnt_cls       (mbw_gnt_cls),
+      .mbw_gnt_rd        (mbw_gnt_rd),
+      .mbw_gnt_wr        (mbw_gnt_wr),
+      .mbw_ask_cls       (mbw_ask_cls),
+      .mbw_allow         (mbw_allow),
       .err_valid         (err_valid),
       .err_type          (err_type),
       .err_set           (err_set),
@@ -126,8 +138,11 @@ module tb_kl_sregs;
     function void clear_counters();
       for (int w = 0; w < NUM_EVENTS; w++) counts[event_word(w)] = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        counts[SREG_CLS_HITS_BASE+c]   = 0;
+        counts[SREG_CLS_HITS_BASE+c] = 0;
         counts[SREG_CLS_MISSES_BASE+c] = 0;
+        counts[SREG_MBW_RD_BASE+c] = 0;
+        counts[SREG_MBW_WR_BASE+c] = 0;
+        counts[SREG_MBW_HELD_BASE+c] = 0;
       end
     endfunction
 
@@ -145,6 +160,14 @@ module tb_kl_sregs;
         if (hit[c]) counts[SREG_CLS_HITS_BASE+c]++;
         if (miss[c]) counts[SREG_CLS_MISSES_BASE+c]++;
       end
+    endfunction
+
+    // Lines charged by a grant, and classes held with an ask waiting
+    function void count_bandwidth(logic valid, logic [3:0] cls, logic rd, logic wr,
+                                  logic [NUM_CLASSES-1:0] ask, logic [NUM_CLASSES-1:0] allow);
+      if (valid && rd) counts[SREG_MBW_RD_BASE+cls]++;
+      if (valid && wr) counts[SREG_MBW_WR_BASE+cls]++;
+      for (int c = 0; c < NUM_CLASSES; c++) if (ask[c] && !allow[c]) counts[SREG_MBW_HELD_BASE+c]++;
     endfunction
 
     // Reports of one cycle
@@ -199,6 +222,7 @@ module tb_kl_sregs;
     if (word >= SREG_OCC_BASE && word < SREG_CLS_MISSES_BASE + NUM_CLASSES) return 1;
     if (word >= SREG_ERR_INFO && word <= SREG_ERR_LINE_HI) return 1;
     if (word >= SREG_ERR_CNT_BASE && word < SREG_ERR_CNT_BASE + NUM_TYPES) return 1;
+    if (word >= SREG_MBW_RD_BASE && word < SREG_MBW_HELD_BASE + NUM_CLASSES) return 1;
     return 0;
   endfunction
 
@@ -206,6 +230,7 @@ module tb_kl_sregs;
     for (int w = 0; w < NUM_EVENTS; w++) if (word == event_word(w)) return 1;
     if (word >= SREG_CLS_HITS_BASE && word < SREG_CLS_MISSES_BASE + NUM_CLASSES) return 1;
     if (word >= SREG_ERR_CNT_BASE && word < SREG_ERR_CNT_BASE + NUM_TYPES) return 1;
+    if (word >= SREG_MBW_RD_BASE && word < SREG_MBW_HELD_BASE + NUM_CLASSES) return 1;
     return 0;
   endfunction
 
@@ -326,6 +351,14 @@ module tb_kl_sregs;
       ev_cls_hit  = NUM_CLASSES'($urandom()) & NUM_CLASSES'($urandom());
       ev_cls_miss = NUM_CLASSES'($urandom()) & NUM_CLASSES'($urandom());
       model.count_events(events, ev_cls_hit, ev_cls_miss);
+      mbw_gnt_valid = ($urandom_range(99) < event_pct);
+      mbw_gnt_cls = 4'($urandom());
+      mbw_gnt_rd = 1'($urandom());
+      mbw_gnt_wr = !mbw_gnt_rd || ($urandom_range(99) < 40);
+      mbw_ask_cls = NUM_CLASSES'($urandom());
+      mbw_allow = NUM_CLASSES'($urandom()) | NUM_CLASSES'($urandom());
+      model.count_bandwidth(mbw_gnt_valid, mbw_gnt_cls, mbw_gnt_rd, mbw_gnt_wr, mbw_ask_cls,
+                            mbw_allow);
       if ($urandom_range(99) < 5) begin
         occ_count[$urandom_range(NUM_CLASSES-1)*16+:16] = 16'($urandom());
         repl_escape_points = 12'($urandom());
@@ -335,6 +368,12 @@ module tb_kl_sregs;
       events = '0;
       ev_cls_hit = '0;
       ev_cls_miss = '0;
+      mbw_gnt_valid = 1'b0;
+      mbw_gnt_cls = 4'($urandom());
+      mbw_gnt_rd = 1'($urandom());
+      mbw_gnt_wr = 1'($urandom());
+      mbw_ask_cls = NUM_CLASSES'($urandom());
+      mbw_allow = '1;
     end
 
     err_valid = '0;
@@ -420,6 +459,12 @@ module tb_kl_sregs;
     events = '0;
     ev_cls_hit = '0;
     ev_cls_miss = '0;
+    mbw_gnt_valid = 1'b0;
+    mbw_gnt_cls = '0;
+    mbw_gnt_rd = 1'b0;
+    mbw_gnt_wr = 1'b0;
+    mbw_ask_cls = '0;
+    mbw_allow = '1;
     occ_count = '0;
     repl_escape_points = '0;
     repl_winners = '0;
@@ -441,7 +486,8 @@ module tb_kl_sregs;
       // Read counters and write read-only words while traffic flows
       repeat (60) begin
         word = $urandom_range(255);
-        if (is_counter(word) && word < SREG_ERR_CNT_BASE) read_live(word);
+        if (is_counter(word) && (word < SREG_ERR_CNT_BASE || word >= SREG_MBW_RD_BASE))
+          read_live(word);
         else if (!is_mapped(word) || word == SREG_ESCAPE) begin
           bus_access(1, word, $urandom(), rdata, err);
           if (err !== !is_mapped(word)) fail($sformatf("write of word %h error %0b", word, err));
