@@ -5,6 +5,7 @@ module kl_chk_stash #(
 ) (
     clk,
     rst_n,
+    cfg_stash_class,
     stash_open,
     stash_awvalid,
     stash_awready,
@@ -52,6 +53,7 @@ module kl_chk_stash #(
 
   input logic clk;
   input logic rst_n;
+  input logic [3:0] cfg_stash_class;
   input logic stash_open;
   input logic stash_awvalid;
   input logic stash_awready;
@@ -251,6 +253,13 @@ module kl_chk_stash #(
       (|stq_valid) |-> ((stq_op == OP_DEV_RD) == (stq_handle < STQ_RD_HANDLES)))
   else $error("kl_chk_stash: handle %0d on opcode %0d in %m", stq_handle, stq_op);
 
+  // Every line operation carries the stash class of the cycle it was staged in
+  a_stq_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|stq_valid) |-> (stq_flit[STQ_CLS_LSB+:MSG_CLS_W] == $past(cfg_stash_class)))
+  else $error("kl_chk_stash: class %0d on opcode %0d, stash class was %0d in %m",
+              stq_flit[STQ_CLS_LSB+:MSG_CLS_W], stq_op, $past(cfg_stash_class));
+
   a_stq_opcode :
   assert property (@(posedge clk) disable iff (!rst_n)
       (|stq_valid) |-> (stq_op inside {OP_DEV_RD, OP_DEV_WR, OP_STASH_WR}))
@@ -298,6 +307,7 @@ bind kl_stash kl_chk_stash #(
 ) u_chk_stash (
     .clk              (clk),
     .rst_n            (rst_n),
+    .cfg_stash_class  (cfg_stash_class),
     .stash_open       (stash_open_q),
     .stash_awvalid    (stash_awvalid),
     .stash_awready    (stash_awready),

@@ -171,7 +171,7 @@ module kl_stash_issue #(
       stq_flit[STQ_OP_LSB+:OP_W] <= !stage_write_q ? OP_DEV_RD :
           stage_hint_q ? OP_STASH_WR : OP_DEV_WR;
       stq_flit[STQ_HANDLE_LSB+:STQ_HANDLE_W] <= {stage_write_q, stage_slot_q};
-      stq_flit[STQ_CLS_LSB+:CLS_W] <= stage_hint_q ? cfg_stash_class : {CLS_W{1'b0}};
+      stq_flit[STQ_CLS_LSB+:CLS_W] <= cfg_stash_class;
       stq_flit[STQ_FULL_BIT] <= stage_full_q;
       stq_flit[STQ_LINE_LSB+:LINE_W] <= stage_line_q;
       stq_flit[STQ_STRB_LSB+:LINE_STRB_W] <= stage_write_q ?

@@ -493,8 +493,9 @@ module tb_kl_stash;
       p.write = 1'b0;
       p.id = -1;
       if (handle >= STQ_RD_HANDLES) fail($sformatf("read with handle %0d", handle));
-      if (strb != '0 || f[STQ_FULL_BIT] || f[STQ_CLS_LSB+:4] != 0)
-        fail("read operation carries strobes, whole-line flag or class");
+      if (strb != '0 || f[STQ_FULL_BIT]) fail("read operation carries strobes or whole-line flag");
+      if (f[STQ_CLS_LSB+:4] != cfg_stash_class)
+        fail($sformatf("class %0d on line read %h", f[STQ_CLS_LSB+:4], line));
       // Line reads of different bursts may be issued in any order
       begin
         int hit[$];
@@ -530,7 +531,7 @@ module tb_kl_stash;
         p.line = line;
         id_of_handle[handle] = e.burst;
         if ((op == OP_STASH_WR) != e.hint) fail($sformatf("hint lost on line %h", line));
-        if (f[STQ_CLS_LSB+:4] != (e.hint ? cfg_stash_class : 4'd0))
+        if (f[STQ_CLS_LSB+:4] != cfg_stash_class)
           fail($sformatf("class %0d on line %h", f[STQ_CLS_LSB+:4], line));
         if (f[STQ_FULL_BIT] != (&strb)) fail($sformatf("whole-line flag wrong on %h", line));
       end
