@@ -5,7 +5,7 @@
 
 /* Identification values */
 #define KL_REG_ID_VALUE             0x4B4C4C43u
-#define KL_REG_VERSION_VALUE        0x00010001u
+#define KL_REG_VERSION_VALUE        0x00010002u
 
 /* Global registers, byte offsets */
 #define KL_REG_ID                   0x0000u
@@ -22,9 +22,11 @@
 /* Class tables */
 #define KL_REG_WAY_MASK_BASE        0x0040u
 #define KL_REG_QUOTA_BASE           0x0080u
+#define KL_REG_MBW_BASE             0x00C0u
 #define KL_REG_CLASS_STRIDE         4u
 #define KL_REG_WAY_MASK(c)          (KL_REG_WAY_MASK_BASE + (c) * KL_REG_CLASS_STRIDE)
 #define KL_REG_QUOTA(c)             (KL_REG_QUOTA_BASE + (c) * KL_REG_CLASS_STRIDE)
+#define KL_REG_MBW(c)               (KL_REG_MBW_BASE + (c) * KL_REG_CLASS_STRIDE)
 
 /* Maintenance */
 #define KL_REG_MNT_CTRL             0x0100u
@@ -65,6 +67,14 @@
 #define KL_EPOCH_LOG2_RESET         12u
 #define KL_STASH_CLASS_RESET        0u
 #define KL_SCRUB_INTERVAL_RESET     0x0400u
+
+/* REG_MBW fields */
+#define KL_MBW_RATE(v)              ((v) & 0xFFu)
+#define KL_MBW_BURST(v)             (((v) >> 8) & 0x3Fu)
+#define KL_MBW_EN                   (1u << 16)
+#define KL_MBW(en, burst, rate) \
+  (((rate) & 0xFFu) | (((burst) & 0x3Fu) << 8) | ((en) ? KL_MBW_EN : 0u))
+#define KL_MBW_RESET                0x00003FFFu
 
 /* REG_SCRUB_CTRL bits */
 #define KL_SCRUB_ENABLE             (1u << 0)
@@ -110,6 +120,9 @@
 #define KL_SREG_ERR_LINE_HI         0x43u
 #define KL_SREG_ERR_CNT(type)       (0x48u + (type) - 1u)
 #define KL_SREG_ERR_CLEAR           0x5Fu
+#define KL_SREG_MBW_RD(c)           (0x60u + (c))
+#define KL_SREG_MBW_WR(c)           (0x70u + (c))
+#define KL_SREG_MBW_HELD(c)         (0x80u + (c))
 
 /* SREG_ESCAPE and SREG_WINNERS fields */
 #define KL_ESCAPE_POINT(v, i)       (((v) >> (4 * (i))) & 0xFu)
