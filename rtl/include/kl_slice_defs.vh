@@ -72,3 +72,7 @@ localparam ERR_SRC_ING = 6;
 localparam REGS_SLICE_AW = 8;
 localparam QUOTA_W = 7;
 localparam OCC_W = 16;
+
+// Bandwidth balances, signed, in 1/256 of a line
+localparam MBW_BAL_W = 16;
+localparam MBW_FRAC_W = 8;
