@@ -25,7 +25,10 @@ module kl_trk_req #(
     snp_line_all,
     snp_mask_all,
     snp_backinv_all,
-    rq_ar,
+    rq_mem,
+    mem_rd_all,
+    mem_wr_all,
+    cls_all,
     rq_ealloc,
     rq_commit,
     commit_drop_all,
@@ -44,7 +47,7 @@ module kl_trk_req #(
     rq_rbrel,
     gnt_drsp,
     gnt_snp,
-    gnt_ar,
+    gnt_mem,
     gnt_ealloc,
     gnt_commit,
     gnt_dat_rd,
@@ -67,6 +70,13 @@ module kl_trk_req #(
     trk_ar_id,
     trk_ar_line,
     axim_ar_ready,
+    mbw_allow,
+    mbw_gnt_valid,
+    mbw_gnt_cls,
+    mbw_gnt_rd,
+    mbw_gnt_wr,
+    mbw_gnt_trk,
+    mbw_ask_cls,
     trk_evb_alloc_valid,
     trk_evb_alloc_line,
     evb_alloc_ready,
@@ -128,7 +138,10 @@ module kl_trk_req #(
   input wire [TRK_NUM*LINE_W-1:0] snp_line_all;
   input wire [TRK_NUM*NUM_CORES-1:0] snp_mask_all;
   input wire [TRK_NUM-1:0] snp_backinv_all;
-  input wire [TRK_NUM-1:0] rq_ar;
+  input wire [TRK_NUM-1:0] rq_mem;
+  input wire [TRK_NUM-1:0] mem_rd_all;
+  input wire [TRK_NUM-1:0] mem_wr_all;
+  input wire [TRK_NUM*CLS_W-1:0] cls_all;
   input wire [TRK_NUM-1:0] rq_ealloc;
   input wire [TRK_NUM-1:0] rq_commit;
   input wire [TRK_NUM-1:0] commit_drop_all;
@@ -149,7 +162,7 @@ module kl_trk_req #(
   // Grants
   output wire [TRK_NUM-1:0] gnt_drsp;
   output wire [TRK_NUM-1:0] gnt_snp;
-  output wire [TRK_NUM-1:0] gnt_ar;
+  output wire [TRK_NUM-1:0] gnt_mem;
   output wire [TRK_NUM-1:0] gnt_ealloc;
   output wire [TRK_NUM-1:0] gnt_commit;
   output wire [TRK_NUM-1:0] gnt_dat_rd;
@@ -173,11 +186,18 @@ module kl_trk_req #(
   output wire trk_snp_job_backinv;
   input wire snp_job_ready;
 
-  // Memory reads
+  // Memory grants and reads
   output wire trk_ar_valid;
   output wire [TRK_W-1:0] trk_ar_id;
   output wire [LINE_W-1:0] trk_ar_line;
   input wire axim_ar_ready;
+  input wire [NUM_CLASSES-1:0] mbw_allow;
+  output wire mbw_gnt_valid;
+  output wire [CLS_W-1:0] mbw_gnt_cls;
+  output wire mbw_gnt_rd;
+  output wire mbw_gnt_wr;
+  output wire [TRK_W-1:0] mbw_gnt_trk;
+  output wire [NUM_CLASSES-1:0] mbw_ask_cls;
 
   // Eviction buffer
   output wire trk_evb_alloc_valid;
@@ -348,23 +368,32 @@ module kl_trk_req #(
   assign trk_snp_job_mask = snp_out[SNP_OP_W+LINE_W+:NUM_CORES];
   assign trk_snp_job_backinv = snp_out[SNP_PW-1];
 
-  // Memory reads
-  kl_trk_port #(
+  // Memory grants, each read's grant being its AR handshake
+  kl_trk_mgnt #(
       .NUM_SLICES(NUM_SLICES),
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS),
-      .NUM_CORES(NUM_CORES),
-      .WIDTH(LINE_W)
-  ) u_ar (
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_mgnt (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rq_ar),
-      .req_data(line_all),
-      .ready(axim_ar_ready),
-      .valid(trk_ar_valid),
-      .trk(trk_ar_id),
-      .data(trk_ar_line),
-      .grant(gnt_ar)
+      .rq_mem(rq_mem),
+      .mem_rd_all(mem_rd_all),
+      .mem_wr_all(mem_wr_all),
+      .cls_all(cls_all),
+      .line_all(line_all),
+      .mbw_allow(mbw_allow),
+      .axim_ar_ready(axim_ar_ready),
+      .gnt_mem(gnt_mem),
+      .trk_ar_valid(trk_ar_valid),
+      .trk_ar_id(trk_ar_id),
+      .trk_ar_line(trk_ar_line),
+      .mbw_gnt_valid(mbw_gnt_valid),
+      .mbw_gnt_cls(mbw_gnt_cls),
+      .mbw_gnt_rd(mbw_gnt_rd),
+      .mbw_gnt_wr(mbw_gnt_wr),
+      .mbw_gnt_trk(mbw_gnt_trk),
+      .mbw_ask_cls(mbw_ask_cls)
   );
 
   // Eviction-buffer reservations and commits
