@@ -7,6 +7,7 @@ slice/kl_data_mrg.v
 slice/kl_dout.v
 slice/kl_evb.v
 slice/kl_ingress.v
+slice/kl_mbw.v
 slice/kl_mnt_walk.v
 slice/kl_pipe.v
 slice/kl_pipe_hit.v
@@ -37,6 +38,7 @@ slice/kl_trk_entry.v
 slice/kl_trk_err.v
 slice/kl_trk_fin.v
 slice/kl_trk_flow.v
+slice/kl_trk_mgnt.v
 slice/kl_trk_opnd.v
 slice/kl_trk_port.v
 slice/kl_trk_req.v
