@@ -11,6 +11,7 @@ kl_chk_lib_ram_1r1w.sv
 kl_chk_lib_ram_masked.sv
 kl_chk_lib_ram_sp.sv
 kl_chk_lib_rr_arb.sv
+kl_chk_mbw.sv
 kl_chk_mnt.sv
 kl_chk_pipe.sv
 kl_chk_qos.sv
