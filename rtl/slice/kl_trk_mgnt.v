@@ -94,10 +94,11 @@ module kl_trk_mgnt #(
   reg offer_wr_q;
   reg [LINE_W-1:0] offer_line_q;
 
-  // The class chosen a cycle ahead of the tracker search
-  reg pick_valid_q;
+  // The class chosen a cycle ahead of the tracker search, with its trackers
+  // and the trackers after its pointer
   reg [CLS_W-1:0] pick_cls_q;
-  reg [TRK_W-1:0] pick_ptr_q;
+  reg [TRK_NUM-1:0] pick_match_q;
+  reg [TRK_NUM-1:0] pick_above_q;
 
   // Round-robin pointers: the class last searched and each class's tracker
   // last granted
@@ -129,25 +130,24 @@ module kl_trk_mgnt #(
   // Search the chosen class for an ask, leaving out the offered tracker.
   // While the offer is of the same class, the search starts after it,
   // because its grant moves that class's pointer there in this cycle.
-  wire [TRK_NUM-1:0] cls_match;
   wire [TRK_NUM*PAY_W-1:0] pay_all;
 
   genvar t;
   generate
-    for (t = 0; t < TRK_NUM; t = t + 1) begin : g_trk
-      assign cls_match[t] = cls_all[t*CLS_W+:CLS_W] == pick_cls_q;
+    for (t = 0; t < TRK_NUM; t = t + 1) begin : g_pay
       assign pay_all[t*PAY_W+:PAY_W] = {line_all[t*LINE_W+:LINE_W], mem_wr_all[t], mem_rd_all[t]};
     end
   endgenerate
 
   wire pick_allow = mbw_allow[pick_cls_q];
   wire pick_same = offer_valid_q & (offer_cls_q == pick_cls_q);
-  wire [TRK_W-1:0] search_ptr = pick_same ? offer_trk_q : pick_ptr_q;
-  wire [TRK_NUM-1:0] cand = rq_mem & cls_match & ~offer_onehot_q &
-      {TRK_NUM{pick_valid_q & pick_allow}};
-  wire [TRK_NUM-1:0] masked_req = cand & trk_above(search_ptr);
+  wire [TRK_NUM-1:0] search_mask = pick_same ? trk_above(offer_trk_q) : pick_above_q;
+  wire [TRK_NUM-1:0] cand = rq_mem & pick_match_q & ~offer_onehot_q;
+  wire [TRK_NUM-1:0] masked_req = cand & search_mask;
   wire masked_found = |masked_req;
-  wire cand_found = |cand;
+
+  // Apply the class's allow only to the load, which keeps it off the search
+  wire cand_found = pick_allow & (|cand);
   wire load = offer_free & cand_found;
 
   // Each group of trackers finds its first masked and first plain ask and
@@ -263,7 +263,7 @@ module kl_trk_mgnt #(
       offer_line_q <= {LINE_W{1'b0}};
     end else if (offer_free) begin
       offer_valid_q <= cand_found;
-      offer_onehot_q <= found_onehot;
+      offer_onehot_q <= {TRK_NUM{pick_allow}} & found_onehot;
       offer_trk_q <= found_idx;
       offer_cls_q <= pick_cls_q;
       offer_rd_q <= found_pay[0];
@@ -337,22 +337,37 @@ module kl_trk_mgnt #(
     if (grant) trk_last_now[offer_cls_q*TRK_W+:TRK_W] = offer_trk_q;
   end
 
-  wire [TRK_W-1:0] stay_ptr = trk_last_now[stay_cls*TRK_W+:TRK_W];
-  wire [TRK_W-1:0] move_ptr = trk_last_now[move_cls*TRK_W+:TRK_W];
+  wire [  TRK_W-1:0] stay_ptr = trk_last_now[stay_cls*TRK_W+:TRK_W];
+  wire [  TRK_W-1:0] move_ptr = trk_last_now[move_cls*TRK_W+:TRK_W];
+
+  // Mark the trackers of both choices. A tracker's class is settled a
+  // cycle before it asks, so the match may be taken a cycle early.
+  wire [TRK_NUM-1:0] stay_match;
+  wire [TRK_NUM-1:0] move_match;
+
+  generate
+    for (t = 0; t < TRK_NUM; t = t + 1) begin : g_match
+      assign stay_match[t] = cls_all[t*CLS_W+:CLS_W] == stay_cls;
+      assign move_match[t] = cls_all[t*CLS_W+:CLS_W] == move_cls;
+    end
+  endgenerate
+
+  wire [TRK_NUM-1:0] next_match = {TRK_NUM{eligible_found}} & (load ? move_match : stay_match);
+  wire [TRK_NUM-1:0] next_above = load ? trk_above(move_ptr) : trk_above(stay_ptr);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ask_q <= {NUM_CLASSES{1'b0}};
-      pick_valid_q <= 1'b0;
       pick_cls_q <= {CLS_W{1'b0}};
-      pick_ptr_q <= LAST_TRK;
+      pick_match_q <= {TRK_NUM{1'b0}};
+      pick_above_q <= {TRK_NUM{1'b0}};
       cls_last_q <= LAST_CLASS;
       trk_last_q <= {NUM_CLASSES{LAST_TRK}};
     end else begin
       ask_q <= ask_d;
-      pick_valid_q <= eligible_found;
       pick_cls_q <= next_cls;
-      pick_ptr_q <= load ? move_ptr : stay_ptr;
+      pick_match_q <= next_match;
+      pick_above_q <= next_above;
       if (load) cls_last_q <= pick_cls_q;
       trk_last_q <= trk_last_now;
     end
