@@ -290,6 +290,24 @@ module kl_chk_mbw_grant #(
             "kl_chk_mbw_grant: ask of tracker %0d withdrawn or changed before its grant in %m", t
         );
 
+      // The arbiter takes the class a cycle before the ask
+      logic ask_q;
+      logic [3:0] cls_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ask_q <= 1'b0;
+          cls_q <= '0;
+        end else begin
+          ask_q <= rq_mem[t];
+          cls_q <= cls;
+        end
+      end
+
+      a_ask_class_settled :
+      assert property (@(posedge clk) disable iff (!rst_n) rq_mem[t] && !ask_q |-> cls == cls_q)
+      else $error("kl_chk_mbw_grant: tracker %0d asks in the cycle its class changes in %m", t);
+
       a_ask_dropped :
       assert property (@(posedge clk) disable iff (!rst_n) gnt_mem[t] |=> !rq_mem[t])
       else $error("kl_chk_mbw_grant: tracker %0d still asks after its grant in %m", t);
