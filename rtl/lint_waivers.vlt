@@ -45,6 +45,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*dat_rsp_ce_d4
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*trk_retire_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*trk_retire_idx*"
 
+// The tracker of each memory grant leaves the slice only through the bound
+// testbench monitor, so the slice itself has no reader of it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*mbw_gnt_trk*"
+
 // The data-out unit grants from destination flags chosen a cycle ahead. The
 // flags of the current entries are kept for the bound checker, which
 // compares the two.

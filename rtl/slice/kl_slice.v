@@ -14,6 +14,7 @@ module kl_slice #(
     cfg_epoch_log2,
     cfg_scrub_enable,
     cfg_scrub_interval,
+    cfg_mbw,
     mnt_req_valid,
     mnt_req_op,
     mnt_req_scope,
@@ -108,6 +109,7 @@ module kl_slice #(
   input wire [EPOCH_LOG2_W-1:0] cfg_epoch_log2;
   input wire cfg_scrub_enable;
   input wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
+  input wire [NUM_CLASSES*MBW_CFG_W-1:0] cfg_mbw;
 
   // Maintenance operation from the top-level engine
   input wire mnt_req_valid;
@@ -498,6 +500,15 @@ module kl_slice #(
   wire trk_mnt_active;
   wire trk_scrub_active;
   wire walk_busy;
+
+  // Memory bandwidth regulator
+  wire [NUM_CLASSES-1:0] mbw_allow;
+  wire mbw_gnt_valid;
+  wire [CLS_W-1:0] mbw_gnt_cls;
+  wire mbw_gnt_rd;
+  wire mbw_gnt_wr;
+  wire [TRK_W-1:0] mbw_gnt_trk;
+  wire [NUM_CLASSES-1:0] mbw_ask_cls;
 
   // Snoop engine
   wire snp_job_ready;
@@ -1011,6 +1022,40 @@ module kl_slice #(
       .dat_err_syn(dat_err_syn)
   );
 
+  // Register the bandwidth settings at the slice input
+  localparam [MBW_CFG_W-1:0] MBW_CFG_RESET = {
+    MBW_RESET[MBW_EN_BIT],
+    MBW_RESET[MBW_BURST_LSB+:MBW_BURST_W],
+    MBW_RESET[MBW_RATE_LSB+:MBW_RATE_W]
+  };
+
+  reg [NUM_CLASSES*MBW_CFG_W-1:0] cfg_mbw_q;
+
+  always @(posedge clk or negedge slice_rst_n) begin
+    if (!slice_rst_n) begin
+      cfg_mbw_q <= {NUM_CLASSES{MBW_CFG_RESET}};
+    end else begin
+      cfg_mbw_q <= cfg_mbw;
+    end
+  end
+
+  // Memory bandwidth regulator
+  kl_mbw #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_SETS  (NUM_SETS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_CORES (NUM_CORES)
+  ) u_mbw (
+      .clk(clk),
+      .rst_n(slice_rst_n),
+      .cfg_mbw(cfg_mbw_q),
+      .mbw_gnt_valid(mbw_gnt_valid),
+      .mbw_gnt_cls(mbw_gnt_cls),
+      .mbw_gnt_rd(mbw_gnt_rd),
+      .mbw_gnt_wr(mbw_gnt_wr),
+      .mbw_allow(mbw_allow)
+  );
+
   // Trackers and snoops
   kl_trk #(
       .NUM_SLICES(NUM_SLICES),
@@ -1159,6 +1204,13 @@ module kl_slice #(
       .trk_ar_id(trk_ar_id),
       .trk_ar_line(trk_ar_line),
       .axim_ar_ready(axim_ar_ready),
+      .mbw_allow(mbw_allow),
+      .mbw_gnt_valid(mbw_gnt_valid),
+      .mbw_gnt_cls(mbw_gnt_cls),
+      .mbw_gnt_rd(mbw_gnt_rd),
+      .mbw_gnt_wr(mbw_gnt_wr),
+      .mbw_gnt_trk(mbw_gnt_trk),
+      .mbw_ask_cls(mbw_ask_cls),
       .axim_r_valid(axim_r_valid),
       .axim_r_id(axim_r_id),
       .axim_r_beat(axim_r_beat),
@@ -1422,6 +1474,12 @@ module kl_slice #(
       .ev_evict(pipe_ev_evict),
       .trk_atom_done(trk_atom_done),
       .trk_atom_err(trk_atom_err),
+      .mbw_gnt_valid(mbw_gnt_valid),
+      .mbw_gnt_cls(mbw_gnt_cls),
+      .mbw_gnt_rd(mbw_gnt_rd),
+      .mbw_gnt_wr(mbw_gnt_wr),
+      .mbw_ask_cls(mbw_ask_cls),
+      .mbw_allow(mbw_allow),
       .ev_writeback(evb_ev_writeback),
       .ev_snoop(snp_ev_snoop),
       .ev_backinv(snp_ev_backinv),

@@ -101,6 +101,7 @@ module kl_llc #(
   `include "kl_params.vh"
   `include "kl_msg.vh"
   `include "kl_slice_defs.vh"
+  `include "kl_regmap.vh"
 
   input wire clk;
   input wire rst_n;
@@ -220,6 +221,7 @@ module kl_llc #(
   wire [                       4:0] cfg_epoch_log2;
   wire                              cfg_scrub_enable;
   wire [                      15:0] cfg_scrub_interval;
+  wire [ NUM_CLASSES*MBW_CFG_W-1:0] cfg_mbw;
   wire [            NUM_SLICES-1:0] regs_req_valid;
   wire                              regs_req_write;
   wire [                       7:0] regs_req_addr;
@@ -317,6 +319,7 @@ module kl_llc #(
       .cfg_epoch_log2     (cfg_epoch_log2),
       .cfg_scrub_enable   (cfg_scrub_enable),
       .cfg_scrub_interval (cfg_scrub_interval),
+      .cfg_mbw            (cfg_mbw),
       .regs_req_valid     (regs_req_valid),
       .regs_req_write     (regs_req_write),
       .regs_req_addr      (regs_req_addr),
@@ -453,6 +456,7 @@ module kl_llc #(
           .cfg_epoch_log2    (cfg_epoch_log2),
           .cfg_scrub_enable  (cfg_scrub_enable),
           .cfg_scrub_interval(cfg_scrub_interval),
+          .cfg_mbw           (cfg_mbw),
           .mnt_req_valid     (mnt_req_valid[s]),
           .mnt_req_op        (mnt_req_op),
           .mnt_req_scope     (mnt_req_scope),
