@@ -26,7 +26,14 @@ module kl_mon_slice #(
     input logic                         pipe_res_vic_valid_p4,
     input logic [                 37:0] pipe_res_vic_line_p4,
     input logic                         trk_retire_valid,
-    input logic [                  5:0] trk_retire_idx
+    input logic [                  5:0] trk_retire_idx,
+    input logic                         mbw_gnt_valid,
+    input logic [                  3:0] mbw_gnt_cls,
+    input logic                         mbw_gnt_rd,
+    input logic                         mbw_gnt_wr,
+    input logic [                  5:0] mbw_gnt_trk,
+    input logic [                 15:0] mbw_allow,
+    input logic [                 15:0] mbw_ask_cls
 );
 
   // Widen core and way to the probe interface
@@ -54,6 +61,8 @@ module kl_mon_slice #(
   logic        walk_res_valid;
   logic [ 3:0] walk_res_way;
   logic [ 1:0] walk_res_act;
+
+  // Bandwidth probes are read from the inputs of the same names
 
   assign adm_valid = ing_valid_p1 & ~ing_probe_p1;
   assign adm_trk = ing_trk_p1;
@@ -106,5 +115,12 @@ bind kl_slice kl_mon_slice #(
     .pipe_res_vic_valid_p4(pipe_res_vic_valid_p4),
     .pipe_res_vic_line_p4 (pipe_res_vic_line_p4),
     .trk_retire_valid     (trk_retire_valid),
-    .trk_retire_idx       (trk_retire_idx)
+    .trk_retire_idx       (trk_retire_idx),
+    .mbw_gnt_valid        (mbw_gnt_valid),
+    .mbw_gnt_cls          (mbw_gnt_cls),
+    .mbw_gnt_rd           (mbw_gnt_rd),
+    .mbw_gnt_wr           (mbw_gnt_wr),
+    .mbw_gnt_trk          (mbw_gnt_trk),
+    .mbw_allow            (mbw_allow),
+    .mbw_ask_cls          (mbw_ask_cls)
 );

@@ -42,7 +42,14 @@ module kl_gate_mon #(
       .pipe_res_vic_valid_p4(kl_tb.dut.\g_slice[0].u_slice.u_pipe .pipe_res_vic_valid_p4),
       .pipe_res_vic_line_p4 (kl_tb.dut.\g_slice[0].u_slice.u_pipe .pipe_res_vic_line_p4),
       .trk_retire_valid     (kl_tb.dut.\g_slice[0].u_slice.u_trk .trk_retire_valid),
-      .trk_retire_idx       (kl_tb.dut.\g_slice[0].u_slice.u_trk .trk_retire_idx)
+      .trk_retire_idx       (kl_tb.dut.\g_slice[0].u_slice.u_trk .trk_retire_idx),
+      .mbw_gnt_valid        (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_gnt_valid),
+      .mbw_gnt_cls          (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_gnt_cls),
+      .mbw_gnt_rd           (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_gnt_rd),
+      .mbw_gnt_wr           (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_gnt_wr),
+      .mbw_gnt_trk          (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_gnt_trk),
+      .mbw_allow            (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_allow),
+      .mbw_ask_cls          (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_ask_cls)
   );
 
 endmodule

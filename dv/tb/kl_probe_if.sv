@@ -27,4 +27,13 @@ interface kl_probe_if (
   logic        walk_res_valid;
   logic [ 3:0] walk_res_way;
   logic [ 1:0] walk_res_act;
+
+  // Memory bandwidth grants, allowed classes and classes with asks waiting
+  logic        mbw_gnt_valid;
+  logic [ 3:0] mbw_gnt_cls;
+  logic        mbw_gnt_rd;
+  logic        mbw_gnt_wr;
+  logic [ 5:0] mbw_gnt_trk;
+  logic [15:0] mbw_allow;
+  logic [15:0] mbw_ask_cls;
 endinterface

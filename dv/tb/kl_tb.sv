@@ -187,6 +187,15 @@ module kl_tb #(
     assign u_probe_if.walk_res_valid = `KL_MON.walk_res_valid;
     assign u_probe_if.walk_res_way = `KL_MON.walk_res_way;
     assign u_probe_if.walk_res_act = `KL_MON.walk_res_act;
+
+    // Memory bandwidth probes
+    assign u_probe_if.mbw_gnt_valid = `KL_MON.mbw_gnt_valid;
+    assign u_probe_if.mbw_gnt_cls = `KL_MON.mbw_gnt_cls;
+    assign u_probe_if.mbw_gnt_rd = `KL_MON.mbw_gnt_rd;
+    assign u_probe_if.mbw_gnt_wr = `KL_MON.mbw_gnt_wr;
+    assign u_probe_if.mbw_gnt_trk = `KL_MON.mbw_gnt_trk;
+    assign u_probe_if.mbw_allow = `KL_MON.mbw_allow;
+    assign u_probe_if.mbw_ask_cls = `KL_MON.mbw_ask_cls;
     `undef KL_MON
 
     initial begin
