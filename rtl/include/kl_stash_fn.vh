@@ -33,19 +33,19 @@ endfunction
 
 // Line after the one split, in 64-byte units. Only the last line of a burst
 // can end on its first half, so every other step lands on a line start. A
-// WRAP burst turns only the line bits under bits [3:1] of its length.
+// WRAP burst turns only the line bits under bits [3:1] of its length. Step
+// the second beat of the line, whose carry always moves the line bits.
 function [BEAT_ADDR_W-2:0] line_step;
   input [BEAT_ADDR_W-2:0] line;
   input [2:0] wrap_mask;
   input wrap;
-  reg [2:0] turned;
+  // Only the line bits of the stepped beat are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BEAT_ADDR_W-1:0] beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   begin
-    turned = line[2:0] + 3'd1;
-    if (wrap) begin
-      line_step = {line[BEAT_ADDR_W-2:3], (line[2:0] & ~wrap_mask) | (turned & wrap_mask)};
-    end else begin
-      line_step = line + 1'b1;
-    end
+    beat = beat_step({line, 1'b1}, {wrap_mask, 1'b1}, wrap);
+    line_step = beat[BEAT_ADDR_W-1:1];
   end
 endfunction
 
