@@ -137,7 +137,7 @@ module kl_trk_ans #(
   wire fifo_empty;
   wire [$clog2(DEPTH+1)-1:0] fifo_count;
   wire direct = done_at & ~dat_mrg_done_refetch & fifo_empty;
-  wire direct_take = direct & dout_at_ready;
+  wire direct_take = ans_done_direct & (flight_trk == dat_mrg_done_trk);
   wire push = done_at & ~dat_mrg_done_refetch & ~direct_take;
   wire [ANS_W-1:0] push_data = {
     flight_head, dat_mrg_done_at_err, dat_mrg_done_at_err ? {OLD_W{1'b0}} : dat_mrg_done_old
