@@ -153,6 +153,13 @@ module kl_trk #(
     axim_r_data,
     axim_r_err,
     axim_r_resp,
+    mbw_allow,
+    mbw_gnt_valid,
+    mbw_gnt_cls,
+    mbw_gnt_rd,
+    mbw_gnt_wr,
+    mbw_gnt_trk,
+    mbw_ask_cls,
     trk_evb_alloc_valid,
     trk_evb_alloc_line,
     evb_alloc_ready,
@@ -360,6 +367,15 @@ module kl_trk #(
   input wire axim_r_err;
   input wire [1:0] axim_r_resp;
 
+  // Memory grants and their charges
+  input wire [NUM_CLASSES-1:0] mbw_allow;
+  output wire mbw_gnt_valid;
+  output wire [CLS_W-1:0] mbw_gnt_cls;
+  output wire mbw_gnt_rd;
+  output wire mbw_gnt_wr;
+  output wire [TRK_W-1:0] mbw_gnt_trk;
+  output wire [NUM_CLASSES-1:0] mbw_ask_cls;
+
   // Eviction buffer
   output wire trk_evb_alloc_valid;
   output wire [LINE_W-1:0] trk_evb_alloc_line;
@@ -435,7 +451,9 @@ module kl_trk #(
 
   wire [TRK_NUM-1:0] rq_drsp;
   wire [TRK_NUM-1:0] rq_snp;
-  wire [TRK_NUM-1:0] rq_ar;
+  wire [TRK_NUM-1:0] rq_mem;
+  wire [TRK_NUM-1:0] mem_rd_all;
+  wire [TRK_NUM-1:0] mem_wr_all;
   wire [TRK_NUM-1:0] rq_ealloc;
   wire [TRK_NUM-1:0] rq_commit;
   wire [TRK_NUM-1:0] rq_dat_rd;
@@ -460,7 +478,7 @@ module kl_trk #(
 
   wire [TRK_NUM-1:0] gnt_drsp;
   wire [TRK_NUM-1:0] gnt_snp;
-  wire [TRK_NUM-1:0] gnt_ar;
+  wire [TRK_NUM-1:0] gnt_mem;
   wire [TRK_NUM-1:0] gnt_ealloc;
   wire [TRK_NUM-1:0] gnt_commit;
   wire [TRK_NUM-1:0] gnt_dat_rd;
@@ -621,7 +639,7 @@ module kl_trk #(
       .dat_wr_trk(out_release_trk),
       .gnt_drsp(gnt_drsp),
       .gnt_snp(gnt_snp),
-      .gnt_ar(gnt_ar),
+      .gnt_mem(gnt_mem),
       .gnt_ealloc(gnt_ealloc),
       .gnt_commit(gnt_commit),
       .gnt_dat_rd(gnt_dat_rd),
@@ -652,7 +670,9 @@ module kl_trk #(
       .udat_arr(udat_arr),
       .rq_drsp(rq_drsp),
       .rq_snp(rq_snp),
-      .rq_ar(rq_ar),
+      .rq_mem(rq_mem),
+      .mem_rd_all(mem_rd_all),
+      .mem_wr_all(mem_wr_all),
       .rq_ealloc(rq_ealloc),
       .rq_commit(rq_commit),
       .rq_dat_rd(rq_dat_rd),
@@ -737,7 +757,11 @@ module kl_trk #(
       .snp_line_all(snp_line_all),
       .snp_mask_all(snp_mask_all),
       .snp_backinv_all(snp_backinv_all),
-      .rq_ar(rq_ar),
+      .rq_mem(rq_mem),
+      .mem_rd_all(mem_rd_all),
+      .mem_wr_all(mem_wr_all),
+      .cls_all(cls_all),
+      .mbw_allow(mbw_allow),
       .rq_ealloc(rq_ealloc),
       .rq_commit(rq_commit),
       .commit_drop_all(commit_drop_all),
@@ -756,7 +780,7 @@ module kl_trk #(
       .rq_rbrel(rq_rbrel),
       .gnt_drsp(gnt_drsp),
       .gnt_snp(gnt_snp),
-      .gnt_ar(gnt_ar),
+      .gnt_mem(gnt_mem),
       .gnt_ealloc(gnt_ealloc),
       .gnt_commit(gnt_commit),
       .gnt_dat_rd(gnt_dat_rd),
@@ -779,6 +803,12 @@ module kl_trk #(
       .trk_ar_id(trk_ar_id),
       .trk_ar_line(trk_ar_line),
       .axim_ar_ready(axim_ar_ready),
+      .mbw_gnt_valid(mbw_gnt_valid),
+      .mbw_gnt_cls(mbw_gnt_cls),
+      .mbw_gnt_rd(mbw_gnt_rd),
+      .mbw_gnt_wr(mbw_gnt_wr),
+      .mbw_gnt_trk(mbw_gnt_trk),
+      .mbw_ask_cls(mbw_ask_cls),
       .trk_evb_alloc_valid(trk_evb_alloc_valid),
       .trk_evb_alloc_line(trk_evb_alloc_line),
       .evb_alloc_ready(evb_alloc_ready),

@@ -15,6 +15,8 @@ module kl_trk_chain #(
     reent_ready,
     evb_waiting,
     block_want,
+    vic_gone,
+    pred_all,
     line_all,
     vic_line_all,
     set_all,
@@ -48,8 +50,10 @@ module kl_trk_chain #(
     pipe_res_vic_line_p4,
     pipe_res_evb_p4,
     res_now,
+    res_vic_chain,
     rechain,
     rechain_trk,
+    pred_vic_gone,
     evb_take_valid,
     evb_take_idx,
     evb_free_valid,
@@ -86,6 +90,8 @@ module kl_trk_chain #(
   input wire [TRK_NUM-1:0] reent_ready;
   input wire [TRK_NUM-1:0] evb_waiting;
   input wire [TRK_NUM-1:0] block_want;
+  input wire [TRK_NUM-1:0] vic_gone;
+  input wire [TRK_NUM*TRK_W-1:0] pred_all;
   input wire [TRK_NUM*LINE_W-1:0] line_all;
   input wire [TRK_NUM*LINE_W-1:0] vic_line_all;
   input wire [TRK_NUM*SET_W-1:0] set_all;
@@ -125,8 +131,10 @@ module kl_trk_chain #(
   input wire [LINE_W-1:0] pipe_res_vic_line_p4;
   input wire [EVB_W-1:0] pipe_res_evb_p4;
   output wire res_now;
+  output wire res_vic_chain;
   output wire [TRK_NUM-1:0] rechain;
   output reg [TRK_W-1:0] rechain_trk;
+  output reg [TRK_NUM-1:0] pred_vic_gone;
 
   // Eviction-buffer entries held by trackers
   input wire evb_take_valid;
@@ -310,16 +318,22 @@ module kl_trk_chain #(
     end
   end
 
-  // Chain tails: each line in flight has exactly one youngest tracker
+  // Chain tails: each line in flight has exactly one youngest tracker. A
+  // tracker whose victim has left its way no longer heads the victim line,
+  // which the eviction-buffer compare orders from then on. The buffer holds
+  // the line from its reservation on, before the release, so a lookup of the
+  // line always meets one of the two.
   reg [TRK_NUM-1:0] tail_req;
   reg [TRK_NUM-1:0] tail_vic;
+  reg [TRK_NUM-1:0] vic_head;
   reg [TRK_NUM-1:0] match_req;
   reg [TRK_NUM-1:0] match_vic;
 
   always @* begin
     for (i = 0; i < TRK_NUM; i = i + 1) begin
+      vic_head[i]  = tail_vic[i] & ~vic_gone[i];
       match_req[i] = tail_req[i] & (line_all[i*LINE_W+:LINE_W] == pipe_cmp_line_p1);
-      match_vic[i] = tail_vic[i] & (vic_line_all[i*LINE_W+:LINE_W] == pipe_cmp_line_p1);
+      match_vic[i] = vic_head[i] & (vic_line_all[i*LINE_W+:LINE_W] == pipe_cmp_line_p1);
     end
   end
 
@@ -410,6 +424,9 @@ module kl_trk_chain #(
   wire res_cmp_hit = res_cmp_ok & cmp_hit_p4;
   wire pred_gone = res_cmp_ok ? (cmp_gone_p4 | retiring[cmp_pred_p4]) : 1'b1;
 
+  // Tell a chained result whether it waits for its predecessor's victim
+  assign res_vic_chain = res_cmp_hit & cmp_vic_p4;
+
   // Eviction-buffer entries reserved by trackers
   reg [EVB_NUM-1:0] evb_inuse;
 
@@ -487,9 +504,9 @@ module kl_trk_chain #(
     end
   end
 
-  // A tracker about to re-enter for the victim line waits for the eviction,
-  // because re-entries skip the tracker compare and would miss on the line
-  // while its data moves. So does one that waits for an eviction-buffer
+  // A tracker about to re-enter for the victim line waits until the victim
+  // has left its way, because re-entries skip the tracker compare and would
+  // miss on the line while its data moves. So does one that waits for an eviction-buffer
   // write of the line, because a clean operation leaves the line in its way
   // and the buffer wakes it before the eviction is done. The hold is taken
   // at P5 to keep the victim choice off this path. The offer made in the P5
@@ -516,7 +533,7 @@ module kl_trk_chain #(
     for (i = 0; i < TRK_NUM; i = i + 1) begin
       vic_tail_hit[i] = active[i] & ~retiring[i] &
           ((tail_req[i] & (line_all[i*LINE_W+:LINE_W] == vic_line_p5)) |
-           (tail_vic[i] & (vic_line_all[i*LINE_W+:LINE_W] == vic_line_p5)));
+           (vic_head[i] & (vic_line_all[i*LINE_W+:LINE_W] == vic_line_p5)));
     end
   end
 
@@ -530,8 +547,20 @@ module kl_trk_chain #(
     end else begin
       tail_req <= (tail_req & ~(cmp_vic_p4 ? {TRK_NUM{1'b0}} : pred_bit) |
                    (res_tail ? res_bit : {TRK_NUM{1'b0}})) & ~retiring;
-      tail_vic <= (tail_vic & ~(cmp_vic_p4 ? pred_bit : {TRK_NUM{1'b0}}) |
+      tail_vic <= (vic_head & ~(cmp_vic_p4 ? pred_bit : {TRK_NUM{1'b0}}) |
                    (vic_tail ? vic_bit : {TRK_NUM{1'b0}})) & ~retiring;
+    end
+  end
+
+  // Give each tracker the release flag of its predecessor, registered, so
+  // that one chained for a victim line wakes when the victim has left
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pred_vic_gone <= {TRK_NUM{1'b0}};
+    end else begin
+      for (i = 0; i < TRK_NUM; i = i + 1) begin
+        pred_vic_gone[i] <= vic_gone[pred_all[i*TRK_W+:TRK_W]];
+      end
     end
   end
 

@@ -32,6 +32,7 @@ module kl_trk_entry #(
     res_vic_evb,
     res_pred,
     res_evb,
+    res_vic_chain,
     start_ack_open,
     start_drsp,
     start_drsp_op,
@@ -41,8 +42,9 @@ module kl_trk_entry #(
     start_backinv,
     start_udat_open,
     start_udat_evb,
-    start_ar,
-    start_ar_partial,
+    start_mem_rd,
+    start_mem_partial,
+    start_mem_wr,
     start_ealloc,
     start_vic_pend,
     start_srd,
@@ -50,6 +52,7 @@ module kl_trk_entry #(
     start_merge_vic,
     rechain,
     rechain_pred,
+    pred_vic_gone,
     retire_valid,
     retire_idx,
     retire_own,
@@ -59,7 +62,7 @@ module kl_trk_entry #(
     retiring,
     gnt_drsp,
     gnt_snp,
-    gnt_ar,
+    gnt_mem,
     gnt_ealloc,
     ealloc_idx,
     gnt_commit,
@@ -112,6 +115,8 @@ module kl_trk_entry #(
     req_way,
     fresh,
     replay,
+    pred,
+    vic_gone,
     reent_ready,
     evb_waiting,
     block_want,
@@ -122,7 +127,9 @@ module kl_trk_entry #(
     snp_line,
     snp_mask,
     snp_backinv,
-    rq_ar,
+    rq_mem,
+    mem_rd,
+    mem_wr,
     rq_ealloc,
     rq_commit,
     commit_drop,
@@ -195,6 +202,7 @@ module kl_trk_entry #(
   input wire res_vic_evb;
   input wire [TRK_W-1:0] res_pred;
   input wire [EVB_W-1:0] res_evb;
+  input wire res_vic_chain;
 
   // Flow start, decoded once for every tracker
   input wire start_ack_open;
@@ -206,8 +214,9 @@ module kl_trk_entry #(
   input wire start_backinv;
   input wire start_udat_open;
   input wire start_udat_evb;
-  input wire start_ar;
-  input wire start_ar_partial;
+  input wire start_mem_rd;
+  input wire start_mem_partial;
+  input wire start_mem_wr;
   input wire start_ealloc;
   input wire start_vic_pend;
   input wire start_srd;
@@ -215,6 +224,7 @@ module kl_trk_entry #(
   input wire start_merge_vic;
   input wire rechain;
   input wire [TRK_W-1:0] rechain_pred;
+  input wire pred_vic_gone;
 
   // Wake-up sources
   input wire retire_valid;
@@ -228,7 +238,7 @@ module kl_trk_entry #(
   // Grants
   input wire gnt_drsp;
   input wire gnt_snp;
-  input wire gnt_ar;
+  input wire gnt_mem;
   input wire gnt_ealloc;
   input wire [EVB_W-1:0] ealloc_idx;
   input wire gnt_commit;
@@ -288,6 +298,8 @@ module kl_trk_entry #(
   output reg [WAY_W-1:0] req_way;
   output reg fresh;
   output reg replay;
+  output reg [TRK_W-1:0] pred;
+  output wire vic_gone;
   output wire reent_ready;
   output wire evb_waiting;
   output wire block_want;
@@ -300,7 +312,9 @@ module kl_trk_entry #(
   output wire [LINE_W-1:0] snp_line;
   output wire [NUM_CORES-1:0] snp_mask;
   output wire snp_backinv;
-  output wire rq_ar;
+  output wire rq_mem;
+  output wire mem_rd;
+  output wire mem_wr;
   output wire rq_ealloc;
   output wire rq_commit;
   output wire commit_drop;
@@ -365,7 +379,8 @@ module kl_trk_entry #(
   reg run;
   reg active_q;
   reg [WK_W-1:0] wait_kind;
-  reg [TRK_W-1:0] pred;
+  reg vic_wait;
+  reg wait_new;
   reg [EVB_W-1:0] wait_evb;
   reg [NW_W-1:0] nw_count;
 
@@ -387,13 +402,17 @@ module kl_trk_entry #(
   assign block_want = (nw_count >= NW_BLOCK) & (state != TS_RUN) & (state != TS_DONE) & active;
   assign rq_retire = state == TS_DONE;
 
-  // Wake-up of a waiting tracker
+  // Wake-up of a waiting tracker. One chained for its predecessor's victim
+  // line also wakes when that victim has left its way. The predecessor's
+  // release flag is registered by its pool, so it is not read in the first
+  // cycle after the predecessor changes.
   reg wake;
   always @* begin
     case (wait_kind)
-      WK_CHAIN: wake = retire_valid & (retire_idx == pred);
-      WK_EVB:   wake = evb_free_valid & (evb_free_idx == wait_evb);
-      default:  wake = retire_valid & retire_own & (retire_set == set);
+      WK_CHAIN:
+      wake = (retire_valid & (retire_idx == pred)) | (vic_wait & ~wait_new & pred_vic_gone);
+      WK_EVB: wake = evb_free_valid & (evb_free_idx == wait_evb);
+      default: wake = retire_valid & retire_own & (retire_set == set);
     endcase
   end
 
@@ -530,6 +549,19 @@ module kl_trk_entry #(
     end
   end
 
+  // Note a wait for the predecessor's victim line. A tracker held back from
+  // re-entry for a victim waits for that victim alone.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_wait <= 1'b0;
+      wait_new <= 1'b0;
+    end else begin
+      wait_new <= res_en | rechain;
+      if (res_en) vic_wait <= (res_kind == RES_CHAIN) & res_vic_chain;
+      else if (rechain) vic_wait <= 1'b1;
+    end
+  end
+
   // Note the re-run as a miss, which happens at most once
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -566,8 +598,9 @@ module kl_trk_entry #(
       .start_backinv(start_backinv),
       .start_udat_open(start_udat_open),
       .start_udat_evb(start_udat_evb),
-      .start_ar(start_ar),
-      .start_ar_partial(start_ar_partial),
+      .start_mem_rd(start_mem_rd),
+      .start_mem_partial(start_mem_partial),
+      .start_mem_wr(start_mem_wr),
       .start_ealloc(start_ealloc),
       .start_vic_pend(start_vic_pend),
       .start_srd(start_srd),
@@ -590,7 +623,7 @@ module kl_trk_entry #(
       .evb_free_err(evb_free_err),
       .gnt_drsp(gnt_drsp),
       .gnt_snp(gnt_snp),
-      .gnt_ar(gnt_ar),
+      .gnt_mem(gnt_mem),
       .gnt_ealloc(gnt_ealloc),
       .ealloc_idx(ealloc_idx),
       .gnt_commit(gnt_commit),
@@ -638,7 +671,10 @@ module kl_trk_entry #(
       .snp_line(snp_line),
       .snp_mask(snp_mask),
       .snp_backinv(snp_backinv),
-      .rq_ar(rq_ar),
+      .rq_mem(rq_mem),
+      .mem_rd(mem_rd),
+      .mem_wr(mem_wr),
+      .vic_gone(vic_gone),
       .rq_ealloc(rq_ealloc),
       .rq_commit(rq_commit),
       .commit_drop(commit_drop),

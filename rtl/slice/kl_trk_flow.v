@@ -24,8 +24,9 @@ module kl_trk_flow #(
     start_backinv,
     start_udat_open,
     start_udat_evb,
-    start_ar,
-    start_ar_partial,
+    start_mem_rd,
+    start_mem_partial,
+    start_mem_wr,
     start_ealloc,
     start_vic_pend,
     start_srd,
@@ -48,7 +49,7 @@ module kl_trk_flow #(
     evb_free_err,
     gnt_drsp,
     gnt_snp,
-    gnt_ar,
+    gnt_mem,
     gnt_ealloc,
     ealloc_idx,
     gnt_commit,
@@ -96,7 +97,10 @@ module kl_trk_flow #(
     snp_line,
     snp_mask,
     snp_backinv,
-    rq_ar,
+    rq_mem,
+    mem_rd,
+    mem_wr,
+    vic_gone,
     rq_ealloc,
     rq_commit,
     commit_drop,
@@ -161,8 +165,9 @@ module kl_trk_flow #(
   input wire start_backinv;
   input wire start_udat_open;
   input wire start_udat_evb;
-  input wire start_ar;
-  input wire start_ar_partial;
+  input wire start_mem_rd;
+  input wire start_mem_partial;
+  input wire start_mem_wr;
   input wire start_ealloc;
   input wire start_vic_pend;
   input wire start_srd;
@@ -189,7 +194,7 @@ module kl_trk_flow #(
   // Grants
   input wire gnt_drsp;
   input wire gnt_snp;
-  input wire gnt_ar;
+  input wire gnt_mem;
   input wire gnt_ealloc;
   input wire [EVB_W-1:0] ealloc_idx;
   input wire gnt_commit;
@@ -245,7 +250,10 @@ module kl_trk_flow #(
   output wire [LINE_W-1:0] snp_line;
   output reg [NUM_CORES-1:0] snp_mask;
   output reg snp_backinv;
-  output wire rq_ar;
+  output wire rq_mem;
+  output reg mem_rd;
+  output reg mem_wr;
+  output reg vic_gone;
   output wire rq_ealloc;
   output wire rq_commit;
   output reg commit_drop;
@@ -314,7 +322,7 @@ module kl_trk_flow #(
   reg snp_wait;
   reg snp_data;
   reg [NUM_CORES-1:0] snp_keep;
-  reg f_ar;
+  reg f_mem;
   reg r_got;
   reg fwd_sent;
   reg arr_sent;
@@ -359,6 +367,7 @@ module kl_trk_flow #(
   wire dev_rd_hit = (act == ACT_DEV_RD) & own;
   wire stash_wr = (act == ACT_STASH_HIT) | (act == ACT_STASH_FILL);
   wire vic_done = ~vic_pend & ~f_vrd & ~vrd_wait;
+  wire mem_quiet = ~f_mem;
   wire is_mnt = (act == ACT_MNT_CLEAN) | (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH);
   wire at_act = (act == ACT_AT_HIT) | (act == ACT_AT_FILL);
   wire fill_way = is_fill | (act == ACT_AT_FILL) | (act == ACT_STASH_FILL);
@@ -399,6 +408,7 @@ module kl_trk_flow #(
       .evb_idx(evb_idx),
       .f_ealloc(f_ealloc),
       .f_commit(f_commit),
+      .mem_quiet(mem_quiet),
       .evb_free_valid(evb_free_valid),
       .evb_free_idx(evb_free_idx),
       .evb_free_err(evb_free_err),
@@ -477,14 +487,22 @@ module kl_trk_flow #(
   assign mrg_dirty = ~fill_way & (entry[TE_DIRTY_BIT] | snp_data);
   assign inv_cls   = fill_way ? cls : entry[TE_CLS_LSB+:CLS_W];
 
+  // Ends of a device write into the array and of an atomic, for the flow
+  // and for its re-run
+  wire work_quiet = buf_quiet & vic_quiet & snp_quiet;
+  wire stash_end = ss_end & ~f_stc;
+  wire stash_done = stash_end & work_quiet;
+  wire at_done = at_end & work_quiet;
+
   // A merge into a clean line with an uncorrectable word writes nothing. The
   // way is then invalidated without a write-back and the request runs again.
-  // The re-run waits for its finish write to be done and is decided from
-  // registers alone, because it clears every flow register and must not
-  // follow a grant or a completion port.
+  // The re-run waits for its finish write and its memory grant and is
+  // decided from registers alone, because it clears every flow register and
+  // must not follow a grant or a completion port. An atomic that refetches
+  // has ended its steps, so its term takes the refetch step alone.
   wire rerun = st_refetch | at_refetch;
-  wire rerun_ready = (st_refetch & stash_wr & ss_end & ~f_stc) | (at_refetch & at_act);
-  assign restart = run & rerun_ready & tag_done & buf_quiet & vic_quiet & snp_quiet;
+  wire rerun_ready = ((st_refetch & stash_wr & stash_end) | (at_refetch & at_act)) & work_quiet;
+  assign restart = run & rerun_ready & tag_done & mem_quiet;
 
   // A re-run that again finds an uncorrectable word in the clean line runs
   // no more. The way is invalidated without a write-back all the same.
@@ -511,9 +529,8 @@ module kl_trk_flow #(
       ACT_DEV_RD:
       flow_done = own ? (hs_ack & ~f_crd & ack_now) : (buf_issued & buf_quiet & ack_now);
       ACT_DEV_MEM: flow_done = ss_end & ~f_stc & ~f_commit;
-      ACT_STASH_HIT, ACT_STASH_FILL:
-      flow_done = ss_end & ~f_stc & buf_quiet & vic_quiet & snp_quiet;
-      ACT_AT_HIT, ACT_AT_FILL: flow_done = at_end & buf_quiet & vic_quiet & snp_quiet;
+      ACT_STASH_HIT, ACT_STASH_FILL: flow_done = stash_done;
+      ACT_AT_HIT, ACT_AT_FILL: flow_done = at_done;
       ACT_MNT_CLEAN: flow_done = ms_done & vic_quiet & buf_quiet;
       ACT_MNT_INV: flow_done = snp_complete;
       ACT_MNT_FLUSH: flow_done = vic_quiet & snp_complete;
@@ -525,8 +542,10 @@ module kl_trk_flow #(
   wire needs_fin = is_fill | is_snoop | is_mnt | (act == ACT_WB_GO) |
       ((act == ACT_DATA) & data_bad) | stash_wr | dev_rd_hit | at_act;
   // An atomic counts its finish write in the cycle it is taken, so that the
-  // next atomic of a hot line re-enters a cycle sooner
-  assign finished = flow_done & (~needs_fin | tag_done | (at_act & gnt_tag)) & ~rerun;
+  // next atomic of a hot line re-enters a cycle sooner. No flow retires
+  // before its memory grant, which a whole-line stash fill with a victim
+  // for the eviction buffer may still wait for at its end.
+  assign finished = flow_done & (~needs_fin | tag_done | (at_act & gnt_tag)) & ~rerun & mem_quiet;
 
   // Issue the finish write as soon as its entry is final. It does not wait
   // for the array write or the COMP_ACK, because the tracker still holds the
@@ -554,7 +573,7 @@ module kl_trk_flow #(
   assign snp_op = (snp_backinv | (act == ACT_SNP_INV) | (act == ACT_STASH_HIT) |
       (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH) | (act == ACT_AT_HIT)) ? SNP_INV : SNP_SHARED;
   assign snp_line = snp_backinv ? vic_line : line;
-  assign rq_ar = run & f_ar;
+  assign rq_mem = run & f_mem;
   assign rq_ealloc = run & f_ealloc;
   assign rq_commit = run & f_commit;
   assign rq_dat_rd = run & (f_vrd | f_crd | f_srd);
@@ -630,6 +649,20 @@ module kl_trk_flow #(
     end
   end
 
+  // Release the victim line once the victim has left its way: every
+  // back-invalidation answered and its data committed to the eviction
+  // buffer or its entry dropped. The flag stays set through a re-run,
+  // whose lookup clears it with the new victim.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_gone <= 1'b0;
+    end else if (~active | retiring | res_en) begin
+      vic_gone <= 1'b0;
+    end else if (run & fill_way & vic_quiet & snp_quiet) begin
+      vic_gone <= 1'b1;
+    end
+  end
+
   // Flow progress
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -641,7 +674,9 @@ module kl_trk_flow #(
       snp_wait <= 1'b0;
       snp_data <= 1'b0;
       snp_keep <= {NUM_CORES{1'b0}};
-      f_ar <= 1'b0;
+      f_mem <= 1'b0;
+      mem_rd <= 1'b0;
+      mem_wr <= 1'b0;
       r_got <= 1'b0;
       fwd_sent <= 1'b0;
       arr_sent <= 1'b0;
@@ -681,7 +716,7 @@ module kl_trk_flow #(
       snp_backinv <= 1'b0;
       snp_wait <= 1'b0;
       snp_data <= 1'b0;
-      f_ar <= 1'b0;
+      f_mem <= 1'b0;
       r_got <= 1'b0;
       fwd_sent <= 1'b0;
       arr_sent <= 1'b0;
@@ -721,7 +756,10 @@ module kl_trk_flow #(
       udat_open <= start_udat_open;
       udat_mask <= start_snp_mask;
       udat_evb <= start_udat_evb;
-      f_ar <= start_ar | (start_ar_partial & ~full);
+      // Ask for memory once the result has named the work and the victim
+      f_mem <= start_mem_rd | (start_mem_partial & ~full) | start_mem_wr;
+      mem_rd <= start_mem_rd | (start_mem_partial & ~full);
+      mem_wr <= start_mem_wr;
       f_ealloc <= start_ealloc;
       vic_pend <= start_vic_pend;
       f_srd <= start_srd;
@@ -740,7 +778,7 @@ module kl_trk_flow #(
         f_snp <= 1'b0;
         snp_wait <= 1'b1;
       end
-      if (gnt_ar) f_ar <= 1'b0;
+      if (gnt_mem) f_mem <= 1'b0;
       if (gnt_ealloc) begin
         f_ealloc <= 1'b0;
         evb_have <= 1'b1;

@@ -21,8 +21,9 @@ module kl_trk_start #(
     start_backinv,
     start_udat_open,
     start_udat_evb,
-    start_ar,
-    start_ar_partial,
+    start_mem_rd,
+    start_mem_partial,
+    start_mem_wr,
     start_ealloc,
     start_vic_pend,
     start_srd,
@@ -52,8 +53,9 @@ module kl_trk_start #(
   output reg start_backinv;
   output reg start_udat_open;
   output reg start_udat_evb;
-  output reg start_ar;
-  output reg start_ar_partial;
+  output reg start_mem_rd;
+  output reg start_mem_partial;
+  output reg start_mem_wr;
   output reg start_ealloc;
   output reg start_vic_pend;
   output reg start_srd;
@@ -85,8 +87,9 @@ module kl_trk_start #(
     start_backinv = 1'b0;
     start_udat_open = 1'b0;
     start_udat_evb = 1'b0;
-    start_ar = 1'b0;
-    start_ar_partial = 1'b0;
+    start_mem_rd = 1'b0;
+    start_mem_partial = 1'b0;
+    start_mem_wr = 1'b0;
     start_ealloc = 1'b0;
     start_vic_pend = 1'b0;
     start_srd = 1'b0;
@@ -99,7 +102,8 @@ module kl_trk_start #(
         start_udat_open = 1'b1;
       end
       ACT_FILL, ACT_AT_FILL: begin
-        start_ar = 1'b1;
+        start_mem_rd = 1'b1;
+        start_mem_wr = vic_evb;
         start_ealloc = vic_evb;
         start_vic_pend = vic_evb;
         start_snp = vic_snp;
@@ -131,11 +135,14 @@ module kl_trk_start #(
 
       // Stash line operations
       ACT_DEV_RD: begin
-        start_ar = res_kind != RES_HIT;
+        start_mem_rd = res_kind != RES_HIT;
         start_snp = snp_any;
         start_udat_open = snp_any;
       end
-      ACT_DEV_MEM: start_ealloc = 1'b1;
+      ACT_DEV_MEM: begin
+        start_ealloc = 1'b1;
+        start_mem_wr = 1'b1;
+      end
       ACT_AT_HIT: begin
         start_snp = snp_any;
         start_udat_open = snp_any;
@@ -146,7 +153,8 @@ module kl_trk_start #(
         start_merge_full = ~snp_any;
       end
       ACT_STASH_FILL: begin
-        start_ar_partial = 1'b1;
+        start_mem_partial = 1'b1;
+        start_mem_wr = vic_evb;
         start_ealloc = vic_evb;
         start_vic_pend = vic_evb;
         start_snp = vic_snp;

@@ -34,6 +34,7 @@ module kl_trk_step #(
     evb_idx,
     f_ealloc,
     f_commit,
+    mem_quiet,
     evb_free_valid,
     evb_free_idx,
     evb_free_err,
@@ -95,6 +96,7 @@ module kl_trk_step #(
   input wire [EVB_W-1:0] evb_idx;
   input wire f_ealloc;
   input wire f_commit;
+  input wire mem_quiet;
   input wire evb_free_valid;
   input wire [EVB_W-1:0] evb_free_idx;
   input wire evb_free_err;
@@ -141,6 +143,7 @@ module kl_trk_step #(
   localparam [SS_W-1:0] SS_FAIL = 4'd6;
   localparam [SS_W-1:0] SS_EALLOC = 4'd7;
   localparam [SS_W-1:0] SS_BRESP = 4'd8;
+  localparam [SS_W-1:0] SS_GRANT = 4'd9;
 
   // Steps of a clean
   localparam MS_W = 2;
@@ -194,7 +197,8 @@ module kl_trk_step #(
     crd_go = 1'b0;
     vrd_go = 1'b0;
 
-    // Device write to memory
+    // Device write to memory. Its line enters the eviction buffer only once
+    // its memory ask is granted, so a held class holds its writes there.
     if (run & (act == ACT_DEV_MEM)) begin
       case (ss_step)
         SS_WAIT:
@@ -204,7 +208,14 @@ module kl_trk_step #(
           ss_next = SS_EVB;
         end
         SS_EVB:
-        if (sdat_evb_en) begin
+        if (sdat_evb_en & mem_quiet) begin
+          commit_go = 1'b1;
+          ss_next   = SS_ANSWER;
+        end else if (sdat_evb_en) begin
+          ss_next = SS_GRANT;
+        end
+        SS_GRANT:
+        if (mem_quiet) begin
           commit_go = 1'b1;
           ss_next   = SS_ANSWER;
         end

@@ -105,7 +105,7 @@ module kl_trk_table #(
     dat_wr_trk,
     gnt_drsp,
     gnt_snp,
-    gnt_ar,
+    gnt_mem,
     gnt_ealloc,
     gnt_commit,
     gnt_dat_rd,
@@ -136,7 +136,9 @@ module kl_trk_table #(
     udat_arr,
     rq_drsp,
     rq_snp,
-    rq_ar,
+    rq_mem,
+    mem_rd_all,
+    mem_wr_all,
     rq_ealloc,
     rq_commit,
     rq_dat_rd,
@@ -277,7 +279,7 @@ module kl_trk_table #(
   input wire [TRK_W-1:0] dat_wr_trk;
   input wire [TRK_NUM-1:0] gnt_drsp;
   input wire [TRK_NUM-1:0] gnt_snp;
-  input wire [TRK_NUM-1:0] gnt_ar;
+  input wire [TRK_NUM-1:0] gnt_mem;
   input wire [TRK_NUM-1:0] gnt_ealloc;
   input wire [TRK_NUM-1:0] gnt_commit;
   input wire [TRK_NUM-1:0] gnt_dat_rd;
@@ -308,7 +310,9 @@ module kl_trk_table #(
   output wire [TRK_NUM-1:0] udat_arr;
   output wire [TRK_NUM-1:0] rq_drsp;
   output wire [TRK_NUM-1:0] rq_snp;
-  output wire [TRK_NUM-1:0] rq_ar;
+  output wire [TRK_NUM-1:0] rq_mem;
+  output wire [TRK_NUM-1:0] mem_rd_all;
+  output wire [TRK_NUM-1:0] mem_wr_all;
   output wire [TRK_NUM-1:0] rq_ealloc;
   output wire [TRK_NUM-1:0] rq_commit;
   output wire [TRK_NUM-1:0] rq_dat_rd;
@@ -364,13 +368,15 @@ module kl_trk_table #(
   wire [TRK_NUM-1:0] evb_waiting;
   wire [TRK_NUM-1:0] block_want;
   wire [TRK_NUM-1:0] ack_expect;
-
-
+  wire [TRK_NUM*TRK_W-1:0] pred_all;
+  wire [TRK_NUM-1:0] vic_gone;
 
   wire [TRK_NUM-1:0] reent_take;
   wire [TRK_NUM-1:0] rechain;
   wire [TRK_W-1:0] rechain_trk;
+  wire [TRK_NUM-1:0] pred_vic_gone;
   wire res_now;
+  wire res_vic_chain;
 
   // Completions decoded per tracker
   wire ack_ok = ursp_ack_valid & ack_expect[ack_trk] &
@@ -420,8 +426,9 @@ module kl_trk_table #(
   wire start_backinv;
   wire start_udat_open;
   wire start_udat_evb;
-  wire start_ar;
-  wire start_ar_partial;
+  wire start_mem_rd;
+  wire start_mem_partial;
+  wire start_mem_wr;
   wire start_ealloc;
   wire start_vic_pend;
   wire start_srd;
@@ -449,8 +456,9 @@ module kl_trk_table #(
       .start_backinv(start_backinv),
       .start_udat_open(start_udat_open),
       .start_udat_evb(start_udat_evb),
-      .start_ar(start_ar),
-      .start_ar_partial(start_ar_partial),
+      .start_mem_rd(start_mem_rd),
+      .start_mem_partial(start_mem_partial),
+      .start_mem_wr(start_mem_wr),
       .start_ealloc(start_ealloc),
       .start_vic_pend(start_vic_pend),
       .start_srd(start_srd),
@@ -494,6 +502,7 @@ module kl_trk_table #(
           .res_vic_evb(pipe_res_vic_evb_p4),
           .res_pred(pipe_res_pred_p4),
           .res_evb(pipe_res_evb_p4),
+          .res_vic_chain(res_vic_chain),
           .start_ack_open(start_ack_open),
           .start_drsp(start_drsp),
           .start_drsp_op(start_drsp_op),
@@ -503,8 +512,9 @@ module kl_trk_table #(
           .start_backinv(start_backinv),
           .start_udat_open(start_udat_open),
           .start_udat_evb(start_udat_evb),
-          .start_ar(start_ar),
-          .start_ar_partial(start_ar_partial),
+          .start_mem_rd(start_mem_rd),
+          .start_mem_partial(start_mem_partial),
+          .start_mem_wr(start_mem_wr),
           .start_ealloc(start_ealloc),
           .start_vic_pend(start_vic_pend),
           .start_srd(start_srd),
@@ -512,6 +522,7 @@ module kl_trk_table #(
           .start_merge_vic(start_merge_vic),
           .rechain(rechain[t]),
           .rechain_pred(rechain_trk),
+          .pred_vic_gone(pred_vic_gone[t]),
           .retire_valid(trk_retire_valid),
           .retire_idx(trk_retire_idx),
           .retire_own(retire_own),
@@ -521,7 +532,7 @@ module kl_trk_table #(
           .retiring(retiring[t]),
           .gnt_drsp(gnt_drsp[t]),
           .gnt_snp(gnt_snp[t]),
-          .gnt_ar(gnt_ar[t]),
+          .gnt_mem(gnt_mem[t]),
           .gnt_ealloc(gnt_ealloc[t]),
           .ealloc_idx(evb_alloc_idx),
           .gnt_commit(gnt_commit[t]),
@@ -574,6 +585,8 @@ module kl_trk_table #(
           .req_way(req_way_all[t*WAY_W+:WAY_W]),
           .fresh(fresh[t]),
           .replay(replay[t]),
+          .pred(pred_all[t*TRK_W+:TRK_W]),
+          .vic_gone(vic_gone[t]),
           .reent_ready(reent_ready[t]),
           .evb_waiting(evb_waiting[t]),
           .block_want(block_want[t]),
@@ -584,7 +597,9 @@ module kl_trk_table #(
           .snp_line(snp_line_all[t*LINE_W+:LINE_W]),
           .snp_mask(snp_mask_all[t*NUM_CORES+:NUM_CORES]),
           .snp_backinv(snp_backinv_all[t]),
-          .rq_ar(rq_ar[t]),
+          .rq_mem(rq_mem[t]),
+          .mem_rd(mem_rd_all[t]),
+          .mem_wr(mem_wr_all[t]),
           .rq_ealloc(rq_ealloc[t]),
           .rq_commit(rq_commit[t]),
           .commit_drop(commit_drop_all[t]),
@@ -663,6 +678,8 @@ module kl_trk_table #(
       .reent_ready(reent_ready),
       .evb_waiting(evb_waiting),
       .block_want(block_want),
+      .vic_gone(vic_gone),
+      .pred_all(pred_all),
       .line_all(line_all),
       .vic_line_all(vic_line_all),
       .set_all(set_all),
@@ -696,8 +713,10 @@ module kl_trk_table #(
       .pipe_res_vic_line_p4(pipe_res_vic_line_p4),
       .pipe_res_evb_p4(pipe_res_evb_p4),
       .res_now(res_now),
+      .res_vic_chain(res_vic_chain),
       .rechain(rechain),
       .rechain_trk(rechain_trk),
+      .pred_vic_gone(pred_vic_gone),
       .evb_take_valid(evb_take_valid),
       .evb_take_idx(evb_alloc_idx),
       .evb_free_valid(evb_free_valid),
