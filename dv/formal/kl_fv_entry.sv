@@ -30,11 +30,14 @@ module kl_fv_entry #(
     rst_n,
     offer,
     alloc_en,
+    alloc_full,
     reent_take,
     res_en,
     res_now,
     res_kind,
     res_act,
+    res_vic_valid,
+    res_vic_evb,
     start_snp,
     rechain,
     evb_free_valid,
@@ -42,7 +45,7 @@ module kl_fv_entry #(
     retiring,
     gnt_drsp,
     gnt_snp,
-    gnt_ar,
+    gnt_mem,
     gnt_ealloc,
     gnt_commit,
     gnt_dat_rd,
@@ -80,7 +83,10 @@ module kl_fv_entry #(
     rq_drsp,
     drsp_op,
     rq_snp,
-    rq_ar,
+    rq_mem,
+    mem_rd,
+    mem_wr,
+    vic_gone,
     rq_ealloc,
     rq_commit,
     evb_idx,
@@ -116,11 +122,14 @@ module kl_fv_entry #(
   input logic rst_n;
   input logic offer;
   input logic alloc_en;
+  input logic alloc_full;
   input logic reent_take;
   input logic res_en;
   input logic res_now;
   input logic [RES_W-1:0] res_kind;
   input logic [ACT_W-1:0] res_act;
+  input logic res_vic_valid;
+  input logic res_vic_evb;
   input logic start_snp;
   input logic rechain;
   input logic evb_free_valid;
@@ -128,7 +137,7 @@ module kl_fv_entry #(
   input logic retiring;
   input logic gnt_drsp;
   input logic gnt_snp;
-  input logic gnt_ar;
+  input logic gnt_mem;
   input logic gnt_ealloc;
   input logic gnt_commit;
   input logic gnt_dat_rd;
@@ -166,7 +175,10 @@ module kl_fv_entry #(
   input logic rq_drsp;
   input logic [DRSP_OP_W-1:0] drsp_op;
   input logic rq_snp;
-  input logic rq_ar;
+  input logic rq_mem;
+  input logic mem_rd;
+  input logic mem_wr;
+  input logic vic_gone;
   input logic rq_ealloc;
   input logic rq_commit;
   input logic [EVB_W-1:0] evb_idx;
@@ -205,9 +217,9 @@ module kl_fv_entry #(
   localparam RETRY_W = $clog2(LIM_RETRY + 2);
   localparam BUSY_W = $clog2(BOUND + 2);
 
-  // Request ports in one order: drsp, snp, ar, ealloc, commit, dat_rd, buf,
-  // tag, rbrel, sdat, stc, atomic error answer, retire. A re-run as a miss
-  // sends its messages again, except AT_GO.
+  // Request ports in one order: drsp, snp, memory, ealloc, commit, dat_rd,
+  // buf, tag, rbrel, sdat, stc, atomic error answer, retire. A re-run as a
+  // miss sends its messages again, except AT_GO.
   localparam NUM_PORTS = 13;
   localparam [NUM_PORTS-1:0] PORTS_ONCE = 13'b1_1000_1000_0111;
   localparam [NUM_PORTS-1:0] PORTS_KEPT = 13'b0_0000_0000_0001;
@@ -305,7 +317,7 @@ module kl_fv_entry #(
     rq_dat_rd,
     rq_commit,
     rq_ealloc,
-    rq_ar,
+    rq_mem,
     rq_snp,
     rq_drsp
   };
@@ -320,7 +332,7 @@ module kl_fv_entry #(
     gnt_dat_rd,
     gnt_commit,
     gnt_ealloc,
-    gnt_ar,
+    gnt_mem,
     gnt_snp,
     gnt_drsp
   };
@@ -387,7 +399,7 @@ module kl_fv_entry #(
       else if (gnt_snp || (gnt_drsp && drsp_op == DRSP_WB_GO)) asked <= 1'b1;
 
       // Memory
-      if (gnt_ar) ar_out <= 1'b1;
+      if (gnt_mem && mem_rd) ar_out <= 1'b1;
       else if (r_line) ar_out <= 1'b0;
       if (gnt_commit) begin
         bresp_out <= 1'b1;
@@ -518,6 +530,76 @@ module kl_fv_entry #(
       else if (busy_count != '1) busy_count <= busy_count + 1'b1;
       if (alloc_en) over_limit <= 1'b0;
       else if (|late || retries > RETRY_W'(LIM_RETRY)) over_limit <= 1'b1;
+    end
+  end
+
+  // Memory ask of the flow, from its lookup result alone: a read line for a
+  // miss that reads memory, and a write line for a victim that needs an
+  // eviction-buffer entry or a device write that goes to memory
+  logic full_q;
+  logic exp_rd;
+  logic exp_wr;
+  logic res_rd;
+  logic res_wr;
+  logic res_fill;
+  logic paid;
+  logic asked_flow;
+  logic [1:0] asks;
+  logic mem_rd_q;
+  logic mem_wr_q;
+  logic vic_owed;
+  logic snp_owed;
+
+  assign res_fill = res_act == ACT_FILL || res_act == ACT_AT_FILL || res_act == ACT_STASH_FILL;
+  assign res_rd = res_act == ACT_FILL || res_act == ACT_AT_FILL ||
+      (res_act == ACT_DEV_RD && res_kind != RES_HIT) || (res_act == ACT_STASH_FILL && !full_q);
+  assign res_wr = res_act == ACT_DEV_MEM || (res_fill && res_vic_valid && res_vic_evb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_q <= 1'b0;
+      exp_rd <= 1'b0;
+      exp_wr <= 1'b0;
+      paid <= 1'b0;
+      asked_flow <= 1'b0;
+      asks <= '0;
+      mem_rd_q <= 1'b0;
+      mem_wr_q <= 1'b0;
+      vic_owed <= 1'b0;
+      snp_owed <= 1'b0;
+    end else begin
+      mem_rd_q <= mem_rd;
+      mem_wr_q <= mem_wr;
+      if (offer) full_q <= alloc_full;
+      if (alloc_en) begin
+        exp_rd <= 1'b0;
+        exp_wr <= 1'b0;
+        paid <= 1'b0;
+        asked_flow <= 1'b0;
+        asks <= '0;
+        vic_owed <= 1'b0;
+        snp_owed <= 1'b0;
+      end else begin
+        // A result starts a flow, or a wait with no work
+        if (res_en) begin
+          exp_rd <= !wait_kind && res_rd;
+          exp_wr <= !wait_kind && res_wr;
+          paid <= 1'b0;
+          asked_flow <= 1'b0;
+        end else if (gnt_mem) begin
+          paid <= 1'b1;
+        end
+        if (rq_mem && !rq_q[2]) begin
+          asked_flow <= 1'b1;
+          if (asks != '1) asks <= asks + 1'b1;
+        end
+
+        // Victim work of a fill: its eviction-buffer line and its snoops
+        if (res_en) vic_owed <= !wait_kind && res_fill && res_vic_valid && res_vic_evb;
+        else if (gnt_commit) vic_owed <= 1'b0;
+        if (res_en) snp_owed <= !wait_kind && start_snp;
+        else if (snp_done_en) snp_owed <= 1'b0;
+      end
     end
   end
 
@@ -671,6 +753,47 @@ module kl_fv_entry #(
     // Never wait for a COMP_ACK on an atomic
     a_entry_at_no_ack :
     assert property (@(posedge clk) disable iff (!rst_n) !(at_op && ack_expect));
+
+    // Ask for memory once per flow, and so at most twice with a re-run,
+    // with the charge of the flow, and hold the charge until the grant
+    a_entry_ask_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(rq_mem && !rq_q[2] && asked_flow));
+
+    a_entry_ask_twice :
+    assert property (@(posedge clk) disable iff (!rst_n) !(rq_mem && !rq_q[2] && asks == 2'd2));
+
+    a_entry_ask_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !rq_mem || (mem_rd == exp_rd && mem_wr == exp_wr && (mem_rd || mem_wr)));
+
+    a_entry_ask_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rq_q[2] && !gnt_q[2]) || (mem_rd == mem_rd_q && mem_wr == mem_wr_q));
+
+    // Leave no flow that needs memory without its grant: not at retirement
+    // and not at the next lookup result of a re-run
+    a_entry_ask_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !((retiring || res_en) && (exp_rd || exp_wr) && !paid));
+
+    a_entry_retire_no_ask :
+    assert property (@(posedge clk) disable iff (!rst_n) !(retiring && rq_mem));
+
+    // Let a device write that goes to memory into the eviction buffer only
+    // after its grant
+    a_entry_dev_commit_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rq_commit && final_act == ACT_DEV_MEM && !paid));
+
+    // Release the victim line of a fill only, and only once every victim
+    // snoop is answered and the victim's eviction-buffer entry is committed
+    a_entry_vic_gone_fill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !vic_gone || (active && (final_act == ACT_FILL || final_act == ACT_AT_FILL ||
+                                 final_act == ACT_STASH_FILL)));
+
+    a_entry_vic_gone_done :
+    assert property (@(posedge clk) disable iff (!rst_n) !(vic_gone && (vic_owed || snp_owed)));
   end
 
   // Retire within the bound while the environment keeps to the limits
@@ -695,6 +818,15 @@ module kl_fv_entry #(
 
     c_entry_retire_late :
     cover property (@(posedge clk) disable iff (!rst_n) retiring && busy_count >= BUSY_W'(BOUND - 1));
+
+    // Show a victim released while the ask waits, and asks of every charge
+    c_entry_vic_gone_held :
+    cover property (@(posedge clk) disable iff (!rst_n) vic_gone && rq_mem);
+
+    for (genvar k = 1; k < 4; k++) begin : g_charge
+      c_entry_ask_charge :
+      cover property (@(posedge clk) disable iff (!rst_n) gnt_mem && {mem_rd, mem_wr} == 2'(k));
+    end
   end
 
 endmodule

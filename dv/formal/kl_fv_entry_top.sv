@@ -44,8 +44,10 @@ module kl_fv_entry_top #(
     res_evb,
     res_snp_mask,
     res_vic_mask,
+    res_vic_chain,
     rechain,
     rechain_pred,
+    pred_vic_gone,
     retire_valid,
     retire_idx,
     retire_own,
@@ -55,7 +57,7 @@ module kl_fv_entry_top #(
     retiring,
     gnt_drsp,
     gnt_snp,
-    gnt_ar,
+    gnt_mem,
     gnt_ealloc,
     ealloc_idx,
     gnt_commit,
@@ -107,6 +109,8 @@ module kl_fv_entry_top #(
     req_way,
     fresh,
     replay,
+    pred,
+    vic_gone,
     reent_ready,
     block_want,
     rq_drsp,
@@ -116,7 +120,9 @@ module kl_fv_entry_top #(
     snp_line,
     snp_mask,
     snp_backinv,
-    rq_ar,
+    rq_mem,
+    mem_rd,
+    mem_wr,
     rq_ealloc,
     rq_commit,
     commit_drop,
@@ -193,8 +199,10 @@ module kl_fv_entry_top #(
   input wire [EVB_W-1:0] res_evb;
   input wire [NUM_CORES-1:0] res_snp_mask;
   input wire [NUM_CORES-1:0] res_vic_mask;
+  input wire res_vic_chain;
   input wire rechain;
   input wire [TRK_W-1:0] rechain_pred;
+  input wire pred_vic_gone;
 
   // Wake-up sources
   input wire retire_valid;
@@ -208,7 +216,7 @@ module kl_fv_entry_top #(
   // Grants
   input wire gnt_drsp;
   input wire gnt_snp;
-  input wire gnt_ar;
+  input wire gnt_mem;
   input wire gnt_ealloc;
   input wire [EVB_W-1:0] ealloc_idx;
   input wire gnt_commit;
@@ -264,6 +272,8 @@ module kl_fv_entry_top #(
   output wire [WAY_W-1:0] req_way;
   output wire fresh;
   output wire replay;
+  output wire [TRK_W-1:0] pred;
+  output wire vic_gone;
   output wire reent_ready;
   output wire block_want;
 
@@ -275,7 +285,9 @@ module kl_fv_entry_top #(
   output wire [LINE_W-1:0] snp_line;
   output wire [NUM_CORES-1:0] snp_mask;
   output wire snp_backinv;
-  output wire rq_ar;
+  output wire rq_mem;
+  output wire mem_rd;
+  output wire mem_wr;
   output wire rq_ealloc;
   output wire rq_commit;
   output wire commit_drop;
@@ -332,8 +344,9 @@ module kl_fv_entry_top #(
   wire start_backinv;
   wire start_udat_open;
   wire start_udat_evb;
-  wire start_ar;
-  wire start_ar_partial;
+  wire start_mem_rd;
+  wire start_mem_partial;
+  wire start_mem_wr;
   wire start_ealloc;
   wire start_vic_pend;
   wire start_srd;
@@ -362,8 +375,9 @@ module kl_fv_entry_top #(
       .start_backinv(start_backinv),
       .start_udat_open(start_udat_open),
       .start_udat_evb(start_udat_evb),
-      .start_ar(start_ar),
-      .start_ar_partial(start_ar_partial),
+      .start_mem_rd(start_mem_rd),
+      .start_mem_partial(start_mem_partial),
+      .start_mem_wr(start_mem_wr),
       .start_ealloc(start_ealloc),
       .start_vic_pend(start_vic_pend),
       .start_srd(start_srd),
