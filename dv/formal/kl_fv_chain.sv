@@ -36,6 +36,8 @@ module kl_fv_chain #(
     pipe_res_vic_valid_p4,
     pipe_res_vic_line_p4,
     res_now,
+    res_vic_chain,
+    vic_gone,
     rechain,
     rechain_trk,
     trk_reent_valid,
@@ -75,6 +77,8 @@ module kl_fv_chain #(
   input logic pipe_res_vic_valid_p4;
   input logic [LINE_W-1:0] pipe_res_vic_line_p4;
   input logic res_now;
+  input logic res_vic_chain;
+  input logic [TRK_NUM-1:0] vic_gone;
   input logic [TRK_NUM-1:0] rechain;
   input logic [TRK_W-1:0] rechain_trk;
   input logic trk_reent_valid;
@@ -172,17 +176,25 @@ module kl_fv_chain #(
 
   // Chain model. Slot t stands for the line that tracker t requested and
   // slot N + t for the victim line that tracker t took, each a member of
-  // that line's chain until the tracker retires. Row s of after holds the
-  // slots that were members when slot s joined.
+  // that line's chain until the tracker retires, or for a victim line until
+  // the victim has left its way. Row s of after holds the slots that were
+  // members when slot s joined.
   logic [SLOTS-1:0] member;
+  logic [SLOTS-1:0] live;
   logic [SLOTS-1:0][SLOTS-1:0] after;
   logic [N-1:0][LINE_W-1:0] vic_line;
   logic [N-1:0] looked;
   logic [N-1:0] hold;
   logic [N-1:0][LINE_W-1:0] hold_line;
   logic [N-1:0] wait_pred;
+  logic [N-1:0] wait_vic;
   logic [N-1:0] waited;
   logic [N-1:0][TRK_W-1:0] pred;
+
+  // Members that still hold their line
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) live[s] = member[s] && !(s >= N && vic_gone[s%N]);
+  end
 
   function automatic logic is_sw(input logic [OP_W-1:0] op);
     is_sw = op == OP_SW_CLEAN || op == OP_SW_INV || op == OP_SW_CLEAN_INV || op == OP_SCRUB;
@@ -196,7 +208,7 @@ module kl_fv_chain #(
   function automatic logic [SLOTS-1:0] members_of(input logic [LINE_W-1:0] line,
                                                   input logic [TRK_NUM-1:0] skip);
     for (int s = 0; s < SLOTS; s++) begin
-      members_of[s] = member[s] && slot_line(s) == line && !retiring[s%N] && !skip[s%N];
+      members_of[s] = live[s] && slot_line(s) == line && !retiring[s%N] && !skip[s%N];
     end
   endfunction
 
@@ -268,7 +280,7 @@ module kl_fv_chain #(
           member[s] <= 1'b1;
           after[s]  <= member;
           for (int u = 0; u < SLOTS; u++) after[u][s] <= 1'b0;
-        end else if (retiring[s%N]) begin
+        end else if (retiring[s%N] || !live[s]) begin
           member[s] <= 1'b0;
         end
       end
@@ -289,8 +301,10 @@ module kl_fv_chain #(
   logic [SLOTS-1:0] cmp_pick;
   logic exp_hit;
   logic [TRK_W-1:0] exp_pred;
+  logic exp_vic;
   logic exp_valid_p2;
   logic exp_hit_p2;
+  logic exp_vic_p2;
   logic [TRK_W-1:0] exp_pred_p2;
 
   assign cmp_members = members_of(pipe_cmp_line_p1, reent_bit_q);
@@ -300,6 +314,7 @@ module kl_fv_chain #(
       cmp_members
   );
   assign exp_hit = cmp_members != '0;
+  assign exp_vic = exp_hit && cmp_members[N-1:0] == '0;
 
   always_comb begin
     exp_pred = '0;
@@ -319,6 +334,7 @@ module kl_fv_chain #(
 
   always_ff @(posedge clk) begin
     exp_hit_p2  <= exp_hit;
+    exp_vic_p2  <= exp_vic;
     exp_pred_p2 <= exp_pred;
   end
 
@@ -333,7 +349,12 @@ module kl_fv_chain #(
   logic [TRK_W-1:0] cmp_trk_p4;
   logic [TRK_W-1:0] cmp_pred_p4;
   logic cmp_gone_p4;
+  logic cmp_exp_p3;
+  logic cmp_vic_p3;
+  logic cmp_exp_p4;
+  logic cmp_vic_p4;
   logic pred_left;
+  logic pred_free;
   logic chain_res;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,9 +377,16 @@ module kl_fv_chain #(
     cmp_trk_p4  <= cmp_trk_p3;
     cmp_pred_p4 <= cmp_pred_p3;
     cmp_gone_p4 <= cmp_gone_p3 || retiring[cmp_pred_p3];
+    cmp_exp_p3  <= exp_valid_p2;
+    cmp_vic_p3  <= exp_vic_p2;
+    cmp_exp_p4  <= cmp_exp_p3;
+    cmp_vic_p4  <= cmp_vic_p3;
   end
 
   assign pred_left = cmp_gone_p4 || retiring[cmp_pred_p4];
+  // Take the victim flag of the wait from the result, which the order checks
+  // hold to the model, so that the wait checks need no model of the compare
+  assign pred_free = pred_left || (res_vic_chain && vic_gone[cmp_pred_p4]);
   assign chain_res = pipe_res_valid_p4 && pipe_res_kind_p4 == RES_CHAIN && cmp_valid_p4 &&
       cmp_trk_p4 == pipe_res_trk_p4;
 
@@ -366,20 +394,23 @@ module kl_fv_chain #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_pred <= '0;
+      wait_vic <= '0;
       waited <= '0;
       for (int t = 0; t < N; t++) pred[t] <= '0;
     end else begin
       for (int t = 0; t < N; t++) begin
         if (alloc_bit[t]) waited[t] <= 1'b0;
         if (chain_res && pipe_res_trk_p4 == TRK_W'(t)) begin
-          wait_pred[t] <= !pred_left;
-          waited[t] <= waited[t] || !pred_left;
+          wait_pred[t] <= !pred_free;
+          wait_vic[t] <= res_vic_chain;
+          waited[t] <= waited[t] || !pred_free;
           pred[t] <= cmp_pred_p4;
         end else if (rechain[t]) begin
           wait_pred[t] <= 1'b1;
+          wait_vic[t] <= 1'b1;
           waited[t] <= 1'b1;
           pred[t] <= rechain_trk;
-        end else if (retire_valid && retire_idx == pred[t]) begin
+        end else if ((retire_valid && retire_idx == pred[t]) || (wait_vic[t] && vic_gone[pred[t]])) begin
           wait_pred[t] <= 1'b0;
         end
       end
@@ -405,11 +436,12 @@ module kl_fv_chain #(
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      reent_older[s] = member[s] && after[reent_trk%N][s] && slot_line(s) == reent_line &&
+      reent_older[s] = live[s] && after[reent_trk%N][s] && slot_line(s) == reent_line &&
           TRK_W'(s % N) != reent_trk;
     end
     for (int u = 0; u < N; u++) begin
-      reent_holders[u] = hold[u] && hold_line[u] == reent_line && TRK_W'(u) != reent_trk;
+      reent_holders[u] = hold[u] && !vic_gone[u] && hold_line[u] == reent_line &&
+          TRK_W'(u) != reent_trk;
     end
   end
 
@@ -419,7 +451,9 @@ module kl_fv_chain #(
     a_chain_now :
     assert property (@(posedge clk) disable iff (!rst_n) !chain_res || res_now == pred_left);
 
-    // Offer a chained request only after its predecessor retired
+
+    // Offer a chained request only after its predecessor retired, or after
+    // the victim it waits for has left its way
     a_chain_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(trk_reent_valid && int'(trk_reent_trk) < N && wait_pred[trk_reent_trk%N]))
@@ -442,8 +476,14 @@ module kl_fv_chain #(
         !exp_valid_p2 || !exp_hit_p2 || trk_cmp_pred_p2 == exp_pred_p2)
     else $error("kl_fv_chain: chained behind tracker %0d, model %0d", trk_cmp_pred_p2, exp_pred_p2);
 
-    // Re-enter only after every older member of the line and every tracker
-    // that holds the line as its victim have retired
+    // Tell a chained request whether it waits for its predecessor's victim
+    a_chain_vic :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(chain_res && cmp_exp_p4) || res_vic_chain == cmp_vic_p4)
+    else $error("kl_fv_chain: victim wait flag %0b, model %0b", res_vic_chain, cmp_vic_p4);
+
+    // Re-enter only after every older member of the line has retired and
+    // every tracker that held the line as its victim has let it go
     a_chain_fifo :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(reent_here && reent_member && reent_older != '0))
@@ -478,5 +518,17 @@ module kl_fv_chain #(
 
   c_chain_rechain :
   cover property (@(posedge clk) disable iff (!rst_n) rechain[N-1:0] != '0);
+
+  // Show a request chained for a victim line that re-enters once the victim
+  // has left its way, before its predecessor retires
+  logic [N-1:0] pred_busy;
+
+  always_comb begin
+    for (int t = 0; t < N; t++) pred_busy[t] = busy[pred[t]];
+  end
+
+  c_chain_vic_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (reent_bit[N-1:0] & waited & wait_vic & pred_busy) != '0);
 
 endmodule

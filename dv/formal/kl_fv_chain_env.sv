@@ -24,6 +24,7 @@ module kl_fv_chain_env #(
     pick_wake,
     pick_done,
     pick_block,
+    pick_gone,
     pick_evb,
     pick_grant,
     pick_grant_trk,
@@ -32,8 +33,10 @@ module kl_fv_chain_env #(
     trk_cmp_hit_p2,
     trk_cmp_pred_p2,
     res_now,
+    res_vic_chain,
     rechain,
     rechain_trk,
+    pred_vic_gone,
     trk_reent_valid,
     trk_reent_trk,
     retiring,
@@ -45,6 +48,8 @@ module kl_fv_chain_env #(
     reent_ready,
     evb_waiting,
     block_want,
+    vic_gone,
+    pred_all,
     line_all,
     vic_line_all,
     set_all,
@@ -82,6 +87,7 @@ module kl_fv_chain_env #(
   input logic [LIVE-1:0] pick_wake;
   input logic [LIVE-1:0] pick_done;
   input logic [LIVE-1:0] pick_block;
+  input logic [LIVE-1:0] pick_gone;
   input logic pick_evb;
   input logic pick_grant;
   input logic [1:0] pick_grant_trk;
@@ -90,8 +96,10 @@ module kl_fv_chain_env #(
   input logic trk_cmp_hit_p2;
   input logic [TRK_W-1:0] trk_cmp_pred_p2;
   input logic res_now;
+  input logic res_vic_chain;
   input logic [TRK_NUM-1:0] rechain;
   input logic [TRK_W-1:0] rechain_trk;
+  input logic [TRK_NUM-1:0] pred_vic_gone;
   input logic trk_reent_valid;
   input logic [TRK_W-1:0] trk_reent_trk;
   output logic [TRK_NUM-1:0] retiring;
@@ -103,6 +111,8 @@ module kl_fv_chain_env #(
   output logic [TRK_NUM-1:0] reent_ready;
   output logic [TRK_NUM-1:0] evb_waiting;
   output logic [TRK_NUM-1:0] block_want;
+  output logic [TRK_NUM-1:0] vic_gone;
+  output logic [TRK_NUM*TRK_W-1:0] pred_all;
   output logic [TRK_NUM*LINE_W-1:0] line_all;
   output logic [TRK_NUM*LINE_W-1:0] vic_line_all;
   output logic [TRK_NUM*SET_W-1:0] set_all;
@@ -148,7 +158,10 @@ module kl_fv_chain_env #(
   logic [LIVE-1:0] wait_evb;
   logic [LIVE-1:0] hold;
   logic [LIVE-1:0][1:0] hold_line;
+  logic [LIVE-1:0] gone;
   logic [LIVE-1:0][TRK_W-1:0] pred;
+  logic [LIVE-1:0] vic_wait;
+  logic [LIVE-1:0] wait_new;
   logic [LIVE-1:0][7:0] run_count;
 
   // Pipeline stages P1 to P5
@@ -236,9 +249,11 @@ module kl_fv_chain_env #(
   assign pipe_cmp_trk_p1   = ptrk[1];
 
   // Lookup result. A victim or a way of a set and way operation may hold a
-  // line only when no tracker owns or evicts it and every tracker of the
-  // line waits in its chain, for the eviction buffer or to re-enter. A
-  // tracker that waits for a way has a line that is in no way.
+  // line only when no tracker owns it or evicts it still and every tracker
+  // of the line waits in its chain, for the eviction buffer or to re-enter.
+  // A tracker that waits for a way has a line that is in no way, and so has
+  // one that waits for a victim of its line, because that victim has left
+  // its way and only the waiting tracker can fill the line again.
   logic [1:0] res_line;
   logic [1:0] vic_line;
   logic vic_ok;
@@ -254,7 +269,8 @@ module kl_fv_chain_env #(
         if (line[u] == vic_line && !(st[u] == E_READY || st[u] == E_WAIT_CHAIN ||
                                      (st[u] == E_WAIT_OTHER && wait_evb[u])))
           vic_ok = 1'b0;
-        if (hold[u] && hold_line[u] == vic_line) vic_ok = 1'b0;
+        if (hold[u] && !gone[u] && hold_line[u] == vic_line) vic_ok = 1'b0;
+        if (st[u] == E_WAIT_CHAIN && vic_wait[u] && line[u] == vic_line) vic_ok = 1'b0;
       end
     end
   end
@@ -335,9 +351,20 @@ module kl_fv_chain_env #(
         wait_evb[t] <= 1'b0;
         hold[t] <= 1'b0;
         hold_line[t] <= '0;
+        gone[t] <= 1'b0;
         pred[t] <= '0;
+        vic_wait[t] <= 1'b0;
+        wait_new[t] <= 1'b0;
         run_count[t] <= '0;
       end else begin
+        wait_new[t] <= res_here || rechain[t];
+
+        // A fill lets its victim line go once the victim has left its way,
+        // at a free time; set and way operations never do
+        if (retiring[t] || res_here || st[t] == E_IDLE) gone[t] <= 1'b0;
+        else if (st[t] == E_RUN && hold[t] && !sw[t] && pick_gone[t] && PROGRESS == 0)
+          gone[t] <= 1'b1;
+
         if (st[t] == E_IDLE) fresh_q[t] <= 1'b1;
         else if (reent_bit[t]) fresh_q[t] <= 1'b0;
 
@@ -359,8 +386,9 @@ module kl_fv_chain_env #(
           end
           case (kind)
             RES_CHAIN: begin
-              st[t]   <= res_now ? E_READY : E_WAIT_CHAIN;
+              st[t] <= res_now ? E_READY : E_WAIT_CHAIN;
               pred[t] <= p4_pred;
+              vic_wait[t] <= res_vic_chain;
             end
             RES_EVB_WAIT, RES_NO_WAY: begin
               st[t] <= res_now ? E_READY : E_WAIT_OTHER;
@@ -377,9 +405,11 @@ module kl_fv_chain_env #(
             end
           endcase
         end else if (rechain[t]) begin
-          st[t]   <= E_WAIT_CHAIN;
+          st[t] <= E_WAIT_CHAIN;
           pred[t] <= rechain_trk;
-        end else if (st[t] == E_WAIT_CHAIN && retire_valid && retire_idx == pred[t]) begin
+          vic_wait[t] <= 1'b1;
+        end else if (st[t] == E_WAIT_CHAIN && ((retire_valid && retire_idx == pred[t]) ||
+                                               (vic_wait[t] && !wait_new[t] && pred_vic_gone[t]))) begin
           st[t] <= E_READY;
         end else if (st[t] == E_WAIT_OTHER && pick_wake[t] && PROGRESS == 0) begin
           st[t] <= E_READY;
@@ -397,6 +427,8 @@ module kl_fv_chain_env #(
     assign evb_waiting[t] = st[t] == E_WAIT_OTHER && wait_evb[t];
     assign block_want[t] = PROGRESS == 0 && pick_block[t] && active[t] && st[t] != E_RUN &&
         st[t] != E_DONE;
+    assign vic_gone[t] = gone[t];
+    assign pred_all[t*TRK_W+:TRK_W] = pred[t];
     assign line_all[t*LINE_W+:LINE_W] = full_line(line[t]);
     assign vic_line_all[t*LINE_W+:LINE_W] = full_line(hold_line[t]);
     assign set_all[t*SET_W+:SET_W] = SET_W'(line[t][0]);
@@ -413,6 +445,8 @@ module kl_fv_chain_env #(
     assign reent_ready[t] = 1'b0;
     assign evb_waiting[t] = 1'b0;
     assign block_want[t] = 1'b0;
+    assign vic_gone[t] = 1'b0;
+    assign pred_all[t*TRK_W+:TRK_W] = '0;
     assign line_all[t*LINE_W+:LINE_W] = '0;
     assign vic_line_all[t*LINE_W+:LINE_W] = '0;
     assign set_all[t*SET_W+:SET_W] = '0;

@@ -15,6 +15,8 @@ module kl_fv_chain_top #(
     reent_ready,
     evb_waiting,
     block_want,
+    vic_gone,
+    pred_all,
     line_all,
     vic_line_all,
     set_all,
@@ -60,6 +62,8 @@ module kl_fv_chain_top #(
   input wire [TRK_NUM-1:0] reent_ready;
   input wire [TRK_NUM-1:0] evb_waiting;
   input wire [TRK_NUM-1:0] block_want;
+  input wire [TRK_NUM-1:0] vic_gone;
+  input wire [TRK_NUM*TRK_W-1:0] pred_all;
   input wire [TRK_NUM*LINE_W-1:0] line_all;
   input wire [TRK_NUM*LINE_W-1:0] vic_line_all;
   input wire [TRK_NUM*SET_W-1:0] set_all;
@@ -99,8 +103,10 @@ module kl_fv_chain_top #(
   wire trk_cmp_hit_p2;
   wire [TRK_W-1:0] trk_cmp_pred_p2;
   wire res_now;
+  wire res_vic_chain;
   wire [TRK_NUM-1:0] rechain;
   wire [TRK_W-1:0] rechain_trk;
+  wire [TRK_NUM-1:0] pred_vic_gone;
   wire trk_reent_valid;
   wire [TRK_W-1:0] trk_reent_trk;
   wire [OP_W-1:0] trk_reent_op;

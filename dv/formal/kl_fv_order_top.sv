@@ -27,6 +27,7 @@ module kl_fv_order_top #(
     input logic [LIVE-1:0] pick_wake,
     input logic [LIVE-1:0] pick_done,
     input logic [LIVE-1:0] pick_block,
+    input logic [LIVE-1:0] pick_gone,
     input logic pick_evb,
     input logic pick_grant,
     input logic [1:0] pick_grant_trk,
@@ -53,6 +54,8 @@ module kl_fv_order_top #(
   logic [TRK_NUM-1:0] reent_ready;
   logic [TRK_NUM-1:0] evb_waiting;
   logic [TRK_NUM-1:0] block_want;
+  logic [TRK_NUM-1:0] vic_gone;
+  logic [TRK_NUM*TRK_W-1:0] pred_all;
   logic [TRK_NUM*LINE_W-1:0] line_all;
   logic [TRK_NUM*LINE_W-1:0] vic_line_all;
   logic [TRK_NUM*SET_W-1:0] set_all;
@@ -81,8 +84,10 @@ module kl_fv_order_top #(
   logic [LINE_W-1:0] pipe_res_vic_line_p4;
   logic [EVB_W-1:0] pipe_res_evb_p4;
   logic res_now;
+  logic res_vic_chain;
   logic [TRK_NUM-1:0] rechain;
   logic [TRK_W-1:0] rechain_trk;
+  logic [TRK_NUM-1:0] pred_vic_gone;
   logic trk_reent_valid;
   logic [TRK_W-1:0] trk_reent_trk;
   logic [OP_W-1:0] trk_reent_op;
@@ -119,6 +124,8 @@ module kl_fv_order_top #(
       .reent_ready(reent_ready),
       .evb_waiting(evb_waiting),
       .block_want(block_want),
+      .vic_gone(vic_gone),
+      .pred_all(pred_all),
       .line_all(line_all),
       .vic_line_all(vic_line_all),
       .set_all(set_all),
@@ -152,8 +159,10 @@ module kl_fv_order_top #(
       .pipe_res_vic_line_p4(pipe_res_vic_line_p4),
       .pipe_res_evb_p4(pipe_res_evb_p4),
       .res_now(res_now),
+      .res_vic_chain(res_vic_chain),
       .rechain(rechain),
       .rechain_trk(rechain_trk),
+      .pred_vic_gone(pred_vic_gone),
       .evb_take_valid(evb_take_valid),
       .evb_take_idx(evb_take_idx),
       .evb_free_valid(evb_free_valid),

@@ -20,6 +20,8 @@ module kl_fv_trk #(
     pipe_res_valid_p4,
     pipe_res_trk_p4,
     pipe_res_kind_p4,
+    res_vic_chain,
+    vic_gone,
     trk_reent_valid,
     trk_reent_trk,
     ing_reent_take,
@@ -47,6 +49,8 @@ module kl_fv_trk #(
   input logic pipe_res_valid_p4;
   input logic [TRK_W-1:0] pipe_res_trk_p4;
   input logic [RES_W-1:0] pipe_res_kind_p4;
+  input logic res_vic_chain;
+  input logic [TRK_NUM-1:0] vic_gone;
   input logic trk_reent_valid;
   input logic [TRK_W-1:0] trk_reent_trk;
   input logic ing_reent_take;
@@ -69,6 +73,7 @@ module kl_fv_trk #(
   logic [TRK_W-1:0] cmp_pred_p4;
   logic cmp_gone_p4;
   logic pred_left;
+  logic pred_free;
   logic [TRK_NUM-1:0] waited;
 
   // Carry each tracker compare from P1 to P4, and note whether the
@@ -97,6 +102,7 @@ module kl_fv_trk #(
   end
 
   assign pred_left = cmp_gone_p4 || (trk_retire_valid && trk_retire_idx == cmp_pred_p4);
+  assign pred_free = pred_left || (res_vic_chain && vic_gone[cmp_pred_p4]);
 
   assign offered = ing_alloc_pool < 2'd3 && trk_free_valid[ing_alloc_pool] &&
       ing_alloc_trk == trk_free_idx[ing_alloc_pool*TRK_W+:TRK_W];
@@ -113,6 +119,7 @@ module kl_fv_trk #(
     logic chain_here;
     logic reent_here;
     logic [TRK_W-1:0] pred;
+    logic wait_vic;
 
     assign alloc_here = ing_alloc_valid && ing_alloc_trk == TRK_W'(t);
     assign retire_here = trk_retire_valid && trk_retire_idx == TRK_W'(t);
@@ -121,22 +128,25 @@ module kl_fv_trk #(
     assign reent_here = reent && trk_reent_trk == TRK_W'(t);
 
     // Follow each tracker from allocation to retirement, and each chained
-    // tracker until its predecessor has retired
+    // tracker until its predecessor has retired or, when it waits for the
+    // predecessor's victim line, has let that line go
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         busy[t] <= 1'b0;
         wait_pred[t] <= 1'b0;
         waited[t] <= 1'b0;
         pred <= '0;
+        wait_vic <= 1'b0;
       end else begin
         if (alloc_here) busy[t] <= 1'b1;
         else if (retire_here) busy[t] <= 1'b0;
         if (alloc_here) waited[t] <= 1'b0;
-        else if (chain_here && !pred_left) waited[t] <= 1'b1;
+        else if (chain_here && !pred_free) waited[t] <= 1'b1;
         if (chain_here) begin
-          wait_pred[t] <= !pred_left;
+          wait_pred[t] <= !pred_free;
+          wait_vic <= res_vic_chain;
           pred <= cmp_pred_p4;
-        end else if (trk_retire_valid && trk_retire_idx == pred) begin
+        end else if ((trk_retire_valid && trk_retire_idx == pred) || (wait_vic && vic_gone[pred])) begin
           wait_pred[t] <= 1'b0;
         end
       end
@@ -149,7 +159,8 @@ module kl_fv_trk #(
     a_trk_retire_once :
     assert property (@(posedge clk) disable iff (!rst_n) !retire_here || busy[t]);
 
-    // Look up a chained request again only after its predecessor retired
+    // Look up a chained request again only after its predecessor retired or
+    // released the victim line it waits for
     a_trk_chain_order :
     assert property (@(posedge clk) disable iff (!rst_n) !reent_here || !wait_pred[t])
     else $error("kl_fv_trk: tracker %0d looks up again before tracker %0d retires", t, pred);
