@@ -39,6 +39,18 @@ module kl_chk_trk #(
     input logic axim_ar_ready,
     input logic [37:0] trk_ar_line,
     input logic [5:0] trk_ar_id,
+    input logic [63:0] rq_mem,
+    input logic [63:0] mem_rd,
+    input logic [63:0] mem_wr,
+    input logic [63:0] gnt_mem,
+    input logic [64*4-1:0] cls_all,
+    input logic [15:0] mbw_allow,
+    input logic mbw_gnt_valid,
+    input logic [3:0] mbw_gnt_cls,
+    input logic mbw_gnt_rd,
+    input logic mbw_gnt_wr,
+    input logic [5:0] mbw_gnt_trk,
+    input logic [15:0] mbw_ask_cls,
     input logic slice_drsp_valid,
     input logic fab_drsp_ready,
     input logic [15:0] slice_drsp_flit,
@@ -66,6 +78,25 @@ module kl_chk_trk #(
   `include "kl_params.vh"
   `include "kl_msg.vh"
 
+  // Asks of each class, and the cycles in which an ask waits on a class that
+  // is held. A tracker chained behind a held ask waits as long, so the age
+  // below counts no such cycle, and the regulated wait is left to the
+  // testbench's bound.
+  logic [15:0] ask_now;
+  logic [15:0] ask_last;
+  logic held_any;
+
+  always_comb begin
+    ask_now = '0;
+    for (int t = 0; t < 64; t++) if (rq_mem[t]) ask_now[cls_all[t*4+:4]] = 1'b1;
+    held_any = |(ask_now & ~mbw_allow);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ask_last <= '0;
+    else ask_last <= ask_now;
+  end
+
   // Cycles each tracker has been active
   logic [15:0] age[64];
 
@@ -75,7 +106,7 @@ module kl_chk_trk #(
     end else begin
       for (int t = 0; t < 64; t++) begin
         if (!active[t]) age[t] <= '0;
-        else if (age[t] != 16'hffff) age[t] <= age[t] + 1'b1;
+        else if (age[t] != 16'hffff && !held_any) age[t] <= age[t] + 1'b1;
       end
     end
   end
@@ -96,7 +127,8 @@ module kl_chk_trk #(
     end
   end
 
-  // Every tracker retires within the bound
+  // Every tracker retires within the bound, cycles held by the regulator
+  // left out
   a_retire_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !over_bound)
   else $error("kl_chk_trk: a tracker stayed active past %0d cycles", TRK_BOUND_CYCLES);
@@ -198,6 +230,33 @@ module kl_chk_trk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_evb_alloc_valid && !evb_alloc_ready |=> trk_evb_alloc_valid)
   else $error("kl_chk_trk: eviction-buffer reservation withdrawn");
+
+  // One memory grant at a time, named on the grant outputs, for a raised
+  // ask of an allowed class, with the charge that the ask holds
+  a_mbw_gnt_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gnt_mem == (mbw_gnt_valid ? 64'd1 << mbw_gnt_trk : 64'd0))
+  else $error("kl_chk_trk: memory grants %h do not match the grant outputs", gnt_mem);
+
+  a_mbw_gnt_ask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbw_gnt_valid |-> rq_mem[mbw_gnt_trk] && mbw_allow[mbw_gnt_cls] &&
+      cls_all[mbw_gnt_trk*4+:4] == mbw_gnt_cls && mem_rd[mbw_gnt_trk] == mbw_gnt_rd &&
+      mem_wr[mbw_gnt_trk] == mbw_gnt_wr && (mbw_gnt_rd || mbw_gnt_wr))
+  else $error("kl_chk_trk: memory grant of tracker %0d does not match its ask", mbw_gnt_trk);
+
+  // A read's grant is its AR handshake
+  a_mbw_gnt_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_ar_valid && axim_ar_ready) == (mbw_gnt_valid && mbw_gnt_rd) &&
+      (!(trk_ar_valid && axim_ar_ready) || trk_ar_id == mbw_gnt_trk))
+  else $error("kl_chk_trk: AR handshake of tracker %0d without its read grant", trk_ar_id);
+
+  // Flag a class that asked for two cycles, and only one that asked
+  a_mbw_ask_cls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ask_now & ask_last) & ~mbw_ask_cls) == '0 && (mbw_ask_cls & ~(ask_now | ask_last)) == '0)
+  else $error("kl_chk_trk: classes with asks %h flagged as %h", ask_now, mbw_ask_cls);
 
   // Atomic messages of each tracker since its allocation
   logic [63:0] at_go_seen;
@@ -363,6 +422,18 @@ bind kl_trk kl_chk_trk #(
     .axim_ar_ready      (axim_ar_ready),
     .trk_ar_line        (trk_ar_line),
     .trk_ar_id          (trk_ar_id),
+    .rq_mem             (rq_mem),
+    .mem_rd             (mem_rd_all),
+    .mem_wr             (mem_wr_all),
+    .gnt_mem            (gnt_mem),
+    .cls_all            (cls_all),
+    .mbw_allow          (mbw_allow),
+    .mbw_gnt_valid      (mbw_gnt_valid),
+    .mbw_gnt_cls        (mbw_gnt_cls),
+    .mbw_gnt_rd         (mbw_gnt_rd),
+    .mbw_gnt_wr         (mbw_gnt_wr),
+    .mbw_gnt_trk        (mbw_gnt_trk),
+    .mbw_ask_cls        (mbw_ask_cls),
     .slice_drsp_valid   (slice_drsp_valid),
     .fab_drsp_ready     (fab_drsp_ready),
     .slice_drsp_flit    (slice_drsp_flit),

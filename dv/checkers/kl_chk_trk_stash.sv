@@ -17,6 +17,8 @@ module kl_chk_trk_stash (
     input logic vic_pend,
     input logic f_commit,
     input logic f_ealloc,
+    input logic rq_commit,
+    input logic f_mem,
     input logic retiring,
     input logic idle
 );
@@ -49,6 +51,18 @@ module kl_chk_trk_stash (
                                            !f_ealloc))
   else $error("kl_chk_trk_stash: completion while the victim is still on its way in %m");
 
+  // A device write to memory enters the eviction buffer, and so completes,
+  // only after its memory grant, and a device write into the array retires
+  // only after it
+  a_dev_mem_commit_paid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((rq_commit || rq_stc) && act == ACT_DEV_MEM) |-> !f_mem)
+  else $error("kl_chk_trk_stash: device write to memory committed before its grant in %m");
+
+  a_stash_retire_paid :
+  assert property (@(posedge clk) disable iff (!rst_n) (retiring && active && stash_write) |-> !f_mem)
+  else $error("kl_chk_trk_stash: device write retired with its memory ask up in %m");
+
   // One completion per write, and none left behind at retirement
   logic sent;
 
@@ -70,22 +84,24 @@ module kl_chk_trk_stash (
 endmodule
 
 bind kl_trk_flow kl_chk_trk_stash u_chk_trk_stash (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .active  (active),
-    .run     (run),
-    .act     (act),
-    .rq_stc  (rq_stc),
-    .gnt_stc (gnt_stc),
-    .f_snp   (f_snp),
-    .snp_wait(snp_wait),
-    .snp_data(snp_data),
-    .udat_got(udat_got),
-    .f_vrd   (f_vrd),
-    .vrd_wait(vrd_wait),
-    .vic_pend(vic_pend),
-    .f_commit(f_commit),
-    .f_ealloc(f_ealloc),
-    .retiring(retiring),
-    .idle    (~active)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .active   (active),
+    .run      (run),
+    .act      (act),
+    .rq_stc   (rq_stc),
+    .gnt_stc  (gnt_stc),
+    .f_snp    (f_snp),
+    .snp_wait (snp_wait),
+    .snp_data (snp_data),
+    .udat_got (udat_got),
+    .f_vrd    (f_vrd),
+    .vrd_wait (vrd_wait),
+    .vic_pend (vic_pend),
+    .f_commit (f_commit),
+    .f_ealloc (f_ealloc),
+    .rq_commit(rq_commit),
+    .f_mem    (f_mem),
+    .retiring (retiring),
+    .idle     (~active)
 );
