@@ -75,6 +75,9 @@ module kl_trk_tb_dut
     tif.fwd_seen_err <= tif.trk_fwd_err;
   end
 
+  // Victim lines let go by each tracker, for the testbench's chain model
+  assign tif.trk_vic_gone = u_trk.u_table.vic_gone;
+
   kl_trk #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -228,6 +231,13 @@ module kl_trk_tb_dut
       .axim_r_data          (tif.axim_r_data),
       .axim_r_err           (tif.axim_r_err),
       .axim_r_resp          (tif.axim_r_resp),
+      .mbw_allow            ('1),
+      .mbw_gnt_valid        (),
+      .mbw_gnt_cls          (),
+      .mbw_gnt_rd           (),
+      .mbw_gnt_wr           (),
+      .mbw_gnt_trk          (),
+      .mbw_ask_cls          (),
       .trk_evb_alloc_valid  (tif.trk_evb_alloc_valid),
       .trk_evb_alloc_line   (tif.trk_evb_alloc_line),
       .evb_alloc_ready      (tif.evb_alloc_ready),

@@ -56,6 +56,7 @@ interface kl_trk_tb_if #(
   logic [TRK_NUM-1:0] trk_own_valid;
   logic [TRK_NUM*SET_W-1:0] trk_own_set;
   logic [TRK_NUM*WAY_W-1:0] trk_own_way;
+  logic [TRK_NUM-1:0] trk_vic_gone;
   logic pipe_res_valid_p4;
   logic [TRK_W-1:0] pipe_res_trk_p4;
   logic [RES_W-1:0] pipe_res_kind_p4;

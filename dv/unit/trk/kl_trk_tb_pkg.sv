@@ -142,6 +142,8 @@ package kl_trk_tb_pkg;
     bit vic_dirty;
     bit vic_evb;
     bit [NUM_CORES-1:0] vic_mask;
+    bit vic_gone;
+    int vic_left_at = -1;
     bit [NUM_CORES-1:0] snp_exp;
     bit [NUM_CORES-1:0] snp_seen;
     bit [NUM_CORES-1:0] snp_keep;
@@ -258,6 +260,8 @@ package kl_trk_tb_pkg;
     int cov_act[32];
     int cov_kind[8];
     int cov_snp_data;
+    int cov_vic_release;
+    int cov_vic_wake;
     int cov_vic_snoop_data;
     int cov_vic_read;
     int cov_vic_drop;
@@ -611,6 +615,12 @@ package kl_trk_tb_pkg;
           if (tm[m.pred].ms == MS_IDLE || tm[m.pred].seq != m.pred_seq) begin
             cov_chain_gone++;
             make_ready(lk.trk);
+          end else if (tm[m.pred].vic_gone && tm[m.pred].vic_valid &&
+                       tm[m.pred].vic_line == m.line) begin
+            // The predecessor let the victim line go after the compare
+            make_ready(lk.trk);
+            m.ready_at = cycle + 3;
+            cov_vic_wake++;
           end else m.ms = MS_WAIT;
         end
         RES_EVB_WAIT: begin
@@ -1472,6 +1482,7 @@ package kl_trk_tb_pkg;
       check_offers();
       drive_readies();
       observe();
+      victim_release();
       victim_tail();
       drive_neighbours();
       drive_pipeline();
@@ -1481,6 +1492,44 @@ package kl_trk_tb_pkg;
       prev_block_set = vif.trk_set_block_set;
       prev_block_trk = vif.trk_set_block_trk;
     endtask
+
+    // A fill lets its victim line go once the victim has left its way: every
+    // back-invalidation answered and the victim committed to the eviction
+    // buffer or dropped. The snoop engine's answer to the tracker is not seen
+    // here, so the release is checked against the cores' answers with a
+    // window for the engine. From the release on, the tracker no longer
+    // heads the victim line, and a request chained behind it for that line
+    // goes ready. Its re-entry offer follows two cycles later.
+    function void victim_release();
+      foreach (tm[t]) begin
+        trk_state m = tm[t];
+        bit left;
+        if (m.ms == MS_IDLE) continue;
+        left = m.ms == MS_RUN && m.act == ACT_FILL && m.snp_resp == $countones(m.snp_exp) &&
+            (!m.vic_evb || m.got_commit);
+        if (left && m.vic_left_at < 0) m.vic_left_at = cycle;
+        if (vif.trk_vic_gone[t] && !m.vic_gone) begin
+          if (!left) fail($sformatf("tracker %0d lets its victim line go before the victim left", t));
+          m.vic_gone = 1;
+          if (m.vic_valid) begin
+            cov_vic_release++;
+            if (tail_of.exists(m.vic_line) && tail_of[m.vic_line] == t &&
+                tail_seq[m.vic_line] == m.seq)
+              tail_of.delete(m.vic_line);
+            foreach (tm[j]) begin
+              if (tm[j].ms == MS_WAIT && tm[j].wait_kind == WK_CHAIN && tm[j].pred == t &&
+                  tm[j].pred_seq == m.seq && tm[j].line == m.vic_line) begin
+                make_ready(j);
+                tm[j].ready_at = cycle + 2;
+                cov_vic_wake++;
+              end
+            end
+          end
+        end else if (left && !m.vic_gone && cycle - m.vic_left_at > 16) begin
+          fail($sformatf("tracker %0d keeps its victim line 16 cycles after the victim left", t));
+        end
+      end
+    endfunction
 
     function void check_bound();
       foreach (tm[t]) begin
@@ -1576,6 +1625,8 @@ package kl_trk_tb_pkg;
                cov_snp_data, cov_upgrade_comp, cov_sink_same);
       $display("[tb] no-way with same-cycle retirement %0d, set block cycles %0d", cov_noway_same,
                cov_block);
+      $display("[tb] victim lines released before retirement %0d, requests woken by it %0d",
+               cov_vic_release, cov_vic_wake);
     endfunction
 
   endclass

@@ -8,6 +8,7 @@
 ../../../rtl/slice/kl_trk_start.v
 ../../../rtl/slice/kl_trk_err.v
 ../../../rtl/slice/kl_trk_req.v
+../../../rtl/slice/kl_trk_mgnt.v
 ../../../rtl/slice/kl_trk_table.v
 ../../../rtl/slice/kl_trk_chain.v
 ../../../rtl/slice/kl_trk_buf.v
