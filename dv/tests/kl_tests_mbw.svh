@@ -1212,13 +1212,16 @@ class kl_test_mbw_victim_release extends kl_test_mbw_directed_base;
     if (kind == KIND_CLEAN) request(0, REQ_EVICT, x, 0);
     wait_trackers_idle();
 
-    // Class 1 may use X's way alone and holds asks ahead of Y. Y is sent
-    // right after a grant, so its wait is a whole refill at least.
+    // Class 1 may use X's way alone. Core 2 holds E lines of the class in
+    // that way of other sets, so each ask ahead of Y charges two lines and
+    // the class is allowed only every 512 cycles. Y is sent right after a
+    // grant, so it waits at least that long.
     set_way_mask(1, 1 << way);
-    regulate(1, 0, 0);
-    sent = env.cyc;
     for (int i = 0; i < AHEAD; i++) env.cores[2].issue(REQ_RD_SHARED, fresh_line(0, 32 + i), 1);
-    wait_grants(0, 1, watch.grants_in(0, 1, 0, env.cyc + 1) + 3, 2000);
+    wait_core_idle(2, 5000);
+    regulate(1, 0, 0);
+    for (int i = 0; i < AHEAD; i++) env.cores[2].issue(REQ_RD_SHARED, fresh_line(0, 32 + i), 1);
+    wait_grants(0, 1, watch.grants_in(0, 1, 0, env.cyc + 1) + 2, 2000);
     note($sformatf(
          "case %0d: X %h %s in way %0d, class 1 read of Y %h, race at %0d cycles, %0d asks waiting",
          case_index,
@@ -1241,7 +1244,11 @@ class kl_test_mbw_victim_release extends kl_test_mbw_directed_base;
     end
     wait_admit_of(0, OP_RD_SHARED, y, sent, y_admit);
     if (y_admit == null) return;
-    while (!env.hung && y_admit.res_kind < 0) env.wait_cycles(1);
+
+    // A racing request that owns X's way first leaves Y without a way, and
+    // Y looks up again once it retires
+    while (!env.hung && y_admit.res_kind != KIND_MISS && env.cyc - y_admit.cyc < 2000)
+      env.wait_cycles(1);
     if (y_admit.res_kind != KIND_MISS || !y_admit.vic_valid || y_admit.vic_line != x) begin
       fail($sformatf(
            "Y's lookup gave result %0d with victim %h, not a miss evicting X",
