@@ -117,6 +117,7 @@ class kl_sb_trk;
   int chain_with[$];
   longint chain_serial[$];
   bit chain_same[$];
+  bit chain_released[$];
   int busy_ways;
   int busy_maybe;
   int hit_way_at_admit;
@@ -137,6 +138,10 @@ class kl_sb_trk;
   int vic_cv;
   bit vic_dirty;
   bit vic_exclusive;
+
+  // The victim may have left its way, so the tracker may no longer match
+  // the victim line
+  bit vic_free;
 
   // Maintenance type acted on at the lookup, 0 for none
   int mnt_op;
@@ -179,6 +184,15 @@ class kl_sb_trk;
   int at_refetches;
   kl_at_outcome_e at_outcome;
 
+  // Regulator ask: its charge in lines, whether its grant is still to come,
+  // and a read grant not yet followed by the memory read
+  bit mbw_due;
+  int mbw_rd_line;
+  int mbw_wr_line;
+  int mbw_asks;
+  longint mbw_ask_cyc;
+  bit mbw_rd_granted;
+
   // Memory read of a fill
   bit rd_expected;
   bit rd_issued;
@@ -195,6 +209,7 @@ class kl_sb_trk;
     chain_with.delete();
     chain_serial.delete();
     chain_same.delete();
+    chain_released.delete();
     busy_ways = 0;
     busy_maybe = 0;
     wait_kind = -1;
@@ -211,6 +226,7 @@ class kl_sb_trk;
     vic_cv = 0;
     vic_dirty = 0;
     vic_exclusive = 0;
+    vic_free = 0;
     mnt_op = 0;
     snp_line = 0;
     snp_op = 0;
@@ -227,6 +243,12 @@ class kl_sb_trk;
     answer_sent = 0;
     ack_due = 0;
     wb_data_due = 0;
+    mbw_due = 0;
+    mbw_rd_line = 0;
+    mbw_wr_line = 0;
+    mbw_asks = 0;
+    mbw_ask_cyc = 0;
+    mbw_rd_granted = 0;
     rd_expected = 0;
     rd_issued = 0;
     rd_done = 0;
@@ -292,6 +314,12 @@ class kl_sb_slice;
   bit [63:0] wr_strb[int];
 
   longint last_same_set_retire[int];
+
+  // Recent regulator grants, for a counter clear that meets them
+  longint mbw_recent_cyc[$];
+  int mbw_recent_cls[$];
+  int mbw_recent_rd[$];
+  int mbw_recent_wr[$];
 
   function new(int id, int num_sets, int num_ways);
     this.id = id;

@@ -406,7 +406,7 @@ class kl_scoreboard;
         longint   limit;
         trk = slices[s].trk[t];
         if (trk.state == KL_TS_IDLE) continue;
-        limit = chain_bound() + (trk.saw_no_way ? no_way_bound : 0);
+        limit = chain_bound() + (trk.saw_no_way ? no_way_bound : 0) + mbw_chain_term(trk.saw_no_way);
         if (cyc - trk.alloc_cyc > limit && trk.alloc_cyc >= 0) begin
           fail($sformatf(
                "%s (op %0d line %h) not retired after %0d cycles, bound %0d",
@@ -450,6 +450,7 @@ class kl_scoreboard;
         if (t.state == KL_TS_IDLE) return;
       end else if (!t.woken && t.wait_kind != int'(RES_REPLAY)) begin
         if (t.wait_kind == int'(RES_EVB_WAIT) && !evb_busy(s, t.line, cyc, 0)) t.woken = 1;
+        if (t.wait_kind == int'(RES_CHAIN) && victim_released(s, t.chain_pred, t.line)) t.woken = 1;
         if (!t.woken)
           fail($sformatf(
                "%s re-enters after result %0d before its wake-up",
@@ -532,6 +533,7 @@ class kl_scoreboard;
     t.chain_with.delete();
     t.chain_serial.delete();
     t.chain_same.delete();
+    t.chain_released.delete();
     if (!t.reentry) begin
       foreach (s.trk[o]) begin
         kl_sb_trk other;
@@ -543,6 +545,7 @@ class kl_scoreboard;
           t.chain_with.push_back(o);
           t.chain_serial.push_back(other.serial);
           t.chain_same.push_back(other.line == t.line);
+          t.chain_released.push_back(other.line != t.line && other.vic_free);
         end
       end
     end
@@ -628,11 +631,13 @@ class kl_scoreboard;
     foreach (t.chain_with[i]) begin
       kl_sb_trk other;
       other = s.trk[t.chain_with[i]];
-      if (other.state != KL_TS_IDLE && other.serial == t.chain_serial[i]) strict = 1;
-      else begin
+      if (other.state != KL_TS_IDLE && other.serial == t.chain_serial[i]) begin
+        if (t.chain_released[i]) loose = 1;
+        else strict = 1;
+      end else begin
         foreach (s.recent[r]) begin
           if (s.recent[r].serial == t.chain_serial[i]) begin
-            if (s.recent[r].cyc > t.adm_cyc) strict = 1;
+            if (s.recent[r].cyc > t.adm_cyc && !t.chain_released[i]) strict = 1;
             else loose = 1;
           end
         end
@@ -1080,6 +1085,7 @@ class kl_scoreboard;
         s.trk[o].woken = 0;
       end
       t.snp_todo = t.vic_cv;
+      t.vic_free = t.vic_cv == 0;
       if (t.vic_dirty)
         s.evb_owed[t.vic_line] = s.evb_owed.exists(t.vic_line) ? s.evb_owed[t.vic_line] + 1 : 1;
       else if (t.vic_exclusive && t.vic_cv != 0)
@@ -1095,6 +1101,7 @@ class kl_scoreboard;
     s.dir_cv[index] = 0;
     s.where[t.line] = index;
     s.repl.record_fill(t.set, way, t.cls);
+    mbw_ask(s, t, cyc);
 
     if (is_read(t.op)) begin
       misses++;
@@ -1116,6 +1123,7 @@ class kl_scoreboard;
     t.state = KL_TS_WORK;
     if (t.op == int'(OP_WRITEBACK)) t.answer = KL_ANS_STALE;
     else if (t.op != int'(OP_EVICT)) t.answer = KL_ANS_NONE;
+    mbw_ask(s, t, now);
     if (t.dev != null) stash.on_noalloc(s, t, now);
   endfunction
 
@@ -1166,14 +1174,14 @@ class kl_scoreboard;
            t.rd_done
            ));
     end
-    if (t.kind >= 0 && t.alloc_cyc >= 0 && cyc - t.adm_cyc > last_lookup_bound(t))
+    if (t.kind >= 0 && t.alloc_cyc >= 0 && cyc - t.adm_cyc > last_lookup_bound(t) + mbw_own_term(t))
       fail($sformatf(
            "%s took %0d cycles after its last lookup, bound %0d",
            where_text(
                slice, trk
            ),
            cyc - t.adm_cyc,
-           last_lookup_bound(t)
+           last_lookup_bound(t) + mbw_own_term(t)
            ));
 
     // A victim whose holders returned no data needs no write
@@ -1183,6 +1191,7 @@ class kl_scoreboard;
     mnt_retire(s, t, cyc);
 
     if (t.dev != null) stash.on_retire(s, t, cyc);
+    mbw_retire(s, t, cyc);
 
     // Keep the retirement for lookups that met it at P1
     record.index = trk;
@@ -1215,10 +1224,23 @@ class kl_scoreboard;
     return own_bound;
   endfunction
 
+  // A tracker releases its victim line once the victim has left its way,
+  // which the ports show only as every victim holder having answered. The
+  // requests chained behind it for that line are then woken.
+  function bit victim_released(kl_sb_slice s, longint serial, longint line);
+    foreach (s.trk[o]) begin
+      if (s.trk[o].state != KL_TS_IDLE && s.trk[o].serial == serial)
+        return s.trk[o].vic_free && s.trk[o].vic_valid && s.trk[o].vic_line == line &&
+            s.trk[o].line != line;
+    end
+    return 0;
+  endfunction
+
   // Once every victim holder has answered, settle the eviction buffer entry
   function void resolve_victim(kl_sb_slice s, kl_sb_trk t, longint cyc);
     if (!t.snp_victim || !t.vic_valid) return;
     if (t.snp_answered != t.snp_todo || t.snp_data_due != 0) return;
+    t.vic_free = 1;
     if (t.kind == int'(RES_MISS)) leave_refused(s, t.vic_line, t.vic_dirty || t.snp_dirty);
     if (!t.vic_dirty && t.vic_exclusive && t.vic_cv != 0) begin
       if (s.evb_maybe.exists(t.vic_line) && s.evb_maybe[t.vic_line] > 0) begin
@@ -1814,6 +1836,8 @@ class kl_scoreboard;
     s = slices[slice];
     if (s.wr_line.exists(id)) fail($sformatf("slice %0d reuses write ID %0d", slice, id));
 
+    mbw_check_write(s, line, cyc);
+
     // Only dirty data owed to memory may be written
     if (s.evb_owed.exists(line) && s.evb_owed[line] > 0) s.evb_owed[line]--;
     else if (s.evb_maybe.exists(line) && s.evb_maybe[line] > 0) s.evb_maybe[line]--;
@@ -1985,6 +2009,7 @@ class kl_scoreboard;
         hits, misses, replays, lost_lines, refused_kept, refused_hits, refused_left, errors);
     $display("[SB] checked %0d lookup results, %0d grants, %0d snoops and %0d memory writes",
              results_checked, grants_checked, snoops_checked, writes_checked);
+    mbw_summary();
     if (atomics_seen)
       $display(
           "[SB] atomics: %0d AT_GO, %0d DATA_AT checked, %0d performed (%0d wrote), %0d with error, %0d hits, %0d misses, %0d fetched again, %0d stray AT_DATA",

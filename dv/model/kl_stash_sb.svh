@@ -369,12 +369,10 @@ class kl_stash_sb;
                      s.id, t.index, t.op, t.line));
       return;
     end
-    if (t.op == int'(OP_STASH_WR) && !class_in_force(t.cls, found))
-      fail($sformatf("stash write of line %h admitted in class %0d, REG_STASH_CLASS is %0d", t.line,
-                     t.cls, stash_class));
-    if (t.op != int'(OP_STASH_WR) && t.cls != 0)
-      fail($sformatf("device op %0d of line %h admitted in class %0d, expected 0", t.op, t.line,
-                     t.cls));
+    // Every device line operation takes the stash class, hinted or not
+    if (!class_in_force(t.cls, found))
+      fail($sformatf("device op %0d of line %h admitted in class %0d, REG_STASH_CLASS is %0d",
+                     t.op, t.line, t.cls, stash_class));
     count_shared_line(found);
     found.admitted = 1;
     found.slice = s.id;
@@ -544,6 +542,7 @@ class kl_stash_sb;
     op = t.dev;
     if (op == null || op.performed) return;
     if (!t.snoops_done()) return;
+    if (t.mbw_due && t.kind == int'(RES_NOALLOC_MISS) && op.write) return;
     if (op.refetch_due) return;
     if (!op.applied && t.kind == int'(RES_HIT)) begin
       index = t.set * sb.num_ways + t.way;
