@@ -29,8 +29,6 @@ package kl_ref_pkg;
 
   // Memory bandwidth regulator: register offsets, fields and reset value
   localparam int KL_REG_MBW_BASE = 'h0C0;
-  localparam int KL_REG_STASH_CLASS = 'h030;
-  localparam int KL_REG_QUOTA_BASE = 'h080;
   localparam int KL_REG_SLICE_BASE = 'h1000;
   localparam int KL_REG_SLICE_STRIDE = 'h400;
   localparam int KL_SREG_CNT_CLEAR = 'h0F;

@@ -105,6 +105,7 @@ class kl_env;
   function void add_slice(int slice, virtual kl_mem_if mem_vif, virtual kl_probe_if probe_vif);
     mems[slice] = new(slice, mem_vif, store, sb);
     mems[slice].service = mem_service;
+    mbw.add_slice(slice, mem_vif, probe_vif);
     probes[slice] = new(slice, probe_vif, sb, stats);
     perf.mem_vifs[slice] = mem_vif;
     perf.probe_vifs[slice] = probe_vif;
@@ -141,7 +142,7 @@ class kl_env;
         foreach (cores[c]) cores[c].sample(cyc);
         perf.sample(cyc);
         if (dev != null) dev.sample(cyc);
-        if (mbw_checker_on) mbw.sample(cyc);
+        mbw.sample(cyc, mbw_checker_on);
         watchdog();
       end else if (dev != null) dev.check_held("while rst_n is low");
     end
@@ -155,11 +156,13 @@ class kl_env;
     foreach (mems[s]) if (mems[s].last_activity > latest) latest = mems[s].last_activity;
     foreach (probes[s]) if (probes[s].last_activity > latest) latest = probes[s].last_activity;
     if (dev != null && dev.last_activity > latest) latest = dev.last_activity;
+    if (mbw.last_activity > latest) latest = mbw.last_activity;
     last_progress = latest;
     if (quiet()) last_progress = cyc;
-    if (!hung && cyc - last_progress > watchdog_limit) begin
+    if (!hung && cyc - last_progress > watchdog_limit + sb.mbw_wait_any()) begin
       hung = 1;
-      fail($sformatf("no progress for %0d cycles with work outstanding", watchdog_limit));
+      fail($sformatf("no progress for %0d cycles with work outstanding",
+                     watchdog_limit + sb.mbw_wait_any()));
     end
     if (!hung && cyc > max_cycles) begin
       hung = 1;
@@ -375,6 +378,7 @@ class kl_env;
   task check_mbw_counters();
     bit [31:0] got_rd;
     bit [31:0] got_wr;
+    bit [31:0] got_held;
     longint want_rd;
     longint want_wr;
     int compared;
@@ -393,7 +397,13 @@ class kl_env;
         if (!counter_fits(got_wr, want_wr, sb.mbw_wr_slack[s][c]))
           fail($sformatf("slice %0d SREG_MBW_WR(%0d) is %0d, model %0d (up to %0d more near a clear)",
                          s, c, got_wr, want_wr, sb.mbw_wr_slack[s][c]));
-        compared += 2;
+        apb.read_ok(16'(KL_REG_SLICE_BASE + KL_REG_SLICE_STRIDE * s + 4 * (KL_SREG_MBW_HELD + c)),
+                    got_held);
+        if (mbw_checker_on &&
+            (got_held < mbw.held_lo[s][c] || got_held > mbw.held_hi[s][c] + mbw.held_slack[s]))
+          fail($sformatf("slice %0d SREG_MBW_HELD(%0d) is %0d, expected %0d to %0d from the held cycles with an ask",
+                         s, c, got_held, mbw.held_lo[s][c], mbw.held_hi[s][c] + mbw.held_slack[s]));
+        compared += 3;
       end
     end
     $display("[ENV] %0d regulator counters compared with the model", compared);
@@ -411,6 +421,8 @@ class kl_env;
       drain();
       if (quiet()) check_credits_home();
     end
+    mbw.final_check();
+    if (!hung && quiet() && sb_counted) check_mbw_counters();
     sb.final_check();
     summary();
     total = total_errors();
