@@ -542,3 +542,38 @@ class kl_axi_seq;
     return err ? err_resp : AXI_OKAY;
   endfunction
 endclass
+
+// Regulator settings of a class, drawn with $urandom so that they follow the
+// run's seed. Most rates are moderate, because a class held at a very low
+// rate drains its misses slowly and would stretch the run.
+class kl_mbw_seq;
+  int en_pct = 50;
+  int slow_pct = 10;
+  int mid_pct = 30;
+
+  // Settings drawn so far, for the run's summary
+  longint draws;
+  longint enabled;
+  int lowest_rate;
+
+  function new();
+    draws = 0;
+    enabled = 0;
+    lowest_rate = 256;
+  endfunction
+
+  function void draw(output bit en, output int rate, output int burst);
+    int pick;
+    en = $urandom_range(99) < en_pct;
+    pick = $urandom_range(99);
+    if (pick < slow_pct) rate = $urandom_range(7, 1);
+    else if (pick < slow_pct + mid_pct) rate = $urandom_range(63, 8);
+    else rate = $urandom_range(255, 64);
+    burst = ($urandom_range(3) == 0) ? $urandom_range(3) : $urandom_range(63);
+    draws++;
+    if (en) begin
+      enabled++;
+      if (rate < lowest_rate) lowest_rate = rate;
+    end
+  endfunction
+endclass

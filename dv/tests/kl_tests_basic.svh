@@ -74,6 +74,11 @@ class kl_test_random extends kl_test_base;
   int set_span = 4;
   int num_classes = 4;
 
+  // Regulator settings of every class, drawn as traffic starts, and the
+  // chance in percent that one class gets new settings every 1000 cycles
+  kl_mbw_seq mbw_seq;
+  int mbw_change_pct = 30;
+
   // Shared lines crowd a few sets so that victims and back-invalidations occur
   virtual function void setup_pools();
     int weight;
@@ -122,13 +127,32 @@ class kl_test_random extends kl_test_base;
     end
   endfunction
 
+  // New regulator settings for one class
+  task mbw_draw(int cls);
+    bit en;
+    int rate;
+    int burst;
+    if (mbw_seq == null) mbw_seq = new();
+    mbw_seq.draw(en, rate, burst);
+    mbw_set(cls, en, rate, burst);
+  endtask
+
+  task mbw_random_settings();
+    for (int cls = 0; cls < KL_NUM_CLASSES; cls++) mbw_draw(cls);
+  endtask
+
+  // Run for a while with random regulator settings, some changed on the way
   task traffic(int length);
     expect_atomics();
+    mbw_random_settings();
     for (int i = 0; i < length / 1000 && !env.hung; i++) begin
       env.wait_cycles(1000);
       note($sformatf(
            "%0d requests sent, %0d trackers active", total_requests(), env.active_trackers()));
+      if ($urandom_range(99) < mbw_change_pct) mbw_draw($urandom_range(num_classes - 1));
     end
+    note($sformatf("%0d regulator settings drawn, %0d of them with EN set, lowest RATE %0d",
+                   mbw_seq.draws, mbw_seq.enabled, mbw_seq.lowest_rate));
   endtask
 
   virtual task run(kl_env env);

@@ -24,6 +24,7 @@ class kl_test_stress extends kl_test_stash_base;
   int mask_writes;
   int quota_writes;
   int class_writes;
+  int mbw_writes;
 
   function new();
     cycles = 20000;
@@ -140,7 +141,7 @@ class kl_test_stress extends kl_test_stash_base;
       if (stopping || env.hung) break;
       cls = pick(0, num_classes - 1);
       case ($urandom_range(
-          5
+          6
       ))
         0, 1, 2: begin
           mask = $urandom_range((1 << env.num_ways) - 1, 1);
@@ -148,7 +149,19 @@ class kl_test_stress extends kl_test_stash_base;
           set_way_mask(cls, mask);
           mask_writes++;
         end
-        3, 4: begin
+        3: begin
+          note($sformatf("regulator settings of class %0d drawn again", cls));
+          mbw_draw(cls);
+          mbw_writes++;
+        end
+        4: begin
+          int quota;
+          quota = ($urandom_range(3) == 0) ? pick(1, 4) : pick(5, QUOTA_MAX);
+          note($sformatf("quota of class %0d set to %0d", cls, quota));
+          set_quota(cls, quota);
+          quota_writes++;
+        end
+        5: begin
           int quota;
           quota = ($urandom_range(3) == 0) ? pick(1, 4) : pick(5, QUOTA_MAX);
           note($sformatf("quota of class %0d set to %0d", cls, quota));
@@ -164,11 +177,15 @@ class kl_test_stress extends kl_test_stash_base;
     end
   endtask
 
-  // Put every class back to all ways and the full quota
+  // Put every class back to all ways and the full quota. Half the runs also
+  // stop regulating, which releases held asks during the drain.
   task restore_classes();
+    bit unregulate;
+    unregulate = $urandom_range(1);
     for (int cls = 0; cls < num_classes; cls++) begin
       set_way_mask(cls, (1 << env.num_ways) - 1);
       set_quota(cls, QUOTA_RESET);
+      if (unregulate) mbw_set(cls, 0, 255, 63);
     end
   endtask
 
@@ -193,9 +210,10 @@ class kl_test_stress extends kl_test_stash_base;
          mnt_started[op][kl_mnt_seq::SCOPE_RANGE]
          ));
     note($sformatf(
-         "%0d way-mask, %0d quota and %0d stash-class writes, %0d snoop answers delayed",
+         "%0d way-mask, %0d quota, %0d regulator and %0d stash-class writes, %0d snoop answers delayed",
          mask_writes,
          quota_writes,
+         mbw_writes,
          class_writes,
          delayed
          ));
@@ -323,6 +341,7 @@ class kl_test_stress_reset extends kl_test_stress;
     stash_class  = 0;
     mask_writes  = 0;
     quota_writes = 0;
+    mbw_writes   = 0;
     prepare(cycles / 2);
     mixed(cycles / 2);
     wind_down();
