@@ -359,7 +359,8 @@ ceil(256/(``RATE`` + 1)) + 16), with the largest value that the class's
 settings have given in the run. The chain bound grows by ``C`` times the
 largest ``T_mbw`` of any class, twice that once an atomic or a stash write
 can run again as a miss, and the no-candidate wait by (5 + ``TRK_NUM`` - 1)
-times it. *Q* is the highest quota the class has had, 61 after reset. The
+times it. *Q* is taken as 61, the reset quota, because a class keeps the
+trackers it took under a quota that was lowered since. The
 bound checker ``kl_chk_trk`` also fails any tracker that stays allocated
 for more than 4,000 cycles.
 
