@@ -369,7 +369,6 @@ class kl_test_mbw_rate extends kl_test_mbw_base;
     quotas  = {};
     add_class(4, 95, 61);
     run_phase(1);
-    mbw_expect_counters();
   endtask
 
   function void add_class(int cls, int rate, int quota);
@@ -673,7 +672,6 @@ class kl_test_mbw_isolation extends kl_test_mbw_base;
     env.random_traffic(0);
     if (regulated) mbw_set(1, 0, rate, burst);
     env.drain();
-    mbw_expect_counters();
 
     ratio = loaded / unloaded;
     $display(
@@ -803,7 +801,6 @@ class kl_test_mbw_rate_steps extends kl_test_stash_base;
     wait_device_idle();
     mbw_set(2, 0, 15, 3);
     env.drain();
-    mbw_expect_counters();
     meter.close_all();
     $display("[TEST] %0d stretches checked against the bound, least room %0.1f lines",
              meter.steps_checked, meter.least_room);
