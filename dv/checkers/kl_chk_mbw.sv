@@ -236,7 +236,16 @@ module kl_chk_mbw_grant #(
 
   a_ask_cls :
   assert property (@(posedge clk) disable iff (!rst_n) mbw_ask_cls == cls_ask_q)
-  else $error("kl_chk_mbw_grant: classes with asks %h, expected %h in %m", mbw_ask_cls, cls_ask_q);
+  else
+    $error(
+        "kl_chk_mbw_grant: classes with asks %h, expected %h in %m",
+        $sampled(
+            mbw_ask_cls
+        ),
+        $sampled(
+            cls_ask_q
+        )
+    );
 
   // Grant within three cycles while an allowed ask waits and AR is ready.
   // This holds because an allow is withdrawn only after a grant of its class.
