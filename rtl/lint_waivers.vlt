@@ -49,6 +49,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*trk_retire_id
 // testbench monitor, so the slice itself has no reader of it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*mbw_gnt_trk*"
 
+// The released victim lines of the trackers are read only by the bound
+// testbench monitor, for the reference model's chain order.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*trk_vic_gone*"
+
 // The data-out unit grants from destination flags chosen a cycle ahead. The
 // flags of the current entries are kept for the bound checker, which
 // compares the two.

@@ -27,6 +27,7 @@ module kl_mon_slice #(
     input logic [                 37:0] pipe_res_vic_line_p4,
     input logic                         trk_retire_valid,
     input logic [                  5:0] trk_retire_idx,
+    input logic [                 63:0] trk_vic_gone,
     input logic                         mbw_gnt_valid,
     input logic [                  3:0] mbw_gnt_cls,
     input logic                         mbw_gnt_rd,
@@ -53,6 +54,7 @@ module kl_mon_slice #(
   logic [37:0] res_vic_line;
   logic        retire_valid;
   logic [ 5:0] retire_trk;
+  logic [63:0] vic_gone;
 
   // Probes of the maintenance and scrub walkers, which have no tracker
   logic        walk_adm_valid;
@@ -80,6 +82,7 @@ module kl_mon_slice #(
   assign res_vic_line = pipe_res_vic_line_p4;
   assign retire_valid = trk_retire_valid;
   assign retire_trk = trk_retire_idx;
+  assign vic_gone = trk_vic_gone;
   assign walk_adm_valid = ing_valid_p1 & ing_probe_p1;
   assign walk_adm_op = ing_op_p1;
   assign walk_adm_line = ing_line_p1;
@@ -116,6 +119,7 @@ bind kl_slice kl_mon_slice #(
     .pipe_res_vic_line_p4 (pipe_res_vic_line_p4),
     .trk_retire_valid     (trk_retire_valid),
     .trk_retire_idx       (trk_retire_idx),
+    .trk_vic_gone         (trk_vic_gone),
     .mbw_gnt_valid        (mbw_gnt_valid),
     .mbw_gnt_cls          (mbw_gnt_cls),
     .mbw_gnt_rd           (mbw_gnt_rd),

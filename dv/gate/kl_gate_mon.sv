@@ -43,6 +43,7 @@ module kl_gate_mon #(
       .pipe_res_vic_line_p4 (kl_tb.dut.\g_slice[0].u_slice.u_pipe .pipe_res_vic_line_p4),
       .trk_retire_valid     (kl_tb.dut.\g_slice[0].u_slice.u_trk .trk_retire_valid),
       .trk_retire_idx       (kl_tb.dut.\g_slice[0].u_slice.u_trk .trk_retire_idx),
+      .trk_vic_gone         (kl_tb.dut.\g_slice[0].u_slice.u_trk .trk_vic_gone),
       .mbw_gnt_valid        (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_gnt_valid),
       .mbw_gnt_cls          (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_gnt_cls),
       .mbw_gnt_rd           (kl_tb.dut.\g_slice[0].u_slice.u_trk .mbw_gnt_rd),

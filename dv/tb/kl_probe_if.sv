@@ -19,6 +19,8 @@ interface kl_probe_if (
   logic [37:0] res_vic_line;
   logic        retire_valid;
   logic [ 5:0] retire_trk;
+  // Trackers whose victim line is released
+  logic [63:0] vic_gone;
 
   // Maintenance probes: admission at P1, decision at P4
   logic        walk_adm_valid;

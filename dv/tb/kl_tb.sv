@@ -179,6 +179,7 @@ module kl_tb #(
     assign u_probe_if.res_vic_line = `KL_MON.res_vic_line;
     assign u_probe_if.retire_valid = `KL_MON.retire_valid;
     assign u_probe_if.retire_trk = `KL_MON.retire_trk;
+    assign u_probe_if.vic_gone = `KL_MON.vic_gone;
 
     // Maintenance probes
     assign u_probe_if.walk_adm_valid = `KL_MON.walk_adm_valid;

@@ -490,6 +490,7 @@ module kl_slice #(
   wire [CLS_W-1:0] trk_occ_dec_cls;
   wire trk_retire_valid;
   wire [TRK_W-1:0] trk_retire_idx;
+  wire [TRK_NUM-1:0] trk_vic_gone;
   wire trk_err_valid;
   wire [ERR_TYPE_W-1:0] trk_err_type;
   wire [SET_W-1:0] trk_err_set;
@@ -1242,6 +1243,7 @@ module kl_slice #(
       .trk_occ_dec_cls(trk_occ_dec_cls),
       .trk_retire_valid(trk_retire_valid),
       .trk_retire_idx(trk_retire_idx),
+      .trk_vic_gone(trk_vic_gone),
       .trk_err_valid(trk_err_valid),
       .trk_err_type(trk_err_type),
       .trk_err_set(trk_err_set),

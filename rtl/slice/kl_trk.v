@@ -185,6 +185,7 @@ module kl_trk #(
     trk_occ_dec_cls,
     trk_retire_valid,
     trk_retire_idx,
+    trk_vic_gone,
     trk_err_valid,
     trk_err_type,
     trk_err_set,
@@ -406,6 +407,7 @@ module kl_trk #(
   output wire [CLS_W-1:0] trk_occ_dec_cls;
   output wire trk_retire_valid;
   output wire [TRK_W-1:0] trk_retire_idx;
+  output wire [TRK_NUM-1:0] trk_vic_gone;
   output wire trk_err_valid;
   output wire [ERR_TYPE_W-1:0] trk_err_type;
   output wire [SET_W-1:0] trk_err_set;
@@ -706,6 +708,7 @@ module kl_trk #(
       .mrg_dirty_all(mrg_dirty_all),
       .refetch_all(refetch_all),
       .reran_all(reran_all),
+      .vic_gone_all(trk_vic_gone),
       .inv_cls_all(inv_cls_all)
   );
 

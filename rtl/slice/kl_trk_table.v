@@ -172,6 +172,7 @@ module kl_trk_table #(
     mrg_dirty_all,
     refetch_all,
     reran_all,
+    vic_gone_all,
     inv_cls_all
 );
 
@@ -346,6 +347,7 @@ module kl_trk_table #(
   output wire [TRK_NUM-1:0] mrg_dirty_all;
   output wire [TRK_NUM-1:0] refetch_all;
   output wire [TRK_NUM-1:0] reran_all;
+  output wire [TRK_NUM-1:0] vic_gone_all;
   output wire [TRK_NUM*CLS_W-1:0] inv_cls_all;
 
   localparam [TRK_NUM-1:0] ONE = {{(TRK_NUM - 1) {1'b0}}, 1'b1};
@@ -370,6 +372,8 @@ module kl_trk_table #(
   wire [TRK_NUM-1:0] ack_expect;
   wire [TRK_NUM*TRK_W-1:0] pred_all;
   wire [TRK_NUM-1:0] vic_gone;
+
+  assign vic_gone_all = vic_gone;
 
   wire [TRK_NUM-1:0] reent_take;
   wire [TRK_NUM-1:0] rechain;

@@ -263,6 +263,7 @@ module kl_trk_tb_dut
       .trk_occ_dec_cls      (tif.trk_occ_dec_cls),
       .trk_retire_valid     (tif.trk_retire_valid),
       .trk_retire_idx       (tif.trk_retire_idx),
+      .trk_vic_gone         (),
       .trk_err_valid        (tif.trk_err_valid),
       .trk_err_type         (tif.trk_err_type),
       .trk_err_set          (tif.trk_err_set),
