@@ -396,13 +396,13 @@ MBW_DIRECTED_TESTS := \
   tb-mbw-dev-stream:mbw_dev_stream:1:64:8:4:311 \
   tb-mbw-victim-class:mbw_victim_class:1:64:8:4:312 \
   tb-mbw-lone-tracker:mbw_lone_tracker:1:64:8:4:313 \
-  tb-mbw-lone-tracker-s4:mbw_lone_tracker:4:64:8:16:314 \
+  tb-mbw-lone-tracker-s4:mbw_lone_tracker:4:64:8:8:314 \
   tb-mbw-victim-release:mbw_victim_release:1:64:8:4:315 \
   tb-mbw-enable:mbw_enable:1:64:8:4:316 \
   tb-mbw-enable-s4:mbw_enable:4:64:8:8:317 \
   tb-mbw-rate-change:mbw_rate_change:1:64:8:4:318 \
   tb-mbw-slowest:mbw_slowest:1:64:8:4:319 \
-  tb-mbw-slowest-s4:mbw_slowest:4:64:8:16:320 \
+  tb-mbw-slowest-s4:mbw_slowest:4:64:8:8:320 \
   tb-mbw-stash-order:mbw_stash_order:1:64:8:4:321 \
   tb-mbw-stash-order-s2:mbw_stash_order:2:64:8:4:322 \
   tb-mbw-atomic:mbw_atomic:1:64:8:4:323 \
@@ -411,7 +411,7 @@ MBW_DIRECTED_TESTS := \
   tb-mbw-reset-s4:mbw_reset:4:64:8:8:326 \
   tb-mbw-regs:mbw_regs:4:64:8:8:327 \
   tb-mbw-regs-s1:mbw_regs:1:64:8:4:328 \
-  tb-mbw-regs-s8:mbw_regs:8:64:16:16:329
+  tb-mbw-regs-s8:mbw_regs:8:64:8:8:329
 
 MBW_DIRECTED_TARGETS := $(foreach t,$(MBW_DIRECTED_TESTS),$(call tb_field,$(t),1))
 
