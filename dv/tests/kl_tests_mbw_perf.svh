@@ -518,10 +518,18 @@ class kl_test_mbw_rate extends kl_test_mbw_base;
         $display("[TEST] slice %0d class %0d held in %0d of %0d cycles (SREG_MBW_HELD)", s,
                  classes[i], apb_held[key], apb_cycles[key]);
       end
-      $display("[TEST] class %0d RATE %0d: worst deviation %0.2f%% of the rate over %0d slices",
-               classes[i], rates[i], worst, env.num_slices);
+      $display(
+          "[TEST] class %0d RATE %0d: largest deviation %0.1f lines over %0d slices, allowed %0.1f",
+          classes[i], rates[i], worst, env.num_slices, allowed_lines(i, window));
     end
   endtask
+
+  function real allowed_lines(int index, longint cycles);
+    real allowed;
+    allowed = 0.02 * real'(cycles) * (rates[index] + 1) / 256.0;
+    if (allowed < burst + 3) allowed = burst + 3;
+    return allowed;
+  endfunction
 
   // Lines against the rate, within 2% or BURST + 3 lines, whichever is larger
   function void judge(string source, int slice, int index, longint lines, longint cycles,
@@ -533,12 +541,11 @@ class kl_test_mbw_rate extends kl_test_mbw_base;
       fail($sformatf("no %s window for class %0d in slice %0d", source, classes[index], slice));
       return;
     end
-    expected = real'(cycles) * (rates[index] + 1) / 256.0;
-    allowed  = 0.02 * expected;
-    if (allowed < burst + 3) allowed = burst + 3;
+    expected  = real'(cycles) * (rates[index] + 1) / 256.0;
+    allowed   = allowed_lines(index, cycles);
     deviation = real'(lines) - expected;
     if (deviation < 0) deviation = -deviation;
-    if (100.0 * deviation / expected > worst) worst = 100.0 * deviation / expected;
+    if (deviation > worst) worst = deviation;
     $display(
         "[TEST] slice %0d class %0d RATE %0d (%s): %0d lines in %0d cycles, %0.5f per cycle, target %0.5f, off by %0.1f lines (allowed %0.1f)",
         slice, classes[index], rates[index], source, lines, cycles, real'(lines) / real'(cycles),
