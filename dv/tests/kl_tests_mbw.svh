@@ -866,10 +866,10 @@ class kl_test_mbw_dev_stream extends kl_test_mbw_directed_base;
            ));
     wait_burst(read, 2000);
 
-    // Writes are still held after the read, so the stream went on meanwhile
+    // Report whether writes were still held when the read was answered
     if (watch.waiting_of(0, STASH_CLS) == 0)
       note("no write ask left waiting when the read was answered");
-    check_window(0, STASH_CLS, grant.ask_cyc, env.cyc, "stream and read");
+    void'(check_window(0, STASH_CLS, grant.ask_cyc, env.cyc, "stream and read"));
 
     // Release the class so that the rest of the stream drains
     unregulate(STASH_CLS);
