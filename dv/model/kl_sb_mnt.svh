@@ -512,7 +512,8 @@
   function bit line_active(kl_sb_slice s, longint line, bit victims);
     foreach (s.trk[t])
     if (s.trk[t].state != KL_TS_IDLE &&
-        (s.trk[t].line == line || (victims && s.trk[t].vic_valid && s.trk[t].vic_line == line)))
+        (s.trk[t].line == line ||
+         (victims && s.trk[t].vic_valid && s.trk[t].vic_line == line && !s.trk[t].vic_gone)))
       return 1;
     return 0;
   endfunction
@@ -544,7 +545,7 @@
     foreach (s.trk[t])
     if (by_line && t != self && s.trk[t].state != KL_TS_IDLE &&
         (s.trk[t].line == s.dir_line[index] ||
-         (s.trk[t].vic_valid && s.trk[t].vic_line == s.dir_line[index]))) begin
+         (s.trk[t].vic_valid && s.trk[t].vic_line == s.dir_line[index] && !s.trk[t].vic_gone))) begin
       why = $sformatf("a tracker is active for the line (tracker %0d op %0d line %h%s)", t,
                       s.trk[t].op, s.trk[t].line, s.trk[t].line == s.dir_line[index] ? "" :
                       " victim");

@@ -117,7 +117,6 @@ class kl_sb_trk;
   int chain_with[$];
   longint chain_serial[$];
   bit chain_same[$];
-  bit chain_released[$];
   int busy_ways;
   int busy_maybe;
   int hit_way_at_admit;
@@ -126,6 +125,8 @@ class kl_sb_trk;
   int wait_kind;
   longint chain_pred;
   bit woken;
+  longint woken_cyc;
+  bit woken_by_release;
   bit replayed;
   bit saw_no_way;
 
@@ -139,9 +140,9 @@ class kl_sb_trk;
   bit vic_dirty;
   bit vic_exclusive;
 
-  // The victim may have left its way, so the tracker may no longer match
-  // the victim line
-  bit vic_free;
+  // Victim line released, as the slice probe shows, and the cycle of the release
+  bit vic_gone;
+  longint vic_gone_cyc;
 
   // Maintenance type acted on at the lookup, 0 for none
   int mnt_op;
@@ -209,12 +210,13 @@ class kl_sb_trk;
     chain_with.delete();
     chain_serial.delete();
     chain_same.delete();
-    chain_released.delete();
     busy_ways = 0;
     busy_maybe = 0;
     wait_kind = -1;
     chain_pred = -1;
     woken = 0;
+    woken_cyc = -1;
+    woken_by_release = 0;
     replayed = 0;
     saw_no_way = 0;
     kind = -1;
@@ -226,7 +228,8 @@ class kl_sb_trk;
     vic_cv = 0;
     vic_dirty = 0;
     vic_exclusive = 0;
-    vic_free = 0;
+    vic_gone = 0;
+    vic_gone_cyc = -1;
     mnt_op = 0;
     snp_line = 0;
     snp_op = 0;
@@ -315,6 +318,11 @@ class kl_sb_slice;
 
   longint last_same_set_retire[int];
 
+  // Victim-release probe as last sampled, and the cycle in which the model
+  // last ended a tracker's release, which the probe shows a cycle later
+  bit [63:0] vic_gone_seen;
+  longint vic_gone_end[TRK_NUM];
+
   // Recent regulator grants, for a counter clear that meets them
   longint mbw_recent_cyc[$];
   int mbw_recent_cls[$];
@@ -341,6 +349,8 @@ class kl_sb_slice;
     end
     repl = new(num_sets, num_ways);
     foreach (trk[t]) trk[t] = new(t);
+    vic_gone_seen = '0;
+    foreach (vic_gone_end[t]) vic_gone_end[t] = -10;
   endfunction
 
   function int valid_mask(int set);

@@ -83,6 +83,10 @@ class kl_scoreboard;
   longint stash_refetches;
   longint at_stray;
   longint data_at_checked;
+  longint vic_releases;
+  longint vic_release_wakes;
+  longint reentry_gap_release;
+  longint reentry_gap_retire;
   longint serial;
   longint last_bound_check;
   longint now;
@@ -135,6 +139,10 @@ class kl_scoreboard;
     stash_refetches = 0;
     at_stray = 0;
     data_at_checked = 0;
+    vic_releases = 0;
+    vic_release_wakes = 0;
+    reentry_gap_release = -1;
+    reentry_gap_retire = -1;
     atomics_seen = 0;
     serial = 0;
     last_bound_check = 0;
@@ -450,7 +458,6 @@ class kl_scoreboard;
         if (t.state == KL_TS_IDLE) return;
       end else if (!t.woken && t.wait_kind != int'(RES_REPLAY)) begin
         if (t.wait_kind == int'(RES_EVB_WAIT) && !evb_busy(s, t.line, cyc, 0)) t.woken = 1;
-        if (t.wait_kind == int'(RES_CHAIN) && victim_released(s, t.chain_pred, t.line)) t.woken = 1;
         if (!t.woken)
           fail($sformatf(
                "%s re-enters after result %0d before its wake-up",
@@ -471,21 +478,38 @@ class kl_scoreboard;
              t.op,
              t.line
              ));
+      // A woken request re-enters in a later cycle than its wake-up
+      if (t.state == KL_TS_WAIT && t.woken && t.woken_cyc >= cyc) begin
+        fail($sformatf(
+             "%s re-enters at cycle %0d, woken at cycle %0d",
+             where_text(
+                 slice, trk
+             ),
+             cyc,
+             t.woken_cyc
+             ));
+      end else if (t.state == KL_TS_WAIT && t.woken && t.woken_cyc >= 0) begin
+        if (t.woken_by_release)
+          reentry_gap_release = shorter(reentry_gap_release, cyc - t.woken_cyc);
+        else reentry_gap_retire = shorter(reentry_gap_retire, cyc - t.woken_cyc);
+      end
       // A chained request whose line another tracker evicts waits until the
-      // back-invalidation of that line is answered
+      // back-invalidation of that line is answered and the line is released
       if (t.wait_kind == int'(RES_CHAIN))
         foreach (s.trk[o])
         if (s.trk[o].state != KL_TS_IDLE && s.trk[o].vic_valid && s.trk[o].vic_line == line &&
-            s.trk[o].snp_victim && s.trk[o].snp_answered != s.trk[o].snp_todo)
+            ((s.trk[o].snp_victim && s.trk[o].snp_answered != s.trk[o].snp_todo) ||
+             (s.trk[o].line != line && !s.trk[o].vic_gone)))
           fail($sformatf(
-               "%s re-enters while %s back-invalidates its line %h",
+               "%s re-enters while %s evicts its line %h (victim line %sreleased)",
                where_text(
                    slice, trk
                ),
                where_text(
                    slice, o
                ),
-               line
+               line,
+               s.trk[o].vic_gone ? "" : "not "
                ));
       t.reentry = 1;
     end else begin
@@ -528,12 +552,16 @@ class kl_scoreboard;
     t.adm_cyc = cyc;
     t.set = kl_line_set(t.line, num_slices, num_sets);
     t.woken = 0;
+    t.woken_cyc = -1;
+    t.woken_by_release = 0;
+    if (t.vic_gone) s.vic_gone_end[trk] = cyc;
+    t.vic_gone = 0;
+    t.vic_gone_cyc = -1;
 
     // Snapshot the tracker compare and the owned ways at P1
     t.chain_with.delete();
     t.chain_serial.delete();
     t.chain_same.delete();
-    t.chain_released.delete();
     if (!t.reentry) begin
       foreach (s.trk[o]) begin
         kl_sb_trk other;
@@ -541,11 +569,11 @@ class kl_scoreboard;
         if (o == trk || other.state == KL_TS_IDLE) continue;
         // A set and way operation is matched only once it has taken its line
         if (is_set_way(other.op) && !other.line_taken) continue;
-        if (other.line == t.line || (other.vic_valid && other.vic_line == t.line)) begin
+        // A released victim line is no longer compared
+        if (other.line == t.line || (other.vic_valid && other.vic_line == t.line && !other.vic_gone)) begin
           t.chain_with.push_back(o);
           t.chain_serial.push_back(other.serial);
           t.chain_same.push_back(other.line == t.line);
-          t.chain_released.push_back(other.line != t.line && other.vic_free);
         end
       end
     end
@@ -631,13 +659,11 @@ class kl_scoreboard;
     foreach (t.chain_with[i]) begin
       kl_sb_trk other;
       other = s.trk[t.chain_with[i]];
-      if (other.state != KL_TS_IDLE && other.serial == t.chain_serial[i]) begin
-        if (t.chain_released[i]) loose = 1;
-        else strict = 1;
-      end else begin
+      if (other.state != KL_TS_IDLE && other.serial == t.chain_serial[i]) strict = 1;
+      else begin
         foreach (s.recent[r]) begin
           if (s.recent[r].serial == t.chain_serial[i]) begin
-            if (s.recent[r].cyc > t.adm_cyc && !t.chain_released[i]) strict = 1;
+            if (s.recent[r].cyc > t.adm_cyc) strict = 1;
             else loose = 1;
           end
         end
@@ -949,6 +975,15 @@ class kl_scoreboard;
       foreach (s.trk[o]) begin
         if (s.trk[o].state != KL_TS_IDLE && s.trk[o].serial == t.chain_pred) t.woken = 0;
       end
+      // A victim line released since P1 wakes the request at once
+      foreach (s.trk[o]) begin
+        if (s.trk[o].state != KL_TS_IDLE && s.trk[o].serial == t.chain_pred && s.trk[o].vic_gone &&
+            s.trk[o].line != t.line && s.trk[o].vic_valid && s.trk[o].vic_line == t.line) begin
+          t.woken = 1;
+          t.woken_cyc = s.trk[o].vic_gone_cyc;
+          t.woken_by_release = 1;
+        end
+      end
     end
     if (kind == int'(RES_EVB_WAIT) && !evb_busy(s, t.line, cyc, 0)) t.woken = 1;
     if (kind == int'(RES_REPLAY)) t.woken = 1;
@@ -1085,7 +1120,6 @@ class kl_scoreboard;
         s.trk[o].woken = 0;
       end
       t.snp_todo = t.vic_cv;
-      t.vic_free = t.vic_cv == 0;
       if (t.vic_dirty)
         s.evb_owed[t.vic_line] = s.evb_owed.exists(t.vic_line) ? s.evb_owed[t.vic_line] + 1 : 1;
       else if (t.vic_exclusive && t.vic_cv != 0)
@@ -1193,12 +1227,27 @@ class kl_scoreboard;
     if (t.dev != null) stash.on_retire(s, t, cyc);
     mbw_retire(s, t, cyc);
 
+    // The victim has left its way by now, so its line was released
+    if (t.kind == int'(RES_MISS) && t.owns_way && !t.vic_gone)
+      fail($sformatf(
+           "%s (op %0d line %h) retires without releasing its victim line%s",
+           where_text(
+               slice, trk
+           ),
+           t.op,
+           t.line,
+           t.vic_valid ? $sformatf(
+               " %h", t.vic_line
+           ) : " (no victim)"
+           ));
+    if (t.vic_gone) s.vic_gone_end[trk] = cyc;
+
     // Keep the retirement for lookups that met it at P1
     record.index = trk;
     record.serial = t.serial;
     record.cyc = cyc;
     record.line = t.line;
-    record.vic_valid = t.vic_valid;
+    record.vic_valid = t.vic_valid && !t.vic_gone;
     record.vic_line = t.vic_line;
     record.set = t.set;
     record.way = t.way;
@@ -1211,11 +1260,134 @@ class kl_scoreboard;
       kl_sb_trk other;
       other = s.trk[o];
       if (other.state != KL_TS_WAIT || o == trk) continue;
-      if (other.wait_kind == int'(RES_CHAIN) && other.chain_pred == t.serial) other.woken = 1;
+      if (other.wait_kind == int'(RES_CHAIN) && other.chain_pred == t.serial && !other.woken) begin
+        other.woken = 1;
+        other.woken_cyc = cyc;
+      end
       if (other.wait_kind == int'(RES_NO_WAY) && other.set == t.set) other.woken = 1;
     end
 
     t.clear();
+  endfunction
+
+  // Victim-line release probe of one slice, taken after the lookup results
+  // of the cycle and before its admissions, whose P1 compare it governs.
+  // The bit of a tracker drops in the cycle after its retirement probe.
+  function void probe_vic_gone(int slice, longint cyc, bit [63:0] gone);
+    kl_sb_slice s;
+    bit [63:0] rose;
+    bit [63:0] fell;
+    if (slice >= num_slices) return;
+    s = slices[slice];
+    rose = gone & ~s.vic_gone_seen;
+    fell = s.vic_gone_seen & ~gone;
+    s.vic_gone_seen = gone;
+    for (int i = 0; i < 64; i++) begin
+      if (i >= TRK_NUM) begin
+        if (rose[i])
+          fail($sformatf(
+               "slice %0d releases the victim line of tracker %0d outside the build", slice, i));
+        continue;
+      end
+      if (rose[i]) victim_release(s, s.trk[i], cyc);
+      if (gone[i] && !rose[i] && !s.trk[i].vic_gone && s.vic_gone_end[i] != cyc - 1)
+        fail($sformatf(
+             "%s still shows its victim line released (state %0d, op %0d line %h)",
+             where_text(
+                 slice, i
+             ),
+             s.trk[i].state,
+             s.trk[i].op,
+             s.trk[i].line
+             ));
+      if (fell[i] && s.trk[i].vic_gone)
+        fail($sformatf(
+             "%s (op %0d line %h) takes back the release of victim line %h",
+             where_text(
+                 slice, i
+             ),
+             s.trk[i].op,
+             s.trk[i].line,
+             s.trk[i].vic_line
+             ));
+    end
+  endfunction
+
+  // A tracker releases its victim line once the victim has left its way.
+  // The requests chained behind it for that line are woken as at its
+  // retirement.
+  function void victim_release(kl_sb_slice s, kl_sb_trk t, longint cyc);
+    int woken;
+    if (t.state == KL_TS_IDLE) begin
+      fail($sformatf("%s releases a victim line while idle", where_text(s.id, t.index)));
+      return;
+    end
+    if (t.vic_gone) begin
+      fail($sformatf(
+           "%s releases victim line %h again, first at cycle %0d",
+           where_text(
+               s.id, t.index
+           ),
+           t.vic_line,
+           t.vic_gone_cyc
+           ));
+      return;
+    end
+    if (t.state != KL_TS_WORK || t.kind != int'(RES_MISS)) begin
+      fail($sformatf(
+           "%s (op %0d line %h, state %0d, result %0d) releases a victim line with no allocation",
+           where_text(
+               s.id, t.index
+           ),
+           t.op,
+           t.line,
+           t.state,
+           t.kind
+           ));
+      return;
+    end
+    if (t.vic_valid && (t.snp_answered != t.snp_todo || t.snp_data_due != 0))
+      fail($sformatf(
+           "%s releases victim line %h before its back-invalidation is answered (holders %h, answered %h, data due %h)",
+           where_text(
+               s.id, t.index
+           ),
+           t.vic_line,
+           t.snp_todo,
+           t.snp_answered,
+           t.snp_data_due
+           ));
+    resolve_victim(s, t, cyc);
+    t.vic_gone = 1;
+    t.vic_gone_cyc = cyc;
+    vic_releases++;
+    if (!t.vic_valid) return;
+    woken = 0;
+    foreach (s.trk[o]) begin
+      kl_sb_trk other;
+      other = s.trk[o];
+      if (other.state != KL_TS_WAIT || other.wait_kind != int'(RES_CHAIN) || other.woken) continue;
+      if (other.chain_pred != t.serial || other.line != t.vic_line) continue;
+      other.woken = 1;
+      other.woken_cyc = cyc;
+      other.woken_by_release = 1;
+      woken++;
+    end
+    vic_release_wakes += woken;
+    note($sformatf(
+         "%0d: %s releases victim line %h, waking %0d",
+         cyc,
+         where_text(
+             s.id, t.index
+         ),
+         t.vic_line,
+         woken
+         ));
+  endfunction
+
+  // Shortest wait from a wake-up to the re-entry
+  function longint shorter(longint shortest, longint gap);
+    return (shortest < 0 || gap < shortest) ? gap : shortest;
   endfunction
 
   function longint last_lookup_bound(kl_sb_trk t);
@@ -1224,23 +1396,10 @@ class kl_scoreboard;
     return own_bound;
   endfunction
 
-  // A tracker releases its victim line once the victim has left its way,
-  // which the ports show only as every victim holder having answered. The
-  // requests chained behind it for that line are then woken.
-  function bit victim_released(kl_sb_slice s, longint serial, longint line);
-    foreach (s.trk[o]) begin
-      if (s.trk[o].state != KL_TS_IDLE && s.trk[o].serial == serial)
-        return s.trk[o].vic_free && s.trk[o].vic_valid && s.trk[o].vic_line == line &&
-            s.trk[o].line != line;
-    end
-    return 0;
-  endfunction
-
   // Once every victim holder has answered, settle the eviction buffer entry
   function void resolve_victim(kl_sb_slice s, kl_sb_trk t, longint cyc);
     if (!t.snp_victim || !t.vic_valid) return;
     if (t.snp_answered != t.snp_todo || t.snp_data_due != 0) return;
-    t.vic_free = 1;
     if (t.kind == int'(RES_MISS)) leave_refused(s, t.vic_line, t.vic_dirty || t.snp_dirty);
     if (!t.vic_dirty && t.vic_exclusive && t.vic_cv != 0) begin
       if (s.evb_maybe.exists(t.vic_line) && s.evb_maybe[t.vic_line] > 0) begin
@@ -2010,6 +2169,10 @@ class kl_scoreboard;
     $display("[SB] checked %0d lookup results, %0d grants, %0d snoops and %0d memory writes",
              results_checked, grants_checked, snoops_checked, writes_checked);
     mbw_summary();
+    if (vic_releases != 0)
+      $display(
+          "[SB] %0d victim lines released, waking %0d chained requests, shortest re-entry %0d cycles after a release and %0d after a retirement",
+          vic_releases, vic_release_wakes, reentry_gap_release, reentry_gap_retire);
     if (atomics_seen)
       $display(
           "[SB] atomics: %0d AT_GO, %0d DATA_AT checked, %0d performed (%0d wrote), %0d with error, %0d hits, %0d misses, %0d fetched again, %0d stray AT_DATA",

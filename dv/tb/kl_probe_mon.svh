@@ -93,6 +93,9 @@ class kl_probe_mon;
                       vif.res_vic_line);
     end
 
+    // Released victim lines, which the P1 compare of this cycle already sees
+    sb.probe_vic_gone(slice, cyc, vif.vic_gone);
+
     // Lookup entering P1
     if (vif.adm_valid === 1'b1) begin
       trk = vif.adm_trk;
