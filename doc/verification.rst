@@ -217,10 +217,19 @@ outcome in them:
 
 A chained tracker may re-enter only after the youngest tracker it met at P1
 that requested its line retires, or the tracker evicting its line when none
-requested it. It must not re-enter while another tracker's
-back-invalidation of its line is unanswered. A tracker that saw ``NO_WAY``
+requested it, retires or releases its victim line. It must not re-enter while another tracker evicts its line
+and has not yet released it. A tracker that saw ``NO_WAY``
 waits for any tracker of its set to retire, and one that saw ``EVB_WAIT``
 for the write of its line to be answered.
+
+The model follows the victim-line release through the slice probe
+``vic_gone``, which it samples before the admissions of each cycle. A
+tracker whose bit is set at P1 is not compared on its victim line, and the
+requests chained behind it for that line are woken when the bit rises, as at
+a retirement, so that they then wait for the eviction-buffer write of the
+line or miss. The bit must rise once, before the retirement, for every
+tracker that allocated a way, and only after every holder of its victim has
+answered the back-invalidation. It must stay set until the retirement.
 
 Atomics
 ~~~~~~~
