@@ -847,6 +847,34 @@ of every slice with the model.
        the held counter grows only while an ask of a regulated class
        waits, and ``SREG_CNT_CLEAR`` of one slice clears its own counters
        alone
+   * - Rate accuracy: a regulated class with more demand than its rate, at
+       ``RATE`` 0, 15, 31 and 95, at 1, 2, 4 and 8 slices
+     - ``tb-mbw-rate-s1``, ``-s2``, ``-s4``, ``-s8``
+     - The lines charged in each slice over 20,000 cycles from the class's
+       first held ask, counted at the grant probes and as the rise of
+       ``SREG_MBW_RD`` plus ``SREG_MBW_WR`` over APB, lie within 2% of
+       (``RATE`` + 1)/256 per cycle or within ``BURST`` + 3 lines, whichever
+       is larger. Every slice must hold every class within 5,000 cycles.
+       Every figure is printed
+   * - The charge bound over any stretch of unchanged settings, and the
+       setting changes under traffic
+     - ``tb-mbw-rate-steps``, and each stretch of the rate and isolation
+       runs
+     - Between two uses of new settings of a regulated class, a slice
+       charges it at most ``BURST`` + 3 + *n* (``RATE`` + 1)/256 lines in
+       *n* cycles. ``tb-mbw-rate-steps`` takes class 1 through ``EN`` set,
+       ``BURST`` 63 cut to 3 over a full balance, ``RATE`` 31 raised to 95,
+       a refill to the cap, ``RATE`` lowered to 7, and ``EN`` cleared with
+       asks held, each of which must be granted within 20 cycles of the
+       cycle the slice uses the change. ``SREG_MBW_HELD`` of the class must
+       then stay still for 1,000 cycles
+   * - Isolation: class 0's sparse read misses beside 15 cores of class 1
+       streaming misses, memory at one line per cycle for the whole block
+     - ``tb-mbw-isolation``, ``tb-mbw-isolation-open``
+     - Class 0's mean miss latency with class 1 streaming is at most 1.25
+       times its unloaded value with class 1 at ``RATE`` 15, and more than
+       1.25 times with class 1 unregulated, which shows that the run can
+       fail. Both ratios are printed
 
 Formal proofs
 -------------
@@ -1117,6 +1145,15 @@ bins in Verilator's coverage database. Both simulators also print a
      - ``tb-miss-pool-full``, ``tb-evict-throughput``,
        ``tb-mnt-flush-cycles``, ``tb-mnt-all-random``,
        ``tb-quota-classes``
+   * - ``cg_mbw``
+     - A class held (an ask waiting while it is not allowed), a balance
+       refilled to its cap, grants that charge a read line, a write line
+       and both, an AR grant and a charge-only grant, ``EN`` set and
+       cleared, ``RATE`` raised and lowered while ``EN`` is set, ``BURST``
+       shrunk below a slice's balance, and ``EN`` cleared while an ask of
+       the class is held. The balance is recomputed from the grant probes
+       and the writes of ``REG_MBW``, used two cycles after they complete
+     - ``tb-mbw-rate-steps`` reaches every bin
 
 The pairs of ``cg_dir`` are the nine states for ``RD_SHARED`` and
 ``RD_UNIQUE``, and these for the other opcodes:

@@ -905,6 +905,48 @@ and ``tb-stash-throughput`` send whole-line hinted bursts over 16 IDs, and
 W must take a beat in every cycle from the first beat to the last. The
 other measurement tests run at 8, 256, 16, 16.
 
+The regulator measurements count the lines charged to a class in each
+slice at the grant probes, as ``mbw_gnt_rd`` plus ``mbw_gnt_wr`` of each of
+its grants, and over APB, as the rise of ``SREG_MBW_RD`` plus
+``SREG_MBW_WR``. A meter in the test follows every write of ``REG_MBW`` on
+APB and uses it from the second cycle after its access phase, as the
+slices do. It checks each stretch between two such uses for a regulated
+class against the bound of ``BURST`` + 3 + *n* (``RATE`` + 1)/256 lines and
+prints it. The cores stream ``RD_SHARED`` misses to new lines, up to 32
+outstanding each, against a 128-cycle round trip. A miss always gets
+``DATA_E`` and the core drops the line silently, so once its set is full a
+miss finds a victim held in E and charges two lines.
+
+In ``tb-mbw-rate-s1`` (1, 64, 8, 4), ``-s2`` (2, 64, 8, 8), ``-s4`` (4, 64,
+8, 16) and ``-s8`` (8, 64, 16, 16), classes 1, 2 and 3 first run together
+at ``RATE`` 0, 15 and 31 with quotas of 4, 20 and 37, and the cores are
+shared among them in proportion to the quotas. Class 4 then runs alone at
+``RATE`` 95 with quota 61 and every core. ``BURST`` is 3 throughout. The
+probe window of a slice and class opens in the first cycle in which the
+class has an ask waiting and is not allowed (``mbw_ask_cls`` and
+``mbw_allow``) and lasts 20,000 cycles. The APB window opens once every
+slice has held every class of the phase and lasts 20,000 cycles, measured
+between the cycles of the reads.
+
+``tb-mbw-rate-steps`` (1, 64, 8, 4) changes the settings of class 1 under
+traffic, as the test plan gives, while class 2, the stash class, takes 48
+unhinted writes of lines that are not resident at ``RATE`` 15. Each of
+these writes charges its write line alone, so the run reaches the
+charge-only grant.
+
+``tb-mbw-isolation`` (8, 64, 16, 16) gives the memory model a shared
+service limit of one line per cycle for the whole block, with no limit on
+the depth of its queue, on top of the 128-cycle round trip
+(``env.mem_shared_limit(256, 0)``), and raises the memory limit of the
+retirement bound to cover the queue. Core 0 in class 0, with quota 4,
+sends 32 read misses one at a time, each to a new line and 16 cycles after
+the previous answer. A miss's latency runs from the cycle its request
+leaves the core to its first ``DATA`` beat. The mean is taken first with
+every other core idle, then while the 15 other cores stream misses in
+class 1, with quota 56, after 2,000 cycles of warm-up. Class 1 runs at
+``RATE`` 15 and ``BURST`` 3, half the memory's line rate over 8 slices.
+``tb-mbw-isolation-open`` runs the same with class 1 unregulated.
+
 Replacement target
 ~~~~~~~~~~~~~~~~~~
 
@@ -975,15 +1017,15 @@ Make target                Quantity                    Limit       Measured
 =========================  ==========================  ==========  ============
 ``tb-hit-latency-s8``      Unloaded read hit,          12 cycles   11 cycles
                            acceptance to first beat
-``tb-hit-bandwidth``       Slice data-out busy, read   90%         96.8% lowest
+``tb-hit-bandwidth``       Slice data-out busy, read   90%         97.0% lowest
                            hits from 16 cores
 ``tb-hit-isolation``       99th-percentile hit         22 cycles   12 cycles
                            latency of core 0, 15
                            cores streaming misses
-``tb-miss-throughput``     Misses per cycle per        0.5         0.41
+``tb-miss-throughput``     Misses per cycle per        0.5         0.405
                            slice, 128-cycle round
                            trip
-``tb-miss-throughput``     Miss lifetime               none        147.5 cycles
+``tb-miss-throughput``     Miss lifetime               none        149.4 cycles
 ``tb-miss-fwd-gap``        Second R beat to first      4 cycles    4 cycles
                            ``DATA`` beat, beats 7
                            cycles apart
@@ -1014,13 +1056,43 @@ Make target                Quantity                    Limit       Measured
 ``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 19.3
                            16 cores, reads of its set  cycles      cycles
                            mixed in
+``tb-mbw-rate-s1``         Lines charged per cycle     2% or       0.9, 1.0,
+                           per slice against (RATE +   ``BURST``   1.2, 0.2
+                           1)/256 at RATE 0, 15, 31    + 3 lines   lines
+                           and 95, largest deviation
+``tb-mbw-rate-s2``         The same, 2 slices          2% or       0.9, 1.0,
+                                                       ``BURST``   1.0, 0.5
+                                                       + 3 lines   lines
+``tb-mbw-rate-s4``         The same, 4 slices          2% or       1.8, 1.0,
+                                                       ``BURST``   1.0, 2.0
+                                                       + 3 lines   lines
+``tb-mbw-rate-s8``         The same, 8 slices          2% or       1.8, 1.0,
+                                                       ``BURST``   1.0, 1.5
+                                                       + 3 lines   lines
+``tb-mbw-rate-steps``      Room below the charge       0 lines     1.8 lines
+                           bound, least of five
+                           stretches
+``tb-mbw-rate-steps``      Held ask granted after      20 cycles   2 cycles
+                           ``EN`` is cleared
+``tb-mbw-isolation``       Class 0 mean miss latency   1.25        1.014
+                           loaded against unloaded,
+                           class 1 at RATE 15
+``tb-mbw-isolation-open``  The same, class 1           above 1.25  3.081
+                           unregulated
 =========================  ==========================  ==========  ============
 
 The rows of the two atomic targets and of the four targets of the
 requirements (``tb-hit-latency-s8``, ``tb-hit-bandwidth``,
 ``tb-hit-isolation``, ``tb-miss-throughput``, ``test-repl-target`` and
-``tb-loop-trace``) were measured again on the present RTL with the
-far-atomic tests of the test plan. ``tb-at-hotline-s2``, ``-s4`` and
+``tb-loop-trace``) were measured again on the RTL with the regulator, with
+every class unregulated. A miss now waits 5 cycles instead of 3 from its
+``MISS`` result to its AR handshake, for its ask and grant, so its lifetime
+grew from 147.5 cycles and its rate fell from 0.410 misses per cycle. A
+rate run's figure is the largest deviation from *n* (``RATE`` + 1)/256
+lines of any slice, at the probes or over APB, for ``RATE`` 0, 15, 31 and
+95 in turn. In ``tb-mbw-isolation`` class 0's misses took 144.0 cycles
+unloaded and 146.0 loaded, and 443.6 loaded with class 1 unregulated, when
+the shared queue held up to 325 lines. ``tb-at-hotline-s2``, ``-s4`` and
 ``-s8`` measure the same 222 atomics in 4,284 cycles, because the measured
 phase runs on one line and one set of slice 0 at every size. The miss rate
 is set by the general trackers, all 61 of which stay in use.
