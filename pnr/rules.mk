@@ -3,7 +3,7 @@
 # Units in the order of their size, smallest first. The reset synchronizer
 # of the slice is left out: it is a library wrapper of two registers whose
 # input is the asynchronous block reset, which has no budget at this level.
-PNR_UNITS := kl_aux_arb kl_scrub kl_qos kl_mnt_walk kl_axim kl_stq kl_ingress \
+PNR_UNITS := kl_aux_arb kl_scrub kl_mbw kl_qos kl_mnt_walk kl_axim kl_stq kl_ingress \
   kl_sregs kl_repl kl_pipe kl_snp kl_data kl_evb kl_dout kl_tag kl_trk
 PNR_CONFIG := pnr/config.mk
 PNR_SDC := pnr/units.sdc
