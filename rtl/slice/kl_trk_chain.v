@@ -166,9 +166,10 @@ module kl_trk_chain #(
 
   integer i;
 
-  // Only the index of each search is used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_NUM-1:0] cmp_ffs_onehot;
+
+  // Only the index of the block search is used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_NUM-1:0] block_ffs_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -404,7 +405,9 @@ module kl_trk_chain #(
       trk_cmp_pred_p2 <= cmp_idx;
       cmp_valid_p2 <= pipe_cmp_valid_p1;
       cmp_trk_p2 <= pipe_cmp_trk_p1;
-      cmp_vic_p2 <= ~match_req[cmp_idx];
+      // Read the victim flag through the one-hot search result, which keeps
+      // the index encode off this path
+      cmp_vic_p2 <= ~|(cmp_ffs_onehot & match_req);
       cmp_valid_p3 <= cmp_valid_p2;
       cmp_trk_p3 <= cmp_trk_p2;
       cmp_hit_p3 <= trk_cmp_hit_p2;
