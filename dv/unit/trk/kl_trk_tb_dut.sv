@@ -75,9 +75,6 @@ module kl_trk_tb_dut
     tif.fwd_seen_err <= tif.trk_fwd_err;
   end
 
-  // Victim lines let go by each tracker, for the testbench's chain model
-  assign tif.trk_vic_gone = u_trk.u_table.vic_gone;
-
   kl_trk #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS),
@@ -263,7 +260,7 @@ module kl_trk_tb_dut
       .trk_occ_dec_cls      (tif.trk_occ_dec_cls),
       .trk_retire_valid     (tif.trk_retire_valid),
       .trk_retire_idx       (tif.trk_retire_idx),
-      .trk_vic_gone         (),
+      .trk_vic_gone         (tif.trk_vic_gone),
       .trk_err_valid        (tif.trk_err_valid),
       .trk_err_type         (tif.trk_err_type),
       .trk_err_set          (tif.trk_err_set),
