@@ -94,11 +94,12 @@ module kl_trk_mgnt #(
   reg offer_wr_q;
   reg [LINE_W-1:0] offer_line_q;
 
-  // The class chosen a cycle ahead of the tracker search, with its trackers
-  // and the trackers after its pointer
+  // The class chosen a cycle ahead of the tracker search, with its trackers,
+  // the trackers after its pointer, and whether the offer is of that class
   reg [CLS_W-1:0] pick_cls_q;
   reg [TRK_NUM-1:0] pick_match_q;
   reg [TRK_NUM-1:0] pick_above_q;
+  reg pick_same_q;
 
   // Round-robin pointers: the class last searched and each class's tracker
   // last granted
@@ -140,8 +141,7 @@ module kl_trk_mgnt #(
   endgenerate
 
   wire pick_allow = mbw_allow[pick_cls_q];
-  wire pick_same = offer_valid_q & (offer_cls_q == pick_cls_q);
-  wire [TRK_NUM-1:0] search_mask = pick_same ? trk_above(offer_trk_q) : pick_above_q;
+  wire [TRK_NUM-1:0] search_mask = pick_same_q ? trk_above(offer_trk_q) : pick_above_q;
   wire [TRK_NUM-1:0] cand = rq_mem & pick_match_q & ~offer_onehot_q;
   wire [TRK_NUM-1:0] masked_req = cand & search_mask;
   wire masked_found = |masked_req;
@@ -272,15 +272,22 @@ module kl_trk_mgnt #(
     end
   end
 
-  // Note the classes that have asks
-  reg [NUM_CLASSES-1:0] ask_d;
+  // Note the classes that have asks, each class by an OR of its own, since
+  // an update through the class index would build a chain over the trackers
+  wire [NUM_CLASSES-1:0] ask_d;
 
-  always @* begin
-    ask_d = {NUM_CLASSES{1'b0}};
-    for (k = 0; k < TRK_NUM; k = k + 1) begin
-      ask_d[cls_all[k*CLS_W+:CLS_W]] = ask_d[cls_all[k*CLS_W+:CLS_W]] | rq_mem[k];
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin : g_ask
+      wire [TRK_NUM-1:0] ask_of_class;
+
+      for (t = 0; t < TRK_NUM; t = t + 1) begin : g_trk
+        assign ask_of_class[t] = rq_mem[t] && (cls_all[t*CLS_W+:CLS_W] == c);
+      end
+
+      assign ask_d[c] = |ask_of_class;
     end
-  end
+  endgenerate
 
   // Choose the next class among the allowed classes with asks, both from
   // the pointer as it is and from the pointer moved past the class that the
@@ -355,12 +362,17 @@ module kl_trk_mgnt #(
   wire [TRK_NUM-1:0] next_match = {TRK_NUM{eligible_found}} & (load ? move_match : stay_match);
   wire [TRK_NUM-1:0] next_above = load ? trk_above(move_ptr) : trk_above(stay_ptr);
 
+  // Compare the next offer's class with the next choice: the loaded ask's
+  // class on a load, else the class of an offer that stays
+  wire next_same = load ? (pick_cls_q == move_cls) : (~offer_free & (offer_cls_q == stay_cls));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ask_q <= {NUM_CLASSES{1'b0}};
       pick_cls_q <= {CLS_W{1'b0}};
       pick_match_q <= {TRK_NUM{1'b0}};
       pick_above_q <= {TRK_NUM{1'b0}};
+      pick_same_q <= 1'b0;
       cls_last_q <= LAST_CLASS;
       trk_last_q <= {NUM_CLASSES{LAST_TRK}};
     end else begin
@@ -368,6 +380,7 @@ module kl_trk_mgnt #(
       pick_cls_q <= next_cls;
       pick_match_q <= next_match;
       pick_above_q <= next_above;
+      pick_same_q <= next_same;
       if (load) cls_last_q <= pick_cls_q;
       trk_last_q <= trk_last_now;
     end
