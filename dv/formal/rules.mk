@@ -20,6 +20,14 @@ FORMAL_PROOFS := \
   trk-chain-class:trk_chain.sby:class:240 \
   trk-port-s0:trk_port.sby:s0:330 \
   trk-port-s1:trk_port.sby:s1:330 \
+  mbw-arb-order-bmc:mgnt.sby:order_bmc:330 \
+  mbw-arb-grant:mgnt.sby:grant:330 \
+  mbw-lo:mbw.sby:lo:330 \
+  mbw-hi:mbw.sby:hi:330 \
+  mbw-arb-hold:mgnt.sby:hold:330 \
+  mbw-arb-order:mgnt.sby:order:330 \
+  mbw-arb-classes:mgnt.sby:classes:330 \
+  mbw-arb-classes-bmc:mgnt.sby:classes_bmc:330 \
   dir-pipe:dir_pipe.sby:prove:150 \
   dir-reach:dir_pipe.sby:reach:150 \
   dir-fin:dir_fin.sby::150 \
