@@ -435,3 +435,168 @@ bind kl_trk_mgnt kl_chk_mbw_grant #(
     .mbw_gnt_trk  (mbw_gnt_trk),
     .mbw_ask_cls  (mbw_ask_cls)
 );
+
+// Properties of the formal proofs that the checkers above state more loosely
+
+module kl_chk_mbw_wait (
+    input logic clk,
+    input logic rst_n,
+    input logic [16*15-1:0] cfg_mbw,
+    input logic [15:0] mbw_allow,
+    input logic [16*16-1:0] bal_q
+);
+
+  genvar c;
+  generate
+    for (c = 0; c < 16; c = c + 1) begin : g_cls
+      wire [7:0] rate = cfg_mbw[c*15+:8];
+      wire en = cfg_mbw[c*15+14];
+      wire signed [15:0] bal = bal_q[c*16+:16];
+      logic [7:0] rate_q;
+      logic en_q;
+      int held_q;
+      int base_q;
+      int held_now;
+      int base_now;
+      int held_limit;
+
+      // Count the held cycles under one RATE and EN, whatever BURST does
+      always_comb begin
+        held_limit = 2 * ((256 + int'(rate)) / (int'(rate) + 1));
+        if (mbw_allow[c]) held_now = 0;
+        else if (rate == rate_q && en == en_q && held_q != 0) held_now = held_q + 1;
+        else held_now = 1;
+        base_now = (held_now == 1) ? int'(bal) : base_q;
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rate_q <= '0;
+          en_q   <= 1'b0;
+          held_q <= 0;
+          base_q <= 0;
+        end else begin
+          rate_q <= rate;
+          en_q   <= en;
+          held_q <= held_now;
+          base_q <= base_now;
+        end
+      end
+
+      a_held_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) held_now <= held_limit)
+      else
+        $error(
+            "kl_chk_mbw_wait: class %0d held %0d cycles at rate %0d, limit %0d in %m",
+            c,
+            held_now,
+            rate,
+            held_limit
+        );
+
+      // Refill a held class by RATE + 1 per cycle from at most two lines of debt
+      a_held_refill :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          held_now == 0 || int'(bal) == base_now + (held_now - 1) * (int'(rate) + 1))
+      else
+        $error(
+            "kl_chk_mbw_wait: class %0d balance %0d after %0d held cycles from %0d in %m",
+            c,
+            int'(bal),
+            held_now,
+            base_now
+        );
+
+      a_held_base :
+      assert property (@(posedge clk) disable iff (!rst_n) held_now == 0 || base_now >= -512)
+      else $error("kl_chk_mbw_wait: class %0d held from balance %0d in %m", c, base_now);
+    end
+  endgenerate
+
+endmodule
+
+module kl_chk_mbw_order #(
+    parameter TRKS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [TRKS-1:0] rq_mem,
+    input logic [TRKS*4-1:0] cls_all,
+    input logic [TRKS-1:0] gnt_mem
+);
+
+  // Pass a waiting ask by each other tracker of its class at most once, so
+  // it waits behind at most Q - 1 grants of its class, where Q counts the
+  // trackers of the class that asked while it waited, itself included
+  genvar t;
+  generate
+    for (t = 0; t < TRKS; t = t + 1) begin : g_trk
+      wire [3:0] cls = cls_all[t*4+:4];
+      logic [TRKS-1:0] same;
+      logic [TRKS-1:0] passed_q;
+      logic [TRKS-1:0] asked_q;
+      int behind_q;
+      logic [TRKS-1:0] passing;
+      logic [TRKS-1:0] asked_now;
+      int behind_now;
+
+      always_comb begin
+        for (int u = 0; u < TRKS; u++) same[u] = (u != t) && (cls_all[u*4+:4] == cls);
+        passing = gnt_mem & same;
+        asked_now = rq_mem[t] ? (asked_q | (rq_mem & same)) : '0;
+        behind_now = rq_mem[t] ? behind_q + int'(passing != '0) : 0;
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          passed_q <= '0;
+          asked_q  <= '0;
+          behind_q <= 0;
+        end else if (rq_mem[t] && !gnt_mem[t]) begin
+          passed_q <= passed_q | passing;
+          asked_q  <= asked_now;
+          behind_q <= behind_now;
+        end else begin
+          passed_q <= '0;
+          asked_q  <= '0;
+          behind_q <= 0;
+        end
+      end
+
+      a_pass_once :
+      assert property (@(posedge clk) disable iff (!rst_n) rq_mem[t] |-> ((passed_q & passing) == '0))
+      else $error("kl_chk_mbw_order: ask of tracker %0d passed twice by one tracker in %m", t);
+
+      a_behind_asked :
+      assert property (@(posedge clk) disable iff (!rst_n) behind_now <= $countones(asked_now))
+      else
+        $error(
+            "kl_chk_mbw_order: ask of tracker %0d waited behind %0d grants of %0d trackers in %m",
+            t,
+            behind_now,
+            $countones(
+                asked_now
+            )
+        );
+    end
+  endgenerate
+
+endmodule
+
+bind kl_mbw kl_chk_mbw_wait u_chk_mbw_wait (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cfg_mbw  (cfg_mbw),
+    .mbw_allow(mbw_allow),
+    .bal_q    (bal_q)
+);
+
+bind kl_trk_mgnt kl_chk_mbw_order #(
+    .TRKS(TRK_NUM)
+) u_chk_mbw_order (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .rq_mem (rq_mem),
+    .cls_all(cls_all),
+    .gnt_mem(gnt_mem)
+);
