@@ -1057,6 +1057,7 @@ Target                  Unit, method        Properties
                         PDR                 offered idle tracker of its pool
 ``formal-trk-entry-*``  See below
 ``formal-trk-chain-*``  See below
+``formal-mbw-*``        See below
 ``formal-trk-port-s*``  ``kl_trk_port``,    One tracker granted at a time, and
                         PDR                 only one that has requested since
                                             its last grant
@@ -1076,7 +1077,7 @@ Target                  Unit, method        Properties
                                             one writes nothing
 ======================  ==================  ===================================
 
-``make formal`` holds 36 proofs. The REQ up route is proved for reserved
+``make formal`` holds 44 proofs. The REQ up route is proved for reserved
 opcodes only, because the unbounded proof did not close with the hash term
 within its limit. The fabric checker and ``test-fab`` check the hash route
 of every other opcode, ``ATOMIC`` included, in simulation.
@@ -1146,6 +1147,85 @@ second chain of its line, or when an eviction-buffer waiter is not held
 while its line is taken as victim, the two chain faults that these proofs
 found.
 
+Bandwidth regulator proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The balance proofs take ``kl_mbw`` with all 16 classes. The settings of
+every class change freely in every cycle, and a grant goes only to a class
+whose allow bit is set, with a charge of 0, 1 or 2 lines. ``kl_fv_mbw``
+follows each balance with the rule of the specification and compares the
+unit's balance flops with it. The arbiter proofs take ``kl_trk_mgnt`` with 8
+or 4 trackers (``KL_TRK_NUM``) whose asks use classes 0 to 3, and with the
+allow bits and AR ready free.
+
+==============================  ==================  =======================================
+Target                          Engine, size        Properties
+==============================  ==================  =======================================
+``formal-mbw-lo``, ``-hi``      k-induction,        Every balance stays within -512 and the
+                                unbounded           ``CAP`` of its last update, and equals
+                                                    the balance that the rule gives for the
+                                                    grants so far, so each grant is charged
+                                                    once. The allow bit is ``~EN`` or a
+                                                    balance of 0 or more, and it falls only
+                                                    in the cycle after a grant of its
+                                                    class. A held class is allowed again
+                                                    within 2 * ceil(256/(``RATE`` + 1))
+                                                    cycles while its ``RATE`` and ``EN``
+                                                    stay unchanged, for classes 0 to 7
+                                                    (``lo``) and 8 to 15 (``hi``)
+``formal-mbw-arb-grant``        PDR, unbounded, 8   At most one grant per cycle, only to a
+                                trackers            tracker that asks, of an allowed class,
+                                                    and for a read only with AR ready. The
+                                                    grant outputs name that tracker, class
+                                                    and charge, the AR handshake is exactly
+                                                    the read grant and carries the
+                                                    tracker's line, and the classes with
+                                                    asks are reported a cycle late
+``formal-mbw-arb-hold``         PDR, unbounded, 4   With allow bits that fall only after a
+                                trackers            grant of their class, a raised AR waits
+                                                    unchanged for its handshake, and no
+                                                    more than 3 cycles in a row pass
+                                                    without a grant while an allowed ask
+                                                    waits and AR is ready
+``formal-mbw-arb-order``        PDR, unbounded, 4   While an ask waits, no other tracker of
+                                trackers            its class is granted twice
+``formal-mbw-arb-order-bmc``    BMC 11, 8 trackers  As above, and the grants of its class
+                                                    that an ask waits behind are fewer than
+                                                    the trackers of the class that asked
+                                                    while it waited
+``formal-mbw-arb-classes``      PDR, unbounded, 4   Between two grants of a class that asks
+                                trackers            and is allowed throughout, at most 3
+                                                    grants go to the other classes
+``formal-mbw-arb-classes-bmc``  BMC 40, 8 trackers  As above
+==============================  ==================  =======================================
+
+The order proofs bound the wait of an ask within its class. No other
+tracker passes it twice, so it waits behind at most *Q* - 1 grants of its
+class, where *Q* counts the trackers of the class that asked while it
+waited, itself included. The class bound of 3 is the specification's 15 for
+4 classes, and it is exact, because the BMC with a bound of 2 fails.
+
+PDR did not finish the balance proofs within 300 s, so they run k-induction
+over two steps in bitwuzla. The wait bound follows from a product, each held
+cycle adding ``RATE`` + 1 to a balance that started at -512 or more, and the
+product and the starting balance are stated as properties of their own so
+that the induction closes. The wait properties of all 16 classes in one
+proof took up to 212 s on a loaded machine, so they are split into two
+halves. The fairness proofs did not finish by PDR within 300 s at 8
+trackers, so they are unbounded at 4 trackers and bounded at 8. With tracker
+pointers that never move, the order BMC fails at 8 cycles on an ask passed
+twice by one tracker, so its depth of 11 reaches that case. On a machine of
+8 cores running other jobs beside them, the proofs took 94 and 77 s (``lo``
+and ``hi``), 139 s (grant), 75 s (hold), 48 s (order), 144 s (order BMC), 48
+s (classes) and 36 s (classes BMC).
+
+Every property of these proofs is also a concurrent assertion in
+``kl_chk_mbw``, ``kl_chk_mbw_grant``, ``kl_chk_mbw_wait`` and
+``kl_chk_mbw_order``, which every top-level test binds with 64 trackers and
+16 classes. The proofs fail on a balance refilled by ``RATE`` alone, on an
+allow bit taken from the wrong balance bit, on tracker pointers that never
+move and on a class pointer that never moves.
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -1178,6 +1258,13 @@ Eviction buffer   A reserved entry is written and committed once and answered
 Tracker entry     The 35 input rules. For the bound also the limits above
 Tracker chain     Entries keep their contract, and the ingress takes an
                   offered re-entry within 6 cycles (wake proof)
+Balances          A grant goes only to a class whose allow bit is set. Settings
+                  and charges are free
+Grant arbiter     An ask keeps its class, charge and line until its grant and
+                  is dropped in the cycle after it, and its class is settled a
+                  cycle before the ask. Asks use classes 0 to 3. For the hold
+                  proof an allow bit falls only in the cycle after a grant of
+                  its class, which the balance proofs show
 ================  =============================================================
 
 What is not proved
@@ -1213,6 +1300,11 @@ What is not proved
   than the RTL has, so a pass still holds for the RTL.
 * The down channels of the fabric, ingress arbitration and the APB path
   through the slice's reset synchronizer.
+* The fairness of the memory-grant arbiter at 8 trackers beyond 11 cycles
+  within a class and 40 cycles across classes, and the AR hold and grant
+  bound at 8 trackers. Both are unbounded at 4 trackers only, because PDR
+  did not finish at 8 within 300 s. The arbiter proofs use 4 of the 16
+  classes, and the order and class proofs hold every line at 0.
 
 Mutation testing
 ----------------
