@@ -1215,9 +1215,10 @@ halves. The fairness proofs did not finish by PDR within 300 s at 8
 trackers, so they are unbounded at 4 trackers and bounded at 8. With tracker
 pointers that never move, the order BMC fails at 8 cycles on an ask passed
 twice by one tracker, so its depth of 11 reaches that case. On a machine of
-8 cores running other jobs beside them, the proofs took 94 and 77 s (``lo``
-and ``hi``), 139 s (grant), 75 s (hold), 48 s (order), 144 s (order BMC), 48
-s (classes) and 36 s (classes BMC).
+8 cores running other jobs beside them, the proofs of the RTL at commit
+``79c3bd5`` took 94 and 77 s (``lo`` and ``hi``), 139 s (grant), 31 s
+(hold), 25 s (order), 108 s (order BMC), 26 s (classes) and 69 s (classes
+BMC).
 
 Every property of these proofs is also a concurrent assertion in
 ``kl_chk_mbw``, ``kl_chk_mbw_grant``, ``kl_chk_mbw_wait`` and
