@@ -17,6 +17,7 @@ module kl_chk_trk_stash (
     input logic vic_pend,
     input logic f_commit,
     input logic f_ealloc,
+    input logic rq_ealloc,
     input logic rq_commit,
     input logic f_mem,
     input logic retiring,
@@ -59,6 +60,12 @@ module kl_chk_trk_stash (
     ((rq_commit || rq_stc) && act == ACT_DEV_MEM) |-> !f_mem)
   else $error("kl_chk_trk_stash: device write to memory committed before its grant in %m");
 
+  // A device write to memory reserves its eviction-buffer entry only after
+  // its memory grant, so that a held class keeps no entry
+  a_dev_mem_ealloc_paid :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_ealloc && act == ACT_DEV_MEM) |-> !f_mem)
+  else $error("kl_chk_trk_stash: device write to memory reserved its entry before its grant in %m");
+
   a_stash_retire_paid :
   assert property (@(posedge clk) disable iff (!rst_n) (retiring && active && stash_write) |-> !f_mem)
   else $error("kl_chk_trk_stash: device write retired with its memory ask up in %m");
@@ -100,6 +107,7 @@ bind kl_trk_flow kl_chk_trk_stash u_chk_trk_stash (
     .vic_pend (vic_pend),
     .f_commit (f_commit),
     .f_ealloc (f_ealloc),
+    .rq_ealloc(rq_ealloc),
     .rq_commit(rq_commit),
     .f_mem    (f_mem),
     .retiring (retiring),

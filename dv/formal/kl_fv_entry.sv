@@ -785,6 +785,11 @@ module kl_fv_entry #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !(rq_commit && final_act == ACT_DEV_MEM && !paid));
 
+    // Reserve the eviction-buffer entry of such a write only after its grant
+    a_entry_dev_ealloc_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rq_ealloc && final_act == ACT_DEV_MEM && !paid));
+
     // Release the victim line of a fill only, and only once every victim
     // snoop is answered and the victim's eviction-buffer entry is committed
     a_entry_vic_gone_fill :

@@ -574,7 +574,10 @@ module kl_trk_flow #(
       (act == ACT_MNT_INV) | (act == ACT_MNT_FLUSH) | (act == ACT_AT_HIT)) ? SNP_INV : SNP_SHARED;
   assign snp_line = snp_backinv ? vic_line : line;
   assign rq_mem = run & f_mem;
-  assign rq_ealloc = run & f_ealloc;
+  // A device write that goes to memory reserves its eviction-buffer entry
+  // only after its grant, so that a held stash class keeps no entry that
+  // another class's victims need
+  assign rq_ealloc = run & f_ealloc & ~((act == ACT_DEV_MEM) & f_mem);
   assign rq_commit = run & f_commit;
   assign rq_dat_rd = run & (f_vrd | f_crd | f_srd);
   assign dat_rd_evb = f_vrd;
