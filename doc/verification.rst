@@ -70,6 +70,11 @@ the draws, so that random traffic reaches matches. The core model fails an
 a test that holds ``AT_DATA`` back must raise the core limit it gives the
 scoreboard (``set_env_limits``).
 
+A core holds at most ``max_outstanding`` requests (8 by default), queued or
+sent, and never more than its 32 request IDs. With ``max_outstanding`` at 32
+and a stream sequence, 15 cores keep up to 480 misses in flight, which is
+enough to hold a class at a quota of 56 trackers in each of 8 slices.
+
 After reset a core returns its initial SNP down, RSP down and DAT down
 credits (4, 4 and 8 unless the test changes them, at most 15) and then one
 credit per flit it takes, each after the delay its delay sequence draws.
@@ -98,6 +103,18 @@ or drawn per burst as ``SLVERR`` or ``DECERR``. A failed read returns random
 data. A failed write leaves the backing store unchanged, so memory keeps its
 older copy of the line.
 
+A test can limit the line rate of the memory as a whole with
+``env.mem_shared_limit(rate, depth)``, where *rate* is in 1/256 of a line
+per cycle. Every read burst from its address and every write burst from its
+last beat then joins one queue shared by all slices' ports. The queue
+serves one line every 256/*rate* cycles, and the burst's latency counts from
+the end of its service, so an unloaded read takes ``rd_latency`` plus one
+service time. While *depth* lines wait for service, every port holds
+``ARREADY`` and ``AWREADY`` low. A port whose address arrives in the same
+cycle as another port's can still take it, so the queue can exceed *depth*
+by up to one line per slice. A *rate* of 0 turns the limit off, which is
+the default, so the other tests keep their timing.
+
 Stimulus
 ~~~~~~~~
 
@@ -117,8 +134,13 @@ slice *i* mod ``NUM_SLICES``, so a pool covers every slice evenly. A
 sequence draws a batch of 64 items with one ``randomize()`` call, because
 the call is slow in the Verilator build, and a failed ``randomize()`` fails
 the test. A test narrows the stimulus through the knobs that the
-constraints read, or with a subclass that replaces a named constraint. In
-the Verilator build an inline constraint on a field that has a ``dist`` can
+constraints read, or with a subclass that replaces a named constraint.
+``kl_mbw_seq`` draws regulator settings with ``$urandom``: ``EN`` in half of
+the draws, ``RATE`` from 1 to 7 in a tenth of them, from 8 to 63 in three
+tenths and from 64 to 255 otherwise, and ``BURST`` from 0 to 3 in a quarter
+of them and from 0 to 63 otherwise. ``RATE`` 0 is left out, because a class
+at 1/256 of a line per cycle drains a queue of misses over tens of
+thousands of cycles. In the Verilator build an inline constraint on a field that has a ``dist`` can
 fail, so replace the named constraint instead. Adding an object to the
 testbench changes the seeds of the objects made after it, and with them the
 stimulus of a test on the same seed.
@@ -127,11 +149,14 @@ Watchdog and end of test
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The environment fails the test when nothing moves for 20,000 cycles while a
-request, a burst or a tracker is outstanding. At the end of a test, random
-traffic stops and the environment waits until every core is idle, every
-burst is answered and every tracker has retired. It then calls
+request, a burst or a tracker is outstanding. A regulator grant counts as a
+move, and the limit grows by the longest grant wait ``T_mbw`` that any
+class has had in the run (see `Regulator charges`_). At the end of a test,
+random traffic stops and the environment waits until every core is idle,
+every burst is answered and every tracker has retired. It then calls
 ``final_check``, checks that every core holds all the credits the block gave
-it, and adds up the errors. Before that, the tests built on the atomic test
+it, compares the regulator counters of every slice with the model
+(``mbw_expect_counters``), and adds up the errors. Before that, the tests built on the atomic test
 base, and ``tb-at-stash``, ``tb-stash-ded-clean``,
 ``tb-cex-stash-refetch-own-way`` and ``tb-stash-ded-stuck``, clean every
 line and compare the memory model's store with the model's value of every
@@ -192,10 +217,19 @@ outcome in them:
 
 A chained tracker may re-enter only after the youngest tracker it met at P1
 that requested its line retires, or the tracker evicting its line when none
-requested it. It must not re-enter while another tracker's
-back-invalidation of its line is unanswered. A tracker that saw ``NO_WAY``
+requested it, retires or releases its victim line. It must not re-enter while another tracker evicts its line
+and has not yet released it. A tracker that saw ``NO_WAY``
 waits for any tracker of its set to retire, and one that saw ``EVB_WAIT``
 for the write of its line to be answered.
+
+The model follows the victim-line release through the slice probe
+``vic_gone``, which it samples before the admissions of each cycle. A
+tracker whose bit is set at P1 is not compared on its victim line, and the
+requests chained behind it for that line are woken when the bit rises, as at
+a retirement, so that they then wait for the eviction-buffer write of the
+line or miss. The bit must rise once, before the retirement, for every
+tracker that allocated a way, and only after every holder of its victim has
+answered the back-invalidation. It must stay set until the retirement.
 
 Atomics
 ~~~~~~~
@@ -234,6 +268,46 @@ copy, and a whole-line write answered ``OKAY`` takes the line off the set.
 No check is loosened for these lines. A maintenance probe may wait on an
 invalid way whose failed fill still owns it.
 
+Regulator charges
+~~~~~~~~~~~~~~~~~
+
+The model decides every ask from the lookup result and the directory state
+of the victim, by the charge table of the specification's Memory bandwidth
+regulator section. A victim needs an eviction-buffer entry when the model's
+directory holds it dirty, or exclusive with a core in its vector, at the
+lookup.
+
+==================================================  ======  ======
+Result in the model                                  Read    Write
+==================================================  ======  ======
+``MISS`` of a core read, ``UPGRADE`` or ``ATOMIC``   1       victim
+``MISS`` of a partial hinted device write            1       victim
+``MISS`` of a whole-line hinted device write         0       victim
+``NOALLOC_MISS`` of a device read                    1       0
+``NOALLOC_MISS`` of a device write                   0       1
+Any other result                                     no ask
+==================================================  ======  ======
+
+A result whose charge is 0 makes no ask. An atomic or partial write that
+runs again as a miss gets a second ``MISS`` and so a second ask. Every ask
+is charged to the tracker's class, which for a device operation must be a
+value of ``REG_STASH_CLASS`` held between the burst's acceptance and the
+admission. The model adds each ask to its predicted ``SREG_MBW_RD`` and
+``SREG_MBW_WR`` of the slice and class (``sb.mbw_rd``, ``sb.mbw_wr``).
+
+A grant seen at the probes must find its tracker with an ask that is not
+yet granted, in the class and with the read and write lines that the model
+expects. A tracker must not ask twice before its grant, nor retire with its
+ask not granted. A device write without the hint that goes to memory is
+performed only after its grant, and its memory write must not come before
+it.
+
+A write of 1 to ``SREG_CNT_CLEAR`` of a slice sets the prediction to the
+asks of that slice still waiting for their grant. The slice can take the
+clear up to 20 cycles before the APB write completes, so the counters may
+also hold the charges of grants made in those 20 cycles. A reset starts a
+new model, and with it a new prediction.
+
 Checks
 ~~~~~~
 
@@ -268,7 +342,9 @@ Call                 Checked
 ``mem_read``         A read is owed and no write of the line is in flight
 ``mem_write``        A write is owed, carries the latest value under its
                      strobes, no core holds the line dirty, and its ``AWID`` is
-                     free
+                     free. A device write that goes to memory has its grant
+``mbw_grant``        The tracker has an ask with the class and charge of the
+                     grant, and its grant is not yet made
 ``final_check``      Nothing is outstanding, memory holds the latest value of
                      every line that nobody holds dirty, every core copy is in
                      its line's vector, and the array copy of a line that no
@@ -286,8 +362,16 @@ re-entry wait ``T_reent`` to each step of a chain. The scoreboard leaves it
 out, because ``T_reent`` depends on the ingress take limit ``R``, which has no
 stated bound, so its check is the tighter one. You give the limits of the
 environment with ``set_env_limits(l_mem, l_core, l_cred)``, 256, 64 and 16
-cycles by default. The bound checker ``kl_chk_trk`` also fails any tracker that
-stays allocated for more than 4,000 cycles.
+cycles by default. For a tracker of a class that was regulated in the run,
+the bound from its last lookup grows by ``T_mbw`` = (*Q* + 1) * (2 *
+ceil(256/(``RATE`` + 1)) + 16), with the largest value that the class's
+settings have given in the run. The chain bound grows by ``C`` times the
+largest ``T_mbw`` of any class, twice that once an atomic or a stash write
+can run again as a miss, and the no-candidate wait by (5 + ``TRK_NUM`` - 1)
+times it. *Q* is taken as 61, the reset quota, because a class keeps the
+trackers it took under a quota that was lowered since. The
+bound checker ``kl_chk_trk`` also fails any tracker that stays allocated
+for more than 4,000 cycles.
 
 The plusarg ``+SB_VERBOSE`` prints every event, and ``+SB_MAX_REPORTS=n``
 sets how many errors are printed (50 by default). Every error is counted
@@ -335,6 +419,54 @@ no line operation is active, and that memory has answered every write the
 slice owed when its last line operation finished. A tag double-bit error
 drops a line without a message, so a test that places one calls
 ``tag_lost(slice, set, way)``.
+
+Regulator checker
+~~~~~~~~~~~~~~~~~
+
+The bucket checker ``kl_mbw_checker`` runs in every test and recomputes the
+balance of every class in every slice, cycle by cycle, as the
+specification's Balance section gives it. It reads the grants from the
+probes (``mbw_gnt_valid``, ``mbw_gnt_cls``, ``mbw_gnt_rd``, ``mbw_gnt_wr``
+and ``mbw_gnt_trk``) and takes each grant's charge from the model. It
+watches the APB bus itself, so a write of ``REG_MBW`` from any test thread
+counts, and uses its settings from the second cycle after the write's
+access phase completes. After reset every class has the reset settings and
+a full balance of 16,384.
+
+=========================  ==================================================
+Check                      Fails when
+=========================  ==================================================
+Allow                      ``mbw_allow`` of a slice differs from the
+                           recomputed allow bits (``EN`` clear or balance 0
+                           or more)
+Grant                      A grant goes to a class that is not allowed, to a
+                           tracker with no ask in the model, or with a class
+                           or charge other than the model's
+Balance                    A recomputed balance leaves -512 to ``CAP``
+Window                     A slice charges a regulated class more than
+                           ``BURST`` + 3 + *n* (``RATE`` + 1)/256 lines in
+                           some window of *n* cycles since the class's
+                           settings last changed
+Memory read                An ``AR`` handshake at a slice's memory port
+                           finds no read grant of its ``ARID`` since that
+                           tracker's last ``AR``, or a read grant has no
+                           ``AR`` at the end of the test
+Held cycles                ``SREG_MBW_HELD`` at the end of the test lies
+                           outside the count of cycles in which the class was
+                           not allowed and had an ask in the model. For the
+                           high end an ask granted in the cycle before also
+                           counts, and for the low end only asks made at
+                           least 16 cycles earlier
+=========================  ==================================================
+
+The window check does not use the balances. It keeps, per slice and class,
+256 times the lines charged so far less the cycle count times (``RATE`` +
+1), and fails when that value rises more than 256 * (``BURST`` + 3) above
+its lowest value since the settings changed. This covers every window at
+once.
+
+Set ``env.mbw_checker_on`` to 0 to turn the checks off. Grants still reach
+the model, so the charge and counter checks of the model keep working.
 
 Checkers and cover
 ------------------
@@ -773,6 +905,48 @@ and ``tb-stash-throughput`` send whole-line hinted bursts over 16 IDs, and
 W must take a beat in every cycle from the first beat to the last. The
 other measurement tests run at 8, 256, 16, 16.
 
+The regulator measurements count the lines charged to a class in each
+slice at the grant probes, as ``mbw_gnt_rd`` plus ``mbw_gnt_wr`` of each of
+its grants, and over APB, as the rise of ``SREG_MBW_RD`` plus
+``SREG_MBW_WR``. A meter in the test follows every write of ``REG_MBW`` on
+APB and uses it from the second cycle after its access phase, as the
+slices do. It checks each stretch between two such uses for a regulated
+class against the bound of ``BURST`` + 3 + *n* (``RATE`` + 1)/256 lines and
+prints it. The cores stream ``RD_SHARED`` misses to new lines, up to 32
+outstanding each, against a 128-cycle round trip. A miss always gets
+``DATA_E`` and the core drops the line silently, so once its set is full a
+miss finds a victim held in E and charges two lines.
+
+In ``tb-mbw-rate-s1`` (1, 64, 8, 4), ``-s2`` (2, 64, 8, 8), ``-s4`` (4, 64,
+8, 16) and ``-s8`` (8, 64, 16, 16), classes 1, 2 and 3 first run together
+at ``RATE`` 0, 15 and 31 with quotas of 4, 20 and 37, and the cores are
+shared among them in proportion to the quotas. Class 4 then runs alone at
+``RATE`` 95 with quota 61 and every core. ``BURST`` is 3 throughout. The
+probe window of a slice and class opens in the first cycle in which the
+class has an ask waiting and is not allowed (``mbw_ask_cls`` and
+``mbw_allow``) and lasts 20,000 cycles. The APB window opens once every
+slice has held every class of the phase and lasts 20,000 cycles, measured
+between the cycles of the reads.
+
+``tb-mbw-rate-steps`` (1, 64, 8, 4) changes the settings of class 1 under
+traffic, as the test plan gives, while class 2, the stash class, takes 48
+unhinted writes of lines that are not resident at ``RATE`` 15. Each of
+these writes charges its write line alone, so the run reaches the
+charge-only grant.
+
+``tb-mbw-isolation`` (8, 64, 16, 16) gives the memory model a shared
+service limit of one line per cycle for the whole block, with no limit on
+the depth of its queue, on top of the 128-cycle round trip
+(``env.mem_shared_limit(256, 0)``), and raises the memory limit of the
+retirement bound to cover the queue. Core 0 in class 0, with quota 4,
+sends 32 read misses one at a time, each to a new line and 16 cycles after
+the previous answer. A miss's latency runs from the cycle its request
+leaves the core to its first ``DATA`` beat. The mean is taken first with
+every other core idle, then while the 15 other cores stream misses in
+class 1, with quota 56, after 2,000 cycles of warm-up. Class 1 runs at
+``RATE`` 15 and ``BURST`` 3, half the memory's line rate over 8 slices.
+``tb-mbw-isolation-open`` runs the same with class 1 unregulated.
+
 Replacement target
 ~~~~~~~~~~~~~~~~~~
 
@@ -843,15 +1017,15 @@ Make target                Quantity                    Limit       Measured
 =========================  ==========================  ==========  ============
 ``tb-hit-latency-s8``      Unloaded read hit,          12 cycles   11 cycles
                            acceptance to first beat
-``tb-hit-bandwidth``       Slice data-out busy, read   90%         96.8% lowest
+``tb-hit-bandwidth``       Slice data-out busy, read   90%         97.0% lowest
                            hits from 16 cores
 ``tb-hit-isolation``       99th-percentile hit         22 cycles   12 cycles
                            latency of core 0, 15
                            cores streaming misses
-``tb-miss-throughput``     Misses per cycle per        0.5         0.41
+``tb-miss-throughput``     Misses per cycle per        0.5         0.405
                            slice, 128-cycle round
                            trip
-``tb-miss-throughput``     Miss lifetime               none        147.5 cycles
+``tb-miss-throughput``     Miss lifetime               none        149.4 cycles
 ``tb-miss-fwd-gap``        Second R beat to first      4 cycles    4 cycles
                            ``DATA`` beat, beats 7
                            cycles apart
@@ -882,13 +1056,43 @@ Make target                Quantity                    Limit       Measured
 ``tb-at-hotline``          Atomics on one line from    1 per 20    1 per 19.3
                            16 cores, reads of its set  cycles      cycles
                            mixed in
+``tb-mbw-rate-s1``         Lines charged per cycle     2% or       0.9, 1.0,
+                           per slice against (RATE +   ``BURST``   1.2, 0.2
+                           1)/256 at RATE 0, 15, 31    + 3 lines   lines
+                           and 95, largest deviation
+``tb-mbw-rate-s2``         The same, 2 slices          2% or       0.9, 1.0,
+                                                       ``BURST``   1.0, 0.5
+                                                       + 3 lines   lines
+``tb-mbw-rate-s4``         The same, 4 slices          2% or       1.8, 1.0,
+                                                       ``BURST``   1.0, 2.0
+                                                       + 3 lines   lines
+``tb-mbw-rate-s8``         The same, 8 slices          2% or       1.8, 1.0,
+                                                       ``BURST``   1.0, 1.5
+                                                       + 3 lines   lines
+``tb-mbw-rate-steps``      Room below the charge       0 lines     1.8 lines
+                           bound, least of five
+                           stretches
+``tb-mbw-rate-steps``      Held ask granted after      20 cycles   2 cycles
+                           ``EN`` is cleared
+``tb-mbw-isolation``       Class 0 mean miss latency   1.25        1.014
+                           loaded against unloaded,
+                           class 1 at RATE 15
+``tb-mbw-isolation-open``  The same, class 1           above 1.25  3.081
+                           unregulated
 =========================  ==========================  ==========  ============
 
 The rows of the two atomic targets and of the four targets of the
 requirements (``tb-hit-latency-s8``, ``tb-hit-bandwidth``,
 ``tb-hit-isolation``, ``tb-miss-throughput``, ``test-repl-target`` and
-``tb-loop-trace``) were measured again on the present RTL with the
-far-atomic tests of the test plan. ``tb-at-hotline-s2``, ``-s4`` and
+``tb-loop-trace``) were measured again on the RTL with the regulator, with
+every class unregulated. A miss now waits 5 cycles instead of 3 from its
+``MISS`` result to its AR handshake, for its ask and grant, so its lifetime
+grew from 147.5 cycles and its rate fell from 0.410 misses per cycle. A
+rate run's figure is the largest deviation from *n* (``RATE`` + 1)/256
+lines of any slice, at the probes or over APB, for ``RATE`` 0, 15, 31 and
+95 in turn. In ``tb-mbw-isolation`` class 0's misses took 144.0 cycles
+unloaded and 146.0 loaded, and 443.6 loaded with class 1 unregulated, when
+the shared queue held up to 325 lines. ``tb-at-hotline-s2``, ``-s4`` and
 ``-s8`` measure the same 222 atomics in 4,284 cycles, because the measured
 phase runs on one line and one set of slice 0 at every size. The miss rate
 is set by the general trackers, all 61 of which stay in use.
@@ -1057,6 +1261,7 @@ Target                  Unit, method        Properties
                         PDR                 offered idle tracker of its pool
 ``formal-trk-entry-*``  See below
 ``formal-trk-chain-*``  See below
+``formal-mbw-*``        See below
 ``formal-trk-port-s*``  ``kl_trk_port``,    One tracker granted at a time, and
                         PDR                 only one that has requested since
                                             its last grant
@@ -1076,7 +1281,7 @@ Target                  Unit, method        Properties
                                             one writes nothing
 ======================  ==================  ===================================
 
-``make formal`` holds 36 proofs. The REQ up route is proved for reserved
+``make formal`` holds 44 proofs. The REQ up route is proved for reserved
 opcodes only, because the unbounded proof did not close with the hash term
 within its limit. The fabric checker and ``test-fab`` check the hash route
 of every other opcode, ``ATOMIC`` included, in simulation.
@@ -1146,6 +1351,86 @@ second chain of its line, or when an eviction-buffer waiter is not held
 while its line is taken as victim, the two chain faults that these proofs
 found.
 
+Bandwidth regulator proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The balance proofs take ``kl_mbw`` with all 16 classes. The settings of
+every class change freely in every cycle, and a grant goes only to a class
+whose allow bit is set, with a charge of 0, 1 or 2 lines. ``kl_fv_mbw``
+follows each balance with the rule of the specification and compares the
+unit's balance flops with it. The arbiter proofs take ``kl_trk_mgnt`` with 8
+or 4 trackers (``KL_TRK_NUM``) whose asks use classes 0 to 3, and with the
+allow bits and AR ready free.
+
+==============================  ==================  =======================================
+Target                          Engine, size        Properties
+==============================  ==================  =======================================
+``formal-mbw-lo``, ``-hi``      k-induction,        Every balance stays within -512 and the
+                                unbounded           ``CAP`` of its last update, and equals
+                                                    the balance that the rule gives for the
+                                                    grants so far, so each grant is charged
+                                                    once. The allow bit is ``~EN`` or a
+                                                    balance of 0 or more, and it falls only
+                                                    in the cycle after a grant of its
+                                                    class. A held class is allowed again
+                                                    within 2 * ceil(256/(``RATE`` + 1))
+                                                    cycles while its ``RATE`` and ``EN``
+                                                    stay unchanged, for classes 0 to 7
+                                                    (``lo``) and 8 to 15 (``hi``)
+``formal-mbw-arb-grant``        PDR, unbounded, 8   At most one grant per cycle, only to a
+                                trackers            tracker that asks, of an allowed class,
+                                                    and for a read only with AR ready. The
+                                                    grant outputs name that tracker, class
+                                                    and charge, the AR handshake is exactly
+                                                    the read grant and carries the
+                                                    tracker's line, and the classes with
+                                                    asks are reported a cycle late
+``formal-mbw-arb-hold``         PDR, unbounded, 4   With allow bits that fall only after a
+                                trackers            grant of their class, a raised AR waits
+                                                    unchanged for its handshake, and no
+                                                    more than 3 cycles in a row pass
+                                                    without a grant while an allowed ask
+                                                    waits and AR is ready
+``formal-mbw-arb-order``        PDR, unbounded, 4   While an ask waits, no other tracker of
+                                trackers            its class is granted twice
+``formal-mbw-arb-order-bmc``    BMC 11, 8 trackers  As above, and the grants of its class
+                                                    that an ask waits behind are fewer than
+                                                    the trackers of the class that asked
+                                                    while it waited
+``formal-mbw-arb-classes``      PDR, unbounded, 4   Between two grants of a class that asks
+                                trackers            and is allowed throughout, at most 3
+                                                    grants go to the other classes
+``formal-mbw-arb-classes-bmc``  BMC 40, 8 trackers  As above
+==============================  ==================  =======================================
+
+The order proofs bound the wait of an ask within its class. No other
+tracker passes it twice, so it waits behind at most *Q* - 1 grants of its
+class, where *Q* counts the trackers of the class that asked while it
+waited, itself included. The class bound of 3 is the specification's 15 for
+4 classes, and it is exact, because the BMC with a bound of 2 fails.
+
+PDR did not finish the balance proofs within 300 s, so they run k-induction
+over two steps in bitwuzla. The wait bound follows from a product, each held
+cycle adding ``RATE`` + 1 to a balance that started at -512 or more, and the
+product and the starting balance are stated as properties of their own so
+that the induction closes. The wait properties of all 16 classes in one
+proof took up to 212 s on a loaded machine, so they are split into two
+halves. The fairness proofs did not finish by PDR within 300 s at 8
+trackers, so they are unbounded at 4 trackers and bounded at 8. With tracker
+pointers that never move, the order BMC fails at 8 cycles on an ask passed
+twice by one tracker, so its depth of 11 reaches that case. On a machine of
+8 cores running other jobs beside them, the proofs of the RTL at commit
+``79c3bd5`` took 94 and 77 s (``lo`` and ``hi``), 139 s (grant), 31 s
+(hold), 25 s (order), 108 s (order BMC), 26 s (classes) and 69 s (classes
+BMC).
+
+Every property of these proofs is also a concurrent assertion in
+``kl_chk_mbw``, ``kl_chk_mbw_grant``, ``kl_chk_mbw_wait`` and
+``kl_chk_mbw_order``, which every top-level test binds with 64 trackers and
+16 classes. The proofs fail on a balance refilled by ``RATE`` alone, on an
+allow bit taken from the wrong balance bit, on tracker pointers that never
+move and on a class pointer that never moves.
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -1178,6 +1463,13 @@ Eviction buffer   A reserved entry is written and committed once and answered
 Tracker entry     The 35 input rules. For the bound also the limits above
 Tracker chain     Entries keep their contract, and the ingress takes an
                   offered re-entry within 6 cycles (wake proof)
+Balances          A grant goes only to a class whose allow bit is set. Settings
+                  and charges are free
+Grant arbiter     An ask keeps its class, charge and line until its grant and
+                  is dropped in the cycle after it, and its class is settled a
+                  cycle before the ask. Asks use classes 0 to 3. For the hold
+                  proof an allow bit falls only in the cycle after a grant of
+                  its class, which the balance proofs show
 ================  =============================================================
 
 What is not proved
@@ -1213,6 +1505,11 @@ What is not proved
   than the RTL has, so a pass still holds for the RTL.
 * The down channels of the fabric, ingress arbitration and the APB path
   through the slice's reset synchronizer.
+* The fairness of the memory-grant arbiter at 8 trackers beyond 11 cycles
+  within a class and 40 cycles across classes, and the AR hold and grant
+  bound at 8 trackers. Both are unbounded at 4 trackers only, because PDR
+  did not finish at 8 within 300 s. The arbiter proofs use 4 of the 16
+  classes, and the order and class proofs hold every line at 0.
 
 Mutation testing
 ----------------

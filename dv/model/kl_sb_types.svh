@@ -125,6 +125,8 @@ class kl_sb_trk;
   int wait_kind;
   longint chain_pred;
   bit woken;
+  longint woken_cyc;
+  bit woken_by_release;
   bit replayed;
   bit saw_no_way;
 
@@ -137,6 +139,10 @@ class kl_sb_trk;
   int vic_cv;
   bit vic_dirty;
   bit vic_exclusive;
+
+  // Victim line released, as the slice probe shows, and the cycle of the release
+  bit vic_gone;
+  longint vic_gone_cyc;
 
   // Maintenance type acted on at the lookup, 0 for none
   int mnt_op;
@@ -179,6 +185,15 @@ class kl_sb_trk;
   int at_refetches;
   kl_at_outcome_e at_outcome;
 
+  // Regulator ask: its charge in lines, whether its grant is still to come,
+  // and a read grant not yet followed by the memory read
+  bit mbw_due;
+  int mbw_rd_line;
+  int mbw_wr_line;
+  int mbw_asks;
+  longint mbw_ask_cyc;
+  bit mbw_rd_granted;
+
   // Memory read of a fill
   bit rd_expected;
   bit rd_issued;
@@ -200,6 +215,8 @@ class kl_sb_trk;
     wait_kind = -1;
     chain_pred = -1;
     woken = 0;
+    woken_cyc = -1;
+    woken_by_release = 0;
     replayed = 0;
     saw_no_way = 0;
     kind = -1;
@@ -211,6 +228,8 @@ class kl_sb_trk;
     vic_cv = 0;
     vic_dirty = 0;
     vic_exclusive = 0;
+    vic_gone = 0;
+    vic_gone_cyc = -1;
     mnt_op = 0;
     snp_line = 0;
     snp_op = 0;
@@ -227,6 +246,12 @@ class kl_sb_trk;
     answer_sent = 0;
     ack_due = 0;
     wb_data_due = 0;
+    mbw_due = 0;
+    mbw_rd_line = 0;
+    mbw_wr_line = 0;
+    mbw_asks = 0;
+    mbw_ask_cyc = 0;
+    mbw_rd_granted = 0;
     rd_expected = 0;
     rd_issued = 0;
     rd_done = 0;
@@ -293,6 +318,17 @@ class kl_sb_slice;
 
   longint last_same_set_retire[int];
 
+  // Victim-release probe as last sampled, and the cycle in which the model
+  // last ended a tracker's release, which the probe shows a cycle later
+  bit [63:0] vic_gone_seen;
+  longint vic_gone_end[TRK_NUM];
+
+  // Recent regulator grants, for a counter clear that meets them
+  longint mbw_recent_cyc[$];
+  int mbw_recent_cls[$];
+  int mbw_recent_rd[$];
+  int mbw_recent_wr[$];
+
   function new(int id, int num_sets, int num_ways);
     this.id = id;
     this.num_sets = num_sets;
@@ -313,6 +349,8 @@ class kl_sb_slice;
     end
     repl = new(num_sets, num_ways);
     foreach (trk[t]) trk[t] = new(t);
+    vic_gone_seen = '0;
+    foreach (vic_gone_end[t]) vic_gone_end[t] = -10;
   endfunction
 
   function int valid_mask(int set);
