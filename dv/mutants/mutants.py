@@ -18,6 +18,8 @@ UNIT_RULES = [
     (r"kl_data(_mrg)?$", "data", "test-data"),
     (r"kl_atom$", "data", "test-atom"),
     (r"kl_trk_(at|opnd|ans)$", "atomic", "test-trk-atomic"),
+    (r"kl_trk_mgnt$", "mbw", "formal-mbw-arb-grant"),
+    (r"kl_mbw$", "mbw", "formal-mbw-lo"),
     (r"kl_trk(_\w+)?$", "trk", "test-trk"),
     (r"kl_snp$", "snp", "test-trk"),
     (r"kl_(evb|axim)$", "evb", "test-evb"),

@@ -63,6 +63,21 @@ judge_failure() {
     echo "build error ($(grep -m1 '%Error' "$dir"/build/vl/*/build.log 2>/dev/null | cut -c1-120))"
     return
   fi
+  # Take a proof's verdict, where only a counterexample kills
+  if grep -q '^\[formal\] [^ ]*: [A-Z]* in ' "$log"; then
+    local proof
+    proof=$(grep -m1 -E '^\[formal\] [^ ]*: [A-Z]+ in ' "$log" | sed 's/^\[formal\] //; s/, log .*//')
+    case "$proof" in
+      *": FAIL in "*)
+        echo "killed ($proof: $(grep -m1 -oE 'Assert(ion)? failed[^(]*' "$dir"/build/formal/*.log 2>/dev/null \
+          | cut -c1-120))"
+        ;;
+      *": TIMEOUT in "*) echo "timeout ($proof, no kill)" ;;
+      *": ERROR in "*) echo "build error ($proof)" ;;
+      *) echo "inconclusive ($proof, no kill)" ;;
+    esac
+    return
+  fi
   runlog=$(grep -o 'log build/sim/[^)]*' "$log" | tail -n 1 | cut -d' ' -f2)
   if [ -z "$runlog" ] || [ ! -f "$dir/$runlog" ]; then
     echo "build error (no simulation log)"
