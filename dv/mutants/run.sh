@@ -10,6 +10,7 @@ out=$(realpath -m "${MUTANT_OUT:-build/mutants}")
 results=$out/results.tsv
 jobs=${MUTANT_JOBS:-3}
 limit=${MUTANT_TIMEOUT:-600}
+bmc_depth=${MUTANT_BMC_DEPTH:-8}
 passed=${MUTANT_PASSED:-}
 groups=${MUTANT_GROUPS:-}
 tool="python3 dv/mutants/mutants.py"
@@ -52,6 +53,22 @@ record() {
   ) 9> "$out/results.lock"
 }
 
+# Run a proof that ended without a verdict once more as a BMC from reset.
+# A k-induction whose step fails gives no trace, and its base case may be
+# shorter than the first cycle in which the mutant shows.
+trace_from_reset() {
+  local dir=$1 log=$2 sby task
+  read -r sby task < <(grep -m1 -oE '^\[formal\] [^ ]*: [^ ]+\.sby [^,]*' "$log" | cut -d' ' -f3,4)
+  [ -f "$dir/dv/formal/$sby" ] || return 1
+  [ "$task" = "(no" ] && task=""
+  sed -E -e 's/^([a-z0-9_]+: *)?mode prove/\1mode bmc/' \
+    -e "s/^([a-z0-9_]+: *)?depth [0-9]+/\\1depth $bmc_depth/" \
+    -e 's/abc pdr/abc bmc3/' "$dir/dv/formal/$sby" > "$dir/dv/formal/mutant_bmc.sby"
+  (cd "$dir/dv/formal" && TMPDIR=/tmp timeout "$limit" sby -f -d "$dir/build/formal/mutant-bmc" \
+    mutant_bmc.sby $task) > "$dir/build/formal/mutant-bmc.log" 2>&1
+  grep -q 'DONE (FAIL' "$dir/build/formal/mutant-bmc.log"
+}
+
 # Judge a failed make run, where a compile error is no kill and a test failure is
 judge_failure() {
   local dir=$1 log=$2 runlog
@@ -74,6 +91,14 @@ judge_failure() {
         ;;
       *": TIMEOUT in "*) echo "timeout ($proof, no kill)" ;;
       *": ERROR in "*) echo "build error ($proof)" ;;
+      *": UNKNOWN in "*)
+        if trace_from_reset "$dir" "$log"; then
+          echo "killed ($proof, and a BMC of depth $bmc_depth fails: $(grep -m1 -oE 'Assert(ion)? failed[^(]*' \
+            "$dir"/build/formal/mutant-bmc.log | cut -c1-120))"
+        else
+          echo "inconclusive ($proof, and no trace from reset within depth $bmc_depth, no kill)"
+        fi
+        ;;
       *) echo "inconclusive ($proof, no kill)" ;;
     esac
     return
@@ -232,8 +257,8 @@ summary() {
 }
 
 [ $# -ge 1 ] || usage
-export -f run_row run_base run_proof passed_by_test copy_tree copy_make record judge_failure
-export root table out results limit tool passed groups jobs
+export -f run_row run_base run_proof passed_by_test copy_tree copy_make record judge_failure trace_from_reset
+export root table out results limit tool passed groups jobs bmc_depth
 
 case "$1" in
   --base)
