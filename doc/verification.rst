@@ -1576,6 +1576,13 @@ target passes. A build error or a timeout is no kill. A mutant that does
 not compile is retried once. A row whose old text is no longer in its file
 is reported as line gone and must be removed.
 
+A row whose target is a proof (``formal-*``) is killed only by a
+counterexample. A k-induction whose step fails ends without a verdict and
+without a trace, and its base case can end before the mutant shows, so the
+runner then runs the same proof task once more as a BMC from reset of depth
+8 (``MUTANT_BMC_DEPTH``) and counts the row killed only when that BMC fails.
+A proof that errs, runs out of time or stays without a verdict is no kill.
+
 ``make mutants`` fails when a row survives without ``equivalent`` or
 ``waived`` in its outcome, when a row does not build or times out, when a
 row's target fails unchanged, or when a proof fails. A survivor gets a new test that kills it, a proof of
@@ -1585,7 +1592,7 @@ may be waived.
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 79 rows, numbered M01 to M89. The later draws added M63 to
+The table holds 95 rows, numbered M01 to M105. The later draws added M63 to
 M80, limited to the fabric's REQ up and DAT up files, the slice register
 block, the atomic unit and the merge slot, and M81 to M89 on the lines that
 far atomics changed in the tracker, data out and ingress. M73 and M79 were
@@ -1595,19 +1602,64 @@ now also carries atomics. M89 sits in the stash file of the tracker but acts
 only on atomic merges, so its test is ``test-trk-atomic`` rather than the
 stash flows. The outcome of every row stands in ``dv/mutants/mutants.tsv``.
 
+M90 to M105 were drawn over the lines that the bandwidth regulator added
+or changed since release 1.1, with seed ``kithara-mutants-13``, in seven
+draws by file: four rows each in the balance unit ``kl_mbw`` and the
+memory-grant arbiter ``kl_trk_mgnt``, three in the tracker's start decode,
+one each in the tracker chains, the register block and the stash issue
+stage, and two in the slice's settings flop. Of the 16 rows, 10 are control
+and 6 datapath. The cap of four rows per draw counts the rows already in
+the table, so the tracker's flow file and the slice register block, which
+hold four rows each, got none for their regulator lines (the held asks and
+the bandwidth counters). The two new files form the unit group ``mbw``, whose rows
+are tested by the bandwidth proofs. No row of the regulator's release had
+its line removed, and 14 rows moved to where their text now stands.
+
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
 ========================  =====  ==============================================
-Killed by the row's test  68     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+Killed by the row's test  83     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
-                                 to M72, M74, M75, M77, M78, M80 to M89
-Killed by a new test      5      M30 (``test-data-events``), M41
+                                 to M72, M74, M75, M77, M78, M80 to M102, M104,
+                                 M105
+Killed by a new test      6      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
-                                 its cycle watchdog), M76 (``test-data``)
+                                 its cycle watchdog), M76 (``test-data``),
+                                 M103 (``tb-mbw-enable``)
 Equivalent                5      M38, M43, M48, M57, M59
 Waived                    1      M29
 ========================  =====  ==============================================
+
+The regulator's rows are killed by these targets:
+
+==========================  ==============================  ==========================================
+Target                      Rows                            Failing check
+==========================  ==============================  ==========================================
+``formal-mbw-lo``           M90 to M93 (reset balance,      The balance differs from the rule of the
+                            charge match, the sums of no    specification, found by the BMC from reset
+                            and two lines)                  in 2 or 3 cycles
+``formal-mbw-arb-grant``    M94 (payload select), M97       The grant's reported fields, or the AR
+                            (offer load)                    line, differ from the tracker's
+``formal-mbw-arb-classes``  M95 (class pointer move)        More than 3 grants of other classes
+                                                            between two grants of a class
+``formal-mbw-arb-order``    M96 (class's tracker pointer)   A tracker passes a waiting ask twice
+``test-trk-stash``          M98, M100 (device read and      A device read hit sends an AR, and a
+                            write asks)                     device write to memory never retires
+``test-trk``                M99 (fill read), M101 (victim   The tracker checker's active bound, and
+                            chain flag)                     the scoreboard
+``test-regs``               M102 (``REG_MBW`` write)        The settings output against the model
+``tb-mbw-enable``           M103, M104 (slice settings      The regulator checker's allow bits
+                            flop)                           against its model
+``test-stash``              M105 (stash class)              The class of each line operation
+==========================  ==============================  ==========================================
+
+M90 changes the reset value of the balances, which the slice never reads,
+because the settings flop of the slice resets with ``EN`` clear and the
+first update then loads ``CAP``. The balance proof kills it, because its
+settings are free from the first cycle after reset. M103 inverts the
+settings at the slice input and survived ``tb-smoke``, whose single miss
+the inverted settings still allow, so its test is ``tb-mbw-enable``.
 
 Each equivalent row has a PDR proof in ``dv/mutants/proofs``, which
 ``make mutant-proofs`` runs. In every one the changed value is a reset
