@@ -285,7 +285,7 @@ Result in the model                                  Read    Write
 ``MISS`` of a whole-line hinted device write         0       victim
 ``NOALLOC_MISS`` of a device read                    1       0
 ``NOALLOC_MISS`` of a device write                   0       1
-Any other result                                     no ask
+Any other result                                     0       0
 ==================================================  ======  ======
 
 A result whose charge is 0 makes no ask. An atomic or partial write that
