@@ -24,6 +24,12 @@ INCDIRS := rtl/include
 SIM_THREADS ?= 1
 SIM_FLAGS ?= --timescale 1ns/1ps --threads $(SIM_THREADS) --build-threads 2
 
+# Compiled testbenches, one for each set of compile options. The simulator
+# checks the sources against a kept build and compiles again when they
+# differ, so the folder must not be shared between source trees.
+SIM_CACHE = $(abspath $(BUILD))/sim-cache
+SIM_CACHE_FLAGS = --cache $(SIM_CACHE)
+
 # Random start state for the named module (two-state run)
 sim_random_init = --two-state=random:$(2) --two-state-module $(1)
 
@@ -32,6 +38,10 @@ VL_JOBS ?= 2
 VL_FLAGS ?= --binary --timing --assert -j $(VL_JOBS) --timescale 1ns/1ps \
   -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
 VL_COVERAGE_FLAGS := --coverage-line --coverage-user
+# C++ optimization of the vl_run builds. Most of their runs take seconds,
+# and a compile without optimization takes half the time. Set it empty for
+# long runs.
+VL_BUILD_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 VL_RUN_FLAGS ?= +verilator+rand+reset+2
 
 # Lint options
@@ -71,9 +81,33 @@ define sim_run
 @$(call need_tool,$(SIM)); \
 mkdir -p $(BUILD)/sim/$(1) $(RESULT_DIR); \
 echo "[sim] $(1): $(3) seed $(4)"; \
-cd $(BUILD)/sim/$(1) && { $(SIM) sim $(SIM_FLAGS) $(call list_opts,$(2)) \
+cd $(BUILD)/sim/$(1) && { $(SIM) sim $(SIM_FLAGS) $(SIM_CACHE_FLAGS) $(call list_opts,$(2)) \
   --top $(3) --seed $(4) $(5) > run.log 2>&1; rc=$$?; }; \
 cd $(ROOT) && $(call judge_log,$(1),$(BUILD)/sim/$(1)/run.log,$$rc)
+endef
+
+# Compile errors and refused options of the simulator
+SIM_BUILD_ERROR = ^[^ ]+:[0-9]+: error:|^$(SIM): error:
+
+# Compile a testbench into the cache ahead of its runs:
+# $(call sim_build,NAME,FILELIST,TOP,EXTRA)
+# EXTRA holds the parameters of the runs that share the build, and a plusarg
+# that ends the testbench at once. Options other than plusargs and the seed
+# must be those of the runs, or they get a build of their own. Only a
+# compile error fails the target; the run itself is not judged.
+define sim_build
+@$(call need_tool,$(SIM)); \
+mkdir -p $(BUILD)/sim/$(1); \
+echo "[sim] $(1): compiling $(3) $(filter -G%,$(4))"; \
+start=$$(date +%s); \
+cd $(BUILD)/sim/$(1) && { $(SIM) sim $(SIM_FLAGS) $(SIM_CACHE_FLAGS) $(call list_opts,$(2)) \
+  --top $(3) --seed 1 $(4) > build.log 2>&1; }; \
+cd $(ROOT); \
+if grep -Eq '$(SIM_BUILD_ERROR)' $(BUILD)/sim/$(1)/build.log; then \
+  echo "[sim] $(1): build failed, see $(BUILD)/sim/$(1)/build.log"; \
+  grep -E '$(SIM_BUILD_ERROR)' $(BUILD)/sim/$(1)/build.log | head -n 20; exit 1; \
+fi; \
+echo "[sim] $(1): compiled in $$(( $$(date +%s) - start )) s"
 endef
 
 # Same testbench in Verilator: $(call vl_run,NAME,FILELIST,TOP,SEED,EXTRA)
@@ -82,7 +116,7 @@ define vl_run
 mkdir -p $(BUILD)/vl/$(1) $(RESULT_DIR); \
 echo "[vl] $(1): building $(3)"; \
 cd $(BUILD)/vl/$(1) && { $(VERILATOR) $(VL_FLAGS) $(if $(COVERAGE),$(VL_COVERAGE_FLAGS)) \
-  $(call list_opts,$(2)) --top-module $(3) -Mdir obj $(call compile_args,$(5)) \
+  $(if $(VL_BUILD_OPT),-MAKEFLAGS "$(VL_BUILD_OPT)") $(call list_opts,$(2)) --top-module $(3) -Mdir obj $(call compile_args,$(5)) \
   > build.log 2>&1 || { echo "[vl] $(1): build failed, see $(BUILD)/vl/$(1)/build.log"; \
   grep -E '%Error' build.log | head -n 20; false; }; } \
   && { echo "[vl] $(1): running seed $(4)"; \
@@ -142,7 +176,7 @@ define sim_run_fail
 @$(call need_tool,$(SIM)); \
 mkdir -p $(BUILD)/sim/$(1) $(RESULT_DIR); \
 echo "[sim] $(1): $(3) seed $(4), expecting '$(6)'"; \
-cd $(BUILD)/sim/$(1) && { $(SIM) sim $(SIM_FLAGS) $(call list_opts,$(2)) \
+cd $(BUILD)/sim/$(1) && { $(SIM) sim $(SIM_FLAGS) $(SIM_CACHE_FLAGS) $(call list_opts,$(2)) \
   --top $(3) --seed $(4) $(5) > run.log 2>&1; rc=$$?; }; \
 cd $(ROOT); \
 if [ $$rc -ne 0 ] && grep -q '$(6)' $(BUILD)/sim/$(1)/run.log; then \
