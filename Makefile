@@ -11,6 +11,9 @@ MODEL_TARGETS :=
 # Tests that fail on a listed known issue: they run, and their failure does
 # not fail the suite
 KNOWN_FAIL_TARGETS :=
+# Tests that run longest, longest first. They start ahead of the others, so
+# that the last jobs to end are short ones.
+TEST_LONG_TARGETS :=
 
 # Shipped builds as name:slices:sets:ways:cores
 BUILDS := default:8:2048:16:16 \
@@ -59,10 +62,12 @@ $(foreach b,$(BUILDS),$(eval lint-llc-$(call build_name,$(b)): ; \
 $(foreach b,$(BUILDS),$(eval elab-llc-$(call build_name,$(b)): ; \
   $$(call elab_run,llc-$(call build_name,$(b)),rtl/kl_llc.f,kl_llc,$(call build_params,$(b)))))
 
-# Lint and elaborate the top level once it exists, else what exists so far
+# Lint and elaborate the top level once it exists, else what exists so far.
+# The shipped builds go first, the largest first, because their lint takes
+# longest.
 ifneq ($(HAVE_LLC),)
-LINT_TARGETS := $(LIB_LINT_TARGETS) $(foreach b,$(BUILDS),lint-llc-$(call build_name,$(b)))
-ELAB_TARGETS := $(LIB_ELAB_TARGETS) $(foreach b,$(BUILDS),elab-llc-$(call build_name,$(b)))
+LINT_TARGETS := $(foreach b,$(BUILDS),lint-llc-$(call build_name,$(b))) $(LIB_LINT_TARGETS)
+ELAB_TARGETS := $(foreach b,$(BUILDS),elab-llc-$(call build_name,$(b))) $(LIB_ELAB_TARGETS)
 else
 LINT_TARGETS := $(LIB_LINT_TARGETS)
 ELAB_TARGETS := $(LIB_ELAB_TARGETS)
@@ -90,7 +95,8 @@ elab:
 test:
 	@rm -rf $(RESULTS) $(RESULT_DIR); mkdir -p $(RESULT_DIR); touch $(RESULTS)
 	@$(if $(strip $(TEST_TARGETS)),,echo "[test] no test targets defined"; exit 1)
-	@$(MAKE) --no-print-directory -k $(TEST_TARGETS) || true
+	@$(MAKE) --no-print-directory -k $(foreach t,$(TEST_LONG_TARGETS),$(filter $(t),$(TEST_TARGETS))) \
+	  $(filter-out $(TEST_LONG_TARGETS),$(TEST_TARGETS)) || true
 	@pass=0; fail=0; known=0; \
 	for t in $(TEST_TARGETS); do \
 	  if [ -f $(RESULT_DIR)/$$t.pass ] && [ ! -f $(RESULT_DIR)/$$t.fail ]; then \

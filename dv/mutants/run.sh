@@ -27,9 +27,11 @@ usage() {
 
 # Copy the working tree without build outputs and git data
 copy_tree() {
-  local skip=()
-  case "$out" in
-    "$root"/*) skip=(--exclude="/${out#"$root"/}") ;;
+  local skip=() build
+  build=$(dirname "$out")
+  [ "$build" = "$root" ] && build=$out
+  case "$build" in
+    "$root"/*) skip=(--exclude="/${build#"$root"/}") ;;
   esac
   rm -rf "$1"
   mkdir -p "$1"
@@ -57,6 +59,11 @@ judge_failure() {
   local dir=$1 log=$2 runlog
   if grep -q '^\[tools\]' "$log"; then
     echo "build error (tool missing)"
+    return
+  fi
+  if grep -q '^\[sim\] .*build failed' "$log"; then
+    echo "build error ($(grep -E -m1 '^[^ ]+:[0-9]+: error:' "$dir"/build/sim/*/build.log 2>/dev/null \
+      | sed 's|.*/||' | cut -c1-120))"
     return
   fi
   if grep -q '^\[vl\] .*build failed' "$log"; then
@@ -104,6 +111,7 @@ run_row() {
     copy_make "$dir" "$test"
     rc=$?
     seconds=$(($(date +%s) - start))
+    rm -rf "$dir/build/sim-cache"
     if [ $rc -eq 0 ]; then
       verdict="survived"
     elif [ $rc -eq 124 ]; then
@@ -151,6 +159,7 @@ run_base() {
   copy_make "$dir" "$test"
   rc=$?
   seconds=$(($(date +%s) - start))
+  rm -rf "$dir/build/sim-cache"
   if [ $rc -eq 0 ]; then
     echo pass > "$out/base-$test.result"
     echo "[mutant] $test passes unchanged (${seconds} s)"

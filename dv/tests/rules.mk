@@ -361,3 +361,30 @@ tb-at: $(AT_CROSS_TARGETS)
 VL_TB_TARGETS += $(addprefix vl-,$(AT_CROSS_TARGETS))
 tb-vl: $(addprefix vl-,$(AT_CROSS_TARGETS))
 TEST_TARGETS += $(AT_CROSS_TARGETS)
+
+# Compile each build size of the testbench once into the simulator's cache,
+# ahead of every test of that size. The compile run names no test, so the
+# testbench stops at once.
+TB_SIZED_TESTS := $(TB_TESTS) $(STASH_TB_TESTS) $(MNT_TESTS) $(STRESS_TESTS) $(AT_TESTS) \
+  $(AT_REFETCH_TESTS) $(AT_GAP_TESTS) $(AT_MEET_TESTS) $(AT_CROSS_TESTS)
+
+tb_size_of = $(call tb_field,$(1),3):$(call tb_field,$(1),4):$(call tb_field,$(1),5):$(call tb_field,$(1),6)
+tb_build_name = tb-build-$(subst :,x,$(1))
+tb_size_fields = $(call tb_size,$(call tb_field,$(1),1),$(call tb_field,$(1),2),$(call tb_field,$(1),3),$(call tb_field,$(1),4))
+TB_BUILD_SIZES := $(sort $(foreach t,$(TB_SIZED_TESTS),$(call tb_size_of,$(t))) 8:2048:16:16)
+TB_BUILD_TARGETS := $(foreach z,$(TB_BUILD_SIZES),$(call tb_build_name,$(z)))
+
+$(foreach z,$(TB_BUILD_SIZES),$(eval $(call tb_build_name,$(z)): ; \
+  $$(call sim_build,$(call tb_build_name,$(z)),$(TB_LIST),kl_tb,$(call tb_size_fields,$(z)) +TEST=build_only)))
+
+$(foreach t,$(TB_SIZED_TESTS),$(eval $(call tb_field,$(t),1): | $(call tb_build_name,$(call tb_size_of,$(t)))))
+tb-random-default: | $(call tb_build_name,8:2048:16:16)
+
+.PHONY: $(TB_BUILD_TARGETS)
+
+# Longest runs, as seen in the simulator at the sizes above
+TEST_LONG_TARGETS += tb-loop-trace tb-mnt-mem-error-s8 tb-mem-error-s8 tb-evict-throughput \
+  tb-random-s8 tb-mnt-flush-cycles tb-stress-s8-chain tb-rand-init-s8 tb-stash-random-s8 \
+  tb-random-default tb-rand-init-s4 tb-stress-s8 tb-mnt-flush-slice tb-hit-isolation tb-rand-init \
+  tb-miss-throughput tb-reset-mid tb-stress-s4 tb-hit-bandwidth tb-random tb-narrow-random \
+  tb-mnt-mem-error tb-stress-s4-chain tb-at-hotline-s8
