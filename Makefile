@@ -24,6 +24,11 @@ BUILDS := default:8:2048:16:16 \
 build_name = $(word 1,$(subst :, ,$(1)))
 build_params = $(addprefix -G,$(join NUM_SLICES= NUM_SETS= NUM_WAYS= NUM_CORES=,$(wordlist 2,5,$(subst :, ,$(1)))))
 
+# Print the time since the recipe of the target began: $(call took,NAME).
+# Make expands every line of a recipe before it runs the first, so the
+# start time is read then.
+took = echo "[$(1)] took $$(( $$(date +%s) - $(shell date +%s) )) s"
+
 # Test fragments
 -include $(sort $(wildcard dv/unit/*/rules.mk dv/tests/rules.mk dv/protocol/rules.mk dv/mutants/rules.mk dv/formal/rules.mk))
 
@@ -86,10 +91,12 @@ elab-lib: $(LIB_ELAB_TARGETS)
 lint:
 	@$(if $(HAVE_LLC),,echo "[lint] no kl_llc yet, linting the library$(if $(HAVE_SLICE), and kl_slice)")
 	@$(MAKE) --no-print-directory $(LINT_TARGETS)
+	@$(call took,lint)
 
 elab:
 	@$(if $(HAVE_LLC),,echo "[elab] no kl_llc yet, elaborating the library$(if $(HAVE_SLICE), and kl_slice)")
 	@$(MAKE) --no-print-directory $(ELAB_TARGETS)
+	@$(call took,elab)
 
 # Run every test target, then count targets that passed
 test:
@@ -111,6 +118,7 @@ test:
 	  fi; \
 	done; \
 	echo "[test] $$known known issues still failing, listed in the README"; \
+	$(call took,test); \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 

@@ -201,6 +201,7 @@ coverage:
 	  if [ -f $(COV_DIR)/run/$$run/passed ]; then passed="$$passed $$run"; else failed="$$failed $$run"; fi; \
 	done; \
 	[ -n "$$passed" ] && { VL_COVERAGE=$(VL_COVERAGE) LCOV=$(LCOV) dv/coverage/report.sh $(COV_DIR) $(COV_LIMIT) $$passed || status=1; }; \
+	$(call took,coverage); \
 	if [ -n "$$failed" ] || [ $$status -ne 0 ]; then \
 	  echo "[coverage] FAIL$${failed:+: these runs did not pass, so their data is left out:$$failed}"; exit 1; \
 	fi

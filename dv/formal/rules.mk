@@ -65,5 +65,6 @@ formal:
 	    fail=$$((fail + 1)); echo "[formal] failed: $$name"; \
 	  fi; \
 	done; \
+	$(call took,formal); \
 	echo "[formal] $$pass proved, $$fail failed"; \
 	[ $$fail -eq 0 ]

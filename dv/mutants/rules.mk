@@ -18,7 +18,7 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 
 # Every row whose test passes unchanged, MUTANT_JOBS at a time
 mutants:
-	@$(MUTANT_RUN) --all
+	@$(MUTANT_RUN) --all; rc=$$?; $(call took,mutants); exit $$rc
 
 # The equivalence proofs alone
 mutant-proofs:
