@@ -57,9 +57,10 @@ COV_TOP_MOVED := \
 # top-level runs reach all their lines and all but three of their branches:
 # a data-out branch (fab-dout) and two stash branches (stash). The tracker
 # directed testbench has one 22 MB function, which compiles for over 15
-# minutes.
+# minutes. The data array build is left unoptimized, because it then compiles
+# in a third of the time of -O1 and its ten runs take about 2 s each.
 COV_UNIT_BUILDS := \
-  data:dv/unit/data/data.f:tb_kl_data:4:-O1: \
+  data:dv/unit/data/data.f:tb_kl_data:4:-O0: \
   lib-ram-masked:dv/unit/lib/lib.f:tb_kl_lib_ram:2:-O1:-GMASKED=1,-GDEPTH=512,-GWIDTH=880 \
   sregs:dv/unit/regs/regs.f:tb_kl_sregs:2:-O1:
 
