@@ -924,7 +924,8 @@ array's atomic tests, merges the data of every passing run and reports
 lines, branches and every covergroup bin per unit and in total in
 ``build/coverage/report.txt``. ``lines.info`` in
 ``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
-CI runs the target after ``lint``, ``test`` and ``elab``.
+CI runs the target in the same make as ``lint``, ``test`` and ``elab``, so
+that its builds start while the tests run.
 
 .. code-block:: sh
 
@@ -997,7 +998,9 @@ history keeps that history in registers of its checker.
    make formal              # every proof, two at a time
    make formal-fifo-d5      # one proof
 
-CI runs ``make formal`` with ``FORMAL_JOBS`` at half the machine's cores.
+CI runs ``make formal`` on its own, with one proof a core below 8 cores and
+with ``FORMAL_JOBS`` at half the cores from 8 up, because the limits are of
+wall-clock time.
 
 Every proof has its own wall-clock limit in ``dv/formal/rules.mk``. The
 log of a proof is ``build/formal/<name>.log``. The target prints one line
@@ -1268,7 +1271,7 @@ Running mutants
 The runner copies the tree into ``build/mutants/<id>/``, checks the old
 text, changes the line and runs the row's target there under a wall-clock
 limit of 600 s (``MUTANT_TIMEOUT``). ``MUTANT_JOBS`` sets how many rows run
-at once. Before the rows, every target of the table runs on an unchanged
+at once, and CI sets it to the number of cores. Before the rows, every target of the table runs on an unchanged
 copy, unless it passed in the last ``make test`` of the same build folder
 with no source changed since. Rows whose target fails unchanged are reported
 and not run.
