@@ -1272,13 +1272,15 @@ The runner copies the tree into ``build/mutants/<id>/``, checks the old
 text, changes the line and runs the row's target there under a wall-clock
 limit of 600 s (``MUTANT_TIMEOUT``). ``MUTANT_JOBS`` sets how many rows run
 at once, and CI sets it to the number of cores. Before the rows, every target of the table runs on an unchanged
-copy, unless it passed in the last ``make test`` of the same build folder
-with no source changed since. Rows whose target fails unchanged are reported
+copy, unless it passed in the last ``make test`` (or, for a proof, the last
+``make formal``) of the same build folder with no source changed since. Rows whose target fails unchanged are reported
 and not run.
 
 A row is killed when its target fails, by a check, an assertion, a
 missing ``TEST PASSED`` or a testbench cycle watchdog, and survives when the
-target passes. A build error or a timeout is no kill. A mutant that does
+target passes. A row whose target is a proof (``formal-<name>``) is killed
+when the proof fails. A build error, a timeout or an undecided proof is no
+kill. A mutant that does
 not compile is retried once. A row whose old text is no longer in its file
 is reported as line gone and must be removed.
 

@@ -8,7 +8,8 @@ MUTANT_COMMA := ,
 MUTANT_EMPTY :=
 MUTANT_SPACE := $(MUTANT_EMPTY) $(MUTANT_EMPTY)
 MUTANT_RUN = MUTANT_OUT=$(BUILD)/mutants MUTANT_JOBS=$(MUTANT_JOBS) \
-  MUTANT_PASSED=$(abspath $(RESULT_DIR)) MUTANT_GROUPS="$(MUTANT_GROUPS)" dv/mutants/run.sh
+  MUTANT_PASSED=$(abspath $(RESULT_DIR)) MUTANT_PROVED=$(abspath $(BUILD))/formal \
+  MUTANT_GROUPS="$(MUTANT_GROUPS)" dv/mutants/run.sh
 
 .PHONY: mutants mutant-proofs $(MUTANT_TARGETS)
 

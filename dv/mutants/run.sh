@@ -11,6 +11,7 @@ results=$out/results.tsv
 jobs=${MUTANT_JOBS:-3}
 limit=${MUTANT_TIMEOUT:-600}
 passed=${MUTANT_PASSED:-}
+proved=${MUTANT_PROVED:-}
 groups=${MUTANT_GROUPS:-}
 tool="python3 dv/mutants/mutants.py"
 
@@ -61,6 +62,16 @@ judge_failure() {
     echo "build error (tool missing)"
     return
   fi
+  # A proof kills a row when it fails, and an error of its front end is a
+  # build error
+  local proof
+  proof=$(grep -E '^\[formal\] [^ ]+: [A-Z]+ in [0-9]+ s' "$log" | grep -v ': PASS in' | head -n 1)
+  proof=${proof%%, log *}
+  case "$proof" in
+    *": FAIL in"*) echo "killed (${proof#\[formal\] })"; return ;;
+    *": ERROR in"*) echo "build error (${proof#\[formal\] })"; return ;;
+    ?*) echo "undecided (${proof#\[formal\] })"; return ;;
+  esac
   if grep -q '^\[sim\] .*build failed' "$log"; then
     echo "build error ($(grep -E -m1 '^[^ ]+:[0-9]+: error:' "$dir"/build/sim/*/build.log 2>/dev/null \
       | sed 's|.*/||' | cut -c1-120))"
@@ -129,18 +140,26 @@ run_row() {
   echo "${verdict%% (*}" > "$out/$id.result"
 }
 
-# A target that passed in the last make test of this build folder, with no
-# source changed since, needs no second run on an unchanged copy. A group
-# target of MUTANT_GROUPS (target=part,part) needs every part passed.
+# A target that passed in the last make test of this build folder, or a
+# proof that passed in its last make formal, with no source changed since,
+# needs no second run on an unchanged copy. A group target of MUTANT_GROUPS
+# (target=part,part) needs every part passed.
 passed_by_test() {
   local test=$1 parts=$1 group part mark
-  [ -n "$passed" ] && [ -d "$passed" ] || return 1
   for group in $groups; do
     [ "${group%%=*}" = "$test" ] && parts=${group#*=}
   done
   for part in ${parts//,/ }; do
-    mark=$passed/$part.pass
-    [ -f "$mark" ] && [ ! -f "$passed/$part.fail" ] || return 1
+    case "$part" in
+      formal-*)
+        mark=$proved/${part#formal-}.result
+        [ -n "$proved" ] && [ -f "$mark" ] && grep -q ' PASS ' "$mark" || return 1
+        ;;
+      *)
+        mark=$passed/$part.pass
+        [ -n "$passed" ] && [ -f "$mark" ] && [ ! -f "$passed/$part.fail" ] || return 1
+        ;;
+    esac
     [ -z "$(find rtl dv tools Makefile -newer "$mark" -not -path 'dv/mutants/*' -print -quit)" ] \
       || return 1
   done
@@ -227,7 +246,7 @@ summary() {
 
 [ $# -ge 1 ] || usage
 export -f run_row run_base run_proof passed_by_test copy_tree copy_make record judge_failure
-export root table out results limit tool passed groups jobs
+export root table out results limit tool passed proved groups jobs
 
 case "$1" in
   --base)
