@@ -14,6 +14,11 @@ KNOWN_FAIL_TARGETS :=
 # Tests that run longest, longest first. They start ahead of the others, so
 # that the last jobs to end are short ones.
 TEST_LONG_TARGETS :=
+# Simulator builds that tests take as order-only prerequisites. make test
+# compiles them all first, because make starts a test whose prerequisite
+# has just finished only after every later test it can start, which would
+# leave the long tests to the end.
+TEST_BUILD_TARGETS :=
 
 # Shipped builds as name:slices:sets:ways:cores
 BUILDS := default:8:2048:16:16 \
@@ -102,7 +107,9 @@ elab:
 test:
 	@rm -rf $(RESULTS) $(RESULT_DIR); mkdir -p $(RESULT_DIR); touch $(RESULTS)
 	@$(if $(strip $(TEST_TARGETS)),,echo "[test] no test targets defined"; exit 1)
-	@$(MAKE) --no-print-directory -k $(foreach t,$(TEST_LONG_TARGETS),$(filter $(t),$(TEST_TARGETS))) \
+	@$(if $(TEST_BUILD_TARGETS),$(MAKE) --no-print-directory -k $(TEST_BUILD_TARGETS) || true)
+	@$(MAKE) --no-print-directory -k $(addprefix -o ,$(TEST_BUILD_TARGETS)) \
+	  $(foreach t,$(TEST_LONG_TARGETS),$(filter $(t),$(TEST_TARGETS))) \
 	  $(filter-out $(TEST_LONG_TARGETS),$(TEST_TARGETS)) || true
 	@pass=0; fail=0; known=0; \
 	for t in $(TEST_TARGETS); do \

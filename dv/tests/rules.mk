@@ -381,6 +381,7 @@ $(foreach t,$(TB_SIZED_TESTS),$(eval $(call tb_field,$(t),1): | $(call tb_build_
 tb-random-default: | $(call tb_build_name,8:2048:16:16)
 
 .PHONY: $(TB_BUILD_TARGETS)
+TEST_BUILD_TARGETS += $(TB_BUILD_TARGETS)
 
 # Longest runs, as seen in the simulator at the sizes above
 TEST_LONG_TARGETS += tb-loop-trace tb-mnt-mem-error-s8 tb-mem-error-s8 tb-evict-throughput \
