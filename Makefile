@@ -11,6 +11,14 @@ MODEL_TARGETS :=
 # Tests that fail on a listed known issue: they run, and their failure does
 # not fail the suite
 KNOWN_FAIL_TARGETS :=
+# Tests that run longest, longest first. They start ahead of the others, so
+# that the last jobs to end are short ones.
+TEST_LONG_TARGETS :=
+# Simulator builds that tests take as order-only prerequisites. make test
+# compiles them all first, because make starts a test whose prerequisite
+# has just finished only after every later test it can start, which would
+# leave the long tests to the end.
+TEST_BUILD_TARGETS :=
 
 # Shipped builds as name:slices:sets:ways:cores
 BUILDS := default:8:2048:16:16 \
@@ -20,6 +28,11 @@ BUILDS := default:8:2048:16:16 \
 
 build_name = $(word 1,$(subst :, ,$(1)))
 build_params = $(addprefix -G,$(join NUM_SLICES= NUM_SETS= NUM_WAYS= NUM_CORES=,$(wordlist 2,5,$(subst :, ,$(1)))))
+
+# Print the time since the recipe of the target began: $(call took,NAME).
+# Make expands every line of a recipe before it runs the first, so the
+# start time is read then.
+took = echo "[$(1)] took $$(( $$(date +%s) - $(shell date +%s) )) s"
 
 # Test fragments
 -include $(sort $(wildcard dv/unit/*/rules.mk dv/tests/rules.mk dv/protocol/rules.mk dv/mutants/rules.mk dv/formal/rules.mk))
@@ -59,10 +72,12 @@ $(foreach b,$(BUILDS),$(eval lint-llc-$(call build_name,$(b)): ; \
 $(foreach b,$(BUILDS),$(eval elab-llc-$(call build_name,$(b)): ; \
   $$(call elab_run,llc-$(call build_name,$(b)),rtl/kl_llc.f,kl_llc,$(call build_params,$(b)))))
 
-# Lint and elaborate the top level once it exists, else what exists so far
+# Lint and elaborate the top level once it exists, else what exists so far.
+# The shipped builds go first, the largest first, because their lint takes
+# longest.
 ifneq ($(HAVE_LLC),)
-LINT_TARGETS := $(LIB_LINT_TARGETS) $(foreach b,$(BUILDS),lint-llc-$(call build_name,$(b)))
-ELAB_TARGETS := $(LIB_ELAB_TARGETS) $(foreach b,$(BUILDS),elab-llc-$(call build_name,$(b)))
+LINT_TARGETS := $(foreach b,$(BUILDS),lint-llc-$(call build_name,$(b))) $(LIB_LINT_TARGETS)
+ELAB_TARGETS := $(foreach b,$(BUILDS),elab-llc-$(call build_name,$(b))) $(LIB_ELAB_TARGETS)
 else
 LINT_TARGETS := $(LIB_LINT_TARGETS)
 ELAB_TARGETS := $(LIB_ELAB_TARGETS)
@@ -81,16 +96,21 @@ elab-lib: $(LIB_ELAB_TARGETS)
 lint:
 	@$(if $(HAVE_LLC),,echo "[lint] no kl_llc yet, linting the library$(if $(HAVE_SLICE), and kl_slice)")
 	@$(MAKE) --no-print-directory $(LINT_TARGETS)
+	@$(call took,lint)
 
 elab:
 	@$(if $(HAVE_LLC),,echo "[elab] no kl_llc yet, elaborating the library$(if $(HAVE_SLICE), and kl_slice)")
 	@$(MAKE) --no-print-directory $(ELAB_TARGETS)
+	@$(call took,elab)
 
 # Run every test target, then count targets that passed
 test:
 	@rm -rf $(RESULTS) $(RESULT_DIR); mkdir -p $(RESULT_DIR); touch $(RESULTS)
 	@$(if $(strip $(TEST_TARGETS)),,echo "[test] no test targets defined"; exit 1)
-	@$(MAKE) --no-print-directory -k $(TEST_TARGETS) || true
+	@$(if $(TEST_BUILD_TARGETS),$(MAKE) --no-print-directory -k $(TEST_BUILD_TARGETS) || true)
+	@$(MAKE) --no-print-directory -k $(addprefix -o ,$(TEST_BUILD_TARGETS)) \
+	  $(foreach t,$(TEST_LONG_TARGETS),$(filter $(t),$(TEST_TARGETS))) \
+	  $(filter-out $(TEST_LONG_TARGETS),$(TEST_TARGETS)) || true
 	@pass=0; fail=0; known=0; \
 	for t in $(TEST_TARGETS); do \
 	  if [ -f $(RESULT_DIR)/$$t.pass ] && [ ! -f $(RESULT_DIR)/$$t.fail ]; then \
@@ -105,6 +125,7 @@ test:
 	  fi; \
 	done; \
 	echo "[test] $$known known issues still failing, listed in the README"; \
+	$(call took,test); \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 

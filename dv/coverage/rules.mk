@@ -57,9 +57,10 @@ COV_TOP_MOVED := \
 # top-level runs reach all their lines and all but three of their branches:
 # a data-out branch (fab-dout) and two stash branches (stash). The tracker
 # directed testbench has one 22 MB function, which compiles for over 15
-# minutes.
+# minutes. The data array build is left unoptimized, because it then compiles
+# in a third of the time of -O1 and its ten runs take about 2 s each.
 COV_UNIT_BUILDS := \
-  data:dv/unit/data/data.f:tb_kl_data:4:-O1: \
+  data:dv/unit/data/data.f:tb_kl_data:4:-O0: \
   lib-ram-masked:dv/unit/lib/lib.f:tb_kl_lib_ram:2:-O1:-GMASKED=1,-GDEPTH=512,-GWIDTH=880 \
   sregs:dv/unit/regs/regs.f:tb_kl_sregs:2:-O1:
 
@@ -201,6 +202,7 @@ coverage:
 	  if [ -f $(COV_DIR)/run/$$run/passed ]; then passed="$$passed $$run"; else failed="$$failed $$run"; fi; \
 	done; \
 	[ -n "$$passed" ] && { VL_COVERAGE=$(VL_COVERAGE) LCOV=$(LCOV) dv/coverage/report.sh $(COV_DIR) $(COV_LIMIT) $$passed || status=1; }; \
+	$(call took,coverage); \
 	if [ -n "$$failed" ] || [ $$status -ne 0 ]; then \
 	  echo "[coverage] FAIL$${failed:+: these runs did not pass, so their data is left out:$$failed}"; exit 1; \
 	fi

@@ -8,7 +8,8 @@ MUTANT_COMMA := ,
 MUTANT_EMPTY :=
 MUTANT_SPACE := $(MUTANT_EMPTY) $(MUTANT_EMPTY)
 MUTANT_RUN = MUTANT_OUT=$(BUILD)/mutants MUTANT_JOBS=$(MUTANT_JOBS) \
-  MUTANT_PASSED=$(abspath $(RESULT_DIR)) MUTANT_GROUPS="$(MUTANT_GROUPS)" dv/mutants/run.sh
+  MUTANT_PASSED=$(abspath $(RESULT_DIR)) MUTANT_PROVED=$(abspath $(BUILD))/formal \
+  MUTANT_GROUPS="$(MUTANT_GROUPS)" dv/mutants/run.sh
 
 .PHONY: mutants mutant-proofs $(MUTANT_TARGETS)
 
@@ -18,7 +19,7 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 
 # Every row whose test passes unchanged, MUTANT_JOBS at a time
 mutants:
-	@$(MUTANT_RUN) --all
+	@$(MUTANT_RUN) --all; rc=$$?; $(call took,mutants); exit $$rc
 
 # The equivalence proofs alone
 mutant-proofs:

@@ -12,6 +12,7 @@ jobs=${MUTANT_JOBS:-3}
 limit=${MUTANT_TIMEOUT:-600}
 bmc_depth=${MUTANT_BMC_DEPTH:-8}
 passed=${MUTANT_PASSED:-}
+proved=${MUTANT_PROVED:-}
 groups=${MUTANT_GROUPS:-}
 tool="python3 dv/mutants/mutants.py"
 
@@ -28,9 +29,11 @@ usage() {
 
 # Copy the working tree without build outputs and git data
 copy_tree() {
-  local skip=()
-  case "$out" in
-    "$root"/*) skip=(--exclude="/${out#"$root"/}") ;;
+  local skip=() build
+  build=$(dirname "$out")
+  [ "$build" = "$root" ] && build=$out
+  case "$build" in
+    "$root"/*) skip=(--exclude="/${build#"$root"/}") ;;
   esac
   rm -rf "$1"
   mkdir -p "$1"
@@ -74,6 +77,11 @@ judge_failure() {
   local dir=$1 log=$2 runlog
   if grep -q '^\[tools\]' "$log"; then
     echo "build error (tool missing)"
+    return
+  fi
+  if grep -q '^\[sim\] .*build failed' "$log"; then
+    echo "build error ($(grep -E -m1 '^[^ ]+:[0-9]+: error:' "$dir"/build/sim/*/build.log 2>/dev/null \
+      | sed 's|.*/||' | cut -c1-120))"
     return
   fi
   if grep -q '^\[vl\] .*build failed' "$log"; then
@@ -144,6 +152,7 @@ run_row() {
     copy_make "$dir" "$test"
     rc=$?
     seconds=$(($(date +%s) - start))
+    rm -rf "$dir/build/sim-cache"
     if [ $rc -eq 0 ]; then
       verdict="survived"
     elif [ $rc -eq 124 ]; then
@@ -161,18 +170,26 @@ run_row() {
   echo "${verdict%% (*}" > "$out/$id.result"
 }
 
-# A target that passed in the last make test of this build folder, with no
-# source changed since, needs no second run on an unchanged copy. A group
-# target of MUTANT_GROUPS (target=part,part) needs every part passed.
+# A target that passed in the last make test of this build folder, or a
+# proof that passed in its last make formal, with no source changed since,
+# needs no second run on an unchanged copy. A group target of MUTANT_GROUPS
+# (target=part,part) needs every part passed.
 passed_by_test() {
   local test=$1 parts=$1 group part mark
-  [ -n "$passed" ] && [ -d "$passed" ] || return 1
   for group in $groups; do
     [ "${group%%=*}" = "$test" ] && parts=${group#*=}
   done
   for part in ${parts//,/ }; do
-    mark=$passed/$part.pass
-    [ -f "$mark" ] && [ ! -f "$passed/$part.fail" ] || return 1
+    case "$part" in
+      formal-*)
+        mark=$proved/${part#formal-}.result
+        [ -n "$proved" ] && [ -f "$mark" ] && grep -q ' PASS ' "$mark" || return 1
+        ;;
+      *)
+        mark=$passed/$part.pass
+        [ -n "$passed" ] && [ -f "$mark" ] && [ ! -f "$passed/$part.fail" ] || return 1
+        ;;
+    esac
     [ -z "$(find rtl dv tools Makefile -newer "$mark" -not -path 'dv/mutants/*' -print -quit)" ] \
       || return 1
   done
@@ -191,6 +208,7 @@ run_base() {
   copy_make "$dir" "$test"
   rc=$?
   seconds=$(($(date +%s) - start))
+  rm -rf "$dir/build/sim-cache"
   if [ $rc -eq 0 ]; then
     echo pass > "$out/base-$test.result"
     echo "[mutant] $test passes unchanged (${seconds} s)"
@@ -258,7 +276,7 @@ summary() {
 
 [ $# -ge 1 ] || usage
 export -f run_row run_base run_proof passed_by_test copy_tree copy_make record judge_failure trace_from_reset
-export root table out results limit tool passed groups jobs bmc_depth
+export root table out results limit tool passed proved groups jobs bmc_depth
 
 case "$1" in
   --base)
