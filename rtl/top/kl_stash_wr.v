@@ -519,8 +519,12 @@ module kl_stash_wr #(
         end
       end
 
+      // Mark the taken slot through the one-hot grant, which keeps the index
+      // encode and decode off the path from the slot flags
       if (sti_wr_take) begin
-        slot_issued_q[cand_idx] <= 1'b1;
+        for (i = 0; i < STW_SLOT_NUM; i = i + 1) begin
+          if (cand_onehot[i]) slot_issued_q[i] <= 1'b1;
+        end
       end
 
       if (wb_alloc_q) begin
