@@ -87,6 +87,8 @@ class kl_scoreboard;
   longint vic_release_wakes;
   longint reentry_gap_release;
   longint reentry_gap_retire;
+  longint release_edge_after;
+  longint release_edge_before;
   longint serial;
   longint last_bound_check;
   longint now;
@@ -143,6 +145,8 @@ class kl_scoreboard;
     vic_release_wakes = 0;
     reentry_gap_release = -1;
     reentry_gap_retire = -1;
+    release_edge_after = 0;
+    release_edge_before = 0;
     atomics_seen = 0;
     serial = 0;
     last_bound_check = 0;
@@ -570,6 +574,9 @@ class kl_scoreboard;
         // A set and way operation is matched only once it has taken its line
         if (is_set_way(other.op) && !other.line_taken) continue;
         // A released victim line is no longer compared
+        if (other.line != t.line && other.vic_valid && other.vic_line == t.line &&
+            other.vic_gone_cyc == cyc)
+          release_edge_after++;
         if (other.line == t.line || (other.vic_valid && other.vic_line == t.line && !other.vic_gone)) begin
           t.chain_with.push_back(o);
           t.chain_serial.push_back(other.serial);
@@ -1366,6 +1373,7 @@ class kl_scoreboard;
     foreach (s.trk[o]) begin
       kl_sb_trk other;
       other = s.trk[o];
+      if (other.line == t.vic_line && other.adm_cyc == cyc - 1 && !other.reentry) release_edge_before++;
       if (other.state != KL_TS_WAIT || other.wait_kind != int'(RES_CHAIN) || other.woken) continue;
       if (other.chain_pred != t.serial || other.line != t.vic_line) continue;
       other.woken = 1;
@@ -2171,8 +2179,9 @@ class kl_scoreboard;
     mbw_summary();
     if (vic_releases != 0)
       $display(
-          "[SB] %0d victim lines released, waking %0d chained requests, shortest re-entry %0d cycles after a release and %0d after a retirement",
-          vic_releases, vic_release_wakes, reentry_gap_release, reentry_gap_retire);
+          "[SB] %0d victim lines released, waking %0d chained requests, shortest re-entry %0d cycles after a release and %0d after a retirement, %0d lookups of a victim line at P1 in its release cycle and %0d in the cycle before",
+          vic_releases, vic_release_wakes, reentry_gap_release, reentry_gap_retire,
+          release_edge_after, release_edge_before);
     if (atomics_seen)
       $display(
           "[SB] atomics: %0d AT_GO, %0d DATA_AT checked, %0d performed (%0d wrote), %0d with error, %0d hits, %0d misses, %0d fetched again, %0d stray AT_DATA",
