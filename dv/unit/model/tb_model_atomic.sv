@@ -67,6 +67,24 @@ module tb_model_atomic;
     check(r.new_value == 64'hAB, "operand bits above the size kept");
   endtask
 
+  // Regulator grant of a tracker's ask, as the grant probe shows it
+  function automatic void grant(kl_scoreboard sb, longint cyc, int trk, int rd, int wr);
+    int want_cls;
+    int want_lines;
+    void'(sb.mbw_grant(0, cyc, trk, 0, rd, wr, want_cls, want_lines));
+  endfunction
+
+  // Victim-line release of an allocating tracker, as the slice probe shows it
+  function automatic void release_victim(kl_scoreboard sb, longint cyc, int trk);
+    sb.probe_vic_gone(0, cyc, sb.slices[0].vic_gone_seen | (64'd1 << trk));
+  endfunction
+
+  // Retirement, with the release probe dropping in the next cycle
+  function automatic void retire(kl_scoreboard sb, longint cyc, int trk);
+    sb.probe_retire(0, cyc, trk);
+    sb.probe_vic_gone(0, cyc + 1, sb.slices[0].vic_gone_seen & ~(64'd1 << trk));
+  endfunction
+
   // Fill a line for core 1 and evict it, so that no core holds it
   function automatic int fill(kl_scoreboard sb, longint line, ref longint cyc);
     int set;
@@ -77,11 +95,13 @@ module tb_model_atomic;
     sb.core_req(1, cyc, REQ_RD_SHARED, rid, 0, line);
     sb.probe_admit(0, cyc + 2, 1, OP_RD_SHARED, line, 0, 1, rid, 0);
     sb.probe_result(0, cyc + 5, 1, RES_MISS, way, 0, 0);
+    release_victim(sb, cyc + 7, 1);
+    grant(sb, cyc + 7, 1, 1, 0);
     sb.mem_read(0, cyc + 7, 1, line << 6);
     sb.mem_read_done(0, cyc + 20, 1, 0);
     sb.core_data_down(1, cyc + 22, DDAT_DATA_E, 0, rid, 0, 1, kl_mem_init(line));
     sb.core_comp_ack(1, cyc + 25, 0, 1);
-    sb.probe_retire(0, cyc + 26, 1);
+    retire(sb, cyc + 26, 1);
     rid = (rid + 1) % 32;
     sb.core_req(1, cyc + 30, REQ_EVICT, rid, 0, line);
     sb.probe_admit(0, cyc + 32, 57, OP_EVICT, line, 0, 1, rid, 0);
@@ -171,11 +191,13 @@ module tb_model_atomic;
     sb.core_req(1, cyc, REQ_RD_SHARED, rid, 0, line);
     sb.probe_admit(0, cyc + 2, 1, OP_RD_SHARED, line, 0, 1, rid, 0);
     sb.probe_result(0, cyc + 5, 1, RES_MISS, way, 0, 0);
+    release_victim(sb, cyc + 7, 1);
+    grant(sb, cyc + 7, 1, 1, 0);
     sb.mem_read(0, cyc + 7, 1, line << 6);
     sb.mem_read_done(0, cyc + 20, 1, 0);
     sb.core_data_down(1, cyc + 22, DDAT_DATA_E, 0, rid, 0, 1, kl_mem_init(line));
     sb.core_comp_ack(1, cyc + 25, 0, 1);
-    sb.probe_retire(0, cyc + 26, 1);
+    retire(sb, cyc + 26, 1);
     cyc += 40;
 
     op.func = AT_SWAP;
@@ -260,13 +282,15 @@ module tb_model_atomic;
     if (fault != FAULT_NO_REFETCH) begin
       sb.probe_admit(0, cyc + 20, 2, OP_ATOMIC, line, 0, 0, rid, 1);
       sb.probe_result(0, cyc + 23, 2, RES_MISS, way, 0, 0);
+      release_victim(sb, cyc + 25, 2);
+      grant(sb, cyc + 25, 2, 1, 0);
       sb.mem_read(0, cyc + 25, 2, line << 6);
       sb.mem_read_done(0, cyc + 40, 2, 0);
     end
     answer = '0;
     answer[63:0] = kl_mem_init(line)[16*8+:64];
     sb.core_data_at(0, cyc + 50, 0, rid, 0, 2, answer);
-    sb.probe_retire(0, cyc + 51, 2);
+    retire(sb, cyc + 51, 2);
     sb.final_check();
     return sb.error_count();
   endfunction

@@ -56,6 +56,24 @@ module tb_model_mnt;
     return (longint'(tag) << 6) | set;
   endfunction
 
+  // Regulator grant of a tracker's ask, as the grant probe shows it
+  function automatic void grant(kl_scoreboard sb, longint cyc, int trk, int rd, int wr);
+    int want_cls;
+    int want_lines;
+    void'(sb.mbw_grant(0, cyc, trk, 0, rd, wr, want_cls, want_lines));
+  endfunction
+
+  // Victim-line release of an allocating tracker, as the slice probe shows it
+  function automatic void release_victim(kl_scoreboard sb, longint cyc, int trk);
+    sb.probe_vic_gone(0, cyc, sb.slices[0].vic_gone_seen | (64'd1 << trk));
+  endfunction
+
+  // Retirement, with the release probe dropping in the next cycle
+  function automatic void retire_trk(kl_scoreboard sb, longint cyc, int trk);
+    sb.probe_retire(0, cyc, trk);
+    sb.probe_vic_gone(0, cyc + 1, sb.slices[0].vic_gone_seen & ~(64'd1 << trk));
+  endfunction
+
   // Miss into the way the model picks, returned
   function automatic int fill(kl_scoreboard sb, int core, int op, longint line, ref longint cyc,
                               input bit retire = 1);
@@ -64,6 +82,7 @@ module tb_model_mnt;
     int valid;
     longint victim;
     bit dirty;
+    bit victim_out;
     set = line & (SETS - 1);
     valid = sb.slices[0].valid_mask(set);
     way = sb.slices[0].repl.pick_victim(set, 0, ((1 << WAYS) - 1) & ~sb.slices[0].owned_ways(set),
@@ -74,13 +93,17 @@ module tb_model_mnt;
     sb.probe_admit(0, cyc + 2, trk, op, line, 0, core, rid, 0);
     victim = sb.slices[0].dir_line[set*WAYS+way];
     dirty = valid[way] && sb.slices[0].dir_dirty[set*WAYS+way];
+    victim_out = dirty || (valid[way] && sb.slices[0].dir_excl[set*WAYS+way] &&
+                           sb.slices[0].dir_cv[set*WAYS+way] != 0);
     sb.probe_result(0, cyc + 5, trk, RES_MISS, way, valid[way], victim);
+    release_victim(sb, cyc + 6, trk);
     if (dirty) sb.mem_write(0, cyc + 6, trk, victim << 6, sb.value_of(victim), '1);
+    grant(sb, cyc + 7, trk, 1, victim_out);
     sb.mem_read(0, cyc + 7, trk, line << 6);
     sb.mem_read_done(0, cyc + 20, trk, 0);
     sb.core_data_down(core, cyc + 22, DDAT_DATA_E, 0, rid, 0, trk, kl_mem_init(line));
     sb.core_comp_ack(core, cyc + 25, 0, trk);
-    if (retire) sb.probe_retire(0, cyc + 26, trk);
+    if (retire) retire_trk(sb, cyc + 26, trk);
     cyc += 40;
     return way;
   endfunction
@@ -241,12 +264,14 @@ module tb_model_mnt;
     sb.probe_admit(0, cyc + 2, 7, OP_RD_SHARED, held, 0, 2, rid, 0);
     sb.probe_result(0, cyc + 5, 7, RES_MISS, sb.slices[0].repl.pick_victim(
                     3, 0, (1 << WAYS) - 1, sb.slices[0].valid_mask(3)), 0, 0);
+    release_victim(sb, cyc + 6, 7);
+    grant(sb, cyc + 6, 7, 1, 0);
     sb.mem_read(0, cyc + 6, 7, held << 6);
     sb.mem_read_done(0, cyc + 20, 7, 0);
     sb.core_data_down(2, cyc + 22, DDAT_DATA_E, 0, rid, 0, 7, (fault == FAULT_INV_KEEPS) ? value :
                       kl_mem_init(held));
     sb.core_comp_ack(2, cyc + 25, 0, 7);
-    sb.probe_retire(0, cyc + 26, 7);
+    retire_trk(sb, cyc + 26, 7);
     sb.final_check();
     return sb.error_count();
   endfunction
@@ -276,7 +301,7 @@ module tb_model_mnt;
       sw_lookup(sb, OP_SW_CLEAN_INV, 4, sb.slices[0].trk[trk].way, cyc);
       sb.probe_retire(0, cyc, MNT_TRK);
     end
-    sb.probe_retire(0, cyc, trk);
+    retire_trk(sb, cyc, trk);
     cyc += 2;
     for (int i = 0; i < 3; i++) begin
       if (fault == FAULT_UNREACHED && i == 1) continue;
@@ -326,7 +351,7 @@ module tb_model_mnt;
     sb.mnt_probe_admit(0, cyc + 2, OP_SW_CLEAN_INV, 5);
     sb.mnt_probe_result(0, cyc + 5, owned_way, (fault == FAULT_PROBE_OWNED) ? 1 : 2);
     cyc += 10;
-    sb.probe_retire(0, cyc, trk);
+    retire_trk(sb, cyc, trk);
 
     // Trackers retry the held line and the line the miss filled
     if (fault != FAULT_PROBE_HELD) begin

@@ -58,11 +58,13 @@ function automatic int run_stash_flow(stash_fault_e fault);
   sb.core_req(0, 10, REQ_RD_UNIQUE, 1, 0, LINE_A);
   sb.probe_admit(0, 12, 0, OP_RD_UNIQUE, LINE_A, 0, 0, 1, 0);
   sb.probe_result(0, 15, 0, RES_MISS, 0, 0, 0);
+  release_victim(sb, 17, 0);
+  grant(sb, 18, 0, 0, 1, 0);
   sb.mem_read(0, 18, 0, LINE_A << 6);
   sb.mem_read_done(0, 40, 0, 0);
   sb.core_data_down(0, 45, DDAT_DATA_E, 0, 1, 0, 0, kl_mem_init(LINE_A));
   sb.core_comp_ack(0, 48, 0, 0);
-  sb.probe_retire(0, 49, 0);
+  retire(sb, 49, 0);
   sb.core_store(0, 50, LINE_A, stored);
 
   // Device writes A whole, then the first word of B, both with ID 7
@@ -92,16 +94,19 @@ function automatic int run_stash_flow(stash_fault_e fault);
   // B misses into way 1, reads memory and merges the device's word
   sb.probe_admit(0, 88, 6, OP_STASH_WR, LINE_B, 2, 0, 0, 0);
   sb.probe_result(0, 91, 6, RES_MISS, 1, 0, 0);
+  release_victim(sb, 93, 6);
+  grant(sb, 93, 6, 2, 1, 0);
   sb.mem_read(0, 93, 6, LINE_B << 6);
   sb.mem_read_done(0, 120, 6, 0);
-  sb.probe_retire(0, 122, 6);
+  retire(sb, 122, 6);
   sb.stash.dev_bresp(125, 7, 0);
 
-  // Device reads A and B with two IDs, answered in acceptance order
+  // Device reads A and B with two IDs, in the stash class, answered in
+  // acceptance order
   sb.stash.dev_read_accepted(130, 3, LINE_A << 6, 1, 1, 5);
   sb.stash.dev_read_accepted(131, 4, LINE_B << 6, 1, 1, 5);
-  sb.probe_admit(0, 133, 7, OP_DEV_RD, LINE_A, 0, 0, 0, 0);
-  sb.probe_admit(0, 134, 8, OP_DEV_RD, LINE_B, 0, 0, 0, 0);
+  sb.probe_admit(0, 133, 7, OP_DEV_RD, LINE_A, 2, 0, 0, 0);
+  sb.probe_admit(0, 134, 8, OP_DEV_RD, LINE_B, 2, 0, 0, 0);
   sb.probe_result(0, 136, 7, RES_HIT, 0, 0, 0);
   sb.probe_result(0, 137, 8, RES_HIT, 1, 0, 0);
   sb.probe_retire(0, 140, 7);
@@ -157,6 +162,7 @@ function automatic int run_merge_flow(merge_fault_e fault);
   sb.stash.dev_write_accepted(10, 2, LINE_C << 6, 1, 1, 5, 0, data, strb);
   sb.probe_admit(0, 14, 0, OP_DEV_WR, LINE_C, 0, 0, 0, 0);
   sb.probe_result(0, 17, 0, RES_NOALLOC_MISS, 0, 0, 0);
+  grant(sb, 18, 0, 0, 0, 1);
   sb.probe_retire(0, 19, 0);
   sb.mem_write(0, 20, 0, LINE_C << 6, dev_c, (fault == MERGE_FAULT_FULL_STROBES) ? '1 : line_strb);
   sb.stash.dev_bresp(22, 2, 0);
@@ -167,9 +173,11 @@ function automatic int run_merge_flow(merge_fault_e fault);
   sb.stash.dev_write_accepted(70, 3, LINE_D << 6, 1, 1, 5, 1, data, strb);
   sb.probe_admit(0, 74, 1, OP_STASH_WR, LINE_D, 0, 0, 0, 0);
   sb.probe_result(0, 77, 1, RES_MISS, 0, 0, 0);
+  release_victim(sb, 79, 1);
+  grant(sb, 79, 1, 0, 1, 0);
   sb.mem_read(0, 79, 1, LINE_D << 6);
   sb.mem_read_done(0, 100, 1, 1);
-  sb.probe_retire(0, 102, 1);
+  retire(sb, 102, 1);
   sb.mem_write(0, 104, 1, LINE_D << 6, dev_d, line_strb);
   if (fault == MERGE_FAULT_EARLY_BRESP) sb.stash.dev_bresp(106, 3, 0);
   sb.mem_write_resp(0, 140, 1, 0);
@@ -232,12 +240,13 @@ function automatic int run_shared_flow(shared_fault_e fault);
     sb.probe_admit(0, 16, 1, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
     return sb.error_count();
   end
-  sb.probe_admit(0, 16, 1, OP_DEV_WR, LINE_C, 0, 0, 0, 0);
+  sb.probe_admit(0, 16, 1, OP_DEV_WR, LINE_C, 2, 0, 0, 0);
   sb.probe_result(0, 17, 0, RES_MISS, 0, 0, 0);
   sb.probe_result(0, 19, 1, RES_CHAIN, 0, 0, 0);
-  sb.probe_retire(0, 20, 0);
+  release_victim(sb, 19, 0);
+  retire(sb, 20, 0);
   sb.stash.dev_bresp(22, 2, 0);
-  sb.probe_admit(0, 23, 1, OP_DEV_WR, LINE_C, 0, 0, 0, 1);
+  sb.probe_admit(0, 23, 1, OP_DEV_WR, LINE_C, 2, 0, 0, 1);
   sb.probe_result(0, 26, 1, RES_HIT, 0, 0, 0);
   sb.probe_retire(0, 28, 1);
   sb.stash.dev_bresp(30, 3, 0);
@@ -248,9 +257,9 @@ function automatic int run_shared_flow(shared_fault_e fault);
   split_line(dev_last, data);
   strb = '{'1, '1};
   sb.stash.dev_write_accepted(42, 6, LINE_C << 6, 1, 1, 5, 1, data, strb);
-  sb.probe_admit(0, 44, 2, OP_DEV_RD, LINE_C, 0, 0, 0, 0);
+  sb.probe_admit(0, 44, 2, OP_DEV_RD, LINE_C, 2, 0, 0, 0);
   sb.probe_admit(0, 45, 3, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
-  sb.probe_admit(0, 46, 4, OP_DEV_RD, LINE_C, 0, 0, 0, 0);
+  sb.probe_admit(0, 46, 4, OP_DEV_RD, LINE_C, 2, 0, 0, 0);
   sb.probe_result(0, 47, 2, RES_HIT, 0, 0, 0);
   sb.probe_result(0, 48, 3, RES_CHAIN, 0, 0, 0);
   sb.probe_result(0, 49, 4, RES_CHAIN, 0, 0, 0);
@@ -259,7 +268,7 @@ function automatic int run_shared_flow(shared_fault_e fault);
   sb.probe_result(0, 54, 3, RES_HIT, 0, 0, 0);
   sb.probe_retire(0, 56, 3);
   sb.stash.dev_bresp(57, 6, 0);
-  sb.probe_admit(0, 58, 4, OP_DEV_RD, LINE_C, 0, 0, 0, 1);
+  sb.probe_admit(0, 58, 4, OP_DEV_RD, LINE_C, 2, 0, 0, 1);
   sb.probe_result(0, 61, 4, RES_HIT, 0, 0, 0);
   sb.probe_retire(0, 63, 4);
 

@@ -26,7 +26,10 @@ module tb_model_unit;
     FAULT_NO_RETIRE,
     FAULT_LATE_RETIRE,
     FAULT_MISSING_WRITE,
-    FAULT_OUT_OF_ORDER
+    FAULT_OUT_OF_ORDER,
+    FAULT_EARLY_RELEASE,
+    FAULT_EARLY_REENTRY,
+    FAULT_CHAIN_ON_RELEASED
   } fault_e;
 
   // Faults planted into the write-back flow
@@ -316,7 +319,26 @@ module tb_model_unit;
     check(model.pick_victim(0, 0, 8'hff, 8'b1110_1111) == 4, "invalid candidate first");
   endtask
 
-  // One scoreboard flow through a miss, a snoop, a chain and a dirty victim
+  // Regulator grant of a tracker's ask, as the grant probe shows it
+  function automatic void grant(kl_scoreboard sb, longint cyc, int trk, int cls, int rd, int wr);
+    int want_cls;
+    int want_lines;
+    void'(sb.mbw_grant(0, cyc, trk, cls, rd, wr, want_cls, want_lines));
+  endfunction
+
+  // Victim-line release of an allocating tracker, as the slice probe shows it
+  function automatic void release_victim(kl_scoreboard sb, longint cyc, int trk);
+    sb.probe_vic_gone(0, cyc, sb.slices[0].vic_gone_seen | (64'd1 << trk));
+  endfunction
+
+  // Retirement, with the release probe dropping in the next cycle
+  function automatic void retire(kl_scoreboard sb, longint cyc, int trk);
+    sb.probe_retire(0, cyc, trk);
+    sb.probe_vic_gone(0, cyc + 1, sb.slices[0].vic_gone_seen & ~(64'd1 << trk));
+  endfunction
+
+  // One scoreboard flow through a miss, a snoop, a chain and a dirty victim,
+  // with an EVICT chained behind the victim line until its release
   function automatic int run_flow(fault_e fault);
     kl_scoreboard sb;
     bit [511:0] stored;
@@ -331,11 +353,13 @@ module tb_model_unit;
     sb.core_req(0, 10, REQ_RD_UNIQUE, 1, 0, LINE_A);
     sb.probe_admit(0, 12, 0, OP_RD_UNIQUE, LINE_A, 0, 0, 1, 0);
     sb.probe_result(0, 15, 0, RES_MISS, (fault == FAULT_WRONG_VICTIM) ? 3 : 0, 0, 0);
+    release_victim(sb, 17, 0);
+    grant(sb, 18, 0, 0, 1, 0);
     sb.mem_read(0, 18, 0, LINE_A << 6);
     sb.mem_read_done(0, 150, 0, 0);
     sb.core_data_down(0, 160, DDAT_DATA_E, 0, 1, 0, 0, kl_mem_init(LINE_A));
     sb.core_comp_ack(0, 165, 0, 0);
-    sb.probe_retire(0, 166, 0);
+    retire(sb, 166, 0);
     sb.core_store(0, 170, LINE_A, stored);
 
     // Core 1 reads A shared: snoop core 0, which keeps S and returns data
@@ -384,32 +408,59 @@ module tb_model_unit;
       sb.core_req(3, cyc, REQ_RD_SHARED, i, 0, line);
       sb.probe_admit(0, cyc + 2, 3, OP_RD_SHARED, line, 0, 3, i, 0);
       sb.probe_result(0, cyc + 5, 3, RES_MISS, i, 0, 0);
+      grant(sb, cyc + 6, 3, 0, 1, 0);
       sb.mem_read(0, cyc + 6, 3, line << 6);
+      release_victim(sb, cyc + 7, 3);
       sb.mem_read_done(0, cyc + 20, 3, 0);
       sb.core_data_down(3, cyc + 22, DDAT_DATA_E, 0, i, 0, 3, kl_mem_init(line));
       sb.core_comp_ack(3, cyc + 25, 0, 3);
-      sb.probe_retire(0, cyc + 26, 3);
+      retire(sb, cyc + 26, 3);
       cyc += 40;
     end
 
-    // A miss to B evicts dirty A: back-invalidate core 2, write A to memory
+    // A miss to B evicts dirty A: back-invalidate core 2, write A to memory.
+    // Core 2's EVICT of A crosses the snoop and is chained behind the victim.
     line_c = kl_mem_init(LINE_B);
     sb.core_req(1, cyc, REQ_RD_SHARED, 9, 0, LINE_B);
     sb.probe_admit(0, cyc + 2, 4, OP_RD_SHARED, LINE_B, 0, 1, 9, 0);
     sb.probe_result(0, cyc + 5, 4, RES_MISS, 0, 1, LINE_A);
+    sb.core_req(2, cyc + 6, REQ_EVICT, 10, 0, LINE_A);
     sb.core_snoop(2, cyc + 7, SNP_INV, 0, 4, LINE_A);
+    grant(sb, cyc + 8, 4, 0, 1, 1);
     sb.mem_read(0, cyc + 8, 4, LINE_B << 6);
+    sb.probe_admit(0, cyc + 8, 6, OP_EVICT, LINE_A, 0, 2, 10, 0);
+    if (fault == FAULT_EARLY_RELEASE) release_victim(sb, cyc + 10, 4);
+    sb.probe_result(0, cyc + 11, 6, RES_CHAIN, 0, 0, 0);
+    if (fault == FAULT_EARLY_REENTRY) begin
+      sb.probe_admit(0, cyc + 12, 6, OP_EVICT, LINE_A, 0, 2, 10, 1);
+      return sb.error_count();
+    end
     sb.core_snoop_resp(2, cyc + 12, 0, 4, 0, 0);
-    if (fault != FAULT_MISSING_WRITE) begin
+    if (fault != FAULT_EARLY_RELEASE) release_victim(sb, cyc + 14, 4);
+    if (fault != FAULT_MISSING_WRITE)
       sb.mem_write(0, cyc + 15, 0, LINE_A << 6, (fault == FAULT_STALE_WRITE_DATA) ? kl_mem_init(
                    LINE_A) : stored, '1);
-      sb.mem_write_resp(0, cyc + 140, 0, 0);
-    end
+
+    // The EVICT re-enters once A is released and waits for A's write
+    sb.probe_admit(0, cyc + 18, 6, OP_EVICT, LINE_A, 0, 2, 10, 1);
+    sb.probe_result(0, cyc + 21, 6, RES_EVB_WAIT, 0, 0, 0);
+    if (fault != FAULT_MISSING_WRITE) sb.mem_write_resp(0, cyc + 140, 0, 0);
+    sb.probe_admit(0, cyc + 142, 6, OP_EVICT, LINE_A, 0, 2, 10, 1);
+    sb.probe_result(0, cyc + 145, 6, RES_NOALLOC_MISS, 0, 0, 0);
+    sb.probe_retire(0, cyc + 146, 6);
+
+    // With the EVICT gone, tracker 4 is no longer compared on A
+    sb.core_req(3, cyc + 147, REQ_EVICT, 21, 0, LINE_A);
+    sb.probe_admit(0, cyc + 148, 7, OP_EVICT, LINE_A, 0, 3, 21, 0);
     sb.mem_read_done(0, cyc + 150, 4, 0);
+    sb.probe_result(0, cyc + 151, 7, (fault == FAULT_CHAIN_ON_RELEASED) ? RES_CHAIN :
+                    RES_NOALLOC_MISS, 0, 0, 0);
+    if (fault == FAULT_CHAIN_ON_RELEASED) return sb.error_count();
+    sb.probe_retire(0, cyc + 152, 7);
     sb.core_data_down(1, cyc + 155, DDAT_DATA_E, 0, 9, 0, 4, line_c);
     sb.core_comp_ack(1, cyc + 160, 0, 4);
-    if (fault == FAULT_LATE_RETIRE) sb.probe_retire(0, cyc + 100000, 4);
-    else if (fault != FAULT_NO_RETIRE) sb.probe_retire(0, cyc + 161, 4);
+    if (fault == FAULT_LATE_RETIRE) retire(sb, cyc + 100000, 4);
+    else if (fault != FAULT_NO_RETIRE) retire(sb, cyc + 161, 4);
 
     // Core 3 still owes the request it sent out of order
     if (fault == FAULT_OUT_OF_ORDER) begin
@@ -440,11 +491,13 @@ module tb_model_unit;
     sb.core_req(0, 10, REQ_RD_UNIQUE, 1, 0, LINE_A);
     sb.probe_admit(0, 12, 0, OP_RD_UNIQUE, LINE_A, 0, 0, 1, 0);
     sb.probe_result(0, 15, 0, RES_MISS, 0, 0, 0);
+    release_victim(sb, 17, 0);
+    grant(sb, 18, 0, 0, 1, 0);
     sb.mem_read(0, 18, 0, LINE_A << 6);
     sb.mem_read_done(0, 40, 0, 0);
     sb.core_data_down(0, 45, DDAT_DATA_E, 0, 1, 0, 0, kl_mem_init(LINE_A));
     sb.core_comp_ack(0, 48, 0, 0);
-    sb.probe_retire(0, 49, 0);
+    retire(sb, 49, 0);
     sb.core_store(0, 50, LINE_A, first);
 
     // Its write-back is taken: WB_GO and the data
@@ -508,11 +561,13 @@ module tb_model_unit;
     sb.probe_admit(0, 22, 0, OP_RD_SHARED, LINE_A, 5, 0, 1, 0);
     sb.probe_result(0, 25, 0, RES_MISS, 0, 0, 0);
     if (!second_while_busy) begin
+      grant(sb, 26, 0, 5, 1, 0);
       sb.mem_read(0, 26, 0, LINE_A << 6);
+      release_victim(sb, 27, 0);
       sb.mem_read_done(0, 40, 0, 0);
       sb.core_data_down(0, 42, DDAT_DATA_E, 0, 1, 0, 0, kl_mem_init(LINE_A));
       sb.core_comp_ack(0, 44, 0, 0);
-      sb.probe_retire(0, 45, 0);
+      retire(sb, 45, 0);
     end
     sb.probe_admit(0, 50, 1, OP_RD_SHARED, LINE_B, 5, 1, 1, 0);
     return sb.error_count();
@@ -526,7 +581,9 @@ module tb_model_unit;
     test_name = "scoreboard";
     count = run_flow(FAULT_NONE);
     check(count == 0, $sformatf("clean flow has %0d errors", count));
-    for (int fault = int'(FAULT_CHAIN_AS_HIT); fault <= int'(FAULT_OUT_OF_ORDER); fault++) begin
+    for (
+        int fault = int'(FAULT_CHAIN_AS_HIT); fault <= int'(FAULT_CHAIN_ON_RELEASED); fault++
+    ) begin
       fault_e planted;
       string  fault_name;
       planted = fault_e'(fault);
