@@ -6,6 +6,7 @@ localparam int CEX_REENTRY = 1;
 localparam int CEX_RESULT = 2;
 localparam int CEX_RETIRE = 3;
 localparam int CEX_BRESP = 4;
+localparam int CEX_RELEASE = 5;
 
 class kl_cex_event;
   longint cyc;
@@ -25,10 +26,12 @@ class kl_cex_log;
   kl_env env;
   int slice;
   kl_cex_event events[$];
+  bit [63:0] released;
 
   function new(kl_env env, int slice);
     this.env   = env;
     this.slice = slice;
+    released   = '0;
   endfunction
 
   // Sample one time unit after the environment, when its cycle count is current
@@ -76,6 +79,9 @@ class kl_cex_log;
     end
     if (env.probes[slice].vif.retire_valid === 1'b1)
       void'(add(cyc, CEX_RETIRE, env.probes[slice].vif.retire_trk));
+    for (int t = 0; t < 64; t++)
+    if (env.probes[slice].vif.vic_gone[t] === 1'b1 && !released[t]) void'(add(cyc, CEX_RELEASE, t));
+    released = env.probes[slice].vif.vic_gone;
     if (env.mems[slice].vif.bvalid === 1'b1 && env.mems[slice].vif.bready === 1'b1)
       void'(add(cyc, CEX_BRESP, env.mems[slice].vif.bid));
   endfunction
@@ -542,6 +548,8 @@ class kl_test_victim_while_waiting extends kl_cex_test;
     kl_cex_event waiter_reentry;
     kl_cex_event taker;
     kl_cex_event taker_lookup;
+    kl_cex_event freed;
+    longint held_until;
     set = fresh_set();
     line_x = fresh_line(set);
     line_y = fresh_line(set);
@@ -583,23 +591,29 @@ class kl_test_victim_while_waiting extends kl_cex_test;
       else if (waiter_reentry.cyc > taker.cyc) begin
         reached++;
 
-        // The waiting read is held until the evicting tracker retires
+        // The waiting read is held until the evicting tracker has released
+        // the victim line or retired
         taker_lookup  = log.first_admit_of(log.lookup_of(taker));
         evict_retired = log.retire_cyc(taker_lookup);
+        freed = log.next_of(CEX_RELEASE, taker.trk, taker.cyc);
+        held_until = evict_retired;
+        if (freed != null && (evict_retired < 0 || freed.cyc <= evict_retired))
+          held_until = freed.cyc;
         note($sformatf(
-             "X taken as victim at cycle %0d, evicting tracker %0d retired at %0d, read re-entered at %0d",
+             "X taken as victim at cycle %0d, evicting tracker %0d released it at %0d and retired at %0d, read re-entered at %0d",
              taker.cyc,
              taker.trk,
+             (freed == null) ? -1 : freed.cyc,
              evict_retired,
              waiter_reentry.cyc
              ));
-        if (evict_retired < 0 || waiter_reentry.cyc <= evict_retired)
+        if (held_until < 0 || waiter_reentry.cyc <= held_until)
           fail($sformatf(
-               "read of line %h re-entered at cycle %0d while tracker %0d evicting it was active until %0d",
+               "read of line %h re-entered at cycle %0d while tracker %0d evicting it held the line until %0d",
                line_x,
                waiter_reentry.cyc,
                taker.trk,
-               evict_retired
+               held_until
                ));
       end
     end
