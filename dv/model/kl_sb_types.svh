@@ -312,6 +312,7 @@ class kl_sb_slice;
   int evb_owed[longint];
   int evb_maybe[longint];
   longint evb_freed_cyc[longint];
+  longint evb_drop_cyc[longint];
   longint wr_line[int];
   bit [511:0] wr_data[int];
   bit [63:0] wr_strb[int];

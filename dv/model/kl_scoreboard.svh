@@ -656,6 +656,7 @@ class kl_scoreboard;
     if (!loose) return 0;
     if (s.evb_maybe.exists(line) && s.evb_maybe[line] > 0) return 1;
     if (s.evb_freed_cyc.exists(line) && s.evb_freed_cyc[line] >= cyc - KL_EVB_FREE_LAG) return 1;
+    if (s.evb_drop_cyc.exists(line) && s.evb_drop_cyc[line] == cyc) return 1;
     return 0;
   endfunction
 
@@ -1367,6 +1368,11 @@ class kl_scoreboard;
     resolve_victim(s, t, cyc);
     t.vic_gone = 1;
     t.vic_gone_cyc = cyc;
+
+    // The entry reserved for a held victim that came back clean may still
+    // match a P1 compare in the cycle of the release
+    if (t.vic_valid && !t.vic_dirty && t.vic_exclusive && t.vic_cv != 0 && !t.snp_dirty)
+      s.evb_drop_cyc[t.vic_line] = cyc;
     vic_releases++;
     if (!t.vic_valid) return;
     woken = 0;
