@@ -129,12 +129,14 @@ class kl_mbw_checker;
   endfunction
 
   // Balance of a class at the start of cycle when, with no grant since
-  // base_cyc. The refill of each cycle is added at its end.
+  // base_cyc. The refill of each cycle is added at its end. The cap clamps
+  // only at an update, so in the first cycle of a smaller BURST, or of EN
+  // set after a larger cap, the balance is still the one held before.
   function int balance_at(int s, int c, longint when);
     longint value;
     if (!cfg_en[c]) return bal[s][c];
     value = longint'(bal[s][c]) + (when - 1 - base_cyc[s][c]) * cfg_refill[c];
-    if (value > cfg_cap[c]) value = cfg_cap[c];
+    if (when - 1 > base_cyc[s][c] && value > cfg_cap[c]) value = cfg_cap[c];
     return int'(value);
   endfunction
 
