@@ -199,7 +199,8 @@ outcome in them:
   may count as active or not, and every combination of the ways released in
   those two cycles is tried
 * an eviction-buffer entry may still match up to 4 cycles after its write
-  response
+  response, and the entry reserved for a victim held in E or M that came
+  back clean may still match at a P1 in the cycle of the victim-line release
 * a way-mask write within 8 cycles of victim choice may or may not apply
 * a quota lowered within 4 cycles of an admission is checked at its old
   value
@@ -431,7 +432,9 @@ and ``mbw_gnt_trk``) and takes each grant's charge from the model. It
 watches the APB bus itself, so a write of ``REG_MBW`` from any test thread
 counts, and uses its settings from the second cycle after the write's
 access phase completes. After reset every class has the reset settings and
-a full balance of 16,384.
+a full balance of 16,384. The cap clamps the balance only at an update, so in
+the first cycle of a smaller ``BURST``, or of ``EN`` set after a larger cap,
+the balance charged is still the one held under the old settings.
 
 =========================  ==================================================
 Check                      Fails when
