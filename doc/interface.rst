@@ -2607,9 +2607,12 @@ refill are applied together at the end of the cycle. With ``CAP`` =
 
 A class is allowed in a cycle when ``EN`` is clear or its balance is zero or
 more. Only an allowed class is granted, and at most one grant is made per
-slice and cycle, so the balance never falls below -512 (two lines). Over any
-*n* consecutive cycles in which the settings of a regulated class do not
-change, a slice charges that class at most ``BURST`` + 3 +
+slice and cycle, so the balance never falls below -512 (two lines). In the
+first cycle in which a slice uses new settings, the balance is still the
+one formed under the old settings, and the cap of the new ones applies from
+its update at the end of that cycle. Over any *n* consecutive cycles that
+start after that first cycle, in which the settings of a regulated class
+do not change, a slice charges that class at most ``BURST`` + 3 +
 *n* (``RATE`` + 1)/256 lines. A class that has been charged becomes allowed
 again within 2 * ceil(256/(``RATE`` + 1)) cycles.
 

@@ -25,6 +25,10 @@ class kl_mbw_checker;
   int cfg_refill[KL_NUM_CLASSES];
   int cfg_cap[KL_NUM_CLASSES];
   longint cfg_window[KL_NUM_CLASSES];
+  // First cycle in which a slice uses a class's settings. The balance of that
+  // cycle is still the one held under the old settings, so windows of the
+  // bound start in the cycle after it.
+  longint cfg_first[KL_NUM_CLASSES];
   int regulated[$];
 
   // Balance of every class in every slice, in 1/256 line, as of the end of
@@ -88,7 +92,10 @@ class kl_mbw_checker;
     next_cfg.delete();
     next_cls.delete();
     next_cyc.delete();
-    for (int c = 0; c < KL_NUM_CLASSES; c++) use_settings(c, KL_MBW_RESET);
+    for (int c = 0; c < KL_NUM_CLASSES; c++) begin
+      use_settings(c, KL_MBW_RESET);
+      cfg_first[c] = -1;
+    end
     for (int s = 0; s < KL_MAX_SLICES; s++) begin
       held_slack[s] = 0;
       allow_now[s] = 16'hFFFF;
@@ -186,8 +193,9 @@ class kl_mbw_checker;
       void'(next_cls.pop_front());
       void'(next_cfg.pop_front());
       void'(next_cyc.pop_front());
+      cfg_first[cls] = cyc;
       for (int s = 0; s < num_slices; s++) begin
-        low_mark[s][cls] = 256 * granted[s][cls] - (cyc - 1) * cfg_refill[cls];
+        low_mark[s][cls] = 256 * granted[s][cls] - cyc * cfg_refill[cls];
         if (!cfg_en[cls]) bal[s][cls] = cfg_cap[cls];
         asked_before[s][cls] = 0;
       end
@@ -272,8 +280,13 @@ class kl_mbw_checker;
         if (bal[s][c] < lowest) lowest = bal[s][c];
         if (bal[s][c] < -512)
           fail($sformatf("slice %0d class %0d balance %0d below -512", s, c, bal[s][c]));
-        if (mark_before < low_mark[s][c]) low_mark[s][c] = mark_before;
-        if (256 * granted[s][c] - cyc * cfg_refill[c] - low_mark[s][c] > cfg_window[c])
+        if (cyc == cfg_first[c]) begin
+          low_mark[s][c] = 256 * granted[s][c] - cyc * cfg_refill[c];
+        end else if (mark_before < low_mark[s][c]) begin
+          low_mark[s][c] = mark_before;
+        end
+        if (cyc != cfg_first[c] &&
+            256 * granted[s][c] - cyc * cfg_refill[c] - low_mark[s][c] > cfg_window[c])
           fail($sformatf("slice %0d charges class %0d more than BURST + 3 + n(RATE + 1)/256 lines in a window (settings %h, %0d/256 lines over)",
                          s, c, cfg[c],
                          256 * granted[s][c] - cyc * cfg_refill[c] - low_mark[s][c] - cfg_window[c]));
