@@ -25,6 +25,7 @@ units=(
   "tag array|rtl/slice/kl_tag.v rtl/slice/kl_tag_bank.v"
   "data array|rtl/slice/kl_data.v rtl/slice/kl_data_mrg.v rtl/slice/kl_atom.v"
   "trackers|rtl/slice/kl_trk.v rtl/slice/kl_trk_*.v"
+  "bandwidth regulator|rtl/slice/kl_mbw.v"
   "snoop engine|rtl/slice/kl_snp.v"
   "replacement|rtl/slice/kl_repl*.v"
   "eviction buffer, AXI master|rtl/slice/kl_evb.v rtl/slice/kl_axim.v"
