@@ -1184,6 +1184,6 @@ it.
 
 ``make coverage`` counts these bins together with the bins of the data
 array testbench, and fails when any of them is never hit. On the present
-RTL, with far atomics, its 117 runs hit all 537 bins. A run in which
+RTL, with the regulator, its 118 runs hit all 552 bins. A run in which
 ``tb-at-ded-stuck`` crashed left the bin of a re-run that finds its word
 again unhit, and the target failed on it, as it must.

@@ -413,6 +413,34 @@ a path of the tag array that had not changed (``rs_drain`` to
 stash read side's beat address passed ``make synth-stash`` while it failed
 ``make synth`` by 260 ps before it was kept in place in its head registers.
 
+With the memory bandwidth regulator:
+
+=====================  =========  =========  ==========  ======  ======  ======
+Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
+=====================  =========  =========  ==========  ======  ======  ======
+``make synth-slice``   498,277    94,211     230,489     +12     +6.1    0
+``make synth-stash``   31,935     7,587      6,642       +158    +115.2  0
+=====================  =========  =========  ==========  ======  ======  ======
+
+``make synth`` has not finished on the regulator RTL: two runs were stopped by the
+machine's memory limit while other jobs ran, and a third was stopped to
+leave memory to a run of the test suite. ``make synth-slice`` took 131 s of CPU time and 1.4 GB of
+memory. Its worst path runs from the beat 1 flag of data out (``beat1_q``)
+to the data-out flit output, as in release 1.1, and inside the slice
+``u_mgnt`` kept +222 ps and ``u_mbw`` +548 ps in an earlier run on the
+regulator RTL. The first run of ``make synth-stash`` on the regulator RTL
+met the estimate (+175 ps) but failed the netlist report by 22.4 ps on 16
+endpoints, from the slot flags of the write side (``u_wr.slot_valid_q``)
+through the issue arbiter into ``u_wr.slot_issued_q``, a path whose RTL had
+not changed. The slot that is taken is now marked through the arbiter's
+one-hot grant instead of through its index, and the second run met both
+timings.
+
+Synthesis merges the three adders that ``kl_mbw`` writes for the next
+balances of a class into one adder behind a select of the step, so the
+grant reaches the balance registers through that adder. The unit still
+meets the clock by +408 ps in ``make synth-unit-kl_mbw``.
+
 Slice units alone
 ~~~~~~~~~~~~~~~~~
 
@@ -452,6 +480,29 @@ out. WC is the slow corner and BC the fast one, and slack is the worst in
 ps. Areas are of the standard cells and macros placed. Every row below
 passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
+
+These three rows are of the regulator RTL. ``kl_mbw`` is a new unit, and
+``kl_sregs`` and ``kl_trk`` changed for the regulator. Each was laid out
+with ``make pnr-U`` and its routed netlist proved equal to that RTL with
+``make equiv-U``, with x values kept, on a machine loaded with other jobs.
+All three passed at their first layout with the settings of
+``pnr/config.mk``.
+
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
+                                          WC     BC     WC     BC
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+``kl_mbw``     2,794    0       344       808    1,304  50.7   23.2   pass    1       6
+``kl_sregs``   22,072   0       2,988     759    1,434  27.0   9.6    pass    2       25
+``kl_trk``     316,495  20      44,123    185    561    70.3   13.6   pass    26      234
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+
+The cells fill 44.1%, 44.6% and 47.4% of the core. Layout is in minutes
+and Proof in seconds of the proof alone. ``make synth-unit-kl_trk`` fails
+on its own with the 40% port budgets of the block boundary, as it did in
+release 1.1, and the layout, which is judged on the unit budgets of
+``pnr/units.sdc``, meets the clock at both corners. The other fourteen rows
+below keep their layouts of the same unit RTL.
 
 These four rows are of the far atomics RTL with the timing fixes, at
 commit ``9259474``, and the RTL of these units has not changed since. Each

@@ -1168,22 +1168,19 @@ elaborates.
 ===================  =====================  ===============================
 Measured             Value                  Target
 ===================  =====================  ===============================
-Lines                99.7% (4,077 of        ``make coverage``
-                     4,091)
-Branches             98.8% (1,539 of        ``make coverage``
-                     1,558)
-Cover points         537 of 537             ``make coverage``
-Runs passed          117 of 117             ``make coverage``
-Builds and runs      818 s                  ``make -j8 coverage``
+Lines                99.5% (4,240 of        ``make coverage``
+                     4,262)
+Branches             99.3% (1,594 of        ``make coverage``
+                     1,605)
+Cover points         552 of 552             ``make coverage``
+Runs passed          118 of 118             ``make coverage``
+Builds and runs      936 s                  ``make -j8 coverage``
 ===================  =====================  ===============================
 
-These figures are of ``make -j8 coverage`` in the CI run of the present
-RTL, with far atomics, on an 8-core machine. The eight-slice build is the
-longest step, 805 s. Of the 14 lines left, 9 are in the tracker ports, 3
-in the epoch unit of replacement, and one each in QoS and the eviction
-buffer. Of the 19 branches left, 10 are in the library group of the report,
-which also counts the include files, among them the functions of the stash
-include file that the new beat address registers use.
+These figures are of ``make -j8 coverage`` in a CI run of the regulator
+RTL on an 8-core machine, in which the report then failed because no unit
+of it named ``kl_mbw.v``, which it now does. 22 lines and 11 branches are
+left, which that run did not break down by unit.
 ``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
 ``tb-epoch-leader`` were written for cover points that no run of the set
 reached in Verilator.
