@@ -76,8 +76,10 @@ and a stream sequence, 15 cores keep up to 480 misses in flight, which is
 enough to hold a class at a quota of 56 trackers in each of 8 slices.
 
 After reset a core returns its initial SNP down, RSP down and DAT down
-credits (4, 4 and 8 unless the test changes them, at most 15) and then one
-credit per flit it takes, each after the delay its delay sequence draws.
+credits (4, 4 and 8 unless the test changes them, at most 15), one pulse per
+cycle on each channel from cycle 3, as the specification's Credits section
+requires. It then returns one credit per flit it takes, each after the delay
+its delay sequence draws.
 The core model itself reports a response or beat for a request ID that is
 not outstanding, ``COMP`` for a line that a snoop has already invalidated,
 ``DATA_S`` for ``RD_UNIQUE`` or ``UPGRADE``, a second beat without a first,

@@ -258,11 +258,13 @@ class kl_core_model;
     drive();
   endfunction
 
-  // Grant the block its initial credits once reset has ended
+  // Grant the block its initial credits, given the cycle in which rst_n
+  // rose. A pulse due in cycle n is sampled at edge n + 1, and the block
+  // counts none before the third edge at which rst_n is sampled high.
   function void start(longint now);
-    for (int i = 0; i < cfg.credits_snp; i++) snp_due.push_back(now);
-    for (int i = 0; i < cfg.credits_drsp; i++) drsp_due.push_back(now);
-    for (int i = 0; i < cfg.credits_ddat; i++) ddat_due.push_back(now);
+    for (int i = 0; i < cfg.credits_snp; i++) snp_due.push_back(now + 2);
+    for (int i = 0; i < cfg.credits_drsp; i++) drsp_due.push_back(now + 2);
+    for (int i = 0; i < cfg.credits_ddat; i++) ddat_due.push_back(now + 2);
   endfunction
 
   function void set_scoreboard(kl_scoreboard sb);
