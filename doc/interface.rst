@@ -545,10 +545,12 @@ cycles.
 Each receiver returns its initial credits as pulses after its own reset. The
 block returns ``CREDITS_REQ`` (4), ``CREDITS_URSP`` (4) and ``CREDITS_UDAT``
 (8) credits to every core, and only once its reset and the initialization
-sweep are done. A core returns its own initial credits for SNP down, RSP down
-and DAT down after its reset. It must return at least 1, 1 and 2 of them, and
-at most 15 per channel. After that, every receiver returns one credit per flit
-buffer it frees.
+sweep are done. The block counts credit pulses from the third rising edge of
+``clk`` at which ``rst_n`` is sampled high, when its synchronized reset has
+been released, and ignores any pulse sampled earlier. A core returns its own
+initial credits for SNP down, RSP down and DAT down from that edge on. It
+must return at least 1, 1 and 2 of them, and at most 15 per channel. After
+that, every receiver returns one credit per flit buffer it frees.
 
 The block has no timeout on credits. A core that holds back SNP down, RSP down
 or DAT down credits stalls the work of every tracker that waits on it.
@@ -837,7 +839,7 @@ Every ``DATA_S``, ``DATA_E`` and ``COMP`` is answered by exactly one
 ``COMP_ACK``, which carries the slice and tracker IDs of the answer. The core
 sends it once it has installed the line, and the line stays locked in the
 block until it arrives. No snoop of that line reaches the core between the
-answer and its ``COMP_ACK``.
+answer and its ``COMP_ACK``, nor in a cycle in which the answer arrives.
 
 When a ``DATA_S`` or ``DATA_E`` has the error flag set, the core installs
 nothing and the line stays in I. The core still sends ``COMP_ACK``. This
@@ -1071,9 +1073,7 @@ the answer is ``DATA_E``. A core that holds the line in S, E or M with an
 on unchanged.
 
 The block has at most one snoop of a given line outstanding at a core at a
-time, and it sends no snoop of a line to a core while that core owes it a
-``COMP_ACK`` for the line. Snoops of different lines may be answered in any
-order.
+time. Snoops of different lines may be answered in any order.
 
 Rules for a core
 ----------------
@@ -1087,7 +1087,8 @@ A core model must keep these rules. A test that breaks one is not valid.
   ``ATOMIC`` is outstanding until its ``DATA_AT`` has arrived and its
   ``AT_DATA`` is sent, in either order. No ``WRITEBACK`` or ``EVICT`` of its
   line is sent meanwhile.
-* Request IDs are unique among the core's outstanding requests.
+* Request IDs are unique among the core's outstanding requests. An
+  ``EVICT`` is never outstanding, so its request ID is free once it is sent.
 * It sends ``RD_SHARED`` and ``RD_UNIQUE`` from I, ``UPGRADE`` from S,
   ``WRITEBACK`` from M, ``EVICT`` from E or S and ``ATOMIC`` from any state.
 * It sends exactly one ``AT_DATA`` for each ``AT_GO``, after the ``AT_GO``
@@ -1162,7 +1163,8 @@ nothing:
   `Maintenance registers`_)
 
 A write to a read-only register, or to read-only bits, is ignored and answers
-without error. Reserved bits read as 0. APB answers normally during the
+without error. Reserved bits read as 0 and are ignored on writes, so the
+range checks look at the field alone. APB answers normally during the
 initialization sweep. While ``rst_n`` is low, ``apb_pready`` and
 ``apb_pslverr`` are low and no transfer completes.
 
@@ -1689,7 +1691,7 @@ Capacity
 
    * - Resource
      - Number
-   * - Write bursts accepted and not yet answered on B
+   * - Write bursts accepted whose B response has not yet been driven
      - 16
    * - Write line operations assembled and not yet performed
      - 32
@@ -1698,13 +1700,13 @@ Capacity
    * - Read line operations issued and not yet returned on R
      - 32
 
-``AWREADY`` is low while 16 write bursts are held, and ``ARREADY`` while
-four read bursts wait to be split. ``WREADY`` is low while all 32 write line
-operations are held, and it can rise up to two cycles after one of them is
-performed. While write line operations are free, the port takes one W beat
-per cycle. A refused read burst also holds read line operations, split as an INCR
-burst of its address and length would be, until its beats are returned on
-R.
+``AWREADY`` is low while 16 write bursts are held, not counting one whose B
+response is waiting for ``BREADY``, and ``ARREADY`` while four read bursts
+wait to be split. ``WREADY`` is low while all 32 write line operations are
+held, and it can rise up to two cycles after one of them is performed. While
+write line operations are free, the port takes one W beat per cycle. A refused
+read burst also holds read line operations, split as an INCR burst of its
+address and length would be, until its beats are returned on R.
 
 Because the lines of one ID are performed one at a time, the write
 throughput of the port depends on the IDs in use. The stash unit offers
@@ -1903,8 +1905,9 @@ Victim choice
 -------------
 
 The candidates of a lookup by class *c* are the ways in class *c*'s way mask
-that no active tracker owns. A tracker owns a way from its lookup result
-(hit or allocation) until it retires.
+that no active tracker owns. A tracker owns a way from its lookup result (a
+hit, an allocation, or the way that a maintenance line operation or a scrub
+step acts on) until it retires.
 
 #. When there is no candidate, the lookup waits (see `No candidate way`_).
 #. When a candidate is invalid, the invalid candidate with the lowest way
@@ -2296,7 +2299,7 @@ A way that holds no valid line is left alone. An invalidated line lowers the
 occupancy of its owning class by one. Maintenance lookups count in
 ``SREG_LOOKUPS`` and their snoops in ``SREG_SNOOPS``, their writes to memory
 count in ``SREG_WRITEBACKS``, and they change no replacement state and no
-other counter.
+other counter. How many lookups an operation adds is free.
 
 Scopes
 ------
@@ -2412,12 +2415,13 @@ valid outputs, credit outputs, ready outputs, ``apb_pready`` and ``irq`` are
 low, and no port accepts a transfer. Everything in flight is abandoned, and
 the data in the array and buffers is lost. The block has one clock and one
 reset domain, so it has no partial reset. The core models, the memory model
-and the device model must be reset with the block. A reset of the block
-alone while cores hold lines or memory has bursts in flight is not
-supported. An atomic in flight is abandoned like any other request. Whether
-its write reached the array makes no difference, because no line is valid
-after the sweep. The core gets no ``DATA_AT`` for it, and the reset core
-model sends no ``AT_DATA`` for an ``AT_GO`` it got before the reset.
+and the device model must be reset with the block, and a core returns its
+initial credits as given under `Credits`_. A reset of the block alone while
+cores hold lines or memory has bursts in flight is not supported. An atomic in
+flight is abandoned like any other request. Whether its write reached the
+array makes no difference, because no line is valid after the sweep. The core
+gets no ``DATA_AT`` for it, and the reset core model sends no ``AT_DATA`` for
+an ``AT_GO`` it got before the reset.
 
 When ``rst_n`` rises, each slice sweeps its tag and replacement banks. Every
 entry is written invalid with a correct code, and the replacement state is
@@ -2446,13 +2450,19 @@ Latency targets
 ===============
 
 Acceptance is the cycle in which the slice admits a request. Unloaded, a
-read hit delivers its first DAT down beat at the core port within 12 cycles
-of acceptance. Under saturating read hits from every core, each slice sends
-data toward the cores in at least 90% of cycles. A core's read-hit latency
-at the 99th percentile stays within twice its unloaded value while the other
-cores stream misses in other classes, provided the quotas of the other
-classes add up to at most 61 minus the number of requests the measured core
-keeps outstanding in one slice.
+slice admits a request 2 cycles after its REQ flit is at the core port, and
+a read hit delivers its first DAT down beat at the core port within 12
+cycles of acceptance.
+
+Under saturating read hits from every core, each slice sends data toward
+the cores in at least 90% of cycles. This target assumes that every core
+keeps 16 reads outstanding to lines of its own, spread over every slice,
+grants 15 DAT down credits and returns the credit of each beat in the cycle
+after the beat. A core's read-hit latency at the 99th percentile stays
+within twice its unloaded value while the other cores stream misses in
+other classes, provided the quotas of the other classes add up to at most
+61 minus the number of requests the measured core keeps outstanding in one
+slice.
 
 Unloaded, an ``ATOMIC`` that hits a line no core holds delivers its first
 ``DATA_AT`` beat at the core port within 24 cycles of acceptance, when the
