@@ -1,3 +1,4 @@
+kl_chk_limits_pkg.sv
 kl_chk_atom.sv
 kl_chk_atom_ref.sv
 kl_chk_axim.sv

@@ -42,6 +42,7 @@
     end
     mbw_asks   = 0;
     mbw_grants = 0;
+    kl_chk_limits_pkg::clear_mbw();
   endfunction
 
   function int mbw_rate(int value);
@@ -56,19 +57,18 @@
     return value[KL_MBW_EN_BIT];
   endfunction
 
-  // Grant wait of one ask of a regulated class. Q is taken as the reset
-  // quota, the highest there is, because a class keeps trackers taken under
-  // a quota that has since been lowered.
+  // Grant wait of one ask of a regulated class
   function longint mbw_wait_term(int value);
     longint per_line;
     if (!mbw_en(value)) return 0;
     per_line = (256 + mbw_rate(value)) / (mbw_rate(value) + 1);
-    return longint'(TRK_GEN_NUM + 1) * (2 * per_line + 16);
+    return longint'(TRK_NUM) * (2 * per_line + 20);
   endfunction
 
   // A write of REG_MBW whose access phase completed in cycle cyc
   function void mbw_write(int cls, int value, longint cyc);
     mbw_cfg[cls] = value & ((1 << (KL_MBW_EN_BIT + 1)) - 1) & ~('hC000);
+    kl_chk_limits_pkg::mbw_setting(mbw_en(mbw_cfg[cls]), mbw_rate(mbw_cfg[cls]));
     if (mbw_wait_term(mbw_cfg[cls]) > mbw_wait_max[cls])
       mbw_wait_max[cls] = mbw_wait_term(mbw_cfg[cls]);
   endfunction

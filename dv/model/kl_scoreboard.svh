@@ -332,6 +332,7 @@ class kl_scoreboard;
     this.mem_limit = mem_limit;
     this.core_limit = core_limit;
     this.credit_limit = credit_limit;
+    kl_chk_limits_pkg::set_limits(mem_limit, core_limit, credit_limit);
     snoop_time = num_cores + core_limit;
     own_bound = 6 + (mem_limit + 2 * EVB_NUM) + ((mem_limit > snoop_time) ? mem_limit : snoop_time) +
         (2 * TRK_NUM + 2 * num_slices + credit_limit) + core_limit;
@@ -360,6 +361,20 @@ class kl_scoreboard;
     chain = retire_bound / merge_fail_bound;
     if (2 * at_bound > merge_fail_bound) return chain * 2 * at_bound;
     return retire_bound;
+  endfunction
+
+  // Retirement bound of any tracker from its allocation
+  function longint retire_limit();
+    return chain_bound() + no_way_bound + mbw_chain_term(1);
+  endfunction
+
+  // Longest own work of one tracker, grant waits included, which bounds a
+  // stretch in which nothing moves at any port
+  function longint own_limit();
+    longint longest;
+    longest = merge_fail_bound;
+    if (atomics_seen && 2 * at_bound > longest) longest = 2 * at_bound;
+    return longest + 2 * mbw_wait_any();
   endfunction
 
   function void set_verbose(bit on);

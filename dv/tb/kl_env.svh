@@ -29,7 +29,8 @@ class kl_env;
   bit in_reset;
   longint resets;
 
-  // Watchdog and the longest run a test may take
+  // Watchdog and the longest run a test may take. The watchdog waits for
+  // the larger of watchdog_limit and the longest own work of one tracker.
   int watchdog_limit = 20000;
 
   // Tests whose traffic the scoreboard does not model leave its count out
@@ -148,6 +149,10 @@ class kl_env;
     end
   endtask
 
+  function longint progress_limit();
+    return (sb.own_limit() > watchdog_limit) ? sb.own_limit() : longint'(watchdog_limit);
+  endfunction
+
   // Fail a stretch with work pending and nothing moving
   function void watchdog();
     longint latest;
@@ -159,10 +164,9 @@ class kl_env;
     if (mbw.last_activity > latest) latest = mbw.last_activity;
     last_progress = latest;
     if (quiet()) last_progress = cyc;
-    if (!hung && cyc - last_progress > watchdog_limit + sb.mbw_wait_any()) begin
+    if (!hung && cyc - last_progress > progress_limit()) begin
       hung = 1;
-      fail($sformatf("no progress for %0d cycles with work outstanding",
-                     watchdog_limit + sb.mbw_wait_any()));
+      fail($sformatf("no progress for %0d cycles with work outstanding", progress_limit()));
     end
     if (!hung && cyc > max_cycles) begin
       hung = 1;
@@ -269,10 +273,12 @@ class kl_env;
     foreach (cores[c]) cores[c].cfg.random_on = on;
   endfunction
 
-  // Stop new traffic and wait for everything to drain
-  task drain(int limit = 50000);
+  // Stop new traffic and wait for everything to drain, for at least as long
+  // as the scoreboard's retirement bound
+  task drain(longint limit = 50000);
     longint start;
     int settled;
+    if (sb.retire_limit() > limit) limit = sb.retire_limit();
     random_traffic(0);
     start   = cyc;
     settled = 0;

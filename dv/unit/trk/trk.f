@@ -22,6 +22,7 @@
 ../../checkers/kl_chk_lib_ram_sp.sv
 ../../checkers/kl_chk_lib_ram_1r1w.sv
 ../../checkers/kl_chk_lib_bind.sv
+../../checkers/kl_chk_limits_pkg.sv
 ../../checkers/kl_chk_trk.sv
 ../../checkers/kl_chk_trk_stash.sv
 ../../checkers/kl_chk_snp.sv
