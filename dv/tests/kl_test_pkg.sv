@@ -36,6 +36,7 @@ package kl_test_pkg;
   `include "kl_tests_at_cross.svh"
   `include "kl_tests_mbw_perf.svh"
   `include "kl_tests_mbw.svh"
+  `include "kl_tests_bound.svh"
 
   // Test selection by name
   function automatic kl_test_base kl_make_test(string name);
@@ -435,6 +436,7 @@ package kl_test_pkg;
     if (test == null) test = kl_make_at_cross_test(name);
     if (test == null) test = kl_make_mbw_perf_test(name);
     if (test == null) test = kl_make_mbw_test(name);
+    if (test == null) test = kl_make_bound_test(name);
     if (test != null) test.name = name;
     return test;
   endfunction

@@ -434,12 +434,36 @@ VL_TB_TARGETS += $(addprefix vl-,$(MBW_DIRECTED_TARGETS))
 tb-vl: $(addprefix vl-,$(MBW_DIRECTED_TARGETS))
 TEST_TARGETS += $(MBW_DIRECTED_TARGETS)
 
+# Retirement bound: a memory that answers after 4,500 cycles, and four
+# cores crowding one set of a class with one way, as
+# target:test:slices:sets:ways:cores:seed
+BOUND_TESTS := \
+  tb-slow-memory:slow_memory:1:64:8:4:401 \
+  tb-one-way-crowd:one_way_crowd:1:64:8:4:411 \
+  tb-one-way-crowd-seed2:one_way_crowd:1:64:8:4:412 \
+  tb-one-way-crowd-seed3:one_way_crowd:1:64:8:4:413
+
+BOUND_TARGETS := $(foreach t,$(BOUND_TESTS),$(call tb_field,$(t),1))
+
+$(foreach t,$(BOUND_TESTS),$(eval $(call tb_field,$(t),1): ; \
+  $$(call sim_run,$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+$(foreach t,$(BOUND_TESTS),$(eval vl-$(call tb_field,$(t),1): ; \
+  $$(call vl_run,vl-$(call tb_field,$(t),1),$(TB_LIST),kl_tb,$(call tb_field,$(t),7),$(call tb_args,$(t)))))
+
+.PHONY: tb-bound $(BOUND_TARGETS) $(addprefix vl-,$(BOUND_TARGETS))
+tb-bound: $(BOUND_TARGETS)
+
+VL_TB_TARGETS += $(addprefix vl-,$(BOUND_TARGETS))
+tb-vl: $(addprefix vl-,$(BOUND_TARGETS))
+TEST_TARGETS += $(BOUND_TARGETS)
+
 # Compile each build size of the testbench once into the simulator's cache,
 # ahead of every test of that size. The compile run names no test, so the
 # testbench stops at once.
 TB_SIZED_TESTS := $(TB_TESTS) $(STASH_TB_TESTS) $(MNT_TESTS) $(STRESS_TESTS) $(AT_TESTS) \
   $(AT_REFETCH_TESTS) $(AT_GAP_TESTS) $(AT_MEET_TESTS) $(AT_CROSS_TESTS) $(MBW_PERF_TESTS) \
-  $(MBW_DIRECTED_TESTS)
+  $(MBW_DIRECTED_TESTS) $(BOUND_TESTS)
 
 tb_size_of = $(call tb_field,$(1),3):$(call tb_field,$(1),4):$(call tb_field,$(1),5):$(call tb_field,$(1),6)
 tb_build_name = tb-build-$(subst :,x,$(1))
