@@ -647,8 +647,9 @@ again at most once. Every tracker
 therefore retires within 64 x 3,660 = 234,240 cycles plus the re-entry
 waits, and a miss that waits for a candidate way adds at most 68 x 3,660 =
 248,880 cycles. The
-bound checker ``kl_chk_trk`` fails a tracker that stays active for more than
-4,000 cycles, and no test has tripped it.
+bound checker ``kl_chk_trk`` works this bound out from the limits that the
+testbench gives it, with the re-entry waits taken from the take limit that
+it measures, and fails a tracker that stays active for longer.
 
 Far atomics
 -----------

@@ -386,10 +386,16 @@ Invariants
        every random test and ``tb-dirty-victims``
    * - Every tracker retires within a bound
      - The scoreboard's retirement bound per tracker, the busy bound of
-       ``kl_fv_entry`` in every tracker entry, and the testbench watchdog
-       (20,000 cycles without progress fails the test). The proofs below
-       cover one entry and the chains, and ``formal-trk-entry`` proves that
-       an atomic's entry never retires before its ``AT_DATA``
+       ``kl_fv_entry`` in every tracker entry, the specification's
+       retirement bound in ``kl_chk_trk``, and the testbench watchdog
+       (no progress for the longer of 20,000 cycles and one tracker's own
+       work fails the test), all taken from the limits that the test gives.
+       ``tb-slow-memory`` (memory answering after 4,500 cycles) and
+       ``tb-one-way-crowd`` with ``-seed2`` and ``-seed3`` (waits of
+       thousands of cycles for the one way of a class) must pass these
+       checks. The proofs below cover one entry and the chains, and
+       ``formal-trk-entry`` proves that an atomic's entry never retires
+       before its ``AT_DATA``
 
 Corner cases
 ------------
@@ -801,8 +807,8 @@ of every slice with the model.
        ``BURST`` 1 in the next 150 cycles. The rates are printed
    * - The smallest rate with the class's whole quota held
      - ``tb-mbw-slowest``, ``-s4``
-     - 61 misses per slice at ``RATE`` 0 and ``BURST`` 0, the watchdog at
-       ``T_own`` + ``T_mbw``. Every read answered within that bound, none
+     - 61 misses per slice at ``RATE`` 0 and ``BURST`` 0. Every read
+       answered within ``T_own`` + ``T_mbw``, none
        of the last finishing sooner than (61 - 3) * 256 cycles after the
        first was sent, and counters of 61 read lines, no write line and a
        held count of every slice
@@ -967,7 +973,8 @@ name is the checker that holds its properties.
        whole-slice bound ``C * (T_own + T_reent)`` is not proved. In every
        top-level test ``kl_fv_entry`` checks 5,825 cycles within its
        limits, ``kl_fv_wake`` 1,024 cycles from ready to re-entry, and
-       ``kl_chk_trk`` 4,000 cycles
+       ``kl_chk_trk`` the whole-slice bound, worked out from the limits of
+       the test and the take limit ``R`` that the run shows
    * - ``kl_atom`` gives the new word, the old value and the write flag of
        the reference expression for every func, size and offset
      - ``formal-atom-ops`` (unbounded), ``kl_chk_atom`` in simulation

@@ -148,12 +148,17 @@ stimulus of a test on the same seed.
 Watchdog and end of test
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The environment fails the test when nothing moves for 20,000 cycles while a
-request, a burst or a tracker is outstanding. A regulator grant counts as a
-move, and the limit grows by the longest grant wait ``T_mbw`` that any
-class has had in the run (see `Regulator charges`_). At the end of a test,
-random traffic stops and the environment waits until every core is idle,
-every burst is answered and every tracker has retired. It then calls
+The environment fails the test when nothing moves while a request, a burst
+or a tracker is outstanding, for longer than the larger of
+``watchdog_limit`` (20,000 cycles unless the test sets it) and the longest
+own work of one tracker. That own work is taken from the limits given to
+the scoreboard (see `Checks`_): a stash write whose memory read fails, or
+twice ``T_own_at`` once an atomic has run, whichever is longer, plus two
+grant waits ``T_mbw`` of the slowest class regulated in the run. A
+regulator grant counts as a move. At the end of a test, random traffic
+stops and the environment waits until every core is idle, every burst is
+answered and every tracker has retired, for at least the scoreboard's
+retirement bound. It then calls
 ``final_check``, checks that every core holds all the credits the block gave
 it, compares the regulator counters of every slice with the model
 (``mbw_expect_counters``), and adds up the errors. Before that, the tests built on the atomic test
@@ -363,16 +368,16 @@ re-entry wait ``T_reent`` to each step of a chain. The scoreboard leaves it
 out, because ``T_reent`` depends on the ingress take limit ``R``, which has no
 stated bound, so its check is the tighter one. You give the limits of the
 environment with ``set_env_limits(l_mem, l_core, l_cred)``, 256, 64 and 16
-cycles by default. For a tracker of a class that was regulated in the run,
-the bound from its last lookup grows by ``T_mbw`` = (*Q* + 1) * (2 *
-ceil(256/(``RATE`` + 1)) + 16), with the largest value that the class's
+cycles by default. A test that makes a model slower than these gives its
+new limit there, in the same place as the model setting, because the same
+call also sets the bound of ``kl_chk_trk`` and the watchdog. For a tracker
+of a class that was regulated in the run, the bound from its last lookup
+grows by the specification's ``T_mbw`` = ``TRK_NUM`` * (2 *
+ceil(256/(``RATE`` + 1)) + 20), with the largest value that the class's
 settings have given in the run. The chain bound grows by ``C`` times the
 largest ``T_mbw`` of any class, twice that once an atomic or a stash write
 can run again as a miss, and the no-candidate wait by (5 + ``TRK_NUM`` - 1)
-times it. *Q* is taken as 61, the reset quota, because a class keeps the
-trackers it took under a quota that was lowered since. The
-bound checker ``kl_chk_trk`` also fails any tracker that stays allocated
-for more than 4,000 cycles.
+times it.
 
 The plusarg ``+SB_VERBOSE`` prints every event, and ``+SB_MAX_REPORTS=n``
 sets how many errors are printed (50 by default). Every error is counted
@@ -500,6 +505,25 @@ checks that re-entries are offered oldest first and that a ready tracker
 re-enters within 1,024 cycles while the ingress takes every offer within
 16.
 
+``kl_chk_trk`` fails any tracker that stays active for longer than the
+specification's retirement bound, ``C * (T_own + T_reent)`` plus the
+no-candidate wait ``(5 + TRK_NUM - 1) * T_own``. Every cycle from
+allocation to retirement counts, held cycles of the regulator included.
+The checker works the bound out in every cycle from the limits that the
+testbench gave the scoreboard, which reach it through the package
+``kl_chk_limits_pkg``, and from the lowest ``RATE`` of any class regulated
+since reset. For ``T_own`` it takes the longest own work that a tracker can
+have: a partial stash write that runs twice with a failed memory read in
+each run, or, once an atomic has been allocated in the slice, an atomic
+that runs twice, each with two grant waits ``T_mbw``. The specification
+gives no bound for the ingress take limit ``R``, so the checker measures
+it: ``R`` is one more than the longest stretch since reset in which a
+re-entry was offered and not taken. A unit testbench that sets no limits
+gets 256, 64 and 16 cycles. Note that at these limits the bound works out
+to 407,684 cycles for the smallest build when ``R`` is 1, so the check
+bounds little in a short run, and the tight bounds are the scoreboard's and
+that of ``kl_fv_entry``.
+
 The cover points of the test plan are covergroups of ``kl_cov``, sampled
 one time unit before the models, so a sample sees the model as it stood
 when the block judged the event. Every top-level test prints a ``[COVER]``
@@ -620,6 +644,17 @@ line whose own tracker is retiring, and ``tb-miss-pool-full`` keeps every
 general tracker in use while write-backs and maintenance progress on their
 reserved pools. ``tb-miss-fwd-bound`` (2, 64, 8, 4) requires the first ``DATA``
 beat of a fill at the core within 4 cycles of its first R beat.
+
+``tb-slow-memory`` sets every memory model to answer a read 4,500 cycles
+after its AR and gives 4,501 cycles as the memory limit. Core 0 reads a
+line that is not cached, which must end in E with memory's data after the
+tracker has been allocated for at least 4,500 cycles, with no assertion.
+``tb-one-way-crowd`` and its seeds 2 and 3 give class 1 one way, and all
+four cores in that class send reads, stores, write-backs and atomics to 12
+lines of one set while memory answers in 1 to 220 cycles. Requests then
+wait thousands of cycles for a way, and the tests fail when a lookup never
+found ``NO_WAY`` or on any check of the scoreboard. Each prints the longest
+time a tracker was allocated.
 
 ``tb-miss-fwd-gap`` (2, 64, 8, 4) sends the two R beats of a line 7 cycles
 apart and requires the first ``DATA`` beat within 4 cycles of the second. In
