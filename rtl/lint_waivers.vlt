@@ -30,12 +30,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kl_regs.v" -match "*slice_sel_q*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*fab_ursp_core*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*fab_udat_core*"
 
-// The maintenance, stash and scrub sources of ingress are not built in this
-// release, so their ready and the eviction-buffer occupancy that maintenance
-// completion waits on have no reader yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*ing_aux_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*evb_busy*"
-
 // The data array logs and counts its own corrected errors, so the per-line
 // corrected flag that it also returns at D4 is not needed in the slice.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kl_slice.v" -match "*dat_rsp_ce_d4*"
