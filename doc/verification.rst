@@ -1141,7 +1141,9 @@ that its builds start while the tests run.
    make coverage-report                    # report the last runs again
 
 The two small builds run every top-level test of their size, apart from the
-known failures, and the runs of ``COV_TOP_MOVED`` (``dv/coverage/rules.mk``)
+known failures and the tests of ``COV_LEFT_OUT``, whose Verilator run fails
+on a listed known issue. The coverage log names each test left out with its
+reason. The runs of ``COV_TOP_MOVED`` (``dv/coverage/rules.mk``)
 take tests of other sizes onto them, each seen to pass there in the
 simulator. The eight-slice build runs only ``tb-smoke-s8``, because its
 random test reached nothing that the smaller builds missed. Verilator copies

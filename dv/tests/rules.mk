@@ -121,12 +121,6 @@ tb-vl: $(VL_TB_TARGETS)
 # 129-cycle memory round trip alone holds 64 trackers below 0.5
 KNOWN_FAIL_TARGETS += tb-miss-throughput
 
-# In the Verilator build of the coverage set, a device read after the second
-# reset returns one 64-bit word of the line that differs from the model's.
-# The simulator passes with the same seed, and the fault is not yet placed in
-# the design or the model, so the run is left out of the coverage set
-KNOWN_FAIL_TARGETS += tb-stash-reset
-
 # Stash port tests through the device agent, as
 # target:test:slices:sets:ways:cores:seed
 STASH_TB_TESTS := \
