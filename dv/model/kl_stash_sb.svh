@@ -232,8 +232,11 @@ class kl_stash_sb;
     if (beat >= t.beat_op.size()) return;
     op   = t.ops[t.beat_op[beat]];
     half = t.beat_half[beat];
-    if (op.beats_returned == 0 && !read_matches(op, half, data, resp)) try_swap(op, half, data, resp);
+    if (!read_matches(op, half, data, resp)) try_swap(op, half, data, resp);
     op.beats_returned++;
+    op.returned[half] = 1'b1;
+    op.returned_data[half] = data;
+    op.returned_resp[half] = resp;
     if (!op.performed) begin
       fail($sformatf("beat %0d of %s returned before %s was performed", beat, t.describe(),
                      op.describe()));
@@ -256,9 +259,11 @@ class kl_stash_sb;
   endfunction
 
   // Reads of one line look alike at admission, so the slice may have served
-  // them the other way round. Take over the result of such a read when it
-  // matches and none of its beats has been returned, so that each result is
-  // still used once.
+  // them the other way round. Take over the result of such a read when none
+  // of its beats has been returned and it matches this beat and the beats of
+  // this operation already returned, so that each result is still used once.
+  // Two results can differ in one half alone, so every beat that does not
+  // match tries the swap, not only the first.
   function void try_swap(kl_dev_op op, int half, bit [255:0] data, int resp);
     foreach (rd_q[id]) begin
       for (int b = 0; b < rd_q[id].size(); b++) begin
@@ -269,6 +274,7 @@ class kl_stash_sb;
           if (other.beats_returned != 0 || !other.performed) continue;
           if (other.txn.accept_cyc > op.adm_cyc || op.txn.accept_cyc > other.adm_cyc) continue;
           if (!read_matches(other, half, data, resp)) continue;
+          if (!matches_returned(other, op)) continue;
           swap_results(op, other);
           read_swaps++;
           sb.note($sformatf("%s takes the result of %s", op.describe(), other.describe()));
@@ -276,6 +282,14 @@ class kl_stash_sb;
         end
       end
     end
+  endfunction
+
+  // Whether a result would have given the beats that op has returned
+  function bit matches_returned(kl_dev_op other, kl_dev_op op);
+    for (int h = 0; h < 2; h++)
+    if (op.returned[h] && !read_matches(other, h, op.returned_data[h], op.returned_resp[h]))
+      return 0;
+    return 1;
   endfunction
 
   function void swap_results(kl_dev_op a, kl_dev_op b);

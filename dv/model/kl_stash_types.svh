@@ -34,6 +34,11 @@ class kl_dev_op;
   bit [1:0] beat_err;
   int beats_returned;
 
+  // Halves already returned at the port, with their data and RRESP
+  bit [1:0] returned;
+  bit [255:0] returned_data[2];
+  int returned_resp[2];
+
   function bit full();
     return strb == '1;
   endfunction

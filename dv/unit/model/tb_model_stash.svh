@@ -29,6 +29,12 @@ typedef enum int {
   SHARED_FAULT_READ_OTHER
 } shared_fault_e;
 
+typedef enum int {
+  HALF_FAULT_NONE,
+  HALF_FAULT_READ_TWICE,
+  HALF_FAULT_WRONG_HALF
+} half_fault_e;
+
 localparam longint LINE_C = 64'hC1;
 localparam longint LINE_D = 64'h101;
 
@@ -297,6 +303,76 @@ function automatic int run_shared_flow(shared_fault_e fault);
   return sb.error_count();
 endfunction
 
+// Two reads of one line meet a write of its upper half alone, and are served
+// in the other order than the bursts were accepted, so only their second
+// beats tell the two results apart
+function automatic int run_half_swap_flow(half_fault_e fault);
+  kl_scoreboard sb;
+  bit [511:0] dev_first;
+  bit [511:0] dev_upper;
+  bit [511:0] later;
+  bit [511:0] wrong;
+  bit [255:0] data[$];
+  bit [31:0] strb[$];
+
+  sb = new(1, SETS, WAYS, CORES);
+  sb.set_silent(fault != HALF_FAULT_NONE);
+  sb.stash.set_stash_class(2);
+  dev_first = pattern(13);
+  dev_upper = pattern(14);
+  wrong = pattern(15);
+  later = {dev_upper[511:256], dev_first[255:0]};
+
+  // ID 2 writes C whole with the hint, which misses into way 0
+  split_line(dev_first, data);
+  strb = '{'1, '1};
+  sb.stash.dev_write_accepted(10, 2, LINE_C << 6, 1, 1, 5, 1, data, strb);
+  sb.probe_admit(0, 14, 0, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
+  sb.probe_result(0, 17, 0, RES_MISS, 0, 0, 0);
+  release_victim(sb, 19, 0);
+  retire(sb, 20, 0);
+  sb.stash.dev_bresp(22, 2, 0);
+
+  // Reads of IDs 4 and 5 meet a write of the upper half by ID 6
+  sb.stash.dev_read_accepted(40, 4, LINE_C << 6, 1, 1, 5);
+  sb.stash.dev_read_accepted(41, 5, LINE_C << 6, 1, 1, 5);
+  split_line(dev_upper, data);
+  strb = '{'0, '1};
+  sb.stash.dev_write_accepted(42, 6, LINE_C << 6, 1, 1, 5, 1, data, strb);
+  sb.probe_admit(0, 44, 2, OP_DEV_RD, LINE_C, 2, 0, 0, 0);
+  sb.probe_admit(0, 45, 3, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
+  sb.probe_admit(0, 46, 4, OP_DEV_RD, LINE_C, 2, 0, 0, 0);
+  sb.probe_result(0, 47, 2, RES_HIT, 0, 0, 0);
+  sb.probe_result(0, 48, 3, RES_CHAIN, 0, 0, 0);
+  sb.probe_result(0, 49, 4, RES_CHAIN, 0, 0, 0);
+  sb.probe_retire(0, 50, 2);
+  sb.probe_admit(0, 51, 3, OP_STASH_WR, LINE_C, 2, 0, 0, 1);
+  sb.probe_result(0, 54, 3, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 56, 3);
+  sb.stash.dev_bresp(57, 6, 0);
+  sb.probe_admit(0, 58, 4, OP_DEV_RD, LINE_C, 2, 0, 0, 1);
+  sb.probe_result(0, 61, 4, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 63, 4);
+
+  // The first tracker served ID 5: ID 4 gets the upper half after the write
+  sb.stash.dev_rbeat(65, 4, later[255:0], 0, 0);
+  if (fault == HALF_FAULT_WRONG_HALF) sb.stash.dev_rbeat(66, 4, wrong[511:256], 0, 1);
+  else sb.stash.dev_rbeat(66, 4, later[511:256], 0, 1);
+  if (fault == HALF_FAULT_READ_TWICE) begin
+    sb.stash.dev_rbeat(67, 5, later[255:0], 0, 0);
+    sb.stash.dev_rbeat(68, 5, later[511:256], 0, 1);
+  end else begin
+    sb.stash.dev_rbeat(67, 5, dev_first[255:0], 0, 0);
+    sb.stash.dev_rbeat(68, 5, dev_first[511:256], 0, 1);
+  end
+
+  sb.final_check();
+  if (fault == HALF_FAULT_NONE)
+    check(sb.stash.read_swaps == 1,
+          "the two reads of C took each other's results at the second beat");
+  return sb.error_count();
+endfunction
+
 // Clean stash flows pass, and every planted fault is caught
 task automatic test_stash();
   int count;
@@ -333,6 +409,17 @@ task automatic test_stash();
     planted = shared_fault_e'(fault);
     fault_name = planted.name();
     count = run_shared_flow(planted);
+    $display("[MODEL] planted %s: %0d errors", fault_name, count);
+    check(count > 0, $sformatf("fault %s not caught", fault_name));
+  end
+  count = run_half_swap_flow(HALF_FAULT_NONE);
+  check(count == 0, $sformatf("clean half-swap flow has %0d errors", count));
+  for (int fault = int'(HALF_FAULT_READ_TWICE); fault <= int'(HALF_FAULT_WRONG_HALF); fault++) begin
+    half_fault_e planted;
+    string fault_name;
+    planted = half_fault_e'(fault);
+    fault_name = planted.name();
+    count = run_half_swap_flow(planted);
     $display("[MODEL] planted %s: %0d errors", fault_name, count);
     check(count > 0, $sformatf("fault %s not caught", fault_name));
   end
