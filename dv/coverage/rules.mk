@@ -79,11 +79,10 @@ COV_UNIT_RUNS := \
   lib-ram-masked:lib-ram-masked:43: \
   sregs-default:sregs:11:
 
-# Top-level tests whose Verilator run is left out of the coverage set, one a
-# line with its reason in the comment beside it. Their simulator runs still
-# gate make test, and the coverage log names each with that reason.
+# Top-level tests whose Verilator run is left out of the coverage set, each
+# on a line of its own as "COV_LEFT_OUT += target # reason". Their simulator
+# runs still gate make test, and the coverage log names each with its reason.
 COV_LEFT_OUT :=
-COV_LEFT_OUT += tb-stash-reset # after the second reset a device read returns a wrong 64-bit word
 
 cov_field = $(word $(2),$(subst :, ,$(1)))
 cov_list = $(subst $(COV_COMMA),$(COV_SPACE),$(1))
