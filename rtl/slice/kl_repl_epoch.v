@@ -28,6 +28,9 @@ module kl_repl_epoch #(
   localparam [LOG_W-1:0] LOG_MIN = 5'd10;
   localparam [LOG_W-1:0] LOG_MAX = 5'd16;
   localparam [HIST_W-1:0] HIST_MAX = {HIST_W{1'b1}};
+  localparam [NUM_WAYS-1:0] MASK_EP0_RESET = {{(NUM_WAYS - 1) {1'b1}}, 1'b0};
+  localparam [NUM_WAYS-1:0] MASK_EP1_RESET = {{(NUM_WAYS * 3 / 4) {1'b1}}, {(NUM_WAYS / 4) {1'b0}}};
+  localparam [NUM_WAYS-1:0] MASK_EP2_RESET = {{(NUM_WAYS / 2) {1'b1}}, {(NUM_WAYS / 2) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -53,6 +56,11 @@ module kl_repl_epoch #(
   reg [3*NUM_WAYS-1:0] mask_q;
   reg [NUM_WAYS*LOG_W-1:0] escape_q;
   reg [NUM_WAYS*LOG_W-1:0] escape_up_q;
+  reg [NUM_WAYS-1:1] drop_ss_q;
+  reg [NUM_WAYS-1:1] drop_sb_q;
+  reg [NUM_WAYS-1:1] drop_bs_q;
+  reg [NUM_WAYS-1:1] drop_bb_q;
+  reg [NUM_WAYS-1:0] edge_seen;
 
   wire [COUNT_W-1:0] epoch_last = ({{(COUNT_W - 1) {1'b0}}, 1'b1} << epoch_log2) - 1'b1;
   wire at_last = fill_count >= epoch_last;
@@ -62,10 +70,18 @@ module kl_repl_epoch #(
   wire [NUM_WAYS*LOG_W-1:0] escape_stay;
   wire [NUM_WAYS*LOG_W-1:0] escape_bump;
   wire [NUM_WAYS-1:0] rise;
-  wire [3*NUM_WAYS-1:0] mask_found;
+  wire [NUM_WAYS-1:0] drop;
+  wire edge_found;
+  wire [NUM_WAYS-1:0] mask_ep0;
+  wire [NUM_WAYS-1:0] rise_above;
+  wire [2*NUM_WAYS-1:0] mask_found;
+  wire found_ep1;
+  wire found_ep2;
   wire [LOG_W-1:0] log2_next = (cfg_epoch_log2 < LOG_MIN) ? LOG_MIN :
       (cfg_epoch_log2 > LOG_MAX) ? LOG_MAX : cfg_epoch_log2;
   wire [3*NUM_WAYS-1:0] mask_new;
+
+  integer step;
 
   genvar k;
   genvar i;
@@ -210,52 +226,104 @@ module kl_repl_epoch #(
     end
   endgenerate
 
-  // Count the rises at or below each position, saturating at three, as a
-  // thermometer. The counts come from a prefix tree, each level of which
-  // merges a run with the run below it.
-  localparam LEVEL_W = 3 * NUM_WAYS;
+  // Find where a counter falls below the one beneath it, the same way. The
+  // four pairings are compared one cycle ahead from the next counts, and a
+  // saturated counter, which does not grow, is folded into them.
+  assign drop[0] = 1'b0;
+  generate
+    for (k = 1; k < NUM_WAYS; k = k + 1) begin : g_drop
+      wire [HIST_W-1:0] here = hist_next[k*HIST_W+:HIST_W];
+      wire [HIST_W-1:0] below = hist_next[(k-1)*HIST_W+:HIST_W];
+      wire below_full = below == HIST_MAX;
+      wire less = here < below;
+      wire less_equal = here <= below;
+      wire less_by_two = ({1'b0, here} + 1'b1) < {1'b0, below};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drop_ss_q[k] <= 1'b0;
+          drop_sb_q[k] <= 1'b1;
+          drop_bs_q[k] <= 1'b0;
+          drop_bb_q[k] <= 1'b0;
+        end else begin
+          drop_ss_q[k] <= less;
+          drop_sb_q[k] <= below_full ? less : less_equal;
+          drop_bs_q[k] <= less_by_two;
+          drop_bb_q[k] <= below_full ? less_by_two : less;
+        end
+      end
+
+      // Pick the pairing of this cycle's increments
+      assign drop[k] = hist_inc[k] ? (hist_inc[k-1] ? drop_bb_q[k] : drop_bs_q[k]) :
+          (hist_inc[k-1] ? drop_sb_q[k] : drop_ss_q[k]);
+    end
+  endgenerate
+
+  // Mark the positions at or above the lower edge with a prefix OR
+  always @(*) begin
+    edge_seen = drop;
+    for (step = 1; step < NUM_WAYS; step = step * 2) begin
+      edge_seen = edge_seen | (edge_seen << step);
+    end
+  end
+
+  // Place ep0 one below the lower edge and at least at 1. Without an edge it
+  // takes 1, its reset value.
+  assign edge_found = edge_seen[NUM_WAYS-1];
+  assign mask_ep0[0] = 1'b0;
+  assign mask_ep0[NUM_WAYS-2:1] = edge_seen[NUM_WAYS-1:2] | {(NUM_WAYS - 2) {~edge_found}};
+  assign mask_ep0[NUM_WAYS-1] = 1'b1;
+
+  // Keep the rises above ep0
+  assign rise_above = rise & {mask_ep0[NUM_WAYS-2:0], 1'b0};
+
+  // Count the rises above ep0 at or below each position, saturating at two,
+  // as a thermometer. The counts come from a prefix tree, each level of
+  // which merges a run with the run below it.
+  localparam LEVEL_W = 2 * NUM_WAYS;
 
   wire [(WAY_W+1)*LEVEL_W-1:0] count_tree;
 
   generate
     for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_count_leaf
-      assign count_tree[3*k+:3] = {2'b00, rise[k]};
+      assign count_tree[2*k+:2] = {1'b0, rise_above[k]};
     end
 
     for (i = 0; i < WAY_W; i = i + 1) begin : g_count_step
       for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_count_node
-        wire [2:0] upper = count_tree[i*LEVEL_W+3*k+:3];
+        wire [1:0] upper = count_tree[i*LEVEL_W+2*k+:2];
         if (k >= (1 << i)) begin : g_merge
-          wire [2:0] lower = count_tree[i*LEVEL_W+3*(k-(1<<i))+:3];
-          assign count_tree[(i+1)*LEVEL_W+3*k+:3] = {
-            upper[2] | lower[2] | (upper[1] & lower[0]) | (upper[0] & lower[1]),
-            upper[1] | lower[1] | (upper[0] & lower[0]),
-            upper[0] | lower[0]
+          wire [1:0] lower = count_tree[i*LEVEL_W+2*(k-(1<<i))+:2];
+          assign count_tree[(i+1)*LEVEL_W+2*k+:2] = {
+            upper[1] | lower[1] | (upper[0] & lower[0]), upper[0] | lower[0]
           };
         end else begin : g_pass
-          assign count_tree[(i+1)*LEVEL_W+3*k+:3] = upper;
+          assign count_tree[(i+1)*LEVEL_W+2*k+:2] = upper;
         end
       end
     end
 
-    // Mark the positions at or above the first, second and third rise
+    // Mark the positions at or above the first and second rise
     for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_mask
-      assign mask_found[k] = count_tree[WAY_W*LEVEL_W+3*k];
-      assign mask_found[NUM_WAYS+k] = count_tree[WAY_W*LEVEL_W+3*k+1];
-      assign mask_found[2*NUM_WAYS+k] = count_tree[WAY_W*LEVEL_W+3*k+2];
+      assign mask_found[k] = count_tree[WAY_W*LEVEL_W+2*k];
+      assign mask_found[NUM_WAYS+k] = count_tree[WAY_W*LEVEL_W+2*k+1];
     end
   endgenerate
 
-  // Keep a point that found no rise
+  // Reset a point that found no rise
+  assign found_ep1 = mask_found[NUM_WAYS-1];
+  assign found_ep2 = mask_found[2*NUM_WAYS-1];
+  assign mask_new[0+:NUM_WAYS] = mask_ep0;
+  assign mask_new[NUM_WAYS+:NUM_WAYS] = found_ep1 ? mask_found[0+:NUM_WAYS] : MASK_EP1_RESET;
+  assign mask_new[2*NUM_WAYS+:NUM_WAYS] = found_ep2 ? mask_found[NUM_WAYS+:NUM_WAYS] : MASK_EP2_RESET;
+
+  // Report each point as its position
   generate
     for (i = 0; i < 3; i = i + 1) begin : g_point
-      wire found = mask_found[i*NUM_WAYS+NUM_WAYS-1];
       wire [NUM_WAYS-1:0] point_mask = mask_q[i*NUM_WAYS+:NUM_WAYS];
       wire [WAY_W-1:0] point;
       wire unused_found;
       wire [NUM_WAYS-1:0] unused_onehot;
-
-      assign mask_new[i*NUM_WAYS+:NUM_WAYS] = found ? mask_found[i*NUM_WAYS+:NUM_WAYS] : point_mask;
 
       kl_lib_ffs #(
           .N(NUM_WAYS)
@@ -277,14 +345,7 @@ module kl_repl_epoch #(
   // Take the new points with the epoch end so that the next lookup uses them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mask_q <= {
-        {(NUM_WAYS / 2) {1'b1}},
-        {(NUM_WAYS / 2) {1'b0}},
-        {(NUM_WAYS * 3 / 4) {1'b1}},
-        {(NUM_WAYS / 4) {1'b0}},
-        {(NUM_WAYS - 1) {1'b1}},
-        1'b0
-      };
+      mask_q <= {MASK_EP2_RESET, MASK_EP1_RESET, MASK_EP0_RESET};
     end else if (epoch_end) begin
       mask_q <= mask_new;
     end
