@@ -17,11 +17,18 @@ module kl_chk_repl #(
     repl_victim_way_p4,
     repl_rs_wr_valid_p5,
     repl_rs_wr_data_p5,
-    repl_escape_points
+    repl_escape_points,
+    epoch_end,
+    epoch_log2,
+    hist_next,
+    epoch_end_p5,
+    escape_mask_next
 );
 
   `include "kl_params.vh"
   `include "kl_tag_defs.vh"
+
+  localparam int HIST_W = 16;
 
   input logic clk;
   input logic rst_n;
@@ -35,6 +42,20 @@ module kl_chk_repl #(
   input logic repl_rs_wr_valid_p5;
   input logic [RS_SET_W-1:0] repl_rs_wr_data_p5;
   input logic [11:0] repl_escape_points;
+  input logic epoch_end;
+  input logic [4:0] epoch_log2;
+  input logic [NUM_WAYS*HIST_W-1:0] hist_next;
+  input logic epoch_end_p5;
+  input logic [3*NUM_WAYS-1:0] escape_mask_next;
+
+  localparam int EP1_RESET = NUM_WAYS / 4;
+  localparam int EP2_RESET = NUM_WAYS / 2;
+
+  int edge_now;
+  int ep0_want;
+  int rise_first;
+  int rise_second;
+  logic [3*NUM_WAYS-1:0] mask_want;
 
   // One field of every way forms a permutation of 0 to NUM_WAYS-1
   function automatic bit field_permutation(logic [RS_SET_W-1:0] state, int lsb);
@@ -49,6 +70,43 @@ module kl_chk_repl #(
     end
     return 1'b1;
   endfunction
+
+  function automatic int escape_value(int count, int log2_n);
+    if (count == 0) return log2_n + 1;
+    if ($clog2(count) >= log2_n) return 0;
+    return log2_n - $clog2(count);
+  endfunction
+
+  // Find the lower edge, and the first two rises of the escape value above ep0
+  always_comb begin
+    int seen;
+    int here;
+    int below;
+    edge_now = 0;
+    for (int k = NUM_WAYS - 1; k >= 1; k--) begin
+      if (hist_next[k*HIST_W+:HIST_W] < hist_next[(k-1)*HIST_W+:HIST_W]) edge_now = k;
+    end
+    ep0_want = (edge_now > 2) ? edge_now - 1 : 1;
+
+    seen = 0;
+    rise_first = 0;
+    rise_second = 0;
+    for (int k = ep0_want + 1; k < NUM_WAYS; k++) begin
+      here  = escape_value(hist_next[k*HIST_W+:HIST_W], epoch_log2);
+      below = escape_value(hist_next[(k-1)*HIST_W+:HIST_W], epoch_log2);
+      if (here > below) begin
+        if (seen == 0) rise_first = k;
+        if (seen == 1) rise_second = k;
+        seen++;
+      end
+    end
+
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      mask_want[k] = k >= ep0_want;
+      mask_want[NUM_WAYS+k] = k >= ((rise_first != 0) ? rise_first : EP1_RESET);
+      mask_want[2*NUM_WAYS+k] = k >= ((rise_second != 0) ? rise_second : EP2_RESET);
+    end
+  end
 
   // Written set state
   a_fill_permutation :
@@ -99,6 +157,65 @@ module kl_chk_repl #(
       (repl_escape_points[11:8] < NUM_WAYS))
   else $error("kl_chk_repl: escape point out of range in %m");
 
+  a_ep0_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) repl_escape_points[3:0] != 4'd0)
+  else $error("kl_chk_repl: ep0 is 0 in %m");
+
+  // The points an epoch end would take follow the counts with this cycle's
+  // hits. They are checked in every cycle but the one after an end, in which
+  // the counts clear.
+  a_points_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !epoch_end_p5 |-> escape_mask_next == mask_want)
+  else
+    $error(
+        "kl_chk_repl: next escape masks %h, expected %h in %m",
+        $sampled(
+            escape_mask_next
+        ),
+        $sampled(
+            mask_want
+        )
+    );
+
+  // New points at an epoch end
+  a_ep0_below_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    epoch_end |=> repl_escape_points[3:0] == $past(
+      ep0_want
+  ))
+  else $error("kl_chk_repl: ep0 %0d not below the lower edge in %m", repl_escape_points[3:0]);
+
+  a_ep0_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (epoch_end && edge_now == 0) |=> repl_escape_points[3:0] == 4'd1)
+  else $error("kl_chk_repl: ep0 %0d with no lower edge in %m", repl_escape_points[3:0]);
+
+  a_ep1_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (epoch_end && rise_first != 0) |=> repl_escape_points[7:4] == $past(
+      rise_first
+  ))
+  else $error("kl_chk_repl: ep1 %0d not the first rise above ep0 in %m", repl_escape_points[7:4]);
+
+  a_ep1_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (epoch_end && rise_first == 0) |=> repl_escape_points[7:4] == EP1_RESET)
+  else $error("kl_chk_repl: ep1 %0d with no rise above ep0 in %m", repl_escape_points[7:4]);
+
+  a_ep2_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (epoch_end && rise_second != 0) |=> repl_escape_points[11:8] == $past(
+      rise_second
+  ))
+  else $error("kl_chk_repl: ep2 %0d not the second rise above ep0 in %m", repl_escape_points[11:8]);
+
+  a_ep2_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (epoch_end && rise_second == 0) |=> repl_escape_points[11:8] == EP2_RESET)
+  else
+    $error("kl_chk_repl: ep2 %0d with under two rises above ep0 in %m", repl_escape_points[11:8]);
+
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {valid_p4, repl_victim_valid_p4, repl_rs_wr_valid_p5}
@@ -124,5 +241,10 @@ bind kl_repl kl_chk_repl #(
     .repl_victim_way_p4  (repl_victim_way_p4),
     .repl_rs_wr_valid_p5 (repl_rs_wr_valid_p5),
     .repl_rs_wr_data_p5  (repl_rs_wr_data_p5),
-    .repl_escape_points  (repl_escape_points)
+    .repl_escape_points  (repl_escape_points),
+    .epoch_end           (u_epoch.epoch_end),
+    .epoch_log2          (u_epoch.epoch_log2),
+    .hist_next           (u_epoch.hist_next),
+    .epoch_end_p5        (u_epoch.epoch_end_p5),
+    .escape_mask_next    (escape_mask_next)
 );
