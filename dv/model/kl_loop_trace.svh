@@ -7,7 +7,9 @@ class kl_loop_trace;
   int            epoch_log2;
   real           footprint;
   int            outer_loops;
+  bit            near_revisit;
   int            near_distance;
+  bit            hot_region;
   int            hot_lines;
   int            hot_period;
   longint        far_base;
@@ -16,6 +18,7 @@ class kl_loop_trace;
 
   // Expanded trace
   longint        lines         [$];
+  int            pass_start    [$];
   longint        far_lines;
 
   bit     [63:0] rng_state;
@@ -26,7 +29,9 @@ class kl_loop_trace;
     epoch_log2 = KL_EPOCH_LOG2_RESET;
     footprint = 1.5;
     outer_loops = 12;
+    near_revisit = 1;
     near_distance = 384;
+    hot_region = 1;
     hot_lines = 64;
     hot_period = 16;
     far_base = 'h100000;
@@ -34,13 +39,26 @@ class kl_loop_trace;
     seed = 'h5eed_1234;
   endfunction
 
+  // Parse an on or off switch
+  function bit parse_switch(string name, string value, ref bit flag);
+    if (value == "on") flag = 1;
+    else if (value == "off") flag = 0;
+    else begin
+      $display("[TRACE] recipe key %s takes on or off, not %s", name, value);
+      return 0;
+    end
+    return 1;
+  endfunction
+
   // Read "name value" pairs, ignoring blank lines and lines starting with #
   function bit load(string path);
+    bit ok;
     int fd;
     string text;
     string name;
     string value;
 
+    ok = 1;
     fd = $fopen(path, "r");
     if (fd == 0) return 0;
     while (!$feof(
@@ -55,7 +73,9 @@ class kl_loop_trace;
         "epoch_log2": epoch_log2 = value.atoi();
         "footprint": footprint = value.atoreal();
         "outer_loops": outer_loops = value.atoi();
+        "near_revisit": ok &= parse_switch(name, value, near_revisit);
         "near_distance": near_distance = value.atoi();
+        "hot_region": ok &= parse_switch(name, value, hot_region);
         "hot_lines": hot_lines = value.atoi();
         "hot_period": hot_period = value.atoi();
         "far_base": void'($sscanf(value, "%h", far_base));
@@ -65,7 +85,7 @@ class kl_loop_trace;
       endcase
     end
     $fclose(fd);
-    return 1;
+    return ok;
   endfunction
 
   // Xorshift, so every simulator expands the same trace
@@ -79,20 +99,24 @@ class kl_loop_trace;
   // Expand the recipe into line addresses
   function void build();
     bit [63:0] hot_pick;
+    longint pass_length;
     lines.delete();
-    rng_state = (seed == 0) ? 64'h1 : 64'(seed);
-    far_lines = longint'(footprint * num_sets * num_ways);
+    pass_start.delete();
+    rng_state   = (seed == 0) ? 64'h1 : 64'(seed);
+    far_lines   = longint'(footprint * num_sets * num_ways);
+    pass_length = near_revisit ? far_lines + near_distance : far_lines;
 
     for (int loop_index = 0; loop_index < outer_loops; loop_index++) begin
-      for (longint j = 0; j < far_lines + near_distance; j++) begin
+      pass_start.push_back(lines.size());
+      for (longint j = 0; j < pass_length; j++) begin
         // Stream the far set once per pass
         if (j < far_lines) lines.push_back(far_base + j);
 
         // Revisit a recent far line once, shortly after its first touch
-        if (j >= near_distance) lines.push_back(far_base + j - near_distance);
+        if (near_revisit && j >= near_distance) lines.push_back(far_base + j - near_distance);
 
         // Touch the hot region now and then
-        if (j % hot_period == 0) begin
+        if (hot_region && j % hot_period == 0) begin
           hot_pick = next_random();
           lines.push_back(hot_base + longint'(hot_pick % hot_lines));
         end
@@ -104,8 +128,11 @@ class kl_loop_trace;
     $display("[TRACE] %0d sets x %0d ways, epoch of 2^%0d fills", num_sets, num_ways, epoch_log2);
     $display("[TRACE] far set %0d lines (%.2f x capacity), %0d passes", far_lines, footprint,
              outer_loops);
-    $display("[TRACE] near reuse after %0d lines, %0d hot lines touched every %0d lines",
-             near_distance, hot_lines, hot_period);
+    if (near_revisit) $display("[TRACE] near reuse after %0d lines", near_distance);
+    else $display("[TRACE] no near reuse");
+    if (hot_region)
+      $display("[TRACE] %0d hot lines touched every %0d lines", hot_lines, hot_period);
+    else $display("[TRACE] no hot region");
     $display("[TRACE] %0d accesses in total", lines.size());
   endfunction
 endclass

@@ -24,6 +24,27 @@ test-repl-target:
 test-repl-target-vl:
 	$(call vl_run,repl-target,$(REPL_TARGET_F),tb_repl_target,1,+RECIPE=$(REPL_RECIPE))
 
+# Pseudo-LIFO against LRU on plain loops with only far reuse
+REPL_PLAIN_GEOMETRIES := 256x16 128x16 64x8
+REPL_PLAIN_TARGETS := $(foreach g,$(REPL_PLAIN_GEOMETRIES),test-repl-plain-$(g) test-repl-plain-$(g)-vl)
+REPL_PLAIN_MIN_EPOCHS := 4
+
+TEST_TARGETS += $(REPL_PLAIN_TARGETS)
+
+# The escape points climb to the top of the fill stack on these loops and
+# stay there, so pseudo-LIFO misses as LRU does
+KNOWN_FAIL_TARGETS += $(REPL_PLAIN_TARGETS)
+
+.PHONY: $(REPL_PLAIN_TARGETS)
+
+$(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-plain-$(g): ; \
+  $$(call sim_run,repl-plain-$(g),$$(REPL_TARGET_F),tb_repl_target,1,\
+  +RECIPE=$$(ROOT)/dv/tests/cases/plain_loop_$(g).recipe +MIN_EPOCHS=$$(REPL_PLAIN_MIN_EPOCHS))))
+
+$(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-plain-$(g)-vl: ; \
+  $$(call vl_run,repl-plain-$(g),$$(REPL_TARGET_F),tb_repl_target,1,\
+  +RECIPE=$$(ROOT)/dv/tests/cases/plain_loop_$(g).recipe +MIN_EPOCHS=$$(REPL_PLAIN_MIN_EPOCHS))))
+
 # Maintenance flows through the scoreboard, with planted faults
 MODEL_MNT_F := dv/unit/model/model_mnt.f
 TEST_TARGETS += test-model-mnt

@@ -4,7 +4,6 @@ module tb_repl_target;
   import kl_ref_pkg::*;
 
   localparam real TARGET_RATIO = 0.85;
-  localparam int MIN_EPOCHS = 8;
 
   kl_loop_trace trace;
   kl_repl_model plifo;
@@ -12,9 +11,17 @@ module tb_repl_target;
   string recipe;
   real ratio;
   int failures;
+  int min_epochs;
+  int pass_index;
+  longint pass_first_miss;
+  longint epochs_seen;
+  longint pass_misses[$];
+  int pass_lines[$];
+  bit pass_seen[longint];
 
   initial begin
     failures = 0;
+    if (!$value$plusargs("MIN_EPOCHS=%d", min_epochs)) min_epochs = 8;
 
     // Load and expand the recipe
     trace = new();
@@ -28,19 +35,39 @@ module tb_repl_target;
     lru.lru_only = 1;
 
     // Run both engines from reset
+    pass_index = 0;
+    pass_first_miss = 0;
+    epochs_seen = 0;
     for (int index = 0; index < trace.lines.size(); index++) begin
       longint line;
       int set;
       kl_repl_result_t result;
+
+      // Close the pass that ends here
+      if (pass_index + 1 < trace.pass_start.size() && index == trace.pass_start[pass_index+1]) begin
+        end_pass();
+        pass_index++;
+      end
+
       line = trace.lines[index];
       set = kl_line_set(line, 1, trace.num_sets);
+      pass_seen[line] = 1;
       result = plifo.access(set, line, 0);
       result = lru.access(set, line, 0);
+
+      // Log the points after each epoch
+      if (plifo.epochs_done != epochs_seen) begin
+        epochs_seen = plifo.epochs_done;
+        $display("[REPL] epoch %0d ends in pass %0d: escape points %0d %0d %0d", epochs_seen,
+                 pass_index, plifo.escape[0], plifo.escape[1], plifo.escape[2]);
+      end
       if ((index + 1) % 50000 == 0) begin
         $display("[REPL] %0d accesses: pseudo-LIFO %0d misses, LRU %0d misses, epoch %0d",
                  index + 1, plifo.misses, lru.misses, plifo.epochs_done);
       end
     end
+
+    end_pass();
 
     // Report the counts
     ratio = real'(plifo.misses) / real'(lru.misses);
@@ -55,9 +82,21 @@ module tb_repl_target;
     $display("[REPL] ratio              %.4f (target at most %.2f)", ratio, TARGET_RATIO);
 
     // Check the target
-    if (plifo.epochs_done < MIN_EPOCHS) begin
-      $error("[REPL] only %0d epochs completed, need %0d", plifo.epochs_done, MIN_EPOCHS);
+    if (plifo.epochs_done < min_epochs) begin
+      $error("[REPL] only %0d epochs completed, need %0d", plifo.epochs_done, min_epochs);
       failures++;
+    end
+    if (pass_misses.size() != trace.outer_loops) begin
+      $error("[REPL] %0d passes counted, the recipe has %0d", pass_misses.size(),
+             trace.outer_loops);
+      failures++;
+    end
+    for (int pass = 1; pass < pass_misses.size(); pass++) begin
+      if (pass_misses[pass] >= pass_lines[pass]) begin
+        $error("[REPL] pass %0d misses %0d of its %0d lines and retains none", pass,
+               pass_misses[pass], pass_lines[pass]);
+        failures++;
+      end
     end
     if (plifo.hits + plifo.misses != trace.lines.size() ||
         lru.hits + lru.misses != trace.lines.size()) begin
@@ -77,4 +116,15 @@ module tb_repl_target;
     else $display("TEST FAILED (%0d checks)", failures);
     $finish;
   end
+
+  // Record and log the misses of the pass just read
+  function automatic void end_pass();
+    pass_misses.push_back(plifo.misses - pass_first_miss);
+    pass_lines.push_back(pass_seen.num());
+    $display("[REPL] pass %0d: pseudo-LIFO %0d misses of %0d lines, escape points %0d %0d %0d",
+             pass_misses.size() - 1, plifo.misses - pass_first_miss, pass_seen.num(),
+             plifo.escape[0], plifo.escape[1], plifo.escape[2]);
+    pass_first_miss = plifo.misses;
+    pass_seen.delete();
+  endfunction
 endmodule
