@@ -251,6 +251,7 @@ class kl_repl_model;
 
   // Epoch end: escape values, escape points, histogram restart
   function void end_epoch();
+    int edge_pos;
     int found;
     int points[3];
 
@@ -262,14 +263,24 @@ class kl_repl_model;
       end
     end
 
-    found = 0;
-    for (int k = 1; k < num_ways; k++) begin
+    // Find the lower edge, the first drop of the histogram
+    edge_pos = 0;
+    for (int k = num_ways - 1; k >= 1; k--) begin
+      if (hist[k] < hist[k-1]) edge_pos = k;
+    end
+
+    // Take P0 just above the edge, and P1 and P2 from the rises beyond it
+    points[0] = (edge_pos > 1) ? edge_pos - 1 : 1;
+    points[1] = num_ways / 4;
+    points[2] = num_ways / 2;
+    found = 1;
+    for (int k = points[0] + 1; k < num_ways; k++) begin
       if (found < 3 && escape_value[k] > escape_value[k-1]) begin
         points[found] = k;
         found++;
       end
     end
-    for (int i = 0; i < found; i++) escape[i] = points[i];
+    for (int i = 0; i < 3; i++) escape[i] = points[i];
 
     foreach (hist[k]) hist[k] = 0;
     epoch_fills = 0;

@@ -31,10 +31,6 @@ REPL_PLAIN_MIN_EPOCHS := 4
 
 TEST_TARGETS += $(REPL_PLAIN_TARGETS)
 
-# The escape points climb to the top of the fill stack on these loops and
-# stay there, so pseudo-LIFO misses as LRU does
-KNOWN_FAIL_TARGETS += $(REPL_PLAIN_TARGETS)
-
 .PHONY: $(REPL_PLAIN_TARGETS)
 
 $(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-plain-$(g): ; \

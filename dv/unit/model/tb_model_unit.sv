@@ -178,6 +178,7 @@ module tb_model_unit;
   task automatic test_escape_points();
     kl_repl_model model;
     int expect_e[8] = '{4, 4, 8, 11, 11, 11, 11, 11};
+    int expect_wide_e[16] = '{0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 3, 4, 13};
     test_name = "escape_points";
     model = new(SETS, WAYS, 10);
     check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 4, "reset points");
@@ -190,12 +191,12 @@ module tb_model_unit;
     for (int k = 0; k < WAYS; k++)
       check(model.escape_value[k] == expect_e[k], $sformatf(
             "E[%0d] is %0d", k, model.escape_value[k]));
-    check(model.escape[0] == 2 && model.escape[1] == 3 && model.escape[2] == 4,
-          "points 2, 3, kept 4");
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 3,
+          "edge at 2, rises at 2 and 3");
     check(model.epoch_id == 1 && model.hist[0] == 0 && model.epoch_fills == 0, "epoch restarts");
 
-    // Three rises from H = 900, 300, 100, 20, 20, 1, 0, 0 with N = 10
-    // E = 0, 1, 3, 5, 5, 10, 11, 11: rises at 1, 2, 3
+    // Edge at 1 from H = 900, 300, 100, 20, 20, 1, 0, 0 with N = 10
+    // E = 0, 1, 3, 5, 5, 10, 11, 11: P0 stays 1, rises above it at 2, 3, 5, 6
     model.hist[0] = 900;
     model.hist[1] = 300;
     model.hist[2] = 100;
@@ -203,29 +204,68 @@ module tb_model_unit;
     model.hist[4] = 20;
     model.hist[5] = 1;
     model.end_epoch();
-    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 3, "three rises");
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 3, "edge at 1");
 
-    // No rise keeps every point
+    // Every hit landed at 6: edge at 6, one rise above P0, P2 back to reset
+    for (int k = 0; k < 6; k++) model.hist[k] = 6;
+    model.end_epoch();
+    check(model.escape[0] == 5 && model.escape[1] == 6 && model.escape[2] == 4,
+          "edge at 6, P2 from reset");
+
+    // A flat histogram has no edge and no rise, so every point resets
     for (int k = 0; k < WAYS; k++) model.hist[k] = 5;
     model.end_epoch();
-    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 3, "no rise");
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 4, "flat resets");
+
+    // One hit landing is enough for the edge: H = 10, 10, 10, 9, 0, ...
+    // E = 6, 6, 6, 6, 11, 11, 11, 11
+    model.hist[0] = 10;
+    model.hist[1] = 10;
+    model.hist[2] = 10;
+    model.hist[3] = 9;
+    model.end_epoch();
+    check(model.escape[0] == 2 && model.escape[1] == 4 && model.escape[2] == 4,
+          "edge at 3 without rounding");
+
+    // An empty histogram resets every point
+    model.end_epoch();
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 4, "empty resets");
 
     // Count larger than the epoch clamps E at 0, and the epoch number wraps
     model.hist[0] = 5000;
     model.hist[1] = 0;
     model.end_epoch();
-    check(model.escape_value[0] == 0 && model.escape_value[1] == 11 && model.escape[0] == 1,
-          "clamp at 0");
-    check(model.epoch_id == 0 && model.epochs_done == 4, "epoch number wraps at 4");
+    check(model.escape_value[0] == 0 && model.escape_value[1] == 11, "clamp at 0");
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 4,
+          "edge at 1, no rise above it");
+    check(model.epoch_id == 3 && model.epochs_done == 7, "epoch number wraps at 4");
+
+    // Far reuse only, 16 ways, N = 12: ways at fill positions 2 to 15 of
+    // 256 sets each hit once, so H = 3584, 3584, then 256 per way left
+    model = new(SETS, 16, 12);
+    check(model.escape[0] == 1 && model.escape[1] == 4 && model.escape[2] == 8,
+          "reset points of 16 ways");
+    model.hist[0] = 14 * 256;
+    model.hist[1] = 14 * 256;
+    for (int k = 2; k < 16; k++) model.hist[k] = (15 - k) * 256;
+    model.end_epoch();
+    for (int k = 0; k < 16; k++)
+      check(model.escape_value[k] == expect_wide_e[k], $sformatf(
+            "far reuse E[%0d] is %0d", k, model.escape_value[k]));
+    check(model.escape[0] == 1 && model.escape[1] == 7 && model.escape[2] == 11,
+          "far reuse points 1, 7, 11");
 
     // The epoch ends on the 2^N-th allocation
     model = new(SETS, WAYS, 10);
-    model.hist[1] = 2;
+    for (int k = 0; k < 6; k++) model.hist[k] = 6;
     for (int fill = 0; fill < 1023; fill++) model.record_fill(5, fill % WAYS, 0);
     check(model.epochs_done == 0 && model.epoch_fills == 1023, "1023 fills stay in the epoch");
+    check(model.escape[0] == 1 && model.escape[1] == 2 && model.escape[2] == 4,
+          "points held within the epoch");
     model.record_fill(5, 0, 0);
-    check(model.epochs_done == 1 && model.epoch_fills == 0 && model.escape[0] == 2,
-          "fill 1024 ends the epoch");
+    check(model.epochs_done == 1 && model.epoch_fills == 0, "fill 1024 ends the epoch");
+    check(model.escape[0] == 5 && model.escape[1] == 6 && model.escape[2] == 4,
+          "points of the ended epoch");
   endtask
 
   // Selector counters, worked by hand from the reset value 512
