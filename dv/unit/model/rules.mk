@@ -26,19 +26,19 @@ test-repl-target-vl:
 
 # Pseudo-LIFO against LRU on plain loops with only far reuse
 REPL_PLAIN_GEOMETRIES := 256x16 128x16 64x8
-REPL_PLAIN_TARGETS := $(foreach g,$(REPL_PLAIN_GEOMETRIES),test-repl-plain-$(g) test-repl-plain-$(g)-vl)
+REPL_PLAIN_TARGETS := $(foreach g,$(REPL_PLAIN_GEOMETRIES),test-repl-loop-$(g) test-repl-loop-$(g)-vl)
 REPL_PLAIN_MIN_EPOCHS := 4
 
 TEST_TARGETS += $(REPL_PLAIN_TARGETS)
 
 .PHONY: $(REPL_PLAIN_TARGETS)
 
-$(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-plain-$(g): ; \
-  $$(call sim_run,repl-plain-$(g),$$(REPL_TARGET_F),tb_repl_target,1,\
+$(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-loop-$(g): ; \
+  $$(call sim_run,repl-loop-$(g),$$(REPL_TARGET_F),tb_repl_target,1,\
   +RECIPE=$$(ROOT)/dv/tests/cases/plain_loop_$(g).recipe +MIN_EPOCHS=$$(REPL_PLAIN_MIN_EPOCHS))))
 
-$(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-plain-$(g)-vl: ; \
-  $$(call vl_run,repl-plain-$(g),$$(REPL_TARGET_F),tb_repl_target,1,\
+$(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-loop-$(g)-vl: ; \
+  $$(call vl_run,repl-loop-$(g),$$(REPL_TARGET_F),tb_repl_target,1,\
   +RECIPE=$$(ROOT)/dv/tests/cases/plain_loop_$(g).recipe +MIN_EPOCHS=$$(REPL_PLAIN_MIN_EPOCHS))))
 
 # Maintenance flows through the scoreboard, with planted faults
