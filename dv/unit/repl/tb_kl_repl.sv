@@ -210,22 +210,31 @@ module tb_kl_repl;
 
     function void end_epoch(int log2_n);
       int escape[NUM_WAYS];
-      int found = 0;
+      int edge_pos = 0;
+      int found = 1;
       int old_ep[3] = ep;
       for (int k = 0; k < NUM_WAYS; k++) begin
         if (hist[k] == 0) escape[k] = log2_n + 1;
         else if ($clog2(hist[k]) >= log2_n) escape[k] = 0;
         else escape[k] = log2_n - $clog2(hist[k]);
       end
-      for (int k = 1; k < NUM_WAYS && found < 3; k++) begin
+
+      // Lower edge at the first drop, P0 just above it
+      for (int k = NUM_WAYS - 1; k >= 1; k--) if (hist[k] < hist[k-1]) edge_pos = k;
+      ep[0] = (edge_pos > 1) ? edge_pos - 1 : 1;
+
+      // First two rises above P0, else the reset values
+      ep[1] = NUM_WAYS / 4;
+      ep[2] = NUM_WAYS / 2;
+      for (int k = ep[0] + 1; k < NUM_WAYS && found < 3; k++) begin
         if (escape[k] > escape[k-1]) begin
           ep[found] = k;
           found++;
         end
       end
       if (ep != old_ep) point_changes++;
-      $display("[repl] epoch %0d ends: %0d rises, escape points %0d %0d %0d", epochs_done, found,
-               ep[0], ep[1], ep[2]);
+      $display("[repl] epoch %0d ends: lower edge %0d, %0d rises above P0, points %0d %0d %0d",
+               epochs_done, edge_pos, found - 1, ep[0], ep[1], ep[2]);
       foreach (hist[k]) hist[k] = 0;
       fill_count = 0;
       epoch = (epoch + 1) % 4;
@@ -587,9 +596,9 @@ module tb_kl_repl;
     if (changes_before + model.point_changes == 0) fail("the escape points never moved");
     if (test_name == "parity" && parity_events == 0) fail("no parity error was seen");
     if (test_name == "reset" && resets == 0) fail("no reset was applied");
-    if (test_name == "example" && (model.ep[0] != 2 || model.ep[1] != 3 ||
-                                   model.ep[2] != NUM_WAYS / 2 || repl_escape_points !== model.points()))
-      fail($sformatf("example points %h, expected 2, 3 and %0d", repl_escape_points, NUM_WAYS / 2));
+    if (test_name == "example" && (model.ep[0] != 1 || model.ep[1] != 2 || model.ep[2] != 3 ||
+                                   repl_escape_points !== model.points()))
+      fail($sformatf("example points %h, expected 1, 2 and 3", repl_escape_points));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
