@@ -147,9 +147,10 @@ First review
        every policy becomes FIFO; re-hits at the same position add nothing,
        so a working policy loses its evidence.
      - high
-     - Points without a rise keep their values; last-hit positions are
-       epoch-relative.
-     - ``test-repl-target`` (11 epochs from reset) and ``tb-loop-trace``
+     - Points that are not found take their reset values; last-hit
+       positions are epoch-relative.
+     - ``test-repl-target`` (9 epochs from reset), the
+       ``test-repl-loop-*`` targets and ``tb-loop-trace``
    * - 13
      - A partial write merged into a line with an uncorrectable word
        re-encodes bad data with fresh check bits.

@@ -1954,19 +1954,34 @@ to ``NUM_WAYS`` - 1:
 * ``E[k]`` = N + 1 when ``H[k]`` is 0
 * ``E[k]`` = max(0, N - ceil(log2(``H[k]``))) otherwise
 
-A rise is a position *k* from 1 to ``NUM_WAYS`` - 1 with ``E[k]`` >
-``E[k-1]``. The smallest *k* with a rise becomes ep0, the second smallest ep1
-and the third smallest ep2. A point for which no rise is found keeps its
-previous value, so after an epoch with fewer than three rises the points need
-not be in order. Each policy uses only its own point, so this does no harm.
+The points are taken from the histogram as follows:
+
+#. The lower edge z is the smallest position *k* from 1 to ``NUM_WAYS`` - 1
+   with ``H[k]`` < ``H[k-1]``, compared on the counted values, not rounded.
+   ``H[k]`` counts the blocks that hit beyond position *k* in the epoch, so
+   z is the shallowest position at which a block made its last hit of the
+   epoch, and one such block is enough.
+#. ep0 = max(1, z - 1), the deepest position above the lower edge.
+#. A rise is a position *k* from 1 to ``NUM_WAYS`` - 1 with ``E[k]`` >
+   ``E[k-1]``. ep1 is the smallest rise above ep0 and ep2 the second
+   smallest.
+#. A point that is not found takes its reset value. ep0 is 1 when there is
+   no lower edge (an empty or flat histogram), ep1 is ``NUM_WAYS``/4 when no
+   rise lies above ep0, and ep2 is ``NUM_WAYS``/2 when fewer than two do.
+
+The points therefore need not be in order. Each policy uses only its own
+point, so this does no harm.
 
 Then the histogram and the fill count clear and the epoch number
 increments. The new points and the new epoch number apply to every lookup
 that reaches victim choice after the allocation that ended the epoch.
 
 As an example, with N = 10 and ``H`` = (40, 40, 3, 0, ...) for eight ways,
-``E`` = (4, 4, 8, 11, 11, 11, 11, 11). Rises are at 2 and 3, so ep0 = 2 and
-ep1 = 3, and ep2 keeps its previous value.
+``E`` = (4, 4, 8, 11, 11, 11, 11, 11). The lower edge is at 2, so ep0 = 1.
+Rises above 1 are at 2 and 3, so ep1 = 2 and ep2 = 3. When every hit of the
+epoch landed at position 6 instead, ``H`` = (6, 6, 6, 6, 6, 6, 0, 0), the
+lower edge is at 6 and ep0 = 5. The only rise above 5 is at 6, so ep1 = 6
+and ep2 takes its reset value 4.
 
 No candidate way
 ----------------

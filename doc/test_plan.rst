@@ -5,9 +5,9 @@ This plan maps every requirement, invariant, corner case and design-review
 finding of Kithara-LLC to the test or check that covers it, and lists the
 cover points that the top-level tests must reach. The tests themselves are
 described under Testbench and tests in the verification guide. A target
-named ``tb-*`` is a top-level test, ``test-model`` and ``test-repl-target``
-are tests of the reference model, and a ``kl_chk_*`` name is a bound
-checker that runs in every simulation.
+named ``tb-*`` is a top-level test, ``test-model``, ``test-repl-target`` and
+the ``test-repl-loop-*`` targets are tests of the reference model, and a
+``kl_chk_*`` name is a bound checker that runs in every simulation.
 
 Targets
 -------
@@ -48,6 +48,14 @@ Targets
        model in every top-level test
      - Ratio 0.85 or less. RTL miss count equal to the model's. No
        scoreboard error
+   * - Pseudo-LIFO at most 85% of LRU's misses on a plain loop with only
+       far reuse, keeping a share of the loop in every pass
+     - ``test-repl-loop-256x16``, ``test-repl-loop-128x16`` and
+       ``test-repl-loop-64x8`` (16 passes of 1.5 times the slice capacity
+       in line order, from reset)
+     - Ratio 0.85 or less. Every pass after the first misses fewer lines
+       than it reads. Misses of every pass and points after every epoch
+       are printed
    * - The maintenance engine never works one line at a time, and a large
        range takes no longer than a whole-slice walk
      - ``tb-mnt-flush-cycles`` (one full slice of 256 sets and 16 ways, half

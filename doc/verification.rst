@@ -962,8 +962,10 @@ slice) in order, touches every far line again 384 lines later, and touches
 one of 64 hot lines every 16 lines. The hot lines come from a 64-bit
 xorshift with a fixed seed, so every simulator expands the same 152,352
 accesses over 12 passes. The test fails when pseudo-LIFO misses exceed 85%
-of LRU's, when fewer than eight epochs complete, or when LRU keeps a far
-line from one pass to the next.
+of LRU's, when fewer than eight epochs complete, when a pass after the first
+misses as many lines as it reads, or when LRU keeps a far line from one pass
+to the next. It prints the misses of every pass and the escape points after
+every epoch.
 
 ``tb-loop-trace`` runs the same trace through ``kl_llc`` at 1, 256, 16, 4,
 one access at a time. Core 0 reads each line in class 0 and then evicts it,
@@ -972,6 +974,22 @@ state. The test fails unless ``SREG_MISSES``, the scoreboard's demand misses
 and the model's misses are equal, every access hits or misses as in the
 model, and the escape points and the winner of class 0 match. You can give
 another recipe with ``+RECIPE=path``.
+
+The loop targets run the testbench of ``test-repl-target`` on plain loops,
+whose recipes turn the near reuse and the hot region off
+(``near_revisit off`` and ``hot_region off``). Each pass reads 1.5 times the
+slice capacity once in line order, for 16 passes from reset, so the only
+reuse is one pass apart. They apply the same checks, except that four epochs are enough,
+because the loop fills less often once pseudo-LIFO keeps part of it. Each
+target has a Verilator build with the suffix ``-vl``.
+
+=========================  =================================  =====  ====  ==
+Make target                Recipe in ``dv/tests/cases``       Sets   Ways  N
+=========================  =================================  =====  ====  ==
+``test-repl-loop-256x16``  ``plain_loop_256x16.recipe``       256    16    12
+``test-repl-loop-128x16``  ``plain_loop_128x16.recipe``       128    16    12
+``test-repl-loop-64x8``    ``plain_loop_64x8.recipe``         64     8     10
+=========================  =================================  =====  ====  ==
 
 Unit testbenches
 ----------------
@@ -1043,8 +1061,15 @@ Make target                Quantity                    Limit       Measured
                            16 IDs
 ``tb-stash-throughput``    Stash lines per cycle,      0.5         0.500
                            bursts of 2, 4 and 8 lines
-``test-repl-target``       Pseudo-LIFO misses against  85%         63.7%
+``test-repl-target``       Pseudo-LIFO misses against  85%         54.3%
                            LRU, nested-loop trace
+``test-repl-loop-256x16``  Pseudo-LIFO misses against  85%         48.4%
+                           LRU, plain loop, 256 sets
+                           of 16 ways
+``test-repl-loop-128x16``  The same, 128 sets of 16    85%         50.5%
+                           ways
+``test-repl-loop-64x8``    The same, 64 sets of 8      85%         64.6%
+                           ways, N = 10
 ``tb-loop-trace``          RTL misses against the      equal       47,045 both
                            model, same trace
 ``tb-mnt-flush-cycles``    Flush of one full slice,    none        52,751
