@@ -49,13 +49,13 @@ module kl_repl_epoch #(
   reg [COUNT_W-1:0] fill_count;
   reg epoch_end_p5;
   reg [NUM_WAYS*HIST_W-1:0] hist;
-  reg [NUM_WAYS*LOG_W-1:0] hist_log;
-  reg [NUM_WAYS-1:0] hist_zero;
-  reg [NUM_WAYS-1:0] hist_pow2;
+  reg [NUM_WAYS*LOG_W-1:LOG_W] hist_log;
+  reg [NUM_WAYS-1:1] hist_zero;
+  reg [NUM_WAYS-1:1] hist_pow2;
   reg [NUM_WAYS-1:0] hist_sat;
   reg [3*NUM_WAYS-1:0] mask_q;
-  reg [NUM_WAYS*LOG_W-1:0] escape_q;
-  reg [NUM_WAYS*LOG_W-1:0] escape_up_q;
+  reg [NUM_WAYS*LOG_W-1:LOG_W] escape_q;
+  reg [NUM_WAYS*LOG_W-1:LOG_W] escape_up_q;
   reg [NUM_WAYS-1:1] drop_ss_q;
   reg [NUM_WAYS-1:1] drop_sb_q;
   reg [NUM_WAYS-1:1] drop_bs_q;
@@ -67,13 +67,12 @@ module kl_repl_epoch #(
   wire epoch_end = fill_p4 & at_last;
   wire [NUM_WAYS-1:0] hist_inc;
   wire [NUM_WAYS*HIST_W-1:0] hist_next;
-  wire [NUM_WAYS*LOG_W-1:0] escape_stay;
-  wire [NUM_WAYS*LOG_W-1:0] escape_bump;
-  wire [NUM_WAYS-1:0] rise;
+  wire [NUM_WAYS*LOG_W-1:LOG_W] escape_stay;
+  wire [NUM_WAYS*LOG_W-1:LOG_W] escape_bump;
+  wire [NUM_WAYS-1:2] rise;
   wire [NUM_WAYS-1:0] drop;
   wire edge_found;
   wire [NUM_WAYS-1:0] mask_ep0;
-  wire [NUM_WAYS-1:0] rise_above;
   wire [2*NUM_WAYS-1:0] mask_found;
   wire found_ep1;
   wire found_ep2;
@@ -147,11 +146,10 @@ module kl_repl_epoch #(
     end
   end
 
-  // Keep the histogram with its log, zero, power-of-two and saturation flags
+  // Keep the histogram with its saturation flags
   generate
     for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_hist
       wire [HIST_W-1:0] value = hist[k*HIST_W+:HIST_W];
-      wire [ LOG_W-1:0] log_h = hist_log[k*LOG_W+:LOG_W];
       wire              grows = hist_inc[k] & ~hist_sat[k];
       wire [HIST_W-1:0] value_next = hist_next[k*HIST_W+:HIST_W];
 
@@ -159,59 +157,74 @@ module kl_repl_epoch #(
       assign hist_next[k*HIST_W+:HIST_W] = epoch_end_p5 ? {HIST_W{1'b0}} :
           grows ? value + 1'b1 : value;
 
-      // Form the escape values of the next log and size one cycle ahead, so
-      // that the rise search at the epoch end starts from flops
-      wire [LOG_W-1:0] log_next = epoch_end_p5 ? {LOG_W{1'b0}} :
-          (grows && !hist_zero[k] && hist_pow2[k]) ? log_h + 1'b1 : log_h;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          escape_q[k*LOG_W+:LOG_W] <= escape_value(LOG_MIN, {LOG_W{1'b0}});
-          escape_up_q[k*LOG_W+:LOG_W] <= escape_value(LOG_MIN, 5'd1);
-        end else begin
-          escape_q[k*LOG_W+:LOG_W] <= escape_value(log2_next, log_next);
-          escape_up_q[k*LOG_W+:LOG_W] <= escape_value(log2_next, log_next + 1'b1);
-        end
-      end
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           hist[k*HIST_W+:HIST_W] <= {HIST_W{1'b0}};
-          hist_log[k*LOG_W+:LOG_W] <= {LOG_W{1'b0}};
-          hist_zero[k] <= 1'b1;
-          hist_pow2[k] <= 1'b0;
           hist_sat[k] <= 1'b0;
         end else begin
           hist[k*HIST_W+:HIST_W] <= value_next;
-          if (epoch_end_p5) begin
-            hist_log[k*LOG_W+:LOG_W] <= {LOG_W{1'b0}};
-            hist_zero[k] <= 1'b1;
-          end else if (grows) begin
-            hist_zero[k] <= 1'b0;
-            if (!hist_zero[k] && hist_pow2[k]) begin
-              hist_log[k*LOG_W+:LOG_W] <= log_h + 1'b1;
-            end
-          end
-          hist_pow2[k] <= (value_next != {HIST_W{1'b0}}) &&
-              ((value_next & (value_next - 1'b1)) == {HIST_W{1'b0}});
           hist_sat[k] <= value_next == HIST_MAX;
         end
       end
 
-      // Form the escape value with and without this cycle's increment
-      assign escape_stay[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2_up :
-          escape_q[k*LOG_W+:LOG_W];
-      assign escape_bump[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 :
-          (hist_pow2[k] && !hist_sat[k]) ? escape_up_q[k*LOG_W+:LOG_W] : escape_q[k*LOG_W+:LOG_W];
+      // Keep the log, zero and power-of-two flags from position 1 up. The
+      // escape value of position 0 is never compared, because the rise
+      // search starts at 2.
+      if (k > 0) begin : g_log
+        wire [LOG_W-1:0] log_h = hist_log[k*LOG_W+:LOG_W];
+
+        // Form the escape values of the next log and size one cycle ahead, so
+        // that the rise search at the epoch end starts from flops
+        wire [LOG_W-1:0] log_next = epoch_end_p5 ? {LOG_W{1'b0}} :
+            (grows && !hist_zero[k] && hist_pow2[k]) ? log_h + 1'b1 : log_h;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            escape_q[k*LOG_W+:LOG_W] <= escape_value(LOG_MIN, {LOG_W{1'b0}});
+            escape_up_q[k*LOG_W+:LOG_W] <= escape_value(LOG_MIN, 5'd1);
+          end else begin
+            escape_q[k*LOG_W+:LOG_W] <= escape_value(log2_next, log_next);
+            escape_up_q[k*LOG_W+:LOG_W] <= escape_value(log2_next, log_next + 1'b1);
+          end
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            hist_log[k*LOG_W+:LOG_W] <= {LOG_W{1'b0}};
+            hist_zero[k] <= 1'b1;
+            hist_pow2[k] <= 1'b0;
+          end else begin
+            if (epoch_end_p5) begin
+              hist_log[k*LOG_W+:LOG_W] <= {LOG_W{1'b0}};
+              hist_zero[k] <= 1'b1;
+            end else if (grows) begin
+              hist_zero[k] <= 1'b0;
+              if (!hist_zero[k] && hist_pow2[k]) begin
+                hist_log[k*LOG_W+:LOG_W] <= log_h + 1'b1;
+              end
+            end
+            hist_pow2[k] <= (value_next != {HIST_W{1'b0}}) &&
+                ((value_next & (value_next - 1'b1)) == {HIST_W{1'b0}});
+          end
+        end
+
+        // Form the escape value with and without this cycle's increment
+        assign escape_stay[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2_up :
+            escape_q[k*LOG_W+:LOG_W];
+        assign escape_bump[k*LOG_W+:LOG_W] = hist_zero[k] ? epoch_log2 :
+            (hist_pow2[k] && !hist_sat[k]) ? escape_up_q[k*LOG_W+:LOG_W] : escape_q[k*LOG_W+:LOG_W];
+      end
     end
   endgenerate
 
-  // Find the rises of the escape value as the epoch ends, from the histogram that
-  // includes this cycle's increment. The four pairings are compared before
-  // the increment is known to keep the increment late in the path.
-  assign rise[0] = 1'b0;
+  // Find the rises of the escape value above ep0 as the epoch ends, from the
+  // histogram that includes this cycle's increment. The four pairings are
+  // compared before the increment is known to keep the increment late in the
+  // path. The search starts at 2 and does not wait for the lower edge,
+  // because every rise is also a fall of the counts and ep0 is 1 or one
+  // below the edge.
   generate
-    for (k = 1; k < NUM_WAYS; k = k + 1) begin : g_rise
+    for (k = 2; k < NUM_WAYS; k = k + 1) begin : g_rise
       wire [LOG_W-1:0] here_stay = escape_stay[k*LOG_W+:LOG_W];
       wire [LOG_W-1:0] here_bump = escape_bump[k*LOG_W+:LOG_W];
       wire [LOG_W-1:0] below_stay = escape_stay[(k-1)*LOG_W+:LOG_W];
@@ -274,9 +287,6 @@ module kl_repl_epoch #(
   assign mask_ep0[NUM_WAYS-2:1] = edge_seen[NUM_WAYS-1:2] | {(NUM_WAYS - 2) {~edge_found}};
   assign mask_ep0[NUM_WAYS-1] = 1'b1;
 
-  // Keep the rises above ep0
-  assign rise_above = rise & {mask_ep0[NUM_WAYS-2:0], 1'b0};
-
   // Count the rises above ep0 at or below each position, saturating at two,
   // as a thermometer. The counts come from a prefix tree, each level of
   // which merges a run with the run below it.
@@ -285,8 +295,9 @@ module kl_repl_epoch #(
   wire [(WAY_W+1)*LEVEL_W-1:0] count_tree;
 
   generate
-    for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_count_leaf
-      assign count_tree[2*k+:2] = {1'b0, rise_above[k]};
+    assign count_tree[0+:4] = 4'b0000;
+    for (k = 2; k < NUM_WAYS; k = k + 1) begin : g_count_leaf
+      assign count_tree[2*k+:2] = {1'b0, rise[k]};
     end
 
     for (i = 0; i < WAY_W; i = i + 1) begin : g_count_step
