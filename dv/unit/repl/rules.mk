@@ -16,6 +16,8 @@ test-repl:
 	$(call sim_run,repl-w16-reset,$(REPL_TB_F),tb_kl_repl,9,-GLOOKUPS=40000 +TEST=reset)
 	$(call sim_run,repl-w8-example,$(REPL_TB_F),tb_kl_repl,10,-GNUM_WAYS=8 -GLOOKUPS=1064 -GMIN_EPOCHS=1 +TEST=example)
 	$(call sim_run,repl-w16-example,$(REPL_TB_F),tb_kl_repl,11,-GLOOKUPS=1064 -GMIN_EPOCHS=1 +TEST=example)
+	$(call sim_run,repl-w8-edge,$(REPL_TB_F),tb_kl_repl,12,-GNUM_WAYS=8 -GLOOKUPS=1030 -GMIN_EPOCHS=1 +TEST=edge)
+	$(call sim_run,repl-w16-edge,$(REPL_TB_F),tb_kl_repl,13,-GLOOKUPS=1030 -GMIN_EPOCHS=1 +TEST=edge)
 
 VL_TEST_TARGETS += vl-repl
 

@@ -489,6 +489,38 @@ module tb_kl_repl;
     end
   endfunction
 
+  // Directed lookup of the edge test, always committed
+  function automatic lookup_t directed_lookup(int set, bit hit, int hit_way);
+    lookup_t look;
+    look.valid = 1'b1;
+    look.set = set;
+    look.valid_ways = '1;
+    look.cand = '1;
+    look.hit = hit;
+    look.hit_way = hit_way;
+    look.cls = 0;
+    look.demand = 1'b1;
+    look.injected = 1'b0;
+    look.bad_way = 0;
+    look.must_commit = 1'b1;
+    return look;
+  endfunction
+
+  // Build H = (6, 6, 6, 5, 5, 5, 0, ...) from five hits at fill position 6
+  // and one at 3 in untouched follower sets, and end the epoch with the
+  // allocation right after the last hit. That hit alone moves the lower
+  // edge from 6 to 3, so it must be counted at the epoch end.
+  function automatic void build_edge(int log2_n);
+    int followers[$];
+    for (int s = 0; s < NUM_SETS; s++) if (s % 21 != 0) followers.push_back(s);
+    for (int n = 0; n < (1 << log2_n) - 1; n++) begin
+      directed.push_back(directed_lookup(followers[6+n%(followers.size()-6)], 1'b0, 0));
+    end
+    for (int n = 0; n < 5; n++) directed.push_back(directed_lookup(followers[n], 1'b1, 6));
+    directed.push_back(directed_lookup(followers[5], 1'b1, 3));
+    directed.push_back(directed_lookup(followers[6], 1'b0, 0));
+  endfunction
+
   // Reset in the middle of traffic and look up in the first cycle after
   task automatic reset_mid_traffic();
     lookup_t first;
@@ -524,6 +556,10 @@ module tb_kl_repl;
       "example": begin
         inject_per_mille = 0;
         build_example(MODEL_LOG2);
+      end
+      "edge": begin
+        inject_per_mille = 0;
+        build_edge(MODEL_LOG2);
       end
       default: begin
         $error("[repl] unknown test %s", test_name);
@@ -562,7 +598,10 @@ module tb_kl_repl;
         fail($sformatf("winners %h, expected %h", repl_winners, model.winners()));
       do_p4();
       want_p5 = want_p6;
-      if ($urandom_range(99) < 85) begin
+      if (test_name == "edge" && directed.size() > 0) begin
+        next = directed.pop_front();
+        drive_lookup(next);
+      end else if ($urandom_range(99) < 85) begin
         if (directed.size() > 0) next = directed.pop_front();
         else next = new_lookup(at_p4.valid ? at_p4.set : -1);
         drive_lookup(next);
@@ -599,6 +638,9 @@ module tb_kl_repl;
     if (test_name == "example" && (model.ep[0] != 1 || model.ep[1] != 2 || model.ep[2] != 3 ||
                                    repl_escape_points !== model.points()))
       fail($sformatf("example points %h, expected 1, 2 and 3", repl_escape_points));
+    if (test_name == "edge" && (model.ep[0] != 2 || model.ep[1] != 6 ||
+                                model.ep[2] != NUM_WAYS / 2 || repl_escape_points !== model.points()))
+      fail($sformatf("edge points %h, expected 2, 6 and %0d", repl_escape_points, NUM_WAYS / 2));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
