@@ -48,6 +48,15 @@ Targets
        model in every top-level test
      - Ratio 0.85 or less. RTL miss count equal to the model's. No
        scoreboard error
+   * - The same limit on a plain loop with only far reuse, a retained share
+       of the loop in every pass after the first, and the RTL's count equal
+       to the model's
+     - ``tb-loop-plain``, which drives the plain loop of 256 sets and 16
+       ways through the block as ``tb-loop-trace`` drives its trace, and
+       checks the ratio and every pass
+     - Ratio 0.85 or less. Every pass after the first misses fewer lines
+       than it reads, in the model and in the block. RTL miss count equal
+       to the model's, access by access
    * - The maintenance engine never works one line at a time, and a large
        range takes no longer than a whole-slice walk
      - ``tb-mnt-flush-cycles`` (one full slice of 256 sets and 16 ways, half

@@ -973,6 +973,16 @@ and the model's misses are equal, every access hits or misses as in the
 model, and the escape points and the winner of class 0 match. You can give
 another recipe with ``+RECIPE=path``.
 
+``tb-loop-plain`` runs the plain loop of
+``dv/tests/cases/plain_loop_256x16.recipe`` through the same slice in the
+same way. Each of its 16 passes reads lines 0 to 6,143 in line order, with
+no near reuse and no hot region, at the reset settings (98,304 accesses).
+Besides the checks of ``tb-loop-trace``, it compares ``SREG_ESCAPE`` with
+the model's points after every pass, and it fails when pseudo-LIFO misses
+exceed 85% of the LRU model's or when a pass after the first misses every
+line it reads, in the model or in the block. It prints the misses of every
+pass and the model's points at every epoch end.
+
 Unit testbenches
 ----------------
 

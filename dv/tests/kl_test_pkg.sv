@@ -201,6 +201,10 @@ package kl_test_pkg;
         kl_test_loop_trace t = new();
         test = t;
       end
+      "loop_plain": begin
+        kl_test_loop_plain t = new();
+        test = t;
+      end
       "chain_after_evict": begin
         kl_test_chain_after_evict t = new();
         test = t;

@@ -33,6 +33,14 @@ class kl_test_loop_trace extends kl_test_base;
     return 0;
   endfunction
 
+  // Called after every access, once the block is idle
+  virtual task after_access(int index);
+  endtask
+
+  // Checks beyond the block-against-model ones
+  virtual function void check_target(real ratio);
+  endfunction
+
   // Wait until the block and every model are idle
   task wait_quiet(int limit = 20000);
     longint start_cyc;
@@ -125,6 +133,7 @@ class kl_test_loop_trace extends kl_test_base;
       access_line(line);
       if (env.hung) break;
       rtl_step = env.sb.demand_misses() - rtl_before;
+      after_access(index);
 
       // Report accesses whose outcome differs from the model
       if (rtl_step != (expected.hit ? 0 : 1)) begin
@@ -195,5 +204,112 @@ class kl_test_loop_trace extends kl_test_base;
     if (int'(reg_winners[SREG_WINNER_W-1:0]) != plifo.winner(0))
       fail($sformatf(
            "class 0 winner is P%0d, model P%0d", reg_winners[SREG_WINNER_W-1:0], plifo.winner(0)));
+    check_target(ratio);
   endtask
+endclass
+
+// Plain loop through the block
+
+class kl_test_loop_plain extends kl_test_loop_trace;
+  real max_ratio = 0.85;
+
+  longint pass_model[$];
+  longint pass_block[$];
+  longint pass_lru[$];
+  longint model_mark;
+  longint block_mark;
+  longint lru_mark;
+  longint epochs_seen;
+
+  function new();
+    recipe_name = "dv/tests/cases/plain_loop_256x16.recipe";
+  endfunction
+
+  function longint pass_end(int pass);
+    if (pass + 1 < trace.pass_start.size()) return trace.pass_start[pass+1];
+    return trace.lines.size();
+  endfunction
+
+  // Log the points at each epoch end and the misses of each pass
+  virtual task after_access(int index);
+    bit [31:0] reg_escape;
+    int block_escape[3];
+
+    if (plifo.epochs_done != epochs_seen) begin
+      epochs_seen = plifo.epochs_done;
+      note($sformatf(
+           "epoch %0d ends at access %0d, model points %0d %0d %0d",
+           epochs_seen,
+           index,
+           plifo.escape[0],
+           plifo.escape[1],
+           plifo.escape[2]
+           ));
+    end
+    if (index + 1 != pass_end(pass_model.size())) return;
+
+    // Close the pass and compare the block's points with the model's
+    pass_model.push_back(plifo.misses - model_mark);
+    pass_block.push_back(env.sb.demand_misses() - block_mark);
+    pass_lru.push_back(lru.misses - lru_mark);
+    model_mark = plifo.misses;
+    block_mark = env.sb.demand_misses();
+    lru_mark   = lru.misses;
+    read_slice_reg(0, SREG_ESCAPE, reg_escape);
+    for (int point = 0; point < 3; point++)
+      block_escape[point] = int'(reg_escape >> (SREG_ESCAPE_EP_W * point)) &
+          ((1 << SREG_ESCAPE_EP_W) - 1);
+    note($sformatf(
+         "pass %0d: model %0d misses, block %0d, LRU %0d, points %0d %0d %0d, block %0d %0d %0d",
+         pass_model.size() - 1,
+         pass_model[$],
+         pass_block[$],
+         pass_lru[$],
+         plifo.escape[0],
+         plifo.escape[1],
+         plifo.escape[2],
+         block_escape[0],
+         block_escape[1],
+         block_escape[2]
+         ));
+    for (int point = 0; point < 3; point++)
+      if (block_escape[point] != plifo.escape[point])
+        fail($sformatf(
+             "after pass %0d escape point %0d is %0d, model %0d",
+             pass_model.size() - 1,
+             point,
+             block_escape[point],
+             plifo.escape[point]
+             ));
+  endtask
+
+  // Ratio against LRU and a retained share in every later pass
+  virtual function void check_target(real ratio);
+    string model_list;
+    string block_list;
+    model_list = "";
+    block_list = "";
+    foreach (pass_model[pass]) begin
+      model_list = {model_list, $sformatf(" %0d", pass_model[pass])};
+      block_list = {block_list, $sformatf(" %0d", pass_block[pass])};
+    end
+    $display("[TEST] model misses per pass:%s", model_list);
+    $display("[TEST] block misses per pass:%s", block_list);
+    $display("[TEST] pseudo-LIFO %0d against LRU %0d misses, ratio %.4f, limit %.2f", plifo.misses,
+             lru.misses, ratio, max_ratio);
+
+    if (pass_model.size() != trace.outer_loops)
+      fail($sformatf("%0d of %0d passes completed", pass_model.size(), trace.outer_loops));
+    if (lru.misses == 0) fail("LRU model counted no misses");
+    else if (ratio > max_ratio)
+      fail($sformatf("pseudo-LIFO misses are %.4f of LRU's, limit %.2f", ratio, max_ratio));
+    for (int pass = 1; pass < pass_model.size(); pass++) begin
+      longint reads;
+      reads = pass_end(pass) - trace.pass_start[pass];
+      if (pass_model[pass] >= reads)
+        fail($sformatf("model kept no line in pass %0d, %0d misses", pass, pass_model[pass]));
+      if (pass_block[pass] >= reads)
+        fail($sformatf("block kept no line in pass %0d, %0d misses", pass, pass_block[pass]));
+    end
+  endfunction
 endclass

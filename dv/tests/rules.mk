@@ -108,12 +108,26 @@ tb-random-default:
 vl-tb-random-default:
 	$(call vl_run,$@,$(TB_LIST),kl_tb,14,$(DEFAULT_RANDOM_ARGS))
 
-TB_TARGETS += $(RAND_INIT_TARGETS) tb-random-default
-VL_TB_TARGETS += vl-tb-random-default
+# Plain loop of far lines, at the size of tb-loop-trace and from its own recipe
+LOOP_PLAIN_ARGS := $(call tb_size,1,256,16,4) +TEST=loop_plain \
+  +RECIPE=$(ROOT)/dv/tests/cases/plain_loop_256x16.recipe
+
+tb-loop-plain: | $(call tb_build_name,1:256:16:4)
+	$(call sim_run,$@,$(TB_LIST),kl_tb,1,$(LOOP_PLAIN_ARGS))
+
+vl-tb-loop-plain:
+	$(call vl_run,$@,$(TB_LIST),kl_tb,1,$(LOOP_PLAIN_ARGS))
+
+TB_TARGETS += $(RAND_INIT_TARGETS) tb-random-default tb-loop-plain
+VL_TB_TARGETS += vl-tb-random-default vl-tb-loop-plain
 TEST_TARGETS += $(TB_TARGETS)
 
+# The escape points climb to the top of the fill stack on the plain loop and
+# stay there, so the block misses as LRU does
+KNOWN_FAIL_TARGETS += tb-loop-plain vl-tb-loop-plain
+
 # The same tests in Verilator, for coverage
-.PHONY: tb-vl $(VL_TB_TARGETS) $(RAND_INIT_TARGETS) tb-random-default
+.PHONY: tb-vl $(VL_TB_TARGETS) $(RAND_INIT_TARGETS) tb-random-default tb-loop-plain
 tb-vl: $(VL_TB_TARGETS)
 
 # Below the requirements' one miss every two cycles per slice: 61 general
@@ -457,9 +471,9 @@ tb-random-default: | $(call tb_build_name,8:2048:16:16)
 TEST_BUILD_TARGETS += $(TB_BUILD_TARGETS)
 
 # Longest runs, as seen in the simulator at the sizes above
-TEST_LONG_TARGETS += tb-loop-trace tb-mnt-mem-error-s8 tb-mem-error-s8 tb-evict-throughput \
-  tb-random-s8 tb-mnt-flush-cycles tb-stress-s8-chain tb-rand-init-s8 tb-stash-random-s8 \
-  tb-random-default tb-rand-init-s4 tb-stress-s8 tb-mnt-flush-slice tb-hit-isolation tb-rand-init \
-  tb-miss-throughput tb-reset-mid tb-stress-s4 tb-hit-bandwidth tb-random tb-narrow-random \
-  tb-mnt-mem-error tb-stress-s4-chain tb-at-hotline-s8 tb-mbw-isolation-open tb-mbw-isolation \
-  tb-mbw-rate-s8 tb-mbw-rate-s4
+TEST_LONG_TARGETS += tb-loop-trace tb-loop-plain tb-mnt-mem-error-s8 tb-mem-error-s8 \
+  tb-evict-throughput tb-random-s8 tb-mnt-flush-cycles tb-stress-s8-chain tb-rand-init-s8 \
+  tb-stash-random-s8 tb-random-default tb-rand-init-s4 tb-stress-s8 tb-mnt-flush-slice \
+  tb-hit-isolation tb-rand-init tb-miss-throughput tb-reset-mid tb-stress-s4 tb-hit-bandwidth \
+  tb-random tb-narrow-random tb-mnt-mem-error tb-stress-s4-chain tb-at-hotline-s8 \
+  tb-mbw-isolation-open tb-mbw-isolation tb-mbw-rate-s8 tb-mbw-rate-s4
