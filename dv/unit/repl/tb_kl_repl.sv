@@ -210,22 +210,31 @@ module tb_kl_repl;
 
     function void end_epoch(int log2_n);
       int escape[NUM_WAYS];
-      int found = 0;
+      int edge_pos = 0;
+      int found = 1;
       int old_ep[3] = ep;
       for (int k = 0; k < NUM_WAYS; k++) begin
         if (hist[k] == 0) escape[k] = log2_n + 1;
         else if ($clog2(hist[k]) >= log2_n) escape[k] = 0;
         else escape[k] = log2_n - $clog2(hist[k]);
       end
-      for (int k = 1; k < NUM_WAYS && found < 3; k++) begin
+
+      // Lower edge at the first drop, P0 just above it
+      for (int k = NUM_WAYS - 1; k >= 1; k--) if (hist[k] < hist[k-1]) edge_pos = k;
+      ep[0] = (edge_pos > 1) ? edge_pos - 1 : 1;
+
+      // First two rises above P0, else the reset values
+      ep[1] = NUM_WAYS / 4;
+      ep[2] = NUM_WAYS / 2;
+      for (int k = ep[0] + 1; k < NUM_WAYS && found < 3; k++) begin
         if (escape[k] > escape[k-1]) begin
           ep[found] = k;
           found++;
         end
       end
       if (ep != old_ep) point_changes++;
-      $display("[repl] epoch %0d ends: %0d rises, escape points %0d %0d %0d", epochs_done, found,
-               ep[0], ep[1], ep[2]);
+      $display("[repl] epoch %0d ends: lower edge %0d, %0d rises above P0, points %0d %0d %0d",
+               epochs_done, edge_pos, found - 1, ep[0], ep[1], ep[2]);
       foreach (hist[k]) hist[k] = 0;
       fill_count = 0;
       epoch = (epoch + 1) % 4;
@@ -480,6 +489,38 @@ module tb_kl_repl;
     end
   endfunction
 
+  // Directed lookup of the edge test, always committed
+  function automatic lookup_t directed_lookup(int set, bit hit, int hit_way);
+    lookup_t look;
+    look.valid = 1'b1;
+    look.set = set;
+    look.valid_ways = '1;
+    look.cand = '1;
+    look.hit = hit;
+    look.hit_way = hit_way;
+    look.cls = 0;
+    look.demand = 1'b1;
+    look.injected = 1'b0;
+    look.bad_way = 0;
+    look.must_commit = 1'b1;
+    return look;
+  endfunction
+
+  // Build H = (6, 6, 6, 5, 5, 5, 0, ...) from five hits at fill position 6
+  // and one at 3 in untouched follower sets, and end the epoch with the
+  // allocation right after the last hit. That hit alone moves the lower
+  // edge from 6 to 3, so it must be counted at the epoch end.
+  function automatic void build_edge(int log2_n);
+    int followers[$];
+    for (int s = 0; s < NUM_SETS; s++) if (s % 21 != 0) followers.push_back(s);
+    for (int n = 0; n < (1 << log2_n) - 1; n++) begin
+      directed.push_back(directed_lookup(followers[6+n%(followers.size()-6)], 1'b0, 0));
+    end
+    for (int n = 0; n < 5; n++) directed.push_back(directed_lookup(followers[n], 1'b1, 6));
+    directed.push_back(directed_lookup(followers[5], 1'b1, 3));
+    directed.push_back(directed_lookup(followers[6], 1'b0, 0));
+  endfunction
+
   // Reset in the middle of traffic and look up in the first cycle after
   task automatic reset_mid_traffic();
     lookup_t first;
@@ -515,6 +556,10 @@ module tb_kl_repl;
       "example": begin
         inject_per_mille = 0;
         build_example(MODEL_LOG2);
+      end
+      "edge": begin
+        inject_per_mille = 0;
+        build_edge(MODEL_LOG2);
       end
       default: begin
         $error("[repl] unknown test %s", test_name);
@@ -553,7 +598,10 @@ module tb_kl_repl;
         fail($sformatf("winners %h, expected %h", repl_winners, model.winners()));
       do_p4();
       want_p5 = want_p6;
-      if ($urandom_range(99) < 85) begin
+      if (test_name == "edge" && directed.size() > 0) begin
+        next = directed.pop_front();
+        drive_lookup(next);
+      end else if ($urandom_range(99) < 85) begin
         if (directed.size() > 0) next = directed.pop_front();
         else next = new_lookup(at_p4.valid ? at_p4.set : -1);
         drive_lookup(next);
@@ -587,9 +635,12 @@ module tb_kl_repl;
     if (changes_before + model.point_changes == 0) fail("the escape points never moved");
     if (test_name == "parity" && parity_events == 0) fail("no parity error was seen");
     if (test_name == "reset" && resets == 0) fail("no reset was applied");
-    if (test_name == "example" && (model.ep[0] != 2 || model.ep[1] != 3 ||
-                                   model.ep[2] != NUM_WAYS / 2 || repl_escape_points !== model.points()))
-      fail($sformatf("example points %h, expected 2, 3 and %0d", repl_escape_points, NUM_WAYS / 2));
+    if (test_name == "example" && (model.ep[0] != 1 || model.ep[1] != 2 || model.ep[2] != 3 ||
+                                   repl_escape_points !== model.points()))
+      fail($sformatf("example points %h, expected 1, 2 and 3", repl_escape_points));
+    if (test_name == "edge" && (model.ep[0] != 2 || model.ep[1] != 6 ||
+                                model.ep[2] != NUM_WAYS / 2 || repl_escape_points !== model.points()))
+      fail($sformatf("edge points %h, expected 2, 6 and %0d", repl_escape_points, NUM_WAYS / 2));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
