@@ -997,7 +997,8 @@ Make target                Recipe in ``dv/tests/cases``       Sets   Ways  N
 every pass, and it fails when pseudo-LIFO misses exceed 85% of the LRU
 model's or when a pass after the first misses every line it reads, in the
 model or in the block. It prints the misses of every pass and the model's
-points at every epoch end.
+points at every epoch end. It runs for about as long as ``tb-loop-trace``,
+two to three minutes in the simulator.
 
 Unit testbenches
 ----------------
@@ -1078,8 +1079,13 @@ Make target                Quantity                    Limit       Measured
                            ways
 ``test-repl-loop-64x8``    The same, 64 sets of 8      85%         64.6%
                            ways, N = 10
-``tb-loop-trace``          RTL misses against the      equal       47,045 both
+``tb-loop-trace``          RTL misses against the      equal       40,107 both
                            model, same trace
+``tb-loop-plain``          RTL misses against the      equal       47,530 both
+                           model, plain loop, 256
+                           sets of 16 ways
+``tb-loop-plain``          Pseudo-LIFO misses against  85%         48.4%
+                           LRU, same loop
 ``tb-mnt-flush-cycles``    Flush of one full slice,    none        52,751
                            2,048 lines dirty                       cycles
 ``tb-mnt-flush-scrub``     Flush of 512 lines, scrub   none        6,413 cycles

@@ -122,10 +122,6 @@ TB_TARGETS += $(RAND_INIT_TARGETS) tb-random-default tb-loop-plain
 VL_TB_TARGETS += vl-tb-random-default vl-tb-loop-plain
 TEST_TARGETS += $(TB_TARGETS)
 
-# The escape points climb to the top of the fill stack on the plain loop and
-# stay there, so the block misses as LRU does
-KNOWN_FAIL_TARGETS += tb-loop-plain vl-tb-loop-plain
-
 # The same tests in Verilator, for coverage
 .PHONY: tb-vl $(VL_TB_TARGETS) $(RAND_INIT_TARGETS) tb-random-default tb-loop-plain
 tb-vl: $(VL_TB_TARGETS)
