@@ -66,6 +66,7 @@ module kl_repl_epoch #(
   wire at_last = fill_count >= epoch_last;
   wire epoch_end = fill_p4 & at_last;
   wire [NUM_WAYS-1:0] hist_inc;
+  wire [NUM_WAYS*HIST_W-1:0] hist_grown;
   wire [NUM_WAYS*HIST_W-1:0] hist_next;
   wire [NUM_WAYS*LOG_W-1:LOG_W] escape_stay;
   wire [NUM_WAYS*LOG_W-1:LOG_W] escape_bump;
@@ -154,8 +155,9 @@ module kl_repl_epoch #(
       wire [HIST_W-1:0] value_next = hist_next[k*HIST_W+:HIST_W];
 
       assign hist_inc[k] = hist_en_p5 & hist_range_p5[k];
+      assign hist_grown[k*HIST_W+:HIST_W] = grows ? value + 1'b1 : value;
       assign hist_next[k*HIST_W+:HIST_W] = epoch_end_p5 ? {HIST_W{1'b0}} :
-          grows ? value + 1'b1 : value;
+          hist_grown[k*HIST_W+:HIST_W];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -241,12 +243,14 @@ module kl_repl_epoch #(
 
   // Find where a counter falls below the one beneath it, the same way. The
   // four pairings are compared one cycle ahead from the next counts, and a
-  // saturated counter, which does not grow, is folded into them.
+  // saturated counter, which does not grow, is folded into them. The clear
+  // at the epoch end is applied after the compare, to keep it off the
+  // comparators.
   assign drop[0] = 1'b0;
   generate
     for (k = 1; k < NUM_WAYS; k = k + 1) begin : g_drop
-      wire [HIST_W-1:0] here = hist_next[k*HIST_W+:HIST_W];
-      wire [HIST_W-1:0] below = hist_next[(k-1)*HIST_W+:HIST_W];
+      wire [HIST_W-1:0] here = hist_grown[k*HIST_W+:HIST_W];
+      wire [HIST_W-1:0] below = hist_grown[(k-1)*HIST_W+:HIST_W];
       wire below_full = below == HIST_MAX;
       wire less = here < below;
       wire less_equal = here <= below;
@@ -259,10 +263,10 @@ module kl_repl_epoch #(
           drop_bs_q[k] <= 1'b0;
           drop_bb_q[k] <= 1'b0;
         end else begin
-          drop_ss_q[k] <= less;
-          drop_sb_q[k] <= below_full ? less : less_equal;
-          drop_bs_q[k] <= less_by_two;
-          drop_bb_q[k] <= below_full ? less_by_two : less;
+          drop_ss_q[k] <= ~epoch_end_p5 & less;
+          drop_sb_q[k] <= epoch_end_p5 | (below_full ? less : less_equal);
+          drop_bs_q[k] <= ~epoch_end_p5 & less_by_two;
+          drop_bb_q[k] <= ~epoch_end_p5 & (below_full ? less_by_two : less);
         end
       end
 
