@@ -1096,7 +1096,7 @@ Make target                Quantity                    Limit       Measured
 ``tb-miss-fwd-gap``        Second R beat to first      4 cycles    4 cycles
                            ``DATA`` beat, beats 7
                            cycles apart
-``tb-miss-fwd-saturated``  Last R beat to first        133 cycles  22 cycles
+``tb-miss-fwd-saturated``  Last R beat to first        133 cycles  20 cycles
                            ``DATA`` beat, data out
                            saturated by hits
 ``tb-evict-throughput``    Dirty evictions per cycle   none        0.329 lowest

@@ -1,6 +1,7 @@
 +incdir+../tb
 +incdir+../tests
 +incdir+../model
+../checkers/kl_chk_limits_pkg.sv
 ../model/kl_ref_pkg.sv
 ../tb/kl_sys_if.sv
 ../tb/kl_core_if.sv

@@ -1,3 +1,4 @@
 +incdir+../../model
+../../checkers/kl_chk_limits_pkg.sv
 ../../model/kl_ref_pkg.sv
 tb_model_atomic.sv
