@@ -1182,8 +1182,16 @@ A parity error in the replacement state (type 9) cannot be planted through
 the ports, so it has no bin here. The unit test ``repl-w8-parity`` plants
 it.
 
+The escape-point testbench holds the covergroup ``cg_escape``, sampled at
+every epoch end. Its bins are ep0 taken one below a lower edge above
+position 2 (so ep0 > 1), ep0 from an edge at 1 or 2, ep0 at its reset value
+1 from an empty histogram, ep1 and ep2 both found, ep2 alone at its reset
+value, and both at their reset values. Its runs ``repl-epoch-w16`` and
+``repl-epoch-w8`` (``test-repl-epoch``) also fail when no epoch end of one
+of these kinds is seen.
+
 ``make coverage`` counts these bins together with the bins of the data
-array testbench, and fails when any of them is never hit. On the present
-RTL, with the regulator, its 118 runs hit all 552 bins. A run in which
+array and escape-point testbenches, and fails when any of them is never
+hit. On the present RTL, with the regulator, its 118 runs hit all 552 bins. A run in which
 ``tb-at-ded-stuck`` crashed left the bin of a re-run that finds its word
 again unhit, and the target failed on it, as it must.

@@ -989,6 +989,11 @@ neighbours and checks it against values worked from the specification.
   ``test-fab-dout`` data out, ``test-regs`` and ``test-sregs`` the register
   blocks, ``test-mnt`` the maintenance engine and ``test-lib-*`` the
   library cells.
+* ``test-repl-epoch`` drives the epoch and escape-point logic alone, at 16
+  and 8 ways, with the worked examples of the specification, saturated
+  counters, hits in the cycle of an epoch end, a reset within an epoch and
+  60 random histograms, and checks the points, their masks and the epoch
+  number against the rule in every cycle.
 * ``test-tag`` and ``test-tag-watchdog`` cover the tag array, the second
   stopping a run after 1,000 cycles with neither a read nor an accepted
   tracker write. ``test-data-events`` fails any data-array error event
@@ -1123,13 +1128,13 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
-2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM and
-slice-register unit testbenches in Verilator with line, branch and
-covergroup coverage. It runs 117 tests on them, among them every far-atomic
-test of the two small sizes (the refetch and gap tests too) and the data
-array's atomic tests, merges the data of every passing run and reports
-lines, branches and every covergroup bin per unit and in total in
-``build/coverage/report.txt``. ``lines.info`` in
+2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM,
+slice-register and escape-point (at 16 and 8 ways) unit testbenches in
+Verilator with line, branch and covergroup coverage. It runs 120 tests on
+them, among them every far-atomic test of the two small sizes (the refetch
+and gap tests too) and the data array's atomic tests, merges the data of
+every passing run and reports lines, branches and every covergroup bin per
+unit and in total in ``build/coverage/report.txt``. ``lines.info`` in
 ``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
 CI runs the target in the same make as ``lint``, ``test`` and ``elab``, so
 that its builds start while the tests run.

@@ -52,9 +52,10 @@ COV_TOP_MOVED := \
   tb-stash-random-s2:top-2x64x8x4:
 
 # Unit builds as name:filelist:top:groups:level:parameters, parameters joined
-# by commas. The data array testbench holds the unit cover points. The other
-# unit testbenches are left out (they still run in make test), because the
-# top-level runs reach all their lines and all but three of their branches:
+# by commas. The data array and escape-point testbenches hold the unit cover
+# points. The other unit testbenches are left out (they still run in make
+# test), because the top-level runs reach all their lines and all but three
+# of their branches:
 # a data-out branch (fab-dout) and two stash branches (stash). The tracker
 # directed testbench has one 22 MB function, which compiles for over 15
 # minutes. The data array build is left unoptimized, because it then compiles
@@ -62,7 +63,9 @@ COV_TOP_MOVED := \
 COV_UNIT_BUILDS := \
   data:dv/unit/data/data.f:tb_kl_data:4:-O0: \
   lib-ram-masked:dv/unit/lib/lib.f:tb_kl_lib_ram:2:-O1:-GMASKED=1,-GDEPTH=512,-GWIDTH=880 \
-  sregs:dv/unit/regs/regs.f:tb_kl_sregs:2:-O1:
+  sregs:dv/unit/regs/regs.f:tb_kl_sregs:2:-O1: \
+  repl-epoch-w16:dv/unit/repl/repl_epoch.f:tb_kl_repl_epoch:1:-O1: \
+  repl-epoch-w8:dv/unit/repl/repl_epoch.f:tb_kl_repl_epoch:1:-O1:-GNUM_WAYS=8
 
 # Unit runs as name:build:seed:plusargs, plusargs joined by commas
 COV_UNIT_RUNS := \
@@ -77,7 +80,9 @@ COV_UNIT_RUNS := \
   data-atomic:data:10:+TEST=atomic \
   data-atomic-ue:data:11:+TEST=atomic-ue \
   lib-ram-masked:lib-ram-masked:43: \
-  sregs-default:sregs:11:
+  sregs-default:sregs:11: \
+  repl-epoch-w16:repl-epoch-w16:21: \
+  repl-epoch-w8:repl-epoch-w8:22:
 
 cov_field = $(word $(2),$(subst :, ,$(1)))
 cov_list = $(subst $(COV_COMMA),$(COV_SPACE),$(1))

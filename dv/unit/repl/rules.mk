@@ -23,3 +23,12 @@ vl-repl:
 	$(call vl_run,vl-repl,$(REPL_TB_F),tb_kl_repl,1,+TEST=random)
 	$(call vl_run,vl-repl-epoch-low,$(REPL_TB_F),tb_kl_repl,7,-GEPOCH_LOG2=3 +TEST=parity)
 	$(call vl_run,vl-repl-epoch-high,$(REPL_TB_F),tb_kl_repl,8,-GNUM_WAYS=8 -GEPOCH_LOG2=20 -GLOOKUPS=150000 -GMIN_EPOCHS=1 +TEST=leaders)
+
+# Escape points from directed and random histograms
+REPL_EPOCH_TB_F := dv/unit/repl/repl_epoch.f
+
+TEST_TARGETS += test-repl-epoch
+
+test-repl-epoch:
+	$(call sim_run,repl-epoch-w16,$(REPL_EPOCH_TB_F),tb_kl_repl_epoch,21,)
+	$(call sim_run,repl-epoch-w8,$(REPL_EPOCH_TB_F),tb_kl_repl_epoch,22,-GNUM_WAYS=8)
