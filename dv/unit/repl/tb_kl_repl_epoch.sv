@@ -138,9 +138,9 @@ module tb_kl_repl_epoch;
 
   covergroup cg_escape with function sample (int ep0_kind, int rest_kind);
     cp_ep0: coverpoint ep0_kind {
-      bins edge_above_one = {EP0_EDGE_HIGH};
-      bins edge_at_one_or_two = {EP0_EDGE_LOW};
-      bins no_edge = {EP0_NO_EDGE};
+      bins above_one = {EP0_EDGE_HIGH};
+      bins one_from_edge = {EP0_EDGE_LOW};
+      bins one_without_edge = {EP0_NO_EDGE};
     }
     cp_rest: coverpoint rest_kind {
       bins both_found = {REST_FOUND};
@@ -494,7 +494,7 @@ module tb_kl_repl_epoch;
     idle(4);
 
     $display(
-        "[epoch] %0d epochs in %0d cycles: ep0 from an edge above 1 %0d, from an edge at 1 or 2 %0d, without an edge %0d",
+        "[epoch] %0d epochs in %0d cycles: ep0 above 1 from an edge %0d, ep0 1 from an edge at 1 or 2 %0d, ep0 1 without an edge %0d",
         epochs_done, cycles, ep0_seen[EP0_EDGE_HIGH], ep0_seen[EP0_EDGE_LOW],
         ep0_seen[EP0_NO_EDGE]);
     $display("[epoch] ep1 and ep2 found %0d, ep2 reset %0d, both reset %0d", rest_seen[REST_FOUND],
