@@ -1656,26 +1656,24 @@ changed. The draw asked for two control and two datapath rows, and the cap
 of four rows, which M13 counts on this file, stopped it at three: the
 prefix OR that marks the positions at or above the lower edge (M106), the
 drop flag of a hit that raises only the lower counter (M107) and a leaf of
-the rise count above ep0 (M108). Their test is ``test-repl-epoch``, which
-kills all three. ``test-repl`` kills M108 but passes with M106 and M107,
-because every epoch end of its runs has its lower edge at position 1 or 2,
-where ep0 is 1 either way, and none falls on a hit that lifts a counter
-above an equal one at the next position. M13 and M36 moved to where their text now stands, and both are
-still killed by their tests.
+the rise count above ep0 (M108). Their test is ``test-repl-epoch``, the
+fastest that reaches the lines, which kills all three. ``test-repl`` kills
+them too, through the replacement checker's check of the next escape masks.
+M13 and M36 moved to where their text now stands, and both are still killed
+by their tests.
 
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
 ========================  =====  ==============================================
-Killed by the row's test  84     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+Killed by the row's test  86     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
-                                 to M72, M74, M75, M77, M78, M80 to M102, M104,
-                                 M105, M108
-Killed by a new test      8      M30 (``test-data-events``), M41
+                                 to M72, M74, M75, M77, M78, M80 to M102, M104
+                                 to M108
+Killed by a new test      6      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
                                  its cycle watchdog), M76 (``test-data``),
-                                 M103 (``tb-mbw-enable``), M106 and M107
-                                 (``test-repl-epoch``)
+                                 M103 (``tb-mbw-enable``)
 Equivalent                5      M38, M43, M48, M57, M59
 Waived                    1      M29
 ========================  =====  ==============================================
