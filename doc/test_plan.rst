@@ -56,6 +56,14 @@ Targets
      - Ratio 0.85 or less. Every pass after the first misses fewer lines
        than it reads. Misses of every pass and points after every epoch
        are printed
+   * - The RTL's miss count equal to the model's on the 256-set, 16-way
+       plain loop, with the same limit and a retained share of the loop in
+       every pass after the first
+     - ``tb-loop-plain``, which drives the loop through the block as
+       ``tb-loop-trace`` drives its trace
+     - Ratio 0.85 or less. Every pass after the first misses fewer lines
+       than it reads, in the model and in the block. RTL miss count equal
+       to the model's, access by access
    * - The maintenance engine never works one line at a time, and a large
        range takes no longer than a whole-slice walk
      - ``tb-mnt-flush-cycles`` (one full slice of 256 sets and 16 ways, half
