@@ -1641,7 +1641,7 @@ may be waived.
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 98 rows, numbered M01 to M109. The later draws added M63 to
+The table holds 98 rows, numbered M01 to M110. The later draws added M63 to
 M80, limited to the fabric's REQ up and DAT up files, the slice register
 block, the atomic unit and the merge slot, and M81 to M89 on the lines that
 far atomics changed in the tracker, data out and ingress. M73 and M79 were
@@ -1664,17 +1664,18 @@ the bandwidth counters). The two new files form the unit group ``mbw``, whose ro
 are tested by the bandwidth proofs. No row of the regulator's release had
 its line removed, and 14 rows moved to where their text now stands.
 
-M106, M107 and M109 were drawn with seed ``kithara-mutants-14`` over the
+M106, M109 and M110 were drawn with seed ``kithara-mutants-14`` over the
 lines of ``kl_repl_epoch`` that the lower-edge rule of the escape points
 added or changed. The cap of four rows, which M13 counts on this file,
 allows three: the prefix OR that marks the positions at or above the lower
-edge (M106), the drop flag of a hit that raises only the lower counter
-(M107) and a leaf of the rise count (M109). M109 replaces M108, whose line
-went when the rise count began at position 2. Their test is
-``test-repl-epoch``, the fastest that reaches the lines, which kills all
-three. ``test-repl`` kills them too, through the replacement checker's
-check of the next escape masks. M13 and M36 moved to where their text now
-stands, and both are still killed by their tests.
+edge (M106), a leaf of the rise count (M109) and the zero flag of a count
+that grows (M110). M108 and M107 were removed when their lines went, as
+the rise count began at position 2 and the drop flags took their reset
+values after the compare at the epoch end, and M109 and M110 were drawn in
+their place. Their test is ``test-repl-epoch``, the fastest that reaches
+the lines, which kills all three. ``test-repl`` kills them too, through the
+replacement checker's check of the next escape masks. M13 and M36 moved to
+where their text now stands, and both are still killed by their tests.
 
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
@@ -1682,7 +1683,7 @@ Outcome                   Rows   Mutants
 Killed by the row's test  86     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
                                  to M72, M74, M75, M77, M78, M80 to M102, M104
-                                 to M107, M109
+                                 to M106, M109, M110
 Killed by a new test      6      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
