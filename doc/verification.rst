@@ -1053,6 +1053,11 @@ neighbours and checks it against values worked from the specification.
   ``test-fab-dout`` data out, ``test-regs`` and ``test-sregs`` the register
   blocks, ``test-mnt`` the maintenance engine and ``test-lib-*`` the
   library cells.
+* ``test-repl-epoch`` drives the epoch and escape-point logic alone, at 16
+  and 8 ways, with the worked examples of the specification, saturated
+  counters, hits in the cycle of an epoch end, a reset within an epoch and
+  60 random histograms, and checks the points, their masks and the epoch
+  number against the rule in every cycle.
 * ``test-tag`` and ``test-tag-watchdog`` cover the tag array, the second
   stopping a run after 1,000 cycles with neither a read nor an accepted
   tracker write. ``test-data-events`` fails any data-array error event
@@ -1199,13 +1204,13 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
-2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM and
-slice-register unit testbenches in Verilator with line, branch and
-covergroup coverage. It runs 117 tests on them, among them every far-atomic
-test of the two small sizes (the refetch and gap tests too) and the data
-array's atomic tests, merges the data of every passing run and reports
-lines, branches and every covergroup bin per unit and in total in
-``build/coverage/report.txt``. ``lines.info`` in
+2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM,
+slice-register and escape-point (at 16 and 8 ways) unit testbenches in
+Verilator with line, branch and covergroup coverage. It runs 120 tests on
+them, among them every far-atomic test of the two small sizes (the refetch
+and gap tests too) and the data array's atomic tests, merges the data of
+every passing run and reports lines, branches and every covergroup bin per
+unit and in total in ``build/coverage/report.txt``. ``lines.info`` in
 ``build/coverage/merge`` can be given to ``genhtml`` for annotated sources.
 CI runs the target in the same make as ``lint``, ``test`` and ``elab``, so
 that its builds start while the tests run.
@@ -1675,7 +1680,7 @@ may be waived.
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 95 rows, numbered M01 to M105. The later draws added M63 to
+The table holds 98 rows, numbered M01 to M110. The later draws added M63 to
 M80, limited to the fabric's REQ up and DAT up files, the slice register
 block, the atomic unit and the merge slot, and M81 to M89 on the lines that
 far atomics changed in the tracker, data out and ingress. M73 and M79 were
@@ -1698,13 +1703,26 @@ the bandwidth counters). The two new files form the unit group ``mbw``, whose ro
 are tested by the bandwidth proofs. No row of the regulator's release had
 its line removed, and 14 rows moved to where their text now stands.
 
+M106, M109 and M110 were drawn with seed ``kithara-mutants-14`` over the
+lines of ``kl_repl_epoch`` that the lower-edge rule of the escape points
+added or changed. The cap of four rows, which M13 counts on this file,
+allows three: the prefix OR that marks the positions at or above the lower
+edge (M106), a leaf of the rise count (M109) and the zero flag of a count
+that grows (M110). M108 and M107 were removed when their lines went, as
+the rise count began at position 2 and the drop flags took their reset
+values after the compare at the epoch end, and M109 and M110 were drawn in
+their place. Their test is ``test-repl-epoch``, the fastest that reaches
+the lines, which kills all three. ``test-repl`` kills them too, through the
+replacement checker's check of the next escape masks. M13 and M36 moved to
+where their text now stands, and both are still killed by their tests.
+
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
 ========================  =====  ==============================================
-Killed by the row's test  83     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+Killed by the row's test  86     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
-                                 to M72, M74, M75, M77, M78, M80 to M102, M104,
-                                 M105
+                                 to M72, M74, M75, M77, M78, M80 to M102, M104
+                                 to M106, M109, M110
 Killed by a new test      6      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
