@@ -404,10 +404,10 @@ module tb_kl_repl_epoch;
       int zone;
       hits.delete();
       case (shape)
-        // Ranges anywhere
-        0: begin
+        // Many ranges anywhere, or a few
+        0, 2: begin
           repeat ($urandom_range(
-              300
+              (shape == 0) ? 300 : 4
           )) begin
             int low = $urandom_range(NUM_WAYS - 2);
             add_hits(1, low, $urandom_range(NUM_WAYS - 2, low), hits);
@@ -417,15 +417,6 @@ module tb_kl_repl_epoch;
         1: begin
           zone = $urandom_range(NUM_WAYS - 2, 1);
           for (int s = zone + 1; s < NUM_WAYS; s++) add_hits($urandom_range(60), 0, s - 1, hits);
-        end
-        // A few hits
-        2: begin
-          repeat ($urandom_range(
-              4
-          )) begin
-            int low = $urandom_range(NUM_WAYS - 2);
-            add_hits(1, low, $urandom_range(NUM_WAYS - 2, low), hits);
-          end
         end
         // A histogram of random counts
         3: begin
