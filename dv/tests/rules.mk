@@ -112,7 +112,7 @@ vl-tb-random-default:
 LOOP_PLAIN_ARGS := $(call tb_size,1,256,16,4) +TEST=loop_plain \
   +RECIPE=$(ROOT)/dv/tests/cases/plain_loop_256x16.recipe
 
-tb-loop-plain: | $(call tb_build_name,1:256:16:4)
+tb-loop-plain:
 	$(call sim_run,$@,$(TB_LIST),kl_tb,1,$(LOOP_PLAIN_ARGS))
 
 vl-tb-loop-plain:
@@ -462,6 +462,7 @@ $(foreach z,$(TB_BUILD_SIZES),$(eval $(call tb_build_name,$(z)): ; \
 
 $(foreach t,$(TB_SIZED_TESTS),$(eval $(call tb_field,$(t),1): | $(call tb_build_name,$(call tb_size_of,$(t)))))
 tb-random-default: | $(call tb_build_name,8:2048:16:16)
+tb-loop-plain: | $(call tb_build_name,1:256:16:4)
 
 .PHONY: $(TB_BUILD_TARGETS)
 TEST_BUILD_TARGETS += $(TB_BUILD_TARGETS)
