@@ -998,7 +998,7 @@ every pass, and it fails when pseudo-LIFO misses exceed 85% of the LRU
 model's or when a pass after the first misses every line it reads, in the
 model or in the block. It prints the misses of every pass and the model's
 points at every epoch end. It runs for about as long as ``tb-loop-trace``,
-two to three minutes in the simulator.
+1.5 to 3 minutes in the simulator, depending on the machine's load.
 
 Unit testbenches
 ----------------
