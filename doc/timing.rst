@@ -196,8 +196,9 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
   starts from flops. A replay corrects its tag entries at P2, so the P3
   compare does not follow the SECDED decoder.
 * Victim choice uses two pairwise orders of the ways formed at P3 and
-  registered, and the escape values of ``kl_repl_epoch`` are registered one
-  cycle ahead. The victim qualifiers are formed at P3 both for the epoch in
+  registered, and the escape values of ``kl_repl_epoch`` and the compares of
+  neighbouring histogram counters that find the lower edge are registered
+  one cycle ahead, so this cycle's hits only pick among prepared flags. The victim qualifiers are formed at P3 both for the epoch in
   force and for the next one, and one copy per way of the epoch-end flag
   (``epoch_bumped``) picks between them at P4. The pipeline rebuilds the
   line of every way at P3, so the victim line at P4 is a select among
@@ -422,9 +423,9 @@ Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 ``make synth-stash``   31,935     7,587      6,642       +158    +115.2  0
 =====================  =========  =========  ==========  ======  ======  ======
 
-``make synth`` has not finished on the regulator RTL: two runs were stopped by the
-machine's memory limit while other jobs ran, and a third was stopped to
-leave memory to a run of the test suite. ``make synth-slice`` took 131 s of CPU time and 1.4 GB of
+``make synth`` on the regulator RTL (commit ``d0fce06``) failed the
+netlist report by 75.6 ps on 480 endpoints (-35,442.7 ps in total). Earlier
+runs had been stopped by the machine's memory limit. ``make synth-slice`` took 131 s of CPU time and 1.4 GB of
 memory. Its worst path runs from the beat 1 flag of data out (``beat1_q``)
 to the data-out flit output, as in release 1.1, and inside the slice
 ``u_mgnt`` kept +222 ps and ``u_mbw`` +548 ps in an earlier run on the
@@ -440,6 +441,45 @@ Synthesis merges the three adders that ``kl_mbw`` writes for the next
 balances of a class into one adder behind a select of the step, so the
 grant reaches the balance registers through that adder. The unit still
 meets the clock by +408 ps in ``make synth-unit-kl_mbw``.
+
+With the lower-edge escape-point rule, which changed only
+``kl_repl_epoch``:
+
+=====================  =========  =========  ==========  ======  ======  ======
+Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
+=====================  =========  =========  ==========  ======  ======  ======
+``make synth``         4,312,130  816,449    7,773,199   +7      +28.6   0
+``make synth-slice``   496,716    94,250                 +9      -186.5  4
+``make synth-stash``   31,935     7,587      6,642       +158    +115.2  0
+=====================  =========  =========  ==========  ======  ======  ======
+
+``make synth`` took 438 s of CPU time and 9.9 GB of memory. Its worst
+report path runs from the write side's slot flags of the stash unit
+(``u_wr.slot_valid_q``) into the priority mask of its issue arbiter, and the
+top-level units kept fabric +266.5 ps, register block +482.8 ps,
+maintenance +539.2 ps and stash +28.6 ps. ``make synth-slice`` fails on
+four endpoints of the atomic adder, from the size register of the data
+array's merge slot (``atom_size_d4``) to ``u_atom.sum_a1``, where synthesis
+builds part of the prefix adder as a ripple chain behind the size mask.
+Inside the slice ``u_repl`` keeps +607.8 ps and its epoch unit +694.5 ps,
+and the worst path leaving ``u_repl`` has +177.3 ps. The same unchanged
+endpoints moved by hundreds of picoseconds from one RTL of the epoch unit
+to the next:
+
+=====================================  ========  =================  =======
+Endpoint                               Before    First lower-edge   Present
+                                                 RTL
+=====================================  ========  =================  =======
+``u_atom.sum_a1``                      +248      +198               -186.5
+Tracker entry 63 ``f_mem``             +196      -97                +48
+``u_snp.job_keep[41][6]``              +438      -84                +303
+=====================================  ========  =================  =======
+
+Feeding the adder the untrimmed operands, which leaves the field of the sum
+unchanged, took the adder to +22.5 ps, but the same run failed 4,113 other
+endpoints in units whose RTL had not changed, worst -151.1 ps from
+``u_snp.rsp_trk_q`` to ``u_snp.job_keep``, with -39.5 ps in the pipeline
+and -33.8 ps in the eviction buffer. That change was not kept.
 
 Slice units alone
 ~~~~~~~~~~~~~~~~~
@@ -481,6 +521,23 @@ ps. Areas are of the standard cells and macros placed. Every row below
 passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
 
+This row is of the present RTL, in which only ``kl_repl_epoch`` changed
+after the regulator. It was laid out with ``make pnr-kl_repl`` at the first
+attempt with the settings of ``pnr/config.mk``, and its routed netlist was
+proved equal to that RTL with ``make equiv-kl_repl``, with x values kept.
+Layout is in minutes and Proof in seconds of the whole make runs.
+
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
+                                          WC     BC     WC     BC
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+``kl_repl``    14,298   0       1,937     623    1,216  46.4   10.3   pass    1       10
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+
+The cells fill 42.7% of the core, and hold repair added 297 buffers. The
+fast-corner hold slack sits at the 10 ps that repair keeps, as in the
+earlier layouts of the unit.
+
 These three rows are of the regulator RTL. ``kl_mbw`` is a new unit, and
 ``kl_sregs`` and ``kl_trk`` changed for the regulator. Each was laid out
 with ``make pnr-U`` and its routed netlist proved equal to that RTL with
@@ -501,11 +558,13 @@ The cells fill 44.1%, 44.6% and 47.4% of the core. Layout is in minutes
 and Proof in seconds of the proof alone. ``make synth-unit-kl_trk`` fails
 on its own with the 40% port budgets of the block boundary, as it did in
 release 1.1, and the layout, which is judged on the unit budgets of
-``pnr/units.sdc``, meets the clock at both corners. The other fourteen rows
-below keep their layouts of the same unit RTL.
+``pnr/units.sdc``, meets the clock at both corners. The other thirteen
+units keep their layouts of the same unit RTL, in the rows below.
 
 These four rows are of the far atomics RTL with the timing fixes, at
-commit ``9259474``, and the RTL of these units has not changed since. Each
+commit ``9259474``. The RTL of ``kl_pipe`` and ``kl_dout`` has not changed
+since, ``kl_trk`` has the row of the regulator RTL above, and ``kl_repl``
+that of the present RTL. Each
 unit was laid out with ``make pnr-U PNR_CORES=4`` and its routed netlist
 proved equal to that RTL
 with ``make equiv-U``, with x values kept. All four passed at their first
