@@ -130,6 +130,11 @@ class kl_test_one_way_crowd extends kl_test_base;
     env.drain();
     watch.stop = 1;
     note($sformatf("longest tracker life %0d cycles", watch.longest));
+
+    // Check that the crowd kept a tracker past 4,000 cycles, which a fixed
+    // limit of that size would have refused
+    if (watch.longest <= 4000)
+      fail($sformatf("longest tracker life %0d cycles, not past 4,000", watch.longest));
   endtask
 endclass
 
