@@ -752,7 +752,7 @@ endclass
 // B and R held back by the device, memory backpressure beside it
 class kl_test_stash_backpressure extends kl_test_stash_random;
   function new();
-    bursts = 100;
+    bursts = 200;
     cycles = 6000;
   endfunction
 
