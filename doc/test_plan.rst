@@ -114,6 +114,10 @@ Functions
        scoreboard in every test with write errors
    * - Backpressure on every memory channel and every credit a core returns
      - ``tb-backpressure``
+   * - Cores that return only the least initial credits (1 SNP down,
+       1 RSP down and 2 DAT down) from the first edge at which the block
+       counts them, under random traffic
+     - ``tb-min-credits``
    * - Reset in mid-traffic and an access in the first cycle after credits
        return
      - ``tb-reset-mid``, and ``tb-stress-reset`` with the reset during a

@@ -58,6 +58,10 @@ package kl_test_pkg;
         kl_test_backpressure t = new();
         test = t;
       end
+      "min_credits": begin
+        kl_test_min_credits t = new();
+        test = t;
+      end
       "mem_error": begin
         kl_test_mem_error t = new();
         test = t;

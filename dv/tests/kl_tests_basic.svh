@@ -166,6 +166,26 @@ class kl_test_random extends kl_test_base;
   endtask
 endclass
 
+// Random traffic from cores that return only the least initial credits the
+// specification allows, so that the block must count every one of them
+class kl_test_min_credits extends kl_test_random;
+  function new();
+    cycles = 10000;
+  endfunction
+
+  virtual task run(kl_env env);
+    foreach (env.cores[c]) begin
+      env.cores[c].cfg.credits_snp  = 1;
+      env.cores[c].cfg.credits_drsp = 1;
+      env.cores[c].cfg.credits_ddat = 2;
+    end
+    super.run(env);
+    env.drain();
+    note($sformatf("%0d requests completed with 1, 1 and 2 initial credits per core",
+                   total_requests()));
+  endtask
+endclass
+
 // Backpressure on every memory channel and on every credit the cores return
 class kl_test_backpressure extends kl_test_random;
   virtual function void configure();

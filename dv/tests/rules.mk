@@ -16,6 +16,7 @@ TB_TESTS := \
   tb-random-s8:random:8:64:16:16:12 \
   tb-random-s1:random:1:64:16:8:13 \
   tb-backpressure:backpressure:2:128:16:8:21 \
+  tb-min-credits:min_credits:2:64:8:8:22 \
   tb-mem-error:mem_error:4:64:8:16:31 \
   tb-mem-error-s8:mem_error:8:64:16:16:32 \
   tb-dirty-victims:dirty_victims:2:64:8:8:41 \
