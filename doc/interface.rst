@@ -1969,8 +1969,9 @@ The points are taken from the histogram as follows:
    ``E[k-1]``. ep1 is the smallest rise above ep0 and ep2 the second
    smallest.
 #. A point that is not found takes its reset value. ep0 is 1 when there is
-   no lower edge (an empty or flat histogram), ep1 is ``NUM_WAYS``/4 when no
-   rise lies above ep0, and ep2 is ``NUM_WAYS``/2 when fewer than two do.
+   no lower edge, which happens only with an empty histogram, because
+   ``H[NUM_WAYS-1]`` is always 0. ep1 is ``NUM_WAYS``/4 when no rise lies
+   above ep0, and ep2 is ``NUM_WAYS``/2 when fewer than two do.
 
 The points therefore need not be in order. Each policy uses only its own
 point, so this does no harm.
