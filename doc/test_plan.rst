@@ -1219,6 +1219,6 @@ of these kinds is seen.
 
 ``make coverage`` counts these bins together with the bins of the data
 array and escape-point testbenches, and fails when any of them is never
-hit. On the present RTL, with the regulator, its 118 runs hit all 552 bins. A run in which
+hit. On the present RTL its 121 runs hit all 558 bins. A run in which
 ``tb-at-ded-stuck`` crashed left the bin of a re-run that finds its word
 again unhit, and the target failed on it, as it must.

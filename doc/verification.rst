@@ -1206,7 +1206,7 @@ Line and branch coverage
 ``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
 2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM,
 slice-register and escape-point (at 16 and 8 ways) unit testbenches in
-Verilator with line, branch and covergroup coverage. It runs 120 tests on
+Verilator with line, branch and covergroup coverage. It runs 121 tests on
 them, among them every far-atomic test of the two small sizes (the refetch
 and gap tests too) and the data array's atomic tests, merges the data of
 every passing run and reports lines, branches and every covergroup bin per
@@ -1251,19 +1251,20 @@ elaborates.
 ===================  =====================  ===============================
 Measured             Value                  Target
 ===================  =====================  ===============================
-Lines                99.5% (4,240 of        ``make coverage``
-                     4,262)
-Branches             99.3% (1,594 of        ``make coverage``
-                     1,605)
-Cover points         552 of 552             ``make coverage``
-Runs passed          118 of 118             ``make coverage``
-Builds and runs      936 s                  ``make -j8 coverage``
+Lines                99.6% (4,260 of        ``make coverage``
+                     4,279)
+Branches             99.4% (1,615 of        ``make coverage``
+                     1,625)
+Cover points         558 of 558             ``make coverage``
+Runs passed          121 of 121             ``make coverage``
+Builds and runs      1,191 s                ``make -j6 coverage``
 ===================  =====================  ===============================
 
-These figures are of ``make -j8 coverage`` in a CI run of the regulator
-RTL on an 8-core machine, in which the report then failed because no unit
-of it named ``kl_mbw.v``, which it now does. 22 lines and 11 branches are
-left, which that run did not break down by unit.
+These figures are of ``make -j6 coverage`` in a CI run pinned to six
+cores, on the RTL of the lower-edge escape-point rule. 19 lines and 10
+branches are left: 17 lines and 6 branches of the trackers, one line and
+one branch of the eviction buffer, one line of ingress, two branches of the
+stash unit and one of the register block.
 ``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
 ``tb-epoch-leader`` were written for cover points that no run of the set
 reached in Verilator.
