@@ -178,18 +178,14 @@ module kl_chk_repl #(
         )
     );
 
-  // New points at an epoch end
+  // New points at an epoch end. Without a lower edge ep0_want is 1, its
+  // reset value.
   a_ep0_below_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
     epoch_end |=> repl_escape_points[3:0] == $past(
       ep0_want
   ))
   else $error("kl_chk_repl: ep0 %0d not below the lower edge in %m", repl_escape_points[3:0]);
-
-  a_ep0_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (epoch_end && edge_now == 0) |=> repl_escape_points[3:0] == 4'd1)
-  else $error("kl_chk_repl: ep0 %0d with no lower edge in %m", repl_escape_points[3:0]);
 
   a_ep1_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
