@@ -608,3 +608,34 @@ them.
        the isolation runs, the window check of the testbench in every test,
        ``formal-mbw-lo`` and ``formal-mbw-hi``, ``make synth-slice``, ``make synth`` and the layout of
        ``kl_mbw``, ``kl_sregs`` and ``kl_trk``
+
+Replacement findings
+--------------------
+
+This case was found after release 1.1 by applying the replacement rules
+access by access to a loop that follows other traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 45
+     - A stream of twice the slice capacity, then 16 passes of a loop over
+       1.5 times the capacity: the stream's lines keep the deep fill
+       positions of every set, because P0 to P2 always find a shallower
+       qualifying candidate among the loop's own lines. Nothing hits, the
+       points stay at their reset values, every leader set misses alike,
+       and the loop misses every line, as under LRU. A loop that follows
+       another loop does the same.
+     - high
+     - The release draw: on about one allocation in eight, taken from a
+       16-bit shift register that steps on every allocation, P0 to P2
+       take the oldest candidate.
+     - ``test-repl-after-stream-*`` and ``test-repl-after-loop-*`` (256
+       sets of 16 ways and 64 sets of 8 ways, each against 85% of LRU's
+       misses), ``tb-loop-after-stream`` (the RTL equals the model)

@@ -1845,12 +1845,15 @@ State
    * - Selector counters A, B, R
      - per slice and class
      - 10-bit counters that saturate at 0 and 1023
+   * - Release register
+     - per slice
+     - 16 bits, the source of the release draw (see `Release draw`_)
 
 After the initialization sweep every way is invalid, with fill position and
 recency rank equal to the way number, last-hit position 0 and last-hit epoch
 0. The histogram and fill count are 0, the epoch number is 0, the escape
-points are ep0 = 1, ep1 = ``NUM_WAYS``/4 and ep2 = ``NUM_WAYS``/2, and every
-selector counter is 512.
+points are ep0 = 1, ep1 = ``NUM_WAYS``/4 and ep2 = ``NUM_WAYS``/2, every
+selector counter is 512, and the release register is 0xACE1.
 
 Updates are applied in the order in which the slice's lookups reach victim
 choice. A lookup sees every update made by the lookups before it, and none
@@ -1896,6 +1899,7 @@ position of *v*:
    a leader set (see `Set dueling`_).
 #. The fill count is incremented. When it is then at least 2\ :sup:`N`, the
    epoch ends (see `Epochs and escape points`_).
+#. The release register steps (see `Release draw`_).
 
 Allocation happens at victim choice, not when the data arrives. A fill whose
 data is still on its way therefore keeps its victim across an epoch end, and
@@ -1918,14 +1922,38 @@ step acts on) until it retires.
 Policy P\ *i* (*i* = 0, 1, 2) takes, among the candidates whose fill position
 is at least ep\ *i* and whose effective last-hit position differs from their
 fill position, the one with the smallest fill position. When no candidate
-qualifies, it takes the candidate with the largest recency rank. Policy LRU
-(numbered 3) always takes the candidate with the largest recency rank.
+qualifies, or when the lookup's release draw is set, it takes the candidate
+with the largest recency rank. Policy LRU (numbered 3) always takes the
+candidate with the largest recency rank.
 
 The policy in force is set by the set index. A set whose index bits ``[5:0]``
 are 0 is a leader of P0, 21 a leader of P1, 42 a leader of P2 and 63 a
 leader of LRU, so each policy has ``NUM_SETS``/64 leader sets. A leader set
 always uses its own policy. Every other set (a follower) uses the winner of
 the allocating class.
+
+Release draw
+------------
+
+A line that passes the escape points without a hit leaves under P\ *i* only
+when no shallower candidate qualifies. In a loop larger than the cache the
+loop's own lines always qualify above it, so lines that stopped hitting (a
+finished stream, an earlier loop) would keep the deep fill positions of
+every set for good, and no hit would ever teach the escape points or the
+selectors otherwise. The release draw lets such lines go: on about one
+allocation in eight, P\ *i* takes the oldest candidate instead, as LRU does.
+A line that stopped hitting is soon the oldest of its set and leaves. A
+retained line of a live loop that leaves this way is replaced by the line
+filled just above it, which sinks into the retention zone in its place.
+
+The release register R steps once on every allocation of the slice, after
+that allocation's victim choice, as a Galois shift register with the
+polynomial x\ :sup:`16` + x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11` + 1:
+R becomes R >> 1 when bit 0 of R is 0, and (R >> 1) XOR 0xB400 when it is 1.
+It never reaches 0, and repeats every 65,535 allocations. The release draw
+of a lookup is set when bits [2:0] of R are all 0, with R as the
+allocations before the lookup left it. The draw matters only to a lookup
+that chooses among valid candidates under P0, P1 or P2.
 
 Set dueling
 -----------
