@@ -15,10 +15,18 @@ class kl_loop_trace;
   longint        far_base;
   longint        hot_base;
   longint        seed;
+  int            prior_loops;
+  longint        prior_base;
+  longint        stream_lines;
+  longint        stream_base;
 
-  // Expanded trace
+  // Expanded trace. The passes of pass_start are those of the measured
+  // loop, which begins at loop_start after any prior loop and stream.
   longint        lines         [$];
   int            pass_start    [$];
+  int            prelude_start [$];
+  string         prelude_name  [$];
+  int            loop_start;
   longint        far_lines;
 
   bit     [63:0] rng_state;
@@ -37,6 +45,10 @@ class kl_loop_trace;
     far_base = 'h100000;
     hot_base = 'h800000;
     seed = 'h5eed_1234;
+    prior_loops = 0;
+    prior_base = 'h200000;
+    stream_lines = 0;
+    stream_base = 'h100000;
   endfunction
 
   // Parse an on or off switch
@@ -81,6 +93,10 @@ class kl_loop_trace;
         "far_base": void'($sscanf(value, "%h", far_base));
         "hot_base": void'($sscanf(value, "%h", hot_base));
         "seed": void'($sscanf(value, "%h", seed));
+        "prior_loops": prior_loops = value.atoi();
+        "prior_base": void'($sscanf(value, "%h", prior_base));
+        "stream_lines": stream_lines = value.atoi();
+        "stream_base": void'($sscanf(value, "%h", stream_base));
         default: $display("[TRACE] unknown recipe key %s", name);
       endcase
     end
@@ -102,9 +118,26 @@ class kl_loop_trace;
     longint pass_length;
     lines.delete();
     pass_start.delete();
+    prelude_start.delete();
+    prelude_name.delete();
     rng_state   = (seed == 0) ? 64'h1 : 64'(seed);
     far_lines   = longint'(footprint * num_sets * num_ways);
     pass_length = near_revisit ? far_lines + near_distance : far_lines;
+
+    // Read a prior loop of the far set's size, plain and in line order
+    for (int loop_index = 0; loop_index < prior_loops; loop_index++) begin
+      prelude_start.push_back(lines.size());
+      prelude_name.push_back($sformatf("prior loop pass %0d", loop_index));
+      for (longint j = 0; j < far_lines; j++) lines.push_back(prior_base + j);
+    end
+
+    // Stream lines that are never read again
+    if (stream_lines > 0) begin
+      prelude_start.push_back(lines.size());
+      prelude_name.push_back("stream");
+      for (longint j = 0; j < stream_lines; j++) lines.push_back(stream_base + j);
+    end
+    loop_start = lines.size();
 
     for (int loop_index = 0; loop_index < outer_loops; loop_index++) begin
       pass_start.push_back(lines.size());
@@ -126,6 +159,9 @@ class kl_loop_trace;
 
   function void describe();
     $display("[TRACE] %0d sets x %0d ways, epoch of 2^%0d fills", num_sets, num_ways, epoch_log2);
+    if (prior_loops > 0)
+      $display("[TRACE] first %0d passes of a prior loop over %0d lines", prior_loops, far_lines);
+    if (stream_lines > 0) $display("[TRACE] then a stream of %0d lines", stream_lines);
     $display("[TRACE] far set %0d lines (%.2f x capacity), %0d passes", far_lines, footprint,
              outer_loops);
     if (near_revisit) $display("[TRACE] near reuse after %0d lines", near_distance);

@@ -41,6 +41,32 @@ $(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-loop-$(g)-vl: ; \
   $$(call vl_run,repl-loop-$(g),$$(REPL_TARGET_F),tb_repl_target,1,\
   +RECIPE=$$(ROOT)/dv/tests/cases/plain_loop_$(g).recipe +MIN_EPOCHS=$$(REPL_PLAIN_MIN_EPOCHS))))
 
+# Pseudo-LIFO against LRU on a plain loop that follows dead lines, from a
+# stream alone or from a prior loop and then a stream
+REPL_AFTER_CASES := stream-256x16 stream-64x8 loop-256x16 loop-64x8
+REPL_AFTER_TARGETS := $(foreach c,$(REPL_AFTER_CASES),test-repl-after-$(c))
+
+# At 64 sets the loop allocates fewer than four epochs of 4,096
+repl_after_args = +RECIPE=$(ROOT)/dv/tests/cases/after_$(subst -,_,$(1)).recipe \
+  +MIN_EPOCHS=$(if $(findstring 64x8,$(1)),2,4) +RETAIN_FROM=2
+
+TEST_TARGETS += $(REPL_AFTER_TARGETS) test-repl-after-vl
+
+# Lines that stopped hitting keep the deep fill positions for good
+KNOWN_FAIL_TARGETS += $(REPL_AFTER_TARGETS) test-repl-after-vl
+
+.PHONY: $(REPL_AFTER_TARGETS) test-repl-after-vl
+
+$(foreach c,$(REPL_AFTER_CASES),$(eval test-repl-after-$(c): ; \
+  $$(call sim_run,repl-after-$(c),$$(REPL_TARGET_F),tb_repl_target,1,$(call repl_after_args,$(c)))))
+
+# The four cases in Verilator, on one build
+test-repl-after-vl:
+	$(call vl_run,repl-after,$(REPL_TARGET_F),tb_repl_target,1,$(call repl_after_args,stream-256x16))
+	$(call vl_run,repl-after,$(REPL_TARGET_F),tb_repl_target,1,$(call repl_after_args,stream-64x8))
+	$(call vl_run,repl-after,$(REPL_TARGET_F),tb_repl_target,1,$(call repl_after_args,loop-256x16))
+	$(call vl_run,repl-after,$(REPL_TARGET_F),tb_repl_target,1,$(call repl_after_args,loop-64x8))
+
 # Maintenance flows through the scoreboard, with planted faults
 MODEL_MNT_F := dv/unit/model/model_mnt.f
 TEST_TARGETS += test-model-mnt
