@@ -21,6 +21,8 @@ package kl_ref_pkg;
   localparam int KL_SEL_BITS = 10;
   localparam longint KL_HIST_MAX = 65535;
   localparam int KL_LEADER_SLOT[4] = '{0, 21, 42, 63};
+  localparam bit [15:0] KL_RELEASE_RESET = 16'hACE1;
+  localparam bit [15:0] KL_RELEASE_TAPS = 16'hB400;
 
   // An eviction-buffer entry may still match a lookup at P1 this many cycles
   // after its write response, because the specification does not say when

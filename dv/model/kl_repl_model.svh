@@ -32,6 +32,9 @@ class kl_repl_model;
   longint epoch_fills;
   longint epochs_done;
 
+  // Release register, stepped once per allocation
+  bit [15:0] release_reg;
+
   // Dueling selectors per class
   int sel_pair[KL_NUM_CLASSES][2];
   int sel_final[KL_NUM_CLASSES];
@@ -75,6 +78,7 @@ class kl_repl_model;
     epoch_id = 0;
     epoch_fills = 0;
     epochs_done = 0;
+    release_reg = KL_RELEASE_RESET;
 
     for (int cls = 0; cls < KL_NUM_CLASSES; cls++) begin
       sel_pair[cls][0] = 1 << (sel_bits - 1);
@@ -133,6 +137,14 @@ class kl_repl_model;
     return (hit_epoch[index] == epoch_id) ? last_hit[index] : 0;
   endfunction
 
+  function bit release_draw();
+    return release_reg[2:0] == 3'b000;
+  endfunction
+
+  function void step_release();
+    release_reg = release_reg[0] ? (release_reg >> 1) ^ KL_RELEASE_TAPS : release_reg >> 1;
+  endfunction
+
   // Victim among candidate ways, or -1 when there is none
   function int pick_victim(int set, int cls, int candidates, int valid_mask);
     int policy;
@@ -148,8 +160,8 @@ class kl_repl_model;
 
     policy = policy_of(set, cls);
 
-    // Try the escape point of the chosen policy
-    if (policy != KL_POLICY_LRU) begin
+    // Try the escape point of the chosen policy, unless the draw is set
+    if (policy != KL_POLICY_LRU && !release_draw()) begin
       best = -1;
       best_key = num_ways;
       for (int way = 0; way < num_ways; way++) begin
@@ -201,7 +213,7 @@ class kl_repl_model;
     touch(set, way);
   endfunction
 
-  // Allocation: fill stack, recency, dueling and epoch count
+  // Allocation: fill stack, recency, dueling, epoch count and release draw
   function void record_fill(int set, int way, int cls);
     int pos;
     int leader;
@@ -220,6 +232,7 @@ class kl_repl_model;
 
     epoch_fills++;
     if (epoch_fills >= (longint'(1) << epoch_log2)) end_epoch();
+    step_release();
   endfunction
 
   function int saturate(int value);

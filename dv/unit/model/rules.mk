@@ -46,14 +46,13 @@ $(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-loop-$(g)-vl: ; \
 REPL_AFTER_CASES := stream-256x16 stream-64x8 loop-256x16 loop-64x8
 REPL_AFTER_TARGETS := $(foreach c,$(REPL_AFTER_CASES),test-repl-after-$(c))
 
-# At 64 sets the loop allocates fewer than four epochs of 4,096
+# At 64 sets the loop allocates about 8,000 lines, which hold one or two
+# epoch ends of 4,096 allocations, depending on where the phases before the
+# loop left the fill count
 repl_after_args = +RECIPE=$(ROOT)/dv/tests/cases/after_$(subst -,_,$(1)).recipe \
-  +MIN_EPOCHS=$(if $(findstring 64x8,$(1)),2,4) +RETAIN_FROM=2
+  +MIN_EPOCHS=$(if $(findstring 64x8,$(1)),1,4) +RETAIN_FROM=2
 
 TEST_TARGETS += $(REPL_AFTER_TARGETS) test-repl-after-vl
-
-# Lines that stopped hitting keep the deep fill positions for good
-KNOWN_FAIL_TARGETS += $(REPL_AFTER_TARGETS) test-repl-after-vl
 
 .PHONY: $(REPL_AFTER_TARGETS) test-repl-after-vl
 

@@ -359,6 +359,81 @@ module tb_model_unit;
     check(model.pick_victim(0, 0, 8'hff, 8'b1110_1111) == 4, "invalid candidate first");
   endtask
 
+  // Release draw in a P0 leader set, worked by hand from 0xACE1
+  task automatic test_release_draw();
+    kl_repl_model model;
+    kl_repl_result_t result;
+    int escape_victims[3] = '{6, 7, 6};
+    bit [15:0] after_step[12] = '{
+        16'hE270,
+        16'h7138,
+        16'h389C,
+        16'h1C4E,
+        16'h0E27,
+        16'hB313,
+        16'hED89,
+        16'hC2C4,
+        16'h6162,
+        16'h30B1,
+        16'hAC58,
+        16'h562C
+    };
+    int period;
+    int draws;
+    test_name = "release_draw";
+    model = new(SETS, WAYS, 10);
+    check(model.release_reg == 16'hACE1 && !model.release_draw(), "reset value 0xACE1, draw clear");
+
+    // Cold fills take invalid ways in order, even with the draw set after one
+    for (int i = 0; i < WAYS; i++) begin
+      result = model.access(0, 64'h4000 + i * 64, 0);
+      check(result.way == i && !result.victim_valid, $sformatf("cold fill %0d", i));
+      check(model.release_reg == after_step[i], $sformatf(
+            "register %h after allocation %0d, expected %h", model.release_reg, i, after_step[i]));
+    end
+
+    // Three P0 picks at position 1 with the draw clear
+    foreach (escape_victims[i]) begin
+      check(!model.release_draw(), $sformatf("draw clear before allocation %0d", 9 + i));
+      result = model.access(0, 64'h5000 + i * 64, 0);
+      check(result.way == escape_victims[i], $sformatf(
+            "allocation %0d takes way %0d, expected %0d", 9 + i, result.way, escape_victims[i]));
+      check(model.release_reg == after_step[8+i], $sformatf("register after %0d", 9 + i));
+    end
+
+    // With 0xAC58 the draw is set: way 0, the oldest, instead of way 7 at position 1
+    check(model.release_draw(), "draw set at 0xAC58");
+    check(model.fill_pos[0*WAYS+7] == 1 && model.recency[0*WAYS+0] == 7, "way 7 at 1, 0 oldest");
+    check(model.pick_victim(0, 0, 8'hff, 8'b1111_1011) == 2, "invalid way first under the draw");
+    check(model.pick_victim(0, 0, 8'b1000_0000, 8'hff) == 7, "single candidate under the draw");
+    check(model.pick_victim(0, 0, 8'hff, 8'hff) == 0, "draw takes the oldest candidate");
+    result = model.access(0, 64'h5000 + 3 * 64, 0);
+    check(result.way == 0 && result.victim_valid && result.victim_line == 64'h4000,
+          "draw evicts way 0 and its line");
+    check(model.release_reg == 16'h562C && !model.release_draw(), "register 0x562C, draw clear");
+
+    // The next pick is back at position 1, now way 6
+    check(model.fill_pos[0*WAYS+6] == 1 && model.pick_victim(0, 0, 8'hff, 8'hff) == 6,
+          "escape point after the draw");
+
+    // Hits leave the register alone
+    result = model.access(0, 64'h5000 + 3 * 64, 0);
+    check(result.hit && result.way == 0 && model.release_reg == 16'h562C, "hit does not step");
+
+    // The register runs through every nonzero value once
+    model  = new(SETS, WAYS, 10);
+    period = 0;
+    draws  = 0;
+    do begin
+      model.step_release();
+      period++;
+      if (model.release_draw()) draws++;
+    end while (model.release_reg != 16'hACE1 && model.release_reg != 0 && period < 70000);
+    check(period == 65535 && model.release_reg == 16'hACE1, $sformatf(
+          "period %0d, register %h", period, model.release_reg));
+    check(draws == 8191, $sformatf("%0d draws in a period, expected 8191", draws));
+  endtask
+
   // Regulator grant of a tracker's ask, as the grant probe shows it
   function automatic void grant(kl_scoreboard sb, longint cyc, int trk, int cls, int rd, int wr);
     int want_cls;
@@ -665,6 +740,7 @@ module tb_model_unit;
     if (selected == "all" || selected == "escape_points") test_escape_points();
     if (selected == "all" || selected == "dueling") test_dueling();
     if (selected == "all" || selected == "victims") test_victims();
+    if (selected == "all" || selected == "release_draw") test_release_draw();
     if (selected == "all" || selected == "scoreboard") test_scoreboard();
     if (selected == "all" || selected == "stash") test_stash();
 

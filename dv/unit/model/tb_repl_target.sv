@@ -88,9 +88,12 @@ module tb_repl_target;
 
       // Log the points after each epoch
       if (plifo.epochs_done != epochs_seen) begin
+        string phase;
+        if (index < trace.loop_start) phase = trace.prelude_name[prelude_index];
+        else phase = $sformatf("pass %0d", pass_index);
         epochs_seen = plifo.epochs_done;
-        $display("[REPL] epoch %0d ends in pass %0d: escape points %0d %0d %0d", epochs_seen,
-                 pass_index, plifo.escape[0], plifo.escape[1], plifo.escape[2]);
+        $display("[REPL] epoch %0d ends in %s: escape points %0d %0d %0d", epochs_seen, phase,
+                 plifo.escape[0], plifo.escape[1], plifo.escape[2]);
       end
       if ((index + 1) % 50000 == 0) begin
         $display("[REPL] %0d accesses: pseudo-LIFO %0d misses, LRU %0d misses, epoch %0d",

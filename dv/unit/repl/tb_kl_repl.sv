@@ -22,6 +22,8 @@ module tb_kl_repl;
   localparam MODEL_LOG2 = (EPOCH_LOG2 < 10) ? 10 : (EPOCH_LOG2 > 16) ? 16 : EPOCH_LOG2;
   localparam SEL_MID = 512;
   localparam SEL_MAX = 1023;
+  localparam logic [15:0] RELEASE_RESET = 16'hACE1;
+  localparam logic [15:0] RELEASE_TAPS = 16'hB400;
 
   logic                     clk;
   logic                     rst_n;
@@ -96,6 +98,8 @@ module tb_kl_repl;
     int count_a[NUM_CLASSES];
     int count_b[NUM_CLASSES];
     int count_r[NUM_CLASSES];
+    logic [15:0] release_reg;
+    int draws;
     int epochs_done;
     int point_changes;
 
@@ -112,6 +116,8 @@ module tb_kl_repl;
         count_b[c] = SEL_MID;
         count_r[c] = SEL_MID;
       end
+      release_reg   = RELEASE_RESET;
+      draws         = 0;
       epochs_done   = 0;
       point_changes = 0;
     endfunction
@@ -148,24 +154,33 @@ module tb_kl_repl;
     // Victim: lowest invalid candidate, else the policy's choice
     function int victim(int s, logic [NUM_WAYS-1:0] cand, logic [NUM_WAYS-1:0] valid, int c);
       int policy;
-      int best;
+      int escape_pick;
+      int oldest;
       for (int w = 0; w < NUM_WAYS; w++) if (cand[w] && !valid[w]) return w;
       if ((cand & valid) == 0) return -1;
       policy = (leader(s) >= 0) ? leader(s) : winner(c);
-      best   = -1;
+
+      // Take the escape point's pick and the oldest candidate
+      escape_pick = -1;
       if (policy < 3) begin
         for (int w = 0; w < NUM_WAYS; w++) begin
           if (cand[w] && fill[s][w] >= ep[policy] && effective_lasthit(
                   s, w
-              ) != fill[s][w] && (best < 0 || fill[s][w] < fill[s][best]))
-            best = w;
+              ) != fill[s][w] && (escape_pick < 0 || fill[s][w] < fill[s][escape_pick]))
+            escape_pick = w;
         end
-        if (best >= 0) return best;
       end
+      oldest = -1;
       for (int w = 0; w < NUM_WAYS; w++) begin
-        if (cand[w] && (best < 0 || rank[s][w] > rank[s][best])) best = w;
+        if (cand[w] && (oldest < 0 || rank[s][w] > rank[s][oldest])) oldest = w;
       end
-      return best;
+
+      // Send P0 to P2 to the oldest candidate when the draw is set
+      if (policy < 3 && release_reg[2:0] == 3'b000) begin
+        if (escape_pick >= 0 && escape_pick != oldest) draws++;
+        return oldest;
+      end
+      return (escape_pick >= 0) ? escape_pick : oldest;
     endfunction
 
     function void make_recent(int s, int w);
@@ -195,6 +210,7 @@ module tb_kl_repl;
       if (lead >= 0) duel(c, lead);
       fill_count++;
       if (fill_count >= (1 << log2_n)) end_epoch(log2_n);
+      release_reg = release_reg[0] ? (release_reg >> 1) ^ RELEASE_TAPS : release_reg >> 1;
     endfunction
 
     function void duel(int c, int lead);
@@ -309,6 +325,7 @@ module tb_kl_repl;
   int resets = 0;
   int epochs_before = 0;
   int changes_before = 0;
+  int draws_before = 0;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -532,6 +549,7 @@ module tb_kl_repl;
     repeat (3) @(negedge clk);
     epochs_before += model.epochs_done;
     changes_before += model.point_changes;
+    draws_before += model.draws;
     model = new();
     for (int s = 0; s < NUM_SETS; s++) begin
       rs_mem[s] = model.pack(s);
@@ -633,6 +651,9 @@ module tb_kl_repl;
     if (epochs_before + model.epochs_done < MIN_EPOCHS)
       fail($sformatf("only %0d epochs ran", epochs_before + model.epochs_done));
     if (changes_before + model.point_changes == 0) fail("the escape points never moved");
+    $display("[repl] %0d victims moved by the release draw", draws_before + model.draws);
+    if (test_name != "example" && test_name != "edge" && draws_before + model.draws == 0)
+      fail("the release draw never moved a victim");
     if (test_name == "parity" && parity_events == 0) fail("no parity error was seen");
     if (test_name == "reset" && resets == 0) fail("no reset was applied");
     if (test_name == "example" && (model.ep[0] != 1 || model.ep[1] != 2 || model.ep[2] != 3 ||
