@@ -6,7 +6,8 @@ finding of Kithara-LLC to the test or check that covers it, and lists the
 cover points that the top-level tests must reach. The tests themselves are
 described under Testbench and tests in the verification guide. A target
 named ``tb-*`` is a top-level test, ``test-model``, ``test-repl-target`` and
-the ``test-repl-loop-*`` targets are tests of the reference model, and a
+the ``test-repl-loop-*`` and ``test-repl-after-*`` targets are tests of the
+reference model, and a
 ``kl_chk_*`` name is a bound checker that runs in every simulation.
 
 Targets
@@ -56,6 +57,16 @@ Targets
      - Ratio 0.85 or less. Every pass after the first misses fewer lines
        than it reads. Misses of every pass and points after every epoch
        are printed
+   * - The same limit on the same loop when the slice starts full of lines
+       that never hit again, keeping a share of the loop from the third
+       pass on
+     - ``test-repl-after-stream-256x16`` and ``-64x8`` (a stream of twice
+       the slice capacity, then the loop), ``test-repl-after-loop-256x16``
+       and ``-64x8`` (16 passes of another loop, the stream, then the
+       loop), all with an epoch of 4,096 allocations
+     - Ratio 0.85 or less over the loop's 16 passes, LRU counted by the
+       model on the same accesses. Every pass from the third misses fewer
+       lines than it reads. Misses of every phase and pass are printed
    * - The RTL's miss count equal to the model's on the 256-set, 16-way
        plain loop, with the same limit and a retained share of the loop in
        every pass after the first
@@ -569,6 +580,13 @@ Design-review findings
    * - A held read keeping its victim line, another class's line X, locked
        for the whole wait
      - ``tb-mbw-victim-release`` for X dirty, held M, held E and clean
+   * - Lines that stopped hitting keep the deep fill positions of every set
+       after a stream or an earlier loop, so a later loop misses every line
+     - ``test-repl-after-stream-*`` and ``test-repl-after-loop-*`` for the
+       ratio, the release draw case of ``test-model`` (the register's
+       values and a victim that the draw moves, worked by hand), and the
+       reference of ``test-repl``, which compares every victim of the
+       engine with the draw applied
 
 Far atomics
 -----------

@@ -1037,6 +1037,32 @@ model or in the block. It prints the misses of every pass and the model's
 points at every epoch end. It runs for about as long as ``tb-loop-trace``,
 1.5 to 3 minutes in the simulator, depending on the machine's load.
 
+The after targets run the same plain loop of 16 passes after phases that
+leave the slice full of lines that never hit again. An after-stream recipe
+first reads a stream of twice the slice capacity once. An after-loop recipe
+first runs 16 passes of another loop of the same size and then the stream.
+The recipes set the phases with ``prior_loops``, ``prior_base``,
+``stream_lines`` and ``stream_base``, and every case uses an epoch of
+2\ :sup:`12` allocations. The testbench counts misses, epochs and the LRU
+comparison over the measured loop alone and prints the misses of each phase
+before it. A case fails when pseudo-LIFO misses exceed 85% of LRU's on the
+loop, when a pass from the third on misses as many lines as it reads
+(``+RETAIN_FROM=2``), or when fewer epochs than the table gives end during
+the loop. ``test-repl-after-vl`` runs the four cases in Verilator one after
+the other on one build.
+
+=================================  ==============================  ====  ====  ======
+Make target                        Recipe in ``dv/tests/cases``    Sets  Ways  Epochs
+=================================  ==============================  ====  ====  ======
+``test-repl-after-stream-256x16``  ``after_stream_256x16.recipe``  256   16    4
+``test-repl-after-stream-64x8``    ``after_stream_64x8.recipe``    64    8     1
+``test-repl-after-loop-256x16``    ``after_loop_256x16.recipe``    256   16    4
+``test-repl-after-loop-64x8``      ``after_loop_64x8.recipe``      64    8     1
+=================================  ==============================  ====  ====  ======
+
+At 64 sets the loop allocates about 8,000 lines, which hold one or two
+epoch ends depending on where the earlier phases left the fill count.
+
 Unit testbenches
 ----------------
 
@@ -1045,14 +1071,16 @@ neighbours and checks it against values worked from the specification.
 
 * ``test-model`` and ``test-model-mnt`` run the reference model on
   hand-worked cases of the specification (hash, fill stack, histograms,
-  escape points, dueling and victims) and on flows with planted faults,
-  each of which must be reported.
+  escape points, dueling, victims and the release draw) and on flows with
+  planted faults, each of which must be reported.
 * ``test-pipe`` covers ingress, the lookup pipeline and QoS, ``test-repl``
   the replacement engine at 8 and 16 ways, ``test-evb`` the eviction buffer
   with the memory master, ``test-fab`` the fabric with the hash,
   ``test-fab-dout`` data out, ``test-regs`` and ``test-sregs`` the register
   blocks, ``test-mnt`` the maintenance engine and ``test-lib-*`` the
   library cells.
+* The reference of ``test-repl`` applies the release draw, and a random,
+  leader, parity or reset run fails when the draw never moved a victim.
 * ``test-repl-epoch`` drives the epoch and escape-point logic alone, at 16
   and 8 ways, with the worked examples of the specification, saturated
   counters, hits in the cycle of an epoch end, a reset within an epoch and
@@ -1112,15 +1140,20 @@ Make target                Quantity                    Limit       Measured
                            16 IDs
 ``tb-stash-throughput``    Stash lines per cycle,      0.5         0.500
                            bursts of 2, 4 and 8 lines
-``test-repl-target``       Pseudo-LIFO misses against  85%         54.3%
+``test-repl-target``       Pseudo-LIFO misses against  85%         59.9%
                            LRU, nested-loop trace
-``test-repl-loop-256x16``  Pseudo-LIFO misses against  85%         48.4%
+``test-repl-loop-256x16``  Pseudo-LIFO misses against  85%         56.3%
                            LRU, plain loop, 256 sets
                            of 16 ways
-``test-repl-loop-128x16``  The same, 128 sets of 16    85%         50.5%
+``test-repl-loop-128x16``  The same, 128 sets of 16    85%         54.4%
                            ways
-``test-repl-loop-64x8``    The same, 64 sets of 8      85%         64.6%
+``test-repl-loop-64x8``    The same, 64 sets of 8      85%         68.0%
                            ways, N = 10
+``test-repl-after-*``      The same loop after a       85%         58.5%,
+                           stream, and after another               65.1%,
+                           loop and a stream, 256                  57.9% and
+                           sets of 16 ways and 64                  62.5%
+                           sets of 8 ways, N = 12
 ``tb-loop-trace``          RTL misses against the      equal       40,107 both
                            model, same trace
 ``tb-loop-plain``          RTL misses against the      equal       47,530 both
