@@ -127,6 +127,10 @@ module kl_repl #(
   wire [NUM_WAYS-1:0] hist_range_p4 = ({NUM_WAYS{1'b1}} << hit_from_p4) &
       ~({NUM_WAYS{1'b1}} << hit_fill_p4);
 
+  // Release register
+  reg [RELEASE_W-1:0] release_lfsr;
+  wire release_draw_p4 = ~|release_lfsr[RELEASE_DRAW_W-1:0];
+
   // P5 registers
   reg valid_p5;
   reg [SET_W-1:0] set_p5;
@@ -244,12 +248,23 @@ module kl_repl #(
       .valid_ways(valid_ways_p4),
       .qualify(qualify_p4),
       .policy(policy_p4),
+      .release_draw(release_draw_p4),
       .victim_valid(victim_valid_p4),
       .victim_way(victim_way_p4)
   );
 
   assign repl_victim_valid_p4 = valid_p4 & victim_valid_p4;
   assign repl_victim_way_p4   = victim_way_p4;
+
+  // Step the release register on each allocation. The step lands after the
+  // allocation's own victim choice, and the next lookup at P4 draws from it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_lfsr <= RELEASE_SEED;
+    end else if (alloc_p4) begin
+      release_lfsr <= (release_lfsr >> 1) ^ ({RELEASE_W{release_lfsr[0]}} & RELEASE_TAPS);
+    end
+  end
 
   // Keep the selectors, epochs and escape points
   kl_repl_duel #(

@@ -12,6 +12,7 @@ module kl_repl_victim #(
     valid_ways,
     qualify,
     policy,
+    release_draw,
     victim_valid,
     victim_way
 );
@@ -25,6 +26,7 @@ module kl_repl_victim #(
   input wire [NUM_WAYS-1:0] valid_ways;
   input wire [3*NUM_WAYS-1:0] qualify;
   input wire [POLICY_W-1:0] policy;
+  input wire release_draw;
   output wire victim_valid;
   output wire [WAY_W-1:0] victim_way;
 
@@ -38,7 +40,9 @@ module kl_repl_victim #(
   wire [NUM_WAYS-1:0] oldest_pick;
   reg [WAY_W-1:0] escape_way[0:2];
   reg [WAY_W-1:0] oldest_way;
-  reg [WAY_W-1:0] policy_way;
+  reg escape_taken;
+  reg [WAY_W-1:0] escape_choice;
+  wire [WAY_W-1:0] policy_way;
 
   genvar g;
   genvar w;
@@ -83,15 +87,31 @@ module kl_repl_victim #(
     end
   end
 
-  // Apply the policy in force
+  // Select the escape pick of the policy in force
   always @(*) begin
     case (policy)
-      POLICY_P0: policy_way = escape_found[0] ? escape_way[0] : oldest_way;
-      POLICY_P1: policy_way = escape_found[1] ? escape_way[1] : oldest_way;
-      POLICY_P2: policy_way = escape_found[2] ? escape_way[2] : oldest_way;
-      default:   policy_way = oldest_way;
+      POLICY_P0: begin
+        escape_taken  = escape_found[0];
+        escape_choice = escape_way[0];
+      end
+      POLICY_P1: begin
+        escape_taken  = escape_found[1];
+        escape_choice = escape_way[1];
+      end
+      POLICY_P2: begin
+        escape_taken  = escape_found[2];
+        escape_choice = escape_way[2];
+      end
+      default: begin
+        escape_taken  = 1'b0;
+        escape_choice = {WAY_W{1'b0}};
+      end
     endcase
   end
+
+  // Apply the release draw in the last select only. The escape and age
+  // searches set the P4 path, and the draw comes straight from a flop.
+  assign policy_way   = (escape_taken & ~release_draw) ? escape_choice : oldest_way;
 
   assign victim_valid = |cand;
   assign victim_way   = invalid_found ? invalid_way : policy_way;
