@@ -13,6 +13,10 @@ module kl_chk_repl #(
     cand_p4,
     valid_ways_p4,
     pipe_rp_commit_p4,
+    alloc_p4,
+    policy_p4,
+    rs_p4,
+    release_lfsr,
     repl_victim_valid_p4,
     repl_victim_way_p4,
     repl_rs_wr_valid_p5,
@@ -37,6 +41,10 @@ module kl_chk_repl #(
   input logic [NUM_WAYS-1:0] cand_p4;
   input logic [NUM_WAYS-1:0] valid_ways_p4;
   input logic pipe_rp_commit_p4;
+  input logic alloc_p4;
+  input logic [POLICY_W-1:0] policy_p4;
+  input logic [RS_SET_W-1:0] rs_p4;
+  input logic [15:0] release_lfsr;
   input logic repl_victim_valid_p4;
   input logic [WAY_W-1:0] repl_victim_way_p4;
   input logic repl_rs_wr_valid_p5;
@@ -51,11 +59,19 @@ module kl_chk_repl #(
   localparam int EP1_RESET = NUM_WAYS / 4;
   localparam int EP2_RESET = NUM_WAYS / 2;
 
+  // Release register as specified
+  localparam logic [15:0] RELEASE_RESET = 16'hACE1;
+  localparam logic [15:0] RELEASE_XOR = 16'hB400;
+
   int edge_now;
   int ep0_want;
   int rise_first;
   int rise_second;
   logic [3*NUM_WAYS-1:0] mask_want;
+  logic [WAY_W-1:0] oldest_want;
+  logic all_valid_p4;
+  logic release_draw;
+  logic [15:0] release_want;
 
   // One field of every way forms a permutation of 0 to NUM_WAYS-1
   function automatic bit field_permutation(logic [RS_SET_W-1:0] state, int lsb);
@@ -69,6 +85,10 @@ module kl_chk_repl #(
       if (^state[w*RS_WAY_W+:RS_WAY_W]) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  function automatic logic [15:0] release_step(logic [15:0] value);
+    return value[0] ? (value >> 1) ^ RELEASE_XOR : value >> 1;
   endfunction
 
   function automatic int escape_value(int count, int log2_n);
@@ -108,6 +128,23 @@ module kl_chk_repl #(
     end
   end
 
+  // Find the candidate with the largest recency rank, the lowest way on a tie
+  always_comb begin
+    int rank_max;
+    rank_max = -1;
+    oldest_want = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (cand_p4[w] && int'(rs_p4[w*RS_WAY_W+RS_RECENCY_LSB+:POS_W]) > rank_max) begin
+        rank_max = int'(rs_p4[w*RS_WAY_W+RS_RECENCY_LSB+:POS_W]);
+        oldest_want = w[WAY_W-1:0];
+      end
+    end
+  end
+
+  assign all_valid_p4 = (cand_p4 != '0) && ((cand_p4 & ~valid_ways_p4) == '0);
+  assign release_draw = release_lfsr[2:0] == 3'd0;
+  assign release_want = alloc_p4 ? release_step(release_lfsr) : release_lfsr;
+
   // Written set state
   a_fill_permutation :
   assert property (@(posedge clk) disable iff (!rst_n) repl_rs_wr_valid_p5 |-> field_permutation(
@@ -143,6 +180,20 @@ module kl_chk_repl #(
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_p4 |-> (repl_victim_valid_p4 == (cand_p4 != '0)))
   else $error("kl_chk_repl: victim valid disagrees with the candidate mask in %m");
+
+  // LRU, and P0 to P2 on a release draw, evict the oldest candidate
+  a_victim_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_p4 && all_valid_p4 && (policy_p4 == POLICY_LRU || release_draw)) |->
+      repl_victim_way_p4 == oldest_want)
+  else
+    $error(
+        "kl_chk_repl: victim %0d under policy %0d with draw %0b, oldest candidate %0d in %m",
+        repl_victim_way_p4,
+        policy_p4,
+        release_draw,
+        oldest_want
+    );
 
   // An allocation needs a victim
   a_alloc_has_victim :
@@ -212,6 +263,18 @@ module kl_chk_repl #(
   else
     $error("kl_chk_repl: ep2 %0d with under two rises above ep0 in %m", repl_escape_points[11:8]);
 
+  // Release register
+  a_release_reset :
+  assert property (@(posedge clk) (!rst_n || $rose(rst_n)) |-> release_lfsr == RELEASE_RESET)
+  else $error("kl_chk_repl: release register %h out of reset in %m", release_lfsr);
+
+  a_release_step :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> release_lfsr == $past(release_want))
+  else
+    $error(
+        "kl_chk_repl: release register %h, expected %h in %m", release_lfsr, $past(release_want)
+    );
+
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {valid_p4, repl_victim_valid_p4, repl_rs_wr_valid_p5}
@@ -233,6 +296,10 @@ bind kl_repl kl_chk_repl #(
     .cand_p4             (cand_p4),
     .valid_ways_p4       (valid_ways_p4),
     .pipe_rp_commit_p4   (pipe_rp_commit_p4),
+    .alloc_p4            (alloc_p4),
+    .policy_p4           (policy_p4),
+    .rs_p4               (rs_p4),
+    .release_lfsr        (release_lfsr),
     .repl_victim_valid_p4(repl_victim_valid_p4),
     .repl_victim_way_p4  (repl_victim_way_p4),
     .repl_rs_wr_valid_p5 (repl_rs_wr_valid_p5),
