@@ -189,10 +189,18 @@ module kl_chk_repl #(
   else
     $error(
         "kl_chk_repl: victim %0d under policy %0d with draw %0b, oldest candidate %0d in %m",
-        repl_victim_way_p4,
-        policy_p4,
-        release_draw,
-        oldest_want
+        $sampled(
+            repl_victim_way_p4
+        ),
+        $sampled(
+            policy_p4
+        ),
+        $sampled(
+            release_draw
+        ),
+        $sampled(
+            oldest_want
+        )
     );
 
   // An allocation needs a victim
@@ -266,13 +274,19 @@ module kl_chk_repl #(
   // Release register
   a_release_reset :
   assert property (@(posedge clk) (!rst_n || $rose(rst_n)) |-> release_lfsr == RELEASE_RESET)
-  else $error("kl_chk_repl: release register %h out of reset in %m", release_lfsr);
+  else $error("kl_chk_repl: release register %h out of reset in %m", $sampled(release_lfsr));
 
   a_release_step :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> release_lfsr == $past(release_want))
   else
     $error(
-        "kl_chk_repl: release register %h, expected %h in %m", release_lfsr, $past(release_want)
+        "kl_chk_repl: release register %h, expected %h in %m",
+        $sampled(
+            release_lfsr
+        ),
+        $past(
+            release_want
+        )
     );
 
   a_control_known :
