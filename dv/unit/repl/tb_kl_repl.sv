@@ -22,8 +22,8 @@ module tb_kl_repl;
   localparam MODEL_LOG2 = (EPOCH_LOG2 < 10) ? 10 : (EPOCH_LOG2 > 16) ? 16 : EPOCH_LOG2;
   localparam SEL_MID = 512;
   localparam SEL_MAX = 1023;
-  localparam logic [15:0] RELEASE_RESET = 16'hACE1;
-  localparam logic [15:0] RELEASE_TAPS = 16'hB400;
+  localparam logic [15:0] MODEL_RELEASE_RESET = 16'hACE1;
+  localparam logic [15:0] MODEL_RELEASE_TAPS = 16'hB400;
 
   logic                     clk;
   logic                     rst_n;
@@ -116,7 +116,7 @@ module tb_kl_repl;
         count_b[c] = SEL_MID;
         count_r[c] = SEL_MID;
       end
-      release_reg   = RELEASE_RESET;
+      release_reg   = MODEL_RELEASE_RESET;
       draws         = 0;
       epochs_done   = 0;
       point_changes = 0;
@@ -210,7 +210,7 @@ module tb_kl_repl;
       if (lead >= 0) duel(c, lead);
       fill_count++;
       if (fill_count >= (1 << log2_n)) end_epoch(log2_n);
-      release_reg = release_reg[0] ? (release_reg >> 1) ^ RELEASE_TAPS : release_reg >> 1;
+      release_reg = release_reg[0] ? (release_reg >> 1) ^ MODEL_RELEASE_TAPS : release_reg >> 1;
     endfunction
 
     function void duel(int c, int lead);
