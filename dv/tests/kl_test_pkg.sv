@@ -210,6 +210,10 @@ package kl_test_pkg;
         kl_test_loop_plain t = new();
         test = t;
       end
+      "loop_after_stream": begin
+        kl_test_loop_after_stream t = new();
+        test = t;
+      end
       "chain_after_evict": begin
         kl_test_chain_after_evict t = new();
         test = t;

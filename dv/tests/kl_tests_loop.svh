@@ -230,9 +230,31 @@ class kl_test_loop_plain extends kl_test_loop_trace;
     return trace.lines.size();
   endfunction
 
+  // Read the block's escape points
+  task read_points(output int block_escape[3]);
+    bit [31:0] reg_escape;
+    read_slice_reg(0, SREG_ESCAPE, reg_escape);
+    for (int point = 0; point < 3; point++)
+      block_escape[point] = int'(reg_escape >> (SREG_ESCAPE_EP_W * point)) &
+          ((1 << SREG_ESCAPE_EP_W) - 1);
+  endtask
+
+  // Compare the block's escape points with the model's
+  function void compare_points(string when, int block_escape[3]);
+    for (int point = 0; point < 3; point++) begin
+      if (block_escape[point] != plifo.escape[point])
+        fail($sformatf(
+             "%s escape point %0d is %0d, model %0d",
+             when,
+             point,
+             block_escape[point],
+             plifo.escape[point]
+             ));
+    end
+  endfunction
+
   // Log the points at each epoch end and the misses of each pass
   virtual task after_access(int index);
-    bit [31:0] reg_escape;
     int block_escape[3];
 
     if (plifo.epochs_done != epochs_seen) begin
@@ -255,10 +277,7 @@ class kl_test_loop_plain extends kl_test_loop_trace;
     model_mark = plifo.misses;
     block_mark = env.sb.demand_misses();
     lru_mark   = lru.misses;
-    read_slice_reg(0, SREG_ESCAPE, reg_escape);
-    for (int point = 0; point < 3; point++)
-      block_escape[point] = int'(reg_escape >> (SREG_ESCAPE_EP_W * point)) &
-          ((1 << SREG_ESCAPE_EP_W) - 1);
+    read_points(block_escape);
     note($sformatf(
          "pass %0d: model %0d misses, block %0d, LRU %0d, points %0d %0d %0d, block %0d %0d %0d",
          pass_model.size() - 1,
@@ -272,37 +291,38 @@ class kl_test_loop_plain extends kl_test_loop_trace;
          block_escape[1],
          block_escape[2]
          ));
-    for (int point = 0; point < 3; point++)
-      if (block_escape[point] != plifo.escape[point])
-        fail($sformatf(
-             "after pass %0d escape point %0d is %0d, model %0d",
-             pass_model.size() - 1,
-             point,
-             block_escape[point],
-             plifo.escape[point]
-             ));
+    compare_points($sformatf("after pass %0d", pass_model.size() - 1), block_escape);
   endtask
 
-  // Ratio against LRU and a retained share in every later pass
+  // Ratio of the passes against LRU and a retained share in every later pass
   virtual function void check_target(real ratio);
     string model_list;
     string block_list;
-    model_list = "";
-    block_list = "";
+    longint model_total;
+    longint lru_total;
+    real loop_ratio;
+    model_list  = "";
+    block_list  = "";
+    model_total = 0;
+    lru_total   = 0;
     foreach (pass_model[pass]) begin
       model_list = {model_list, $sformatf(" %0d", pass_model[pass])};
       block_list = {block_list, $sformatf(" %0d", pass_block[pass])};
+      model_total += pass_model[pass];
+      lru_total += pass_lru[pass];
     end
+    loop_ratio = (lru_total == 0) ? 0.0 : real'(model_total) / real'(lru_total);
     $display("[TEST] model misses per pass:%s", model_list);
     $display("[TEST] block misses per pass:%s", block_list);
-    $display("[TEST] pseudo-LIFO %0d against LRU %0d misses, ratio %.4f, limit %.2f", plifo.misses,
-             lru.misses, ratio, max_ratio);
+    $display(
+        "[TEST] pseudo-LIFO %0d against LRU %0d misses over the passes, ratio %.4f, limit %.2f",
+        model_total, lru_total, loop_ratio, max_ratio);
 
     if (pass_model.size() != trace.outer_loops)
       fail($sformatf("%0d of %0d passes completed", pass_model.size(), trace.outer_loops));
-    if (lru.misses == 0) fail("LRU model counted no misses");
-    else if (ratio > max_ratio)
-      fail($sformatf("pseudo-LIFO misses are %.4f of LRU's, limit %.2f", ratio, max_ratio));
+    if (lru_total == 0) fail("LRU model counted no misses in the passes");
+    else if (loop_ratio > max_ratio)
+      fail($sformatf("pseudo-LIFO misses are %.4f of LRU's, limit %.2f", loop_ratio, max_ratio));
     for (int pass = 1; pass < pass_model.size(); pass++) begin
       longint reads;
       reads = pass_end(pass) - trace.pass_start[pass];
@@ -312,4 +332,46 @@ class kl_test_loop_plain extends kl_test_loop_trace;
         fail($sformatf("block kept no line in pass %0d, %0d misses", pass, pass_block[pass]));
     end
   endfunction
+endclass
+
+// Plain loop after dead lines through the block
+
+class kl_test_loop_after_stream extends kl_test_loop_plain;
+  int parts_done;
+
+  function new();
+    recipe_name = "dv/tests/cases/after_stream_256x16.recipe";
+  endfunction
+
+  function longint part_end(int part);
+    if (part + 1 < trace.prelude_start.size()) return trace.prelude_start[part+1];
+    return trace.loop_start;
+  endfunction
+
+  // Report each part ahead of the loop and count the passes from the loop
+  virtual task after_access(int index);
+    int block_escape[3];
+    super.after_access(index);
+    if (parts_done >= trace.prelude_start.size() || index + 1 != part_end(parts_done)) return;
+
+    read_points(block_escape);
+    note($sformatf(
+         "%s: model %0d misses, block %0d, LRU %0d, points %0d %0d %0d, block %0d %0d %0d",
+         trace.prelude_name[parts_done],
+         plifo.misses - model_mark,
+         env.sb.demand_misses() - block_mark,
+         lru.misses - lru_mark,
+         plifo.escape[0],
+         plifo.escape[1],
+         plifo.escape[2],
+         block_escape[0],
+         block_escape[1],
+         block_escape[2]
+         ));
+    compare_points($sformatf("after the %s", trace.prelude_name[parts_done]), block_escape);
+    model_mark = plifo.misses;
+    block_mark = env.sb.demand_misses();
+    lru_mark   = lru.misses;
+    parts_done++;
+  endtask
 endclass

@@ -119,12 +119,23 @@ tb-loop-plain:
 vl-tb-loop-plain:
 	$(call vl_run,$@,$(TB_LIST),kl_tb,1,$(LOOP_PLAIN_ARGS))
 
-TB_TARGETS += $(RAND_INIT_TARGETS) tb-random-default tb-loop-plain
-VL_TB_TARGETS += vl-tb-random-default vl-tb-loop-plain
+# The same loop after a stream of twice the slice capacity
+LOOP_AFTER_STREAM_ARGS := $(call tb_size,1,256,16,4) +TEST=loop_after_stream \
+  +RECIPE=$(ROOT)/dv/tests/cases/after_stream_256x16.recipe
+
+tb-loop-after-stream:
+	$(call sim_run,$@,$(TB_LIST),kl_tb,1,$(LOOP_AFTER_STREAM_ARGS))
+
+vl-tb-loop-after-stream:
+	$(call vl_run,$@,$(TB_LIST),kl_tb,1,$(LOOP_AFTER_STREAM_ARGS))
+
+TB_TARGETS += $(RAND_INIT_TARGETS) tb-random-default tb-loop-plain tb-loop-after-stream
+VL_TB_TARGETS += vl-tb-random-default vl-tb-loop-plain vl-tb-loop-after-stream
 TEST_TARGETS += $(TB_TARGETS)
 
 # The same tests in Verilator, for coverage
-.PHONY: tb-vl $(VL_TB_TARGETS) $(RAND_INIT_TARGETS) tb-random-default tb-loop-plain
+.PHONY: tb-vl $(VL_TB_TARGETS) $(RAND_INIT_TARGETS) tb-random-default tb-loop-plain \
+  tb-loop-after-stream
 tb-vl: $(VL_TB_TARGETS)
 
 # Below the requirements' one miss every two cycles per slice: 61 general
@@ -482,12 +493,14 @@ $(foreach z,$(TB_BUILD_SIZES),$(eval $(call tb_build_name,$(z)): ; \
 $(foreach t,$(TB_SIZED_TESTS),$(eval $(call tb_field,$(t),1): | $(call tb_build_name,$(call tb_size_of,$(t)))))
 tb-random-default: | $(call tb_build_name,8:2048:16:16)
 tb-loop-plain: | $(call tb_build_name,1:256:16:4)
+tb-loop-after-stream: | $(call tb_build_name,1:256:16:4)
 
 .PHONY: $(TB_BUILD_TARGETS)
 TEST_BUILD_TARGETS += $(TB_BUILD_TARGETS)
 
 # Longest runs, as seen in the simulator at the sizes above
-TEST_LONG_TARGETS += tb-loop-trace tb-loop-plain tb-mnt-mem-error-s8 tb-mem-error-s8 \
+TEST_LONG_TARGETS += tb-loop-trace tb-loop-plain tb-loop-after-stream tb-mnt-mem-error-s8 \
+  tb-mem-error-s8 \
   tb-evict-throughput tb-random-s8 tb-mnt-flush-cycles tb-stress-s8-chain tb-rand-init-s8 \
   tb-stash-random-s8 tb-random-default tb-rand-init-s4 tb-stress-s8 tb-mnt-flush-slice \
   tb-hit-isolation tb-rand-init tb-miss-throughput tb-reset-mid tb-stress-s4 tb-hit-bandwidth \
