@@ -64,6 +64,17 @@ Targets
      - Ratio 0.85 or less. Every pass after the first misses fewer lines
        than it reads, in the model and in the block. RTL miss count equal
        to the model's, access by access
+   * - The RTL's miss count equal to the model's on the same loop after a
+       stream of twice the slice capacity, with pseudo-LIFO at most 85% of
+       LRU's misses over the loop's 16 passes
+     - ``tb-loop-after-stream`` at 1 slice, 256 sets, 16 ways and 4 cores
+       with the reset epoch (8,192 stream lines read once, then 16 passes
+       over 6,144 other lines), which drives the trace through the block as
+       ``tb-loop-plain`` drives its loop
+     - Ratio of the passes 0.85 or less. Every pass after the first misses
+       fewer lines than it reads, in the model and in the block. RTL miss
+       count equal to the model's, access by access, and escape points
+       equal after the stream and after every pass
    * - The maintenance engine never works one line at a time, and a large
        range takes no longer than a whole-slice walk
      - ``tb-mnt-flush-cycles`` (one full slice of 256 sets and 16 ways, half

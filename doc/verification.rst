@@ -1037,6 +1037,17 @@ model or in the block. It prints the misses of every pass and the model's
 points at every epoch end. It runs for about as long as ``tb-loop-trace``,
 1.5 to 3 minutes in the simulator, depending on the machine's load.
 
+``tb-loop-after-stream`` runs the same loop through ``kl_llc`` at 1, 256,
+16, 4 after a stream of 8,192 lines that are never read again, from
+``dv/tests/cases/after_stream_256x16.recipe`` with the reset epoch of
+4,096 allocations (106,496 accesses). The stream's lines are dead from the
+start, so the loop can keep a share of itself only when pseudo-LIFO lets
+them leave the deep fill positions. The test applies the checks of
+``tb-loop-plain``, with the misses per pass, the 85% limit and the
+retained share counted over the loop's 16 passes alone. It also compares
+``SREG_ESCAPE`` with the model's points when the stream ends. It runs for
+about as long as ``tb-loop-plain``.
+
 Unit testbenches
 ----------------
 
@@ -1112,22 +1123,27 @@ Make target                Quantity                    Limit       Measured
                            16 IDs
 ``tb-stash-throughput``    Stash lines per cycle,      0.5         0.500
                            bursts of 2, 4 and 8 lines
-``test-repl-target``       Pseudo-LIFO misses against  85%         54.3%
+``test-repl-target``       Pseudo-LIFO misses against  85%         59.9%
                            LRU, nested-loop trace
-``test-repl-loop-256x16``  Pseudo-LIFO misses against  85%         48.4%
+``test-repl-loop-256x16``  Pseudo-LIFO misses against  85%         56.3%
                            LRU, plain loop, 256 sets
                            of 16 ways
-``test-repl-loop-128x16``  The same, 128 sets of 16    85%         50.5%
+``test-repl-loop-128x16``  The same, 128 sets of 16    85%         54.4%
                            ways
-``test-repl-loop-64x8``    The same, 64 sets of 8      85%         64.6%
+``test-repl-loop-64x8``    The same, 64 sets of 8      85%         68.0%
                            ways, N = 10
-``tb-loop-trace``          RTL misses against the      equal       40,107 both
+``tb-loop-trace``          RTL misses against the      equal       44,243 both
                            model, same trace
-``tb-loop-plain``          RTL misses against the      equal       47,530 both
+``tb-loop-plain``          RTL misses against the      equal       55,313 both
                            model, plain loop, 256
                            sets of 16 ways
-``tb-loop-plain``          Pseudo-LIFO misses against  85%         48.4%
+``tb-loop-plain``          Pseudo-LIFO misses against  85%         56.3%
                            LRU, same loop
+``tb-loop-after-stream``   RTL misses against the      equal       65,655 both
+                           model, the same loop after
+                           a stream of 8,192 lines
+``tb-loop-after-stream``   Pseudo-LIFO misses against  85%         58.5%
+                           LRU, the loop's 16 passes
 ``tb-mnt-flush-cycles``    Flush of one full slice,    none        52,751
                            2,048 lines dirty                       cycles
 ``tb-mnt-flush-scrub``     Flush of 512 lines, scrub   none        6,413 cycles
