@@ -1063,6 +1063,17 @@ Make target                        Recipe in ``dv/tests/cases``    Sets  Ways  E
 At 64 sets the loop allocates about 8,000 lines, which hold one or two
 epoch ends depending on where the earlier phases left the fill count.
 
+``tb-loop-after-stream`` runs the same loop through ``kl_llc`` at 1, 256,
+16, 4 after a stream of 8,192 lines that are never read again, from
+``dv/tests/cases/after_stream_256x16.recipe`` with the reset epoch of
+4,096 allocations (106,496 accesses). The stream's lines are dead from the
+start, so the loop can keep a share of itself only when pseudo-LIFO lets
+them leave the deep fill positions. The test applies the checks of
+``tb-loop-plain``, with the misses per pass, the 85% limit and the
+retained share counted over the loop's 16 passes alone. It also compares
+``SREG_ESCAPE`` with the model's points when the stream ends. It runs for
+about as long as ``tb-loop-plain``.
+
 Unit testbenches
 ----------------
 
@@ -1154,13 +1165,18 @@ Make target                Quantity                    Limit       Measured
                            loop and a stream, 256                  57.9% and
                            sets of 16 ways and 64                  62.5%
                            sets of 8 ways, N = 12
-``tb-loop-trace``          RTL misses against the      equal       40,107 both
+``tb-loop-trace``          RTL misses against the      equal       44,243 both
                            model, same trace
-``tb-loop-plain``          RTL misses against the      equal       47,530 both
+``tb-loop-plain``          RTL misses against the      equal       55,313 both
                            model, plain loop, 256
                            sets of 16 ways
-``tb-loop-plain``          Pseudo-LIFO misses against  85%         48.4%
+``tb-loop-plain``          Pseudo-LIFO misses against  85%         56.3%
                            LRU, same loop
+``tb-loop-after-stream``   RTL misses against the      equal       65,655 both
+                           model, the same loop after
+                           a stream of 8,192 lines
+``tb-loop-after-stream``   Pseudo-LIFO misses against  85%         58.5%
+                           LRU, the loop's 16 passes
 ``tb-mnt-flush-cycles``    Flush of one full slice,    none        52,751
                            2,048 lines dirty                       cycles
 ``tb-mnt-flush-scrub``     Flush of 512 lines, scrub   none        6,413 cycles
