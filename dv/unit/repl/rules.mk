@@ -24,7 +24,8 @@ VL_TEST_TARGETS += vl-repl
 vl-repl:
 	$(call vl_run,vl-repl,$(REPL_TB_F),tb_kl_repl,1,+TEST=random)
 	$(call vl_run,vl-repl-epoch-low,$(REPL_TB_F),tb_kl_repl,7,-GEPOCH_LOG2=3 +TEST=parity)
-	$(call vl_run,vl-repl-epoch-high,$(REPL_TB_F),tb_kl_repl,3,-GNUM_WAYS=8 -GEPOCH_LOG2=20 -GLOOKUPS=150000 -GMIN_EPOCHS=1 +TEST=leaders)
+	$(call vl_run,vl-repl-epoch-high-s3,$(REPL_TB_F),tb_kl_repl,3,-GNUM_WAYS=8 -GEPOCH_LOG2=20 -GLOOKUPS=150000 -GMIN_EPOCHS=1 +TEST=leaders)
+	$(call vl_run,vl-repl-epoch-high,$(REPL_TB_F),tb_kl_repl,8,-GNUM_WAYS=8 -GEPOCH_LOG2=20 -GLOOKUPS=150000 -GMIN_EPOCHS=1 +TEST=leaders)
 
 # Escape points from directed and random histograms
 REPL_EPOCH_TB_F := dv/unit/repl/repl_epoch.f
