@@ -68,3 +68,36 @@ test-model-atomic:
 
 test-model-atomic-vl:
 	$(call vl_run,model-atomic,$(MODEL_ATOMIC_F),tb_model_atomic,1,)
+
+# Pseudo-LIFO returning to retaining from stuck states
+REPL_RECOVER_F := dv/unit/model/repl_recover.f
+REPL_RECOVER_CASES := a b c d e
+REPL_RECOVER_GEOMETRIES := 256x16 64x8
+REPL_RECOVER_TARGETS := $(foreach c,$(REPL_RECOVER_CASES),$(foreach g,$(REPL_RECOVER_GEOMETRIES),test-repl-recover-$(c)-$(g)))
+
+# Give case c an epoch of one capacity, so that the epoch number comes round
+# within the loop at 64 sets as well
+repl_recover_args = +CASE=$(1) +SETS=$(word 1,$(subst x, ,$(2))) +WAYS=$(word 2,$(subst x, ,$(2))) \
+  $(if $(filter c-64x8,$(1)-$(2)),+EPOCH_LOG2=9)
+
+TEST_TARGETS += $(REPL_RECOVER_TARGETS)
+
+.PHONY: test-repl-recover test-repl-recover-full $(REPL_RECOVER_TARGETS)
+
+test-repl-recover: $(REPL_RECOVER_TARGETS)
+
+$(foreach c,$(REPL_RECOVER_CASES),$(foreach g,$(REPL_RECOVER_GEOMETRIES),$(eval \
+  test-repl-recover-$(c)-$(g): ; \
+  $$(call sim_run,repl-recover-$(c)-$(g),$$(REPL_RECOVER_F),tb_repl_recover,1,$(call repl_recover_args,$(c),$(g))))))
+
+# Case b built by Verilator
+TEST_TARGETS += test-repl-recover-b-256x16-vl
+
+.PHONY: test-repl-recover-b-256x16-vl
+
+test-repl-recover-b-256x16-vl:
+	$(call vl_run,repl-recover-b-256x16,$(REPL_RECOVER_F),tb_repl_recover,1,$(call repl_recover_args,b,256x16))
+
+# Case b at full size, outside CI: a stream of one capacity, then 10 passes
+test-repl-recover-full:
+	$(call sim_run,repl-recover-full,$(REPL_RECOVER_F),tb_repl_recover,1,+CASE=b +SETS=2048 +WAYS=16 +STREAM=1 +PASSES=10)
