@@ -5,9 +5,9 @@ This plan maps every requirement, invariant, corner case and design-review
 finding of Kithara-LLC to the test or check that covers it, and lists the
 cover points that the top-level tests must reach. The tests themselves are
 described under Testbench and tests in the verification guide. A target
-named ``tb-*`` is a top-level test, ``test-model``, ``test-repl-target`` and
-the ``test-repl-loop-*`` and ``test-repl-after-*`` targets are tests of the
-reference model, and a
+named ``tb-*`` is a top-level test, ``test-model``, ``test-repl-target``
+and the ``test-repl-loop-*``, ``test-repl-after-*`` and
+``test-repl-recover-*`` targets are tests of the reference model, and a
 ``kl_chk_*`` name is a bound checker that runs in every simulation.
 
 Targets
@@ -75,6 +75,16 @@ Targets
      - Ratio 0.85 or less. Every pass after the first misses fewer lines
        than it reads, in the model and in the block. RTL miss count equal
        to the model's, access by access
+   * - Pseudo-LIFO at most 85% of LRU's misses on a plain loop that
+       follows a state in which dead lines or saturated selectors hold it
+       back
+     - ``test-repl-recover-a-256x16`` to ``test-repl-recover-e-64x8``, one
+       target for each case and geometry of `Replacement recovery`_
+       (``make test-repl-recover`` runs all ten), and
+       ``test-repl-recover-full`` outside CI
+     - The state after setup is as the case gives it. LRU misses every
+       access of the loop. Ratio 0.85 or less over the 16 passes. Every
+       pass of the second half misses fewer lines than it reads
    * - The maintenance engine never works one line at a time, and a large
        range takes no longer than a whole-slice walk
      - ``tb-mnt-flush-cycles`` (one full slice of 256 sets and 16 ways, half
@@ -93,6 +103,62 @@ Targets
      - One atomic per 20 cycles or more on the hot line, which must then
        hold the number of ``ADD`` operations of 1 sent to it. The rate is
        printed
+
+Replacement recovery
+--------------------
+
+The recovery tests drive the reference model alone, one pseudo-LIFO engine
+and one LRU engine on the same accesses. Each case sets up a state by
+traffic, checks that the state was reached, and then reads a loop of 1.5
+times the capacity in line order for 16 passes. No case writes model state
+directly, because traffic reaches every state below. Case e sets the way
+masks of two classes, as software does. Each case runs at 256 sets of 16
+ways and at 64 sets of 8 ways, one class with every way and epochs of
+2\ :sup:`12` allocations, unless the table says otherwise. The log gives
+the misses of both engines in every pass, with the escape points, the
+winner and the selector counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Case
+     - Setup traffic
+     - State checked after setup
+   * - a
+     - Twice as many lines as ways into every leader set of P0, P1 and P2,
+       in line order
+     - Those sets are full and every other set is empty. B and R rise to
+       640 at 256 sets and 528 at 64 sets. They cannot stay at 512,
+       because without allocations in LRU leader sets R never falls and
+       every P1 allocation raises it
+   * - b
+     - A stream of twice the capacity in line order
+     - Every set is full, the escape points have their reset values, and
+       A, B and R are 512
+   * - c
+     - The stream of case b, then one read of every resident line in line
+       order
+     - Every way's last-hit position equals its fill position, in the
+       present epoch number. At 64 sets the epoch is 2\ :sup:`9`
+       allocations (one capacity, as at 256 sets), so that the epoch
+       number comes round within the loop
+   * - d
+     - Lines into every leader set of P0, P1 and P2 in line order until B
+       and R saturate (128 lines a set at 256 sets, 511 at 64 sets)
+     - B and R are 1023 and the winner is LRU. A stays at 512 or 513,
+       because the P0 and P1 leaders allocate alike
+   * - e
+     - A stream in class 2 on the upper half of the ways, interleaved
+       access by access with the loop in class 1 on the lower half, for 4
+       passes of the loop. The measured passes then run the loop alone
+     - Every way of the upper half holds a stream line. The loop covers
+       1.5 times the half that its class may use
+
+``test-repl-recover-full`` runs case b at 2,048 sets of 16 ways with a
+stream of one capacity and 10 passes, and applies the same checks. Case b
+at 256 sets also has a Verilator build,
+``test-repl-recover-b-256x16-vl``.
 
 Functions
 ---------

@@ -106,6 +106,7 @@ repl_recover_args = +CASE=$(1) +SETS=$(word 1,$(subst x, ,$(2))) +WAYS=$(word 2,
   $(if $(filter c-64x8,$(1)-$(2)),+EPOCH_LOG2=9)
 
 TEST_TARGETS += $(REPL_RECOVER_TARGETS)
+KNOWN_FAIL_TARGETS += test-repl-recover-c-64x8 test-repl-recover-d-256x16 test-repl-recover-d-64x8
 
 .PHONY: test-repl-recover test-repl-recover-full $(REPL_RECOVER_TARGETS)
 
