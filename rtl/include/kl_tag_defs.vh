@@ -41,7 +41,7 @@ localparam [POLICY_W-1:0] POLICY_P2 = 2'd2;
 localparam [POLICY_W-1:0] POLICY_LRU = 2'd3;
 
 // Release register of the replacement engine
-localparam RELEASE_W = 16;
-localparam [RELEASE_W-1:0] RELEASE_SEED = 16'hACE1;
-localparam [RELEASE_W-1:0] RELEASE_TAPS = 16'hB400;
-localparam RELEASE_DRAW_W = 3;
+localparam REPL_RELEASE_W = 16;
+localparam [REPL_RELEASE_W-1:0] REPL_RELEASE_SEED = 16'hACE1;
+localparam [REPL_RELEASE_W-1:0] REPL_RELEASE_TAPS = 16'hB400;
+localparam REPL_RELEASE_DRAW_W = 3;

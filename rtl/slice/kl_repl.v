@@ -128,8 +128,8 @@ module kl_repl #(
       ~({NUM_WAYS{1'b1}} << hit_fill_p4);
 
   // Release register
-  reg [RELEASE_W-1:0] release_lfsr;
-  wire release_draw_p4 = ~|release_lfsr[RELEASE_DRAW_W-1:0];
+  reg [REPL_RELEASE_W-1:0] release_lfsr;
+  wire release_draw_p4 = ~|release_lfsr[REPL_RELEASE_DRAW_W-1:0];
 
   // P5 registers
   reg valid_p5;
@@ -260,9 +260,9 @@ module kl_repl #(
   // allocation's own victim choice, and the next lookup at P4 draws from it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_lfsr <= RELEASE_SEED;
+      release_lfsr <= REPL_RELEASE_SEED;
     end else if (alloc_p4) begin
-      release_lfsr <= (release_lfsr >> 1) ^ ({RELEASE_W{release_lfsr[0]}} & RELEASE_TAPS);
+      release_lfsr <= (release_lfsr >> 1) ^ ({REPL_RELEASE_W{release_lfsr[0]}} & REPL_RELEASE_TAPS);
     end
   end
 
