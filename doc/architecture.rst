@@ -58,8 +58,8 @@ A slice contains these units.
      - Tag and directory array, replacement-state array, per-bank write
        queues, initialization sweep
    * - ``kl_repl``
-     - Victim choice, fill stack, recency, hit histograms, escape points and
-       per-class set dueling
+     - Victim choice, fill stack, recency, hit histograms, escape points,
+       the release register and per-class set dueling
    * - ``kl_data``
      - Data array with SECDED per 64 bits, hit reads, tracker reads and
        writes, the merge slot for device lines and atomics, and the write

@@ -200,9 +200,11 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
   neighbouring histogram counters that find the lower edge are registered
   one cycle ahead, so this cycle's hits only pick among prepared flags. The victim qualifiers are formed at P3 both for the epoch in
   force and for the next one, and one copy per way of the epoch-end flag
-  (``epoch_bumped``) picks between them at P4. The pipeline rebuilds the
-  line of every way at P3, so the victim line at P4 is a select among
-  registers.
+  (``epoch_bumped``) picks between them at P4. The release draw is read
+  from bits [2:0] of the release register and gates only the last select,
+  between the policy's escape pick and the oldest candidate. The pipeline
+  rebuilds the line of every way at P3, so the victim line at P4 is a
+  select among registers.
 * Whether a fill lands on the way with a double-bit error is decided at P3,
   so the victim choice no longer reaches the result kind and the commit.
   This relies on the victim choice taking the lowest invalid candidate first
@@ -508,7 +510,7 @@ Target                         Est.    Report  Ends   Failing paths
 On the present RTL, ``make synth-unit-kl_trk`` reports -196.9 ps
 (-7,258 ps in total) with the block budgets on its ports, and
 ``make synth-unit-kl_repl``, ``-kl_pipe`` and ``-kl_dout`` meet the clock
-with +62.2 ps, +98.6 ps and +260.6 ps. The layout of each unit is judged on
+with +166.4 ps, +98.6 ps and +260.6 ps. The layout of each unit is judged on
 its own constraints, below.
 
 Layout results
@@ -521,22 +523,24 @@ ps. Areas are of the standard cells and macros placed. Every row below
 passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
 
-This row is of the present RTL, in which only ``kl_repl_epoch`` changed
-after the regulator. It was laid out with ``make pnr-kl_repl`` at the first
-attempt with the settings of ``pnr/config.mk``, and its routed netlist was
-proved equal to that RTL with ``make equiv-kl_repl``, with x values kept.
+This row is of the present RTL, which adds the release register to
+``kl_repl`` and the release draw to ``kl_repl_victim``. It was laid out with
+``make pnr-kl_repl`` at the first attempt with the settings of
+``pnr/config.mk``, and its routed netlist was proved equal to that RTL with
+``make equiv-kl_repl``, with x values kept.
 Layout is in minutes and Proof in seconds of the whole make runs.
 
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
                                           WC     BC     WC     BC
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
-``kl_repl``    14,298   0       1,937     623    1,216  46.4   10.3   pass    1       10
+``kl_repl``    14,231   0       1,943     657    1,232  38.6   8.7    pass    1       9
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 
-The cells fill 42.7% of the core, and hold repair added 297 buffers. The
-fast-corner hold slack sits at the 10 ps that repair keeps, as in the
-earlier layouts of the unit.
+The cells fill 42.6% of the core, and hold repair added 315 buffers (139
+after the clock tree and 176 after global routing). The fast-corner hold
+slack, 8.7 ps at a P5 state register (``rs_p5``), is less than the 10 ps
+that repair keeps, but positive.
 
 These three rows are of the regulator RTL. ``kl_mbw`` is a new unit, and
 ``kl_sregs`` and ``kl_trk`` changed for the regulator. Each was laid out
