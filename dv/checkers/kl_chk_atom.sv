@@ -11,6 +11,7 @@ module kl_chk_atom (
     input logic [63:0] dat_atom_field,
     input logic [63:0] dat_atom_operand,
     input logic [63:0] dat_atom_compare,
+    input logic [63:0] dat_atom_order_flip,
     input logic        atom_valid_a2,
     input logic [63:0] atom_word_a2,
     input logic [63:0] atom_old_a2,
@@ -22,6 +23,14 @@ module kl_chk_atom (
   logic [63:0] ref_word;
   logic [63:0] ref_old;
   logic        ref_write;
+  logic [63:0] size_ones;
+  logic [63:0] size_sign;
+  logic        signed_order;
+
+  // Field bits and sign bit of the size
+  assign size_ones = 64'hffff_ffff_ffff_ffff >> (64 - (8 << dat_atom_size));
+  assign size_sign = 64'd1 << ((8 << dat_atom_size) - 1);
+  assign signed_order = dat_atom_func == 4'd4 || dat_atom_func == 4'd5;
 
   kl_chk_atom_ref u_ref (
       .word    (dat_atom_word),
@@ -42,12 +51,41 @@ module kl_chk_atom (
   assert property (@(posedge clk) disable iff (!rst_n) dat_atom_valid |-> ##2 atom_valid_a2)
   else $error("kl_chk_atom: operation lost in %m");
 
-  // The data array hands over the old word and its field already aligned
+  // The data array hands over the field aligned and trimmed to the size
   a_atom_field :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dat_atom_valid |-> dat_atom_field == (dat_atom_word >> {dat_atom_offset, 3'b000}))
-  else $error("kl_chk_atom: field %h does not match word %h at offset %0d in %m",
-              dat_atom_field, dat_atom_word, dat_atom_offset);
+    dat_atom_valid |-> dat_atom_field == ((dat_atom_word >> {dat_atom_offset, 3'b000}) & size_ones))
+  else
+    $error(
+        "kl_chk_atom: field %h does not match word %h at offset %0d size %0d in %m",
+        dat_atom_field,
+        dat_atom_word,
+        dat_atom_offset,
+        dat_atom_size
+    );
+
+  a_atom_operands_trimmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_atom_valid |-> ((dat_atom_operand | dat_atom_compare) & ~size_ones) == '0)
+  else
+    $error(
+        "kl_chk_atom: operand %h or compare %h wider than size %0d in %m",
+        dat_atom_operand,
+        dat_atom_compare,
+        dat_atom_size
+    );
+
+  // Only a signed order flips, and only the sign bit of the size
+  a_atom_order_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_atom_valid |-> dat_atom_order_flip == (signed_order ? size_sign : 64'd0))
+  else
+    $error(
+        "kl_chk_atom: order flip %h for func %0d size %0d in %m",
+        dat_atom_order_flip,
+        dat_atom_func,
+        dat_atom_size
+    );
 
   a_atom_no_extra :
   assert property (@(posedge clk) disable iff (!rst_n) !dat_atom_valid |-> ##2 !atom_valid_a2)
@@ -105,18 +143,19 @@ module kl_chk_atom (
 endmodule
 
 bind kl_atom kl_chk_atom u_chk_atom (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .dat_atom_valid  (dat_atom_valid),
-    .dat_atom_word   (dat_atom_word),
-    .dat_atom_func   (dat_atom_func),
-    .dat_atom_size   (dat_atom_size),
-    .dat_atom_offset (dat_atom_offset),
-    .dat_atom_field  (dat_atom_field),
-    .dat_atom_operand(dat_atom_operand),
-    .dat_atom_compare(dat_atom_compare),
-    .atom_valid_a2   (atom_valid_a2),
-    .atom_word_a2    (atom_word_a2),
-    .atom_old_a2     (atom_old_a2),
-    .atom_write_a2   (atom_write_a2)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .dat_atom_valid     (dat_atom_valid),
+    .dat_atom_word      (dat_atom_word),
+    .dat_atom_func      (dat_atom_func),
+    .dat_atom_size      (dat_atom_size),
+    .dat_atom_offset    (dat_atom_offset),
+    .dat_atom_field     (dat_atom_field),
+    .dat_atom_operand   (dat_atom_operand),
+    .dat_atom_compare   (dat_atom_compare),
+    .dat_atom_order_flip(dat_atom_order_flip),
+    .atom_valid_a2      (atom_valid_a2),
+    .atom_word_a2       (atom_word_a2),
+    .atom_old_a2        (atom_old_a2),
+    .atom_write_a2      (atom_write_a2)
 );

@@ -11,6 +11,7 @@ module kl_fv_atom (
     input logic [63:0] dat_atom_field,
     input logic [63:0] dat_atom_operand,
     input logic [63:0] dat_atom_compare,
+    input logic [63:0] dat_atom_order_flip,
     input logic        atom_valid_a2,
     input logic [63:0] atom_word_a2,
     input logic [63:0] atom_old_a2,
@@ -22,6 +23,14 @@ module kl_fv_atom (
   logic [63:0] ref_word;
   logic [63:0] ref_old;
   logic        ref_write;
+  logic [63:0] size_ones;
+  logic [63:0] size_sign;
+  logic        signed_order;
+
+  // Field bits and sign bit of the size
+  assign size_ones = 64'hffff_ffff_ffff_ffff >> (64 - (8 << dat_atom_size));
+  assign size_sign = 64'd1 << ((8 << dat_atom_size) - 1);
+  assign signed_order = dat_atom_func == 4'd4 || dat_atom_func == 4'd5;
 
   kl_chk_atom_ref u_ref (
       .word    (dat_atom_word),
@@ -63,10 +72,18 @@ module kl_fv_atom (
     expect_write_q <= {expect_write_q[0], ref_write};
   end
 
-  // Take the aligned field as the data array forms it
+  // Take the field, operands and order flip as the data array forms them
   m_atom_field :
   assume property (@(posedge clk)
-    !dat_atom_valid || dat_atom_field == (dat_atom_word >> {dat_atom_offset, 3'b000}));
+    !dat_atom_valid || dat_atom_field == ((dat_atom_word >> {dat_atom_offset, 3'b000}) & size_ones));
+
+  m_atom_operands_trimmed :
+  assume property (@(posedge clk)
+    !dat_atom_valid || ((dat_atom_operand | dat_atom_compare) & ~size_ones) == '0);
+
+  m_atom_order_flip :
+  assume property (@(posedge clk)
+    !dat_atom_valid || dat_atom_order_flip == (signed_order ? size_sign : 64'd0));
 
   // Every operation leaves two cycles after it entered
   a_atom_valid :

@@ -16,6 +16,7 @@ module kl_atom #(
     dat_atom_field,
     dat_atom_operand,
     dat_atom_compare,
+    dat_atom_order_flip,
     atom_valid_a2,
     atom_word_a2,
     atom_old_a2,
@@ -26,11 +27,7 @@ module kl_atom #(
 
   localparam WORD_W = AT_OPND_W;
   localparam BYTE_W = 3;
-
-  // Carries of the add and the compare come from a parallel prefix written
-  // out as logic, because synthesis turned the adders it chose into ripple
-  // chains that missed the clock inside the data array
-  localparam PREFIX_LEVELS = 6;
+  localparam HALF_W = WORD_W / 2;
 
   input wire clk;
   input wire rst_n;
@@ -42,6 +39,7 @@ module kl_atom #(
   input wire [WORD_W-1:0] dat_atom_field;
   input wire [WORD_W-1:0] dat_atom_operand;
   input wire [WORD_W-1:0] dat_atom_compare;
+  input wire [WORD_W-1:0] dat_atom_order_flip;
   output reg atom_valid_a2;
   output reg [WORD_W-1:0] atom_word_a2;
   output reg [WORD_W-1:0] atom_old_a2;
@@ -49,102 +47,63 @@ module kl_atom #(
 
   // Stage 1 inputs
   reg [WORD_W-1:0] size_mask;
-  reg [WORD_W-1:0] sign_mask;
-  wire [WORD_W-1:0] old_field;
-  wire [WORD_W-1:0] operand_field;
-  wire [WORD_W-1:0] compare_field;
-  wire [WORD_W-1:0] order_flip;
   wire [WORD_W-1:0] order_old;
   wire [WORD_W-1:0] order_operand;
-  wire signed_order;
-  wire [WORD_W:0] sum_carry;
-  wire [WORD_W:0] order_carry;
-  wire [WORD_W-1:0] sum;
-  wire less;
+  wire [HALF_W:0] sum_low;
+  wire [HALF_W-1:0] sum_high;
+  wire [HALF_W-1:0] sum_high_plus_one;
 
   // Stage 1 registers
   reg valid_a1;
   reg [WORD_W-1:0] word_a1;
   reg [WORD_W-1:0] old_a1;
   reg [WORD_W-1:0] operand_a1;
-  reg [WORD_W-1:0] sum_a1;
+  reg [HALF_W-1:0] sum_low_a1;
+  reg carry_low_a1;
+  reg [HALF_W-1:0] sum_high_a1;
+  reg [HALF_W-1:0] sum_high_plus_one_a1;
   reg [WORD_W-1:0] mask_a1;
   reg [AT_FUNC_W-1:0] func_a1;
   reg [BYTE_W-1:0] offset_a1;
-  reg less_a1;
+  reg less_high_a1;
+  reg equal_high_a1;
+  reg less_low_a1;
   reg equal_a1;
 
   // Stage 2
+  wire [WORD_W-1:0] sum_a1;
+  wire less_a1;
   reg [WORD_W-1:0] result;
   reg write;
   wire [WORD_W-1:0] place_mask;
   wire [WORD_W-1:0] place_result;
 
-  // Carry into every bit of x + y + carry_in, and the carry out on top
-  function [WORD_W:0] prefix_carry;
-    input [WORD_W-1:0] x;
-    input [WORD_W-1:0] y;
-    input carry_in;
-    reg [WORD_W-1:0] generate_bits;
-    reg [WORD_W-1:0] propagate_bits;
-    integer level;
-    integer i;
-    begin
-      generate_bits = x & y;
-      propagate_bits = x ^ y;
-      generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-      for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin
-        for (i = WORD_W - 1; i >= (1 << level); i = i - 1) begin
-          generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-(1<<level)]);
-          propagate_bits[i] = propagate_bits[i] & propagate_bits[i-(1<<level)];
-        end
-      end
-      prefix_carry = {generate_bits, carry_in};
-    end
-  endfunction
-
-  // Decode the size into a field mask and its sign bit
+  // Decode the size into the placement mask
   always @(*) begin
     case (dat_atom_size)
-      2'd0: begin
-        size_mask = 64'h0000_0000_0000_00ff;
-        sign_mask = 64'h0000_0000_0000_0080;
-      end
-      2'd1: begin
-        size_mask = 64'h0000_0000_0000_ffff;
-        sign_mask = 64'h0000_0000_0000_8000;
-      end
-      2'd2: begin
-        size_mask = 64'h0000_0000_ffff_ffff;
-        sign_mask = 64'h0000_0000_8000_0000;
-      end
-      default: begin
-        size_mask = 64'hffff_ffff_ffff_ffff;
-        sign_mask = 64'h8000_0000_0000_0000;
-      end
+      2'd0: size_mask = 64'h0000_0000_0000_00ff;
+      2'd1: size_mask = 64'h0000_0000_0000_ffff;
+      2'd2: size_mask = 64'h0000_0000_ffff_ffff;
+      default: size_mask = 64'hffff_ffff_ffff_ffff;
     endcase
   end
 
-  // Trim the old value and the operands to the size. The data array aligns
-  // the old value a stage ahead, because the offset shift in front of the
-  // adder missed the clock.
-  assign old_field = dat_atom_field & size_mask;
-  assign operand_field = dat_atom_operand & size_mask;
-  assign compare_field = dat_atom_compare & size_mask;
+  // Flip the sign bit of both sides of a signed order, which turns it into
+  // the unsigned one, so one comparator serves both kinds. The data array
+  // trims the field and both operands to the size and picks the sign bit a
+  // stage ahead, because the size decode in front of the adder missed the
+  // clock.
+  assign order_old = dat_atom_field ^ dat_atom_order_flip;
+  assign order_operand = dat_atom_operand ^ dat_atom_order_flip;
 
-  // Flipping the sign bit of both sides turns the signed order into the
-  // unsigned one, so one comparator serves both kinds
-  assign signed_order = (dat_atom_func == AT_SMAX) | (dat_atom_func == AT_SMIN);
-  assign order_flip = signed_order ? sign_mask : {WORD_W{1'b0}};
-  assign order_old = old_field ^ order_flip;
-  assign order_operand = operand_field ^ order_flip;
-
-  // Add, and compare by subtracting, with prefix carries
-  assign sum_carry = prefix_carry(old_field, operand_field, 1'b0);
-  assign order_carry = prefix_carry(order_old, ~order_operand, 1'b1);
-  assign sum = old_field ^ operand_field ^ sum_carry[WORD_W-1:0];
-  assign less = ~order_carry[WORD_W];
-  wire unused_carry = ^{sum_carry[WORD_W], order_carry[WORD_W-1:0]};
+  // Add the two halves apart, the upper one for both carries from the lower,
+  // and join them in stage 2, as for the order compare below. Synthesis
+  // builds every add as a ripple chain of full adders, and a 32-bit chain
+  // alone takes about 2 ns of the cycle at the slow corner.
+  assign sum_low = {1'b0, dat_atom_field[HALF_W-1:0]} + {1'b0, dat_atom_operand[HALF_W-1:0]};
+  assign sum_high = dat_atom_field[WORD_W-1:HALF_W] + dat_atom_operand[WORD_W-1:HALF_W];
+  assign sum_high_plus_one = dat_atom_field[WORD_W-1:HALF_W] +
+      dat_atom_operand[WORD_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, 1'b1};
 
   // Register stage 1
   always @(posedge clk or negedge rst_n) begin
@@ -157,15 +116,24 @@ module kl_atom #(
 
   always @(posedge clk) begin
     word_a1 <= dat_atom_word;
-    old_a1 <= old_field;
-    operand_a1 <= operand_field;
-    sum_a1 <= sum;
+    old_a1 <= dat_atom_field;
+    operand_a1 <= dat_atom_operand;
+    sum_low_a1 <= sum_low[HALF_W-1:0];
+    carry_low_a1 <= sum_low[HALF_W];
+    sum_high_a1 <= sum_high;
+    sum_high_plus_one_a1 <= sum_high_plus_one;
     mask_a1 <= size_mask;
     func_a1 <= dat_atom_func;
     offset_a1 <= dat_atom_offset;
-    less_a1 <= less;
-    equal_a1 <= old_field == compare_field;
+    less_high_a1 <= order_old[WORD_W-1:HALF_W] < order_operand[WORD_W-1:HALF_W];
+    equal_high_a1 <= order_old[WORD_W-1:HALF_W] == order_operand[WORD_W-1:HALF_W];
+    less_low_a1 <= order_old[HALF_W-1:0] < order_operand[HALF_W-1:0];
+    equal_a1 <= dat_atom_field == dat_atom_compare;
   end
+
+  // Join the halves of the sum and of the order compare
+  assign sum_a1  = {carry_low_a1 ? sum_high_plus_one_a1 : sum_high_a1, sum_low_a1};
+  assign less_a1 = less_high_a1 | (equal_high_a1 & less_low_a1);
 
   // Choose the result. Undefined operations keep the old value and write
   // nothing.

@@ -131,8 +131,14 @@ module kl_data_mrg #(
   wire [AT_OPND_W-1:0] at_compare = mrg_at[AT_CMP_LSB+:AT_OPND_W];
 
   // Atomic unit
+  reg [WORD_DATA_W-1:0] at_size_mask;
+  reg [WORD_DATA_W-1:0] at_sign_mask;
+  wire at_signed = (at_func == AT_SMAX) | (at_func == AT_SMIN);
   reg [WORD_DATA_W-1:0] atom_old_d4;
   reg [WORD_DATA_W-1:0] atom_field_d4;
+  reg [WORD_DATA_W-1:0] atom_operand_d4;
+  reg [WORD_DATA_W-1:0] atom_compare_d4;
+  reg [WORD_DATA_W-1:0] atom_order_flip_d4;
   reg [WORD_SEL_W-1:0] atom_byte_d4;
   reg [AT_SIZE_W-1:0] atom_size_d4;
   reg [AT_FUNC_W-1:0] atom_func_d4;
@@ -226,18 +232,45 @@ module kl_data_mrg #(
     end
   endgenerate
 
-  // Take the target word at D3, and its field shifted down to bit 0, so the
-  // atomic unit starts from registers and not from a word select and a
-  // shift behind the line register. The offset, size and operation are
-  // copied at D3 too, because they steer every bit of stage 1 and the slot's
-  // own copies have many other loads.
+  // Decode the size into a field mask and its sign bit
+  always @(*) begin
+    case (at_size)
+      2'd0: begin
+        at_size_mask = 64'h0000_0000_0000_00ff;
+        at_sign_mask = 64'h0000_0000_0000_0080;
+      end
+      2'd1: begin
+        at_size_mask = 64'h0000_0000_0000_ffff;
+        at_sign_mask = 64'h0000_0000_0000_8000;
+      end
+      2'd2: begin
+        at_size_mask = 64'h0000_0000_ffff_ffff;
+        at_sign_mask = 64'h0000_0000_8000_0000;
+      end
+      default: begin
+        at_size_mask = 64'hffff_ffff_ffff_ffff;
+        at_sign_mask = 64'h8000_0000_0000_0000;
+      end
+    endcase
+  end
+
+  // Take the target word at D3, with its field shifted down to bit 0 and
+  // trimmed to the size, the operands trimmed and the sign bit of a signed
+  // order, so the adder and the compare of the atomic unit start from
+  // registers. The word select, the shift and the size decode each missed
+  // the clock in front of the adder. The offset, size and operation are
+  // copied at D3 too, because the slot's own copies have many other loads.
   always @(posedge clk) begin
     if (rd_mrg_d3) begin
-      atom_old_d4   <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W];
-      atom_field_d4 <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W] >> {at_byte, 3'b000};
-      atom_byte_d4  <= at_byte;
-      atom_size_d4  <= at_size;
-      atom_func_d4  <= at_func;
+      atom_old_d4 <= fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W];
+      atom_field_d4 <= (fixed_d3[at_word*WORD_DATA_W+:WORD_DATA_W] >> {at_byte, 3'b000}) &
+          at_size_mask;
+      atom_operand_d4 <= at_operand & at_size_mask;
+      atom_compare_d4 <= at_compare & at_size_mask;
+      atom_order_flip_d4 <= at_signed ? at_sign_mask : {WORD_DATA_W{1'b0}};
+      atom_byte_d4 <= at_byte;
+      atom_size_d4 <= at_size;
+      atom_func_d4 <= at_func;
     end
   end
 
@@ -248,20 +281,21 @@ module kl_data_mrg #(
       .NUM_WAYS  (NUM_WAYS),
       .NUM_CORES (NUM_CORES)
   ) u_atom (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .dat_atom_valid  (atom_start),
-      .dat_atom_word   (atom_old_d4),
-      .dat_atom_func   (atom_func_d4),
-      .dat_atom_size   (atom_size_d4),
-      .dat_atom_offset (atom_byte_d4),
-      .dat_atom_field  (atom_field_d4),
-      .dat_atom_operand(at_operand),
-      .dat_atom_compare(at_compare),
-      .atom_valid_a2   (atom_valid_a2),
-      .atom_word_a2    (atom_word_a2),
-      .atom_old_a2     (atom_old_a2),
-      .atom_write_a2   (atom_write_a2)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dat_atom_valid     (atom_start),
+      .dat_atom_word      (atom_old_d4),
+      .dat_atom_func      (atom_func_d4),
+      .dat_atom_size      (atom_size_d4),
+      .dat_atom_offset    (atom_byte_d4),
+      .dat_atom_field     (atom_field_d4),
+      .dat_atom_operand   (atom_operand_d4),
+      .dat_atom_compare   (atom_compare_d4),
+      .dat_atom_order_flip(atom_order_flip_d4),
+      .atom_valid_a2      (atom_valid_a2),
+      .atom_word_a2       (atom_word_a2),
+      .atom_old_a2        (atom_old_a2),
+      .atom_write_a2      (atom_write_a2)
   );
 
   kl_lib_secded_enc #(

@@ -30,26 +30,28 @@ module tb_kl_atom;
   logic [63:0] dat_atom_field;
   logic [63:0] dat_atom_operand;
   logic [63:0] dat_atom_compare;
+  logic [63:0] dat_atom_order_flip;
   logic        atom_valid_a2;
   logic [63:0] atom_word_a2;
   logic [63:0] atom_old_a2;
   logic        atom_write_a2;
 
   kl_atom dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .dat_atom_valid  (dat_atom_valid),
-      .dat_atom_word   (dat_atom_word),
-      .dat_atom_func   (dat_atom_func),
-      .dat_atom_size   (dat_atom_size),
-      .dat_atom_offset (dat_atom_offset),
-      .dat_atom_field  (dat_atom_field),
-      .dat_atom_operand(dat_atom_operand),
-      .dat_atom_compare(dat_atom_compare),
-      .atom_valid_a2   (atom_valid_a2),
-      .atom_word_a2    (atom_word_a2),
-      .atom_old_a2     (atom_old_a2),
-      .atom_write_a2   (atom_write_a2)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dat_atom_valid     (dat_atom_valid),
+      .dat_atom_word      (dat_atom_word),
+      .dat_atom_func      (dat_atom_func),
+      .dat_atom_size      (dat_atom_size),
+      .dat_atom_offset    (dat_atom_offset),
+      .dat_atom_field     (dat_atom_field),
+      .dat_atom_operand   (dat_atom_operand),
+      .dat_atom_compare   (dat_atom_compare),
+      .dat_atom_order_flip(dat_atom_order_flip),
+      .atom_valid_a2      (atom_valid_a2),
+      .atom_word_a2       (atom_word_a2),
+      .atom_old_a2        (atom_old_a2),
+      .atom_write_a2      (atom_write_a2)
   );
 
   string test_name;
@@ -133,9 +135,13 @@ module tb_kl_atom;
     checked++;
   endtask
 
-  // Send one operation this cycle, or an idle cycle when told
+  // Send one operation this cycle, or an idle cycle when told. The field and
+  // operands are trimmed to the size and the order flip is chosen as the
+  // data array does it, while the model gets the values as given.
   task automatic step(bit send, logic [63:0] word, logic [3:0] func, logic [1:0] size,
                       logic [2:0] offset, logic [63:0] operand, logic [63:0] compare);
+    int bits = 8 << size;
+    logic [63:0] ones = (bits == 64) ? '1 : ((64'd1 << bits) - 1);
     @(negedge clk);
     cycle++;
     check_outputs();
@@ -144,9 +150,10 @@ module tb_kl_atom;
     dat_atom_func = func;
     dat_atom_size = size;
     dat_atom_offset = offset;
-    dat_atom_field = word >> {offset, 3'b000};
-    dat_atom_operand = operand;
-    dat_atom_compare = compare;
+    dat_atom_field = (word >> {offset, 3'b000}) & ones;
+    dat_atom_operand = operand & ones;
+    dat_atom_compare = compare & ones;
+    dat_atom_order_flip = (func == AT_SMAX || func == AT_SMIN) ? 64'd1 << (bits - 1) : 64'd0;
     if (send) begin
       expect_t item = model(word, func, size, offset, operand, compare);
       int last = (1 << size) - 1;
@@ -209,7 +216,8 @@ module tb_kl_atom;
               if (func > AT_FUNC_LAST && (a + b) % 4 != 0) continue;
               if (old[bits-1] != arg[bits-1]) sign_splits++;
               if (((old + arg) & ones) < old) carries++;
-              // Bits above the size must be ignored
+              // Bits above the size are trimmed on the way in and must not
+              // change the result
               arg = arg | (high & ~ones);
               cmp = cmp | (~high & ~ones);
               step(1'b1, place(old, 2'(size), 3'(offset)), 4'(func), 2'(size), 3'(offset), arg,
@@ -266,6 +274,7 @@ module tb_kl_atom;
     dat_atom_field = '0;
     dat_atom_operand = '0;
     dat_atom_compare = '0;
+    dat_atom_order_flip = '0;
 
     // Fall after time 0 so that asynchronous resets see an edge from any start state
     rst_n = 1'b1;
