@@ -729,18 +729,23 @@ same ``trk_mrg_dirty`` and ``dat_mrg_done_refetch``, so a clean line with
 an uncorrectable word is fetched again for them too, instead of being
 written back with poison and marked dirty.
 
-``kl_data`` picks the target word of the corrected line by ``offset[5:3]``
-and hands it to ``kl_atom``, which has two register stages and takes one
-operation per cycle. The first stage shifts the old value down by
-``offset[2:0]`` bytes, masks it and both operands to the size, and registers
-the sum, the equality compare of ``CAS`` and one unsigned less-than compare.
-For ``SMAX`` and ``SMIN`` the sign bit of the size is inverted on both sides
-of that compare, which turns the signed order into the unsigned one, so one
-comparator serves both kinds at every size. The second stage picks the
+At D3 ``kl_data`` picks the target word of the corrected line by
+``offset[5:3]`` and registers it whole, together with its field shifted
+down by ``offset[2:0]`` bytes and trimmed to the size, both operands
+trimmed to the size, and the sign bit of the size for ``SMAX`` and ``SMIN``
+(zero for every other func). It hands these to ``kl_atom``, which has two
+register stages and takes one operation per cycle. The first stage adds
+the lower and upper 32-bit halves apart, the upper half both with and
+without a carry in, compares the halves for an unsigned less-than, and
+compares the field with the compare value for ``CAS``. For ``SMAX`` and
+``SMIN`` the sign bit is inverted on both sides of the less-than compare,
+which turns the signed order into the unsigned one, so one comparator
+serves both kinds at every size. The second stage joins the halves of the
+sum by the carry of the lower half and those of the compare, picks the
 result by func, clears the write flag of a ``CAS`` that does not match and
-places the new bytes into the word under the size mask. The first stage is
-the longer, a shift followed by a 64-bit add or compare, put at about 2.0 ns
-of the 2.604 ns clock at the slow corner by the design review's count.
+places the new bytes into the word under the size mask. Both stages start
+from registers. The first is the longer, a 32-bit add that arrives at about
+2.2 ns of the 2.604 ns clock at the slow corner in slice synthesis.
 
 The tracker holds the chain of its line from admission until the array
 write is done, so every other request for the line, from any source, sees

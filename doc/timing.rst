@@ -229,11 +229,19 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 * The tracker ports search their 64 requests in four groups of 16, and
   the RSP down port has a skid register, so ``fab_drsp_ready`` reaches no
   search.
-* The merge slot of ``kl_data`` registers the old field of an atomic at D3
-  already shifted down to bit 0 (``atom_field_d4``) beside the whole word,
-  so the adder and the compare of ``kl_atom`` start from a register and not
-  from the byte offset shift. ``a_atom_field`` in ``kl_chk_atom`` checks
-  that the field matches the word and offset.
+* The merge slot of ``kl_data`` registers at D3, beside the whole word,
+  the old field of an atomic shifted down to bit 0 and trimmed to the size
+  (``atom_field_d4``), the operand and compare trimmed to the size, and the
+  sign bit that a signed order flips (``atom_order_flip_d4``). The adder and
+  the compares of ``kl_atom`` therefore start from registers and not from
+  the byte offset shift or the size decode. ``a_atom_field``,
+  ``a_atom_operands_trimmed`` and ``a_atom_order_flip`` in ``kl_chk_atom``
+  check these values.
+* ``kl_atom`` adds the two 32-bit halves apart, the upper half both with
+  and without a carry in, and compares the halves apart. Stage 2 joins them
+  by the carry and the compares of the lower half. Synthesis builds every
+  add as a ripple chain of full adders, and a 32-bit chain alone takes about
+  2 ns at the slow corner.
 * The tracker queue of ``kl_data`` forms its next count and every slot's
   push match for no, one and two entries taken, so the late take strobes
   (``take_head``, ``take_second``) only pick among finished values.
@@ -467,8 +475,8 @@ endpoints moved by hundreds of picoseconds from one RTL of the epoch unit
 to the next:
 
 =====================================  ========  =================  =======
-Endpoint                               Before    First lower-edge   Present
-                                                 RTL
+Endpoint                               Before    First lower-edge   Kept
+                                                 RTL                RTL
 =====================================  ========  =================  =======
 ``u_atom.sum_a1``                      +248      +198               -186.5
 Tracker entry 63 ``f_mem``             +196      -97                +48
@@ -480,6 +488,30 @@ unchanged, took the adder to +22.5 ps, but the same run failed 4,113 other
 endpoints in units whose RTL had not changed, worst -151.1 ps from
 ``u_snp.rsp_trk_q`` to ``u_snp.job_keep``, with -39.5 ps in the pipeline
 and -33.8 ps in the eviction buffer. That change was not kept.
+
+With the atomic operands trimmed at D3 and the add split into halves,
+which changed only ``kl_data_mrg`` and ``kl_atom``:
+
+=====================  =========  =========  ==========  ======  ======  ======
+Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
+=====================  =========  =========  ==========  ======  ======  ======
+``make synth-slice``   495,642    94,416     230,534     +6      +3.1    0
+=====================  =========  =========  ==========  ======  ======  ======
+
+``make synth-slice`` passes, with the same figures in two runs in a row, and
+took 86 s of CPU time and 1.4 GB of memory. No endpoint inside the atomic
+unit has less than +328.4 ps. Its worst path runs from the old field
+(``atom_field_d4[32]``) through the upper add with a carry in to
+``u_atom.sum_high_plus_one_a1[31]``. The worst report path runs from the
+P3 way (``u_pipe.p3_way``) to ``u_pipe.u_res.p4_m_in_range``, and the
+latest path of the estimate from the victim line of P4 (``p4_vic_line``) to
+the head of the stash queue (``u_stq.head``). Note that the slice margin of
++3.1 ps is well within the run-to-run movement above, while the margin of
+the adder is not. Each half's carries were also tried as a parallel prefix
+written out as logic. That gave the adder +612.8 ps, but the run failed 78
+endpoints in unchanged units, worst -129.4 ps from the set register of the
+tag array (``u_tag.pipe_stage_set``) to the class counts of the tracker
+chain, so the plain adds were kept.
 
 Slice units alone
 ~~~~~~~~~~~~~~~~~
@@ -508,8 +540,12 @@ Target                         Est.    Report  Ends   Failing paths
 On the present RTL, ``make synth-unit-kl_trk`` reports -196.9 ps
 (-7,258 ps in total) with the block budgets on its ports, and
 ``make synth-unit-kl_repl``, ``-kl_pipe`` and ``-kl_dout`` meet the clock
-with +62.2 ps, +98.6 ps and +260.6 ps. The layout of each unit is judged on
-its own constraints, below.
+with +62.2 ps, +98.6 ps and +260.6 ps. ``make synth-unit-kl_atom`` reports
+-65.5 ps on 3 endpoints, all from the operand ports into the upper add,
+which in the slice start from the D3 registers of the merge slot.
+``make synth-unit-kl_data`` reports -78.0 ps on 70 endpoints, all from
+``trk_mrg_set`` to the tracker queue as before. The layout of each unit is
+judged on its own constraints, below.
 
 Layout results
 --------------
@@ -521,11 +557,30 @@ ps. Areas are of the standard cells and macros placed. Every row below
 passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
 
-This row is of the present RTL, in which only ``kl_repl_epoch`` changed
+This row is of the RTL with the atomic operands trimmed at D3 and the add
+split into halves, which changed only ``kl_data_mrg`` and ``kl_atom``
+inside ``kl_data``. It was laid out with ``make pnr-kl_data PNR_CORES=2``
+at the first attempt with the settings of ``pnr/config.mk``, and its
+routed netlist was proved equal to that RTL with ``make equiv-kl_data``,
+with x values kept. Layout is in minutes and Proof in seconds of the whole
+make runs.
+
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
+                                          WC     BC     WC     BC
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+``kl_data``    72,908   48      142,246   490    1,179  78.5   30.5   pass    5       18
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+
+The cells fill 41.0% of the core, and hold repair added 26,360 buffers
+(17,511 after the clock tree and 8,848 after global routing). The
+reference holds one x constant, and the proof holds for every value it
+takes.
+
+This row is of the lower-edge RTL, in which only ``kl_repl_epoch`` changed
 after the regulator. It was laid out with ``make pnr-kl_repl`` at the first
 attempt with the settings of ``pnr/config.mk``, and its routed netlist was
 proved equal to that RTL with ``make equiv-kl_repl``, with x values kept.
-Layout is in minutes and Proof in seconds of the whole make runs.
 
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
@@ -598,8 +653,8 @@ of ``kl_repl`` and ``kl_trk`` each hold one ``x`` finding, and those of
 ``kl_pipe`` and ``kl_dout`` none.
 
 These three rows are of the far atomics RTL at commit ``38e1534``. The RTL
-of the three units did not change after that commit, so the rows also
-stand for the present RTL. Each unit was laid out with ``make pnr-U`` on 3
+of ``kl_ingress`` did not change after that commit, so its row also stands
+for the present RTL, and ``kl_sregs`` and ``kl_data`` have the rows above. Each unit was laid out with ``make pnr-U`` on 3
 cores and its routed netlist proved equal to that RTL with
 ``make equiv-U``.
 

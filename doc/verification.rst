@@ -861,7 +861,10 @@ Atomic checks
 
 An atomic is checked at four levels. ``formal-atom-ops`` proves
 ``kl_atom`` against the reference ``kl_chk_atom_ref``, which the checker
-``kl_chk_atom`` also binds into every simulation of the unit. ``kl_fv_entry`` holds every tracker to the
+``kl_chk_atom`` also binds into every simulation of the unit. The proof
+takes the field, operands and order flip as the data array forms them
+(aligned and trimmed to the size), and ``kl_chk_atom`` asserts that form in
+every simulation that holds the data array. ``kl_fv_entry`` holds every tracker to the
 rule that an atomic retires only after its ``AT_DATA`` and its one
 ``DATA_AT``. The reference model performs each atomic at its place in the
 chain of its line with its own operation table (``kl_at_model.svh``), as
