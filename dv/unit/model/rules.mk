@@ -41,6 +41,13 @@ $(foreach g,$(REPL_PLAIN_GEOMETRIES),$(eval test-repl-loop-$(g)-vl: ; \
   $$(call vl_run,repl-loop-$(g),$$(REPL_TARGET_F),tb_repl_target,1,\
   +RECIPE=$$(ROOT)/dv/tests/cases/plain_loop_$(g).recipe +MIN_EPOCHS=$$(REPL_PLAIN_MIN_EPOCHS))))
 
+# Same loop at the full-size slice, outside CI for its run time
+.PHONY: test-repl-loop-2048x16
+
+test-repl-loop-2048x16:
+	$(call sim_run,repl-loop-2048x16,$(REPL_TARGET_F),tb_repl_target,1,\
+	  +RECIPE=$(ROOT)/dv/tests/cases/plain_loop_2048x16.recipe +MIN_EPOCHS=$(REPL_PLAIN_MIN_EPOCHS))
+
 # Pseudo-LIFO against LRU on a plain loop that follows dead lines, from a
 # stream alone or from a prior loop and then a stream
 REPL_AFTER_CASES := stream-256x16 stream-64x8 loop-256x16 loop-64x8
