@@ -638,4 +638,7 @@ access by access to a loop that follows other traffic.
        take the oldest candidate.
      - ``test-repl-after-stream-*`` and ``test-repl-after-loop-*`` (256
        sets of 16 ways and 64 sets of 8 ways, each against 85% of LRU's
-       misses), ``tb-loop-after-stream`` (the RTL equals the model)
+       misses), ``tb-loop-after-stream`` (the RTL equals the model), and
+       ``test-repl-recover-*`` for other states that held the loop back
+       (selectors saturated toward LRU still hold it for more than 16
+       passes, a known issue)
