@@ -1235,8 +1235,20 @@ value, and both at their reset values. Its runs ``repl-epoch-w16`` and
 ``repl-epoch-w8`` (``test-repl-epoch``) also fail when no epoch end of one
 of these kinds is seen.
 
+The replacement checker ``kl_chk_repl`` holds two covergroups for the
+release draw, in every build that binds it. ``cg_release_draw`` is sampled
+at each allocation that chooses among valid candidates under P0, P1 or P2
+with the draw set. Its bins are the policy (P0, P1 and P2) and two
+outcomes: the escape point's pick differs from the oldest candidate (the
+draw moves the victim), and no candidate qualifies. ``cg_release_step`` has
+one bin, the release register stepping at the allocation that ends an
+epoch. The random runs of the replacement engine testbench at 16 and 8 ways
+(``repl-random-w16`` and ``repl-random-w8`` in ``make coverage``) reach
+every bin. At 16 ways the case with no qualifying candidate comes up about
+once in a run, and at 8 ways about 30 times.
+
 ``make coverage`` counts these bins together with the bins of the data
-array and escape-point testbenches, and fails when any of them is never
-hit. On the present RTL its 121 runs hit all 558 bins. A run in which
+array, escape-point and replacement engine testbenches, and fails when any
+of them is never hit. On the present RTL its 121 runs hit all 558 bins. A run in which
 ``tb-at-ded-stuck`` crashed left the bin of a re-run that finds its word
 again unhit, and the target failed on it, as it must.

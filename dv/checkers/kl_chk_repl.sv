@@ -17,6 +17,8 @@ module kl_chk_repl #(
     policy_p4,
     rs_p4,
     release_lfsr,
+    escape_taken_p4,
+    escape_way_p4,
     repl_victim_valid_p4,
     repl_victim_way_p4,
     repl_rs_wr_valid_p5,
@@ -45,6 +47,8 @@ module kl_chk_repl #(
   input logic [POLICY_W-1:0] policy_p4;
   input logic [RS_SET_W-1:0] rs_p4;
   input logic [15:0] release_lfsr;
+  input logic escape_taken_p4;
+  input logic [WAY_W-1:0] escape_way_p4;
   input logic repl_victim_valid_p4;
   input logic [WAY_W-1:0] repl_victim_way_p4;
   input logic repl_rs_wr_valid_p5;
@@ -289,6 +293,40 @@ module kl_chk_repl #(
         )
     );
 
+  // Release draw cases
+  localparam int PICK_MOVED = 0;
+  localparam int PICK_NONE = 1;
+  localparam int PICK_SAME = 2;
+
+  covergroup cg_release_draw with function sample (int policy, int pick);
+    cp_policy: coverpoint policy {
+      bins p0 = {POLICY_P0};
+      bins p1 = {POLICY_P1};
+      bins p2 = {POLICY_P2};
+    }
+    cp_pick: coverpoint pick {
+      bins escape_moved = {PICK_MOVED};
+      bins none_qualifies = {PICK_NONE};
+    }
+  endgroup
+
+  covergroup cg_release_step with function sample (bit at_epoch_end);
+    cp_epoch_end: coverpoint at_epoch_end {bins step_at_epoch_end = {1'b1};}
+  endgroup
+
+  cg_release_draw release_draw_cov = new;
+  cg_release_step release_step_cov = new;
+
+  // Sample allocations that chose among valid candidates with the draw set
+  always @(posedge clk) begin
+    if (rst_n && alloc_p4 && all_valid_p4 && release_draw && policy_p4 != POLICY_LRU) begin
+      release_draw_cov.sample(
+          int'(policy_p4),
+          !escape_taken_p4 ? PICK_NONE : (escape_way_p4 != oldest_want) ? PICK_MOVED : PICK_SAME);
+    end
+    if (rst_n && alloc_p4) release_step_cov.sample(epoch_end);
+  end
+
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {valid_p4, repl_victim_valid_p4, repl_rs_wr_valid_p5}
@@ -314,6 +352,8 @@ bind kl_repl kl_chk_repl #(
     .policy_p4           (policy_p4),
     .rs_p4               (rs_p4),
     .release_lfsr        (release_lfsr),
+    .escape_taken_p4     (u_victim.escape_taken),
+    .escape_way_p4       (u_victim.escape_choice),
     .repl_victim_valid_p4(repl_victim_valid_p4),
     .repl_victim_way_p4  (repl_victim_way_p4),
     .repl_rs_wr_valid_p5 (repl_rs_wr_valid_p5),

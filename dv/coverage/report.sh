@@ -185,7 +185,9 @@ done
 # User cover points from the merged data: every covergroup bin and every
 # cover property of the testbenches, with its hits over all runs. A bin
 # counts under its source file and covergroup, so the builds of one
-# testbench at different sizes add up.
+# testbench at different sizes add up. The file is named after its ".."
+# steps are resolved, because a checker is reached through the file list of
+# each testbench that binds it.
 awk -v user="$work/points.txt" '
   /^#/ || /^$/ { next }
   !/^C \047[^\047]*\047 [0-9]+$/ { print "unparsed line " FNR ": " $0; bad = 1; next }
@@ -212,6 +214,7 @@ awk -v user="$work/points.txt" '
       next
     }
     file = field["f"]
+    while (sub(/\/[^\/]+\/\.\.\//, "/", file)) continue
     sub(/^.*\/dv\//, "dv/", file)
     if (name == "" || file == "" || (kind != "bin" && kind != "ignore" && kind != "illegal")) {
       print "unparsed cover point in line " FNR ": " key

@@ -53,9 +53,10 @@ COV_TOP_MOVED := \
 
 # Unit builds as name:filelist:top:groups:level:parameters, parameters joined
 # by commas. The data array and escape-point testbenches hold the unit cover
-# points. The other unit testbenches are left out (they still run in make
-# test), because the top-level runs reach all their lines and all but three
-# of their branches:
+# points, and the random runs of the replacement engine testbench reach every
+# release-draw bin of its checker. The other unit testbenches are left out
+# (they still run in make test), because the top-level runs reach all their
+# lines and all but three of their branches:
 # a data-out branch (fab-dout) and two stash branches (stash). The tracker
 # directed testbench has one 22 MB function, which compiles for over 15
 # minutes. The data array build is left unoptimized, because it then compiles
@@ -64,6 +65,8 @@ COV_UNIT_BUILDS := \
   data:dv/unit/data/data.f:tb_kl_data:4:-O0: \
   lib-ram-masked:dv/unit/lib/lib.f:tb_kl_lib_ram:2:-O1:-GMASKED=1,-GDEPTH=512,-GWIDTH=880 \
   sregs:dv/unit/regs/regs.f:tb_kl_sregs:2:-O1: \
+  repl-w16:dv/unit/repl/repl.f:tb_kl_repl:1:-O1: \
+  repl-w8:dv/unit/repl/repl.f:tb_kl_repl:1:-O1:-GNUM_WAYS=8 \
   repl-epoch-w16:dv/unit/repl/repl_epoch.f:tb_kl_repl_epoch:1:-O1: \
   repl-epoch-w8:dv/unit/repl/repl_epoch.f:tb_kl_repl_epoch:1:-O1:-GNUM_WAYS=8
 
@@ -81,6 +84,8 @@ COV_UNIT_RUNS := \
   data-atomic-ue:data:11:+TEST=atomic-ue \
   lib-ram-masked:lib-ram-masked:43: \
   sregs-default:sregs:11: \
+  repl-random-w16:repl-w16:1:+TEST=random \
+  repl-random-w8:repl-w8:2:+TEST=random \
   repl-epoch-w16:repl-epoch-w16:21: \
   repl-epoch-w8:repl-epoch-w8:22:
 
