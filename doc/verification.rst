@@ -1241,8 +1241,9 @@ Line and branch coverage
 
 ``make coverage`` builds three top-level configurations (1, 64, 8, 4 and
 2, 64, 8, 4 and 8, 64, 16, 16) and the data-array, masked-RAM,
-slice-register and escape-point (at 16 and 8 ways) unit testbenches in
-Verilator with line, branch and covergroup coverage. It runs 121 tests on
+slice-register, escape-point and replacement engine (the last two at 16 and
+8 ways) unit testbenches in Verilator with line, branch and covergroup
+coverage. It runs 123 tests on
 them, among them every far-atomic test of the two small sizes (the refetch
 and gap tests too) and the data array's atomic tests, merges the data of
 every passing run and reports lines, branches and every covergroup bin per
@@ -1270,8 +1271,9 @@ compiled in groups under the calling make, so ``make -jN`` bounds every
 compile. The other unit testbenches are left out, because the top-level runs
 reach nearly all of their lines and branches. A line counts as covered when
 any run reaches it in any instance of its module, and branch points are
-merged by file, line and column over every build and instance. Continuous
-assignments are not counted.
+merged by file, line and column over every build and instance. A
+covergroup bin of a checker counts over every build that binds it.
+Continuous assignments are not counted.
 
 The target fails when lines or branches are below 90% in total, when a
 build or run fails, when an RTL file with an ``always`` block has no data,
@@ -1717,7 +1719,7 @@ may be waived.
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-The table holds 98 rows, numbered M01 to M110. The later draws added M63 to
+The table holds 102 rows, numbered M01 to M115. The later draws added M63 to
 M80, limited to the fabric's REQ up and DAT up files, the slice register
 block, the atomic unit and the merge slot, and M81 to M89 on the lines that
 far atomics changed in the tracker, data out and ingress. M73 and M79 were
@@ -1753,13 +1755,27 @@ the lines, which kills all three. ``test-repl`` kills them too, through the
 replacement checker's check of the next escape masks. M13 and M36 moved to
 where their text now stands, and both are still killed by their tests.
 
+M111 to M115 were drawn with seed ``kithara-mutants-15`` over the lines
+that the release draw and the split atomic add changed. In ``kl_repl`` the
+cap of four rows, which M26 and M27 count, allows two: the draw decode
+(M111) and the register step (M112). ``kl_repl_victim`` got the escape pick
+of P1 (M113) and the escape flag under LRU (M114). The cap allows one row in
+``kl_atom`` (M115, the order compare of the upper halves), where M74, M75
+and M80 count, and none in ``kl_data_mrg``, which M39 and M76 to M78 fill.
+``test-repl`` kills the four replacement rows, M112 through the checker's
+step assertion and the others through the victim compare, and
+``test-atom`` kills M115. M72 was removed because its sign mask line left
+the atomic unit when the merge slot took the sign masks. M26, M27, M39, M74
+to M78 and M80 moved to where their text now stands, and all are still
+killed by their tests.
+
 ========================  =====  ==============================================
 Outcome                   Rows   Mutants
 ========================  =====  ==============================================
-Killed by the row's test  86     M01, M03 to M05, M07 to M27, M31 to M33, M36,
+Killed by the row's test  90     M01, M03 to M05, M07 to M27, M31 to M33, M36,
                                  M39, M40, M44, M47, M49, M51 to M56, M58, M60
-                                 to M72, M74, M75, M77, M78, M80 to M102, M104
-                                 to M106, M109, M110
+                                 to M71, M74, M75, M77, M78, M80 to M102, M104
+                                 to M106, M109 to M115
 Killed by a new test      6      M30 (``test-data-events``), M41
                                  (``tb-mnt-late-victim``), M42
                                  (``tb-scrub-smoke``), M50 (``test-tag`` with
