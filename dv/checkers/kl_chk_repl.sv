@@ -275,9 +275,11 @@ module kl_chk_repl #(
   else
     $error("kl_chk_repl: ep2 %0d with under two rises above ep0 in %m", repl_escape_points[11:8]);
 
-  // Release register
+  // Release register. The seed is checked at the first edge out of reset,
+  // because a two-state start can hold the reset low with no falling edge,
+  // and the register then takes the seed only at the first clock of reset.
   a_release_reset :
-  assert property (@(posedge clk) (!rst_n || $rose(rst_n)) |-> release_lfsr == RELEASE_RESET)
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> release_lfsr == RELEASE_RESET)
   else $error("kl_chk_repl: release register %h out of reset in %m", $sampled(release_lfsr));
 
   a_release_step :
