@@ -1249,6 +1249,8 @@ once in a run, and at 8 ways about 30 times.
 
 ``make coverage`` counts these bins together with the bins of the data
 array, escape-point and replacement engine testbenches, and fails when any
-of them is never hit. On the present RTL its 121 runs hit all 558 bins. A run in which
+of them is never hit. On the RTL of the release draw, its 122 runs on the one- and
+two-slice builds hit all 564 bins. The eight-slice build and its one run
+(``tb-smoke-s8``) were not run for these figures. A run in which
 ``tb-at-ded-stuck`` crashed left the bin of a re-run that finds its word
 again unhit, and the target failed on it, as it must.
