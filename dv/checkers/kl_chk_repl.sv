@@ -365,5 +365,5 @@ bind kl_repl kl_chk_repl #(
     .epoch_log2          (u_epoch.epoch_log2),
     .hist_next           (u_epoch.hist_next),
     .epoch_end_p5        (u_epoch.epoch_end_p5),
-    .escape_mask_next    (u_epoch.mask_new)
+    .escape_mask_next    (escape_mask_next)
 );

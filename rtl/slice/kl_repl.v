@@ -76,7 +76,6 @@ module kl_repl #(
   wire parity_bad_p3;
   wire [WAY_W-1:0] bad_way_p3;
   wire [NUM_WAYS*NUM_WAYS-1:0] fill_onehot_p3;
-  wire [NUM_WAYS*NUM_WAYS-1:0] fill_from_p3;
   wire [NUM_WAYS*NUM_WAYS-1:0] fill_before_p3;
   wire [NUM_WAYS*NUM_WAYS-1:0] rank_after_p3;
   wire [NUM_WAYS-1:0] lasthit_differs_p3;
@@ -113,8 +112,7 @@ module kl_repl #(
   wire [EPOCH_W-1:0] epoch;
   wire [NUM_WAYS-1:0] epoch_bumped;
   wire [3*NUM_WAYS-1:0] escape_mask;
-  wire [NUM_WAYS-1:0] escape_ep0_next;
-  wire [NUM_WAYS-1:0] escape_rise_next;
+  wire [3*NUM_WAYS-1:0] escape_mask_next;
   wire [NUM_CLASSES*POLICY_W-1:0] winners;
   wire [3*NUM_WAYS-1:0] qualify_p4;
   wire [POLICY_W-1:0] policy_p4;
@@ -172,7 +170,6 @@ module kl_repl #(
       .parity_bad(parity_bad_p3),
       .bad_way(bad_way_p3),
       .fill_onehot(fill_onehot_p3),
-      .fill_from(fill_from_p3),
       .fill_before(fill_before_p3),
       .rank_after(rank_after_p3),
       .lasthit_differs(lasthit_differs_p3),
@@ -212,45 +209,15 @@ module kl_repl #(
   // Take the qualifiers of the epoch in force at P4
   assign qualify_p4 = ({3{epoch_bumped}} & qualify_next_p4) | ({3{~epoch_bumped}} & qualify_cur_p4);
 
-  // At least two bits set, by a tree of pairs
-  function at_least_two;
-    input [NUM_WAYS-1:0] bits;
-    reg [NUM_WAYS-1:0] any_set;
-    reg [NUM_WAYS-1:0] two_set;
-    integer span;
-    integer j;
-    begin
-      any_set = bits;
-      two_set = {NUM_WAYS{1'b0}};
-      for (span = 1; span < NUM_WAYS; span = span * 2) begin
-        for (j = 0; j + span < NUM_WAYS; j = j + 2 * span) begin
-          two_set[j] = two_set[j] | two_set[j+span] | (any_set[j] & any_set[j+span]);
-          any_set[j] = any_set[j] | any_set[j+span];
-        end
-      end
-      at_least_two = two_set[0];
-    end
-  endfunction
-
   // Qualify each way under the three escape points at P3, once for the
   // epoch in force and once for the epoch that an end in this cycle starts.
   // The end is known only at P4, where it picks one, so the escape masks
-  // stay off the victim choice. Under the next epoch, ep1 and ep2 are taken
-  // from the rises at or below each way's fill position rather than from
-  // their masks, because the count of rises behind the masks missed the
-  // clock in full-size synthesis.
-  wire rise_any_next = |escape_rise_next;
-  wire rise_two_next = at_least_two(escape_rise_next);
-
+  // stay off the victim choice.
   generate
     for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_qualify
       wire [NUM_WAYS-1:0] fill_at = fill_onehot_p3[w*NUM_WAYS+:NUM_WAYS];
-      wire [NUM_WAYS-1:0] fill_from = fill_from_p3[w*NUM_WAYS+:NUM_WAYS];
-      wire [NUM_WAYS-1:0] rise_within = escape_rise_next & fill_from;
       wire escape_ok_cur = epoch_is_cur_p3[w] ? lasthit_differs_p3[w] : fill_nonzero_p3[w];
       wire escape_ok_next = epoch_is_next_p3[w] ? lasthit_differs_p3[w] : fill_nonzero_p3[w];
-      wire past_ep1_next = rise_any_next ? |rise_within : fill_from[NUM_WAYS/4];
-      wire past_ep2_next = rise_two_next ? at_least_two(rise_within) : fill_from[NUM_WAYS/2];
 
       assign qualify_cur_p3[w] = escape_ok_cur & |(fill_at & escape_mask[0+:NUM_WAYS]);
       assign qualify_cur_p3[NUM_WAYS+w] = escape_ok_cur &
@@ -258,9 +225,11 @@ module kl_repl #(
       assign qualify_cur_p3[2*NUM_WAYS+w] = escape_ok_cur &
           |(fill_at & escape_mask[2*NUM_WAYS+:NUM_WAYS]);
 
-      assign qualify_next_p3[w] = escape_ok_next & |(fill_at & escape_ep0_next);
-      assign qualify_next_p3[NUM_WAYS+w] = escape_ok_next & past_ep1_next;
-      assign qualify_next_p3[2*NUM_WAYS+w] = escape_ok_next & past_ep2_next;
+      assign qualify_next_p3[w] = escape_ok_next & |(fill_at & escape_mask_next[0+:NUM_WAYS]);
+      assign qualify_next_p3[NUM_WAYS+w] = escape_ok_next &
+          |(fill_at & escape_mask_next[NUM_WAYS+:NUM_WAYS]);
+      assign qualify_next_p3[2*NUM_WAYS+w] = escape_ok_next &
+          |(fill_at & escape_mask_next[2*NUM_WAYS+:NUM_WAYS]);
     end
   endgenerate
 
@@ -328,8 +297,7 @@ module kl_repl #(
       .epoch(epoch),
       .epoch_bumped(epoch_bumped),
       .escape_mask(escape_mask),
-      .escape_ep0_next(escape_ep0_next),
-      .escape_rise_next(escape_rise_next),
+      .escape_mask_next(escape_mask_next),
       .escape_points(repl_escape_points)
   );
 

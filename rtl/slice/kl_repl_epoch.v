@@ -15,8 +15,7 @@ module kl_repl_epoch #(
     epoch,
     epoch_bumped,
     escape_mask,
-    escape_ep0_next,
-    escape_rise_next,
+    escape_mask_next,
     escape_points
 );
 
@@ -42,8 +41,7 @@ module kl_repl_epoch #(
   output reg [EPOCH_W-1:0] epoch;
   output reg [NUM_WAYS-1:0] epoch_bumped;
   output wire [3*NUM_WAYS-1:0] escape_mask;
-  output wire [NUM_WAYS-1:0] escape_ep0_next;
-  output wire [NUM_WAYS-1:0] escape_rise_next;
+  output wire [3*NUM_WAYS-1:0] escape_mask_next;
   output wire [3*4-1:0] escape_points;
 
   reg [LOG_W-1:0] epoch_log2;
@@ -369,7 +367,6 @@ module kl_repl_epoch #(
   end
 
   assign escape_mask = mask_q;
-  assign escape_ep0_next = mask_ep0;
-  assign escape_rise_next = {rise, 2'b00};
+  assign escape_mask_next = mask_new;
 
 endmodule

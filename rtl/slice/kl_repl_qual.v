@@ -12,7 +12,6 @@ module kl_repl_qual #(
     parity_bad,
     bad_way,
     fill_onehot,
-    fill_from,
     fill_before,
     rank_after,
     lasthit_differs,
@@ -30,7 +29,6 @@ module kl_repl_qual #(
   output wire parity_bad;
   output wire [WAY_W-1:0] bad_way;
   output wire [NUM_WAYS*NUM_WAYS-1:0] fill_onehot;
-  output wire [NUM_WAYS*NUM_WAYS-1:0] fill_from;
   output wire [NUM_WAYS*NUM_WAYS-1:0] fill_before;
   output wire [NUM_WAYS*NUM_WAYS-1:0] rank_after;
   output wire [NUM_WAYS-1:0] lasthit_differs;
@@ -79,7 +77,6 @@ module kl_repl_qual #(
       for (p = 0; p < NUM_WAYS; p = p + 1) begin : g_pos
         localparam [POS_W-1:0] POS = p;
         assign fill_onehot[w*NUM_WAYS+p] = fill == POS;
-        assign fill_from[w*NUM_WAYS+p] = fill >= POS;
       end
       assign lasthit_differs[w] = lasthit != fill;
       assign fill_nonzero[w]    = |fill;

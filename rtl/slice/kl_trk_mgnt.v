@@ -141,56 +141,55 @@ module kl_trk_mgnt #(
   endgenerate
 
   wire pick_allow = mbw_allow[pick_cls_q];
+  wire [TRK_NUM-1:0] search_mask = pick_same_q ? trk_above(offer_trk_q) : pick_above_q;
   wire [TRK_NUM-1:0] cand = rq_mem & pick_match_q & ~offer_onehot_q;
+  wire [TRK_NUM-1:0] masked_req = cand & search_mask;
+  wire masked_found = |masked_req;
 
   // Apply the class's allow only to the load, which keeps it off the search
   wire cand_found = pick_allow & (|cand);
   wire load = offer_free & cand_found;
 
-  // Search from both start points, the chosen class's pointer and the
-  // offered tracker, and let pick_same_q select only the results. Its mask
-  // select in front of the search had to reach every tracker and missed the
-  // clock in full-size synthesis.
-  localparam SEARCHES = 2;
-  localparam SEARCH_PTR = 0;
-  localparam SEARCH_OFFER = 1;
-
-  wire [SEARCHES*TRK_NUM-1:0] search_mask = {trk_above(offer_trk_q), pick_above_q};
-  wire [SEARCHES*TRK_NUM-1:0] masked_req;
-  wire [SEARCHES-1:0] masked_found;
-
   // Each group of trackers finds its first masked and first plain ask and
   // selects their payloads, and the first group that has one picks among
   // them, so that no search over every tracker feeds the payload select
-  wire [SEARCHES*GROUPS-1:0] group_masked;
+  wire [GROUPS-1:0] group_masked;
   wire [GROUPS-1:0] group_plain;
-  wire [SEARCHES*GROUPS-1:0] pick_masked;
-  wire [SEARCHES*GROUPS-1:0] pick_plain;
-  wire [SEARCHES*TRK_NUM-1:0] masked_onehot;
+  wire [GROUPS-1:0] pick_masked;
+  wire [GROUPS-1:0] pick_plain;
+  wire [TRK_NUM-1:0] masked_onehot;
   wire [TRK_NUM-1:0] plain_onehot;
-  wire [SEARCHES*GROUPS*TRK_W-1:0] masked_idx;
+  wire [GROUPS*TRK_W-1:0] masked_idx;
   wire [GROUPS*TRK_W-1:0] plain_idx;
-  wire [SEARCHES*GROUPS*PAY_W-1:0] masked_pay;
+  wire [GROUPS*PAY_W-1:0] masked_pay;
   wire [GROUPS*PAY_W-1:0] plain_pay;
-  reg [SEARCHES*TRK_NUM-1:0] search_onehot;
-  reg [SEARCHES*TRK_W-1:0] search_idx;
-  reg [SEARCHES*PAY_W-1:0] search_pay;
-  wire [TRK_NUM-1:0] found_onehot;
-  wire [TRK_W-1:0] found_idx;
-  wire [PAY_W-1:0] found_pay;
+  reg [TRK_NUM-1:0] found_onehot;
+  reg [TRK_W-1:0] found_idx;
+  reg [PAY_W-1:0] found_pay;
 
   genvar g;
-  genvar v;
   integer k;
-  integer j;
 
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      wire [GROUP-1:0] group_masked_req = masked_req[g*GROUP+:GROUP];
       wire [GROUP-1:0] group_plain_req = cand[g*GROUP+:GROUP];
+      wire [GROUP-1:0] masked_first;
       wire [GROUP-1:0] plain_first;
+      wire [GROUP_W-1:0] masked_local;
       wire [GROUP_W-1:0] plain_local;
+      reg [PAY_W-1:0] masked_pick;
       reg [PAY_W-1:0] plain_pick;
       integer m;
+
+      kl_lib_ffs #(
+          .N(GROUP)
+      ) u_masked_ffs (
+          .req(group_masked_req),
+          .found(group_masked[g]),
+          .idx(masked_local),
+          .onehot(masked_first)
+      );
 
       kl_lib_ffs #(
           .N(GROUP)
@@ -201,103 +200,56 @@ module kl_trk_mgnt #(
           .onehot(plain_first)
       );
 
+      // Select both payloads through their one-hot results
       always @* begin
-        plain_pick = {PAY_W{1'b0}};
+        masked_pick = {PAY_W{1'b0}};
+        plain_pick  = {PAY_W{1'b0}};
         for (m = 0; m < GROUP; m = m + 1) begin
+          masked_pick = masked_pick | ({PAY_W{masked_first[m]}} & pay_all[(g*GROUP+m)*PAY_W+:PAY_W]);
           plain_pick = plain_pick | ({PAY_W{plain_first[m]}} & pay_all[(g*GROUP+m)*PAY_W+:PAY_W]);
         end
       end
 
-      assign plain_onehot[g*GROUP+:GROUP] = plain_first;
-      assign plain_pay[g*PAY_W+:PAY_W] = plain_pick;
-
+      // Put the group number above the index inside the group
       if (GROUPS > 1) begin : g_wide
         localparam [TRK_W-GROUP_W-1:0] GROUP_NUM = g;
-        assign plain_idx[g*TRK_W+:TRK_W] = {GROUP_NUM, plain_local};
+        assign masked_idx[g*TRK_W+:TRK_W] = {GROUP_NUM, masked_local};
+        assign plain_idx[g*TRK_W+:TRK_W]  = {GROUP_NUM, plain_local};
       end else begin : g_single
-        assign plain_idx[g*TRK_W+:TRK_W] = plain_local;
+        assign masked_idx[g*TRK_W+:TRK_W] = masked_local;
+        assign plain_idx[g*TRK_W+:TRK_W]  = plain_local;
       end
-    end
 
-    for (v = 0; v < SEARCHES; v = v + 1) begin : g_search
-      assign masked_req[v*TRK_NUM+:TRK_NUM] = cand & search_mask[v*TRK_NUM+:TRK_NUM];
-      assign masked_found[v] = |masked_req[v*TRK_NUM+:TRK_NUM];
+      assign masked_onehot[g*GROUP+:GROUP] = masked_first;
+      assign plain_onehot[g*GROUP+:GROUP] = plain_first;
+      assign masked_pay[g*PAY_W+:PAY_W] = masked_pick;
+      assign plain_pay[g*PAY_W+:PAY_W] = plain_pick;
 
-      for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-        wire [GROUP-1:0] group_masked_req = masked_req[v*TRK_NUM+g*GROUP+:GROUP];
-        wire [GROUP-1:0] masked_first;
-        wire [GROUP_W-1:0] masked_local;
-        reg [PAY_W-1:0] masked_pick;
-        integer m;
-
-        kl_lib_ffs #(
-            .N(GROUP)
-        ) u_masked_ffs (
-            .req(group_masked_req),
-            .found(group_masked[v*GROUPS+g]),
-            .idx(masked_local),
-            .onehot(masked_first)
-        );
-
-        // Select the payload through the one-hot result
-        always @* begin
-          masked_pick = {PAY_W{1'b0}};
-          for (m = 0; m < GROUP; m = m + 1) begin
-            masked_pick = masked_pick | ({PAY_W{masked_first[m]}} & pay_all[(g*GROUP+m)*PAY_W+:PAY_W]);
-          end
-        end
-
-        // Put the group number above the index inside the group
-        if (GROUPS > 1) begin : g_wide
-          localparam [TRK_W-GROUP_W-1:0] GROUP_NUM = g;
-          assign masked_idx[(v*GROUPS+g)*TRK_W+:TRK_W] = {GROUP_NUM, masked_local};
-        end else begin : g_single
-          assign masked_idx[(v*GROUPS+g)*TRK_W+:TRK_W] = masked_local;
-        end
-
-        assign masked_onehot[v*TRK_NUM+g*GROUP+:GROUP] = masked_first;
-        assign masked_pay[(v*GROUPS+g)*PAY_W+:PAY_W] = masked_pick;
-
-        // Pick the first group with a masked ask, else with a plain one
-        if (g == 0) begin : g_first
-          assign pick_masked[v*GROUPS+g] = group_masked[v*GROUPS+g];
-          assign pick_plain[v*GROUPS+g]  = ~masked_found[v] & group_plain[g];
-        end else begin : g_later
-          assign pick_masked[v*GROUPS+g] = group_masked[v*GROUPS+g] &
-              ~|group_masked[v*GROUPS+:g];
-          assign pick_plain[v*GROUPS+g] = ~masked_found[v] & group_plain[g] & ~|group_plain[g-1:0];
-        end
+      // Pick the first group with a masked ask, else with a plain one
+      if (g == 0) begin : g_first
+        assign pick_masked[g] = group_masked[g];
+        assign pick_plain[g]  = ~masked_found & group_plain[g];
+      end else begin : g_later
+        assign pick_masked[g] = group_masked[g] & ~|group_masked[g-1:0];
+        assign pick_plain[g]  = ~masked_found & group_plain[g] & ~|group_plain[g-1:0];
       end
     end
   endgenerate
 
-  // Combine the chosen group's tracker, index and payload of each search
+  // Combine the chosen group's tracker, index and payload
   always @* begin
-    search_onehot = {SEARCHES * TRK_NUM{1'b0}};
-    search_idx = {SEARCHES * TRK_W{1'b0}};
-    search_pay = {SEARCHES * PAY_W{1'b0}};
-    for (j = 0; j < SEARCHES; j = j + 1) begin
-      for (k = 0; k < GROUPS; k = k + 1) begin
-        search_onehot[j*TRK_NUM+k*GROUP+:GROUP] =
-            ({GROUP{pick_masked[j*GROUPS+k]}} & masked_onehot[j*TRK_NUM+k*GROUP+:GROUP]) |
-            ({GROUP{pick_plain[j*GROUPS+k]}} & plain_onehot[k*GROUP+:GROUP]);
-        search_idx[j*TRK_W+:TRK_W] = search_idx[j*TRK_W+:TRK_W] |
-            ({TRK_W{pick_masked[j*GROUPS+k]}} & masked_idx[(j*GROUPS+k)*TRK_W+:TRK_W]) |
-            ({TRK_W{pick_plain[j*GROUPS+k]}} & plain_idx[k*TRK_W+:TRK_W]);
-        search_pay[j*PAY_W+:PAY_W] = search_pay[j*PAY_W+:PAY_W] |
-            ({PAY_W{pick_masked[j*GROUPS+k]}} & masked_pay[(j*GROUPS+k)*PAY_W+:PAY_W]) |
-            ({PAY_W{pick_plain[j*GROUPS+k]}} & plain_pay[k*PAY_W+:PAY_W]);
-      end
+    found_onehot = {TRK_NUM{1'b0}};
+    found_idx = {TRK_W{1'b0}};
+    found_pay = {PAY_W{1'b0}};
+    for (k = 0; k < GROUPS; k = k + 1) begin
+      found_onehot[k*GROUP+:GROUP] = ({GROUP{pick_masked[k]}} & masked_onehot[k*GROUP+:GROUP]) |
+          ({GROUP{pick_plain[k]}} & plain_onehot[k*GROUP+:GROUP]);
+      found_idx = found_idx | ({TRK_W{pick_masked[k]}} & masked_idx[k*TRK_W+:TRK_W]) |
+          ({TRK_W{pick_plain[k]}} & plain_idx[k*TRK_W+:TRK_W]);
+      found_pay = found_pay | ({PAY_W{pick_masked[k]}} & masked_pay[k*PAY_W+:PAY_W]) |
+          ({PAY_W{pick_plain[k]}} & plain_pay[k*PAY_W+:PAY_W]);
     end
   end
-
-  // Take the search that starts after the offer while it is of this class
-  assign found_onehot = pick_same_q ? search_onehot[SEARCH_OFFER*TRK_NUM+:TRK_NUM] :
-      search_onehot[SEARCH_PTR*TRK_NUM+:TRK_NUM];
-  assign found_idx = pick_same_q ? search_idx[SEARCH_OFFER*TRK_W+:TRK_W] :
-      search_idx[SEARCH_PTR*TRK_W+:TRK_W];
-  assign found_pay = pick_same_q ? search_pay[SEARCH_OFFER*PAY_W+:PAY_W] :
-      search_pay[SEARCH_PTR*PAY_W+:PAY_W];
 
   // Load the found ask into the offer whenever the offer is free
   always @(posedge clk or negedge rst_n) begin

@@ -46,8 +46,6 @@ module tb_kl_repl_epoch;
   logic [  NUM_WAYS-1:0] epoch_bumped;
   logic [3*NUM_WAYS-1:0] escape_mask;
   logic [3*NUM_WAYS-1:0] escape_mask_next;
-  logic [NUM_WAYS-1:0] escape_ep0_next;
-  logic [NUM_WAYS-1:0] escape_rise_next;
   logic [       3*4-1:0] escape_points;
 
   kl_repl_epoch #(
@@ -65,21 +63,9 @@ module tb_kl_repl_epoch;
       .epoch           (epoch),
       .epoch_bumped    (epoch_bumped),
       .escape_mask     (escape_mask),
-      .escape_ep0_next (escape_ep0_next),
-      .escape_rise_next(escape_rise_next),
+      .escape_mask_next(escape_mask_next),
       .escape_points   (escape_points)
   );
-
-  // Read the three masks that an epoch end would take from inside the unit,
-  // and check that the ports give ep0's and the rises behind ep1 and ep2
-  assign escape_mask_next = dut.mask_new;
-
-  always @(posedge clk) begin
-    if (rst_n && escape_ep0_next !== escape_mask_next[0+:NUM_WAYS]) begin
-      fail($sformatf("next ep0 mask %h, the unit's next masks %h", escape_ep0_next,
-                     escape_mask_next));
-    end
-  end
 
   // Rules of Epochs and escape points, one lookup at a time
   int hist[NUM_WAYS];
