@@ -515,6 +515,49 @@ endpoints in unchanged units, worst -129.4 ps from the set register of the
 tag array (``u_tag.pipe_stage_set``) to the class counts of the tracker
 chain, so the plain adds were kept.
 
+The present RTL adds the release draw in ``kl_repl`` to that change:
+
+=====================  =========  =========  ==========  ======  ======  ======
+Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
+=====================  =========  =========  ==========  ======  ======  ======
+``make synth``         4,289,045  817,905                +5      -57.9   55
+``make synth-slice``   496,069    94,432                 +6      +90.3   0
+=====================  =========  =========  ==========  ======  ======  ======
+
+``make synth-slice`` took 72 s of CPU time and 1.4 GB. Its worst report
+path runs from the P3 way (``u_pipe.p3_way``) to
+``u_pipe.u_res.p4_m_in_range``. ``make synth`` took 402 s of CPU time and
+10.0 GB. Every failing endpoint of its report starts at the same-class
+flag of the memory-grant arbiter (``u_trk.u_req.u_mgnt.pick_same_q``) and
+ends at the offer's line (50) or write flag (5), in slices 1, 3, 4, 6 and
+7. The flag selects the search mask in front of all 64 trackers, and its
+net reaches every one of them before the search. The top-level units kept
+fabric +276.3 ps, register block +330.9 ps, maintenance +479.7 ps and stash
++8.1 ps.
+
+Two changes were tried for that path and not kept:
+
+=====================================  ===============  ==================
+Change                                 ``make synth``   ``make synth-slice``
+=====================================  ===============  ==================
+Both searches of the arbiter side by   -85.1 ps on 112  not run
+side, the flag selecting the results   endpoints, all
+                                       ``u_repl``
+                                       ``qualify_next_p4``
+The same, and the next epoch's ep1     +136.0 ps        -21.7 ps on 5
+and ep2 qualified from the rises                        endpoints,
+                                                        ``kl_mnt_walk``
+                                                        cursor line
+=====================================  ===============  ==================
+
+The first moved the failure to the next-epoch qualify of the replacement
+engine, from the empty-histogram escape value through the count of rises
+into ``qualify_next_p4``. The second met the full-size report with +9 ps
+on the estimate, but the slice report then failed in the maintenance
+walker, from the range's first line (``first_q``) through the subtract of
+the range span into ``cursor_line_q``. Neither unit had changed. The RTL
+that meets ``make synth-slice`` was kept.
+
 Slice units alone
 ~~~~~~~~~~~~~~~~~
 
