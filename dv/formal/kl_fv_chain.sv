@@ -457,7 +457,10 @@ module kl_fv_chain #(
     a_chain_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(trk_reent_valid && int'(trk_reent_trk) < N && wait_pred[trk_reent_trk%N]))
-    else $error("kl_fv_chain: tracker %0d offered before its predecessor retires", trk_reent_trk);
+    else
+      $error(
+          "kl_fv_chain: tracker %0d offered before its predecessor retires", $sampled(trk_reent_trk)
+      );
   end
 
   // Chain model checks
@@ -488,12 +491,18 @@ module kl_fv_chain #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !(reent_here && reent_member && reent_older != '0))
     else
-      $error("kl_fv_chain: tracker %0d re-enters ahead of an older tracker of its line", reent_trk);
+      $error(
+          "kl_fv_chain: tracker %0d re-enters ahead of an older tracker of its line",
+          $sampled(reent_trk)
+      );
 
     a_chain_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(reent_here && !reent_sw && reent_holders != '0))
-    else $error("kl_fv_chain: tracker %0d re-enters while its line is being evicted", reent_trk);
+    else
+      $error(
+          "kl_fv_chain: tracker %0d re-enters while its line is being evicted", $sampled(reent_trk)
+      );
   end
 
   // Trackers outside the model never start work

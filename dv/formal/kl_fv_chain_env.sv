@@ -47,6 +47,7 @@ module kl_fv_chain_env #(
     fresh,
     reent_ready,
     evb_waiting,
+    way_waiting,
     block_want,
     vic_gone,
     pred_all,
@@ -110,6 +111,7 @@ module kl_fv_chain_env #(
   output logic [TRK_NUM-1:0] fresh;
   output logic [TRK_NUM-1:0] reent_ready;
   output logic [TRK_NUM-1:0] evb_waiting;
+  output logic [TRK_NUM-1:0] way_waiting;
   output logic [TRK_NUM-1:0] block_want;
   output logic [TRK_NUM-1:0] vic_gone;
   output logic [TRK_NUM*TRK_W-1:0] pred_all;
@@ -425,6 +427,7 @@ module kl_fv_chain_env #(
     assign fresh[t] = fresh_q[t];
     assign reent_ready[t] = st[t] == E_READY;
     assign evb_waiting[t] = st[t] == E_WAIT_OTHER && wait_evb[t];
+    assign way_waiting[t] = st[t] == E_WAIT_OTHER && !wait_evb[t];
     assign block_want[t] = PROGRESS == 0 && pick_block[t] && active[t] && st[t] != E_RUN &&
         st[t] != E_DONE;
     assign vic_gone[t] = gone[t];
@@ -444,6 +447,7 @@ module kl_fv_chain_env #(
     assign fresh[t] = 1'b1;
     assign reent_ready[t] = 1'b0;
     assign evb_waiting[t] = 1'b0;
+    assign way_waiting[t] = 1'b0;
     assign block_want[t] = 1'b0;
     assign vic_gone[t] = 1'b0;
     assign pred_all[t*TRK_W+:TRK_W] = '0;

@@ -14,6 +14,7 @@ module kl_fv_chain_top #(
     fresh,
     reent_ready,
     evb_waiting,
+    way_waiting,
     block_want,
     vic_gone,
     pred_all,
@@ -61,6 +62,7 @@ module kl_fv_chain_top #(
   input wire [TRK_NUM-1:0] fresh;
   input wire [TRK_NUM-1:0] reent_ready;
   input wire [TRK_NUM-1:0] evb_waiting;
+  input wire [TRK_NUM-1:0] way_waiting;
   input wire [TRK_NUM-1:0] block_want;
   input wire [TRK_NUM-1:0] vic_gone;
   input wire [TRK_NUM*TRK_W-1:0] pred_all;

@@ -80,6 +80,7 @@ module kl_fv_entry #(
     active,
     reent_ready,
     evb_waiting,
+    way_waiting,
     rq_drsp,
     drsp_op,
     rq_snp,
@@ -172,6 +173,7 @@ module kl_fv_entry #(
   input logic active;
   input logic reent_ready;
   input logic evb_waiting;
+  input logic way_waiting;
   input logic rq_drsp;
   input logic [DRSP_OP_W-1:0] drsp_op;
   input logic rq_snp;
@@ -617,9 +619,10 @@ module kl_fv_entry #(
 
   // Answer only a lookup in flight, re-enter only a ready tracker, and
   // re-chain a tracker that is ready or waits for an eviction-buffer write
+  // or a way
   assign rule[3] = !(res_en && !look_pend);
   assign rule[4] = !(reent_take && !reent_ready);
-  assign rule[5] = !(rechain && !reent_ready && !evb_waiting);
+  assign rule[5] = !(rechain && !reent_ready && !evb_waiting && !way_waiting);
 
   // Give every result a defined action, and a waiting result none
   assign rule[6] = !(res_en && res_act > ACT_AT_FILL);

@@ -152,6 +152,7 @@ module kl_fv_entry_top #(
     rq_stc,
     stc_resp,
     evb_waiting,
+    way_waiting,
     at_op,
     at_expect,
     at_ready,
@@ -323,6 +324,7 @@ module kl_fv_entry_top #(
 
   // Wait for an eviction-buffer write
   output wire evb_waiting;
+  output wire way_waiting;
 
   // Atomic requests, merge dirty bit and refetch
   output wire at_op;

@@ -53,6 +53,7 @@ module kl_fv_order_top #(
   logic [TRK_NUM-1:0] fresh;
   logic [TRK_NUM-1:0] reent_ready;
   logic [TRK_NUM-1:0] evb_waiting;
+  logic [TRK_NUM-1:0] way_waiting;
   logic [TRK_NUM-1:0] block_want;
   logic [TRK_NUM-1:0] vic_gone;
   logic [TRK_NUM*TRK_W-1:0] pred_all;
@@ -123,6 +124,7 @@ module kl_fv_order_top #(
       .fresh(fresh),
       .reent_ready(reent_ready),
       .evb_waiting(evb_waiting),
+      .way_waiting(way_waiting),
       .block_want(block_want),
       .vic_gone(vic_gone),
       .pred_all(pred_all),

@@ -512,9 +512,11 @@ class kl_scoreboard;
           reentry_gap_release = shorter(reentry_gap_release, cyc - t.woken_cyc);
         else reentry_gap_retire = shorter(reentry_gap_retire, cyc - t.woken_cyc);
       end
-      // A chained request whose line another tracker evicts waits until the
-      // back-invalidation of that line is answered and the line is released
-      if (t.wait_kind == int'(RES_CHAIN))
+      // A re-entry is not compared with trackers again, so whatever it waited
+      // for, it waits while another tracker evicts its line until the
+      // back-invalidation of that line is answered and the line is released.
+      // A set/way operation has no line before its lookup.
+      if (!is_set_way(t.op))
         foreach (s.trk[o])
         if (s.trk[o].state != KL_TS_IDLE && s.trk[o].vic_valid && s.trk[o].vic_line == line &&
             ((s.trk[o].snp_victim && s.trk[o].snp_answered != s.trk[o].snp_todo) ||

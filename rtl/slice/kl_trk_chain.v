@@ -14,6 +14,7 @@ module kl_trk_chain #(
     fresh,
     reent_ready,
     evb_waiting,
+    way_waiting,
     block_want,
     vic_gone,
     pred_all,
@@ -89,6 +90,7 @@ module kl_trk_chain #(
   input wire [TRK_NUM-1:0] fresh;
   input wire [TRK_NUM-1:0] reent_ready;
   input wire [TRK_NUM-1:0] evb_waiting;
+  input wire [TRK_NUM-1:0] way_waiting;
   input wire [TRK_NUM-1:0] block_want;
   input wire [TRK_NUM-1:0] vic_gone;
   input wire [TRK_NUM*TRK_W-1:0] pred_all;
@@ -509,17 +511,19 @@ module kl_trk_chain #(
 
   // A tracker about to re-enter for the victim line waits until the victim
   // has left its way, because re-entries skip the tracker compare and would
-  // miss on the line while its data moves. So does one that waits for an eviction-buffer
-  // write of the line, because a clean operation leaves the line in its way
-  // and the buffer wakes it before the eviction is done. The hold is taken
-  // at P5 to keep the victim choice off this path. The offer made in the P5
-  // cycle cannot be taken for the victim line, because the ingress set
-  // interlock still sees the P5 lookup of the same set.
+  // miss on the line while its data moves. So does one that waits for an
+  // eviction-buffer write of the line, because a clean operation leaves the
+  // line in its way and the buffer wakes it before the eviction is done, and
+  // a maintenance line operation that waits for a way, because it found its
+  // line in a way that a tracker owned. The hold is taken at P5 to keep the
+  // victim choice off this path. The offer made in the P5 cycle cannot be
+  // taken for the victim line, because the ingress set interlock still sees
+  // the P5 lookup of the same set.
   reg [TRK_NUM-1:0] vic_ready_hit;
 
   always @* begin
     for (i = 0; i < TRK_NUM; i = i + 1) begin
-      vic_ready_hit[i] = (reent_ready[i] | evb_waiting[i]) &
+      vic_ready_hit[i] = (reent_ready[i] | evb_waiting[i] | way_waiting[i]) &
           (line_all[i*LINE_W+:LINE_W] == vic_line_p5);
     end
   end

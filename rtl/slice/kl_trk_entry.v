@@ -119,6 +119,7 @@ module kl_trk_entry #(
     vic_gone,
     reent_ready,
     evb_waiting,
+    way_waiting,
     block_want,
     rq_drsp,
     drsp_op,
@@ -302,6 +303,7 @@ module kl_trk_entry #(
   output wire vic_gone;
   output wire reent_ready;
   output wire evb_waiting;
+  output wire way_waiting;
   output wire block_want;
 
   // Requests
@@ -399,6 +401,7 @@ module kl_trk_entry #(
   assign own_valid = active & own;
   assign reent_ready = state == TS_REENT;
   assign evb_waiting = (state == TS_WAIT) & (wait_kind == WK_EVB);
+  assign way_waiting = (state == TS_WAIT) & (wait_kind == WK_WAY);
   assign block_want = (nw_count >= NW_BLOCK) & (state != TS_RUN) & (state != TS_DONE) & active;
   assign rq_retire = state == TS_DONE;
 
@@ -550,7 +553,9 @@ module kl_trk_entry #(
   end
 
   // Note a wait for the predecessor's victim line. A tracker held back from
-  // re-entry for a victim waits for that victim alone.
+  // re-entry for a victim waits for that victim alone, except one that waits
+  // for a way. That one waits for the evicting tracker to retire, because
+  // the retirement is also the wake-up in its set that it still needs.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vic_wait <= 1'b0;
@@ -558,7 +563,7 @@ module kl_trk_entry #(
     end else begin
       wait_new <= res_en | rechain;
       if (res_en) vic_wait <= (res_kind == RES_CHAIN) & res_vic_chain;
-      else if (rechain) vic_wait <= 1'b1;
+      else if (rechain) vic_wait <= ~way_waiting;
     end
   end
 

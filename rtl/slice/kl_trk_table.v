@@ -368,6 +368,7 @@ module kl_trk_table #(
   wire [TRK_NUM-1:0] replay;
   wire [TRK_NUM-1:0] reent_ready;
   wire [TRK_NUM-1:0] evb_waiting;
+  wire [TRK_NUM-1:0] way_waiting;
   wire [TRK_NUM-1:0] block_want;
   wire [TRK_NUM-1:0] ack_expect;
   wire [TRK_NUM*TRK_W-1:0] pred_all;
@@ -593,6 +594,7 @@ module kl_trk_table #(
           .vic_gone(vic_gone[t]),
           .reent_ready(reent_ready[t]),
           .evb_waiting(evb_waiting[t]),
+          .way_waiting(way_waiting[t]),
           .block_want(block_want[t]),
           .rq_drsp(rq_drsp[t]),
           .drsp_op(drsp_op_all[t*DRSP_OP_W+:DRSP_OP_W]),
@@ -681,6 +683,7 @@ module kl_trk_table #(
       .fresh(fresh),
       .reent_ready(reent_ready),
       .evb_waiting(evb_waiting),
+      .way_waiting(way_waiting),
       .block_want(block_want),
       .vic_gone(vic_gone),
       .pred_all(pred_all),
