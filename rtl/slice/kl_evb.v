@@ -486,12 +486,14 @@ module kl_evb #(
 
   assign evb_busy = busy_q;
 
-  // Compare the lookup line at P1, answer at P2
+  // Compare the lookup line at P1, answer at P2. A dropped entry stops
+  // matching in the cycle after its drop, although it stays busy until its
+  // free pulse, which can queue behind write responses for several cycles.
   genvar e;
 
   generate
     for (e = 0; e < EVB_NUM; e = e + 1) begin : g_cmp
-      assign cmp_match[e] = busy_q[e] && (line_q[e] == pipe_cmp_line_p1);
+      assign cmp_match[e] = busy_q[e] && !dropped_q[e] && (line_q[e] == pipe_cmp_line_p1);
     end
   endgenerate
 

@@ -243,6 +243,7 @@ module tb_kl_evb;
     logic [LINE_W-1:0] line;
     logic [LINE_BITS-1:0] data;
     int ready_cycle;
+    bit dropped;
   endclass
 
   // A read burst the memory still owes
@@ -289,6 +290,7 @@ module tb_kl_evb;
     int mem_errors_sent;
     int reads_done;
     int cmp_hits;
+    int drop_compares;
 
     function new();
       foreach (entries[i]) begin
@@ -320,6 +322,8 @@ module tb_kl_evb;
   bit cmp_pending;
   bit cmp_expect_hit;
   int cmp_expect_idx;
+  bit drop_last;
+  logic [LINE_W-1:0] drop_last_line;
 
   function automatic logic [LINE_BITS-1:0] random_line_data();
     logic [LINE_BITS-1:0] v;
@@ -356,8 +360,19 @@ module tb_kl_evb;
       foreach (sb.entries[i]) if (sb.entries[i].state != E_FREE) busy.push_back(i);
       if (busy.size() != 0) pipe_cmp_line_p1 = sb.entries[busy[$urandom_range(busy.size()-1)]].line;
     end
+
+    // Look up every dropped line in the cycle after its drop, when the entry
+    // is still busy but must no longer match
+    if (drop_last) begin
+      pipe_cmp_valid_p1 = 1'b1;
+      cmp_pending = 1'b1;
+      pipe_cmp_line_p1 = drop_last_line;
+      sb.drop_compares++;
+    end
+
     foreach (sb.entries[i]) begin
-      if (sb.entries[i].state != E_FREE && sb.entries[i].line == pipe_cmp_line_p1) begin
+      if (sb.entries[i].state != E_FREE && !sb.entries[i].dropped &&
+          sb.entries[i].line == pipe_cmp_line_p1) begin
         cmp_expect_hit = 1'b1;
         cmp_expect_idx = i;
       end
@@ -418,6 +433,7 @@ module tb_kl_evb;
         trk_evb_alloc_line = line;
         sb.entries[evb_alloc_idx].state = E_ALLOC;
         sb.entries[evb_alloc_idx].line = line;
+        sb.entries[evb_alloc_idx].dropped = 1'b0;
       end
     end
 
@@ -468,13 +484,17 @@ module tb_kl_evb;
     // Commit a written entry, or drop one that never got data
     trk_evb_commit_valid = 1'b0;
     trk_evb_commit_drop  = 1'b0;
+    drop_last = 1'b0;
     if (writable.size() != 0 && ($urandom_range(99) < 3)) begin
       int e;
       e = writable.pop_front();
       trk_evb_commit_valid = 1'b1;
       trk_evb_commit_drop = 1'b1;
       trk_evb_commit_idx = e;
+      drop_last = 1'b1;
+      drop_last_line = sb.entries[e].line;
       sb.entries[e].state = E_FREEING;
+      sb.entries[e].dropped = 1'b1;
       sb.frees_expected.push_back(e);
       sb.lines_dropped++;
     end else if (committable.size() != 0 && ($urandom_range(99) < 60)) begin
@@ -700,6 +720,7 @@ module tb_kl_evb;
     traffic_on = 1'b0;
     cyc = 0;
     cmp_pending = 1'b0;
+    drop_last = 1'b0;
     cfg_slice_id = 3'd0;
     trk_evb_alloc_valid = 1'b0;
     trk_evb_wr_valid = 1'b0;
@@ -737,8 +758,10 @@ module tb_kl_evb;
 
     $display("[evb] %0d lines written, %0d dropped, %0d write errors, %0d reads, %0d compare hits",
              sb.lines_written, sb.lines_dropped, sb.mem_errors_sent, sb.reads_done, sb.cmp_hits);
+    $display("[evb] %0d lookups of a line in the cycle after its drop", sb.drop_compares);
     $display("[evb] %0d checks, %0d errors", sb.checks, sb.errors);
-    if (sb.errors == 0 && sb.lines_written > 100 && sb.reads_done > 100) $display("TEST PASSED");
+    if (sb.errors == 0 && sb.lines_written > 100 && sb.reads_done > 100 && sb.drop_compares > 10)
+      $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
