@@ -357,6 +357,10 @@ Functions
        slices at once
      - The random stash tests, which fail unless both occur, and the
        shared-line flow of ``test-model`` (case ``stash``)
+   * - The lower half of a WRAP burst served before its upper half, with a
+       write of the line between them and a second read of the line
+     - The WRAP flow of ``test-model`` (case ``stash``) and
+       ``tb-stash-reset``
    * - Memory read and write errors under random stash traffic, failed
        merge reads among them
      - ``tb-stash-mem-error`` and ``tb-stash-mem-error-s2``

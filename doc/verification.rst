@@ -394,8 +394,12 @@ into line operations as the specification's Bursts section does. A device
 write admitted at a slice must be the first unperformed operation of some
 ``AWID``. A device read may be any unadmitted read of its line, and the
 model takes the oldest. Reads of one line look alike at admission, so when
-the first R beat does not match, the model swaps results with another
-performed read of the line whose burst was accepted earlier. The probe
+an R beat does not match, the model swaps results with another performed
+read of the line. Each burst must have been accepted before the admission
+whose result it takes, and both results must still match every beat that
+their reads have returned. The other read can be one whose beats have
+started, because the two operations of a WRAP burst on one line can reach
+the slice in either order. The probe
 shows core and request ID 0 for every device admission, and these fields
 are not checked.
 

@@ -259,27 +259,43 @@ class kl_stash_sb;
   endfunction
 
   // Reads of one line look alike at admission, so the slice may have served
-  // them the other way round. Take over the result of such a read when none
-  // of its beats has been returned and it matches this beat and the beats of
-  // this operation already returned, so that each result is still used once.
-  // Two results can differ in one half alone, so every beat that does not
-  // match tries the swap, not only the first.
+  // them the other way round. Take over the result of such a read when it
+  // matches this beat and the beats of this operation already returned, and
+  // this operation's result matches the beats the other read has returned,
+  // so that each result is still used once. Two results can differ in one
+  // half alone, so every beat that does not match tries the swap, not only
+  // the first. The other read may have returned beats already, because the
+  // two operations of a WRAP burst on one line reach the slice in either
+  // order. Its last beat has taken this burst off its queue, so the burst
+  // is added back for the search.
   function void try_swap(kl_dev_op op, int half, bit [255:0] data, int resp);
+    kl_dev_txn bursts[$];
+    bit own_queued;
+
+    // Gather the bursts still waiting for R beats
+    own_queued = 0;
     foreach (rd_q[id]) begin
       for (int b = 0; b < rd_q[id].size(); b++) begin
-        foreach (rd_q[id][b].ops[o]) begin
-          kl_dev_op other;
-          other = rd_q[id][b].ops[o];
-          if (other == op || other.line != op.line || !other.admitted || !op.admitted) continue;
-          if (other.beats_returned != 0 || !other.performed) continue;
-          if (other.txn.accept_cyc > op.adm_cyc || op.txn.accept_cyc > other.adm_cyc) continue;
-          if (!read_matches(other, half, data, resp)) continue;
-          if (!matches_returned(other, op)) continue;
-          swap_results(op, other);
-          read_swaps++;
-          sb.note($sformatf("%s takes the result of %s", op.describe(), other.describe()));
-          return;
-        end
+        bursts.push_back(rd_q[id][b]);
+        if (rd_q[id][b] == op.txn) own_queued = 1;
+      end
+    end
+    if (!own_queued) bursts.push_back(op.txn);
+
+    // Swap with the first read that fits both ways
+    foreach (bursts[b]) begin
+      foreach (bursts[b].ops[o]) begin
+        kl_dev_op other;
+        other = bursts[b].ops[o];
+        if (other == op || other.line != op.line || !other.admitted || !op.admitted) continue;
+        if (!other.performed) continue;
+        if (other.txn.accept_cyc > op.adm_cyc || op.txn.accept_cyc > other.adm_cyc) continue;
+        if (!read_matches(other, half, data, resp)) continue;
+        if (!matches_returned(other, op) || !matches_returned(op, other)) continue;
+        swap_results(op, other);
+        read_swaps++;
+        sb.note($sformatf("%s takes the result of %s", op.describe(), other.describe()));
+        return;
       end
     end
   endfunction

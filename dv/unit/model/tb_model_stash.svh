@@ -35,6 +35,12 @@ typedef enum int {
   HALF_FAULT_WRONG_HALF
 } half_fault_e;
 
+typedef enum int {
+  WRAP_FAULT_NONE,
+  WRAP_FAULT_READ_TWICE,
+  WRAP_FAULT_WRONG_HALF
+} wrap_fault_e;
+
 localparam longint LINE_C = 64'hC1;
 localparam longint LINE_D = 64'h101;
 
@@ -373,6 +379,83 @@ function automatic int run_half_swap_flow(half_fault_e fault);
   return sb.error_count();
 endfunction
 
+// An INCR read of one line, then a 64-byte WRAP read of it from its upper
+// half, both of one ID, meet a write of the lower half. The WRAP burst's
+// lower half is served first, before the write, and the other two reads
+// after it, so the lower half of the WRAP burst alone returns the old bytes.
+function automatic int run_wrap_swap_flow(wrap_fault_e fault);
+  kl_scoreboard sb;
+  bit [511:0] dev_first;
+  bit [511:0] dev_lower;
+  bit [511:0] later;
+  bit [511:0] wrong;
+  bit [255:0] data[$];
+  bit [31:0] strb[$];
+
+  sb = new(1, SETS, WAYS, CORES);
+  sb.set_silent(fault != WRAP_FAULT_NONE);
+  sb.stash.set_stash_class(2);
+  dev_first = pattern(16);
+  dev_lower = pattern(17);
+  wrong = pattern(18);
+  later = {dev_first[511:256], dev_lower[255:0]};
+
+  // ID 2 writes C whole with the hint, which misses into way 0
+  split_line(dev_first, data);
+  strb = '{'1, '1};
+  sb.stash.dev_write_accepted(10, 2, LINE_C << 6, 1, 1, 5, 1, data, strb);
+  sb.probe_admit(0, 14, 0, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
+  sb.probe_result(0, 17, 0, RES_MISS, 0, 0, 0);
+  release_victim(sb, 19, 0);
+  retire(sb, 20, 0);
+  sb.stash.dev_bresp(22, 2, 0);
+
+  // ID 4 reads C by INCR and then by WRAP from its upper half, and ID 6
+  // writes the lower half
+  sb.stash.dev_read_accepted(40, 4, LINE_C << 6, 1, 1, 5);
+  sb.stash.dev_read_accepted(41, 4, (LINE_C << 6) + 32, 1, 2, 5);
+  split_line(dev_lower, data);
+  strb = '{'1, '0};
+  sb.stash.dev_write_accepted(42, 6, LINE_C << 6, 1, 1, 5, 1, data, strb);
+
+  // The WRAP burst's lower half, the write, the INCR read and the WRAP
+  // burst's upper half are served in turn
+  sb.probe_admit(0, 44, 2, OP_DEV_RD, LINE_C, 2, 0, 0, 0);
+  sb.probe_result(0, 47, 2, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 49, 2);
+  sb.probe_admit(0, 50, 3, OP_STASH_WR, LINE_C, 2, 0, 0, 0);
+  sb.probe_result(0, 53, 3, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 55, 3);
+  sb.stash.dev_bresp(56, 6, 0);
+  sb.probe_admit(0, 57, 4, OP_DEV_RD, LINE_C, 2, 0, 0, 0);
+  sb.probe_result(0, 60, 4, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 62, 4);
+  sb.probe_admit(0, 63, 5, OP_DEV_RD, LINE_C, 2, 0, 0, 0);
+  sb.probe_result(0, 66, 5, RES_HIT, 0, 0, 0);
+  sb.probe_retire(0, 68, 5);
+
+  // The INCR read returns the new line, the WRAP burst the unchanged upper
+  // half and then the old lower half
+  if (fault == WRAP_FAULT_READ_TWICE) begin
+    sb.stash.dev_rbeat(70, 4, dev_first[255:0], 0, 0);
+    sb.stash.dev_rbeat(71, 4, dev_first[511:256], 0, 1);
+  end else begin
+    sb.stash.dev_rbeat(70, 4, later[255:0], 0, 0);
+    sb.stash.dev_rbeat(71, 4, later[511:256], 0, 1);
+  end
+  sb.stash.dev_rbeat(72, 4, later[511:256], 0, 0);
+  if (fault == WRAP_FAULT_WRONG_HALF) sb.stash.dev_rbeat(73, 4, wrong[255:0], 0, 1);
+  else sb.stash.dev_rbeat(73, 4, dev_first[255:0], 0, 1);
+
+  sb.final_check();
+  if (fault == WRAP_FAULT_NONE) begin
+    check(sb.array_of(LINE_C) == later, "array holds C with the new lower half");
+    check(sb.stash.read_swaps == 2,
+          "the WRAP burst's lower half took the result its upper half had held");
+  end
+  return sb.error_count();
+endfunction
+
 // Clean stash flows pass, and every planted fault is caught
 task automatic test_stash();
   int count;
@@ -420,6 +503,17 @@ task automatic test_stash();
     planted = half_fault_e'(fault);
     fault_name = planted.name();
     count = run_half_swap_flow(planted);
+    $display("[MODEL] planted %s: %0d errors", fault_name, count);
+    check(count > 0, $sformatf("fault %s not caught", fault_name));
+  end
+  count = run_wrap_swap_flow(WRAP_FAULT_NONE);
+  check(count == 0, $sformatf("clean WRAP swap flow has %0d errors", count));
+  for (int fault = int'(WRAP_FAULT_READ_TWICE); fault <= int'(WRAP_FAULT_WRONG_HALF); fault++) begin
+    wrap_fault_e planted;
+    string fault_name;
+    planted = wrap_fault_e'(fault);
+    fault_name = planted.name();
+    count = run_wrap_swap_flow(planted);
     $display("[MODEL] planted %s: %0d errors", fault_name, count);
     check(count > 0, $sformatf("fault %s not caught", fault_name));
   end
