@@ -612,8 +612,10 @@ them.
 Replacement findings
 --------------------
 
-This case was found after release 1.1 by applying the replacement rules
-access by access to a loop that follows other traffic.
+The first case was found after release 1.1 by applying the replacement
+rules access by access to a loop that follows other traffic. The release
+draw changed the victims of the random and stress tests, and their new
+traffic showed the other two.
 
 .. list-table::
    :header-rows: 1
@@ -642,3 +644,25 @@ access by access to a loop that follows other traffic.
        ``test-repl-recover-*`` for other states that held the loop back
        (selectors saturated toward LRU still hold it for more than 16
        passes, a known issue)
+   * - 46
+     - A clean victim held exclusive by a core reserves an eviction-buffer
+       entry and drops it when the back-invalidation returns no data. The
+       entry stays busy until its free pulse, which waits behind write
+       responses, and the buffer's lookup compare kept matching it, so a
+       read of the line admitted after the victim's release waited for a
+       write that never came.
+     - low
+     - The compare leaves out dropped entries.
+     - ``tb-stress-s2`` (seed 102), and ``test-evb``, which looks up every
+       dropped line in the cycle after its drop and expects no match
+   * - 47
+     - A range clean whose line sits in a way that another tracker owns
+       waits for a way. A later miss takes that line as its victim, and the
+       next retirement in the set woke the clean while the victim's
+       back-invalidation was still in flight.
+     - medium
+     - A tracker waiting for a way whose line is a victim in flight is held
+       as a chained one is, and re-enters when the evicting tracker
+       retires.
+     - ``tb-stress-s4`` (seed 103) and ``kl_fv_chain``'s ``a_chain_hold``
+       in every simulation. No directed test reaches it (see Known issues)
