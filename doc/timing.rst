@@ -558,6 +558,27 @@ walker, from the range's first line (``first_q``) through the subtract of
 the range span into ``cursor_line_q``. Neither unit had changed. The RTL
 that meets ``make synth-slice`` was kept.
 
+The way-wait hold of the trackers and the dropped-entry compare of the
+eviction buffer then changed ``kl_trk`` and ``kl_evb``. On that present
+RTL:
+
+=====================  =========  =========  ==========  ======  ======  ======
+Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
+=====================  =========  =========  ==========  ======  ======  ======
+``make synth``         4,276,422  817,905    7,772,328   +14     -91.7   33
+``make synth-slice``   496,603    94,432     230,621     +13     +7.6    0
+=====================  =========  =========  ==========  ======  ======  ======
+
+``make synth`` took 415 s of CPU time and 9.4 GB. Its 33 failing report
+endpoints are the priority masks of the stash unit's issue arbiters, 32 of
+them from the write side's slot flags (``u_wr.slot_valid_q``) and one from
+the read side's pending flags, the write-side path that failed once before
+on the regulator RTL. The memory-grant arbiter no longer fails. The worst
+report path of ``make synth-slice`` runs from the empty-histogram escape
+value (``epoch_log2_up``) into the next-epoch qualify of ``kl_repl``
+(``qualify_next_p4``), the path that the second change in the table above
+had shortened.
+
 Slice units alone
 ~~~~~~~~~~~~~~~~~
 
@@ -601,6 +622,22 @@ out. WC is the slow corner and BC the fast one, and slack is the worst in
 ps. Areas are of the standard cells and macros placed. Every row below
 passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
+
+These rows are of the present RTL, with the way-wait hold in ``kl_trk``
+and the dropped-entry compare in ``kl_evb``. ``kl_evb`` was laid out at the
+first attempt. The first layout of ``kl_trk`` failed global routing with
+overflow where about 1,100 nets leave the unit along one stretch of its
+left edge, and the unit now takes a core utilization of 36%
+(``pnr/config.mk``). Both routed netlists were proved equal to the RTL with
+``make equiv-kl_evb`` and ``make equiv-kl_trk``, with x values kept.
+
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
+                                          WC     BC     WC     BC
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+``kl_evb``     54,976   2       9,935     632    848    89.8   37.2   pass    3       20
+``kl_trk``     312,343  20      44,060    145    565    51.5   29.7   pass    9       162
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 
 This row is of the RTL with the atomic operands trimmed at D3 and the add
 split into halves, which changed only ``kl_data_mrg`` and ``kl_atom``

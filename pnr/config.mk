@@ -31,7 +31,12 @@ export MACRO_PLACE_HALO = 2 2
 # The macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
+# Floorplan. The trackers take a lower density, because at 40% global
+# routing overflowed where about 1,100 nets leave the unit along one stretch
+# of its edge.
+ifeq ($(DESIGN_NAME),kl_trk)
+export CORE_UTILIZATION ?= 36
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
