@@ -603,8 +603,9 @@ Target                         Est.    Report  Ends   Failing paths
                                                       others)
 =============================  ======  ======  =====  ===========================
 
-On the present RTL, ``make synth-unit-kl_trk`` reports -196.9 ps
-(-7,258 ps in total) with the block budgets on its ports, and
+On the present RTL, ``make synth-unit-kl_trk`` reports -332.6 ps
+(-30,515 ps in total, 246 endpoints) with the block budgets on its ports,
+against -196.9 ps before the way-wait hold, and
 ``make synth-unit-kl_repl``, ``-kl_pipe`` and ``-kl_dout`` meet the clock
 with +166.4 ps, +98.6 ps and +260.6 ps. ``make synth-unit-kl_atom`` reports
 -65.5 ps on 3 endpoints, all from the operand ports into the upper add,
