@@ -14,6 +14,7 @@ async2sync
 [files]
 ../../rtl/slice/kl_atom.v
 ../../rtl/include/kl_msg.vh
+../../rtl/include/kl_atom_fn.vh
 ../checkers/kl_chk_atom_ref.sv
 kl_fv_atom.sv
 kl_fv_start.sv

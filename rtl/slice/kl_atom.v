@@ -24,6 +24,7 @@ module kl_atom #(
 );
 
   `include "kl_msg.vh"
+  `include "kl_atom_fn.vh"
 
   localparam WORD_W = AT_OPND_W;
   localparam BYTE_W = 3;
@@ -46,7 +47,7 @@ module kl_atom #(
   output reg atom_write_a2;
 
   // Stage 1 inputs
-  reg [WORD_W-1:0] size_mask;
+  wire [WORD_W-1:0] size_mask = atom_size_mask(dat_atom_size);
   wire [WORD_W-1:0] order_old;
   wire [WORD_W-1:0] order_operand;
   wire [HALF_W:0] sum_low;
@@ -77,16 +78,6 @@ module kl_atom #(
   reg write;
   wire [WORD_W-1:0] place_mask;
   wire [WORD_W-1:0] place_result;
-
-  // Decode the size into the placement mask
-  always @(*) begin
-    case (dat_atom_size)
-      2'd0: size_mask = 64'h0000_0000_0000_00ff;
-      2'd1: size_mask = 64'h0000_0000_0000_ffff;
-      2'd2: size_mask = 64'h0000_0000_ffff_ffff;
-      default: size_mask = 64'hffff_ffff_ffff_ffff;
-    endcase
-  end
 
   // Flip the sign bit of both sides of a signed order, which turns it into
   // the unsigned one, so one comparator serves both kinds. The data array

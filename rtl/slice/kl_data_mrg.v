@@ -46,6 +46,7 @@ module kl_data_mrg #(
 
   `include "kl_params.vh"
   `include "kl_msg.vh"
+  `include "kl_atom_fn.vh"
   `include "kl_tag_defs.vh"
   `include "kl_slice_defs.vh"
 
@@ -131,8 +132,8 @@ module kl_data_mrg #(
   wire [AT_OPND_W-1:0] at_compare = mrg_at[AT_CMP_LSB+:AT_OPND_W];
 
   // Atomic unit
-  reg [WORD_DATA_W-1:0] at_size_mask;
-  reg [WORD_DATA_W-1:0] at_sign_mask;
+  wire [WORD_DATA_W-1:0] at_size_mask = atom_size_mask(at_size);
+  wire [WORD_DATA_W-1:0] at_sign_mask = atom_sign_mask(at_size);
   wire at_signed = (at_func == AT_SMAX) | (at_func == AT_SMIN);
   reg [WORD_DATA_W-1:0] atom_old_d4;
   reg [WORD_DATA_W-1:0] atom_field_d4;
@@ -231,28 +232,6 @@ module kl_data_mrg #(
       end
     end
   endgenerate
-
-  // Decode the size into a field mask and its sign bit
-  always @(*) begin
-    case (at_size)
-      2'd0: begin
-        at_size_mask = 64'h0000_0000_0000_00ff;
-        at_sign_mask = 64'h0000_0000_0000_0080;
-      end
-      2'd1: begin
-        at_size_mask = 64'h0000_0000_0000_ffff;
-        at_sign_mask = 64'h0000_0000_0000_8000;
-      end
-      2'd2: begin
-        at_size_mask = 64'h0000_0000_ffff_ffff;
-        at_sign_mask = 64'h0000_0000_8000_0000;
-      end
-      default: begin
-        at_size_mask = 64'hffff_ffff_ffff_ffff;
-        at_sign_mask = 64'h8000_0000_0000_0000;
-      end
-    endcase
-  end
 
   // Take the target word at D3, with its field shifted down to bit 0 and
   // trimmed to the size, the operands trimmed and the sign bit of a signed
