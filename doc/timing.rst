@@ -154,10 +154,10 @@ on. The slice reset synchronizer has no layout of its own. It is a library
 wrapper of two registers whose input is the asynchronous block reset, which
 has no budget at this level.
 
-``pnr/config.mk`` places each unit at 40% utilization with a 2 µm halo
-around every macro. Repair keeps 10 ps of setup margin and 10 ps of hold
-margin, and 40 ps of hold in units with macros, with the exception of
-``kl_data`` given below. The macros ask 50 ps of hold on every input pin,
+``pnr/config.mk`` places every unit at 40% core utilization, except
+``kl_trk`` at 36%, with a 2 µm halo around every macro. Repair keeps 10 ps
+of setup margin and 10 ps of hold margin, and 40 ps of hold in units with
+macros, with the exception of ``kl_data`` given below. The macros ask 50 ps of hold on every input pin,
 the rows beside their pins have no room left for repair after global
 routing, and detailed routing took up to 16 ps of the hold slack that global
 routing had left at the register inputs of ``kl_data``. The clock-tree hook
@@ -312,10 +312,13 @@ hit read at D0 adds one cycle to a read hit, which takes 11 cycles unloaded
 Synthesis results
 -----------------
 
-The RTL was synthesized at three points: before far atomics were merged
-(commit ``c3399dd``), with far atomics as merged (commit ``8534be3``), and on
-the present RTL, which adds the measures from the answer unit's
-``flight_head`` to the end of the list above. Slack is in ps.
+The RTL was synthesized before far atomics were merged (commit
+``c3399dd``), with far atomics as merged (commit ``8534be3``), at release 1.1
+(commit ``f1e3977``), which adds the measures from the answer unit's
+``flight_head`` to the end of the list above, and at each later change that
+the headings below name. Each heading gives the RTL of its runs, and the
+Measured results section of the README gives the figures of the present
+tree. Slack is in ps.
 
 Before far atomics:
 
@@ -392,7 +395,7 @@ step into one, so forming both in the RTL did not change the netlist. Its
 worst path now runs into the slot arbiter of the write side
 (``u_wr.u_issue_arb.prio_mask``).
 
-On the present RTL:
+On the RTL of commit ``f1e3977`` (release 1.1):
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
@@ -405,10 +408,10 @@ Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 All three targets pass. ``make synth-slice`` gave the same figures in three
 runs in a row. ``make synth`` passed in two runs in a row, the first
 (+58 ps estimate, +67.7 ps report, 4,193,748 cells) on the RTL before
-``REG_VERSION`` took its present value, which changes one constant of the
-register block, and the second, in the table, on the present RTL. It took
-988 s of CPU time and 9.9 GB of memory, ``make synth-slice`` 200 s and
-1.4 GB, and ``make synth-stash`` 10 s. The worst path of the estimate of
+``REG_VERSION`` took its release 1.1 value, which changes one constant of
+the register block, and the second, in the table, on that of commit
+``f1e3977``. It took 988 s of CPU time and 9.9 GB of memory,
+``make synth-slice`` 200 s and 1.4 GB, and ``make synth-stash`` 10 s. The worst path of the estimate of
 ``make synth`` runs from the victim line of P4 (``p4_vic_line``) into the
 re-entry source of the tracker chain (``trk_reent_src``), and in the first
 run from the set of P2 into the chain's re-entry line. That of
@@ -515,7 +518,8 @@ endpoints in unchanged units, worst -129.4 ps from the set register of the
 tag array (``u_tag.pipe_stage_set``) to the class counts of the tracker
 chain, so the plain adds were kept.
 
-The present RTL adds the release draw in ``kl_repl`` to that change:
+The RTL of commit ``ddb41c3`` adds the release draw in ``kl_repl`` to that
+change, and these runs were of it:
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
@@ -559,8 +563,9 @@ the range span into ``cursor_line_q``. Neither unit had changed. The RTL
 that meets ``make synth-slice`` was kept.
 
 The way-wait hold of the trackers and the dropped-entry compare of the
-eviction buffer then changed ``kl_trk`` and ``kl_evb``. On that present
-RTL:
+eviction buffer then changed ``kl_trk`` and ``kl_evb``. These runs were of
+commit ``b5265ec``, before commit ``e0e4669`` changed the size decode of
+``kl_atom`` and ``kl_data_mrg``:
 
 =====================  =========  =========  ==========  ======  ======  ======
 Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
@@ -586,7 +591,7 @@ Slice units alone
 port between units gets the 40% budget of the block boundary, which is more
 than the slice leaves it. A failing path that starts at such a port is
 therefore timed whole only by ``make synth-slice``. These rows are of the
-RTL with far atomics as merged, and none was run again on the present RTL.
+far atomics RTL at commit ``e83fb00``.
 
 =============================  ======  ======  =====  ===========================
 Target                         Est.    Report  Ends   Failing paths
@@ -603,30 +608,32 @@ Target                         Est.    Report  Ends   Failing paths
                                                       others)
 =============================  ======  ======  =====  ===========================
 
-On the present RTL, ``make synth-unit-kl_trk`` reports -332.6 ps
+On commit ``b5265ec``, ``make synth-unit-kl_trk`` reports -332.6 ps
 (-30,515 ps in total, 246 endpoints) with the block budgets on its ports,
-against -196.9 ps before the way-wait hold, and
-``make synth-unit-kl_repl``, ``-kl_pipe`` and ``-kl_dout`` meet the clock
-with +166.4 ps, +98.6 ps and +260.6 ps. ``make synth-unit-kl_atom`` reports
--65.5 ps on 3 endpoints, all from the operand ports into the upper add,
-which in the slice start from the D3 registers of the merge slot.
-``make synth-unit-kl_data`` reports -78.0 ps on 70 endpoints, all from
-``trk_mrg_set`` to the tracker queue as before. The layout of each unit is
-judged on its own constraints, below.
+against -196.9 ps on the release 1.1 RTL. ``make synth-unit-kl_repl`` meets
+the clock with +166.4 ps on the RTL of commit ``ddb41c3``, and
+``-kl_pipe`` and ``-kl_dout`` with +98.6 ps and +260.6 ps on the release
+1.1 RTL. On the RTL of commit ``7469a1c``, with the atomic add split into
+halves, ``make synth-unit-kl_atom`` reports -65.5 ps on 3 endpoints, all
+from the operand ports into the upper add, which in the slice start from the
+D3 registers of the merge slot. ``make synth-unit-kl_data`` reports -78.0 ps
+on 70 endpoints there, all from ``trk_mrg_set`` to the tracker queue as
+before. Both figures are of the RTL before commit ``e0e4669``. The layout
+of each unit is judged on its own constraints, below.
 
 Layout results
 --------------
 
-``make pnr`` synthesizes each of the 16 slice units with
+``make pnr`` synthesizes each of the 17 slice units with
 ``make synth-unit-U`` when its netlist is older than the RTL, and lays it
 out. WC is the slow corner and BC the fast one, and slack is the worst in
 ps. Areas are of the standard cells and macros placed. Every row below
 passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
 
-These rows are of the present RTL, with the way-wait hold in ``kl_trk``
-and the dropped-entry compare in ``kl_evb``. ``kl_evb`` was laid out at the
-first attempt. The first layout of ``kl_trk`` failed global routing with
+These rows are of commit ``b5265ec``, with the way-wait hold in
+``kl_trk`` and the dropped-entry compare in ``kl_evb``. The RTL of both
+units has not changed since. ``kl_evb`` was laid out at the first attempt. The first layout of ``kl_trk`` failed global routing with
 overflow where about 1,100 nets leave the unit along one stretch of its
 left edge, and the unit now takes a core utilization of 36%
 (``pnr/config.mk``). Both routed netlists were proved equal to the RTL with
@@ -640,13 +647,13 @@ Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  
 ``kl_trk``     312,343  20      44,060    145    565    51.5   29.7   pass    9       162
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 
-This row is of the RTL with the atomic operands trimmed at D3 and the add
-split into halves, which changed only ``kl_data_mrg`` and ``kl_atom``
-inside ``kl_data``. It was laid out with ``make pnr-kl_data PNR_CORES=2``
-at the first attempt with the settings of ``pnr/config.mk``, and its
-routed netlist was proved equal to that RTL with ``make equiv-kl_data``,
-with x values kept. Layout is in minutes and Proof in seconds of the whole
-make runs.
+This row is of the RTL of commit ``7469a1c``, with the atomic operands
+trimmed at D3 and the add split into halves, which changed only
+``kl_data_mrg`` and ``kl_atom`` inside ``kl_data``. It was laid out with
+``make pnr-kl_data PNR_CORES=2`` at the first attempt with the settings of
+``pnr/config.mk``, and its routed netlist was proved equal to that RTL with
+``make equiv-kl_data``, with x values kept. Layout is in minutes and Proof
+in seconds of the whole make runs.
 
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
@@ -658,7 +665,10 @@ Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  
 The cells fill 41.0% of the core, and hold repair added 26,360 buffers
 (17,511 after the clock tree and 8,848 after global routing). The
 reference holds one x constant, and the proof holds for every value it
-takes.
+takes. Commit ``e0e4669`` decodes the atomic operand size in one function
+that ``kl_atom`` and ``kl_data_mrg`` share, and the same routed netlist was
+proved equal to the RTL of that commit with ``make equiv-kl_data`` in 20 s.
+That RTL has not changed since.
 
 This row is of the RTL that adds the release register to ``kl_repl`` and
 the release draw to ``kl_repl_victim``. It was laid out with
@@ -786,7 +796,7 @@ Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
 
 Hold repair in ``kl_trk`` added 15,284 hold buffers, and its last layout
 took 1,373 s on 4 cores (``make pnr-kl_trk PNR_CORES=4``), against 1,189 s
-before on a less loaded machine. ``make equiv`` proves all 16 routed
+before on a less loaded machine. ``make equiv`` proves all 17 routed
 netlists equal to the RTL they were laid out from, with the RTL's x values
 kept (see the verification guide).
 
