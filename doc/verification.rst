@@ -1221,14 +1221,15 @@ Make target                Quantity                    Limit       Measured
                            unregulated
 =========================  ==========================  ==========  ============
 
-The rows of the two atomic targets and of the four targets of the
-requirements (``tb-hit-latency-s8``, ``tb-hit-bandwidth``,
-``tb-hit-isolation``, ``tb-miss-throughput``, ``test-repl-target`` and
-``tb-loop-trace``) were measured again on the RTL with the regulator, with
-every class unregulated. A miss now waits 5 cycles instead of 3 from its
-``MISS`` result to its AR handshake, for its ask and grant, so its lifetime
-grew from 147.5 cycles and its rate fell from 0.410 misses per cycle. A
-rate run's figure is the largest deviation from *n* (``RATE`` + 1)/256
+Every row is of a run on RTL older than the present tree, and the Measured
+results section of the README gives the figures of the present tree. The
+rows of the two atomic targets and of the four targets of the requirements
+(``tb-hit-latency-s8``, ``tb-hit-bandwidth``, ``tb-hit-isolation``,
+``tb-miss-throughput``, ``test-repl-target`` and ``tb-loop-trace``) were
+measured with every class unregulated. A miss now waits 5 cycles instead
+of 3 from its ``MISS`` result to its AR handshake, for its ask and grant,
+so its lifetime grew from 147.5 cycles and its rate fell from 0.410 misses
+per cycle. A rate run's figure is the largest deviation from *n* (``RATE`` + 1)/256
 lines of any slice, at the probes or over APB, for ``RATE`` 0, 15, 31 and
 95 in turn. In ``tb-mbw-isolation`` class 0's misses took 144.0 cycles
 unloaded and 146.0 loaded, and 443.6 loaded with class 1 unregulated, when
@@ -1241,16 +1242,20 @@ would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
 flush keeps two line operations in flight, one for each snoop-driven
 tracker, and takes as long with scrub on as with it off. In
 ``tb-miss-fwd-saturated`` all 24 fills waited for data out. The limit of
-``tb-random`` is the busy bound of ``kl_fv_entry``. The rows of
-``tb-miss-fwd-gap``, ``tb-miss-fwd-saturated``, ``tb-mnt-flush-scrub`` and
-``tb-random`` come from the runs that added them. The others are of the
-present RTL, from the logs of the CI run.
+``tb-random`` is the busy bound of ``kl_fv_entry``.
 
 Known failures
 ~~~~~~~~~~~~~~
 
-``make test`` runs ``tb-miss-throughput``, below 0.5 misses per cycle per
-slice as given above, and reports it apart.
+``make test`` runs the three targets of ``KNOWN_FAIL_TARGETS``, which fail
+on known issues listed in the README, and reports them apart:
+
+* ``tb-miss-throughput`` measures fewer than 0.5 misses per cycle per
+  slice, a rate that the 61 general trackers set, as given above.
+* ``test-repl-recover-d-256x16`` and ``test-repl-recover-d-64x8`` find
+  pseudo-LIFO above 85% of LRU's misses, because the selectors that their
+  setup saturates toward LRU keep every follower set on LRU through the
+  loop.
 
 ``tb-stash-mem-error`` cannot run in Verilator at 1 or 2 slices, because
 ``randomize()`` of a device burst fails there, so the coverage set leaves it
@@ -1318,11 +1323,12 @@ Runs passed          121 of 121             ``make coverage``
 Builds and runs      1,191 s                ``make -j6 coverage``
 ===================  =====================  ===============================
 
-These figures are of ``make -j6 coverage`` in a CI run pinned to six
-cores, on the RTL of the lower-edge escape-point rule. 19 lines and 10
-branches are left: 17 lines and 6 branches of the trackers, one line and
-one branch of the eviction buffer, one line of ingress, two branches of the
-stash unit and one of the register block.
+These figures are of ``make -j6 coverage`` in the CI run of commit
+``4298583``, pinned to six cores, and the Measured results section of the
+README gives the figures of the present tree. 19 lines and 10 branches are
+left: 17 lines and 6 branches of the trackers, one line and one branch of
+the eviction buffer, one line of ingress, two branches of the stash unit
+and one of the register block.
 ``tb-mnt-inv-all``, ``tb-stash-read-fail`` and
 ``tb-epoch-leader`` were written for cover points that no run of the set
 reached in Verilator.
@@ -1895,6 +1901,10 @@ on the netlist as well. ``gate-payloads`` adds up the cycles checked on
 each channel over the four passing runs and fails when a channel has none,
 because its check has then not run.
 
+The results below are of the far atomics RTL at commit ``44cfe1a``, and the
+Measured results section of the README gives the figures of the present
+tree.
+
 ========================  =====================================================
 Target                    Result
 ========================  =====================================================
@@ -1942,10 +1952,10 @@ the test printed ``TEST PASSED``, so only the payload check failed the run.
 With the DAT down assertion disabled, the same run exited without error
 and the target failed.
 
-These figures are of the far atomics RTL at commit ``44cfe1a``. The random
-test sends atomics from every core by default, and fails unless it reaches
-``AT_GO``, ``DATA_AT`` and a snoop that meets the core's own atomic, so the
-merge slot and the atomic unit of the data array run from X in this test.
+The random test sends atomics from every core by default, and fails unless
+it reaches ``AT_GO``, ``DATA_AT`` and a snoop that meets the core's own
+atomic, so the merge slot and the atomic unit of the data array run from X
+in this test.
 The netlist runs cover only the smallest build and the four tests above,
 so an unknown payload that only another size or test reaches is not
 checked.
@@ -1972,11 +1982,11 @@ an ``x`` finding. The proofs below show that it never reaches the register.
 
 These units were laid out again and their routed netlists proved with x
 values kept. The rows of ``kl_repl``, ``kl_pipe``, ``kl_dout`` and
-``kl_trk`` are of the present RTL (commit ``9259474``), those of
-``kl_ingress``, ``kl_sregs`` and ``kl_data`` of the far atomics RTL at
-commit ``38e1534``, and the others of the RTL before the far atomics. Time
-is that of the whole ``make equiv-UNIT`` run, with its synthesis and
-reference, in seconds.
+``kl_trk`` are of commit ``9259474``, those of ``kl_ingress``, ``kl_sregs``
+and ``kl_data`` of the far atomics RTL at commit ``38e1534``, and the others
+of the RTL before the far atomics. The Measured results section of the
+README gives the proofs of the present tree. Time is that of the whole
+``make equiv-UNIT`` run, with its synthesis and reference, in seconds.
 
 ================  ========  =====
 Unit              Result    Time
