@@ -409,7 +409,7 @@ Functions
        held E or M
      - ``tb-miss-backinv-retire`` (gaps of 0 to 5 cycles after the
        ``COMP_ACK``)
-   * - Write-backs and a range clean complete while all 52 general
+   * - Write-backs and a range clean complete while all 61 general
        trackers hold misses
      - ``tb-miss-pool-full``, which fails unless the write-backs and the
        clean finish while the general pool is still full
@@ -617,7 +617,7 @@ Design-review findings
        M holder's dirty data has arrived
      - ``kl_chk_trk_stash`` in every simulation, exercised by
        ``tb-stash-slice`` and every stash test of the device agent
-   * - Miss throughput with 52 general trackers, and latency isolation
+   * - Miss throughput with 61 general trackers, and latency isolation
        under quotas
      - ``tb-miss-throughput`` measures misses per cycle and the miss
        lifetime, ``tb-hit-isolation`` the latency under quotas
@@ -1061,7 +1061,7 @@ name is the checker that holds its properties.
    * - Every allocated tracker retires exactly once, holds each request
        until its grant, and sends each response, snoop job, AR and finish
        write once
-     - ``formal-trk-entry-safe`` (one entry, unbounded, under its 30 input
+     - ``formal-trk-entry-safe`` (one entry, unbounded, under its 35 input
        rules), ``kl_fv_entry`` in every tracker entry of every top-level
        test, which also checks the input rules
    * - A chained request looks up again only after its predecessor has
@@ -1330,8 +1330,7 @@ once in a run, and at 8 ways about 30 times.
 
 ``make coverage`` counts these bins together with the bins of the data
 array, escape-point and replacement engine testbenches, and fails when any
-of them is never hit. On the RTL of the release draw, its 122 runs on the one- and
-two-slice builds hit all 564 bins. The eight-slice build and its one run
-(``tb-smoke-s8``) were not run for these figures. A run in which
+of them is never hit. The Measured results section of the README gives
+the runs and the bins hit on the present tree. A run in which
 ``tb-at-ded-stuck`` crashed left the bin of a re-run that finds its word
 again unhit, and the target failed on it, as it must.
