@@ -119,18 +119,19 @@ First review
        their last message. Miss throughput is measured and reported, and the
        specification states the quotas under which the latency target holds.
      - ``tb-hit-isolation`` for the latency under the stated quotas;
-       ``tb-miss-throughput`` measures 0.41 misses per cycle per slice with
-       all 61 general trackers in use over a 148-cycle miss lifetime (a
-       known failure against the requirements' 0.5)
+       ``tb-miss-throughput`` measures the misses per cycle per slice with
+       all 61 general trackers in use, and the miss lifetime (a known
+       failure against the requirements' 0.5, with its figures in the
+       README)
    * - 10
      - 32 eviction-buffer lines carry 0.25 dirty evictions per cycle, half
        the miss rate.
      - high
      - 64 lines, matched to the trackers.
-     - ``tb-evict-throughput`` measures 0.25 dirty evictions per cycle per
-       slice with every victim dirty and the write channel half busy, the
-       rate being set by the trackers that the misses and their
-       write-backs hold; ``tb-dirty-victims`` exercises the buffer under
+     - ``tb-evict-throughput`` measures the dirty evictions per cycle per
+       slice with every victim dirty and the write channel's busy share
+       (figures in the README), the rate being set by the trackers that
+       the misses and their write-backs hold; ``tb-dirty-victims`` exercises the buffer under
        load
    * - 11
      - Victim choice plus forwarding of the previous fill-stack update is

@@ -541,18 +541,18 @@ fabric +276.3 ps, register block +330.9 ps, maintenance +479.7 ps and stash
 
 Two changes were tried for that path and not kept:
 
-=====================================  ===============  ==================
-Change                                 ``make synth``   ``make synth-slice``
-=====================================  ===============  ==================
-Both searches of the arbiter side by   -85.1 ps on 112  not run
+=====================================  ===================  ====================
+Change                                 ``make synth``       ``make synth-slice``
+=====================================  ===================  ====================
+Both searches of the arbiter side by   -85.1 ps on 112      not run
 side, the flag selecting the results   endpoints, all
                                        ``u_repl``
                                        ``qualify_next_p4``
-The same, and the next epoch's ep1     +136.0 ps        -21.7 ps on 5
-and ep2 qualified from the rises                        endpoints,
-                                                        ``kl_mnt_walk``
-                                                        cursor line
-=====================================  ===============  ==================
+The same, and the next epoch's ep1     +136.0 ps            -21.7 ps on 5
+and ep2 qualified from the rises                            endpoints,
+                                                            ``kl_mnt_walk``
+                                                            cursor line
+=====================================  ===================  ====================
 
 The first moved the failure to the next-epoch qualify of the replacement
 engine, from the empty-histogram escape value through the count of rises
@@ -713,9 +713,7 @@ units keep their layouts of the same unit RTL, in the rows below.
 
 These four rows are of the far atomics RTL with the timing fixes, at
 commit ``9259474``. The RTL of ``kl_pipe`` and ``kl_dout`` has not changed
-since, ``kl_trk`` has the row of the regulator RTL above, and ``kl_repl``
-that of the present RTL. Each
-unit was laid out with ``make pnr-U PNR_CORES=4`` and its routed netlist
+since, and ``kl_trk`` and ``kl_repl`` have newer rows above. Each unit was laid out with ``make pnr-U PNR_CORES=4`` and its routed netlist
 proved equal to that RTL
 with ``make equiv-U``, with x values kept. All four passed at their first
 layout with the settings of ``pnr/config.mk``. Layout is the time of the
@@ -822,8 +820,8 @@ in which none of their conditions holds, and the proof holds for every
 value they take.
 
 The rows of ``kl_repl``, ``kl_pipe``, ``kl_dout`` and ``kl_trk`` in this
-table are of earlier RTL, and the present RTL has the rows at the top of
-this section. The other nine units (``kl_aux_arb``, ``kl_scrub``,
+table are of earlier RTL, and their newest rows are in the tables
+above. The other nine units (``kl_aux_arb``, ``kl_scrub``,
 ``kl_qos``, ``kl_mnt_walk``, ``kl_axim``, ``kl_stq``, ``kl_snp``,
 ``kl_evb`` and ``kl_tag``) were not laid out again, because neither their
 modules nor the library modules that they hold changed after commit
