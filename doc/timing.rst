@@ -584,6 +584,30 @@ value (``epoch_log2_up``) into the next-epoch qualify of ``kl_repl``
 (``qualify_next_p4``), the path that the second change in the table above
 had shortened.
 
+These runs are of commit ``fd30b7e``, which adds the shared size decode of
+commit ``e0e4669``:
+
+=====================  =========  =========  ==========  ======  ======  ======
+Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
+=====================  =========  =========  ==========  ======  ======  ======
+``make synth``         4,282,249  817,905    7,773,332   +3      +8.0    0
+``make synth-slice``   502,708    94,432     230,991     +7      +46.5   0
+``make synth-stash``   31,935     7,587      6,642       +158    +115.2  0
+=====================  =========  =========  ==========  ======  ======  ======
+
+All three targets pass. ``make synth`` took 528 s of CPU time and 9.9 GB,
+``make synth-slice`` 91 s and 1.4 GB, and ``make synth-stash`` 5 s. The
+worst report path of ``make synth`` runs from the register address of a
+slice's register block (``u_sregs.req_addr_q``) to its read data
+(``slice_regs_rdata``), and the latest path of its estimate from the victim
+line of P4 (``p4_vic_line``) to the re-entry source of the tracker chain
+(``trk_reent_src``). The top-level units keep fabric +343.6 ps, register
+block +608.0 ps, maintenance +635.0 ps and stash +306.6 ps. The worst
+report path of ``make synth-slice`` runs from the P3 code
+(``u_pipe.p3_code``) to the data-read flag of P4
+(``u_pipe.u_res.p4_data_rd``), and the latest path of its estimate from the
+beat 1 flag of data out (``beat1_q``) to the data-out flit output.
+
 Slice units alone
 ~~~~~~~~~~~~~~~~~
 
@@ -618,8 +642,10 @@ halves, ``make synth-unit-kl_atom`` reports -65.5 ps on 3 endpoints, all
 from the operand ports into the upper add, which in the slice start from the
 D3 registers of the merge slot. ``make synth-unit-kl_data`` reports -78.0 ps
 on 70 endpoints there, all from ``trk_mrg_set`` to the tracker queue as
-before. Both figures are of the RTL before commit ``e0e4669``. The layout
-of each unit is judged on its own constraints, below.
+before. Both figures are of the RTL before commit ``e0e4669``. On commit
+``fd30b7e``, ``make synth-unit-kl_atom`` reports the same -65.5 ps on 3
+endpoints, and ``make synth-unit-kl_data`` -75.0 ps on 70 endpoints. The
+layout of each unit is judged on its own constraints, below.
 
 Layout results
 --------------
@@ -653,7 +679,8 @@ trimmed at D3 and the add split into halves, which changed only
 ``make pnr-kl_data PNR_CORES=2`` at the first attempt with the settings of
 ``pnr/config.mk``, and its routed netlist was proved equal to that RTL with
 ``make equiv-kl_data``, with x values kept. Layout is in minutes and Proof
-in seconds of the whole make runs.
+in seconds of the whole make runs. The row of commit ``fd30b7e`` below
+replaces it.
 
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
@@ -668,7 +695,24 @@ reference holds one x constant, and the proof holds for every value it
 takes. Commit ``e0e4669`` decodes the atomic operand size in one function
 that ``kl_atom`` and ``kl_data_mrg`` share, and the same routed netlist was
 proved equal to the RTL of that commit with ``make equiv-kl_data`` in 20 s.
-That RTL has not changed since.
+
+This row is of commit ``fd30b7e``, whose ``kl_data`` RTL is that of commit
+``e0e4669``. It was laid out with ``make pnr-kl_data PNR_CORES=4`` at the
+first attempt with the settings of ``pnr/config.mk``, and a second layout
+on 2 cores gave the same routed netlist. The routed netlist was proved
+equal to the RTL with ``make equiv-kl_data``, with x values kept.
+
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
+                                          WC     BC     WC     BC
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+``kl_data``    80,735   48      142,896   444    1,167  91.0   30.9   pass    7       43
+=============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
+
+The cells fill 41.2% of the core, and hold repair added 35,242 buffers
+(17,512 after the clock tree and 17,730 after global routing). The
+reference holds one x constant, and the proof holds for every value it
+takes.
 
 This row is of the RTL that adds the release register to ``kl_repl`` and
 the release draw to ``kl_repl_victim``. It was laid out with
