@@ -8,7 +8,7 @@ the PDK. Synthesis times the slow corner, and layout times setup and hold
 at both the slow and the fast corner. The whole
 block is synthesized and timed at full size. Layout is run on one slice at
 256 sets, unit by unit from one flow configuration and one SDC, because
-one slice at that size holds about 450,000 cells, too many for a single
+one slice at that size holds about 500,000 cells, too many for a single
 layout run. Failing paths are fixed in the RTL, never by relaxing the
 clock. The tools that run each step and their versions are listed in
 ``tools/README.rst``.
