@@ -131,8 +131,8 @@ First review
      - ``tb-evict-throughput`` measures the dirty evictions per cycle per
        slice with every victim dirty and the write channel's busy share
        (figures in the README), the rate being set by the trackers that
-       the misses and their write-backs hold; ``tb-dirty-victims`` exercises the buffer under
-       load
+       the misses and their write-backs hold; ``tb-dirty-victims``
+       exercises the buffer under load
    * - 11
      - Victim choice plus forwarding of the previous fill-stack update is
        about 27 gate levels in one cycle; arbitration plus a 160-way compare

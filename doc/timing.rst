@@ -157,13 +157,13 @@ has no budget at this level.
 ``pnr/config.mk`` places every unit at 40% core utilization, except
 ``kl_trk`` at 36%, with a 2 µm halo around every macro. Repair keeps 10 ps
 of setup margin and 10 ps of hold margin, and 40 ps of hold in units with
-macros, with the exception of ``kl_data`` given below. The macros ask 50 ps of hold on every input pin,
-the rows beside their pins have no room left for repair after global
-routing, and detailed routing took up to 16 ps of the hold slack that global
-routing had left at the register inputs of ``kl_data``. The clock-tree hook
-lets hold repair add up to 60% more cells, past the flow's default cap of
-20%, because short register-to-register paths of wide units need that many
-hold buffers at the fast corner.
+macros, with the exception of ``kl_data`` given below. The macros ask 50 ps
+of hold on every input pin, the rows beside their pins have no room left for
+repair after global routing, and detailed routing took up to 16 ps of the
+hold slack that global routing had left at the register inputs of
+``kl_data``. The clock-tree hook lets hold repair add up to 60% more cells,
+past the flow's default cap of 20%, because short register-to-register paths
+of wide units need that many hold buffers at the fast corner.
 
 RTL structure for timing
 ------------------------
@@ -406,20 +406,20 @@ Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 =====================  =========  =========  ==========  ======  ======  ======
 
 All three targets pass. ``make synth-slice`` gave the same figures in three
-runs in a row. ``make synth`` passed in two runs in a row, the first
-(+58 ps estimate, +67.7 ps report, 4,193,748 cells) on the RTL before
+runs in a row. ``make synth`` passed in two runs in a row, the first (+58 ps
+estimate, +67.7 ps report, 4,193,748 cells) on the RTL before
 ``REG_VERSION`` took its release 1.1 value, which changes one constant of
 the register block, and the second, in the table, on that of commit
 ``f1e3977``. It took 988 s of CPU time and 9.9 GB of memory,
-``make synth-slice`` 200 s and 1.4 GB, and ``make synth-stash`` 10 s. The worst path of the estimate of
-``make synth`` runs from the victim line of P4 (``p4_vic_line``) into the
-re-entry source of the tracker chain (``trk_reent_src``), and in the first
-run from the set of P2 into the chain's re-entry line. That of
-``make synth-slice`` runs from the beat 1 flag of data out (``beat1_q``) to
-the data-out flit output. The top-level units kept these margins in the
-second run of ``make synth``: fabric +517 ps, register block +516 ps,
-maintenance +430 ps and stash +212.9 ps (+321 ps, +645 ps, +750 ps and
-+93.7 ps in the first).
+``make synth-slice`` 200 s and 1.4 GB, and ``make synth-stash`` 10 s. The
+worst path of the estimate of ``make synth`` runs from the victim line of P4
+(``p4_vic_line``) into the re-entry source of the tracker chain
+(``trk_reent_src``), and in the first run from the set of P2 into the
+chain's re-entry line. That of ``make synth-slice`` runs from the beat 1
+flag of data out (``beat1_q``) to the data-out flit output. The top-level
+units kept these margins in the second run of ``make synth``: fabric
++517 ps, register block +516 ps, maintenance +430 ps and stash +212.9 ps
+(+321 ps, +645 ps, +750 ps and +93.7 ps in the first).
 
 While the tracker paths were fixed, one run of ``make synth-slice`` failed
 a path of the tag array that had not changed (``rs_drain`` to
@@ -436,19 +436,19 @@ Target                 Cells      Registers  Area (µm²)  Est.    Report  Ends
 ``make synth-stash``   31,935     7,587      6,642       +158    +115.2  0
 =====================  =========  =========  ==========  ======  ======  ======
 
-``make synth`` on the regulator RTL (commit ``d0fce06``) failed the
-netlist report by 75.6 ps on 480 endpoints (-35,442.7 ps in total). Earlier
-runs had been stopped by the machine's memory limit. ``make synth-slice`` took 131 s of CPU time and 1.4 GB of
-memory. Its worst path runs from the beat 1 flag of data out (``beat1_q``)
-to the data-out flit output, as in release 1.1, and inside the slice
-``u_mgnt`` kept +222 ps and ``u_mbw`` +548 ps in an earlier run on the
-regulator RTL. The first run of ``make synth-stash`` on the regulator RTL
-met the estimate (+175 ps) but failed the netlist report by 22.4 ps on 16
-endpoints, from the slot flags of the write side (``u_wr.slot_valid_q``)
-through the issue arbiter into ``u_wr.slot_issued_q``, a path whose RTL had
-not changed. The slot that is taken is now marked through the arbiter's
-one-hot grant instead of through its index, and the second run met both
-timings.
+``make synth`` on the regulator RTL (commit ``d0fce06``) failed the netlist
+report by 75.6 ps on 480 endpoints (-35,442.7 ps in total). Earlier runs had
+been stopped by the machine's memory limit. ``make synth-slice`` took 131 s
+of CPU time and 1.4 GB of memory. Its worst path runs from the beat 1 flag
+of data out (``beat1_q``) to the data-out flit output, as in release 1.1,
+and inside the slice ``u_mgnt`` kept +222 ps and ``u_mbw`` +548 ps in an
+earlier run on the regulator RTL. The first run of ``make synth-stash`` on
+the regulator RTL met the estimate (+175 ps) but failed the netlist report
+by 22.4 ps on 16 endpoints, from the slot flags of the write side
+(``u_wr.slot_valid_q``) through the issue arbiter into
+``u_wr.slot_issued_q``, a path whose RTL had not changed. The slot that is
+taken is now marked through the arbiter's one-hot grant instead of through
+its index, and the second run met both timings.
 
 Synthesis merges the three adders that ``kl_mbw`` writes for the next
 balances of a class into one adder behind a select of the step, so the
@@ -657,13 +657,14 @@ ps. Areas are of the standard cells and macros placed. Every row below
 passes. No unit has a negative total slack, an unrouted net or a router
 DRC violation.
 
-These rows are of commit ``b5265ec``, with the way-wait hold in
-``kl_trk`` and the dropped-entry compare in ``kl_evb``. The RTL of both
-units has not changed since. ``kl_evb`` was laid out at the first attempt. The first layout of ``kl_trk`` failed global routing with
-overflow where about 1,100 nets leave the unit along one stretch of its
-left edge, and the unit now takes a core utilization of 36%
-(``pnr/config.mk``). Both routed netlists were proved equal to the RTL with
-``make equiv-kl_evb`` and ``make equiv-kl_trk``, with x values kept.
+These rows are of commit ``b5265ec``, with the way-wait hold in ``kl_trk``
+and the dropped-entry compare in ``kl_evb``. The RTL of both units has not
+changed since. ``kl_evb`` was laid out at the first attempt. The first
+layout of ``kl_trk`` failed global routing with overflow where about 1,100
+nets leave the unit along one stretch of its left edge, and the unit now
+takes a core utilization of 36% (``pnr/config.mk``). Both routed netlists
+were proved equal to the RTL with ``make equiv-kl_evb`` and
+``make equiv-kl_trk``, with x values kept.
 
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  Layout  Proof
@@ -757,8 +758,9 @@ units keep their layouts of the same unit RTL, in the rows below.
 
 These four rows are of the far atomics RTL with the timing fixes, at
 commit ``9259474``. The RTL of ``kl_pipe`` and ``kl_dout`` has not changed
-since, and ``kl_trk`` and ``kl_repl`` have newer rows above. Each unit was laid out with ``make pnr-U PNR_CORES=4`` and its routed netlist
-proved equal to that RTL
+since, and ``kl_trk`` and ``kl_repl`` have newer rows above. Each unit was
+laid out with ``make pnr-U PNR_CORES=4`` and its routed netlist proved
+equal to that RTL
 with ``make equiv-U``, with x values kept. All four passed at their first
 layout with the settings of ``pnr/config.mk``. Layout is the time of the
 whole ``make pnr-U`` run in minutes, and Proof that of the whole
@@ -775,25 +777,25 @@ Unit           Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result  
 =============  =======  ======  ========  =====  =====  =====  =====  ======  ======  =====
 
 The layouts took 119 s, 207 s, 286 s and 1,434 s, and a synthesis of the
-full block ran on the same machine during most of the ``kl_trk`` layout.
-The cells fill 42.8%, 46.1%, 43.9% and 47.3% of the core. Hold repair
-added 291 buffers in ``kl_repl``, 1,770 in ``kl_pipe``, 656 in ``kl_dout``
-and 36,480 in ``kl_trk`` (28,846 after the clock tree and 7,634 after
-global routing), against 15,284 in the layout of ``kl_trk`` before the far
-atomics. The three macros that ``kl_trk`` adds hold the atomic operands
-(``u_stash.u_at_ram``). The worst setup path of ``kl_trk`` at the slow
-corner ends at the output ``trk_fwd_tag``, and its worst hold slack at the
-fast corner is on the write data of an operand macro. The fast-corner hold slack of
-``kl_pipe``, 7.7 ps at a P3 register, is less than the 10 ps that repair
-keeps, as it was in the earlier layout of the unit (8.8 ps). The references
-of ``kl_repl`` and ``kl_trk`` each hold one ``x`` finding, and those of
-``kl_pipe`` and ``kl_dout`` none.
+full block ran on the same machine during most of the ``kl_trk`` layout. The
+cells fill 42.8%, 46.1%, 43.9% and 47.3% of the core. Hold repair added 291
+buffers in ``kl_repl``, 1,770 in ``kl_pipe``, 656 in ``kl_dout`` and 36,480
+in ``kl_trk`` (28,846 after the clock tree and 7,634 after global routing),
+against 15,284 in the layout of ``kl_trk`` before the far atomics. The three
+macros that ``kl_trk`` adds hold the atomic operands (``u_stash.u_at_ram``).
+The worst setup path of ``kl_trk`` at the slow corner ends at the output
+``trk_fwd_tag``, and its worst hold slack at the fast corner is on the write
+data of an operand macro. The fast-corner hold slack of ``kl_pipe``, 7.7 ps
+at a P3 register, is less than the 10 ps that repair keeps, as it was in the
+earlier layout of the unit (8.8 ps). The references of ``kl_repl`` and
+``kl_trk`` each hold one ``x`` finding, and those of ``kl_pipe`` and
+``kl_dout`` none.
 
 These three rows are of the far atomics RTL at commit ``38e1534``. The RTL
 of ``kl_ingress`` did not change after that commit, so its row also stands
-for the present RTL, and ``kl_sregs`` and ``kl_data`` have the rows above. Each unit was laid out with ``make pnr-U`` on 3
-cores and its routed netlist proved equal to that RTL with
-``make equiv-U``.
+for the present RTL, and ``kl_sregs`` and ``kl_data`` have the rows above.
+Each unit was laid out with ``make pnr-U`` on 3 cores and its routed netlist
+proved equal to that RTL with ``make equiv-U``.
 
 ===============  =======  ======  ========  =====  =====  =====  =====  ======
 Unit             Cells    Macros  Area µm²  Setup  Setup  Hold   Hold   Result
@@ -863,15 +865,14 @@ holds two x constants, which the reference gives two selects for the case
 in which none of their conditions holds, and the proof holds for every
 value they take.
 
-The rows of ``kl_repl``, ``kl_pipe``, ``kl_dout`` and ``kl_trk`` in this
-table are of earlier RTL, and their newest rows are in the tables
-above. The other nine units (``kl_aux_arb``, ``kl_scrub``,
-``kl_qos``, ``kl_mnt_walk``, ``kl_axim``, ``kl_stq``, ``kl_snp``,
-``kl_evb`` and ``kl_tag``) were not laid out again, because neither their
-modules nor the library modules that they hold changed after commit
-``c3399dd``. The far atomics added names to ``kl_msg.vh``, ``kl_regmap.vh``
-and ``kl_slice_defs.vh`` and moved the fields of the up and down data
-messages (``UDAT_*``, ``DDAT_*``), and none of the nine units reads an
-added or moved name. The full-size block is not laid out, and neither is the
-top level outside the slices (fabric, register block, maintenance engine and
-stash unit), which only ``make synth`` times.
+Where a unit also has a row in the tables above, that row is of newer RTL
+and replaces the one in this table. The eight units without such a row
+(``kl_aux_arb``, ``kl_scrub``, ``kl_qos``, ``kl_mnt_walk``, ``kl_axim``,
+``kl_stq``, ``kl_snp`` and ``kl_tag``) were not laid out again, because
+neither their modules nor the library modules that they hold changed after
+commit ``c3399dd``. The far atomics added names to ``kl_msg.vh``,
+``kl_regmap.vh`` and ``kl_slice_defs.vh`` and moved the fields of the up and
+down data messages (``UDAT_*``, ``DDAT_*``), and none of the eight units
+reads an added or moved name. The full-size block is not laid out, and
+neither is the top level outside the slices (fabric, register block,
+maintenance engine and stash unit), which only ``make synth`` times.

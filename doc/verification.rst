@@ -1229,8 +1229,8 @@ rows of the two atomic targets and of the four targets of the requirements
 measured with every class unregulated. A miss now waits 5 cycles instead
 of 3 from its ``MISS`` result to its AR handshake, for its ask and grant,
 so its lifetime grew from 147.5 cycles and its rate fell from 0.410 misses
-per cycle. A rate run's figure is the largest deviation from *n* (``RATE`` + 1)/256
-lines of any slice, at the probes or over APB, for ``RATE`` 0, 15, 31 and
+per cycle. A rate run's figure is the largest deviation from
+*n* (``RATE`` + 1)/256 lines of any slice, at the probes or over APB, for ``RATE`` 0, 15, 31 and
 95 in turn. In ``tb-mbw-isolation`` class 0's misses took 144.0 cycles
 unloaded and 146.0 loaded, and 443.6 loaded with class 1 unregulated, when
 the shared queue held up to 325 lines. ``tb-at-hotline-s2``, ``-s4`` and
