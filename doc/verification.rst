@@ -1226,23 +1226,23 @@ results section of the README gives the figures of the present tree. The
 rows of the two atomic targets and of the four targets of the requirements
 (``tb-hit-latency-s8``, ``tb-hit-bandwidth``, ``tb-hit-isolation``,
 ``tb-miss-throughput``, ``test-repl-target`` and ``tb-loop-trace``) were
-measured with every class unregulated. A miss now waits 5 cycles instead
-of 3 from its ``MISS`` result to its AR handshake, for its ask and grant,
-so its lifetime grew from 147.5 cycles and its rate fell from 0.410 misses
-per cycle. A rate run's figure is the largest deviation from
-*n* (``RATE`` + 1)/256 lines of any slice, at the probes or over APB, for ``RATE`` 0, 15, 31 and
-95 in turn. In ``tb-mbw-isolation`` class 0's misses took 144.0 cycles
-unloaded and 146.0 loaded, and 443.6 loaded with class 1 unregulated, when
-the shared queue held up to 325 lines. ``tb-at-hotline-s2``, ``-s4`` and
-``-s8`` measure the same 222 atomics in 4,284 cycles, because the measured
-phase runs on one line and one set of slice 0 at every size. The miss rate
-is set by the general trackers, all 61 of which stay in use.
-The memory part of a miss lifetime alone is 129 cycles, so even 64 trackers
-would carry less than 0.5 misses per cycle at a 128-cycle round trip. A
-flush keeps two line operations in flight, one for each snoop-driven
-tracker, and takes as long with scrub on as with it off. In
-``tb-miss-fwd-saturated`` all 24 fills waited for data out. The limit of
-``tb-random`` is the busy bound of ``kl_fv_entry``.
+measured with every class unregulated. A miss now waits 5 cycles instead of
+3 from its ``MISS`` result to its AR handshake, for its ask and grant, so
+its lifetime grew from 147.5 cycles and its rate fell from 0.410 misses per
+cycle. A rate run's figure is the largest deviation from
+*n* (``RATE`` + 1)/256 lines of any slice, at the probes or over APB, for
+``RATE`` 0, 15, 31 and 95 in turn. In ``tb-mbw-isolation`` class 0's misses took
+144.0 cycles unloaded and 146.0 loaded, and 443.6 loaded with class 1
+unregulated, when the shared queue held up to 325 lines.
+``tb-at-hotline-s2``, ``-s4`` and ``-s8`` measure the same 222 atomics in
+4,284 cycles, because the measured phase runs on one line and one set of
+slice 0 at every size. The miss rate is set by the general trackers, all 61
+of which stay in use. The memory part of a miss lifetime alone is
+129 cycles, so even 64 trackers would carry less than 0.5 misses per cycle
+at a 128-cycle round trip. A flush keeps two line operations in flight, one
+for each snoop-driven tracker, and takes as long with scrub on as with it
+off. In ``tb-miss-fwd-saturated`` all 24 fills waited for data out. The
+limit of ``tb-random`` is the busy bound of ``kl_fv_entry``.
 
 Known failures
 ~~~~~~~~~~~~~~
